@@ -1,0 +1,922 @@
+==========================
+Goderich-DBF interface
+==========================
+
+This document fixes what is seen at the ports and registers of ``gdb_top`` and
+between its units. The fixed-point behaviour is in the arithmetic document and
+the unit behaviour in the datasheet.
+
+1. Ports
+========
+
+1.1 Clock and reset
+-------------------
+
+One clock and one reset serve every port. The reset is asserted
+asynchronously and released through a two-stage synchronizer, so the logic
+leaves reset on the second rising edge after ``rst_ni`` rises. While the
+logic is in reset every valid and ready output is low and no port accepts a
+transfer.
+
+.. list-table:: Clock, reset and interrupt
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - core clock, 320 MHz
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``irq_o``
+     - out
+     - 1
+     - level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``
+
+1.2 Element streams
+-------------------
+
+Sixteen AXI4-Stream lanes carry the element samples. TREADY is high whenever
+the chip is out of reset, so a lane is never stalled. A sample that finds its
+lane FIFO full is dropped and counted.
+
+.. list-table:: Element ports (lane ``e`` is bit or row ``e``)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``elem_tvalid_i``
+     - in
+     - 16
+     - sample valid per lane
+   * - ``elem_tready_o``
+     - out
+     - 16
+     - ready per lane
+   * - ``elem_tdata_i``
+     - in
+     - 16 x 32
+     - I in [13:0], Q in [29:16], bits [15:14] and [31:30] ignored
+   * - ``elem_tuser_i``
+     - in
+     - 16
+     - frame strobe, set on the first sample of a frame
+
+1.3 Cascade input and output
+----------------------------
+
+The cascade ports are AXI4-Stream with 96-bit TDATA. The even slot's I is in
+[23:0] and its Q in [47:24], the odd slot's I in [71:48] and its Q in [95:72].
+TLAST marks beat 1,151 of a step. TUSER carries the tag of section 4.
+
+.. list-table:: Cascade ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``casc_in_tvalid_i``
+     - in
+     - 1
+     - upstream beat valid
+   * - ``casc_in_tready_o``
+     - out
+     - 1
+     - high while enabled and out of reset, on every position but 0
+   * - ``casc_in_tdata_i``
+     - in
+     - 96
+     - upstream partial sums
+   * - ``casc_in_tuser_i``
+     - in
+     - 39
+     - upstream tag
+   * - ``casc_in_tlast_i``
+     - in
+     - 1
+     - last beat of a step
+   * - ``casc_out_tvalid_o``
+     - out
+     - 1
+     - beat valid, never on the tail
+   * - ``casc_out_tready_i``
+     - in
+     - 1
+     - downstream ready
+   * - ``casc_out_tdata_o``
+     - out
+     - 96
+     - partial sums
+   * - ``casc_out_tuser_o``
+     - out
+     - 39
+     - tag
+   * - ``casc_out_tlast_o``
+     - out
+     - 1
+     - last beat of a step
+
+1.4 Feeder output
+-----------------
+
+The feeder output is driven only on the tail. It carries 1,024 samples per
+step through a 512-entry FIFO. A sample that finds the FIFO full is dropped and
+counted, and the datapath never stalls.
+
+.. list-table:: Feeder port
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``feed_tvalid_o``
+     - out
+     - 1
+     - sample valid
+   * - ``feed_tready_i``
+     - in
+     - 1
+     - downstream ready
+   * - ``feed_tdata_o``
+     - out
+     - 32
+     - I in [15:0], Q in [31:16]
+   * - ``feed_tuser_o``
+     - out
+     - 16
+     - step number in [7:0], frame[7:0] in [15:8]
+   * - ``feed_tlast_o``
+     - out
+     - 1
+     - sample 1,023 of a step
+
+1.5 Control port
+----------------
+
+The control port is AXI4-Lite with 12-bit byte addresses and 32-bit data.
+Every register is 32 bits wide and aligned. Write strobes are honoured per
+byte. An access to an address outside the map, or a write to a read-only
+register, returns SLVERR and changes nothing. Reads return data the cycle
+after the address is accepted. A register access never waits on the command
+ring.
+
+.. list-table:: Control ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+   * - ``s_axil_awvalid_i``, ``s_axil_awready_o``
+     - in, out
+     - 1
+   * - ``s_axil_awaddr_i``
+     - in
+     - 12
+   * - ``s_axil_wvalid_i``, ``s_axil_wready_o``
+     - in, out
+     - 1
+   * - ``s_axil_wdata_i``
+     - in
+     - 32
+   * - ``s_axil_wstrb_i``
+     - in
+     - 4
+   * - ``s_axil_bvalid_o``, ``s_axil_bready_i``
+     - out, in
+     - 1
+   * - ``s_axil_bresp_o``
+     - out
+     - 2
+   * - ``s_axil_arvalid_i``, ``s_axil_arready_o``
+     - in, out
+     - 1
+   * - ``s_axil_araddr_i``
+     - in
+     - 12
+   * - ``s_axil_rvalid_o``, ``s_axil_rready_i``
+     - out, in
+     - 1
+   * - ``s_axil_rdata_o``
+     - out
+     - 32
+   * - ``s_axil_rresp_o``
+     - out
+     - 2
+
+1.6 Memory port
+---------------
+
+The memory port is an AXI4 manager with 32-bit addresses and 128-bit data. It
+issues INCR bursts of 16-byte beats (AxSIZE = 4) of at most 16 beats that never
+cross a 4 kB boundary. Reads use ARID 0 for the ring and ARID 1 for tables, and
+up to four read bursts may be outstanding. Writes use AWID 0 and one burst at a
+time. A response of SLVERR or DECERR is a bus error.
+
+.. list-table:: Memory ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+   * - ``m_axi_awvalid_o``, ``m_axi_awready_i``
+     - out, in
+     - 1
+   * - ``m_axi_awid_o``
+     - out
+     - 4
+   * - ``m_axi_awaddr_o``
+     - out
+     - 32
+   * - ``m_axi_awlen_o``
+     - out
+     - 8
+   * - ``m_axi_awsize_o``
+     - out
+     - 3
+   * - ``m_axi_awburst_o``
+     - out
+     - 2
+   * - ``m_axi_wvalid_o``, ``m_axi_wready_i``
+     - out, in
+     - 1
+   * - ``m_axi_wdata_o``
+     - out
+     - 128
+   * - ``m_axi_wstrb_o``
+     - out
+     - 16
+   * - ``m_axi_wlast_o``
+     - out
+     - 1
+   * - ``m_axi_bvalid_i``, ``m_axi_bready_o``
+     - in, out
+     - 1
+   * - ``m_axi_bid_i``
+     - in
+     - 4
+   * - ``m_axi_bresp_i``
+     - in
+     - 2
+   * - ``m_axi_arvalid_o``, ``m_axi_arready_i``
+     - out, in
+     - 1
+   * - ``m_axi_arid_o``
+     - out
+     - 4
+   * - ``m_axi_araddr_o``
+     - out
+     - 32
+   * - ``m_axi_arlen_o``
+     - out
+     - 8
+   * - ``m_axi_arsize_o``
+     - out
+     - 3
+   * - ``m_axi_arburst_o``
+     - out
+     - 2
+   * - ``m_axi_rvalid_i``, ``m_axi_rready_o``
+     - in, out
+     - 1
+   * - ``m_axi_rid_i``
+     - in
+     - 4
+   * - ``m_axi_rdata_i``
+     - in
+     - 128
+   * - ``m_axi_rresp_i``
+     - in
+     - 2
+   * - ``m_axi_rlast_i``
+     - in
+     - 1
+
+2. Registers
+============
+
+Reset values are given in hexadecimal. RW1C bits clear where a one is written.
+
+.. list-table:: Register map
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 47444246
+     - block identifier
+   * - 0x004
+     - VERSION
+     - RO
+     - 00010000
+     - [31:16] major, [15:0] minor
+   * - 0x008
+     - CTRL
+     - RW
+     - 0
+     - [0] ENABLE request, [1] PRESET_ARM (self-clearing), [2] CNT_CLEAR (reads 0)
+   * - 0x00C
+     - STATUS
+     - RO
+     - 0
+     - [0] ENABLED, [1] READY, [2] CMD_BUSY, [3] COMMIT_PENDING, [4] ACTIVE_BANK,
+       [5] ACQUIRED, [6] PRESET_PENDING
+   * - 0x010
+     - RING_BASE
+     - RW
+     - 0
+     - [31:5] ring base address, [4:0] read as zero
+   * - 0x014
+     - RING_SIZE
+     - RW
+     - 0
+     - [15:0] number of descriptors, 0 stops the ring
+   * - 0x018
+     - RING_PROD
+     - RW
+     - 0
+     - [15:0] producer index
+   * - 0x01C
+     - RING_CONS
+     - RO
+     - 0
+     - [15:0] consumer index
+   * - 0x020
+     - IRQ_STATUS
+     - RW1C
+     - 0
+     - interrupt causes, table below
+   * - 0x024
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - one enable per cause
+   * - 0x028
+     - FRAME_COUNT
+     - RO
+     - 0
+     - frame number of the current frame
+   * - 0x02C
+     - FRAME_PRESET
+     - RW
+     - 0
+     - frame number taken at the next strobe when PRESET_ARM is set
+   * - 0x030
+     - COMMIT_STATUS
+     - RO
+     - 0
+     - [7:0] status of the last commit, [8] pending, [9] pending bank
+   * - 0x034
+     - COMMIT_FRAME
+     - RO
+     - 0
+     - frame of the pending or last commit
+   * - 0x038
+     - CHAIN
+     - RO
+     - 00000012
+     - [2:0] position, [7:4] length, [9:8] role, [24:16] cascade offset
+   * - 0x03C
+     - HOP_LATENCY
+     - RW
+     - 0
+     - [8:0] cycles per cascade hop
+   * - 0x040
+     - FFT_A_SCALE
+     - RW
+     - FF
+     - [7:0] stage shifts of the analysis FFT
+   * - 0x044
+     - FFT_S_SCALE
+     - RW
+     - 007
+     - [10:0] stage shifts of the inverse FFT
+   * - 0x048
+     - LANE_ENABLE
+     - RW
+     - FFFF
+     - [15:0] element lane enables
+   * - 0x04C
+     - ECC_INJECT
+     - RW
+     - 0
+     - [5:0] bit A, [13:8] bit B, [16] flip A, [17] flip B, [20] weights,
+       [21] maps, [22] shadow
+   * - 0x050
+     - BANK_VALID
+     - RO
+     - 3
+     - [1:0] bank holds a complete weight load
+   * - 0x054
+     - WGT_ERR_LOG
+     - RW
+     - 0
+     - [11:0] slot, [15:12] element, [16] bank, [31] valid; a write clears
+   * - 0x058
+     - MAP_ERR_LOG
+     - RW
+     - 0
+     - [11:0] slot, [16] bank, [31] valid; a write clears
+   * - 0x05C
+     - RING_ERR_ADDR
+     - RO
+     - 0
+     - address of the last descriptor whose fetch or write-back failed
+   * - 0x080 + 4e
+     - ELEM_GAIN[e]
+     - RW
+     - 00004000
+     - [15:0] I, [31:16] Q, 14 fraction bits
+   * - 0x0C0 + 4e
+     - ELEM_DELAY[e]
+     - RW
+     - 0
+     - [6:0] delay in samples, 0 to 64
+   * - 0x100 + 4i
+     - COUNTER[i]
+     - RO
+     - 0
+     - counter ``i`` of section 2.3
+
+2.1 Control and status
+----------------------
+
+ENABLE is a request. ENABLED follows it once no command accepted under the
+disabled rules is still executing, and clears at once when ENABLE is cleared.
+While ENABLED is set the ingress waits for the next frame strobe on every
+enabled lane, then runs, and ACQUIRED shows that it runs. READY is set when
+the reset-time sweep of the weight and map banks has finished. No descriptor
+is fetched before READY.
+
+PRESET_ARM takes FRAME_PRESET as the number of the frame that starts at the
+next strobe, then clears with PRESET_PENDING. Otherwise FRAME_COUNT increments
+at every strobe while ACQUIRED is set, and holds while it is clear.
+
+A write of RING_BASE or RING_SIZE resets RING_PROD and RING_CONS to zero. Such
+a write while CMD_BUSY is set returns SLVERR and is ignored. ELEM_DELAY values
+above 64 return SLVERR and are ignored.
+
+CNT_CLEAR clears every counter in one cycle. An event in that cycle is lost.
+
+2.2 Interrupts
+--------------
+
+.. list-table:: Interrupt causes
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - CMD_DONE
+     - a descriptor's status is written back
+   * - 1
+     - CMD_ERROR
+     - a descriptor completes with a status other than OK
+   * - 2
+     - COMMIT_DONE
+     - a commit is applied
+   * - 3
+     - COMMIT_CANCEL
+     - a pending commit is cancelled
+   * - 4
+     - WGT_DED
+     - an uncorrectable weight word is read
+   * - 5
+     - MAP_DED
+     - an uncorrectable map word is read
+   * - 6
+     - RING_ERROR
+     - a descriptor fetch or status write-back fails
+   * - 7
+     - CASC_ERROR
+     - the cascade counts a tag, bank, beat or skew error
+   * - 8
+     - FEED_DROP
+     - a feeder sample is dropped
+
+2.3 Counters
+------------
+
+Counters 0 to 15 are the clip counters of elements 0 to 15. The others follow.
+
+.. list-table:: Counters
+   :header-rows: 1
+
+   * - Index
+     - Counts
+   * - 16
+     - ingress gain saturations
+   * - 17
+     - lane misalignments
+   * - 18
+     - element FIFO overflows
+   * - 19
+     - analysis filter saturations
+   * - 20
+     - analysis FFT saturations
+   * - 21
+     - beamformer saturations
+   * - 22, 23
+     - weight words corrected, uncorrectable
+   * - 24, 25
+     - map words corrected, uncorrectable
+   * - 26
+     - cascade saturations
+   * - 27
+     - cascade tag errors
+   * - 28
+     - cascade bank mismatches
+   * - 29
+     - cascade beat-count errors
+   * - 30
+     - upstream skew FIFO overflows
+   * - 31
+     - local beats sent without upstream
+   * - 32
+     - steps dropped at the cascade output
+   * - 33
+     - degraded steps
+   * - 34
+     - switch gain saturations
+   * - 35
+     - inverse FFT saturations
+   * - 36
+     - synthesis output saturations
+   * - 37
+     - feeder samples dropped
+   * - 38
+     - refused commands
+   * - 39
+     - late commits
+   * - 40
+     - cancelled commits
+   * - 41
+     - missed swap announcements
+   * - 42, 43
+     - slot shadow words corrected, uncorrectable
+
+3. Command ring
+===============
+
+3.1 Ring
+--------
+
+Software writes 32-byte descriptors into a ring of RING_SIZE entries at
+RING_BASE and advances RING_PROD. The chip fetches the descriptor at
+RING_CONS while RING_CONS differs from RING_PROD, executes it, writes its
+status word back, advances RING_CONS (wrapping from RING_SIZE - 1 to 0) and
+sets CMD_DONE. Commands execute one at a time in ring order. A descriptor
+whose fetch returns a bus error gets status RING_ERROR written back where
+possible, and the ring moves on.
+
+3.2 Descriptor
+--------------
+
+A descriptor is eight 32-bit words, little endian. Word 0 holds the opcode in
+[7:0]. Word 7 is the status word. Software writes it as zero. The chip writes
+the status code into [7:0] and a detail value into [31:16]. Unused words and
+bits must be zero, or the command is refused with BAD_FIELD.
+
+.. list-table:: Commands
+   :header-rows: 1
+
+   * - Opcode
+     - Command
+     - Word 1
+     - Word 2
+     - Word 3
+     - Word 4
+     - Word 5
+     - Word 6
+   * - 0x01
+     - chain
+     - [2:0] position
+     - [3:0] length, 1 to 7
+     - [1:0] role: 0 head, 1 mid, 2 tail
+     -
+     -
+     -
+   * - 0x02
+     - pfb load
+     - [0] side: 0 user, 1 feeder
+     - table address, 16-byte aligned
+     -
+     -
+     -
+     -
+   * - 0x03
+     - wload
+     - [0] bank
+     - [11:0] first slot
+     - [12:0] slot count, 1 to 2,304
+     - table address, 16-byte aligned
+     -
+     -
+   * - 0x04
+     - map
+     - [0] bank
+     - [11:0] slot
+     - [7:0] user sub-channel
+     - [10:0] feeder bin
+     - [15:0] gain
+     - [0] valid
+   * - 0x05
+     - commit
+     - [0] bank
+     - frame number
+     -
+     -
+     -
+     -
+   * - 0x06
+     - mon
+     - [11:0] first slot
+     - [7:0] sub-channel
+     - [15:0] frames
+     - result address
+     -
+     -
+   * - 0x07
+     - stats
+     - result address
+     - [0] clear after snapshot
+     -
+     -
+     -
+     -
+
+The detail field of a wload holds the number of slots written. The detail of a
+refused map holds the slot that owns the requested bin when it is known.
+
+3.3 Status codes
+----------------
+
+.. list-table:: Status codes
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0x00
+     - PENDING
+     - written by software, not yet executed
+   * - 0x01
+     - OK
+     - executed
+   * - 0x02
+     - BAD_OPCODE
+     - unknown opcode
+   * - 0x03
+     - BAD_FIELD
+     - a field is out of range, a reserved bit is set, or the chain fields
+       disagree
+   * - 0x04
+     - ENABLED
+     - chain or pfb load while the datapath is enabled
+   * - 0x05
+     - BANK_BUSY
+     - wload or map to the active or a sealed bank while enabled
+   * - 0x06
+     - BIN_OWNED
+     - map to a feeder bin that another slot of the bank owns
+   * - 0x07
+     - BUS_ERROR
+     - a table read returned SLVERR or DECERR, partial load
+   * - 0x08
+     - COMMIT_BUSY
+     - commit while another commit is pending
+   * - 0x09
+     - BANK_ACTIVE
+     - commit to the bank already active
+   * - 0x0A
+     - LATE
+     - commit too late for its frame
+   * - 0x0B
+     - BANK_INVALID
+     - commit to a bank whose last weight load failed
+   * - 0x0C
+     - SHADOW_ECC
+     - map whose slot shadow word is uncorrectable
+   * - 0x0D
+     - UNSUPPORTED
+     - command not available in this release
+   * - 0x0E
+     - RING_ERROR
+     - the descriptor fetch failed
+
+3.4 Command rules
+-----------------
+
+chain is accepted only while the datapath is disabled. Position 0 with length
+1 must have the tail role. Otherwise position 0 is the head, position
+``length - 1`` the tail and every other position mid. The cascade offset is
+``position * HOP_LATENCY`` and must not exceed 320 cycles. Until the first
+chain, the chip is position 0 of 1 with the tail role.
+
+pfb load is accepted only while the datapath is disabled. It reads 3,072
+(user) or 24,576 (feeder) 32-bit words, each holding one coefficient in
+[17:0]. Bits [31:18] are ignored.
+
+wload reads 64 bytes per slot, 16 words of ``{Q[15:0], I[15:0]}`` for elements
+0 to 15, encodes each with the weight code and writes the named bank. A bus
+error stops the load, reports BUS_ERROR with the slots written, and marks the
+bank invalid in BANK_VALID. The bank becomes valid again when a later wload to
+it succeeds over a range that covers every slot from the first slot of the
+failed load to the end of its range.
+
+map writes the slot's map word and keeps the feeder bin assignment of each
+bank one to one. Slots 2,048 to 2,303 are monitor slots. Their bin and gain
+are stored but own no bin. For a traffic slot, gdb_cmd reads the slot's shadow
+word. If the requested bin belongs to another slot, the map is refused with
+BIN_OWNED. Otherwise the old bin is released, the new bin is claimed when the
+valid bit is set, and the map word, shadow word and switch bin table are
+written together. An uncorrectable shadow word refuses the map with
+SHADOW_ECC.
+
+commit while the datapath is disabled takes effect at once: the named bank
+becomes active and COMMIT_DONE is raised. It is refused with BANK_ACTIVE if the
+bank is already active and with BANK_INVALID if the bank is marked invalid.
+While the datapath is enabled, commit is refused with UNSUPPORTED in this
+release.
+
+mon and stats are refused with UNSUPPORTED in this release.
+
+4. Cascade tag
+==============
+
+The cascade TUSER is 39 bits.
+
+.. list-table:: Cascade TUSER
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [15:0]
+     - frame
+     - frame number, low 16 bits
+   * - [23:16]
+     - step
+     - step number, 0 to 255
+   * - [34:24]
+     - beat
+     - beat number, 0 to 1,151
+   * - [35]
+     - bank
+     - weight and map bank used for the step
+   * - [36]
+     - swap
+     - swap announcement
+   * - [37]
+     - swap_bank
+     - bank announced by the swap flag
+   * - [38]
+     - degraded
+     - the beat lacks an upstream contribution somewhere in the chain
+
+A step always carries 1,152 beats in slot order, active slots or not.
+
+5. Step timing
+==============
+
+When every lane delivers a sample each ten cycles, the head's first beat of a
+step leaves the cascade output ``LatStepOut`` cycles (gdb_pkg) after the last
+lane's sample 127 of that step is accepted. A tile at position ``p`` starts
+its beamformer ``p * HOP_LATENCY`` cycles later than the head would. Either
+cascade stream may lead the other by up to 64 beats.
+
+6. Internal interfaces
+======================
+
+Every unit interface is a valid-qualified stream of a gdb_pkg type with no
+ready. The receiving unit takes every valid beat.
+
+.. list-table:: Unit interfaces
+   :header-rows: 1
+
+   * - From
+     - To
+     - Type
+     - Rate and order
+   * - gdb_ingress
+     - gdb_pfb_a
+     - ``gdb_vec_t``
+     - one vector per at least 10 cycles, samples in order
+   * - gdb_pfb_a
+     - gdb_fft_a
+     - ``gdb_lane4_t``
+     - 1,024 consecutive cycles per step, element index 0 to 3 outer, branch
+       ``r`` 0 to 255 inner, lane ``g`` holds element ``4g + elem``
+   * - gdb_fft_a
+     - gdb_ctrn
+     - ``gdb_lane4_t``
+     - same order as the input, ``index`` is the output position ``i``, bin
+       ``bitrev8(i)``, corrected
+   * - gdb_ctrn
+     - gdb_bfm
+     - ``gdb_ctrn_rdy_t`` pulse, ``gdb_ctrn_rd_t`` request, ``gdb_ctrn_data_t``
+     - one pulse when a step's half is complete, read data ``CtrnRdLat``
+       cycles after the request
+   * - gdb_bfm
+     - gdb_csc
+     - ``gdb_beat_t``
+     - 1,152 consecutive cycles per step, beat 0 to 1,151
+   * - gdb_csc
+     - gdb_sw
+     - ``gdb_beat_t``
+     - tail only, beats in order, one per cycle at most
+   * - gdb_sw
+     - gdb_fft_s
+     - ``gdb_pair_t``
+     - 1,024 consecutive cycles per step, ``index`` ``c``, bins
+       ``bitrev10(c)`` and ``bitrev10(c) + 1024``
+   * - gdb_fft_s
+     - gdb_pfb_s
+     - ``gdb_pair_t``
+     - 1,024 cycles per step, ``index`` ``n``, samples ``n`` and ``n + 1024``
+   * - gdb_cmd
+     - units
+     - ``gdb_cfg_t``, ``gdb_tbl_wr_t``
+     - configuration levels and one table write per cycle at most
+   * - units
+     - gdb_cmd
+     - event structs, ``gdb_ded_log_t``
+     - one increment set per cycle
+
+6.1 Table port
+--------------
+
+.. list-table:: Table port targets
+   :header-rows: 1
+
+   * - Target
+     - Address
+     - Select
+     - Data
+   * - TblPfbA
+     - coefficient index 0 to 3,071
+     - unused
+     - [17:0]
+   * - TblPfbS
+     - coefficient index 0 to 24,575
+     - unused
+     - [17:0]
+   * - TblWgt
+     - slot
+     - element
+     - [38:0] weight code word
+   * - TblMap
+     - slot
+     - unused
+     - [42:0] map code word
+   * - TblBin
+     - feeder bin
+     - unused
+     - [0] valid, [1] lane (owner slot parity)
+
+With ``sweep`` set the write goes to word address ``addr`` (slot / 2) of every
+weight RAM and every map RAM, in both banks and both pipes, with zero data.
+The bin tables are cleared by reset.
+
+7. Requests that meet
+=====================
+
+.. list-table:: Outcome where requests meet on one resource
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Two pipes read one sub-channel in a cycle
+     - both get the vector, from separate read copies
+   * - A table write to the standby bank while the beamformer reads
+     - no interaction, the banks are separate RAMs
+   * - A map whose bin another slot owns
+     - refused with BIN_OWNED, nothing is written
+   * - A map of a slot to the bin it already owns
+     - accepted, the bin stays claimed
+   * - Register writes while the ring runs
+     - take effect at once, except gain and delay (next frame strobe), the FFT
+       schedules (next step at the unit) and HOP_LATENCY (read by chain only)
+   * - ENABLE set while a command accepted under the disabled rules runs
+     - ENABLED rises when that command has finished
+   * - A commit in the cycle of a decision point
+     - late (enabled commits are refused in this release)
+   * - A wload and the scrubber on one word
+     - the scrubber's write-back of a word that a table write reached after
+       the scrubber read it is dropped (the scrubber is not in this release)
+   * - CNT_CLEAR in the cycle of a counted event
+     - the event is lost

@@ -1,0 +1,9 @@
++incdir+${GDB_ROOT}/rtl/common
+${GDB_ROOT}/rtl/gdb_pkg.sv
+${GDB_ROOT}/rtl/common/gdb_secded_pkg.sv
+${GDB_ROOT}/rtl/common/gdb_rst_sync.sv
+${GDB_ROOT}/rtl/common/gdb_ram_sp.sv
+${GDB_ROOT}/rtl/common/gdb_ram_1r1w.sv
+${GDB_ROOT}/rtl/common/gdb_fifo.sv
+${GDB_ROOT}/rtl/common/gdb_secded_enc.sv
+${GDB_ROOT}/rtl/common/gdb_secded_dec.sv

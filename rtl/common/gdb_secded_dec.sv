@@ -1,0 +1,39 @@
+// -----------------------------------------------------------------------------
+// gdb_secded_dec.sv : Hsiao SECDED decoder
+// -----------------------------------------------------------------------------
+
+module gdb_secded_dec #(
+    parameter int unsigned DataW = 32,
+    localparam int unsigned CodeW = DataW + gdb_secded_pkg::ChkW
+) (
+    input  logic [CodeW-1:0] code_i,
+    output logic [DataW-1:0] data_o,
+    output logic             sec_o,
+    output logic             ded_o
+);
+
+  import gdb_secded_pkg::*;
+
+  logic [ChkW-1:0]  syndrome;
+  logic [DataW-1:0] flip;
+
+  always_comb begin
+    syndrome = code_i[CodeW-1:DataW];
+    for (int unsigned d = 0; d < DataW; d++) begin
+      if (code_i[d]) begin
+        syndrome ^= column(d);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned d = 0; d < DataW; d++) begin
+      flip[d] = (syndrome == column(d));
+    end
+  end
+
+  assign data_o = code_i[DataW-1:0] ^ flip;
+  assign sec_o  = (|flip) || ($countones(syndrome) == 1);
+  assign ded_o  = (syndrome != '0) && !sec_o;
+
+endmodule

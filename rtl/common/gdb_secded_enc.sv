@@ -1,0 +1,28 @@
+// -----------------------------------------------------------------------------
+// gdb_secded_enc.sv : Hsiao SECDED encoder
+// -----------------------------------------------------------------------------
+
+module gdb_secded_enc #(
+    parameter int unsigned DataW = 32,
+    localparam int unsigned CodeW = DataW + gdb_secded_pkg::ChkW
+) (
+    input  logic [DataW-1:0] data_i,
+    output logic [CodeW-1:0] code_o
+);
+
+  import gdb_secded_pkg::*;
+
+  logic [ChkW-1:0] check;
+
+  always_comb begin
+    check = '0;
+    for (int unsigned d = 0; d < DataW; d++) begin
+      if (data_i[d]) begin
+        check ^= column(d);
+      end
+    end
+  end
+
+  assign code_o = {check, data_i};
+
+endmodule

@@ -1,0 +1,27 @@
+// -----------------------------------------------------------------------------
+// gdb_secded_pkg.sv : Hsiao code columns for the SECDED codes
+// -----------------------------------------------------------------------------
+
+package gdb_secded_pkg;
+
+  localparam int unsigned ChkW = 7;
+  localparam int unsigned MaxDataW = 56;
+
+  // Data columns: weight-3 values ascending, then weight-5 values ascending
+  function automatic logic [ChkW-1:0] column(input int unsigned bit_index);
+    int unsigned found;
+    found = 0;
+    column = '0;
+    for (int weight = 3; weight <= 5; weight += 2) begin
+      for (int value = 0; value < (1 << ChkW); value++) begin
+        if ($countones(value[ChkW-1:0]) == weight) begin
+          if (found == bit_index) begin
+            column = value[ChkW-1:0];
+          end
+          found++;
+        end
+      end
+    end
+  endfunction
+
+endpackage

@@ -1,0 +1,408 @@
+// -----------------------------------------------------------------------------
+// gdb_pkg.sv : dimensions, widths, tags and shared types
+// -----------------------------------------------------------------------------
+
+package gdb_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Dimensions
+  // ---------------------------------------------------------------------------
+  localparam int unsigned NumElem = 16;
+  localparam int unsigned NumGroups = 4;
+  localparam int unsigned ElemPerGroup = NumElem / NumGroups;
+  localparam int unsigned NumPipes = 2;
+  localparam int unsigned NumSlots = 2304;
+  localparam int unsigned NumTraffic = 2048;
+  localparam int unsigned NumBeats = NumSlots / NumPipes;
+  localparam int unsigned NumTrafficBeats = NumTraffic / NumPipes;
+
+  localparam int unsigned CyclesPerSample = 10;
+  localparam int unsigned SamplesPerStep = 128;
+  localparam int unsigned StepCycles = CyclesPerSample * SamplesPerStep;
+  localparam int unsigned StepsPerFrame = 256;
+
+  localparam int unsigned UserK = 256;
+  localparam int unsigned UserM = 128;
+  localparam int unsigned UserTaps = 12;
+  localparam int unsigned UserCoefs = UserK * UserTaps;
+  localparam int unsigned PfbABanks = 26;
+
+  localparam int unsigned FeedK = 2048;
+  localparam int unsigned FeedHop = 1024;
+  localparam int unsigned FeedTaps = 12;
+  localparam int unsigned FeedProducts = FeedTaps * FeedK / FeedHop;
+  localparam int unsigned FeedCoefs = FeedK * FeedTaps;
+  localparam int unsigned PfbSTransforms = 26;
+  localparam int unsigned FeedFifoDepth = 512;
+
+  localparam int unsigned FftAStages = 8;
+  localparam int unsigned FftSStages = 11;
+
+  localparam int unsigned MaxDelay = 64;
+  localparam int unsigned MaxTiles = 7;
+  localparam int unsigned SkewDepth = 64;
+  localparam int unsigned MaxOffset = 320;
+
+  // ---------------------------------------------------------------------------
+  // Widths
+  // ---------------------------------------------------------------------------
+  localparam int unsigned ElemInW = 14;
+  localparam int unsigned IngW = 16;
+  localparam int unsigned GainW = 16;
+  localparam int unsigned DelayW = 7;
+  localparam int unsigned AnaW = 18;
+  localparam int unsigned CoefW = 18;
+  localparam int unsigned TwW = 18;
+  localparam int unsigned WgtW = 16;
+  localparam int unsigned WgtDataW = 2 * WgtW;
+  localparam int unsigned WgtCodeW = 39;
+  localparam int unsigned MapDataW = 36;
+  localparam int unsigned MapCodeW = 43;
+  localparam int unsigned ShadowDataW = 32;
+  localparam int unsigned ShadowCodeW = 39;
+  localparam int unsigned CascW = 24;
+  localparam int unsigned SynW = 18;
+  localparam int unsigned FeedW = 16;
+  localparam int unsigned FrameW = 32;
+  localparam int unsigned CascFrameW = 16;
+  localparam int unsigned StepW = 8;
+  localparam int unsigned SampleW = 7;
+  localparam int unsigned BeatW = 11;
+  localparam int unsigned SlotW = 12;
+  localparam int unsigned SubW = 8;
+  localparam int unsigned BinW = 11;
+  localparam int unsigned OffsetW = 9;
+  localparam int unsigned CntW = 32;
+
+  // ---------------------------------------------------------------------------
+  // Fixed scaling points (right shifts with convergent rounding)
+  // ---------------------------------------------------------------------------
+  localparam int unsigned IngShift = 12;
+  localparam int unsigned PfbAShift = 17;
+  localparam int unsigned TwFrac = 16;
+  localparam int unsigned BfmShift = 15;
+  localparam int unsigned SwShift = 18;
+  localparam int unsigned PfbSShift = 18;
+
+  // ---------------------------------------------------------------------------
+  // Fixed latencies between units
+  // ---------------------------------------------------------------------------
+  localparam int unsigned CtrnRdLat = 2;
+
+  // Last sample 127 of a step at the element port to the head's first beat
+  localparam int unsigned LatStepOut = 2600;
+
+  // ---------------------------------------------------------------------------
+  // Bus widths
+  // ---------------------------------------------------------------------------
+  localparam int unsigned AxiAddrW = 32;
+  localparam int unsigned AxiDataW = 128;
+  localparam int unsigned AxiStrbW = AxiDataW / 8;
+  localparam int unsigned AxiIdW = 4;
+  localparam int unsigned AxilAddrW = 12;
+  localparam int unsigned AxilDataW = 32;
+  localparam int unsigned ElemTdataW = 32;
+  localparam int unsigned CascTdataW = 4 * CascW;
+  localparam int unsigned FeedTdataW = 2 * FeedW;
+  localparam int unsigned FeedTuserW = 16;
+
+  // ---------------------------------------------------------------------------
+  // Complex samples
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic signed [ElemInW-1:0] q;
+    logic signed [ElemInW-1:0] i;
+  } cplx14_t;
+
+  typedef struct packed {
+    logic signed [IngW-1:0] q;
+    logic signed [IngW-1:0] i;
+  } cplx16_t;
+
+  typedef struct packed {
+    logic signed [AnaW-1:0] q;
+    logic signed [AnaW-1:0] i;
+  } cplx18_t;
+
+  typedef struct packed {
+    logic signed [CascW-1:0] q;
+    logic signed [CascW-1:0] i;
+  } cplx24_t;
+
+  // ---------------------------------------------------------------------------
+  // Enumerations
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    RoleHead = 2'd0,
+    RoleMid  = 2'd1,
+    RoleTail = 2'd2
+  } gdb_role_e;
+
+  typedef enum logic [7:0] {
+    OpChain   = 8'h01,
+    OpPfbLoad = 8'h02,
+    OpWload   = 8'h03,
+    OpMap     = 8'h04,
+    OpCommit  = 8'h05,
+    OpMon     = 8'h06,
+    OpStats   = 8'h07
+  } gdb_op_e;
+
+  typedef enum logic [7:0] {
+    StPending     = 8'h00,
+    StOk          = 8'h01,
+    StBadOpcode   = 8'h02,
+    StBadField    = 8'h03,
+    StEnabled     = 8'h04,
+    StBankBusy    = 8'h05,
+    StBinOwned    = 8'h06,
+    StBusError    = 8'h07,
+    StCommitBusy  = 8'h08,
+    StBankActive  = 8'h09,
+    StLate        = 8'h0A,
+    StBankInvalid = 8'h0B,
+    StShadowEcc   = 8'h0C,
+    StUnsupported = 8'h0D,
+    StRingError   = 8'h0E
+  } gdb_status_e;
+
+  typedef enum logic [2:0] {
+    TblPfbA = 3'd0,
+    TblPfbS = 3'd1,
+    TblWgt  = 3'd2,
+    TblMap  = 3'd3,
+    TblBin  = 3'd4
+  } gdb_tbl_target_e;
+
+  // ---------------------------------------------------------------------------
+  // Tags
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [FrameW-1:0]  frame;
+    logic [StepW-1:0]   step;
+    logic [SampleW-1:0] sample;
+  } gdb_vtag_t;
+
+  // start marks the first step of an acquisition
+  typedef struct packed {
+    logic              start;
+    logic [FrameW-1:0] frame;
+    logic [StepW-1:0]  step;
+  } gdb_stag_t;
+
+  // Cascade TUSER, frame in the low bits
+  typedef struct packed {
+    logic                  degraded;
+    logic                  swap_bank;
+    logic                  swap;
+    logic                  bank;
+    logic [BeatW-1:0]      beat;
+    logic [StepW-1:0]      step;
+    logic [CascFrameW-1:0] frame;
+  } gdb_ctag_t;
+
+  localparam int unsigned CascTuserW = $bits(gdb_ctag_t);
+
+  // ---------------------------------------------------------------------------
+  // Map entry and beats
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic              valid;
+    logic [SubW-1:0]   user_sub;
+    logic [BinW-1:0]   bin;
+    logic [GainW-1:0]  gain;
+  } gdb_map_t;
+
+  // Slot-bin shadow word held by gdb_cmd, padded to the weight code's data width
+  typedef struct packed {
+    logic [ShadowDataW-BinW-2:0] pad;
+    logic                        valid;
+    logic [BinW-1:0]             bin;
+  } gdb_shadow_t;
+
+  // One cascade beat: index 0 is the even slot, index 1 the odd slot
+  typedef struct packed {
+    logic                        start;
+    gdb_ctag_t                   tag;
+    gdb_map_t [NumPipes-1:0]     map;
+    cplx24_t [NumPipes-1:0]      data;
+  } gdb_beat_t;
+
+  // ---------------------------------------------------------------------------
+  // Streams between units
+  // ---------------------------------------------------------------------------
+  // start marks sample 0 of the first step of an acquisition
+  typedef struct packed {
+    logic                    start;
+    gdb_vtag_t               tag;
+    cplx16_t [NumElem-1:0]   data;
+  } gdb_vec_t;
+
+  typedef struct packed {
+    gdb_stag_t                 tag;
+    logic [1:0]                elem;
+    logic [StepW-1:0]          index;
+    cplx18_t [NumGroups-1:0]   data;
+  } gdb_lane4_t;
+
+  typedef struct packed {
+    logic                   half;
+    gdb_stag_t              tag;
+  } gdb_ctrn_rdy_t;
+
+  typedef struct packed {
+    logic                              half;
+    logic [NumPipes-1:0][SubW-1:0]     sub;
+  } gdb_ctrn_rd_t;
+
+  typedef cplx18_t [NumPipes-1:0][NumElem-1:0] gdb_ctrn_data_t;
+
+  typedef struct packed {
+    gdb_stag_t          tag;
+    logic [9:0]         index;
+    cplx18_t [1:0]      data;
+  } gdb_pair_t;
+
+  // ---------------------------------------------------------------------------
+  // Configuration from gdb_cmd
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic                              enable;
+    logic [NumElem-1:0]                lane_en;
+    cplx16_t [NumElem-1:0]             gain;
+    logic [NumElem-1:0][DelayW-1:0]    delay;
+    logic                              preset_valid;
+    logic [FrameW-1:0]                 preset_frame;
+    logic [FftAStages-1:0]             fft_a_scale;
+    logic [FftSStages-1:0]             fft_s_scale;
+    gdb_role_e                         role;
+    logic [2:0]                        position;
+    logic [3:0]                        length;
+    logic [OffsetW-1:0]                offset;
+    logic                              active_bank;
+  } gdb_cfg_t;
+
+  // ---------------------------------------------------------------------------
+  // Table port from gdb_cmd
+  // ---------------------------------------------------------------------------
+  localparam int unsigned TblAddrW = 15;
+  localparam int unsigned TblSelW = 5;
+  localparam int unsigned TblDataW = MapCodeW;
+
+  typedef struct packed {
+    logic                  valid;
+    gdb_tbl_target_e       target;
+    logic                  bank;
+    logic                  sweep;
+    logic [TblAddrW-1:0]   addr;
+    logic [TblSelW-1:0]    sel;
+    logic [TblDataW-1:0]   data;
+  } gdb_tbl_wr_t;
+
+  // ---------------------------------------------------------------------------
+  // Event increments toward the counter bank
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [NumElem-1:0] clip;
+    logic [2:0]         gain_sat;
+    logic               misalign;
+    logic               overflow;
+  } gdb_ing_evt_t;
+
+  typedef struct packed {
+    logic [3:0] sat;
+  } gdb_pfba_evt_t;
+
+  typedef struct packed {
+    logic [6:0] sat;
+  } gdb_ffta_evt_t;
+
+  typedef struct packed {
+    logic [2:0]          sat;
+    logic [5:0]          wgt_sec;
+    logic [5:0]          wgt_ded;
+    logic [1:0]          map_sec;
+    logic [1:0]          map_ded;
+  } gdb_bfm_evt_t;
+
+  // First uncorrectable error of a cycle, for the location logs
+  typedef struct packed {
+    logic                valid;
+    logic                is_map;
+    logic                bank;
+    logic [SlotW-1:0]    slot;
+    logic [3:0]          elem;
+  } gdb_ded_log_t;
+
+  typedef struct packed {
+    logic [2:0] sat;
+    logic       tag_err;
+    logic       bank_err;
+    logic       beat_err;
+    logic       skew_ovf;
+    logic       local_alone;
+    logic       step_drop;
+    logic       degraded_step;
+  } gdb_csc_evt_t;
+
+  typedef struct packed {
+    logic [2:0] sat;
+  } gdb_sw_evt_t;
+
+  typedef struct packed {
+    logic [6:0] sat;
+  } gdb_ffts_evt_t;
+
+  typedef struct packed {
+    logic [1:0] sat;
+    logic       drop;
+  } gdb_pfbs_evt_t;
+
+  // ---------------------------------------------------------------------------
+  // Counter indices (register map and stats block order)
+  // ---------------------------------------------------------------------------
+  typedef enum logic [5:0] {
+    CntIngGainSat   = 6'd16,
+    CntIngMisalign  = 6'd17,
+    CntIngOverflow  = 6'd18,
+    CntPfbASat      = 6'd19,
+    CntFftASat      = 6'd20,
+    CntBfmSat       = 6'd21,
+    CntWgtSec       = 6'd22,
+    CntWgtDed       = 6'd23,
+    CntMapSec       = 6'd24,
+    CntMapDed       = 6'd25,
+    CntCscSat       = 6'd26,
+    CntCscTagErr    = 6'd27,
+    CntCscBankErr   = 6'd28,
+    CntCscBeatErr   = 6'd29,
+    CntCscSkewOvf   = 6'd30,
+    CntCscAlone     = 6'd31,
+    CntCscStepDrop  = 6'd32,
+    CntCscDegraded  = 6'd33,
+    CntSwSat        = 6'd34,
+    CntFftSSat      = 6'd35,
+    CntPfbSSat      = 6'd36,
+    CntFeedDrop     = 6'd37,
+    CntCmdRefused   = 6'd38,
+    CntCmdLate      = 6'd39,
+    CntCmdCancelled = 6'd40,
+    CntCmdMissed    = 6'd41,
+    CntShadowSec    = 6'd42,
+    CntShadowDed    = 6'd43
+  } gdb_cnt_e;
+
+  localparam int unsigned NumCounters = 44;
+
+  // ---------------------------------------------------------------------------
+  // Arithmetic helpers for constants
+  // ---------------------------------------------------------------------------
+  function automatic logic [7:0] bitrev8(input logic [7:0] value);
+    for (int b = 0; b < 8; b++) bitrev8[b] = value[7-b];
+  endfunction
+
+  function automatic logic [9:0] bitrev10(input logic [9:0] value);
+    for (int b = 0; b < 10; b++) bitrev10[b] = value[9-b];
+  endfunction
+
+endpackage
