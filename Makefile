@@ -5,6 +5,9 @@
 export GDB_ROOT := $(CURDIR)
 BUILD     ?= $(CURDIR)/build
 VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+PYTHON    ?= $(BUILD)/venv/bin/python3
 SEED      ?= 1
 
 VSIM_FLAGS := --binary --timing --assert -Wno-lint -Wno-style -Wno-fatal \
@@ -13,13 +16,43 @@ VSIM_FLAGS := --binary --timing --assert -Wno-lint -Wno-style -Wno-fatal \
 VRUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 UNIT_TESTS :=
+TOP_TESTS  :=
 
-.PHONY: all lint test elab clean
+.PHONY: all lint test elab venv clean
 all: lint test elab
 
 -include dv/unit/*/unit.mk
 -include dv/tb/top.mk
 
+# -----------------------------------------------------------------------------
+# Python environment for the models
+# -----------------------------------------------------------------------------
+venv: $(BUILD)/venv/.done
+
+$(BUILD)/venv/.done:
+	python3 -m venv $(BUILD)/venv
+	$(BUILD)/venv/bin/pip install --quiet numpy scipy
+	touch $@
+
+# -----------------------------------------------------------------------------
+# Lint: Verilator -Wall and slang on the shipped build
+# -----------------------------------------------------------------------------
+lint:
+	$(VERILATOR) --lint-only -Wall rtl/lint/verilator.vlt -f rtl/gdb_top.f \
+	  --top-module gdb_top
+	$(SLANG) -f rtl/gdb_top.f --top gdb_top -Weverything -Wno-unused \
+	  --error-limit 50
+
+# -----------------------------------------------------------------------------
+# Elaboration checks in Yosys
+# -----------------------------------------------------------------------------
+elab:
+	mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
 test: $(UNIT_TESTS) $(TOP_TESTS)
 
 clean:

@@ -241,10 +241,10 @@ bits) gives ``v = S(c * G, 18, 18)`` on I and Q, a real gain.
 --------
 
 A feeder bin that no traffic slot of the step's bank owns (bin table entry
-invalid) is zero. A bin whose owner slot did not write it in the step, because
-its map word had a double-bit error, repeats the value last written to it in an
-earlier step of the same step parity since the acquisition started, or zero if
-there is none. The switch buffer is cleared at every acquisition start.
+invalid) is zero. A bin whose owner slot wrote nothing in the step, because
+its map word had a double-bit error, is not defined for that step. It may
+repeat an earlier value of the switch buffer or hold any other value, and the
+datasheet lists this as a limitation.
 
 8. Synthesis bank
 =================

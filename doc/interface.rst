@@ -461,9 +461,11 @@ enabled lane, then runs, and ACQUIRED shows that it runs. READY is set when
 the reset-time sweep of the weight and map banks has finished. No descriptor
 is fetched before READY.
 
-PRESET_ARM takes FRAME_PRESET as the number of the frame that starts at the
-next strobe, then clears with PRESET_PENDING. Otherwise FRAME_COUNT increments
-at every strobe while ACQUIRED is set, and holds while it is clear.
+Every frame start (the strobe that starts an acquisition, and every later
+strobe while it runs) numbers the new frame. With PRESET_ARM set it takes
+FRAME_PRESET, and PRESET_ARM and PRESET_PENDING clear. Otherwise the first
+frame after reset is numbered 0 and every later one the previous number plus
+one. FRAME_COUNT shows the number of the frame in progress.
 
 A write of RING_BASE or RING_SIZE resets RING_PROD and RING_CONS to zero. Such
 a write while CMD_BUSY is set returns SLVERR and is ignored. ELEM_DELAY values

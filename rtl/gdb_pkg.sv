@@ -42,6 +42,7 @@ package gdb_pkg;
   localparam int unsigned MaxTiles = 7;
   localparam int unsigned SkewDepth = 64;
   localparam int unsigned MaxOffset = 320;
+  localparam int unsigned AnnounceSteps = 4;
 
   // ---------------------------------------------------------------------------
   // Widths
@@ -227,6 +228,13 @@ package gdb_pkg;
     gdb_map_t [NumPipes-1:0]     map;
     cplx24_t [NumPipes-1:0]      data;
   } gdb_beat_t;
+
+  // Swap announcement latched by the cascade
+  typedef struct packed {
+    logic                  valid;
+    logic                  bank;
+    logic [CascFrameW-1:0] frame;
+  } gdb_announce_t;
 
   // ---------------------------------------------------------------------------
   // Streams between units

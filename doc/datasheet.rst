@@ -1,0 +1,368 @@
+=========================
+Goderich-DBF datasheet
+=========================
+
+Goderich-DBF is a return-link beamformer and channelizer tile for a
+geostationary S-band payload. Sixteen antenna elements are each split into
+256 user sub-channels of 125 kHz by a 2x oversampled polyphase filter bank. A
+corner turn regroups the samples by sub-channel, and two beamformer pipes form
+2,304 beamlet partial sums per time step from double-banked weights. The
+partial sums travel down a chain of up to seven tiles, and each tile adds its
+own. On the last tile (the tail) a channel switch places every traffic beamlet
+in one of 2,048 feeder bins, and a 2,048-point synthesis bank multiplexes the
+bins into a 256 Msps feeder stream. A command engine fetches commands, tables
+and coefficients over an AXI4 manager.
+
+The ports, registers and commands are specified in the interface document, and
+every width, scaling and rounding point in the arithmetic document.
+
+1. Block diagram
+================
+
+The units and their order on the data path are shown below.
+
+.. code-block:: text
+
+   16 x AXIS 32 Msps                                           cascade in
+        |                                                          |
+   gdb_ingress -> gdb_pfb_a -> gdb_fft_a -> gdb_ctrn -> gdb_bfm -> gdb_csc -> cascade out
+   gain, delay    4 groups     4 x R2^2SDF   ping-pong   2 pipes       |
+   clip, tags     12 taps      256 points    2 copies    2,304 slots   |
+                                                                     gdb_sw -> gdb_fft_s -> gdb_pfb_s -> feeder out
+                                                                     2,048 bins  2,048 points  12 taps     256 Msps
+   gdb_cmd: AXI4-Lite registers, command ring, AXI4 table fetch, counters
+
+2. Clock, reset and time base
+=============================
+
+One clock of 320 MHz serves every port and unit. The time base is fixed by the
+element rate of 32 Msps, ten cycles per element sample.
+
+.. list-table:: Time base
+   :header-rows: 1
+
+   * - Unit of time
+     - Length
+     - Cycles
+   * - Element sample
+     - 31.25 ns
+     - 10
+   * - Step (one sub-channel sample, 128 element samples)
+     - 4 us
+     - 1,280
+   * - Frame (256 steps)
+     - 1.024 ms
+     - 327,680
+
+Each element stream carries a frame strobe on the first sample of a frame. The
+ingress aligns the enabled lanes on the strobe and numbers the frames. Every
+vector leaving the ingress carries its frame number, its step number (0 to 255)
+and its sample number within the step. The tag travels with the data through
+every unit, and the parity of the step number is the ``m`` of both filter
+banks' phase terms.
+
+2.1 Reset
+---------
+
+The one reset ``rst_ni`` is asserted asynchronously and released through a
+two-stage synchronizer. While the logic is in reset every valid and ready
+output is low, so no port accepts a transfer. Reset clears every control
+register, counter, FIFO pointer and bin table, makes bank 0 active and places
+the tile at position 0 of 1 with the tail role. After reset the command engine
+writes zeros with valid check bits to every weight and map word and clears the
+slot shadows (about 2,100 cycles), then sets STATUS.READY and starts fetching
+descriptors. Register accesses are accepted from the first cycle after the
+synchronized reset is released. The coefficient stores are not cleared, so a
+pfb load of both prototypes must precede the first enable.
+
+2.2 Enable
+----------
+
+The datapath runs only while STATUS.ENABLED is set. While it is clear the
+element ports accept and discard samples, the cascade ports are idle, and table
+commands may write either bank. Setting CTRL.ENABLE is a request that is
+applied once no command accepted under the disabled rules is still executing.
+The ingress then waits for the next frame strobe on every enabled lane and
+starts a clean acquisition: every filter history reads as zero for samples and
+transforms from before that strobe. Clearing the enable flushes the datapath to
+idle within one step.
+
+3. Data path
+============
+
+Every unit works on valid-qualified streams with no backpressure inside the
+chip. The element FIFOs, the cascade skew FIFOs and the feeder FIFO are the
+only places that hold data across a stall. The work of each unit per step of
+1,280 cycles is listed below.
+
+.. list-table:: Unit rates
+   :header-rows: 1
+
+   * - Unit
+     - Work per step
+     - Busy cycles
+   * - gdb_ingress
+     - 16 x 128 samples, delay, complex gain on two time-shared complex
+       multipliers, clip counts
+     - 1,024
+   * - gdb_pfb_a
+     - four groups in lockstep, one branch of 12 taps per cycle for four
+       elements x 256 branches
+     - 1,024
+   * - gdb_fft_a
+     - four 256-point radix-2^2 pipelines, four transforms each
+     - 1,024
+   * - gdb_ctrn
+     - fill four samples per cycle, drain two 16-element vectors per cycle
+     - 1,024 fill, 1,152 drain
+   * - gdb_bfm
+     - two pipes, one slot each per cycle
+     - 1,152
+   * - gdb_csc
+     - one beat per cycle
+     - 1,152
+   * - gdb_sw
+     - 1,024 traffic beats in, 2 bins per cycle out
+     - 1,024
+   * - gdb_fft_s
+     - 2,048-point inverse FFT at two samples per cycle
+     - 1,024
+   * - gdb_pfb_s
+     - one feeder sample per cycle, 24 products each
+     - 1,024
+
+3.1 Ingress
+-----------
+
+Each lane has a 16-entry FIFO. The ingress emits a 16-element vector when every
+enabled lane holds a sample and at least ten cycles have passed since the
+previous vector, so a step never lasts less than 1,280 cycles. A disabled lane
+(LANE_ENABLE) takes no part in alignment or overflow handling and supplies
+zeros. A strobe out of place on any enabled lane, a missing strobe at a frame
+start, or a sample that finds its FIFO full is counted and makes the ingress
+acquire again at the next strobe. Delay (0 to 64 samples) and complex gain
+are sampled at each frame start.
+
+3.2 Analysis bank
+-----------------
+
+The analysis bank is a generalized DFT filter bank with K = 256 channels,
+decimation M = 128 and a prototype of 3,072 taps (12 per branch). Four groups
+of four elements work in lockstep and share one coefficient store of twelve
+256 x 18-bit RAMs. The history is banked by block of 128 samples: 26 RAMs of
+512 words of 128 bits, each word holding one element of every group, so a
+cycle reads twelve banks and the incoming block is written into a thirteenth.
+The analysis FFT output is multiplied by ``(-1)^(k m)``, which references the
+sub-channel phase to absolute time.
+
+3.3 Corner turn
+---------------
+
+The corner turn is ping-pong by step. Each half holds two read copies, one per
+beamformer pipe, so both pipes can read any sub-channel, the same one
+included, in the same cycle. A half is filled in 1,024 cycles and then read for
+1,152 cycles plus the cascade offset. The fill of step ``s + 2`` starts about
+2,560 cycles after the fill of step ``s`` began, which leaves about 384 cycles of
+slack for the cascade offset and the read pipeline.
+
+3.4 Beamformer
+--------------
+
+Pipe 0 serves the even slots and pipe 1 the odd slots, one slot per pipe per
+cycle for 1,152 cycles. Each slot reads its map word, the corner-turn vector of
+its user sub-channel and sixteen weights, multiplies and sums. The weight and
+map RAMs are split by bank and by slot parity. The bank is chosen once per
+step, at the cycle of the step's first read, and is carried in the tag. Nothing
+after the beamformer reads the bank register.
+
+3.5 Cascade
+-----------
+
+The cascade input and output carry two beamlets per beat, 1,152 beats per step
+in slot order, with the tag of the interface document. Every tile starts its
+beamformer a cascade offset after its corner-turn half is ready. The offset is
+``position x HOP_LATENCY`` and may not exceed 320 cycles. All tiles see the same
+element samples at the same time, so the offset lines the local sums up with
+the upstream beats of the same step. Each skew FIFO holds 64 beats, so either
+stream may lead by 64 cycles.
+
+gdb_csc pairs beats by frame, step and beat number and adds them. The cascade
+input is always ready while the tile is enabled, and the local stream is never
+stalled. A wrong tag, a missing or extra beat, or an upstream FIFO overflow is
+counted, upstream beats are discarded up to the next step boundary, and the
+local sums are sent alone with the degraded flag set. When the local FIFO is
+full and the matching upstream beat has not arrived, the local beat leaves
+alone with the degraded flag. If the downstream tile holds TREADY low past the
+local FIFO, whole steps are dropped and counted. The degraded flag is ORed down
+the chain, and the tail counts degraded steps.
+
+3.6 Channel switch and synthesis
+--------------------------------
+
+On the tail, the switch scales each traffic beamlet by its gain, applies the
+parity sign ``(-1)^(b m)`` for its feeder bin ``b`` and writes it into a
+ping-pong buffer with one lane per pipe. Each lane is split into two RAMs on
+bin bit 10, because the inverse FFT reads bins ``b`` and ``b + 1024`` together.
+The bin table, written by the map command, tells the reader which lane holds
+each bin, and unused bins read as zero.
+
+The 2,048-point inverse FFT takes two bins per cycle and emits samples ``n`` and
+``n + 1024`` together. The synthesis commutator keeps the last 26 transforms,
+each as 1,024 words of 72 bits holding both samples, and sums 24 products per
+feeder sample from 24 coefficient banks. The feeder FIFO holds 512 samples.
+pfb_s writes 1,024 samples per step at one per cycle while the port drains 0.8
+per cycle on average, a swing of about 205 entries, and upstream skew moves
+the burst by up to 64 cycles. A sample that finds the FIFO full is dropped and
+counted.
+
+4. Memories
+===========
+
+RAMs sit behind the ``gdb_ram_sp`` and ``gdb_ram_1r1w`` wrappers. An array of
+more than 4,096 bits is built from ASAP7 fakeram (single port, no write mask)
+or fakeregfile (one read, one write) macros, tiled by depth and width, and
+smaller arrays are flops. The wrapper picks the macro shape with the fewest
+bit cells including a fixed periphery cost. The simulation models of the
+macros start from random contents, and every history is masked by a fill
+count, so no output depends on an unwritten word.
+
+.. list-table:: Memories
+   :header-rows: 1
+
+   * - Memory
+     - Unit
+     - Organization
+   * - Analysis history
+     - pfb_a
+     - 26 x 512 x 128
+   * - Analysis coefficients
+     - pfb_a
+     - 12 x 256 x 18
+   * - Corner turn
+     - ctrn
+     - 2 halves x 2 copies x 4 x 256 x 144
+   * - Weights
+     - bfm
+     - 2 banks x 2 pipes x 16 elements x 1,152 x 39
+   * - Maps
+     - bfm
+     - 2 banks x 2 pipes x 1,152 x 43
+   * - Slot shadow
+     - cmd
+     - 2 banks x 2,048 x 39
+   * - Bin table
+     - sw
+     - 2 banks x 2,048 x 2, flops
+   * - Switch buffer
+     - sw
+     - 2 halves x 2 lanes x 2 x 1,024 x 36
+   * - Synthesis history
+     - pfb_s
+     - 26 x 1,024 x 72
+   * - Synthesis coefficients
+     - pfb_s
+     - 24 x 1,024 x 18
+   * - Feeder FIFO
+     - pfb_s
+     - 512 x 32
+
+5. Banks and commits
+====================
+
+Weights and maps have bank 0 and bank 1. One is active and the other is
+standby. A table command writes a bank through the table port of gdb_cmd, with
+SECDED check bits. While the datapath is disabled both banks accept writes and
+a commit takes effect at once.
+
+5.1 Bank validity
+-----------------
+
+A wload that ends in a bus error marks its bank invalid, and a commit to an
+invalid bank is refused with BANK_INVALID. The bank is valid again after a
+wload to it succeeds over every slot from the first slot of the failed load to
+the end of its range. A commit queued behind a failed wload can therefore not
+activate a partly loaded bank.
+
+5.2 Feeder bin ownership
+------------------------
+
+A map keeps each bank's feeder bin assignment one to one. gdb_cmd keeps a
+SECDED-protected shadow of every traffic slot's valid bit and feeder bin, and
+a bitmap of the bins in use. A map to a bin that another slot owns is refused.
+A map releases the slot's old bin and claims the new one, and writes the map
+word, the shadow word and the switch's bin table together. Because ownership
+comes from the shadow, a map word with a double-bit error can be repaired by
+mapping the slot again, to the same bin or to another one, and the old bin is
+released correctly.
+
+5.3 Commits while enabled
+-------------------------
+
+The rules below are fixed for the frame-keyed commit scheduler. The head
+decides every swap for the whole chain. A commit names the bank to activate
+and a frame ``F``. It is refused if a commit is pending, if the bank is already
+active or if the bank is invalid, and an accepted commit arms the tile and
+seals its standby bank. The head announces the swap by setting the swap flag
+and the new bank in the tag of every beat of the last four steps of frame
+``F - 1``. A commit reaching the head after its beamformer has started step 252
+of frame ``F - 1`` is late. A tile other than the head latches the
+announcement from any correctly tagged upstream beat of those steps and sets
+it on every beat it sends until the end of the frame, local-only beats
+included, so one faulty upstream step cannot split the chain. Every armed tile
+that holds the announcement swaps at its decision point of frame ``F``, the
+cycle its beamformer starts reading step 0. An armed tile without the
+announcement cancels its commit, and a tile with the announcement but no
+commit keeps its bank, counts a missed commit and sets the degraded flag until
+the chain agrees again. A pending commit is cancelled when the datapath is
+disabled, when the frame counter is preset, and at any decision point whose
+frame is past ``F``. An applied commit completes two steps after the swap, when
+the last step of the old bank has left the switch, and only then can the old
+bank be written. In this release the scheduler is not built, and a commit
+while the datapath is enabled is refused with UNSUPPORTED.
+
+6. Control
+==========
+
+Software writes 32-byte descriptors into a ring in memory and advances the
+producer index. gdb_cmd fetches them over the AXI4 manager, executes them in
+ring order, writes a status code back into each, advances the consumer index
+and raises an interrupt. Register reads and writes never wait on the ring. The
+table fetch keeps at least two read bursts outstanding, so a full-bank wload
+of 147 kB finishes well within one frame at 200 cycles of memory latency. A bus
+error ends the command with an error status and never hangs the ring.
+
+7. Errors and counters
+======================
+
+Counters are 32 bits, saturate, and are readable over AXI4-Lite. Their list is
+in the interface document.
+
+.. list-table:: Error handling
+   :header-rows: 1
+
+   * - Event
+     - Action
+   * - Element sample at ADC full scale
+     - counted per element
+   * - Lane strobe misalignment, element FIFO overflow
+     - counted, acquire again at the next strobe
+   * - Saturation at a rounding point
+     - clamp symmetrically, count
+   * - Weight word with a single-bit error
+     - corrected on the fly, counted
+   * - Weight word with a double-bit error
+     - that weight's product is zero for the slot, counted, logged, interrupt
+   * - Map word with a double-bit error
+     - the slot is inactive for the step, counted, logged, interrupt
+   * - Cascade tag, bank, beat-count and skew errors
+     - counted, degraded beats as section 3.5
+   * - Feeder FIFO full
+     - sample dropped and counted
+
+7.1 Limitations
+---------------
+
+A map word with a double-bit error makes its slot write nothing for the step.
+Its feeder bin then holds whatever the switch buffer held, until the map is
+rewritten. The SECDED scrubber that would find such words before the
+beamformer does is not in this release.

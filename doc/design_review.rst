@@ -1,0 +1,166 @@
+======================================
+Goderich-DBF design review findings
+======================================
+
+The plan was reviewed before design work by working concrete cases through it
+step by step, and a second review of the plan added cases 18 to 21. Each row
+gives the failing case, its severity, the fix in the design or the reason for
+none, and the test or run that covers it. The make target names the run.
+
+1. Findings
+===========
+
+The findings and their fixes are listed below.
+
+.. list-table:: Review findings
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Slots 0 and 2 (both pipe 0) map to bins 0 and 1. The switch reader needs
+       both bins in one cycle from one single-port RAM, so with even slots on
+       bins 0 to 1,023 every read pair collides.
+     - high
+     - Each switch lane is split into two RAMs on bin bit 10, the bit that
+       separates the two bins read together.
+     - test-top-onesub (bins 0 and 1 from even slots, even slots on 0 to
+       1,023)
+   * - 2
+     - The inverse FFT emits two samples per cycle into one single-port history
+       RAM per transform, 2,048 writes per 1,280-cycle step.
+     - high
+     - A transform is stored as 1,024 words of 72 bits holding samples ``n``
+       and ``n + 1024``, which the inverse FFT emits together.
+     - test-top-single, test-fft_s
+   * - 3
+     - Four groups in lockstep need 48 taps per cycle from 12 block banks, four
+       reads per single-port bank, and per-element arrays fall under the
+       macro threshold.
+     - high
+     - One history bank per block, 512 words of 128 bits holding the four
+       elements read together.
+     - test-top-single, test-pfb_a
+   * - 4
+     - Both pipes read a map entry every cycle from one 2,304-word RAM.
+     - medium
+     - Map banks are split by slot parity like the weights.
+     - test-top-single
+   * - 5
+     - Decision points differ by position x hop, so a commit executed on all
+       tiles at once is late at the head and on time at the tail, and the
+       chain splits for good.
+     - high
+     - The head decides and announces the swap in the cascade tag. Rules in
+       datasheet section 5.3.
+     - not built: the enabled-datapath commit scheduler is a known issue
+   * - 6
+     - A mon waits for the next frame boundary, so a commit queued behind it
+       on the tail alone arrives late.
+     - high
+     - mon completes on acceptance and gdb_mon arms itself.
+     - not built: mon is a known issue
+   * - 7
+     - wload to bank 0 or pfb load accepted while disabled, then the enable is
+       set, and the datapath reads a RAM being rewritten.
+     - high
+     - The enable is a request applied when no command accepted under the
+       disabled rules still runs, shown by STATUS.ENABLED.
+     - test-cmd
+   * - 8
+     - A commit pending for frame 1,002 when the counter is preset to 5,000 or
+       the datapath is disabled never applies and blocks every later commit.
+     - high
+     - A pending commit is cancelled on disable, on preset and at any decision
+       point past its frame.
+     - not built: scheduler
+   * - 9
+     - Upstream beat 400 is lost, positional pairing shifts every later beat,
+       and about 750 wrong beats leave unflagged.
+     - medium
+     - The beat number travels in the tag and is checked on every beat.
+     - test-csc
+   * - 10
+     - The last analysis FFT stage gives -131,072 in bin 1 of step 1, and the
+       sign correction needs +131,072. The switch parity sign has the same
+       case.
+     - medium
+     - Every saturation clamps symmetrically to plus or minus
+       ``2^(W-1) - 1``.
+     - test-fft_a, test-top-clip
+   * - 11
+     - 16 elements x 128 complex samples per step need 6.4 real products per
+       cycle, which two real multipliers at 16% duty cannot give.
+     - medium
+     - Two complex multipliers at 80% duty.
+     - test-top-single
+   * - 12
+     - About 360 real multipliers put gdb_bfm past 60,000 cells, so no unit
+       split brings it under 40,000 cells for layout.
+     - medium
+     - Dimensions are package parameters for a reduced layout configuration.
+     - not run: make pnr is not in this release
+   * - 13
+     - The offset bound of the bfm's 128 idle cycles refuses a seven-tile
+       chain with a hop over 21 cycles.
+     - medium
+     - chain is refused only past 320 cycles, inside the corner-turn slack of
+       about 384 cycles.
+     - test-cmd (chain refusal), test-top-mid
+   * - 14
+     - pfb_s writes 1,024 samples at one per cycle while the port drains 0.8
+       per cycle, a swing of 205, and skew shifts the burst by 64 cycles.
+     - medium
+     - 512-entry feeder FIFO.
+     - test-top-jitter (four in five with skew at its limit)
+   * - 15
+     - A scrubber read-correct-write on the standby bank that starts just
+       before the decision point writes back after the swap.
+     - medium
+     - A write-back that would meet a beamformer read of that bank is dropped.
+     - not built: the scrubber is a known issue
+   * - 16
+     - A double-bit error in a map word sends the beamlet to a corrupted bin.
+     - medium
+     - The slot is inactive for the step, logged, counted and interrupts. Its
+       own bin can hold stale data until the map is rewritten (datasheet
+       7.1).
+     - test-top-mapecc
+   * - 17
+     - The 64-frame hitless run was outside make test.
+     - medium
+     - make test measures it once the commit scheduler exists.
+     - not built: scheduler
+   * - 18
+     - A tile with unused element inputs never sees a strobe on them, so
+       alignment never completes and the tile produces no steps.
+     - high
+     - LANE_ENABLE leaves a lane out of alignment and overflow handling and
+       feeds zeros in its place.
+     - test-top-lanes
+   * - 19
+     - One upstream tag error in the only announcing step hides the swap from
+       the tiles below, which cancel while the others swap.
+     - high
+     - The head announces over the last four steps of the frame, and a tile
+       latches the announcement from any good beat and forwards it on
+       local-only beats too.
+     - test-csc (latching); the swap itself is not built
+   * - 20
+     - A queued commit activates a bank whose wload ended in a bus error after
+       1,000 slots.
+     - high
+     - A failed wload marks the bank invalid and commits to it are refused
+       until a covering wload succeeds.
+     - test-cmd, test-top-commit
+   * - 21
+     - A map word with a double-bit error cannot be repaired, because map
+       reads the old word to find the slot's bin.
+     - medium
+     - gdb_cmd keeps a SECDED-protected slot shadow of valid and bin and uses
+       it for ownership and release.
+     - test-cmd, test-top-mapecc

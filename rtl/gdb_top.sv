@@ -1,0 +1,360 @@
+// -----------------------------------------------------------------------------
+// gdb_top.sv : beamformer and channelizer tile top level
+// -----------------------------------------------------------------------------
+
+`include "gdb_assert.svh"
+
+module gdb_top
+  import gdb_pkg::*;
+(
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+
+    // Element streams
+    input  logic [NumElem-1:0]                   elem_tvalid_i,
+    output logic [NumElem-1:0]                   elem_tready_o,
+    input  logic [NumElem-1:0][ElemTdataW-1:0]   elem_tdata_i,
+    input  logic [NumElem-1:0]                   elem_tuser_i,
+
+    // Cascade input
+    input  logic                                 casc_in_tvalid_i,
+    output logic                                 casc_in_tready_o,
+    input  logic [CascTdataW-1:0]                casc_in_tdata_i,
+    input  logic [CascTuserW-1:0]                casc_in_tuser_i,
+    input  logic                                 casc_in_tlast_i,
+
+    // Cascade output
+    output logic                                 casc_out_tvalid_o,
+    input  logic                                 casc_out_tready_i,
+    output logic [CascTdataW-1:0]                casc_out_tdata_o,
+    output logic [CascTuserW-1:0]                casc_out_tuser_o,
+    output logic                                 casc_out_tlast_o,
+
+    // Feeder output
+    output logic                                 feed_tvalid_o,
+    input  logic                                 feed_tready_i,
+    output logic [FeedTdataW-1:0]                feed_tdata_o,
+    output logic [FeedTuserW-1:0]                feed_tuser_o,
+    output logic                                 feed_tlast_o,
+
+    // Control
+    input  logic                                 s_axil_awvalid_i,
+    output logic                                 s_axil_awready_o,
+    input  logic [AxilAddrW-1:0]                 s_axil_awaddr_i,
+    input  logic                                 s_axil_wvalid_i,
+    output logic                                 s_axil_wready_o,
+    input  logic [AxilDataW-1:0]                 s_axil_wdata_i,
+    input  logic [AxilDataW/8-1:0]               s_axil_wstrb_i,
+    output logic                                 s_axil_bvalid_o,
+    input  logic                                 s_axil_bready_i,
+    output logic [1:0]                           s_axil_bresp_o,
+    input  logic                                 s_axil_arvalid_i,
+    output logic                                 s_axil_arready_o,
+    input  logic [AxilAddrW-1:0]                 s_axil_araddr_i,
+    output logic                                 s_axil_rvalid_o,
+    input  logic                                 s_axil_rready_i,
+    output logic [AxilDataW-1:0]                 s_axil_rdata_o,
+    output logic [1:0]                           s_axil_rresp_o,
+
+    // Memory
+    output logic                                 m_axi_awvalid_o,
+    input  logic                                 m_axi_awready_i,
+    output logic [AxiIdW-1:0]                    m_axi_awid_o,
+    output logic [AxiAddrW-1:0]                  m_axi_awaddr_o,
+    output logic [7:0]                           m_axi_awlen_o,
+    output logic [2:0]                           m_axi_awsize_o,
+    output logic [1:0]                           m_axi_awburst_o,
+    output logic                                 m_axi_wvalid_o,
+    input  logic                                 m_axi_wready_i,
+    output logic [AxiDataW-1:0]                  m_axi_wdata_o,
+    output logic [AxiStrbW-1:0]                  m_axi_wstrb_o,
+    output logic                                 m_axi_wlast_o,
+    input  logic                                 m_axi_bvalid_i,
+    output logic                                 m_axi_bready_o,
+    input  logic [AxiIdW-1:0]                    m_axi_bid_i,
+    input  logic [1:0]                           m_axi_bresp_i,
+    output logic                                 m_axi_arvalid_o,
+    input  logic                                 m_axi_arready_i,
+    output logic [AxiIdW-1:0]                    m_axi_arid_o,
+    output logic [AxiAddrW-1:0]                  m_axi_araddr_o,
+    output logic [7:0]                           m_axi_arlen_o,
+    output logic [2:0]                           m_axi_arsize_o,
+    output logic [1:0]                           m_axi_arburst_o,
+    input  logic                                 m_axi_rvalid_i,
+    output logic                                 m_axi_rready_o,
+    input  logic [AxiIdW-1:0]                    m_axi_rid_i,
+    input  logic [AxiDataW-1:0]                  m_axi_rdata_i,
+    input  logic [1:0]                           m_axi_rresp_i,
+    input  logic                                 m_axi_rlast_i,
+
+    // Interrupt
+    output logic                                 irq_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Reset
+  // ---------------------------------------------------------------------------
+  logic rst_n;
+
+  gdb_rst_sync u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Unit connections
+  // ---------------------------------------------------------------------------
+  gdb_cfg_t       cfg;
+  gdb_tbl_wr_t    tbl;
+
+  logic           acquired;
+  logic [FrameW-1:0] frame;
+  logic           preset_done;
+
+  logic           vec_valid;
+  gdb_vec_t       vec;
+  logic           pfba_valid;
+  gdb_lane4_t     pfba_out;
+  logic           ffta_valid;
+  gdb_lane4_t     ffta_out;
+
+  logic           ctrn_rdy_valid;
+  gdb_ctrn_rdy_t  ctrn_rdy;
+  logic           ctrn_rd_valid;
+  gdb_ctrn_rd_t   ctrn_rd;
+  gdb_ctrn_data_t ctrn_rd_data;
+
+  logic           beat_valid;
+  gdb_beat_t      beat;
+  logic           sw_valid;
+  gdb_beat_t      sw_beat;
+  logic           pair_valid;
+  gdb_pair_t      pair;
+  logic           ffts_valid;
+  gdb_pair_t      ffts_out;
+
+  gdb_ing_evt_t   ing_evt;
+  gdb_pfba_evt_t  pfba_evt;
+  gdb_ffta_evt_t  ffta_evt;
+  gdb_bfm_evt_t   bfm_evt;
+  gdb_csc_evt_t   csc_evt;
+  gdb_sw_evt_t    sw_evt;
+  gdb_ffts_evt_t  ffts_evt;
+  gdb_pfbs_evt_t  pfbs_evt;
+  gdb_ded_log_t   ded_log;
+  gdb_announce_t  announce;
+
+  // ---------------------------------------------------------------------------
+  // Control
+  // ---------------------------------------------------------------------------
+  gdb_cmd u_cmd (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .s_axil_awvalid_i(s_axil_awvalid_i),
+      .s_axil_awready_o(s_axil_awready_o),
+      .s_axil_awaddr_i (s_axil_awaddr_i),
+      .s_axil_wvalid_i (s_axil_wvalid_i),
+      .s_axil_wready_o (s_axil_wready_o),
+      .s_axil_wdata_i  (s_axil_wdata_i),
+      .s_axil_wstrb_i  (s_axil_wstrb_i),
+      .s_axil_bvalid_o (s_axil_bvalid_o),
+      .s_axil_bready_i (s_axil_bready_i),
+      .s_axil_bresp_o  (s_axil_bresp_o),
+      .s_axil_arvalid_i(s_axil_arvalid_i),
+      .s_axil_arready_o(s_axil_arready_o),
+      .s_axil_araddr_i (s_axil_araddr_i),
+      .s_axil_rvalid_o (s_axil_rvalid_o),
+      .s_axil_rready_i (s_axil_rready_i),
+      .s_axil_rdata_o  (s_axil_rdata_o),
+      .s_axil_rresp_o  (s_axil_rresp_o),
+      .m_axi_awvalid_o (m_axi_awvalid_o),
+      .m_axi_awready_i (m_axi_awready_i),
+      .m_axi_awid_o    (m_axi_awid_o),
+      .m_axi_awaddr_o  (m_axi_awaddr_o),
+      .m_axi_awlen_o   (m_axi_awlen_o),
+      .m_axi_awsize_o  (m_axi_awsize_o),
+      .m_axi_awburst_o (m_axi_awburst_o),
+      .m_axi_wvalid_o  (m_axi_wvalid_o),
+      .m_axi_wready_i  (m_axi_wready_i),
+      .m_axi_wdata_o   (m_axi_wdata_o),
+      .m_axi_wstrb_o   (m_axi_wstrb_o),
+      .m_axi_wlast_o   (m_axi_wlast_o),
+      .m_axi_bvalid_i  (m_axi_bvalid_i),
+      .m_axi_bready_o  (m_axi_bready_o),
+      .m_axi_bid_i     (m_axi_bid_i),
+      .m_axi_bresp_i   (m_axi_bresp_i),
+      .m_axi_arvalid_o (m_axi_arvalid_o),
+      .m_axi_arready_i (m_axi_arready_i),
+      .m_axi_arid_o    (m_axi_arid_o),
+      .m_axi_araddr_o  (m_axi_araddr_o),
+      .m_axi_arlen_o   (m_axi_arlen_o),
+      .m_axi_arsize_o  (m_axi_arsize_o),
+      .m_axi_arburst_o (m_axi_arburst_o),
+      .m_axi_rvalid_i  (m_axi_rvalid_i),
+      .m_axi_rready_o  (m_axi_rready_o),
+      .m_axi_rid_i     (m_axi_rid_i),
+      .m_axi_rdata_i   (m_axi_rdata_i),
+      .m_axi_rresp_i   (m_axi_rresp_i),
+      .m_axi_rlast_i   (m_axi_rlast_i),
+      .irq_o           (irq_o),
+      .cfg_o           (cfg),
+      .tbl_o           (tbl),
+      .acquired_i      (acquired),
+      .frame_i         (frame),
+      .preset_done_i   (preset_done),
+      .ing_evt_i       (ing_evt),
+      .pfba_evt_i      (pfba_evt),
+      .ffta_evt_i      (ffta_evt),
+      .bfm_evt_i       (bfm_evt),
+      .csc_evt_i       (csc_evt),
+      .sw_evt_i        (sw_evt),
+      .ffts_evt_i      (ffts_evt),
+      .pfbs_evt_i      (pfbs_evt),
+      .ded_log_i       (ded_log)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Analysis
+  // ---------------------------------------------------------------------------
+  gdb_ingress u_ingress (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .cfg_i        (cfg),
+      .elem_tvalid_i(elem_tvalid_i),
+      .elem_tready_o(elem_tready_o),
+      .elem_tdata_i (elem_tdata_i),
+      .elem_tuser_i (elem_tuser_i),
+      .vec_valid_o  (vec_valid),
+      .vec_o        (vec),
+      .acquired_o   (acquired),
+      .frame_o      (frame),
+      .preset_done_o(preset_done),
+      .evt_o        (ing_evt)
+  );
+
+  gdb_pfb_a u_pfb_a (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .enable_i   (cfg.enable),
+      .vec_valid_i(vec_valid),
+      .vec_i      (vec),
+      .tbl_i      (tbl),
+      .out_valid_o(pfba_valid),
+      .out_o      (pfba_out),
+      .evt_o      (pfba_evt)
+  );
+
+  gdb_fft_a u_fft_a (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .scale_i    (cfg.fft_a_scale),
+      .in_valid_i (pfba_valid),
+      .in_i       (pfba_out),
+      .out_valid_o(ffta_valid),
+      .out_o      (ffta_out),
+      .evt_o      (ffta_evt)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Beamforming and cascade
+  // ---------------------------------------------------------------------------
+  gdb_ctrn u_ctrn (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .enable_i   (cfg.enable),
+      .in_valid_i (ffta_valid),
+      .in_i       (ffta_out),
+      .rdy_valid_o(ctrn_rdy_valid),
+      .rdy_o      (ctrn_rdy),
+      .rd_valid_i (ctrn_rd_valid),
+      .rd_i       (ctrn_rd),
+      .rd_data_o  (ctrn_rd_data)
+  );
+
+  gdb_bfm u_bfm (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .cfg_i       (cfg),
+      .rdy_valid_i (ctrn_rdy_valid),
+      .rdy_i       (ctrn_rdy),
+      .rd_valid_o  (ctrn_rd_valid),
+      .rd_o        (ctrn_rd),
+      .rd_data_i   (ctrn_rd_data),
+      .tbl_i       (tbl),
+      .beat_valid_o(beat_valid),
+      .beat_o      (beat),
+      .evt_o       (bfm_evt),
+      .ded_log_o   (ded_log)
+  );
+
+  gdb_csc u_csc (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .cfg_i            (cfg),
+      .local_valid_i    (beat_valid),
+      .local_i          (beat),
+      .casc_in_tvalid_i (casc_in_tvalid_i),
+      .casc_in_tready_o (casc_in_tready_o),
+      .casc_in_tdata_i  (casc_in_tdata_i),
+      .casc_in_tuser_i  (casc_in_tuser_i),
+      .casc_in_tlast_i  (casc_in_tlast_i),
+      .casc_out_tvalid_o(casc_out_tvalid_o),
+      .casc_out_tready_i(casc_out_tready_i),
+      .casc_out_tdata_o (casc_out_tdata_o),
+      .casc_out_tuser_o (casc_out_tuser_o),
+      .casc_out_tlast_o (casc_out_tlast_o),
+      .sw_valid_o       (sw_valid),
+      .sw_o             (sw_beat),
+      .announce_o       (announce),
+      .evt_o            (csc_evt)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Synthesis
+  // ---------------------------------------------------------------------------
+  gdb_sw u_sw (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .cfg_i       (cfg),
+      .beat_valid_i(sw_valid),
+      .beat_i      (sw_beat),
+      .tbl_i       (tbl),
+      .out_valid_o (pair_valid),
+      .out_o       (pair),
+      .evt_o       (sw_evt)
+  );
+
+  gdb_fft_s u_fft_s (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .scale_i    (cfg.fft_s_scale),
+      .in_valid_i (pair_valid),
+      .in_i       (pair),
+      .out_valid_o(ffts_valid),
+      .out_o      (ffts_out),
+      .evt_o      (ffts_evt)
+  );
+
+  gdb_pfb_s u_pfb_s (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .enable_i     (cfg.enable),
+      .in_valid_i   (ffts_valid),
+      .in_i         (ffts_out),
+      .tbl_i        (tbl),
+      .feed_tvalid_o(feed_tvalid_o),
+      .feed_tready_i(feed_tready_i),
+      .feed_tdata_o (feed_tdata_o),
+      .feed_tuser_o (feed_tuser_o),
+      .feed_tlast_o (feed_tlast_o),
+      .evt_o        (pfbs_evt)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Port assertions
+  // ---------------------------------------------------------------------------
+  `GDB_ASSERT(TailDrivesNoCascade, cfg.role == RoleTail |-> !casc_out_tvalid_o, clk_i, rst_n)
+  `GDB_ASSERT(OnlyTailFeeds, cfg.role != RoleTail |-> !feed_tvalid_o, clk_i, rst_n)
+
+endmodule
