@@ -1,0 +1,122 @@
+==========================
+Goderich-DBF test plan
+==========================
+
+The chip is checked bit for bit against the C reference model, which is
+written from the arithmetic and interface documents. The double-precision
+NumPy model judges the accuracy, flatness and isolation targets. Every test
+runs with assertions on, from random initial state, on a fixed seed.
+
+1. Unit tests
+=============
+
+The units with the hardest internal behaviour have testbenches of their own.
+
+.. list-table:: Unit tests
+   :header-rows: 1
+
+   * - Target
+     - Unit
+     - Cases
+   * - test-model
+     - C model
+     - rounding and saturation by hand, SECDED columns and errors, both FFTs
+       against a double-precision DFT
+   * - test-fft_a
+     - gdb_fft_a
+     - impulses, tones, random, all 256 schedules, saturation, -131,072 in
+       an odd bin of an odd step
+   * - test-fft_s
+     - gdb_fft_s
+     - impulses in bins 0, 1, 1,023, 1,024 and 2,047, tones, random, all
+       2,048 schedules, saturation
+   * - test-ctrn
+     - gdb_ctrn
+     - random pairs, both pipes on one sub-channel, all slots on one
+       sub-channel, sub-channels 0 and 255
+   * - test-csc
+     - gdb_csc
+     - skew up to 64 cycles either way, backpressure, head and tail roles,
+       tag, beat and overflow errors, announcement latching
+   * - test-cmd
+     - gdb_cmd
+     - ring wrap, every command and refusal, bus errors on descriptor, status
+       and table reads, bank validity, slot shadow and bin ownership, enable
+       request, reset in mid-command, full-bank wload time
+   * - test-ingress, test-pfb_a, test-bfm, test-sw, test-pfb_s
+     - the other units
+     - smoke tests against an independent computation in the testbench
+   * - test-py
+     - NumPy model
+     - flatness and isolation sweeps, confirmed by a shorter C model sweep
+
+2. Top-level tests
+==================
+
+The top-level testbench drives sixteen converter-link lanes, an upstream chain
+model built from the C model, downstream sinks with TREADY patterns, an AXI4
+memory model with latency, backpressure and error injection, and the control
+path through the command ring.
+
+.. list-table:: Top-level tests
+   :header-rows: 1
+
+   * - Target
+     - Cases
+   * - test-top-single
+     - position 0 of 1, tail, full load of 2,304 beamlets, element input to
+       feeder output
+   * - test-top-mid
+     - mid tile with the upstream model, skew both ways, cascade backpressure
+   * - test-top-accuracy
+     - tail of seven, 112 elements, tones at -12 dBFS, accuracy figure
+   * - test-top-jitter
+     - element jitter and skew, feeder TREADY four cycles in five with
+       upstream skew at its limit
+   * - test-top-onesub
+     - all slots on one sub-channel, sub-channels 0 and 255, feeder bin 2,047,
+       bins 0 and 1 from two even slots, even and odd slots on the two bin
+       halves
+   * - test-top-clip
+     - full-scale clipping on every element with worst-case weights
+   * - test-top-reset
+     - reset in mid-traffic, an AXI4-Lite access in the first cycle after it
+   * - test-top-commit
+     - commit while disabled, and a commit queued behind a failed wload
+   * - test-top-lanes
+     - four enabled lanes, a lane that stops in mid-run
+   * - test-top-mapecc
+     - map word double-bit error, repair through the slot shadow
+
+3. Planned cases
+================
+
+The cases below wait for the commit scheduler, the monitor, the scrubber and
+the stats command.
+
+.. list-table:: Planned cases
+   :header-rows: 1
+
+   * - Case
+     - Check
+   * - Hitless commit
+     - full load with a commit at every frame boundary for 64 frames, every
+       cascade beat and feeder sample against the model
+   * - Commit on the last cycle of a frame
+     - late exactly at the head's start of step 252 of frame ``F - 1``, on
+       time one cycle earlier
+   * - Upstream tag error in one announcing step
+     - tile 3 of seven sees a wrong frame tag in step 255 of frame ``F - 1``,
+       every armed tile still swaps at ``F``, one degraded step
+   * - Stranded commit
+     - preset, disable and a missed frame each cancel a pending commit with
+       status and interrupt
+   * - Scrubber against wload
+     - a write-back of a word that a wload rewrote after the scrubber read it
+       is dropped
+   * - Scrubber across a swap
+     - a write-back that would meet a beamformer read of the bank is dropped
+   * - mon during a commit
+     - a commit queued behind a mon on the tail is on time
+   * - stats snapshot
+     - every counter in one cycle, with and without clear
