@@ -387,7 +387,7 @@ Reset values are given in hexadecimal. RW1C bits clear where a one is written.
    * - 0x038
      - CHAIN
      - RO
-     - 00000012
+     - 00000210
      - [2:0] position, [7:4] length, [9:8] role, [24:16] cascade offset
    * - 0x03C
      - HOP_LATENCY
@@ -472,6 +472,12 @@ a write while CMD_BUSY is set returns SLVERR and is ignored. ELEM_DELAY values
 above 64 return SLVERR and are ignored.
 
 CNT_CLEAR clears every counter in one cycle. An event in that cycle is lost.
+
+ECC_INJECT arms one fault per kind. The next code word written of each kind
+whose bit (20 weights, 21 maps, 22 shadow) is set gets bit A flipped when
+FLIP_A is set and bit B flipped when FLIP_B is set, and then that kind bit
+clears. Bit numbers and flip bits stay as written. A bit number beyond the
+code word flips nothing, and the sweep after reset is never flipped.
 
 2.2 Interrupts
 --------------
@@ -561,7 +567,7 @@ Counters 0 to 15 are the clip counters of elements 0 to 15. The others follow.
    * - 37
      - feeder samples dropped
    * - 38
-     - refused commands
+     - refused commands (status other than OK, BUS_ERROR and RING_ERROR)
    * - 39
      - late commits
    * - 40
@@ -723,6 +729,12 @@ refused map holds the slot that owns the requested bin when it is known.
 3.4 Command rules
 -----------------
 
+A descriptor is checked in this order: the opcode (BAD_OPCODE), then every
+field (BAD_FIELD: reserved bits of word 0, unused bits of words 1 to 6, ranges,
+chain fields that disagree, an offset over 320, a table address not 16-byte
+aligned), then the state checks of the command in the order of the status
+code table. Word 7 is not checked.
+
 chain is accepted only while the datapath is disabled. Position 0 with length
 1 must have the tail role. Otherwise position 0 is the head, position
 ``length - 1`` the tail and every other position mid. The cascade offset is
@@ -744,8 +756,9 @@ map writes the slot's map word and keeps the feeder bin assignment of each
 bank one to one. Slots 2,048 to 2,303 are monitor slots. Their bin and gain
 are stored but own no bin. For a traffic slot, gdb_cmd reads the slot's shadow
 word. If the requested bin belongs to another slot, the map is refused with
-BIN_OWNED. Otherwise the old bin is released, the new bin is claimed when the
-valid bit is set, and the map word, shadow word and switch bin table are
+BIN_OWNED. A map with the valid bit clear claims no bin and is never refused
+with BIN_OWNED. Otherwise the old bin is released, the new bin is claimed when
+the valid bit is set, and the map word, shadow word and switch bin table are
 written together. An uncorrectable shadow word refuses the map with
 SHADOW_ECC.
 

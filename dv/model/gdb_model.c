@@ -1,0 +1,287 @@
+/* -----------------------------------------------------------------------------
+ * gdb_model.c : primitives, FFTs and SECDED of the reference model
+ * -----------------------------------------------------------------------------
+ */
+#include "gdb_model.h"
+
+#include <math.h>
+#include <stdlib.h>
+
+/* ---------------------------------------------------------------------------
+ * Rounding and saturation (1.1, 1.2)
+ * ------------------------------------------------------------------------- */
+long long gdb_ref_rnd_ll(long long a, int s)
+{
+  if (s <= 0) return a;
+  long long p = 1LL << s;
+  long long q = a >> s; /* arithmetic shift = floor */
+  long long r = a - q * p;
+  long long half = 1LL << (s - 1);
+  if (r > half) return q + 1;
+  if (r < half) return q;
+  return q + (q & 1);
+}
+
+int gdb_ref_rnd(long long a, int s) { return (int)gdb_ref_rnd_ll(a, s); }
+
+int gdb_ref_sat(long long a, int w, int *count)
+{
+  long long m = (1LL << (w - 1)) - 1;
+  if (a > m) {
+    if (count) (*count)++;
+    return (int)m;
+  }
+  if (a < -m) {
+    if (count) (*count)++;
+    return (int)-m;
+  }
+  return (int)a;
+}
+
+int gdb_ref_rs(long long a, int s, int w, int *count)
+{
+  return gdb_ref_sat(gdb_ref_rnd_ll(a, s), w, count);
+}
+
+int gdb_ref_bitrev(int v, int bits)
+{
+  int r = 0;
+  for (int b = 0; b < bits; b++)
+    if (v & (1 << b)) r |= 1 << (bits - 1 - b);
+  return r;
+}
+
+/* ---------------------------------------------------------------------------
+ * Twiddles (1.4). R() rounds halves away from zero (C round()).
+ * ------------------------------------------------------------------------- */
+static int tw_init = 0;
+static int tw_a_i[256], tw_a_q[256];
+static int tw_s_i[1024], tw_s_q[1024];
+
+static void tw_build(void)
+{
+  if (tw_init) return;
+  const double pi = 3.14159265358979323846;
+  for (int e = 0; e < 256; e++) {
+    tw_a_i[e] = (int)round(65536.0 * cos(2.0 * pi * e / 256.0));
+    tw_a_q[e] = (int)round(-65536.0 * sin(2.0 * pi * e / 256.0));
+  }
+  for (int e = 0; e < 1024; e++) {
+    tw_s_i[e] = (int)round(65536.0 * cos(2.0 * pi * e / 2048.0));
+    tw_s_q[e] = (int)round(65536.0 * sin(2.0 * pi * e / 2048.0));
+  }
+  tw_init = 1;
+}
+
+void gdb_ref_tw_a(int e, int *wi, int *wq)
+{
+  tw_build();
+  *wi = tw_a_i[e & 255];
+  *wq = tw_a_q[e & 255];
+}
+
+void gdb_ref_tw_s(int e, int *wi, int *wq)
+{
+  tw_build();
+  *wi = tw_s_i[e & 1023];
+  *wq = tw_s_q[e & 1023];
+}
+
+/* T(a, W): exact complex product then S(., 16, 18) on I and Q */
+static void twiddle(int *ai, int *aq, int wi, int wq, int *cnt)
+{
+  long long pi = (long long)*ai * wi - (long long)*aq * wq;
+  long long pq = (long long)*ai * wq + (long long)*aq * wi;
+  *ai = gdb_ref_rs(pi, 16, 18, cnt);
+  *aq = gdb_ref_rs(pq, 16, 18, cnt);
+}
+
+/* ---------------------------------------------------------------------------
+ * Analysis FFT (4.2) and correction (4.3)
+ * ------------------------------------------------------------------------- */
+int gdb_ref_fft_a_raw(const int in_iq[512], int scale, int out_iq[512])
+{
+  int ai[256], aq[256];
+  int cnt = 0;
+  tw_build();
+  for (int r = 0; r < 256; r++) {
+    ai[r] = in_iq[2 * r];
+    aq[r] = in_iq[2 * r + 1];
+  }
+  for (int P = 0; P < 4; P++) {
+    int N = 256 >> (2 * P);
+    int Q = N / 4;
+    int h = N / 2;
+    int sh0 = (scale >> (2 * P)) & 1;
+    int sh1 = (scale >> (2 * P + 1)) & 1;
+    int mul = 1 << (2 * P);
+    for (int b = 0; b < 256; b += N) {
+      /* stage 2P */
+      for (int n = 0; n < h; n++) {
+        int i0 = b + n, i1 = b + n + h;
+        long long x0i = ai[i0], x0q = aq[i0], x1i = ai[i1], x1q = aq[i1];
+        ai[i0] = gdb_ref_rs(x0i + x1i, sh0, 18, &cnt);
+        aq[i0] = gdb_ref_rs(x0q + x1q, sh0, 18, &cnt);
+        ai[i1] = gdb_ref_rs(x0i - x1i, sh0, 18, &cnt);
+        aq[i1] = gdb_ref_rs(x0q - x1q, sh0, 18, &cnt);
+      }
+      /* stage 2P+1 */
+      for (int n1 = 0; n1 < 2; n1++) {
+        for (int n3 = 0; n3 < Q; n3++) {
+          int i0 = b + n1 * h + n3;
+          int i1 = i0 + Q;
+          long long y0i = ai[i0], y0q = aq[i0];
+          long long y1i = ai[i1], y1q = aq[i1];
+          if (n1 == 1) { /* multiply by -j: (i, q) -> (q, -i) */
+            long long t = y1i;
+            y1i = y1q;
+            y1q = -t;
+          }
+          ai[i0] = gdb_ref_rs(y0i + y1i, sh1, 18, &cnt);
+          aq[i0] = gdb_ref_rs(y0q + y1q, sh1, 18, &cnt);
+          ai[i1] = gdb_ref_rs(y0i - y1i, sh1, 18, &cnt);
+          aq[i1] = gdb_ref_rs(y0q - y1q, sh1, 18, &cnt);
+        }
+      }
+      /* twiddle */
+      for (int n1 = 0; n1 < 2; n1++)
+        for (int n2 = 0; n2 < 2; n2++)
+          for (int n3 = 0; n3 < Q; n3++) {
+            int i = b + n1 * h + n2 * Q + n3;
+            int e = n3 * (n1 + 2 * n2) * mul;
+            twiddle(&ai[i], &aq[i], tw_a_i[e], tw_a_q[e], &cnt);
+          }
+    }
+  }
+  for (int i = 0; i < 256; i++) {
+    out_iq[2 * i] = ai[i];
+    out_iq[2 * i + 1] = aq[i];
+  }
+  return cnt;
+}
+
+int gdb_ref_fft_a(const int in_iq[512], int scale, int step, int out_iq[512])
+{
+  int cnt = gdb_ref_fft_a_raw(in_iq, scale, out_iq);
+  if (step & 1) {
+    for (int i = 0; i < 256; i++) {
+      int k = gdb_ref_bitrev(i, 8);
+      if (k & 1) {
+        out_iq[2 * i] = -out_iq[2 * i];
+        out_iq[2 * i + 1] = -out_iq[2 * i + 1];
+      }
+    }
+  }
+  return cnt;
+}
+
+/* ---------------------------------------------------------------------------
+ * Inverse FFT (8.1)
+ * ------------------------------------------------------------------------- */
+int gdb_ref_fft_s(const int in_iq[4096], int scale, int out_iq[4096])
+{
+  static int ai[2048], aq[2048];
+  int cnt = 0;
+  tw_build();
+  for (int i = 0; i < 2048; i++) {
+    int b = gdb_ref_bitrev(i, 11);
+    ai[i] = in_iq[2 * b];
+    aq[i] = in_iq[2 * b + 1];
+  }
+  for (int s = 0; s < 11; s++) {
+    int D = 1 << s;
+    int sh = (scale >> s) & 1;
+    for (int b = 0; b < 2048; b += 2 * D) {
+      for (int j = 0; j < D; j++) {
+        int e = j * 1024 / D;
+        int ti = ai[b + j + D], tq = aq[b + j + D];
+        twiddle(&ti, &tq, tw_s_i[e], tw_s_q[e], &cnt);
+        long long xi = ai[b + j], xq = aq[b + j];
+        ai[b + j] = gdb_ref_rs(xi + ti, sh, 18, &cnt);
+        aq[b + j] = gdb_ref_rs(xq + tq, sh, 18, &cnt);
+        ai[b + j + D] = gdb_ref_rs(xi - ti, sh, 18, &cnt);
+        aq[b + j + D] = gdb_ref_rs(xq - tq, sh, 18, &cnt);
+      }
+    }
+  }
+  for (int n = 0; n < 2048; n++) {
+    out_iq[2 * n] = ai[n];
+    out_iq[2 * n + 1] = aq[n];
+  }
+  return cnt;
+}
+
+/* ---------------------------------------------------------------------------
+ * SECDED (9)
+ * ------------------------------------------------------------------------- */
+static int col_init = 0;
+static int cols[56];
+
+static int popc(unsigned v)
+{
+  int c = 0;
+  while (v) {
+    c += v & 1;
+    v >>= 1;
+  }
+  return c;
+}
+
+static void col_build(void)
+{
+  if (col_init) return;
+  int n = 0;
+  for (int v = 0; v < 128; v++)
+    if (popc((unsigned)v) == 3) cols[n++] = v;
+  for (int v = 0; v < 128; v++)
+    if (popc((unsigned)v) == 5) cols[n++] = v;
+  col_init = 1;
+}
+
+int gdb_ref_secded_column(int d)
+{
+  col_build();
+  if (d < 0 || d >= 56) return 0;
+  return cols[d];
+}
+
+int gdb_ref_secded_check(unsigned long long data, int data_w)
+{
+  col_build();
+  int c = 0;
+  for (int d = 0; d < data_w; d++)
+    if ((data >> d) & 1ULL) c ^= cols[d];
+  return c;
+}
+
+unsigned long long gdb_ref_secded_encode(unsigned long long data, int data_w)
+{
+  unsigned long long mask = (data_w >= 64) ? ~0ULL : ((1ULL << data_w) - 1);
+  data &= mask;
+  return data | ((unsigned long long)gdb_ref_secded_check(data, data_w) << data_w);
+}
+
+int gdb_ref_secded_decode(unsigned long long code, int data_w,
+                          unsigned long long *data)
+{
+  unsigned long long mask = (1ULL << data_w) - 1;
+  unsigned long long d = code & mask;
+  int stored = (int)((code >> data_w) & 0x7F);
+  int syn = stored ^ gdb_ref_secded_check(d, data_w);
+  int st;
+  if (syn == 0) {
+    st = 0;
+  } else if (popc((unsigned)syn) == 1) {
+    st = 1;
+  } else {
+    st = 2;
+    for (int b = 0; b < data_w; b++)
+      if (cols[b] == syn) {
+        d ^= 1ULL << b;
+        st = 1;
+        break;
+      }
+  }
+  if (data) *data = d;
+  return st;
+}

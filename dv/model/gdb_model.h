@@ -1,0 +1,244 @@
+/* -----------------------------------------------------------------------------
+ * gdb_model.h : bit-exact C reference model of the Goderich-DBF datapath
+ *
+ * Written from doc/arithmetic.rst, doc/interface.rst and rtl/gdb_pkg.sv only.
+ * Every function is DPI-C friendly: int, unsigned, long long, int arrays and
+ * void* handles. Complex arrays are I,Q interleaved (I at even index).
+ *
+ * Sources: dv/model/gdb_model.c (primitives, FFTs, SECDED; self-contained,
+ * enough for the FFT unit testbenches) and dv/model/gdb_model_tile.c (tile
+ * model). Compile every dv/model/gdb_model*.c with -lm. Not thread-safe.
+ * -----------------------------------------------------------------------------
+ */
+#ifndef GDB_MODEL_H
+#define GDB_MODEL_H
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* ---------------------------------------------------------------------------
+ * Primitives (arithmetic.rst section 1)
+ * ------------------------------------------------------------------------- */
+
+/* rnd(a, s): a / 2^s, convergent (ties to even). s = 0 returns a. */
+long long gdb_ref_rnd_ll(long long a, int s);
+int gdb_ref_rnd(long long a, int s);          /* same, truncated to int */
+
+/* sat(a, w): clamp to +-(2^(w-1)-1); adds 1 to *count when it clamps
+ * (count may be NULL; it accumulates, so declare it inout under DPI). */
+int gdb_ref_sat(long long a, int w, int *count);
+
+/* S(a, s, w) = sat(rnd(a, s), w). */
+int gdb_ref_rs(long long a, int s, int w, int *count);
+
+/* Twiddle factors (section 1.4): analysis e = 0..255, inverse e = 0..1023. */
+void gdb_ref_tw_a(int e, int *wi, int *wq);
+void gdb_ref_tw_s(int e, int *wi, int *wq);
+
+/* bit reversal helpers */
+int gdb_ref_bitrev(int v, int bits);
+
+/* ---------------------------------------------------------------------------
+ * Analysis FFT unit (sections 4.2, 4.3)
+ *   in_iq : u[r], r = 0..255 natural order, I,Q interleaved.
+ *   scale : FFT_A_SCALE[7:0], bit s = shift of stage s.
+ *   step  : step number in the frame (only its parity matters).
+ *   out_iq: output position order i (bin bitrev8(i)), corrected (negated on
+ *           I and Q when bitrev8(i) * step is odd), I,Q interleaved.
+ *   returns the number of saturations of every stage and twiddle.
+ * Inputs are used as given (the unit normally sees 18-bit values; -131072
+ * is accepted and saturates wherever an S() meets it).
+ * ------------------------------------------------------------------------- */
+int gdb_ref_fft_a(const int in_iq[512], int scale, int step, int out_iq[512]);
+
+/* Same transform without the correction, output in position order. */
+int gdb_ref_fft_a_raw(const int in_iq[512], int scale, int out_iq[512]);
+
+/* ---------------------------------------------------------------------------
+ * Inverse FFT unit (section 8.1)
+ *   in_iq : V[b], b = 0..2047 natural bin order, I,Q interleaved.
+ *   scale : FFT_S_SCALE[10:0].
+ *   out_iq: z[n], natural order n = 0..2047.
+ *   returns the number of saturations of every stage and twiddle.
+ * Twiddle W(0) = 1.0 is applied as the spec writes it (T = product then
+ * S(.,16,18)), so an input of -131072 reaching a twiddle saturates there.
+ * ------------------------------------------------------------------------- */
+int gdb_ref_fft_s(const int in_iq[4096], int scale, int out_iq[4096]);
+
+/* ---------------------------------------------------------------------------
+ * SECDED Hsiao codes (section 9). data_w = 32 (weight, shadow) or 36 (map).
+ * Code word: data in [data_w-1:0], check bits in [data_w+6:data_w].
+ * decode returns 0 clean, 1 corrected (data or check bit), 2 uncorrectable;
+ * *data receives the corrected data (the raw data bits when uncorrectable).
+ * ------------------------------------------------------------------------- */
+unsigned long long gdb_ref_secded_encode(unsigned long long data, int data_w);
+int gdb_ref_secded_decode(unsigned long long code, int data_w,
+                          unsigned long long *data);
+/* column of data bit d (7-bit syndrome value) */
+int gdb_ref_secded_column(int d);
+/* check bits of a data word */
+int gdb_ref_secded_check(unsigned long long data, int data_w);
+
+/* ---------------------------------------------------------------------------
+ * Tile model (one chip)
+ * ------------------------------------------------------------------------- */
+
+/* Counter indices: see interface.rst 2.3 / gdb_pkg gdb_cnt_e. */
+#define GDB_NUM_COUNTERS 44
+
+/* Status codes (gdb_pkg gdb_status_e) */
+#define GDB_ST_PENDING      0x00
+#define GDB_ST_OK           0x01
+#define GDB_ST_BAD_OPCODE   0x02
+#define GDB_ST_BAD_FIELD    0x03
+#define GDB_ST_ENABLED      0x04
+#define GDB_ST_BANK_BUSY    0x05
+#define GDB_ST_BIN_OWNED    0x06
+#define GDB_ST_BUS_ERROR    0x07
+#define GDB_ST_COMMIT_BUSY  0x08
+#define GDB_ST_BANK_ACTIVE  0x09
+#define GDB_ST_LATE         0x0A
+#define GDB_ST_BANK_INVALID 0x0B
+#define GDB_ST_SHADOW_ECC   0x0C
+#define GDB_ST_UNSUPPORTED  0x0D
+#define GDB_ST_RING_ERROR   0x0E
+
+void *gdb_tile_new(void);
+void gdb_tile_free(void *t);
+
+/* State after reset and the reset sweep: weights, maps and shadows zero with
+ * valid check bits (zero data has zero check bits) in both banks, bin tables
+ * cleared, bank 0 active, BANK_VALID = 3, registers at reset values, chain
+ * position 0 of 1 tail, counters zero. The PFB coefficient tables are not
+ * reset by the chip; the model sets them to zero. */
+void gdb_tile_reset(void *t);
+
+/* AXI4-Lite write (full 32-bit word, all strobes). Modelled: ELEM_GAIN,
+ * ELEM_DELAY (values > 64 ignored), LANE_ENABLE, FFT_A_SCALE, FFT_S_SCALE,
+ * HOP_LATENCY, ECC_INJECT, CTRL.CNT_CLEAR (clears every counter). Gain and
+ * delay are latched at the next frame start (gdb_tile_start and every step 0
+ * of a frame); the other registers take effect at the next gdb_tile_step. */
+void gdb_tile_write_reg(void *t, int offset, unsigned value);
+
+/* Execute one descriptor (desc[0..7], word 7 = status word, not checked).
+ * table_words: the 32-bit words the command reads from memory (pfb load:
+ * 3,072 or 24,576 coefficients; wload: 16 words per slot, slot-major,
+ * element 0..15, each {Q[15:0], I[15:0]}). table_len below the needed length
+ * models a bus error after that many words:
+ *   - pfb load: coefficients 0 .. table_len-1 are written, the rest keep
+ *     their old values, status BUS_ERROR;
+ *   - wload: the load stops at the last complete slot, i.e. slots
+ *     first .. first + table_len/16 - 1 are written (all 16 elements each),
+ *     nothing of the incomplete slot is written, status BUS_ERROR, detail =
+ *     number of slots written, bank marked invalid.
+ * enabled: 1 when the datapath is enabled (ENABLED set).
+ * Returns the status code ([7:0] of word 7); gdb_tile_cmd_detail gives the
+ * detail field ([31:16]). */
+/* Readings of doc/interface.rst the model makes:
+ *  - check order: BAD_OPCODE (opcode not 1..7), BAD_FIELD (word 0 [31:8],
+ *    any unused bit of words 1..6, ranges, chain disagreement, offset > 320,
+ *    misaligned table address), then the state checks (ENABLED, BANK_BUSY,
+ *    UNSUPPORTED, BANK_ACTIVE before BANK_INVALID, SHADOW_ECC before
+ *    BIN_OWNED). mon and stats: BAD_FIELD on reserved bits, else UNSUPPORTED.
+ *  - map: BIN_OWNED whenever the requested bin is owned by another slot of
+ *    the bank, also when the valid bit is clear (literal reading). detail =
+ *    owner slot for BIN_OWNED, 0 otherwise.
+ *  - wload: BAD_FIELD when first + count > 2,304. After a failed load the
+ *    bank stays invalid until one successful wload covers [first of the
+ *    failed load, end of its range); two failures before a recovery merge
+ *    into the hull of both ranges.
+ *  - ECC_INJECT: one-shot per kind. The flips apply to the next code word
+ *    written of each selected kind (weights [20], maps [21], shadow [22]),
+ *    then that kind bit clears; flip bits and bit numbers stay. A bit number
+ *    beyond the code word width flips nothing. Sweep writes are not injected.
+ *  - counter 38 counts every status other than OK and BUS_ERROR.
+ *  - CHAIN reads position | length << 4 | role << 8 | offset << 16; the reset
+ *    state (position 0 of 1, tail) reads 0x210 (the register table lists 12).
+ */
+int gdb_tile_cmd(void *t, const unsigned desc[8], const unsigned *table_words,
+                 int table_len, int enabled);
+int gdb_tile_cmd_detail(void *t);
+
+/* Acquisition start: all histories zero (ingress, analysis, synthesis, switch
+ * buffer), frame number of step 0, gain and delay latched. */
+void gdb_tile_start(void *t, unsigned frame);
+
+/* One step: raw 14-bit I and Q of element e, sample s at (e*128+s)*2 (+0 I,
+ * +1 Q). Bits above [13:0] are ignored (the value is sign-extended from bit
+ * 13). Runs ingress, analysis filter, FFT, corner turn and beamformer, and
+ * keeps the 1,152 local beats. If the previous step's cascade / switch /
+ * synthesis was not run by the caller, it is run here first (cascade with no
+ * upstream) so that the synthesis history chains. */
+void gdb_tile_step(void *t, const int raw_iq[16 * 128 * 2]);
+
+/* Local beats of the last step: beats[i*4 + 0..3] = I0,Q0,I1,Q1 (slot 2i,
+ * slot 2i+1), 24-bit signed. tags[i*2+0] = cascade TUSER [31:0],
+ * tags[i*2+1] = TUSER [38:32]. The model drives swap = 0, swap_bank = 0 and
+ * degraded = 0 (no commits while enabled in this release). */
+void gdb_tile_local(void *t, int beats[1152 * 4], int tags[1152 * 2]);
+
+/* Cascade output of the last step: sat(local + upstream, 24). upstream is
+ * ignored (taken as zero) at position 0 (head, or single tile) and when NULL.
+ * Call at most once per step (saturations are counted on the first call; a
+ * second call recomputes the output without counting). */
+void gdb_tile_cascade(void *t, const int *upstream, int out[1152 * 4]);
+
+/* Feeder samples of the last step (tail only, zeros otherwise):
+ * out[n*2+0/1] = I,Q of f[1024 m + n], n = 0..1023. Uses the cascade output
+ * (computed with no upstream if gdb_tile_cascade was not called).
+ * unknown_bins[b] = 1 marks feeder bin b of this step undefined (section 7.3:
+ * its owner slot's map word had a double-bit error). The model fills such a
+ * bin with the value last written to it in an earlier step since start (or
+ * zero), which is only one of the allowed values. Because every feeder sample
+ * depends on every bin of the last 24 inverse transforms, the feeder output
+ * of a step is fully predictable only when no bin was undefined in this step
+ * or the 23 before it; gdb_tile_feeder_defined tells. */
+void gdb_tile_feeder(void *t, int out[1024 * 2], int unknown_bins[2048]);
+int gdb_tile_feeder_defined(void *t);
+
+/* Counter value (interface.rst 2.3), 32-bit saturating. Counters modelled:
+ * 0-15 clip, 16 ingress gain sat, 19 pfb_a sat, 20 fft_a sat, 21 bfm sat,
+ * 22-25 weight/map corrected/uncorrectable, 26 cascade sat, 34 switch sat,
+ * 35 inverse FFT sat, 36 synthesis sat, 38 refused commands,
+ * 42-43 shadow corrected/uncorrectable. Counters 17, 18, 27-33, 37, 39-41
+ * depend on timing or on features not in this release and stay zero. */
+unsigned long long gdb_tile_counter(void *t, int index);
+
+/* Helpers */
+/* corner-turn content of the last step: X_e[k] (corrected, 18-bit) */
+void gdb_tile_user_sub_sample(void *t, int elem, int sub, int *i, int *q);
+/* branch output u[r] of element e of the last step (analysis filter out) */
+void gdb_tile_pfb_sample(void *t, int elem, int r, int *i, int *q);
+/* ingress output y of element e, sample s (0..127) of the last step */
+void gdb_tile_ingress_sample(void *t, int elem, int s, int *i, int *q);
+/* inverse FFT input V[b] (after parity sign) and output z[n] of last step */
+void gdb_tile_switch_bin(void *t, int bin, int *i, int *q);
+void gdb_tile_ifft_sample(void *t, int n, int *i, int *q);
+/* decoded map fields of slot in bank as the beamformer sees them now:
+ * returns 0 clean, 1 corrected, 2 uncorrectable; *word = decoded 36-bit data */
+int gdb_tile_map_word(void *t, int bank, int slot, unsigned long long *word);
+/* stored code words (after any injection) */
+unsigned long long gdb_tile_map_code(void *t, int bank, int slot);
+unsigned long long gdb_tile_wgt_code(void *t, int bank, int slot, int elem);
+unsigned long long gdb_tile_shadow_code(void *t, int bank, int slot);
+/* bin table: returns -1 when bin is not owned, else the owner slot */
+int gdb_tile_bin_owner(void *t, int bank, int bin);
+int gdb_tile_bank_valid(void *t);          /* BANK_VALID[1:0] */
+int gdb_tile_active_bank(void *t);
+int gdb_tile_chain(void *t);               /* CHAIN register value */
+unsigned gdb_tile_reg_ecc_inject(void *t); /* ECC_INJECT after one-shot use */
+unsigned gdb_tile_frame(void *t);          /* frame number of the last step */
+int gdb_tile_step_num(void *t);            /* step in frame of the last step */
+/* number the next acquisition's first frame gets without PRESET_ARM
+ * (interface.rst 2.1): 0 after reset, else the last frame number + 1 */
+unsigned gdb_tile_next_frame(void *t);
+/* coefficient tables as loaded (sign-extended 18-bit) */
+int gdb_tile_coef_user(void *t, int idx);
+int gdb_tile_coef_feeder(void *t, int idx);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif /* GDB_MODEL_H */

@@ -1,0 +1,683 @@
+/* -----------------------------------------------------------------------------
+ * gdb_model_tile.c : tile model (one chip) of the reference model
+ * -----------------------------------------------------------------------------
+ */
+#include "gdb_model.h"
+
+#include <stdlib.h>
+#include <string.h>
+
+#define NE 16
+#define NSLOT 2304
+#define NTRAF 2048
+#define NBEAT 1152
+#define NBIN 2048
+#define XH 256   /* raw input history (delay <= 64) */
+#define YH 4096  /* ingress output history (filter spans 3,072 samples) */
+#define ZH 24    /* inverse FFT outputs kept for the commutator */
+
+typedef unsigned long long u64;
+
+typedef struct {
+  /* registers */
+  int reg_gain_i[NE], reg_gain_q[NE], reg_delay[NE];
+  unsigned lane_en, fft_a_scale, fft_s_scale, hop_latency, ecc_inject;
+  /* chain */
+  int position, length, role, offset;
+  /* tables */
+  int h[3072];
+  int g[24576];
+  u64 wgt[2][NSLOT][NE];
+  u64 map[2][NSLOT];
+  u64 shadow[2][NTRAF];
+  int bin_owner[2][NBIN]; /* -1 free */
+  int active_bank;
+  int bank_valid[2];
+  int inv_lo[2], inv_hi[2];
+  int detail;
+  /* acquisition */
+  unsigned frame0;
+  int started;          /* an acquisition has run a step since reset */
+  unsigned last_frame;  /* frame number of the last step run */
+  long long nsteps;     /* steps run since start */
+  long long m;          /* absolute index of the last step */
+  int lat_gain_i[NE], lat_gain_q[NE], lat_delay[NE];
+  int xi[NE][XH], xq[NE][XH];
+  int yi[NE][YH], yq[NE][YH];
+  /* last step */
+  int u[NE][512];
+  int X[NE][512];       /* X_e[k], natural k, I,Q */
+  int beats[NBEAT * 4];
+  int tags[NBEAT * 2];
+  int slot_st[NSLOT];   /* map decode status of the step: 0,1,2 */
+  u64 slot_map[NSLOT];  /* decoded map data */
+  int bank_of_step;
+  int casc[NBEAT * 4];
+  int casc_done, feed_done;
+  int V[NBIN * 2];
+  int unknown[NBIN];
+  int sw_buf[NBIN * 2]; /* value last written per bin (before parity sign) */
+  int z[ZH][4096];      /* z[(m) % ZH] */
+  int z_unknown[ZH];
+  int feed[1024 * 2];
+  /* counters */
+  u64 cnt[GDB_NUM_COUNTERS];
+} tile_t;
+
+static void cnt_add(tile_t *t, int idx, long long n)
+{
+  if (n <= 0) return;
+  u64 v = t->cnt[idx] + (u64)n;
+  t->cnt[idx] = v > 0xFFFFFFFFULL ? 0xFFFFFFFFULL : v;
+}
+
+static int sext(unsigned v, int w)
+{
+  unsigned m = 1u << (w - 1);
+  v &= (w >= 32) ? 0xFFFFFFFFu : ((1u << w) - 1);
+  return (int)((v ^ m) - m);
+}
+
+void *gdb_tile_new(void)
+{
+  tile_t *t = (tile_t *)calloc(1, sizeof(tile_t));
+  if (t) gdb_tile_reset(t);
+  return t;
+}
+
+void gdb_tile_free(void *t) { free(t); }
+
+void gdb_tile_start(void *vt, unsigned frame)
+{
+  tile_t *t = (tile_t *)vt;
+  t->frame0 = frame;
+  t->nsteps = 0;
+  t->m = -1;
+  memset(t->xi, 0, sizeof(t->xi));
+  memset(t->xq, 0, sizeof(t->xq));
+  memset(t->yi, 0, sizeof(t->yi));
+  memset(t->yq, 0, sizeof(t->yq));
+  memset(t->z, 0, sizeof(t->z));
+  memset(t->z_unknown, 0, sizeof(t->z_unknown));
+  memset(t->sw_buf, 0, sizeof(t->sw_buf));
+  memset(t->beats, 0, sizeof(t->beats));
+  memset(t->casc, 0, sizeof(t->casc));
+  t->casc_done = 1;
+  t->feed_done = 1;
+}
+
+void gdb_tile_reset(void *vt)
+{
+  tile_t *t = (tile_t *)vt;
+  memset(t, 0, sizeof(*t));
+  for (int e = 0; e < NE; e++) {
+    t->reg_gain_i[e] = 0x4000;
+    t->reg_gain_q[e] = 0;
+    t->reg_delay[e] = 0;
+  }
+  t->lane_en = 0xFFFF;
+  t->fft_a_scale = 0xFF;
+  t->fft_s_scale = 0x007;
+  t->hop_latency = 0;
+  t->ecc_inject = 0;
+  t->position = 0;
+  t->length = 1;
+  t->role = 2;
+  t->offset = 0;
+  for (int b = 0; b < 2; b++)
+    for (int k = 0; k < NBIN; k++) t->bin_owner[b][k] = -1;
+  t->active_bank = 0;
+  t->bank_valid[0] = t->bank_valid[1] = 1;
+  gdb_tile_start(t, 0);
+}
+
+void gdb_tile_write_reg(void *vt, int offset, unsigned value)
+{
+  tile_t *t = (tile_t *)vt;
+  if (offset == 0x008) {
+    if (value & 4u) memset(t->cnt, 0, sizeof(t->cnt));
+  } else if (offset == 0x03C) {
+    t->hop_latency = value & 0x1FF;
+  } else if (offset == 0x040) {
+    t->fft_a_scale = value & 0xFF;
+  } else if (offset == 0x044) {
+    t->fft_s_scale = value & 0x7FF;
+  } else if (offset == 0x048) {
+    t->lane_en = value & 0xFFFF;
+  } else if (offset == 0x04C) {
+    t->ecc_inject = value & 0x733F3Fu;
+  } else if (offset >= 0x080 && offset < 0x0C0 && (offset & 3) == 0) {
+    int e = (offset - 0x080) >> 2;
+    t->reg_gain_i[e] = sext(value & 0xFFFF, 16);
+    t->reg_gain_q[e] = sext(value >> 16, 16);
+  } else if (offset >= 0x0C0 && offset < 0x100 && (offset & 3) == 0) {
+    int e = (offset - 0x0C0) >> 2;
+    unsigned d = value & 0x7F;
+    if (d <= 64) t->reg_delay[e] = (int)d;
+  }
+}
+
+/* ---------------------------------------------------------------------------
+ * ECC injection: one-shot per kind (bit 20 weights, 21 maps, 22 shadow)
+ * ------------------------------------------------------------------------- */
+static u64 inject(tile_t *t, u64 code, int kind_bit, int code_w)
+{
+  unsigned r = t->ecc_inject;
+  if (!((r >> kind_bit) & 1u)) return code;
+  int a = (int)(r & 0x3F), b = (int)((r >> 8) & 0x3F);
+  if (((r >> 16) & 1u) && a < code_w) code ^= 1ULL << a;
+  if (((r >> 17) & 1u) && b < code_w) code ^= 1ULL << b;
+  t->ecc_inject &= ~(1u << kind_bit);
+  return code;
+}
+
+/* ---------------------------------------------------------------------------
+ * Commands (interface.rst 3)
+ * ------------------------------------------------------------------------- */
+int gdb_tile_cmd_detail(void *vt) { return ((tile_t *)vt)->detail; }
+
+static int cmd_exec(tile_t *t, const unsigned d[8], const unsigned *tw, int tl,
+                    int enabled)
+{
+  unsigned op = d[0] & 0xFF;
+  t->detail = 0;
+  if (op < 1 || op > 7) return GDB_ST_BAD_OPCODE;
+  if (d[0] & ~0xFFu) return GDB_ST_BAD_FIELD;
+  /* unused words (word 7 is the status word and is not checked) */
+  static const unsigned used_mask[8][7] = {
+      {0},
+      /* chain */ {0x7, 0xF, 0x3, 0, 0, 0, 0},
+      /* pfb   */ {0x1, 0xFFFFFFF0u, 0, 0, 0, 0, 0},
+      /* wload */ {0x1, 0xFFF, 0x1FFF, 0xFFFFFFF0u, 0, 0, 0},
+      /* map   */ {0x1, 0xFFF, 0xFF, 0x7FF, 0xFFFF, 0x1, 0},
+      /* commit*/ {0x1, 0xFFFFFFFFu, 0, 0, 0, 0, 0},
+      /* mon   */ {0xFFF, 0xFF, 0xFFFF, 0xFFFFFFFFu, 0, 0, 0},
+      /* stats */ {0xFFFFFFFFu, 0x1, 0, 0, 0, 0, 0},
+  };
+  for (int w = 1; w <= 6; w++)
+    if (d[w] & ~used_mask[op][w - 1]) return GDB_ST_BAD_FIELD;
+
+  switch (op) {
+  case 1: { /* chain */
+    int pos = (int)d[1], len = (int)d[2], role = (int)d[3];
+    if (len < 1 || len > 7 || pos >= len || role > 2) return GDB_ST_BAD_FIELD;
+    int want = (len == 1) ? 2 : (pos == 0 ? 0 : (pos == len - 1 ? 2 : 1));
+    if (role != want) return GDB_ST_BAD_FIELD;
+    int off = pos * (int)t->hop_latency;
+    if (off > 320) return GDB_ST_BAD_FIELD;
+    if (enabled) return GDB_ST_ENABLED;
+    t->position = pos;
+    t->length = len;
+    t->role = role;
+    t->offset = off;
+    return GDB_ST_OK;
+  }
+  case 2: { /* pfb load */
+    if (enabled) return GDB_ST_ENABLED;
+    int side = (int)(d[1] & 1);
+    int need = side ? 24576 : 3072;
+    int n = tl < need ? (tl < 0 ? 0 : tl) : need;
+    for (int i = 0; i < n; i++) {
+      int c = sext(tw[i] & 0x3FFFF, 18);
+      if (side) t->g[i] = c; else t->h[i] = c;
+    }
+    return n < need ? GDB_ST_BUS_ERROR : GDB_ST_OK;
+  }
+  case 3: { /* wload */
+    int bank = (int)(d[1] & 1);
+    int first = (int)d[2], count = (int)d[3];
+    if (first >= NSLOT || count < 1 || count > NSLOT || first + count > NSLOT)
+      return GDB_ST_BAD_FIELD;
+    if (enabled && bank == t->active_bank) return GDB_ST_BANK_BUSY;
+    int avail = tl < 0 ? 0 : tl / 16;
+    int nsl = avail < count ? avail : count;
+    for (int s = 0; s < nsl; s++)
+      for (int e = 0; e < NE; e++) {
+        u64 c = gdb_ref_secded_encode(tw[s * 16 + e], 32);
+        t->wgt[bank][first + s][e] = inject(t, c, 20, 39);
+      }
+    t->detail = nsl;
+    if (nsl < count) {
+      int lo = first, hi = first + count;
+      if (!t->bank_valid[bank]) {
+        if (t->inv_lo[bank] < lo) lo = t->inv_lo[bank];
+        if (t->inv_hi[bank] > hi) hi = t->inv_hi[bank];
+      }
+      t->bank_valid[bank] = 0;
+      t->inv_lo[bank] = lo;
+      t->inv_hi[bank] = hi;
+      return GDB_ST_BUS_ERROR;
+    }
+    if (!t->bank_valid[bank] && first <= t->inv_lo[bank] &&
+        first + count >= t->inv_hi[bank])
+      t->bank_valid[bank] = 1;
+    return GDB_ST_OK;
+  }
+  case 4: { /* map */
+    int bank = (int)(d[1] & 1);
+    int slot = (int)d[2];
+    unsigned sub = d[3], bin = d[4], gain = d[5], valid = d[6] & 1;
+    if (slot >= NSLOT) return GDB_ST_BAD_FIELD;
+    if (enabled && bank == t->active_bank) return GDB_ST_BANK_BUSY;
+    u64 data = ((u64)valid << 35) | ((u64)sub << 27) | ((u64)bin << 16) | gain;
+    if (slot < NTRAF) {
+      u64 sh;
+      int st = gdb_ref_secded_decode(t->shadow[bank][slot], 32, &sh);
+      if (st == 1) cnt_add(t, 42, 1);
+      if (st == 2) {
+        cnt_add(t, 43, 1);
+        return GDB_ST_SHADOW_ECC;
+      }
+      int owner = t->bin_owner[bank][bin];
+      if (valid && owner >= 0 && owner != slot) {
+        t->detail = owner;
+        return GDB_ST_BIN_OWNED;
+      }
+      int old_valid = (int)((sh >> 11) & 1), old_bin = (int)(sh & 0x7FF);
+      if (old_valid && t->bin_owner[bank][old_bin] == slot)
+        t->bin_owner[bank][old_bin] = -1;
+      if (valid) t->bin_owner[bank][bin] = slot;
+      u64 shw = ((u64)valid << 11) | bin;
+      t->shadow[bank][slot] = inject(t, gdb_ref_secded_encode(shw, 32), 22, 39);
+    }
+    t->map[bank][slot] = inject(t, gdb_ref_secded_encode(data, 36), 21, 43);
+    return GDB_ST_OK;
+  }
+  case 5: { /* commit */
+    int bank = (int)(d[1] & 1);
+    if (enabled) return GDB_ST_UNSUPPORTED;
+    if (bank == t->active_bank) return GDB_ST_BANK_ACTIVE;
+    if (!t->bank_valid[bank]) return GDB_ST_BANK_INVALID;
+    t->active_bank = bank;
+    return GDB_ST_OK;
+  }
+  default: /* mon, stats */
+    return GDB_ST_UNSUPPORTED;
+  }
+}
+
+int gdb_tile_cmd(void *vt, const unsigned desc[8], const unsigned *table_words,
+                 int table_len, int enabled)
+{
+  tile_t *t = (tile_t *)vt;
+  int st = cmd_exec(t, desc, table_words, table_len, enabled);
+  if (st != GDB_ST_OK && st != GDB_ST_BUS_ERROR) cnt_add(t, 38, 1);
+  return st;
+}
+
+/* ---------------------------------------------------------------------------
+ * Datapath
+ * ------------------------------------------------------------------------- */
+static void run_switch_synth(tile_t *t);
+
+static void run_cascade(tile_t *t, const int *up, int count)
+{
+  int sat = 0;
+  for (int i = 0; i < NBEAT * 4; i++) {
+    long long v = t->beats[i];
+    if (up && t->position != 0) v += up[i];
+    t->casc[i] = gdb_ref_sat(v, 24, &sat);
+  }
+  if (count) cnt_add(t, 26, sat);
+}
+
+/* ensure the previous step finished its cascade and synthesis */
+static void finish_step(tile_t *t)
+{
+  if (t->m < 0) return;
+  if (!t->casc_done) {
+    run_cascade(t, NULL, 1);
+    t->casc_done = 1;
+  }
+  if (!t->feed_done) {
+    run_switch_synth(t);
+    t->feed_done = 1;
+  }
+}
+
+void gdb_tile_step(void *vt, const int raw_iq[16 * 128 * 2])
+{
+  tile_t *t = (tile_t *)vt;
+  finish_step(t);
+  long long m = t->nsteps++;
+  t->m = m;
+  int sim = (int)(m & 255);
+  t->started = 1;
+  t->last_frame = t->frame0 + (unsigned)(m >> 8);
+  if (sim == 0) {
+    for (int e = 0; e < NE; e++) {
+      t->lat_gain_i[e] = t->reg_gain_i[e];
+      t->lat_gain_q[e] = t->reg_gain_q[e];
+      t->lat_delay[e] = t->reg_delay[e];
+    }
+  }
+  /* ingress */
+  int gsat = 0;
+  for (int e = 0; e < NE; e++) {
+    int en = (t->lane_en >> e) & 1;
+    for (int s = 0; s < 128; s++) {
+      long long n = 128 * m + s;
+      int xi = 0, xq = 0;
+      if (en) {
+        xi = sext((unsigned)raw_iq[(e * 128 + s) * 2], 14);
+        xq = sext((unsigned)raw_iq[(e * 128 + s) * 2 + 1], 14);
+        if (xi == -8192 || xi == 8191 || xq == -8192 || xq == 8191)
+          cnt_add(t, e, 1);
+      }
+      t->xi[e][n % XH] = xi;
+      t->xq[e][n % XH] = xq;
+      long long nd = n - t->lat_delay[e];
+      long long di = 0, dq = 0;
+      if (nd >= 0) {
+        di = t->xi[e][nd % XH];
+        dq = t->xq[e][nd % XH];
+      }
+      long long gi = t->lat_gain_i[e], gq = t->lat_gain_q[e];
+      t->yi[e][n % YH] = gdb_ref_rs(di * gi - dq * gq, 12, 16, &gsat);
+      t->yq[e][n % YH] = gdb_ref_rs(di * gq + dq * gi, 12, 16, &gsat);
+    }
+  }
+  cnt_add(t, 16, gsat);
+  /* analysis filter and FFT */
+  int psat = 0, fsat = 0;
+  for (int e = 0; e < NE; e++) {
+    for (int r = 0; r < 256; r++) {
+      int p = (127 - r) & 255;
+      long long j = (r < 128) ? 128 * m + r : 128 * m + r - 256;
+      long long si = 0, sq = 0;
+      for (int tp = 0; tp < 12; tp++) {
+        long long n = j - 256 * tp;
+        if (n < 0) break;
+        long long c = t->h[256 * tp + p];
+        si += c * t->yi[e][n % YH];
+        sq += c * t->yq[e][n % YH];
+      }
+      t->u[e][2 * r] = gdb_ref_rs(si, 17, 18, &psat);
+      t->u[e][2 * r + 1] = gdb_ref_rs(sq, 17, 18, &psat);
+    }
+    int out[512];
+    fsat += gdb_ref_fft_a(t->u[e], (int)t->fft_a_scale, sim, out);
+    for (int i = 0; i < 256; i++) {
+      int k = gdb_ref_bitrev(i, 8);
+      t->X[e][2 * k] = out[2 * i];
+      t->X[e][2 * k + 1] = out[2 * i + 1];
+    }
+  }
+  cnt_add(t, 19, psat);
+  cnt_add(t, 20, fsat);
+  /* beamformer */
+  int B = t->active_bank;
+  t->bank_of_step = B;
+  int bsat = 0;
+  long long wsec = 0, wded = 0, msec = 0, mded = 0;
+  unsigned frame = t->frame0 + (unsigned)(m >> 8);
+  for (int s = 0; s < NSLOT; s++) {
+    u64 md;
+    int st = gdb_ref_secded_decode(t->map[B][s], 36, &md);
+    t->slot_st[s] = st;
+    t->slot_map[s] = md;
+    if (st == 1) msec++;
+    if (st == 2) mded++;
+    int zi = 0, zq = 0;
+    if (st != 2 && ((md >> 35) & 1)) {
+      int k = (int)((md >> 27) & 0xFF);
+      long long ai = 0, aq = 0;
+      for (int e = 0; e < NE; e++) {
+        u64 wd;
+        int ws = gdb_ref_secded_decode(t->wgt[B][s][e], 32, &wd);
+        if (ws == 1) wsec++;
+        if (ws == 2) {
+          wded++;
+          continue;
+        }
+        long long wi = sext((unsigned)(wd & 0xFFFF), 16);
+        long long wq = sext((unsigned)((wd >> 16) & 0xFFFF), 16);
+        long long xi = t->X[e][2 * k], xq = t->X[e][2 * k + 1];
+        ai += xi * wi - xq * wq;
+        aq += xi * wq + xq * wi;
+      }
+      zi = gdb_ref_rs(ai, 15, 24, &bsat);
+      zq = gdb_ref_rs(aq, 15, 24, &bsat);
+    }
+    t->beats[(s >> 1) * 4 + (s & 1) * 2] = zi;
+    t->beats[(s >> 1) * 4 + (s & 1) * 2 + 1] = zq;
+  }
+  for (int i = 0; i < NBEAT; i++) {
+    t->tags[2 * i] = (int)((frame & 0xFFFF) | ((unsigned)sim << 16) |
+                           (((unsigned)i & 0xFF) << 24));
+    t->tags[2 * i + 1] = (int)(((unsigned)i >> 8) | ((unsigned)B << 3));
+  }
+  cnt_add(t, 21, bsat);
+  cnt_add(t, 22, wsec);
+  cnt_add(t, 23, wded);
+  cnt_add(t, 24, msec);
+  cnt_add(t, 25, mded);
+  t->casc_done = 0;
+  t->feed_done = 0;
+}
+
+void gdb_tile_local(void *vt, int beats[1152 * 4], int tags[1152 * 2])
+{
+  tile_t *t = (tile_t *)vt;
+  if (beats) memcpy(beats, t->beats, sizeof(t->beats));
+  if (tags) memcpy(tags, t->tags, sizeof(t->tags));
+}
+
+void gdb_tile_cascade(void *vt, const int *upstream, int out[1152 * 4])
+{
+  tile_t *t = (tile_t *)vt;
+  if (t->m >= 0 && !t->feed_done) {
+    run_cascade(t, upstream, !t->casc_done);
+    t->casc_done = 1;
+  }
+  if (out) memcpy(out, t->casc, sizeof(t->casc));
+}
+
+static void run_switch_synth(tile_t *t)
+{
+  long long m = t->m;
+  int par = (int)(m & 1);
+  int B = t->bank_of_step;
+  int ssat = 0;
+  int slot_v[NTRAF * 2];
+  int slot_w[NTRAF];
+  memset(t->unknown, 0, sizeof(t->unknown));
+  if (t->role != 2) {
+    memset(t->feed, 0, sizeof(t->feed));
+    memset(t->V, 0, sizeof(t->V));
+    return;
+  }
+  /* gain of every traffic slot that writes */
+  for (int s = 0; s < NTRAF; s++) {
+    u64 md = t->slot_map[s];
+    slot_w[s] = (t->slot_st[s] != 2) && ((md >> 35) & 1);
+    if (!slot_w[s]) continue;
+    long long G = sext((unsigned)(md & 0xFFFF), 16);
+    long long ci = t->casc[(s >> 1) * 4 + (s & 1) * 2];
+    long long cq = t->casc[(s >> 1) * 4 + (s & 1) * 2 + 1];
+    slot_v[2 * s] = gdb_ref_rs(ci * G, 18, 18, &ssat);
+    slot_v[2 * s + 1] = gdb_ref_rs(cq * G, 18, 18, &ssat);
+  }
+  cnt_add(t, 34, ssat);
+  int any_unknown = 0;
+  for (int b = 0; b < NBIN; b++) {
+    int owner = t->bin_owner[B][b];
+    int vi = 0, vq = 0;
+    if (owner >= 0) {
+      u64 md = t->slot_map[owner];
+      if (slot_w[owner] && (int)((md >> 16) & 0x7FF) == b) {
+        vi = slot_v[2 * owner];
+        vq = slot_v[2 * owner + 1];
+        if ((b & 1) && par) {
+          vi = -vi;
+          vq = -vq;
+        }
+        t->sw_buf[2 * b] = vi;
+        t->sw_buf[2 * b + 1] = vq;
+      } else {
+        t->unknown[b] = 1;
+        any_unknown = 1;
+        vi = t->sw_buf[2 * b];
+        vq = t->sw_buf[2 * b + 1];
+      }
+    }
+    t->V[2 * b] = vi;
+    t->V[2 * b + 1] = vq;
+  }
+  int zs = (int)(m % ZH);
+  int fsat = gdb_ref_fft_s(t->V, (int)t->fft_s_scale, t->z[zs]);
+  t->z_unknown[zs] = any_unknown;
+  cnt_add(t, 35, fsat);
+  int osat = 0;
+  for (int n = 0; n < 1024; n++) {
+    long long si = 0, sq = 0;
+    for (int j = 0; j < 24; j++) {
+      if (m - j < 0) break;
+      const int *z = t->z[(m - j) % ZH];
+      int idx = n + 1024 * (j & 1);
+      long long c = t->g[n + 1024 * j];
+      si += c * z[2 * idx];
+      sq += c * z[2 * idx + 1];
+    }
+    t->feed[2 * n] = gdb_ref_rs(si, 18, 16, &osat);
+    t->feed[2 * n + 1] = gdb_ref_rs(sq, 18, 16, &osat);
+  }
+  cnt_add(t, 36, osat);
+}
+
+void gdb_tile_feeder(void *vt, int out[1024 * 2], int unknown_bins[2048])
+{
+  tile_t *t = (tile_t *)vt;
+  if (t->m >= 0 && !t->feed_done) {
+    if (!t->casc_done) {
+      run_cascade(t, NULL, 1);
+      t->casc_done = 1;
+    }
+    run_switch_synth(t);
+    t->feed_done = 1;
+  }
+  if (out) memcpy(out, t->feed, sizeof(t->feed));
+  if (unknown_bins) memcpy(unknown_bins, t->unknown, sizeof(t->unknown));
+}
+
+int gdb_tile_feeder_defined(void *vt)
+{
+  tile_t *t = (tile_t *)vt;
+  for (int j = 0; j < ZH; j++)
+    if (t->z_unknown[j]) return 0;
+  return 1;
+}
+
+unsigned long long gdb_tile_counter(void *vt, int index)
+{
+  tile_t *t = (tile_t *)vt;
+  if (index < 0 || index >= GDB_NUM_COUNTERS) return 0;
+  return t->cnt[index];
+}
+
+/* ---------------------------------------------------------------------------
+ * Helpers
+ * ------------------------------------------------------------------------- */
+void gdb_tile_user_sub_sample(void *vt, int elem, int sub, int *i, int *q)
+{
+  tile_t *t = (tile_t *)vt;
+  *i = t->X[elem & 15][2 * (sub & 255)];
+  *q = t->X[elem & 15][2 * (sub & 255) + 1];
+}
+
+void gdb_tile_pfb_sample(void *vt, int elem, int r, int *i, int *q)
+{
+  tile_t *t = (tile_t *)vt;
+  *i = t->u[elem & 15][2 * (r & 255)];
+  *q = t->u[elem & 15][2 * (r & 255) + 1];
+}
+
+void gdb_tile_ingress_sample(void *vt, int elem, int s, int *i, int *q)
+{
+  tile_t *t = (tile_t *)vt;
+  long long n = 128 * (t->m < 0 ? 0 : t->m) + (s & 127);
+  *i = t->yi[elem & 15][n % YH];
+  *q = t->yq[elem & 15][n % YH];
+}
+
+void gdb_tile_switch_bin(void *vt, int bin, int *i, int *q)
+{
+  tile_t *t = (tile_t *)vt;
+  *i = t->V[2 * (bin & 2047)];
+  *q = t->V[2 * (bin & 2047) + 1];
+}
+
+void gdb_tile_ifft_sample(void *vt, int n, int *i, int *q)
+{
+  tile_t *t = (tile_t *)vt;
+  const int *z = t->z[(t->m < 0 ? 0 : t->m) % ZH];
+  *i = z[2 * (n & 2047)];
+  *q = z[2 * (n & 2047) + 1];
+}
+
+int gdb_tile_map_word(void *vt, int bank, int slot, unsigned long long *word)
+{
+  tile_t *t = (tile_t *)vt;
+  return gdb_ref_secded_decode(t->map[bank & 1][slot % NSLOT], 36, word);
+}
+
+unsigned long long gdb_tile_map_code(void *vt, int bank, int slot)
+{
+  return ((tile_t *)vt)->map[bank & 1][slot % NSLOT];
+}
+
+unsigned long long gdb_tile_wgt_code(void *vt, int bank, int slot, int elem)
+{
+  return ((tile_t *)vt)->wgt[bank & 1][slot % NSLOT][elem & 15];
+}
+
+unsigned long long gdb_tile_shadow_code(void *vt, int bank, int slot)
+{
+  return ((tile_t *)vt)->shadow[bank & 1][slot % NTRAF];
+}
+
+int gdb_tile_bin_owner(void *vt, int bank, int bin)
+{
+  return ((tile_t *)vt)->bin_owner[bank & 1][bin & 2047];
+}
+
+int gdb_tile_bank_valid(void *vt)
+{
+  tile_t *t = (tile_t *)vt;
+  return t->bank_valid[0] | (t->bank_valid[1] << 1);
+}
+
+int gdb_tile_active_bank(void *vt) { return ((tile_t *)vt)->active_bank; }
+
+int gdb_tile_chain(void *vt)
+{
+  tile_t *t = (tile_t *)vt;
+  return t->position | (t->length << 4) | (t->role << 8) | (t->offset << 16);
+}
+
+unsigned gdb_tile_reg_ecc_inject(void *vt) { return ((tile_t *)vt)->ecc_inject; }
+
+unsigned gdb_tile_frame(void *vt)
+{
+  tile_t *t = (tile_t *)vt;
+  return t->frame0 + (unsigned)((t->m < 0 ? 0 : t->m) >> 8);
+}
+
+unsigned gdb_tile_next_frame(void *vt)
+{
+  tile_t *t = (tile_t *)vt;
+  return t->started ? t->last_frame + 1u : 0u;
+}
+
+int gdb_tile_step_num(void *vt)
+{
+  tile_t *t = (tile_t *)vt;
+  return (int)((t->m < 0 ? 0 : t->m) & 255);
+}
+
+int gdb_tile_coef_user(void *vt, int idx) { return ((tile_t *)vt)->h[idx % 3072]; }
+
+int gdb_tile_coef_feeder(void *vt, int idx)
+{
+  return ((tile_t *)vt)->g[idx % 24576];
+}

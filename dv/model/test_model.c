@@ -1,0 +1,967 @@
+/* -----------------------------------------------------------------------------
+ * test_model.c : self-test of the C reference model
+ *
+ * Exits non-zero on any failure.
+ * -----------------------------------------------------------------------------
+ */
+#include "gdb_model.h"
+
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+static int fails = 0;
+static int checks = 0;
+
+#define CHECK(cond, ...)                                                       \
+  do {                                                                         \
+    checks++;                                                                  \
+    if (!(cond)) {                                                             \
+      fails++;                                                                 \
+      if (fails < 60) {                                                        \
+        printf("FAIL %s:%d: ", __FILE__, __LINE__);                            \
+        printf(__VA_ARGS__);                                                   \
+        printf("\n");                                                          \
+      }                                                                        \
+    }                                                                          \
+  } while (0)
+
+#define CHECK_EQ(a, b)                                                         \
+  do {                                                                         \
+    long long va_ = (long long)(a), vb_ = (long long)(b);                      \
+    CHECK(va_ == vb_, "%s = %lld, expected %s = %lld", #a, va_, #b, vb_);      \
+  } while (0)
+
+static const double PI = 3.14159265358979323846;
+
+/* simple reproducible random numbers */
+static unsigned long long rng_state = 0x9E3779B97F4A7C15ULL;
+static unsigned rnd32(void)
+{
+  rng_state ^= rng_state << 13;
+  rng_state ^= rng_state >> 7;
+  rng_state ^= rng_state << 17;
+  return (unsigned)(rng_state >> 16);
+}
+static int rrange(int lo, int hi) { return lo + (int)(rnd32() % (unsigned)(hi - lo + 1)); }
+
+/* ---------------------------------------------------------------------------
+ * 1. Rounding and saturation
+ * ------------------------------------------------------------------------- */
+static void test_round_sat(void)
+{
+  /* worked by hand: ties go to the even neighbour */
+  CHECK_EQ(gdb_ref_rnd(5, 0), 5);
+  CHECK_EQ(gdb_ref_rnd(-5, 0), -5);
+  CHECK_EQ(gdb_ref_rnd(5, 1), 2);    /* 2.5  -> 2 */
+  CHECK_EQ(gdb_ref_rnd(7, 1), 4);    /* 3.5  -> 4 */
+  CHECK_EQ(gdb_ref_rnd(-5, 1), -2);  /* -2.5 -> -2 */
+  CHECK_EQ(gdb_ref_rnd(-7, 1), -4);  /* -3.5 -> -4 */
+  CHECK_EQ(gdb_ref_rnd(6, 2), 2);    /* 1.5  -> 2 */
+  CHECK_EQ(gdb_ref_rnd(10, 2), 2);   /* 2.5  -> 2 */
+  CHECK_EQ(gdb_ref_rnd(9, 2), 2);    /* 2.25 -> 2 */
+  CHECK_EQ(gdb_ref_rnd(11, 2), 3);   /* 2.75 -> 3 */
+  CHECK_EQ(gdb_ref_rnd(-9, 2), -2);  /* -2.25 -> -2 */
+  CHECK_EQ(gdb_ref_rnd(-10, 2), -2); /* -2.5 -> -2 */
+  CHECK_EQ(gdb_ref_rnd(-6, 2), -2);  /* -1.5 -> -2 */
+  CHECK_EQ(gdb_ref_rnd(-11, 2), -3); /* -2.75 -> -3 */
+  CHECK_EQ(gdb_ref_rnd(1, 1), 0);    /* 0.5 -> 0 */
+  CHECK_EQ(gdb_ref_rnd(3, 1), 2);    /* 1.5 -> 2 */
+  CHECK_EQ(gdb_ref_rnd(-1, 1), 0);   /* -0.5 -> 0 */
+  CHECK_EQ(gdb_ref_rnd(-3, 1), -2);  /* -1.5 -> -2 */
+  /* 1000 * 16384 / 2^18 = 62.5 -> 62 ; 15.5 -> 16 */
+  CHECK_EQ(gdb_ref_rnd(16384000LL, 18), 62);
+  CHECK_EQ(gdb_ref_rnd(62LL * 65536, 18), 16);
+  /* large value: 2^40 + 2^23 over 2^24 = 65536.5 -> 65536 */
+  CHECK_EQ(gdb_ref_rnd((1LL << 40) + (1LL << 23), 24), 65536);
+  CHECK_EQ(gdb_ref_rnd((1LL << 40) + (3LL << 23), 24), 65538);
+
+  /* hardware formula (a + 2^(s-1) - 1 + a[s]) >>> s */
+  for (int k = 0; k < 20000; k++) {
+    long long a = (long long)(int)rnd32() * (rrange(0, 1) ? 1 : 977);
+    int s = rrange(0, 20);
+    long long hw = s == 0 ? a : (a + (1LL << (s - 1)) - 1 + ((a >> s) & 1)) >> s;
+    CHECK(gdb_ref_rnd_ll(a, s) == hw, "rnd(%lld,%d)", a, s);
+  }
+
+  int c = 0;
+  CHECK_EQ(gdb_ref_sat(131071, 18, &c), 131071);
+  CHECK_EQ(c, 0);
+  CHECK_EQ(gdb_ref_sat(131072, 18, &c), 131071);
+  CHECK_EQ(c, 1);
+  CHECK_EQ(gdb_ref_sat(-131072, 18, &c), -131071);
+  CHECK_EQ(c, 2);
+  CHECK_EQ(gdb_ref_sat(-131071, 18, &c), -131071);
+  CHECK_EQ(c, 2);
+  CHECK_EQ(gdb_ref_sat(8388608, 24, &c), 8388607);
+  CHECK_EQ(gdb_ref_sat(-(1LL << 40), 24, &c), -8388607);
+  CHECK_EQ(c, 4);
+  CHECK_EQ(gdb_ref_sat(-32768, 16, NULL), -32767);
+  /* S(): unit gain on the ingress: 8191 * 16384 >> 12 = 32764 ; -8192 -> -32768 -> sat */
+  c = 0;
+  CHECK_EQ(gdb_ref_rs(8191LL * 16384, 12, 16, &c), 32764);
+  CHECK_EQ(c, 0);
+  CHECK_EQ(gdb_ref_rs(-8192LL * 16384, 12, 16, &c), -32767);
+  CHECK_EQ(c, 1);
+  /* rounding then saturation: 131071.5 rounds to 131072 and saturates */
+  CHECK_EQ(gdb_ref_rs(262143, 1, 18, &c), 131071);
+  CHECK_EQ(c, 2);
+  /* 131070.5 -> 131070 (even), no saturation */
+  CHECK_EQ(gdb_ref_rs(262141, 1, 18, &c), 131070);
+  CHECK_EQ(c, 2);
+
+  /* twiddles */
+  int wi, wq;
+  gdb_ref_tw_a(0, &wi, &wq);
+  CHECK(wi == 65536 && wq == 0, "tw_a(0)");
+  gdb_ref_tw_a(64, &wi, &wq);
+  CHECK(wi == 0 && wq == -65536, "tw_a(64) = %d,%d", wi, wq);
+  gdb_ref_tw_a(32, &wi, &wq); /* 46340.95 */
+  CHECK(wi == 46341 && wq == -46341, "tw_a(32) = %d,%d", wi, wq);
+  gdb_ref_tw_s(512, &wi, &wq);
+  CHECK(wi == 0 && wq == 65536, "tw_s(512) = %d,%d", wi, wq);
+  gdb_ref_tw_s(256, &wi, &wq);
+  CHECK(wi == 46341 && wq == 46341, "tw_s(256) = %d,%d", wi, wq);
+  gdb_ref_tw_a(1, &wi, &wq); /* 65536 cos(2pi/256) = 65516.26 ; sin = 1608.3 */
+  CHECK(wi == 65516 && wq == -1608, "tw_a(1) = %d,%d", wi, wq);
+
+  CHECK_EQ(gdb_ref_bitrev(1, 8), 128);
+  CHECK_EQ(gdb_ref_bitrev(0x0F, 8), 0xF0);
+  CHECK_EQ(gdb_ref_bitrev(1, 11), 1024);
+}
+
+/* ---------------------------------------------------------------------------
+ * 2. SECDED
+ * ------------------------------------------------------------------------- */
+static int popcount7(int v)
+{
+  int c = 0;
+  for (int b = 0; b < 7; b++) c += (v >> b) & 1;
+  return c;
+}
+
+static void secded_word(unsigned long long data, int w)
+{
+  int cw = w + 7;
+  unsigned long long code = gdb_ref_secded_encode(data, w);
+  unsigned long long d;
+  CHECK_EQ(code & ((1ULL << w) - 1), data);
+  CHECK_EQ(gdb_ref_secded_decode(code, w, &d), 0);
+  CHECK_EQ(d, data);
+  for (int b = 0; b < cw; b++) {
+    int st = gdb_ref_secded_decode(code ^ (1ULL << b), w, &d);
+    CHECK(st == 1 && d == data, "single error w=%d bit %d st %d", w, b, st);
+  }
+  for (int b0 = 0; b0 < cw; b0++)
+    for (int b1 = b0 + 1; b1 < cw; b1++) {
+      int st = gdb_ref_secded_decode(code ^ (1ULL << b0) ^ (1ULL << b1), w, &d);
+      CHECK(st == 2, "double error w=%d bits %d,%d st %d", w, b0, b1, st);
+    }
+}
+
+static void test_secded(void)
+{
+  static const int first[] = {7, 11, 13, 14, 19, 21, 22, 25, 26, 28, 35, 37, 38,
+                              41, 42, 44, 49, 50, 52, 56, 67, 69, 70, 73, 74,
+                              76, 81, 82, 84, 88, 97, 98, 100, 104, 112};
+  for (int d = 0; d < 35; d++) CHECK_EQ(gdb_ref_secded_column(d), first[d]);
+  /* weight-five values follow: 31, 47, 55, 59, 61, ... */
+  CHECK_EQ(gdb_ref_secded_column(35), 31);
+  CHECK_EQ(gdb_ref_secded_column(36), 47);
+  CHECK_EQ(gdb_ref_secded_column(37), 55);
+  /* check bits by hand */
+  CHECK_EQ(gdb_ref_secded_encode(1, 32), 1ULL | (7ULL << 32));
+  CHECK_EQ(gdb_ref_secded_encode(3, 32), 3ULL | ((7ULL ^ 11ULL) << 32));
+  CHECK_EQ(gdb_ref_secded_encode(1ULL << 35, 36), (1ULL << 35) | (31ULL << 36));
+  CHECK_EQ(gdb_ref_secded_encode(0, 36), 0);
+  CHECK_EQ(gdb_ref_secded_encode(0xFFFFFFFFULL, 32) >> 32,
+           (7 ^ 11 ^ 13 ^ 14 ^ 19 ^ 21 ^ 22 ^ 25 ^ 26 ^ 28 ^ 35 ^ 37 ^ 38 ^ 41 ^
+            42 ^ 44 ^ 49 ^ 50 ^ 52 ^ 56 ^ 67 ^ 69 ^ 70 ^ 73 ^ 74 ^ 76 ^ 81 ^
+            82 ^ 84 ^ 88 ^ 97 ^ 98));
+  /* data bit 5 (column 21 = 0010101) flipped: syndrome 21, corrected */
+  unsigned long long d;
+  unsigned long long code = gdb_ref_secded_encode(0x12345678ULL, 32);
+  CHECK_EQ(gdb_ref_secded_decode(code ^ (1ULL << 5), 32, &d), 1);
+  CHECK_EQ(d, 0x12345678ULL);
+  /* check bit 2 flipped: weight-one syndrome, data unchanged */
+  CHECK_EQ(gdb_ref_secded_decode(code ^ (1ULL << 34), 32, &d), 1);
+  CHECK_EQ(d, 0x12345678ULL);
+  /* syndrome equal to an unused weight-3 column (104, column 33) is
+   * uncorrectable in the 32-bit code: flip the check bits 3, 5 and 6 */
+  CHECK_EQ(gdb_ref_secded_decode(code ^ (104ULL << 32), 32, &d), 2);
+  /* all pairs for a few words of each code */
+  for (int k = 0; k < 4; k++) {
+    unsigned long long v = ((unsigned long long)rnd32() << 32) | rnd32();
+    secded_word(v & 0xFFFFFFFFULL, 32);
+    secded_word(v & 0xFFFFFFFFFULL, 36);
+  }
+  secded_word(0, 32);
+  secded_word(0xFFFFFFFFFULL, 36);
+  /* every column has odd weight and is distinct (Hsiao) */
+  for (int a = 0; a < 36; a++) {
+    CHECK((popcount7(gdb_ref_secded_column(a)) & 1) == 1, "odd weight %d", a);
+    for (int b = a + 1; b < 36; b++)
+      CHECK(gdb_ref_secded_column(a) != gdb_ref_secded_column(b), "distinct");
+  }
+}
+
+/* ---------------------------------------------------------------------------
+ * 3. FFTs against a double-precision DFT
+ * ------------------------------------------------------------------------- */
+static void dft(const int *in, int n, int sign, double div, double *out)
+{
+  for (int k = 0; k < n; k++) {
+    double re = 0, im = 0;
+    for (int r = 0; r < n; r++) {
+      double a = sign * 2.0 * PI * (double)(((long long)r * k) % n) / n;
+      re += in[2 * r] * cos(a) - in[2 * r + 1] * sin(a);
+      im += in[2 * r] * sin(a) + in[2 * r + 1] * cos(a);
+    }
+    out[2 * k] = re / div;
+    out[2 * k + 1] = im / div;
+  }
+}
+
+static void test_fft_a(void)
+{
+  int in[512], out[512];
+  double ref[512];
+  /* random inputs, scale 0 and scale 0xFF */
+  for (int sc = 0; sc < 2; sc++) {
+    double maxe = 0, se = 0;
+    int n = 0;
+    for (int tr = 0; tr < 10; tr++) {
+      int amp = sc ? 100000 : 400;
+      for (int r = 0; r < 512; r++) in[r] = rrange(-amp, amp);
+      int step = tr & 1;
+      int cnt = gdb_ref_fft_a(in, sc ? 0xFF : 0, step, out);
+      CHECK_EQ(cnt, 0);
+      dft(in, 256, -1, sc ? 256.0 : 1.0, ref);
+      for (int k = 0; k < 256; k++) {
+        int i = gdb_ref_bitrev(k, 8);
+        double sg = ((k * step) & 1) ? -1.0 : 1.0;
+        for (int c = 0; c < 2; c++) {
+          double e = fabs(sg * ref[2 * k + c] - out[2 * i + c]);
+          if (e > maxe) maxe = e;
+          se += e * e;
+          n++;
+        }
+      }
+    }
+    double rms = sqrt(se / n);
+    printf("fft_a scale %s: max error %.2f LSB, rms %.2f LSB\n", sc ? "FF" : "00",
+           maxe, rms);
+    if (sc) CHECK(maxe <= 3.0 && rms < 1.0, "fft_a FF error %g %g", maxe, rms);
+    else CHECK(maxe <= 20.0 && rms < 4.0, "fft_a 00 error %g %g", maxe, rms);
+  }
+
+  /* exact cases: impulse at r = 0 gives every bin the impulse value */
+  memset(in, 0, sizeof(in));
+  in[0] = 1234;
+  in[1] = -567;
+  CHECK_EQ(gdb_ref_fft_a(in, 0, 0, out), 0);
+  for (int i = 0; i < 256; i++)
+    CHECK(out[2 * i] == 1234 && out[2 * i + 1] == -567, "impulse pos %d", i);
+  /* odd step: odd bins (positions i >= 128) negated */
+  gdb_ref_fft_a(in, 0, 3, out);
+  for (int i = 0; i < 256; i++) {
+    int s = (i >= 128) ? -1 : 1;
+    CHECK(out[2 * i] == s * 1234 && out[2 * i + 1] == s * -567, "odd step %d", i);
+  }
+  /* impulse at r = 128 on an odd step: every corrected bin is +v */
+  memset(in, 0, sizeof(in));
+  in[256] = 2000;
+  gdb_ref_fft_a(in, 0, 1, out);
+  for (int i = 0; i < 256; i++)
+    CHECK(out[2 * i] == 2000 && out[2 * i + 1] == 0, "shifted impulse %d", i);
+  /* DC: bin 0 (position 0) = 256 v, others 0; scale FF: bin 0 = v exactly */
+  for (int r = 0; r < 256; r++) {
+    in[2 * r] = 300;
+    in[2 * r + 1] = -200;
+  }
+  CHECK_EQ(gdb_ref_fft_a(in, 0, 0, out), 0);
+  CHECK(out[0] == 76800 && out[1] == -51200, "dc %d %d", out[0], out[1]);
+  for (int i = 1; i < 256; i++)
+    CHECK(out[2 * i] == 0 && out[2 * i + 1] == 0, "dc zero %d", i);
+  gdb_ref_fft_a(in, 0xFF, 1, out);
+  CHECK(out[0] == 300 && out[1] == -200, "dc FF %d %d", out[0], out[1]);
+
+  /* saturation: DC 1000 unscaled reaches 256000 in stage 7 on I and Q of
+   * position 0 only: two saturations, bin 0 = 131071 */
+  for (int r = 0; r < 256; r++) {
+    in[2 * r] = 1000;
+    in[2 * r + 1] = -1000;
+  }
+  CHECK_EQ(gdb_ref_fft_a(in, 0, 0, out), 2);
+  CHECK(out[0] == 131071 && out[1] == -131071, "sat dc %d %d", out[0], out[1]);
+  /* with stage 7 shifting only: 128000 fits, no saturation, 128000 exact */
+  CHECK_EQ(gdb_ref_fft_a(in, 0x80, 0, out), 0);
+  CHECK(out[0] == 128000 && out[1] == -128000, "dc sh7 %d", out[0]);
+
+  /* -131072 at the input (not producible by the filter), odd step, scale 0:
+   * stage 0 clamps it to -131071 at positions 0 and 128 (two saturations),
+   * every position holds -131071, odd bins negated to +131071 exactly */
+  memset(in, 0, sizeof(in));
+  in[0] = -131072;
+  CHECK_EQ(gdb_ref_fft_a(in, 0, 1, out), 2);
+  for (int i = 0; i < 256; i++) {
+    int e = (i >= 128) ? 131071 : -131071;
+    CHECK(out[2 * i] == e && out[2 * i + 1] == 0, "min in pos %d = %d", i,
+          out[2 * i]);
+  }
+  /* same value in Q at r = 128 (odd bins negative before the correction) */
+  memset(in, 0, sizeof(in));
+  in[257] = -131072;
+  CHECK_EQ(gdb_ref_fft_a(in, 0, 1, out), 2);
+  for (int i = 0; i < 256; i++) {
+    /* stage 0: a[0] = 0 + x = -131071 (sat), a[128] = 0 - x = +131071 (sat);
+     * bin k odd (i >= 128) holds +131071 and is negated on the odd step */
+    CHECK(out[2 * i] == 0 && out[2 * i + 1] == -131071, "min Q pos %d = %d", i,
+          out[2 * i + 1]);
+  }
+  /* with the default scale the shift absorbs it: no saturation */
+  memset(in, 0, sizeof(in));
+  in[0] = -131072;
+  CHECK_EQ(gdb_ref_fft_a(in, 0xFF, 1, out), 0);
+  /* -131072 >> 8 stages with convergent rounding = -512 */
+  CHECK(out[0] == -512 && out[2 * 128] == 512, "min FF %d %d", out[0], out[256]);
+  /* full-scale odd-bin tone on an odd step: k = 1, I and Q both at
+   * +-131071, scale FF, result positive near 131071 and never -131072 */
+  for (int r = 0; r < 256; r++) {
+    in[2 * r] = (int)lround(131071.0 * cos(2 * PI * r / 256));
+    in[2 * r + 1] = (int)lround(131071.0 * sin(2 * PI * r / 256));
+  }
+  gdb_ref_fft_a(in, 0xFF, 1, out);
+  int i1 = gdb_ref_bitrev(1, 8);
+  CHECK(out[2 * i1] < -131000 + 0 || out[2 * i1] > -131072, "tone");
+  CHECK(abs(out[2 * i1] + 131071) <= 3, "tone odd bin odd step %d", out[2 * i1]);
+  for (int i = 0; i < 512; i++) CHECK(out[i] != -131072, "no -131072");
+}
+
+static void test_fft_s(void)
+{
+  static int in[4096], out[4096];
+  static double ref[4096];
+  struct {
+    int scale, amp;
+    double div, maxe, rms;
+  } cases[3] = {{0, 20, 1.0, 48.0, 10.0},
+                {0x7FF, 30000, 2048.0, 3.0, 1.0},
+                {0x007, 4000, 8.0, 48.0, 12.0}};
+  for (int cs = 0; cs < 3; cs++) {
+    double maxe = 0, se = 0;
+    int n = 0;
+    for (int tr = 0; tr < 2; tr++) {
+      for (int b = 0; b < 4096; b++) in[b] = rrange(-cases[cs].amp, cases[cs].amp);
+      int cnt = gdb_ref_fft_s(in, cases[cs].scale, out);
+      CHECK_EQ(cnt, 0);
+      dft(in, 2048, 1, cases[cs].div, ref);
+      for (int i = 0; i < 4096; i++) {
+        double e = fabs(ref[i] - out[i]);
+        if (e > maxe) maxe = e;
+        se += e * e;
+        n++;
+      }
+    }
+    double rms = sqrt(se / n);
+    printf("fft_s scale %03X: max error %.2f LSB, rms %.2f LSB\n",
+           cases[cs].scale, maxe, rms);
+    CHECK(maxe <= cases[cs].maxe && rms < cases[cs].rms, "fft_s %03X: %g %g",
+          cases[cs].scale, maxe, rms);
+  }
+  /* exact: bin 0 only gives a constant */
+  memset(in, 0, sizeof(in));
+  in[0] = 62;
+  in[1] = -7;
+  CHECK_EQ(gdb_ref_fft_s(in, 0, out), 0);
+  for (int n = 0; n < 2048; n++)
+    CHECK(out[2 * n] == 62 && out[2 * n + 1] == -7, "fft_s dc %d", n);
+  /* bin 1024 only: alternating sign, exact */
+  memset(in, 0, sizeof(in));
+  in[2048] = 100;
+  CHECK_EQ(gdb_ref_fft_s(in, 0, out), 0);
+  for (int n = 0; n < 2048; n++)
+    CHECK(out[2 * n] == ((n & 1) ? -100 : 100) && out[2 * n + 1] == 0,
+          "fft_s nyq %d = %d", n, out[2 * n]);
+  /* -131072 at bin 0, scale 0: stage 0 clamps A[0] and A[1], 2 saturations */
+  memset(in, 0, sizeof(in));
+  in[0] = -131072;
+  CHECK_EQ(gdb_ref_fft_s(in, 0, out), 2);
+  for (int n = 0; n < 2048; n++) CHECK(out[2 * n] == -131071, "fft_s min %d", n);
+  /* -131072 at bin 1024 reaches the stage-0 twiddle W(0): saturates there
+   * (one), then x - t = 131071 fits and x + t = -131071 fits: 1 in total */
+  memset(in, 0, sizeof(in));
+  in[2048] = -131072;
+  CHECK_EQ(gdb_ref_fft_s(in, 0, out), 1);
+  /* DC 100 on all bins unscaled: z[0] = 204800 saturates */
+  for (int b = 0; b < 2048; b++) {
+    in[2 * b] = 100;
+    in[2 * b + 1] = 0;
+  }
+  int cnt = gdb_ref_fft_s(in, 0, out);
+  CHECK(cnt >= 1 && out[0] == 131071, "fft_s sat %d %d", cnt, out[0]);
+  /* with the full scaling, z[0] = 100 exactly and the rest zero */
+  CHECK_EQ(gdb_ref_fft_s(in, 0x7FF, out), 0);
+  CHECK_EQ(out[0], 100);
+  int nz = 0;
+  for (int i = 2; i < 4096; i++) nz += out[i] != 0;
+  CHECK_EQ(nz, 0);
+}
+
+/* ---------------------------------------------------------------------------
+ * 4. Tile model
+ * ------------------------------------------------------------------------- */
+static unsigned *tbl_user;
+static unsigned *tbl_feed;
+
+static int cmd(void *t, unsigned op, unsigned w1, unsigned w2, unsigned w3,
+               unsigned w4, unsigned w5, unsigned w6, const unsigned *tbl,
+               int len, int en)
+{
+  unsigned d[8] = {op, w1, w2, w3, w4, w5, w6, 0};
+  return gdb_tile_cmd(t, d, tbl, len, en);
+}
+
+static int map_cmd(void *t, int bank, int slot, int sub, int bin, int gain,
+                   int valid, int en)
+{
+  return cmd(t, 4, (unsigned)bank, (unsigned)slot, (unsigned)sub, (unsigned)bin,
+             (unsigned)gain & 0xFFFF, (unsigned)valid, NULL, 0, en);
+}
+
+static unsigned wword(int i, int q) { return ((unsigned)q << 16) | ((unsigned)i & 0xFFFF); }
+
+static void test_tile_impulse(void)
+{
+  void *t = gdb_tile_new();
+  static int raw[16 * 128 * 2];
+  static int beats[1152 * 4], tags[1152 * 2], casc[1152 * 4], feed[2048];
+  static int unk[2048];
+  int vi, vq;
+
+  /* CHAIN field layout for position 0 of 1, tail ([9:8] = 2, [7:4] = 1);
+   * the register table's reset value 0x12 disagrees (see report) */
+  CHECK_EQ(gdb_tile_chain(t), 0x210);
+  CHECK_EQ(gdb_tile_next_frame(t), 0);
+  CHECK_EQ(gdb_tile_bank_valid(t), 3);
+  /* user prototype: tap 0 only, 0.5 (65536 with 17 fraction bits) */
+  for (int i = 0; i < 3072; i++) tbl_user[i] = i < 256 ? 65536u : 0u;
+  tbl_user[300] = 0xFFFC0000u; /* bits above [17:0] ignored: coefficient 0 */
+  CHECK_EQ(cmd(t, 2, 0, 0x1000, 0, 0, 0, 0, tbl_user, 3072, 0), GDB_ST_OK);
+  CHECK_EQ(gdb_tile_coef_user(t, 300), 0);
+  CHECK_EQ(gdb_tile_coef_user(t, 5), 65536);
+  /* feeder prototype: g[n] = 65536, g[1024 + n] = 32768 */
+  for (int i = 0; i < 24576; i++)
+    tbl_feed[i] = i < 1024 ? 65536u : (i < 2048 ? 32768u : 0u);
+  CHECK_EQ(cmd(t, 2, 1, 0x2000, 0, 0, 0, 0, tbl_feed, 24576, 0), GDB_ST_OK);
+  /* weights, bank 0: slot 0 w[0] = 0.5, slot 1 w[0] = 0.5 j */
+  unsigned w[32];
+  memset(w, 0, sizeof(w));
+  w[0] = wword(16384, 0);
+  w[16] = wword(0, 16384);
+  CHECK_EQ(cmd(t, 3, 0, 0, 2, 0x4000, 0, 0, w, 32, 0), GDB_ST_OK);
+  CHECK_EQ(gdb_tile_cmd_detail(t), 2);
+  /* maps: slot 0 -> sub 3, bin 0, gain 0.5 ; slot 1 -> sub 7, bin 1 */
+  CHECK_EQ(map_cmd(t, 0, 0, 3, 0, 16384, 1, 0), GDB_ST_OK);
+  CHECK_EQ(map_cmd(t, 0, 1, 7, 1, 16384, 1, 0), GDB_ST_OK);
+  CHECK_EQ(gdb_tile_bin_owner(t, 0, 0), 0);
+  CHECK_EQ(gdb_tile_bin_owner(t, 0, 1), 1);
+  unsigned long long mw;
+  CHECK_EQ(gdb_tile_map_word(t, 0, 1, &mw), 0);
+  CHECK_EQ(mw, (1ULL << 35) | (7ULL << 27) | (1ULL << 16) | 16384ULL);
+  gdb_tile_write_reg(t, 0x040, 0);
+  gdb_tile_write_reg(t, 0x044, 0);
+
+  gdb_tile_start(t, 10);
+  memset(raw, 0, sizeof(raw));
+  raw[0] = 1000; /* element 0, sample 0, I */
+  gdb_tile_step(t, raw);
+  /* ingress: 1000 * 1.0 * 4 */
+  gdb_tile_ingress_sample(t, 0, 0, &vi, &vq);
+  CHECK(vi == 4000 && vq == 0, "ingress %d %d", vi, vq);
+  /* filter: 65536 * 4000 / 2^17 = 2000 at branch 0 only */
+  for (int r = 0; r < 256; r++) {
+    gdb_tile_pfb_sample(t, 0, r, &vi, &vq);
+    CHECK(vi == (r == 0 ? 2000 : 0) && vq == 0, "u[%d] = %d", r, vi);
+  }
+  /* FFT unscaled: every sub-channel 2000 */
+  for (int k = 0; k < 256; k++) {
+    gdb_tile_user_sub_sample(t, 0, k, &vi, &vq);
+    CHECK(vi == 2000 && vq == 0, "X0[%d] = %d,%d", k, vi, vq);
+    gdb_tile_user_sub_sample(t, 1, k, &vi, &vq);
+    CHECK(vi == 0 && vq == 0, "X1[%d]", k);
+  }
+  /* beamformer: 2000 * 0.5 = 1000 ; slot 1: 1000 j */
+  gdb_tile_local(t, beats, tags);
+  CHECK(beats[0] == 1000 && beats[1] == 0 && beats[2] == 0 && beats[3] == 1000,
+        "beat 0 = %d %d %d %d", beats[0], beats[1], beats[2], beats[3]);
+  int nz = 0;
+  for (int i = 4; i < 1152 * 4; i++) nz += beats[i] != 0;
+  CHECK_EQ(nz, 0);
+  /* tags: frame 10, step 0, beat number, bank 0 */
+  CHECK_EQ(tags[0], 10);
+  CHECK_EQ(tags[1], 0);
+  CHECK_EQ((unsigned)tags[2 * 1151], 10u | (0x7Fu << 24)); /* 1151 = 0x47F */
+  CHECK_EQ(tags[2 * 1151 + 1], 4);
+  gdb_tile_cascade(t, NULL, casc);
+  CHECK(memcmp(casc, beats, sizeof(casc)) == 0, "cascade = local");
+  gdb_tile_feeder(t, feed, unk);
+  /* switch: 1000 * 16384 / 2^18 = 62.5 -> 62 */
+  gdb_tile_switch_bin(t, 0, &vi, &vq);
+  CHECK(vi == 62 && vq == 0, "V[0] = %d %d", vi, vq);
+  gdb_tile_switch_bin(t, 1, &vi, &vq);
+  CHECK(vi == 0 && vq == 62, "V[1] = %d %d", vi, vq);
+  /* inverse FFT vs double */
+  double maxe = 0;
+  int z0[4096];
+  for (int n = 0; n < 2048; n++) {
+    gdb_tile_ifft_sample(t, n, &z0[2 * n], &z0[2 * n + 1]);
+    double ei = 62.0 - 62.0 * sin(2 * PI * n / 2048);
+    double eq = 62.0 * cos(2 * PI * n / 2048);
+    double e = fmax(fabs(ei - z0[2 * n]), fabs(eq - z0[2 * n + 1]));
+    if (e > maxe) maxe = e;
+  }
+  CHECK(maxe <= 2.0, "ifft step 0 error %g", maxe);
+  /* synthesis: f[n] = rnd(65536 z0[n] / 2^18) */
+  for (int n = 0; n < 1024; n++)
+    CHECK(feed[2 * n] == gdb_ref_rnd(65536LL * z0[2 * n], 18) &&
+              feed[2 * n + 1] == gdb_ref_rnd(65536LL * z0[2 * n + 1], 18),
+          "feed step 0 n %d", n);
+  /* z0[0] = (62, 62) -> 15.5 -> 16 (tie to even) */
+  CHECK(feed[0] == 16 && feed[1] == 16, "feed[0] = %d %d", feed[0], feed[1]);
+  CHECK_EQ(gdb_tile_feeder_defined(t), 1);
+
+  /* step 1: no input. Branch 128 sees the step-0 sample; after the odd-step
+   * correction every sub-channel is again +2000 */
+  memset(raw, 0, sizeof(raw));
+  gdb_tile_step(t, raw);
+  gdb_tile_pfb_sample(t, 0, 128, &vi, &vq);
+  CHECK_EQ(vi, 2000);
+  gdb_tile_pfb_sample(t, 0, 0, &vi, &vq);
+  CHECK_EQ(vi, 0);
+  for (int k = 0; k < 256; k++) {
+    gdb_tile_user_sub_sample(t, 0, k, &vi, &vq);
+    CHECK(vi == 2000 && vq == 0, "step1 X0[%d] = %d", k, vi);
+  }
+  gdb_tile_local(t, beats, tags);
+  CHECK(beats[0] == 1000 && beats[3] == 1000, "step 1 beats");
+  CHECK_EQ(tags[0], 10 | (1 << 16));
+  gdb_tile_feeder(t, feed, unk);
+  gdb_tile_switch_bin(t, 0, &vi, &vq);
+  CHECK(vi == 62 && vq == 0, "V1[0] = %d %d", vi, vq);
+  gdb_tile_switch_bin(t, 1, &vi, &vq); /* odd bin, odd step: negated */
+  CHECK(vi == 0 && vq == -62, "V1[1] = %d %d", vi, vq);
+  int z1[4096];
+  for (int n = 0; n < 2048; n++) gdb_tile_ifft_sample(t, n, &z1[2 * n], &z1[2 * n + 1]);
+  for (int n = 0; n < 1024; n++) {
+    long long si = 65536LL * z1[2 * n] + 32768LL * z0[2 * (n + 1024)];
+    long long sq = 65536LL * z1[2 * n + 1] + 32768LL * z0[2 * (n + 1024) + 1];
+    CHECK(feed[2 * n] == gdb_ref_rnd(si, 18) && feed[2 * n + 1] == gdb_ref_rnd(sq, 18),
+          "feed step 1 n %d", n);
+  }
+  /* step 2: the impulse has left the 2-block window of tap 0 */
+  gdb_tile_step(t, raw);
+  gdb_tile_local(t, beats, tags);
+  nz = 0;
+  for (int i = 0; i < 1152 * 4; i++) nz += beats[i] != 0;
+  CHECK_EQ(nz, 0);
+  gdb_tile_feeder(t, feed, unk);
+  for (int n = 0; n < 1024; n++) {
+    long long si = 32768LL * z1[2 * (n + 1024)];
+    long long sq = 32768LL * z1[2 * (n + 1024) + 1];
+    CHECK(feed[2 * n] == gdb_ref_rnd(si, 18) && feed[2 * n + 1] == gdb_ref_rnd(sq, 18),
+          "feed step 2 n %d", n);
+  }
+  /* no saturation anywhere */
+  for (int c = 0; c < GDB_NUM_COUNTERS; c++) CHECK(gdb_tile_counter(t, c) == 0, "cnt %d", c);
+  CHECK_EQ(gdb_tile_next_frame(t), 11);
+
+  /* delay 3 and gain j on element 5 at the next acquisition */
+  gdb_tile_write_reg(t, 0x0C0 + 4 * 5, 3);
+  gdb_tile_write_reg(t, 0x0C0 + 4 * 6, 65); /* ignored */
+  gdb_tile_write_reg(t, 0x080 + 4 * 5, 0x40000000u);
+  gdb_tile_start(t, 0xFFFF);
+  memset(raw, 0, sizeof(raw));
+  raw[(5 * 128 + 0) * 2] = 1000;
+  raw[(6 * 128 + 0) * 2] = 1000;
+  gdb_tile_step(t, raw);
+  gdb_tile_ingress_sample(t, 5, 0, &vi, &vq);
+  CHECK(vi == 0 && vq == 0, "delayed 0");
+  gdb_tile_ingress_sample(t, 5, 3, &vi, &vq);
+  CHECK(vi == 0 && vq == 4000, "delayed 3: %d %d", vi, vq);
+  gdb_tile_ingress_sample(t, 6, 0, &vi, &vq);
+  CHECK(vi == 4000, "elem 6 undelayed %d", vi);
+  gdb_tile_pfb_sample(t, 5, 3, &vi, &vq);
+  CHECK(vi == 0 && vq == 2000, "u5[3] = %d %d", vi, vq);
+  /* X5[k] = 2000 j exp(-j 2 pi 3 k / 256) */
+  maxe = 0;
+  for (int k = 0; k < 256; k++) {
+    gdb_tile_user_sub_sample(t, 5, k, &vi, &vq);
+    double a = -2 * PI * 3 * k / 256;
+    double ei = -2000 * sin(a), eq = 2000 * cos(a);
+    maxe = fmax(maxe, fmax(fabs(ei - vi), fabs(eq - vq)));
+  }
+  CHECK(maxe <= 3.0, "delayed impulse spectrum error %g", maxe);
+  CHECK_EQ(gdb_tile_frame(t), 0xFFFF);
+  gdb_tile_local(t, beats, tags);
+  CHECK_EQ(tags[0], 0xFFFF);
+
+  /* frame rolls after 256 steps; 16-bit frame field wraps */
+  memset(raw, 0, sizeof(raw));
+  for (int s = 1; s < 257; s++) gdb_tile_step(t, raw);
+  CHECK_EQ(gdb_tile_frame(t), 0x10000);
+  CHECK_EQ(gdb_tile_step_num(t), 0);
+  gdb_tile_local(t, beats, tags);
+  CHECK_EQ(tags[0], 0);
+
+  /* clip and ingress saturation: -8192 with unit gain -> -32768 -> clamp */
+  gdb_tile_write_reg(t, 0x008, 4); /* CNT_CLEAR */
+  memset(raw, 0, sizeof(raw));
+  raw[(2 * 128 + 7) * 2] = -8192;     /* clip + gain saturation */
+  raw[(2 * 128 + 8) * 2 + 1] = 8191;  /* clip, fits */
+  raw[(3 * 128 + 9) * 2] = 0x3FFF;    /* raw 14-bit code of -1: no clip */
+  raw[(4 * 128 + 9) * 2] = 8191;      /* lane 4 disabled: no clip, x = 0 */
+  gdb_tile_write_reg(t, 0x048, 0xFFEF);
+  gdb_tile_step(t, raw);
+  CHECK_EQ(gdb_tile_counter(t, 2), 2);
+  CHECK_EQ(gdb_tile_counter(t, 3), 0);
+  CHECK_EQ(gdb_tile_counter(t, 4), 0);
+  CHECK_EQ(gdb_tile_counter(t, 16), 1);
+  gdb_tile_ingress_sample(t, 2, 7, &vi, &vq);
+  CHECK_EQ(vi, -32767);
+  gdb_tile_ingress_sample(t, 3, 9, &vi, &vq);
+  CHECK_EQ(vi, -4);
+  gdb_tile_ingress_sample(t, 4, 9, &vi, &vq);
+  CHECK_EQ(vi, 0);
+  gdb_tile_free(t);
+}
+
+/* tone at sub-channel k0 on element 2, through FFT, beamformer, switch */
+static void test_tile_tone(void)
+{
+  void *t = gdb_tile_new();
+  static int raw[16 * 128 * 2];
+  static int beats[1152 * 4], tags[1152 * 2];
+  const int k0 = 37; /* odd sub-channel: exercises the correction */
+  /* user prototype: 12 taps, tap 0 only at 0.5 (boxcar of 256) */
+  for (int i = 0; i < 3072; i++) tbl_user[i] = i < 256 ? 65536u : 0u;
+  CHECK_EQ(cmd(t, 2, 0, 0, 0, 0, 0, 0, tbl_user, 3072, 0), GDB_ST_OK);
+  unsigned w[16 * 4];
+  memset(w, 0, sizeof(w));
+  w[0 * 16 + 2] = wword(32767, 0);  /* slot 10: element 2, ~1.0 */
+  w[1 * 16 + 2] = wword(0, -32768); /* slot 11: element 2, -1.0 j */
+  CHECK_EQ(cmd(t, 3, 1, 10, 2, 0, 0, 0, w, 32, 0), GDB_ST_OK);
+  CHECK_EQ(map_cmd(t, 1, 10, k0, 100, 32767, 1, 0), GDB_ST_OK);
+  CHECK_EQ(map_cmd(t, 1, 11, k0 + 1, 101, 32767, 1, 0), GDB_ST_OK);
+  CHECK_EQ(cmd(t, 5, 1, 0, 0, 0, 0, 0, NULL, 0, 0), GDB_ST_OK);
+  CHECK_EQ(gdb_tile_active_bank(t), 1);
+  /* default FFT_A_SCALE 0xFF: X[k0] = 256 * A'/2 / 256 = A'/2 = 8000 */
+  gdb_tile_start(t, 3);
+  for (int m = 0; m < 6; m++) {
+    for (int s = 0; s < 128; s++) {
+      long long n = 128LL * m + s;
+      double a = 2 * PI * (double)((n * k0) % 256) / 256;
+      raw[(2 * 128 + s) * 2] = (int)lround(4000 * cos(a));
+      raw[(2 * 128 + s) * 2 + 1] = (int)lround(4000 * sin(a));
+    }
+    gdb_tile_step(t, raw);
+    if (m == 0) continue;
+    int vi, vq;
+    gdb_tile_user_sub_sample(t, 2, k0, &vi, &vq);
+    CHECK(abs(vi - 8000) <= 4 && abs(vq) <= 4, "tone step %d X[k0] = %d %d", m, vi, vq);
+    int mx = 0;
+    for (int k = 0; k < 256; k++) {
+      if (k == k0) continue;
+      gdb_tile_user_sub_sample(t, 2, k, &vi, &vq);
+      if (abs(vi) > mx) mx = abs(vi);
+      if (abs(vq) > mx) mx = abs(vq);
+    }
+    CHECK(mx <= 3, "tone step %d leakage %d", m, mx);
+    gdb_tile_local(t, beats, tags);
+    /* slot 10 (beat 5 pipe 0): 8000 * 32767/32768 ; slot 11 sees bin k0+1 ~ 0 */
+    CHECK(abs(beats[20] - 8000) <= 5 && abs(beats[21]) <= 5, "tone beat %d %d",
+          beats[20], beats[21]);
+    CHECK(abs(beats[22]) <= 5 && abs(beats[23]) <= 5, "tone beat odd");
+    CHECK_EQ((tags[2 * 5 + 1] >> 3) & 1, 1);
+    /* switch bin 100 (even) : v = c * 32767 / 2^18 ~ 1000, no negation */
+    int fe[2048];
+    gdb_tile_feeder(t, fe, NULL);
+    gdb_tile_switch_bin(t, 100, &vi, &vq);
+    CHECK(abs(vi - 1000) <= 2 && abs(vq) <= 2, "V[100] = %d %d", vi, vq);
+    gdb_tile_switch_bin(t, 101, &vi, &vq);
+    CHECK(abs(vi) <= 2 && abs(vq) <= 2, "V[101]");
+  }
+  gdb_tile_free(t);
+}
+
+static void test_tile_cmd_ecc(void)
+{
+  void *t = gdb_tile_new();
+  static int raw[16 * 128 * 2];
+  static int beats[1152 * 4], tags[1152 * 2], casc[1152 * 4], up[1152 * 4];
+  static int feed[2048], unk[2048];
+  unsigned w[16 * 16];
+
+  /* opcodes and fields */
+  CHECK_EQ(cmd(t, 0, 0, 0, 0, 0, 0, 0, NULL, 0, 0), GDB_ST_BAD_OPCODE);
+  CHECK_EQ(cmd(t, 8, 0, 0, 0, 0, 0, 0, NULL, 0, 0), GDB_ST_BAD_OPCODE);
+  CHECK_EQ(cmd(t, 0x101, 0, 1, 2, 0, 0, 0, NULL, 0, 0), GDB_ST_BAD_FIELD);
+  CHECK_EQ(cmd(t, 6, 0, 0, 1, 0x100, 0, 0, NULL, 0, 0), GDB_ST_UNSUPPORTED);
+  CHECK_EQ(cmd(t, 7, 0x100, 0, 0, 0, 0, 0, NULL, 0, 0), GDB_ST_UNSUPPORTED);
+  CHECK_EQ(cmd(t, 7, 0x100, 2, 0, 0, 0, 0, NULL, 0, 0), GDB_ST_BAD_FIELD);
+  CHECK_EQ(gdb_tile_counter(t, 38), 6);
+  /* chain */
+  CHECK_EQ(cmd(t, 1, 0, 1, 0, 0, 0, 0, NULL, 0, 0), GDB_ST_BAD_FIELD); /* must be tail */
+  CHECK_EQ(cmd(t, 1, 0, 0, 2, 0, 0, 0, NULL, 0, 0), GDB_ST_BAD_FIELD); /* length 0 */
+  CHECK_EQ(cmd(t, 1, 3, 3, 2, 0, 0, 0, NULL, 0, 0), GDB_ST_BAD_FIELD); /* pos >= len */
+  CHECK_EQ(cmd(t, 1, 1, 3, 2, 0, 0, 0, NULL, 0, 0), GDB_ST_BAD_FIELD); /* mid role */
+  CHECK_EQ(cmd(t, 1, 1, 3, 1, 0, 0, 0, NULL, 0, 1), GDB_ST_ENABLED);
+  gdb_tile_write_reg(t, 0x03C, 161);
+  CHECK_EQ(cmd(t, 1, 2, 3, 2, 0, 0, 0, NULL, 0, 0), GDB_ST_BAD_FIELD); /* 322 > 320 */
+  gdb_tile_write_reg(t, 0x03C, 160);
+  CHECK_EQ(cmd(t, 1, 2, 3, 2, 0, 0, 0, NULL, 0, 0), GDB_ST_OK);
+  CHECK_EQ(gdb_tile_chain(t), 2 | (3 << 4) | (2 << 8) | (320 << 16));
+  CHECK_EQ(cmd(t, 1, 1, 3, 1, 0, 0, 0, NULL, 0, 0), GDB_ST_OK); /* mid, 160 */
+  CHECK_EQ(gdb_tile_chain(t), 1 | (3 << 4) | (1 << 8) | (160 << 16));
+  /* pfb load */
+  CHECK_EQ(cmd(t, 2, 0, 0x1008, 0, 0, 0, 0, tbl_user, 3072, 0), GDB_ST_BAD_FIELD);
+  CHECK_EQ(cmd(t, 2, 0, 0x1000, 0, 0, 0, 0, tbl_user, 3072, 1), GDB_ST_ENABLED);
+  for (int i = 0; i < 3072; i++) tbl_user[i] = (unsigned)i;
+  CHECK_EQ(cmd(t, 2, 0, 0x1000, 0, 0, 0, 0, tbl_user, 100, 0), GDB_ST_BUS_ERROR);
+  CHECK_EQ(gdb_tile_coef_user(t, 99), 99);
+  CHECK_EQ(gdb_tile_coef_user(t, 100), 0);
+  for (int i = 0; i < 3072; i++) tbl_user[i] = i < 256 ? 65536u : 0u;
+  CHECK_EQ(cmd(t, 2, 0, 0x1000, 0, 0, 0, 0, tbl_user, 3072, 0), GDB_ST_OK);
+  gdb_tile_write_reg(t, 0x008, 4);
+
+  /* wload ranges and bus errors */
+  for (int s = 0; s < 16; s++)
+    for (int e = 0; e < 16; e++) w[s * 16 + e] = wword(e == 0 ? 16384 : 0, 0);
+  CHECK_EQ(cmd(t, 3, 0, 2300, 5, 0, 0, 0, w, 256, 0), GDB_ST_BAD_FIELD);
+  CHECK_EQ(cmd(t, 3, 0, 0, 0, 0, 0, 0, w, 256, 0), GDB_ST_BAD_FIELD);
+  CHECK_EQ(cmd(t, 3, 0, 0, 1, 8, 0, 0, w, 256, 0), GDB_ST_BAD_FIELD); /* align */
+  CHECK_EQ(cmd(t, 3, 0, 0, 4, 0, 0, 0, w, 64, 1), GDB_ST_BANK_BUSY);  /* active */
+  CHECK_EQ(cmd(t, 3, 1, 0, 4, 0, 0, 0, w, 64, 1), GDB_ST_OK);         /* standby */
+  CHECK_EQ(cmd(t, 3, 1, 4, 10, 0, 0, 0, w, 16 * 3 + 5, 0), GDB_ST_BUS_ERROR);
+  CHECK_EQ(gdb_tile_cmd_detail(t), 3);
+  CHECK_EQ(gdb_tile_bank_valid(t), 1);
+  CHECK_EQ(cmd(t, 5, 1, 0, 0, 0, 0, 0, NULL, 0, 0), GDB_ST_BANK_INVALID);
+  CHECK_EQ(cmd(t, 5, 0, 0, 0, 0, 0, 0, NULL, 0, 0), GDB_ST_BANK_ACTIVE);
+  CHECK_EQ(cmd(t, 5, 1, 0, 0, 0, 0, 0, NULL, 0, 1), GDB_ST_UNSUPPORTED);
+  CHECK_EQ(cmd(t, 3, 1, 4, 9, 0, 0, 0, w, 256, 0), GDB_ST_OK); /* short of 13 */
+  CHECK_EQ(gdb_tile_bank_valid(t), 1);
+  CHECK_EQ(cmd(t, 3, 1, 3, 11, 0, 0, 0, w, 256, 0), GDB_ST_OK); /* covers 4..13 */
+  CHECK_EQ(gdb_tile_bank_valid(t), 3);
+  CHECK_EQ(gdb_tile_counter(t, 38), 7);
+
+  /* maps and bin ownership (bank 0) */
+  CHECK_EQ(map_cmd(t, 0, 2304, 0, 0, 0, 1, 0), GDB_ST_BAD_FIELD);
+  CHECK_EQ(map_cmd(t, 0, 0, 0, 2048, 0, 1, 0), GDB_ST_BAD_FIELD);
+  CHECK_EQ(map_cmd(t, 0, 0, 0, 0, 0, 2, 0), GDB_ST_BAD_FIELD);
+  CHECK_EQ(map_cmd(t, 0, 0, 0, 5, 0, 1, 1), GDB_ST_BANK_BUSY);
+  CHECK_EQ(map_cmd(t, 0, 0, 0, 5, 16384, 1, 0), GDB_ST_OK);
+  CHECK_EQ(map_cmd(t, 0, 2, 0, 5, 16384, 1, 0), GDB_ST_BIN_OWNED);
+  CHECK_EQ(gdb_tile_cmd_detail(t), 0);
+  CHECK_EQ(map_cmd(t, 0, 0, 0, 5, 16384, 1, 0), GDB_ST_OK); /* same bin again */
+  CHECK_EQ(gdb_tile_bin_owner(t, 0, 5), 0);
+  CHECK_EQ(map_cmd(t, 0, 0, 0, 9, 16384, 1, 0), GDB_ST_OK); /* move: frees 5 */
+  CHECK_EQ(gdb_tile_bin_owner(t, 0, 5), -1);
+  CHECK_EQ(gdb_tile_bin_owner(t, 0, 9), 0);
+  CHECK_EQ(map_cmd(t, 0, 2, 0, 5, 16384, 1, 0), GDB_ST_OK);
+  CHECK_EQ(map_cmd(t, 0, 2, 0, 5, 16384, 0, 0), GDB_ST_OK); /* invalidate */
+  CHECK_EQ(gdb_tile_bin_owner(t, 0, 5), -1);
+  CHECK_EQ(map_cmd(t, 1, 2, 0, 9, 16384, 1, 0), GDB_ST_OK); /* other bank */
+  CHECK_EQ(map_cmd(t, 0, 2300, 0, 9, 16384, 1, 0), GDB_ST_OK); /* monitor */
+  CHECK_EQ(gdb_tile_bin_owner(t, 0, 9), 0);
+  CHECK_EQ(map_cmd(t, 0, 2, 1, 5, 16384, 1, 0), GDB_ST_OK);
+  CHECK_EQ(map_cmd(t, 0, 4, 1, 6, 16384, 1, 0), GDB_ST_OK);
+  CHECK_EQ(gdb_tile_counter(t, 38), 12);
+
+  /* ECC injection: single flip of a weight word -> corrected */
+  gdb_tile_write_reg(t, 0x04C, (1u << 20) | (1u << 16) | 3u);
+  CHECK_EQ(cmd(t, 3, 0, 0, 16, 0, 0, 0, w, 256, 0), GDB_ST_OK);
+  CHECK_EQ(gdb_tile_wgt_code(t, 0, 1, 0), gdb_ref_secded_encode(16384, 32));
+  CHECK_EQ(gdb_tile_wgt_code(t, 0, 0, 0), gdb_ref_secded_encode(16384, 32) ^ 8ULL);
+  CHECK_EQ(gdb_tile_wgt_code(t, 0, 0, 1), 0);
+  CHECK_EQ(gdb_tile_reg_ecc_inject(t), (1u << 16) | 3u);
+  /* double flip of map slot 4 -> uncorrectable each step */
+  gdb_tile_write_reg(t, 0x04C, (1u << 21) | (3u << 16) | (40u << 8) | 7u);
+  CHECK_EQ(map_cmd(t, 0, 4, 1, 6, 16384, 1, 0), GDB_ST_OK);
+  unsigned long long mw;
+  CHECK_EQ(gdb_tile_map_word(t, 0, 4, &mw), 2);
+  /* single flip of the map word of slot 2 -> corrected */
+  gdb_tile_write_reg(t, 0x04C, (1u << 21) | (1u << 16) | 42u);
+  CHECK_EQ(map_cmd(t, 0, 2, 1, 5, 16384, 1, 0), GDB_ST_OK);
+  CHECK_EQ(gdb_tile_map_word(t, 0, 2, &mw), 1);
+  /* double flip of the shadow of slot 8 -> next map of slot 8 refused */
+  gdb_tile_write_reg(t, 0x04C, (1u << 22) | (3u << 16) | (1u << 8) | 0u);
+  CHECK_EQ(map_cmd(t, 0, 8, 0, 20, 16384, 1, 0), GDB_ST_OK);
+  CHECK_EQ(gdb_tile_bin_owner(t, 0, 20), 8);
+  CHECK_EQ(map_cmd(t, 0, 8, 0, 21, 16384, 1, 0), GDB_ST_SHADOW_ECC);
+  CHECK_EQ(gdb_tile_counter(t, 43), 1);
+  CHECK_EQ(gdb_tile_bin_owner(t, 0, 20), 8);
+  /* single flip of the shadow of slot 12 -> corrected on the next map */
+  gdb_tile_write_reg(t, 0x04C, (1u << 22) | (1u << 16) | 38u);
+  CHECK_EQ(map_cmd(t, 0, 12, 0, 30, 16384, 1, 0), GDB_ST_OK);
+  CHECK_EQ(map_cmd(t, 0, 12, 0, 31, 16384, 1, 0), GDB_ST_OK);
+  CHECK_EQ(gdb_tile_counter(t, 42), 1);
+  CHECK_EQ(gdb_tile_bin_owner(t, 0, 30), -1);
+  CHECK_EQ(gdb_tile_bin_owner(t, 0, 31), 12);
+  CHECK_EQ(gdb_tile_counter(t, 38), 13);
+
+  /* run: tile is mid of 3 (position 1). Impulse on element 0 -> X0 = 2000 */
+  gdb_tile_write_reg(t, 0x040, 0);
+  gdb_tile_write_reg(t, 0x008, 4);
+  gdb_tile_start(t, 0);
+  memset(raw, 0, sizeof(raw));
+  raw[0] = 1000;
+  gdb_tile_step(t, raw);
+  gdb_tile_local(t, beats, tags);
+  /* slot 0: w0 = 0.5 (corrected) -> 1000 ; slot 2: 1000 ; slot 4: DED -> 0 */
+  CHECK(beats[0] == 1000 && beats[4] == 1000 && beats[8] == 0, "ecc beats %d %d %d",
+        beats[0], beats[4], beats[8]);
+  CHECK_EQ(gdb_tile_counter(t, 22), 1);
+  CHECK_EQ(gdb_tile_counter(t, 24), 1);
+  CHECK_EQ(gdb_tile_counter(t, 25), 1);
+  /* cascade: upstream added, 24-bit saturation, upstream used at position 1 */
+  memset(up, 0, sizeof(up));
+  up[0] = 8388000;
+  up[1] = -8388607;
+  up[4] = -2000;
+  gdb_tile_cascade(t, up, casc);
+  CHECK(casc[0] == 8388607 && casc[1] == -8388607 && casc[4] == -1000,
+        "cascade %d %d %d", casc[0], casc[1], casc[4]);
+  CHECK_EQ(gdb_tile_counter(t, 26), 1);
+  /* a mid drives no feeder */
+  gdb_tile_feeder(t, feed, unk);
+  int nz = 0;
+  for (int i = 0; i < 2048; i++) nz += feed[i] != 0;
+  CHECK_EQ(nz, 0);
+
+  /* as a single tail: the DED slot's bin is undefined */
+  gdb_tile_reset(t);
+  CHECK_EQ(cmd(t, 2, 0, 0, 0, 0, 0, 0, tbl_user, 3072, 0), GDB_ST_OK);
+  CHECK_EQ(cmd(t, 3, 0, 0, 16, 0, 0, 0, w, 256, 0), GDB_ST_OK);
+  CHECK_EQ(map_cmd(t, 0, 0, 0, 0, 16384, 1, 0), GDB_ST_OK);
+  CHECK_EQ(map_cmd(t, 0, 1, 0, 3, 16384, 1, 0), GDB_ST_OK);
+  gdb_tile_write_reg(t, 0x04C, (1u << 21) | (3u << 16) | (1u << 8) | 0u);
+  CHECK_EQ(map_cmd(t, 0, 1, 0, 3, 16384, 1, 0), GDB_ST_OK);
+  gdb_tile_write_reg(t, 0x040, 0);
+  gdb_tile_start(t, 0);
+  memset(raw, 0, sizeof(raw));
+  raw[0] = 1000;
+  gdb_tile_step(t, raw);
+  gdb_tile_feeder(t, feed, unk);
+  CHECK_EQ(unk[3], 1);
+  CHECK_EQ(unk[0], 0);
+  nz = 0;
+  for (int b = 0; b < 2048; b++) nz += unk[b];
+  CHECK_EQ(nz, 1);
+  CHECK_EQ(gdb_tile_feeder_defined(t), 0);
+  int vi, vq;
+  gdb_tile_switch_bin(t, 0, &vi, &vq);
+  CHECK(vi == 62 && vq == 0, "V[0] %d", vi);
+  /* fix the map: the undefined transform stays in the synthesis history for
+   * 23 more steps, then the feeder is defined again */
+  CHECK_EQ(map_cmd(t, 0, 1, 0, 3, 16384, 1, 0), GDB_ST_OK);
+  for (int s = 0; s < 23; s++) {
+    gdb_tile_step(t, raw);
+    gdb_tile_feeder(t, feed, unk);
+    CHECK_EQ(unk[3], 0);
+    CHECK_EQ(gdb_tile_feeder_defined(t), 0);
+  }
+  gdb_tile_step(t, raw);
+  gdb_tile_feeder(t, feed, unk);
+  CHECK_EQ(gdb_tile_feeder_defined(t), 1);
+  gdb_tile_free(t);
+}
+
+/* saturation in the analysis filter and synthesis output through the tile */
+static void test_tile_sat(void)
+{
+  void *t = gdb_tile_new();
+  static int raw[16 * 128 * 2];
+  static int feed[2048];
+  /* h: all 12 taps at max -> sum of 12 * 131071 * 32764 >> 17 > 18 bits */
+  for (int i = 0; i < 3072; i++) tbl_user[i] = 131071u;
+  CHECK_EQ(cmd(t, 2, 0, 0, 0, 0, 0, 0, tbl_user, 3072, 0), GDB_ST_OK);
+  gdb_tile_start(t, 0);
+  for (int i = 0; i < 16 * 128; i++) {
+    raw[2 * i] = 8191;
+    raw[2 * i + 1] = 0;
+  }
+  gdb_tile_step(t, raw);
+  /* step 0: branches r < 128 read 1 sample each (t = 0): 131071 * 32764 >> 17
+   * = 32763.75 -> 32764, no saturation. Every sample clips on I. */
+  CHECK_EQ(gdb_tile_counter(t, 19), 0);
+  CHECK_EQ(gdb_tile_counter(t, 0), 128);
+  for (int m = 1; m < 24; m++) gdb_tile_step(t, raw);
+  /* steady state: 12 taps: 393171 -> clamps on I of all 256 branches */
+  int vi, vq;
+  gdb_tile_pfb_sample(t, 7, 200, &vi, &vq);
+  CHECK(vi == 131071 && vq == 0, "pfb sat %d", vi);
+  CHECK(gdb_tile_counter(t, 19) > 0, "pfb sat counted");
+  /* feeder saturation: g at max, DC into bin 0 */
+  void *t2 = gdb_tile_new();
+  for (int i = 0; i < 24576; i++) tbl_feed[i] = 131071u;
+  CHECK_EQ(cmd(t2, 2, 1, 0, 0, 0, 0, 0, tbl_feed, 24576, 0), GDB_ST_OK);
+  for (int i = 0; i < 3072; i++) tbl_user[i] = i < 256 ? 65536u : 0u;
+  CHECK_EQ(cmd(t2, 2, 0, 0, 0, 0, 0, 0, tbl_user, 3072, 0), GDB_ST_OK);
+  unsigned w[16];
+  memset(w, 0, sizeof(w));
+  w[0] = wword(32767, 0);
+  CHECK_EQ(cmd(t2, 3, 0, 0, 1, 0, 0, 0, w, 16, 0), GDB_ST_OK);
+  CHECK_EQ(map_cmd(t2, 0, 0, 0, 0, 32767, 1, 0), GDB_ST_OK);
+  gdb_tile_write_reg(t2, 0x040, 0);
+  gdb_tile_write_reg(t2, 0x044, 0);
+  gdb_tile_start(t2, 0);
+  memset(raw, 0, sizeof(raw));
+  for (int s = 0; s < 128; s++) raw[2 * s] = 4000;
+  gdb_tile_step(t2, raw);
+  gdb_tile_feeder(t2, feed, NULL);
+  /* u[r<128] = 8000, X0[0] = 1024000 -> sat 131071 (FFT counter > 0)
+   * z = 131071*32767/32768 >> 3 ~ 16383 per bin; f = 131071*16383 >> 18 = 8191 */
+  CHECK(gdb_tile_counter(t2, 20) > 0, "fft_a sat");
+  gdb_tile_switch_bin(t2, 0, &vi, &vq);
+  CHECK(vi == 16383 && vq == 0, "V[0] = %d", vi);
+  CHECK(feed[0] == 8191, "feed %d", feed[0]);
+  /* step m sums m + 1 transforms of 16383 with 131071: 8191.47 each;
+   * four fit (32765.9 -> 32766), the fifth (step 4) clamps on I */
+  for (int m = 1; m < 4; m++) {
+    gdb_tile_step(t2, raw);
+    gdb_tile_feeder(t2, feed, NULL);
+  }
+  CHECK_EQ(gdb_tile_counter(t2, 36), 0);
+  CHECK_EQ(feed[0], 32766);
+  gdb_tile_step(t2, raw);
+  gdb_tile_feeder(t2, feed, NULL);
+  CHECK_EQ(feed[0], 32767);
+  CHECK_EQ(gdb_tile_counter(t2, 36), 1024);
+  CHECK(gdb_tile_counter(t2, 36) > 0, "synthesis sat counted");
+  for (int n = 0; n < 2048; n++) CHECK(feed[n] >= -32767 && feed[n] <= 32767, "feed range");
+  gdb_tile_free(t);
+  gdb_tile_free(t2);
+}
+
+int main(void)
+{
+  tbl_user = (unsigned *)calloc(3072, sizeof(unsigned));
+  tbl_feed = (unsigned *)calloc(24576, sizeof(unsigned));
+  test_round_sat();
+  test_secded();
+  test_fft_a();
+  test_fft_s();
+  test_tile_impulse();
+  test_tile_tone();
+  test_tile_cmd_ecc();
+  test_tile_sat();
+  free(tbl_user);
+  free(tbl_feed);
+  if (fails) {
+    printf("test_model: %d of %d checks FAILED\n", fails, checks);
+    return 1;
+  }
+  printf("test_model: all %d checks passed\n", checks);
+  return 0;
+}
