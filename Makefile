@@ -38,7 +38,7 @@ $(BUILD)/venv/.done:
 # Lint: Verilator -Wall and slang on the shipped build
 # -----------------------------------------------------------------------------
 lint:
-	$(VERILATOR) --lint-only -Wall rtl/lint/verilator.vlt -f rtl/gdb_top.f \
+	$(VERILATOR) --lint-only -Wall rtl/lint/gdb_lint.vlt -f rtl/gdb_top.f \
 	  --top-module gdb_top
 	$(SLANG) -f rtl/gdb_top.f --top gdb_top -Weverything -Wno-unused \
 	  --error-limit 50

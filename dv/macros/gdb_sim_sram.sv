@@ -20,11 +20,9 @@ module gdb_sim_sram #(
     output logic [Width-1:0] rdata_o
 );
 
-  // Filled at time zero and written by the clocked port, which Verilator
-  // reports as a second driver
-  /* verilator lint_off MULTIDRIVEN */
+  // Filled at time zero and then written by the clocked port, so the port is
+  // a plain always block rather than always_ff
   logic [Width-1:0] mem[Depth];
-  /* verilator lint_on MULTIDRIVEN */
 
   initial begin
     for (int unsigned word = 0; word < Depth; word++) begin
@@ -34,7 +32,7 @@ module gdb_sim_sram #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always @(posedge clk_i) begin
     if (we_i) begin
       mem[waddr_i] <= (mem[waddr_i] & ~wmask_i) | (wdata_i & wmask_i);
     end

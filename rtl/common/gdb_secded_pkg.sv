@@ -5,7 +5,6 @@
 package gdb_secded_pkg;
 
   localparam int unsigned ChkW = 7;
-  localparam int unsigned MaxDataW = 56;
 
   // Data columns: weight-3 values ascending, then weight-5 values ascending
   function automatic logic [ChkW-1:0] column(input int unsigned bit_index);

@@ -1,0 +1,244 @@
+// -----------------------------------------------------------------------------
+// gdb_fft_a.sv : four-lane 256-point analysis FFT
+// -----------------------------------------------------------------------------
+
+`include "gdb_assert.svh"
+
+module gdb_fft_a
+  import gdb_pkg::*;
+  import gdb_fft_a_pkg::*;
+(
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic          [FftAStages-1:0] scale_i,
+    input  logic                           in_valid_i,
+    input  gdb_lane4_t                     in_i,
+    output logic                           out_valid_o,
+    output gdb_lane4_t                     out_o,
+    output gdb_ffta_evt_t                  evt_o
+);
+
+  localparam int unsigned NumRot = FftAStages / 2 - 1;
+  localparam int unsigned NumSat = FftAStages + NumRot;
+  localparam int unsigned EvtW = $bits(evt_o.sat);
+  localparam logic [PosW-1:0] LastPos = '1;
+
+  // ---------------------------------------------------------------------------
+  // Input register and step context
+  // ---------------------------------------------------------------------------
+  logic [PosW-1:0] in_pos_q;
+  logic in_first;
+  logic in_valid_q, in_first_q;
+  lanes_t in_data_q;
+  logic [FftAStages-1:0] sched_q;
+
+  assign in_first = in_valid_i && in_pos_q == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_pos_q   <= '0;
+      in_valid_q <= 1'b0;
+      in_first_q <= 1'b0;
+      sched_q    <= '0;
+    end else begin
+      in_valid_q <= in_valid_i;
+      in_first_q <= in_first;
+      if (in_valid_i) begin
+        in_pos_q <= in_pos_q + 1'b1;
+      end
+      if (in_first) begin
+        sched_q <= scale_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    in_data_q <= in_i.data;
+  end
+
+  // Tags wait here until the last output of their step
+  logic tag_push_ready, tag_valid, tag_pop;
+  gdb_stag_t tag_head;
+  logic [$clog2(TagDepth + 1)-1:0] tag_count;
+
+  gdb_fifo #(
+      .Depth(TagDepth),
+      .Width($bits(gdb_stag_t))
+  ) u_tag_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (in_first),
+      .in_ready_o (tag_push_ready),
+      .in_data_i  (in_i.tag),
+      .out_valid_o(tag_valid),
+      .out_ready_i(tag_pop),
+      .out_data_o (tag_head),
+      .count_o    (tag_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Pipeline
+  // ---------------------------------------------------------------------------
+  logic [FftAStages:0] bf_valid, bf_first;
+  lanes_t [FftAStages:0] bf_data;
+  logic [FftAStages:0][FftAStages-1:0] bf_sched;
+  logic [NumSat-1:0][StageSatW-1:0] stage_sat;
+
+  // Stage s feeds from bf_*[s] and drives bf_*[s+1], rotators sit after odd stages
+  logic [NumRot-1:0] rot_valid, rot_first;
+  lanes_t [NumRot-1:0] rot_data;
+
+  assign bf_sched[0] = sched_q;
+
+  for (genvar s = 0; s < FftAStages; s++) begin : g_stage
+    logic stage_valid, stage_first;
+    lanes_t stage_data;
+
+    if (s % 2 == 0 && s > 0) begin : g_after_rot
+      assign stage_valid = rot_valid[s/2-1];
+      assign stage_first = rot_first[s/2-1];
+      assign stage_data  = rot_data[s/2-1];
+    end else if (s == 0) begin : g_first
+      assign stage_valid = in_valid_q;
+      assign stage_first = in_first_q;
+      assign stage_data  = in_data_q;
+    end else begin : g_direct
+      assign stage_valid = bf_valid[s];
+      assign stage_first = bf_first[s];
+      assign stage_data  = bf_data[s];
+    end
+
+    gdb_fft_a_bf #(
+        .Stage (s),
+        .Delay (FftAPoints >> (s + 1)),
+        .Rotate(s % 2 == 1)
+    ) u_bf (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .sched_i    (bf_sched[s]),
+        .sched_o    (bf_sched[s+1]),
+        .in_valid_i (stage_valid),
+        .in_first_i (stage_first),
+        .in_data_i  (stage_data),
+        .out_valid_o(bf_valid[s+1]),
+        .out_first_o(bf_first[s+1]),
+        .out_data_o (bf_data[s+1]),
+        .out_sat_o  (stage_sat[s])
+    );
+
+    if (s % 2 == 1 && s < FftAStages - 1) begin : g_rot
+      localparam int unsigned Pair = s / 2;
+
+      gdb_fft_a_rot #(
+          .Pair(Pair)
+      ) u_rot (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .in_valid_i (bf_valid[s+1]),
+          .in_first_i (bf_first[s+1]),
+          .in_data_i  (bf_data[s+1]),
+          .out_valid_o(rot_valid[s/2]),
+          .out_first_o(rot_first[s/2]),
+          .out_data_o (rot_data[s/2]),
+          .out_sat_o  (stage_sat[FftAStages+Pair])
+      );
+    end
+  end
+
+  // bf_*[0] only names the input side of stage 0
+  assign bf_valid[0] = in_valid_q;
+  assign bf_first[0] = in_first_q;
+  assign bf_data[0]  = in_data_q;
+
+  // ---------------------------------------------------------------------------
+  // Circular-shift correction and output register
+  // ---------------------------------------------------------------------------
+  logic [PosW-1:0] out_pos_q;
+  logic last_valid;
+  logic [PosW-1:0] last_pos;
+  logic negate;
+  gdb_lane4_t out_d, out_q;
+  logic out_valid_q;
+
+  assign last_valid = bf_valid[FftAStages];
+  assign last_pos   = out_pos_q;
+
+  // Bin bitrev8(i) is odd exactly when position i lies in the upper half
+  assign negate     = tag_head.step[0] && last_pos[$clog2(FftAPoints)-1];
+  assign tag_pop    = last_valid && last_pos == LastPos;
+
+  always_comb begin
+    out_d       = '0;
+    out_d.tag   = tag_head;
+    out_d.elem  = last_pos[PosW-1-:2];
+    out_d.index = last_pos[StepW-1:0];
+    for (int unsigned g = 0; g < NumGroups; g++) begin
+      out_d.data[g] = bf_data[FftAStages][g];
+      if (negate) begin
+        out_d.data[g].i = -bf_data[FftAStages][g].i;
+        out_d.data[g].q = -bf_data[FftAStages][g].q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_pos_q   <= '0;
+      out_valid_q <= 1'b0;
+    end else begin
+      out_valid_q <= last_valid;
+      if (last_valid) begin
+        out_pos_q <= out_pos_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    out_q <= out_d;
+  end
+
+  assign out_valid_o = out_valid_q;
+  assign out_o       = out_q;
+
+  // ---------------------------------------------------------------------------
+  // Saturation events
+  // ---------------------------------------------------------------------------
+  logic [EvtW-1:0] sat_d, sat_q;
+
+  always_comb begin
+    sat_d = '0;
+    for (int unsigned s = 0; s < NumSat; s++) begin
+      sat_d += EvtW'(stage_sat[s]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sat_q <= '0;
+    end else begin
+      sat_q <= sat_d;
+    end
+  end
+
+  assign evt_o.sat = sat_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `GDB_ASSERT_INIT(SatFits, MaxSatPerCycle < 2 ** EvtW)
+  `GDB_ASSERT_KNOWN(InValidKnown, in_valid_i, clk_i, rst_ni)
+  `GDB_ASSERT_KNOWN(SchedKnown, bf_sched[FftAStages], clk_i, rst_ni)
+  `GDB_ASSERT(InOrder, in_valid_i |-> {in_i.elem, in_i.index} == in_pos_q, clk_i, rst_ni)
+  `GDB_ASSERT(InContiguous, in_valid_i && in_pos_q != LastPos |=> in_valid_i, clk_i, rst_ni)
+  `GDB_ASSERT(TagPushRoom, in_first |-> tag_push_ready, clk_i, rst_ni)
+  `GDB_ASSERT(TagForOutput, last_valid |-> tag_valid, clk_i, rst_ni)
+  `GDB_ASSERT(FirstAtStepStart, last_valid |-> (bf_first[FftAStages] == (out_pos_q == '0)), clk_i,
+              rst_ni)
+  `GDB_ASSERT(OutContiguous, out_valid_o && {out_o.elem, out_o.index} != LastPos |=> out_valid_o,
+              clk_i, rst_ni)
+  `GDB_ASSERT(OutIdleAtBoundary, !out_valid_o |-> out_pos_q == '0, clk_i, rst_ni)
+  `GDB_ASSERT(SatBounded, evt_o.sat <= EvtW'(MaxSatPerCycle), clk_i, rst_ni)
+  `GDB_ASSERT(SatOnlyInStep, tag_count == '0 |-> sat_d == '0, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,201 @@
+// -----------------------------------------------------------------------------
+// gdb_fft_a_bf.sv : single-path delay feedback butterfly stage
+// -----------------------------------------------------------------------------
+
+`include "gdb_assert.svh"
+
+module gdb_fft_a_bf
+  import gdb_pkg::*;
+  import gdb_fft_a_pkg::*;
+#(
+    parameter int unsigned Stage  = 0,
+    parameter int unsigned Delay  = 128,
+    parameter bit          Rotate = 1'b0
+) (
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic   [FftAStages-1:0] sched_i,
+    output logic   [FftAStages-1:0] sched_o,
+    input  logic                    in_valid_i,
+    input  logic                    in_first_i,
+    input  lanes_t                  in_data_i,
+    output logic                    out_valid_o,
+    output logic                    out_first_o,
+    output lanes_t                  out_data_o,
+    output logic   [ StageSatW-1:0] out_sat_o
+);
+
+  localparam int unsigned PhaseBit = $clog2(Delay);
+  localparam int unsigned DataW = $bits(lanes_t);
+  localparam int unsigned WordW = DataW + StageSatW;
+  localparam logic [PosW-1:0] LastPos = '1;
+
+  typedef struct packed {
+    logic [StageSatW-1:0] sat;
+    lanes_t               data;
+  } word_t;
+
+  // ---------------------------------------------------------------------------
+  // Control
+  // ---------------------------------------------------------------------------
+  logic [PosW-1:0] pos_d, pos_q;
+  logic flush_d, flush_q;
+  logic [FftAStages-1:0] sched_q;
+  logic advance, phase2, rotate;
+
+  assign advance = in_valid_i || flush_q;
+  assign phase2  = pos_q[PhaseBit];
+
+  if (Rotate) begin : g_rotate
+    assign rotate = pos_q[PhaseBit+1];
+  end else begin : g_no_rotate
+    assign rotate = 1'b0;
+  end
+
+  // The last input of a step leaves Delay differences behind, so the stage
+  // keeps running for Delay cycles without input and then rewinds to 0.
+  always_comb begin
+    pos_d   = pos_q;
+    flush_d = flush_q;
+    if (advance) begin
+      pos_d = pos_q + 1'b1;
+      if (in_valid_i && pos_q == LastPos) begin
+        flush_d = 1'b1;
+      end
+      if (flush_q && pos_q == PosW'(Delay - 1)) begin
+        flush_d = 1'b0;
+        if (!in_valid_i) begin
+          pos_d = '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pos_q   <= '0;
+      flush_q <= 1'b0;
+      sched_q <= '0;
+    end else begin
+      pos_q   <= pos_d;
+      flush_q <= flush_d;
+      if (in_valid_i && in_first_i) begin
+        sched_q <= sched_i;
+      end
+    end
+  end
+
+  assign sched_o = sched_q;
+
+  // ---------------------------------------------------------------------------
+  // Butterfly
+  // ---------------------------------------------------------------------------
+  word_t line_in, line_out;
+  lanes_t sum, diff;
+  logic [NumGroups-1:0][1:0] sum_clip, diff_clip;
+
+  for (genvar g = 0; g < NumGroups; g++) begin : g_lane
+    logic signed [AnaW:0] y1_i, y1_q;
+    sat18_t sum_i, sum_q, diff_i, diff_q;
+
+    // Multiply by -j without negating in 18 bits
+    assign y1_i = rotate ? (AnaW + 1)'(in_data_i[g].q) : (AnaW + 1)'(in_data_i[g].i);
+    assign y1_q = rotate ? -(AnaW + 1)'(in_data_i[g].i) : (AnaW + 1)'(in_data_i[g].q);
+
+    assign sum_i = round_sat_bf(
+        (AnaW + 2)'(line_out.data[g].i) + (AnaW + 2)'(y1_i), sched_q[Stage]
+    );
+    assign sum_q = round_sat_bf(
+        (AnaW + 2)'(line_out.data[g].q) + (AnaW + 2)'(y1_q), sched_q[Stage]
+    );
+    assign diff_i = round_sat_bf(
+        (AnaW + 2)'(line_out.data[g].i) - (AnaW + 2)'(y1_i), sched_q[Stage]
+    );
+    assign diff_q = round_sat_bf(
+        (AnaW + 2)'(line_out.data[g].q) - (AnaW + 2)'(y1_q), sched_q[Stage]
+    );
+
+    assign sum[g] = '{q: sum_q.value, i: sum_i.value};
+    assign diff[g] = '{q: diff_q.value, i: diff_i.value};
+    assign sum_clip[g] = {sum_q.clip, sum_i.clip};
+    assign diff_clip[g] = {diff_q.clip, diff_i.clip};
+  end
+
+  function automatic logic [StageSatW-1:0] count_clips(input logic [NumGroups-1:0][1:0] clips);
+    logic [StageSatW-1:0] total;
+    total = '0;
+    for (int unsigned g = 0; g < NumGroups; g++) begin
+      total += StageSatW'(clips[g][0]) + StageSatW'(clips[g][1]);
+    end
+    return total;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Feedback delay line
+  // ---------------------------------------------------------------------------
+  // A difference carries its clip count until it leaves the stage.
+  assign line_in = phase2 ?
+      '{sat: count_clips(diff_clip), data: diff}
+      : '{sat: '0, data: in_data_i};
+
+  gdb_fft_a_delay #(
+      .Depth(Delay),
+      .Width(WordW)
+  ) u_line (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (advance),
+      .data_i(line_in),
+      .data_o(line_out)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Output register
+  // ---------------------------------------------------------------------------
+  logic out_valid_d, out_first_d;
+  logic [StageSatW-1:0] out_sat_d;
+  lanes_t out_data_d;
+  lanes_t out_data_q;
+
+  // Before the first difference of a step is ready the line holds stale words
+  assign out_valid_d = advance && (pos_q >= PosW'(Delay) || flush_q);
+  assign out_first_d = advance && pos_q == PosW'(Delay);
+  assign out_data_d  = phase2 ? sum : line_out.data;
+
+  always_comb begin
+    out_sat_d = '0;
+    if (out_valid_d) begin
+      out_sat_d = phase2 ? count_clips(sum_clip) : line_out.sat;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_o <= 1'b0;
+      out_first_o <= 1'b0;
+      out_sat_o   <= '0;
+    end else begin
+      out_valid_o <= out_valid_d;
+      out_first_o <= out_first_d;
+      out_sat_o   <= out_sat_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    out_data_q <= out_data_d;
+  end
+
+  assign out_data_o = out_data_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `GDB_ASSERT_INIT(DelayPow2, Delay == 2 ** PhaseBit && 2 * Delay <= FftAPoints)
+  `GDB_ASSERT(FirstAtZero, in_valid_i |-> (in_first_i == (pos_q == '0)), clk_i, rst_ni)
+  `GDB_ASSERT(IdleAtBoundary, !advance |-> pos_q == '0, clk_i, rst_ni)
+  `GDB_ASSERT(InputInPhase2, advance && phase2 |-> in_valid_i, clk_i, rst_ni)
+  `GDB_ASSERT(FlushInPhase1, flush_q |-> pos_q < PosW'(Delay), clk_i, rst_ni)
+  `GDB_ASSERT(SatOnlyValid, !out_valid_o |-> out_sat_o == '0, clk_i, rst_ni)
+  `GDB_ASSERT_KNOWN(ValidKnown, in_valid_i, clk_i, rst_ni)
+
+endmodule

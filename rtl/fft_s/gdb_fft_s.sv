@@ -1,0 +1,202 @@
+// -----------------------------------------------------------------------------
+// gdb_fft_s.sv : 2,048-point inverse FFT, two samples per cycle
+// -----------------------------------------------------------------------------
+
+`include "gdb_assert.svh"
+
+module gdb_fft_s
+  import gdb_pkg::*;
+  import gdb_fft_s_pkg::*;
+(
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic          [FftSStages-1:0] scale_i,
+    input  logic                           in_valid_i,
+    input  gdb_pair_t                      in_i,
+    output logic                           out_valid_o,
+    output gdb_pair_t                      out_o,
+    output gdb_ffts_evt_t                  evt_o
+);
+
+  localparam int unsigned EvtW = $bits(evt_o.sat);
+  localparam logic [PosW-1:0] LastPos = '1;
+
+  // ---------------------------------------------------------------------------
+  // Input register and step context
+  // ---------------------------------------------------------------------------
+  logic [PosW-1:0] in_pos_q;
+  logic in_first;
+  logic in_valid_q, in_first_q;
+  pair_data_t in_data_q;
+  logic [FftSStages-1:0] sched_q;
+
+  assign in_first = in_valid_i && in_pos_q == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_pos_q   <= '0;
+      in_valid_q <= 1'b0;
+      in_first_q <= 1'b0;
+      sched_q    <= '0;
+    end else begin
+      in_valid_q <= in_valid_i;
+      in_first_q <= in_first;
+      if (in_valid_i) begin
+        in_pos_q <= in_pos_q + 1'b1;
+      end
+      if (in_first) begin
+        sched_q <= scale_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    in_data_q <= in_i.data;
+  end
+
+  // Tags wait here until the last output of their step
+  logic tag_push_ready, tag_valid, tag_pop;
+  gdb_stag_t tag_head;
+  logic [$clog2(TagDepth + 1)-1:0] tag_count;
+
+  gdb_fifo #(
+      .Depth(TagDepth),
+      .Width($bits(gdb_stag_t))
+  ) u_tag_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (in_first),
+      .in_ready_o (tag_push_ready),
+      .in_data_i  (in_i.tag),
+      .out_valid_o(tag_valid),
+      .out_ready_i(tag_pop),
+      .out_data_o (tag_head),
+      .count_o    (tag_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Pipeline
+  // ---------------------------------------------------------------------------
+  // Stage s reads stage_*[s] and drives bf_*[s], commutator s re-pairs
+  // bf_*[s] on index bit s + 1 into stage_*[s+1]
+  logic [FftSStages-1:0] stage_valid, stage_first, bf_valid, bf_first;
+  pair_data_t [FftSStages-1:0] stage_data, bf_data;
+  logic [  FftSStages:0][FftSStages-1:0] sched;
+  logic [FftSStages-1:0][ StageSatW-1:0] stage_sat;
+
+  assign stage_valid[0] = in_valid_q;
+  assign stage_first[0] = in_first_q;
+  assign stage_data[0]  = in_data_q;
+  assign sched[0]       = sched_q;
+
+  for (genvar s = 0; s < FftSStages; s++) begin : g_stage
+    gdb_fft_s_bf #(
+        .Stage(s)
+    ) u_bf (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .sched_i    (sched[s]),
+        .sched_o    (sched[s+1]),
+        .in_valid_i (stage_valid[s]),
+        .in_first_i (stage_first[s]),
+        .in_data_i  (stage_data[s]),
+        .out_valid_o(bf_valid[s]),
+        .out_first_o(bf_first[s]),
+        .out_data_o (bf_data[s]),
+        .out_sat_o  (stage_sat[s])
+    );
+
+    if (s < FftSStages - 1) begin : g_comm
+      gdb_fft_s_comm #(
+          .Delay(2 ** s)
+      ) u_comm (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .in_valid_i (bf_valid[s]),
+          .in_first_i (bf_first[s]),
+          .in_data_i  (bf_data[s]),
+          .out_valid_o(stage_valid[s+1]),
+          .out_first_o(stage_first[s+1]),
+          .out_data_o (stage_data[s+1])
+      );
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output register
+  // ---------------------------------------------------------------------------
+  localparam int unsigned Last = FftSStages - 1;
+
+  logic [PosW-1:0] out_pos_q;
+  logic out_valid_q;
+  gdb_pair_t out_d, out_q;
+
+  assign tag_pop = bf_valid[Last] && out_pos_q == LastPos;
+
+  always_comb begin
+    out_d       = '0;
+    out_d.tag   = tag_head;
+    out_d.index = out_pos_q;
+    out_d.data  = bf_data[Last];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_pos_q   <= '0;
+      out_valid_q <= 1'b0;
+    end else begin
+      out_valid_q <= bf_valid[Last];
+      if (bf_valid[Last]) begin
+        out_pos_q <= out_pos_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    out_q <= out_d;
+  end
+
+  assign out_valid_o = out_valid_q;
+  assign out_o       = out_q;
+
+  // ---------------------------------------------------------------------------
+  // Saturation events
+  // ---------------------------------------------------------------------------
+  logic [EvtW-1:0] sat_d, sat_q;
+
+  always_comb begin
+    sat_d = '0;
+    for (int unsigned s = 0; s < FftSStages; s++) begin
+      sat_d += EvtW'(stage_sat[s]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sat_q <= '0;
+    end else begin
+      sat_q <= sat_d;
+    end
+  end
+
+  assign evt_o.sat = sat_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `GDB_ASSERT_INIT(SatFits, MaxSatPerCycle < 2 ** EvtW)
+  `GDB_ASSERT_KNOWN(InValidKnown, in_valid_i, clk_i, rst_ni)
+  `GDB_ASSERT_KNOWN(SchedKnown, sched[FftSStages], clk_i, rst_ni)
+  `GDB_ASSERT(InOrder, in_valid_i |-> in_i.index == in_pos_q, clk_i, rst_ni)
+  `GDB_ASSERT(InContiguous, in_valid_i && in_pos_q != LastPos |=> in_valid_i, clk_i, rst_ni)
+  `GDB_ASSERT(TagPushRoom, in_first |-> tag_push_ready, clk_i, rst_ni)
+  `GDB_ASSERT(TagForOutput, bf_valid[Last] |-> tag_valid, clk_i, rst_ni)
+  `GDB_ASSERT(FirstAtStepStart, bf_valid[Last] |-> (bf_first[Last] == (out_pos_q == '0)), clk_i,
+              rst_ni)
+  `GDB_ASSERT(OutContiguous, out_valid_o && out_o.index != LastPos |=> out_valid_o, clk_i, rst_ni)
+  `GDB_ASSERT(OutIdleAtBoundary, !out_valid_o |-> out_pos_q == '0, clk_i, rst_ni)
+  `GDB_ASSERT(SatBounded, evt_o.sat <= EvtW'(MaxSatPerCycle), clk_i, rst_ni)
+  `GDB_ASSERT(SatOnlyInStep, tag_count == '0 |-> sat_d == '0, clk_i, rst_ni)
+
+endmodule
