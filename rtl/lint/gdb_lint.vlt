@@ -15,3 +15,6 @@ lint_off -rule DECLFILENAME -file "*/dv/macros/gdb_sim_macros.sv"
 
 // The disable iff clause of every assertion reads the asynchronous reset as data
 lint_off -rule SYNCASYNCNET
+
+// One clock drives both ports of the register file models
+lint_off -rule UNUSEDSIGNAL -file "*/dv/macros/gdb_sim_macros.sv"

@@ -1,0 +1,22 @@
+# -----------------------------------------------------------------------------
+# dv/unit/ingress/unit.mk : element ingress smoke test
+# -----------------------------------------------------------------------------
+
+INGRESS_SRCS := $(GDB_ROOT)/dv/unit/ingress/tb_gdb_ingress.sv
+INGRESS_C    := $(GDB_ROOT)/dv/unit/ingress/tb_ingress_dpi.c \
+                $(filter-out %/test_model.c,$(wildcard $(GDB_ROOT)/dv/model/*.c))
+
+UNIT_TESTS += test-ingress
+
+.PHONY: test-ingress
+test-ingress: $(BUILD)/ingress/Vtb_gdb_ingress
+	$(BUILD)/ingress/Vtb_gdb_ingress $(VRUN_FLAGS)
+
+$(BUILD)/ingress/Vtb_gdb_ingress: $(INGRESS_SRCS) $(INGRESS_C) \
+                                 $(wildcard $(GDB_ROOT)/rtl/ingress/*.sv) \
+                                 $(wildcard $(GDB_ROOT)/rtl/common/*) \
+                                 $(wildcard $(GDB_ROOT)/dv/model/*.h)
+	@mkdir -p $(BUILD)/ingress
+	$(VERILATOR) $(VSIM_FLAGS) $(BUILD)/ingress --top-module tb_gdb_ingress \
+	  -f $(GDB_ROOT)/rtl/common.f -f $(GDB_ROOT)/rtl/ingress/ingress.f $(INGRESS_SRCS) \
+	  $(INGRESS_C) -CFLAGS "-I$(GDB_ROOT)/dv/model -D_DEFAULT_SOURCE" -LDFLAGS -lm

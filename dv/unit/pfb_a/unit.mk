@@ -1,0 +1,21 @@
+# -----------------------------------------------------------------------------
+# dv/unit/pfb_a/unit.mk : analysis polyphase filter smoke test
+# -----------------------------------------------------------------------------
+
+PFB_A_SRCS := $(GDB_ROOT)/dv/unit/pfb_a/tb_gdb_pfb_a.sv
+PFB_A_C    := $(GDB_ROOT)/dv/unit/pfb_a/tb_pfb_a_dpi.c \
+              $(filter-out %/test_model.c,$(wildcard $(GDB_ROOT)/dv/model/*.c))
+
+UNIT_TESTS += test-pfb_a
+
+.PHONY: test-pfb_a
+test-pfb_a: $(BUILD)/pfb_a/Vtb_gdb_pfb_a
+	$(BUILD)/pfb_a/Vtb_gdb_pfb_a $(VRUN_FLAGS)
+
+$(BUILD)/pfb_a/Vtb_gdb_pfb_a: $(PFB_A_SRCS) $(PFB_A_C) $(wildcard $(GDB_ROOT)/rtl/pfb_a/*.sv) \
+                             $(wildcard $(GDB_ROOT)/rtl/common/*) \
+                             $(wildcard $(GDB_ROOT)/dv/model/*.h)
+	@mkdir -p $(BUILD)/pfb_a
+	$(VERILATOR) $(VSIM_FLAGS) $(BUILD)/pfb_a --top-module tb_gdb_pfb_a \
+	  -f $(GDB_ROOT)/rtl/common.f -f $(GDB_ROOT)/rtl/pfb_a/pfb_a.f $(PFB_A_SRCS) $(PFB_A_C) \
+	  -CFLAGS "-I$(GDB_ROOT)/dv/model -D_DEFAULT_SOURCE" -LDFLAGS -lm

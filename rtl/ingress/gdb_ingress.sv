@@ -1,0 +1,401 @@
+// -----------------------------------------------------------------------------
+// gdb_ingress.sv : element lane alignment, tagging, delay and gain
+// -----------------------------------------------------------------------------
+
+`include "gdb_assert.svh"
+
+module gdb_ingress
+  import gdb_pkg::*;
+  import gdb_ingress_pkg::*;
+(
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    // Only the ingress fields of the shared configuration are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  gdb_cfg_t                                   cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         [NumElem-1:0]                 elem_tvalid_i,
+    output logic         [NumElem-1:0]                 elem_tready_o,
+    input  logic         [NumElem-1:0][ElemTdataW-1:0] elem_tdata_i,
+    input  logic         [NumElem-1:0]                 elem_tuser_i,
+    output logic                                       vec_valid_o,
+    output gdb_vec_t                                   vec_o,
+    output logic                                       acquired_o,
+    output logic         [ FrameW-1:0]                 frame_o,
+    output logic                                       preset_done_o,
+    output gdb_ing_evt_t                               evt_o
+);
+
+  localparam int unsigned LaneW = $bits(gdb_ing_lane_t);
+  localparam int unsigned FifoCntW = $clog2(LaneFifoDepth + 1);
+  localparam int unsigned QLsb = ElemTdataW / 2;
+  localparam logic signed [ElemInW-1:0] ClipLow = -(2 ** (ElemInW - 1));
+  localparam logic signed [ElemInW-1:0] ClipHigh = 2 ** (ElemInW - 1) - 1;
+  localparam logic [GapW-1:0] GapMin = GapW'(CyclesPerSample - 1);
+  localparam logic [DelayW-1:0] FillMax = '1;
+
+  // ---------------------------------------------------------------------------
+  // Ready
+  // ---------------------------------------------------------------------------
+  // TREADY follows the reset directly, so the first cycle out of reset already
+  // accepts. The reset input is released synchronously by the top.
+  logic ready;
+
+  assign ready         = rst_ni;
+  assign elem_tready_o = {NumElem{ready}};
+
+  // ---------------------------------------------------------------------------
+  // Lane FIFOs
+  // ---------------------------------------------------------------------------
+  gdb_ing_lane_t [NumElem-1:0] lane_in;
+  gdb_ing_lane_t [NumElem-1:0] head;
+  logic [NumElem-1:0] lane_active;
+  logic [NumElem-1:0] push_valid;
+  logic [NumElem-1:0] fifo_ready;
+  logic [NumElem-1:0] head_valid;
+  logic [NumElem-1:0] strobe_head;
+  logic [NumElem-1:0] pop;
+  logic [NumElem-1:0] flush;
+  logic [NumElem-1:0] overflow_lane;
+
+  logic [NumElem-1:0][FifoCntW-1:0] fifo_count;
+
+  for (genvar e = 0; e < NumElem; e++) begin : g_lane
+    assign lane_in[e].strobe = elem_tuser_i[e];
+    assign lane_in[e].x.i = $signed(elem_tdata_i[e][ElemInW-1:0]);
+    assign lane_in[e].x.q = $signed(elem_tdata_i[e][QLsb+:ElemInW]);
+    assign lane_active[e] = cfg_i.enable && cfg_i.lane_en[e];
+    assign push_valid[e] = elem_tvalid_i[e] && ready;
+    assign strobe_head[e] = head_valid[e] && head[e].strobe;
+    assign overflow_lane[e] = push_valid[e] && !fifo_ready[e] && lane_active[e];
+
+    // An overflowing lane is emptied, so it waits for its next strobe.
+    assign flush[e] = !lane_active[e] || overflow_lane[e];
+
+    gdb_fifo #(
+        .Depth(LaneFifoDepth),
+        .Width(LaneW)
+    ) u_fifo (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (flush[e]),
+        .in_valid_i (push_valid[e]),
+        .in_ready_o (fifo_ready[e]),
+        .in_data_i  (lane_in[e]),
+        .out_valid_o(head_valid[e]),
+        .out_ready_i(pop[e]),
+        .out_data_o (head[e]),
+        .count_o    (fifo_count[e])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Alignment and issue
+  // ---------------------------------------------------------------------------
+  gdb_ing_state_e state_d, state_q;
+  logic [   GapW-1:0] gap_q;
+  logic [SampleW-1:0] sample_q;
+  logic [  StepW-1:0] step_q;
+  logic [ DelayW-1:0] fill_q;
+  logic [  HistW-1:0] wptr_q;
+  logic [ FrameW-1:0] frame_q;
+  logic               numbered_q;
+
+  logic               any_active;
+  logic               all_valid;
+  logic               all_strobe;
+  logic               any_strobe;
+  logic               overflow_any;
+  logic               gap_ok;
+  logic               frame_head;
+  logic               aligned;
+  logic               start_go;
+  logic               run_go;
+  logic               issue;
+  logic               misalign;
+  logic               frame_start;
+
+  logic [SampleW-1:0] tag_sample;
+  logic [  StepW-1:0] tag_step;
+  logic [ DelayW-1:0] tag_fill;
+  logic [ FrameW-1:0] next_frame;
+
+  assign any_active = |lane_active;
+  assign all_valid = &(head_valid | ~lane_active);
+  assign all_strobe = &(strobe_head | ~lane_active);
+  assign any_strobe = |(strobe_head & lane_active);
+  assign overflow_any = |overflow_lane;
+  assign gap_ok = (gap_q >= GapMin);
+  assign frame_head = (sample_q == '0) && (step_q == '0);
+
+  // Every enabled lane must show the strobe exactly on sample 0 of step 0
+  assign aligned = frame_head ? all_strobe : !any_strobe;
+
+  // A strobe on every lane away from the frame head restarts at once
+  assign start_go = ((state_q == IngAlign) || ((state_q == IngRun) && !frame_head)) &&
+      any_active && all_strobe && gap_ok && !overflow_any;
+  assign run_go = (state_q == IngRun) && any_active && all_valid && gap_ok && aligned &&
+      !overflow_any;
+  assign misalign = (state_q == IngRun) && any_active && all_valid && gap_ok && !aligned &&
+      !overflow_any;
+  assign issue = start_go || run_go;
+
+  for (genvar e = 0; e < NumElem; e++) begin : g_pop
+    assign pop[e] = lane_active[e] && head_valid[e] &&
+        (issue || ((state_q == IngAlign) && !head[e].strobe));
+  end
+
+  assign tag_sample  = start_go ? '0 : sample_q;
+  assign tag_step    = start_go ? '0 : step_q;
+  assign tag_fill    = start_go ? '0 : fill_q;
+  assign frame_start = issue && (tag_sample == '0) && (tag_step == '0);
+  assign next_frame  = cfg_i.preset_valid ? cfg_i.preset_frame :
+                       numbered_q ? frame_q + 1'b1 : '0;
+
+  always_comb begin
+    state_d = state_q;
+    case (state_q)
+      IngIdle:  if (cfg_i.enable) state_d = IngAlign;
+      IngAlign: if (start_go) state_d = IngRun;
+      IngRun:   if ((misalign && !start_go) || overflow_any || !any_active) state_d = IngAlign;
+      default:  state_d = IngIdle;
+    endcase
+    if (!cfg_i.enable) state_d = IngIdle;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q    <= IngIdle;
+      gap_q      <= '1;
+      sample_q   <= '0;
+      step_q     <= '0;
+      fill_q     <= '0;
+      wptr_q     <= '0;
+      frame_q    <= '0;
+      numbered_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      if (issue) begin
+        gap_q <= '0;
+      end else if (gap_q != '1) begin
+        gap_q <= gap_q + 1'b1;
+      end
+      if (issue) begin
+        sample_q <= tag_sample + 1'b1;
+        step_q   <= (tag_sample == '1) ? tag_step + 1'b1 : tag_step;
+        fill_q   <= (tag_fill == FillMax) ? FillMax : tag_fill + 1'b1;
+        wptr_q   <= wptr_q + 1'b1;
+      end
+      if (frame_start) begin
+        frame_q    <= next_frame;
+        numbered_q <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Issued vector
+  // ---------------------------------------------------------------------------
+  cplx14_t   [NumElem-1:0]             raw_q;
+  cplx16_t   [NumElem-1:0]             gain_q;
+  logic      [NumElem-1:0][DelayW-1:0] delay_q;
+  gdb_vtag_t                           vtag_q;
+  logic                                vstart_q;
+  logic      [  HistW-1:0]             vwptr_q;
+  logic      [ DelayW-1:0]             vfill_q;
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      for (int unsigned e = 0; e < NumElem; e++) begin
+        raw_q[e] <= lane_active[e] ? head[e].x : '0;
+      end
+      vtag_q.frame  <= frame_start ? next_frame : frame_q;
+      vtag_q.step   <= tag_step;
+      vtag_q.sample <= tag_sample;
+      vstart_q      <= start_go;
+      vwptr_q       <= wptr_q;
+      vfill_q       <= tag_fill;
+    end
+  end
+
+  // Gain and delay hold for the whole frame
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gain_q  <= '0;
+      delay_q <= '0;
+    end else if (frame_start) begin
+      gain_q  <= cfg_i.gain;
+      delay_q <= cfg_i.delay;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Element sequencing over the two multipliers
+  // ---------------------------------------------------------------------------
+  logic                 seq_valid_q;
+  logic [CmulSlotW-1:0] seq_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_valid_q <= 1'b0;
+      seq_slot_q  <= '0;
+    end else if (!cfg_i.enable) begin
+      seq_valid_q <= 1'b0;
+      seq_slot_q  <= '0;
+    end else if (issue) begin
+      seq_valid_q <= 1'b1;
+      seq_slot_q  <= '0;
+    end else if (seq_valid_q) begin
+      seq_valid_q <= (seq_slot_q != '1);
+      seq_slot_q  <= seq_slot_q + 1'b1;
+    end
+  end
+
+  logic    [NumCmul-1:0]                cmul_valid;
+  logic    [NumCmul-1:0][CmulSlotW-1:0] cmul_slot;
+  cplx16_t [NumCmul-1:0]                cmul_data;
+  logic    [NumCmul-1:0][          1:0] cmul_sat;
+
+  for (genvar m = 0; m < NumCmul; m++) begin : g_cmul
+    logic [$clog2(NumElem)-1:0] elem;
+    assign elem = {1'(m), seq_slot_q};
+
+    gdb_ingress_cmul u_cmul (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (!cfg_i.enable),
+        .in_valid_i (seq_valid_q),
+        .in_slot_i  (seq_slot_q),
+        .in_sample_i(raw_q[elem]),
+        .in_delay_i (delay_q[elem]),
+        .in_gain_i  (gain_q[elem]),
+        .in_wptr_i  (vwptr_q),
+        .in_fill_i  (vfill_q),
+        .out_valid_o(cmul_valid[m]),
+        .out_slot_o (cmul_slot[m]),
+        .out_data_o (cmul_data[m]),
+        .out_sat_o  (cmul_sat[m])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output vector
+  // ---------------------------------------------------------------------------
+  gdb_vec_t vec_q;
+  logic     vec_valid_q;
+
+  // The tag is copied on the first element, well before the next issue can
+  // overwrite the issued-vector registers.
+  always_ff @(posedge clk_i) begin
+    if (cmul_valid[0]) begin
+      for (int unsigned m = 0; m < NumCmul; m++) begin
+        vec_q.data[{1'(m), cmul_slot[0]}] <= cmul_data[m];
+      end
+      if (cmul_slot[0] == '0) begin
+        vec_q.tag   <= vtag_q;
+        vec_q.start <= vstart_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vec_valid_q <= 1'b0;
+    end else begin
+      vec_valid_q <= cfg_i.enable && cmul_valid[0] && (cmul_slot[0] == '1);
+    end
+  end
+
+  assign vec_valid_o = vec_valid_q;
+  assign vec_o       = vec_q;
+
+  // ---------------------------------------------------------------------------
+  // Status and events
+  // ---------------------------------------------------------------------------
+  function automatic logic is_clip(input logic signed [ElemInW-1:0] value);
+    return (value == ClipLow) || (value == ClipHigh);
+  endfunction
+
+  gdb_ing_evt_t evt_q;
+  logic         preset_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_q         <= '0;
+      preset_done_q <= 1'b0;
+    end else begin
+      for (int unsigned e = 0; e < NumElem; e++) begin
+        evt_q.clip[e] <= issue && lane_active[e] && (is_clip(head[e].x.i) || is_clip(head[e].x.q));
+      end
+      evt_q.gain_sat <= 3'(cmul_sat[0][0]) + 3'(cmul_sat[0][1]) + 3'(cmul_sat[1][0]) +
+          3'(cmul_sat[1][1]);
+      evt_q.misalign <= misalign;
+      evt_q.overflow <= overflow_any;
+      preset_done_q <= frame_start && cfg_i.preset_valid;
+    end
+  end
+
+  assign evt_o         = evt_q;
+  assign preset_done_o = preset_done_q;
+  assign acquired_o    = (state_q == IngRun);
+  assign frame_o       = frame_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  logic [GapW-1:0] out_gap_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_gap_q <= '1;
+    end else if (vec_valid_o) begin
+      out_gap_q <= '0;
+    end else if (out_gap_q != '1) begin
+      out_gap_q <= out_gap_q + 1'b1;
+    end
+  end
+
+  // Sample and step of the previous vector of this acquisition
+  logic                     prev_valid_q;
+  logic [StepW+SampleW-1:0] prev_pos_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prev_valid_q <= 1'b0;
+      prev_pos_q   <= '0;
+    end else if (state_q != IngRun) begin
+      prev_valid_q <= 1'b0;
+    end else if (vec_valid_o) begin
+      prev_valid_q <= 1'b1;
+      prev_pos_q   <= {vec_o.tag.step, vec_o.tag.sample};
+    end
+  end
+
+  `GDB_ASSERT(VecSpacing, vec_valid_o |-> out_gap_q >= GapMin, clk_i, rst_ni)
+  `GDB_ASSERT(IssueSpacing, issue |-> gap_q >= GapMin, clk_i, rst_ni)
+  `GDB_ASSERT(StartOnFrameHead,
+              vec_valid_o && vec_o.start |-> vec_o.tag.sample == '0 && vec_o.tag.step == '0, clk_i,
+              rst_ni)
+  `GDB_ASSERT(
+      VecTagInOrder,
+      vec_valid_o && !vec_o.start && prev_valid_q |-> {vec_o.tag.step, vec_o.tag.sample} == prev_pos_q + 1'b1,
+      clk_i, rst_ni)
+  `GDB_ASSERT(FrameHeadNumbered, issue && tag_sample == '0 && tag_step == '0 |-> frame_start,
+              clk_i, rst_ni)
+  `GDB_ASSERT(DisabledLaneEmpty, (push_valid & ~fifo_ready & ~lane_active) == '0, clk_i, rst_ni)
+
+  for (genvar e = 0; e < NumElem; e++) begin : g_lane_assert
+    `GDB_ASSERT(FullDropsSample,
+                push_valid[e] && fifo_count[e] == FifoCntW'(LaneFifoDepth) |-> overflow_lane[e] || !lane_active[e],
+                clk_i, rst_ni)
+    `GDB_ASSERT(FlushOnOverflow, overflow_lane[e] |-> flush[e], clk_i, rst_ni)
+  end
+  `GDB_ASSERT(PopOnlyValid, (pop & ~head_valid) == '0, clk_i, rst_ni)
+  `GDB_ASSERT(IssueNeedsAll, issue |-> all_valid && any_active, clk_i, rst_ni)
+  `GDB_ASSERT(CmulLockstep, cmul_valid[0] == cmul_valid[1], clk_i, rst_ni)
+  `GDB_ASSERT(SlotsMatch, cmul_valid[0] |-> cmul_slot[0] == cmul_slot[1], clk_i, rst_ni)
+  `GDB_ASSERT(ReadyOutOfReset, elem_tready_o == '1, clk_i, rst_ni)
+  `GDB_ASSERT_KNOWN(VecValidKnown, vec_valid_o, clk_i, rst_ni)
+  `GDB_ASSERT_KNOWN(StateKnown, state_q, clk_i, rst_ni)
+
+endmodule

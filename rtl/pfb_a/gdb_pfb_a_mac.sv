@@ -1,0 +1,130 @@
+// -----------------------------------------------------------------------------
+// gdb_pfb_a_mac.sv : twelve-tap branch sum for one element group
+// -----------------------------------------------------------------------------
+
+`include "gdb_assert.svh"
+
+module gdb_pfb_a_mac
+  import gdb_pkg::*;
+(
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              in_valid_i,
+    input  cplx16_t [UserTaps-1:0]            in_data_i,
+    input  logic    [UserTaps-1:0][CoefW-1:0] in_coef_i,
+    output cplx18_t                           out_data_o,
+    output logic    [         1:0]            out_sat_o
+);
+
+  localparam int unsigned ProdW = IngW + CoefW;
+  localparam int unsigned AccW = ProdW + unsigned'($clog2(UserTaps));
+  localparam int unsigned NumPart = 4;
+  localparam int unsigned PartTaps = UserTaps / NumPart;
+  localparam int unsigned Stages = 4;
+
+  // ---------------------------------------------------------------------------
+  // Valid pipeline
+  // ---------------------------------------------------------------------------
+  logic [Stages-1:0] valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Stages-2:0], in_valid_i};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tap products
+  // ---------------------------------------------------------------------------
+  logic signed [ProdW-1:0] prod_i_q[UserTaps];
+  logic signed [ProdW-1:0] prod_q_q[UserTaps];
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned t = 0; t < UserTaps; t++) begin
+      prod_i_q[t] <= ProdW'(in_data_i[t].i) * ProdW'($signed(in_coef_i[t]));
+      prod_q_q[t] <= ProdW'(in_data_i[t].q) * ProdW'($signed(in_coef_i[t]));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Partial sums of three taps
+  // ---------------------------------------------------------------------------
+  logic signed [AccW-1:0] part_i_q[NumPart];
+  logic signed [AccW-1:0] part_q_q[NumPart];
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned p = 0; p < NumPart; p++) begin
+      part_i_q[p] <= AccW'(prod_i_q[PartTaps*p]) + AccW'(prod_i_q[PartTaps*p+1]) +
+          AccW'(prod_i_q[PartTaps*p+2]);
+      part_q_q[p] <= AccW'(prod_q_q[PartTaps*p]) + AccW'(prod_q_q[PartTaps*p+1]) +
+          AccW'(prod_q_q[PartTaps*p+2]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Branch sum
+  // ---------------------------------------------------------------------------
+  logic signed [AccW-1:0] sum_i_q, sum_q_q;
+
+  always_ff @(posedge clk_i) begin
+    sum_i_q <= (part_i_q[0] + part_i_q[1]) + (part_i_q[2] + part_i_q[3]);
+    sum_q_q <= (part_q_q[0] + part_q_q[1]) + (part_q_q[2] + part_q_q[3]);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Round and saturate
+  // ---------------------------------------------------------------------------
+  localparam logic signed [AccW-1:0] Half = 2 ** (PfbAShift - 1) - 1;
+  localparam logic signed [AccW-1:0] MaxOut = 2 ** (AnaW - 1) - 1;
+
+  function automatic logic [AnaW:0] round_sat(input logic signed [AccW-1:0] value);
+    logic signed [AccW-1:0] biased;
+    logic signed [AccW-1:0] rounded;
+    logic        [AnaW-1:0] result;
+    logic                   clamp;
+    biased  = value + Half + $signed(AccW'(value[PfbAShift]));
+    rounded = biased >>> PfbAShift;
+    clamp   = 1'b0;
+    result  = rounded[AnaW-1:0];
+    if (rounded > MaxOut) begin
+      result = AnaW'(MaxOut);
+      clamp  = 1'b1;
+    end else if (rounded < -MaxOut) begin
+      result = AnaW'(-MaxOut);
+      clamp  = 1'b1;
+    end
+    return {clamp, result};
+  endfunction
+
+  logic [AnaW:0] res_i, res_q;
+  cplx18_t       out_q;
+  logic    [1:0] sat_q;
+
+  assign res_i = round_sat(sum_i_q);
+  assign res_q = round_sat(sum_q_q);
+
+  always_ff @(posedge clk_i) begin
+    out_q.i <= $signed(res_i[AnaW-1:0]);
+    out_q.q <= $signed(res_q[AnaW-1:0]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sat_q <= '0;
+    end else begin
+      sat_q <= valid_q[Stages-2] ? {res_q[AnaW], res_i[AnaW]} : 2'b00;
+    end
+  end
+
+  assign out_data_o = out_q;
+  assign out_sat_o  = sat_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `GDB_ASSERT(SatOnlyValid, out_sat_o != '0 |-> valid_q[Stages-1], clk_i, rst_ni)
+  `GDB_ASSERT_KNOWN(ValidKnown, valid_q, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,2 @@
+${GDB_ROOT}/rtl/pfb_a/gdb_pfb_a_mac.sv
+${GDB_ROOT}/rtl/pfb_a/gdb_pfb_a.sv
