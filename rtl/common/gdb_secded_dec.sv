@@ -21,14 +21,14 @@ module gdb_secded_dec #(
     syndrome = code_i[CodeW-1:DataW];
     for (int unsigned d = 0; d < DataW; d++) begin
       if (code_i[d]) begin
-        syndrome ^= column(d);
+        syndrome ^= Columns[d*ChkW+:ChkW];
       end
     end
   end
 
   always_comb begin
     for (int unsigned d = 0; d < DataW; d++) begin
-      flip[d] = (syndrome == column(d));
+      flip[d] = (syndrome == Columns[d*ChkW+:ChkW]);
     end
   end
 

@@ -18,7 +18,7 @@ module gdb_secded_enc #(
     check = '0;
     for (int unsigned d = 0; d < DataW; d++) begin
       if (data_i[d]) begin
-        check ^= column(d);
+        check ^= Columns[d*ChkW+:ChkW];
       end
     end
   end

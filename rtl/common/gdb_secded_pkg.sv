@@ -23,4 +23,15 @@ package gdb_secded_pkg;
     end
   endfunction
 
+  localparam int unsigned NumColumns = 56;
+
+  function automatic logic [NumColumns*ChkW-1:0] column_table();
+    for (int unsigned index = 0; index < NumColumns; index++) begin
+      column_table[index*ChkW+:ChkW] = column(index);
+    end
+  endfunction
+
+  // Evaluated once at elaboration, so simulation never recomputes a column
+  localparam logic [NumColumns*ChkW-1:0] Columns = column_table();
+
 endpackage

@@ -1,0 +1,20 @@
+# -----------------------------------------------------------------------------
+# unit.mk : beamformer smoke test
+# -----------------------------------------------------------------------------
+
+BFM_BLD  := $(BUILD)/bfm
+BFM_SRCS := $(GDB_ROOT)/dv/unit/bfm/tb_gdb_bfm.sv
+BFM_RTL  := $(wildcard $(GDB_ROOT)/rtl/bfm/*.sv)
+
+UNIT_TESTS += test-bfm
+
+.PHONY: test-bfm
+test-bfm: $(BFM_BLD)/Vtb_gdb_bfm
+	$(BFM_BLD)/Vtb_gdb_bfm $(VRUN_FLAGS) | tee $(BFM_BLD)/run.log
+	grep -q '^PASS' $(BFM_BLD)/run.log
+	! grep -q 'Assertion failed' $(BFM_BLD)/run.log
+
+$(BFM_BLD)/Vtb_gdb_bfm: $(BFM_SRCS) $(BFM_RTL)
+	@mkdir -p $(BFM_BLD)
+	$(VERILATOR) $(VSIM_FLAGS) $(BFM_BLD) -f $(GDB_ROOT)/rtl/common.f \
+	  -f $(GDB_ROOT)/rtl/bfm/bfm.f $(BFM_SRCS) --top-module tb_gdb_bfm

@@ -1,0 +1,708 @@
+// -----------------------------------------------------------------------------
+// tb_gdb_csc.sv : cascade unit testbench with a rule-level reference
+// -----------------------------------------------------------------------------
+
+`timescale 1ns / 1ps
+
+module tb_gdb_csc;
+  import gdb_pkg::*;
+  import gdb_csc_pkg::*;
+
+  localparam int unsigned MaxMag = (1 << (CascW - 1)) - 1;
+  localparam int unsigned Base = 200;
+
+  // Upstream faults
+  typedef enum int {
+    FaultNone,
+    FaultWrongFrame,
+    FaultMissing,
+    FaultExtra,
+    FaultAbsent
+  } fault_e;
+
+  // How an output beat may be formed
+  typedef enum int {
+    ModePair,
+    ModeAlone,
+    ModeEither,
+    ModeAny
+  } mode_e;
+
+  typedef struct {
+    logic [CascFrameW-1:0] frame;
+    logic [StepW-1:0]      step;
+    logic                  bank;
+    logic                  up_bank;
+    int                    skew;
+    fault_e                fault;
+    int unsigned           fault_beat;
+    logic                  up_swap;
+    logic                  up_swap_bank;
+    logic                  up_degraded;
+    logic                  loc_swap;
+  } step_t;
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  gdb_cfg_t cfg;
+  logic local_valid;
+  gdb_beat_t local_beat;
+  logic in_tvalid;
+  logic in_tready;
+  logic [CascTdataW-1:0] in_tdata;
+  logic [CascTuserW-1:0] in_tuser;
+  logic in_tlast;
+  logic out_tvalid;
+  logic out_tready;
+  logic [CascTdataW-1:0] out_tdata;
+  logic [CascTuserW-1:0] out_tuser;
+  logic out_tlast;
+  logic sw_valid;
+  gdb_beat_t sw_beat;
+  gdb_csc_evt_t evt;
+  gdb_csc_announce_t announce;
+
+  always #1.5625 clk = !clk;
+
+  gdb_csc u_dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .cfg_i            (cfg),
+      .local_valid_i    (local_valid),
+      .local_i          (local_beat),
+      .casc_in_tvalid_i (in_tvalid),
+      .casc_in_tready_o (in_tready),
+      .casc_in_tdata_i  (in_tdata),
+      .casc_in_tuser_i  (in_tuser),
+      .casc_in_tlast_i  (in_tlast),
+      .casc_out_tvalid_o(out_tvalid),
+      .casc_out_tready_i(out_tready),
+      .casc_out_tdata_o (out_tdata),
+      .casc_out_tuser_o (out_tuser),
+      .casc_out_tlast_o (out_tlast),
+      .sw_valid_o       (sw_valid),
+      .sw_o             (sw_beat),
+      .evt_o            (evt),
+      .announce_o       (announce)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stimulus tables, indexed by cycle
+  // ---------------------------------------------------------------------------
+  int unsigned cycle = 0;
+  gdb_beat_t loc_at[int unsigned];
+  gdb_csc_up_t up_at[int unsigned];
+  logic up_last_at[int unsigned];
+  int unsigned stall_from = 0;
+  int unsigned stall_to = 0;
+  bit bursts = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  always @(negedge clk) begin
+    local_valid = loc_at.exists(cycle);
+    local_beat = local_valid ? loc_at[cycle] : 'x;
+    in_tvalid = up_at.exists(cycle);
+    in_tdata = in_tvalid ? up_at[cycle].data : 'x;
+    in_tuser = in_tvalid ? up_at[cycle].tag : 'x;
+    in_tlast = in_tvalid ? up_last_at[cycle] : 1'bx;
+    out_tready  = !(cycle >= stall_from && cycle < stall_to) &&
+                  !(bursts && (cycle % StepCycles) < 40);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference: local and upstream beats by key, expected form of each beat
+  // ---------------------------------------------------------------------------
+  typedef logic [KeyW-1:0] key_t;
+
+  gdb_beat_t ref_loc[key_t];
+  gdb_csc_up_t ref_up[key_t];
+  mode_e ref_mode[key_t];
+  int unsigned seen[key_t];
+  key_t step_keys[$];
+
+  int unsigned errors = 0;
+  int unsigned beats_out = 0;
+
+  // Expected and observed event totals
+  int unsigned exp_sat, exp_tag_err, exp_beat_err, exp_bank_err, exp_degraded_step;
+  int unsigned got_sat, got_tag_err, got_beat_err, got_bank_err, got_skew_ovf;
+  int unsigned got_alone, got_step_drop, got_degraded_step;
+
+  function automatic key_t make_key(input logic [CascFrameW-1:0] frame,
+                                    input logic [StepW-1:0] step, input int unsigned beat);
+    return {frame, step, BeatW'(beat)};
+  endfunction
+
+  function automatic cplx24_t random_value();
+    cplx24_t   value;
+    int signed draw;
+    draw = $signed($urandom_range(2 * MaxMag, 0)) - $signed(MaxMag);
+    value.i = CascW'(draw);
+    draw = $signed($urandom_range(2 * MaxMag, 0)) - $signed(MaxMag);
+    value.q = CascW'(draw);
+    return value;
+  endfunction
+
+  function automatic logic signed [CascW-1:0] sat_add(
+      input logic signed [CascW-1:0] a, input logic signed [CascW-1:0] b, inout int unsigned count);
+    longint sum;
+    sum = longint'(a) + longint'(b);
+    if (sum > longint'(MaxMag)) begin
+      count++;
+      return CascW'(MaxMag);
+    end
+    if (sum < -longint'(MaxMag)) begin
+      count++;
+      return -CascW'(MaxMag);
+    end
+    return CascW'(sum);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Step builder: local beats, the upstream stream and the expected forms
+  // ---------------------------------------------------------------------------
+  // Upstream check rules written from the cascade rules: a beat is good while
+  // its step is intact, and the first fault of a step discards the rest.
+  task automatic build_step(input step_t s, input int unsigned start, input bit head_role,
+                            input bit exact);
+    int unsigned up_cycle;
+    int signed up_start;
+    bit broken;
+    up_start = int'(start) + s.skew;
+    up_cycle = up_start;
+    broken   = 1'b0;
+    step_keys.push_back(make_key(s.frame, s.step, 0));
+    for (int unsigned j = 0; j < NumBeats; j++) begin
+      gdb_beat_t lb;
+      gdb_csc_up_t ub;
+      key_t key;
+      key = make_key(s.frame, s.step, j);
+      lb.start = (s.step == 0);
+      lb.tag = '0;
+      lb.tag.frame = s.frame;
+      lb.tag.step = s.step;
+      lb.tag.beat = BeatW'(j);
+      lb.tag.bank = s.bank;
+      lb.tag.swap = s.loc_swap;
+      lb.tag.swap_bank = s.loc_swap;
+      for (int q = 0; q < NumPipes; q++) begin
+        lb.map[q] = gdb_map_t'($urandom);
+        lb.map[q].bin = BinW'($urandom);
+        lb.data[q] = random_value();
+      end
+      loc_at[start+j] = lb;
+      ref_loc[key] = lb;
+
+      ub.tag = lb.tag;
+      ub.tag.bank = s.up_bank;
+      ub.tag.swap = s.up_swap;
+      ub.tag.swap_bank = s.up_swap_bank;
+      ub.tag.degraded = s.up_degraded && (j % 7 == 3);
+      for (int q = 0; q < NumPipes; q++) ub.data[q] = random_value();
+
+      // Upstream stream with its fault
+      if (s.fault == FaultAbsent) begin
+        broken = 1'b1;
+      end else if (s.fault == FaultMissing && j == s.fault_beat) begin
+        broken = 1'b1;
+      end else begin
+        gdb_csc_up_t sent;
+        sent = ub;
+        if (s.fault == FaultWrongFrame && j == s.fault_beat) begin
+          sent.tag.frame = s.frame + 16'd3;
+          broken = 1'b1;
+        end
+        up_at[up_cycle] = sent;
+        up_last_at[up_cycle] = (j == NumBeats - 1);
+        up_cycle++;
+        if (s.fault == FaultExtra && j == s.fault_beat) begin
+          up_at[up_cycle] = sent;
+          up_last_at[up_cycle] = 1'b0;
+          up_cycle++;
+        end
+      end
+      if (!broken) ref_up[key] = ub;
+
+      if (head_role) ref_mode[key] = ModeAlone;
+      else if (!exact) ref_mode[key] = ModeAny;
+      else if (broken) ref_mode[key] = ModeAlone;
+      else ref_mode[key] = ModePair;
+      if (s.fault == FaultExtra && j > s.fault_beat) ref_mode[key] = ModeAlone;
+      if (s.fault == FaultExtra && j > s.fault_beat) ref_up.delete(key);
+    end
+    if (exact && !head_role) begin
+      if (s.fault == FaultWrongFrame) exp_tag_err++;
+      if (s.fault == FaultMissing || s.fault == FaultExtra) exp_beat_err++;
+      if (s.bank != s.up_bank) exp_bank_err++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Output checker
+  // ---------------------------------------------------------------------------
+  bit tail_role;
+  bit head_role_now;
+  bit filler_ok;
+  logic [BeatW-1:0] order_beat = '0;
+  key_t cur_step;
+  bit step_degraded;
+
+  // Announcement reference
+  bit ann_valid = 1'b0;
+  logic ann_bank;
+  logic [CascFrameW-1:0] ann_frame;
+
+  always @(posedge clk) begin
+    bit fired;
+    gdb_beat_t ob;
+    fired = tail_role ? sw_valid : (out_tvalid && out_tready);
+    if (tail_role) begin
+      ob = sw_beat;
+      if (out_tvalid) begin
+        errors++;
+        $display("TAIL DROVE CASCADE OUTPUT");
+      end
+    end else begin
+      ob.start = 1'bx;
+      ob.tag   = gdb_ctag_t'(out_tuser);
+      ob.data  = out_tdata;
+      ob.map   = 'x;
+      if (out_tvalid && out_tlast !== (ob.tag.beat == NumBeats - 1)) begin
+        errors++;
+        $display("TLAST WRONG on beat %0d", ob.tag.beat);
+      end
+    end
+    if (fired) check_beat(ob);
+  end
+
+  task automatic check_beat(input gdb_beat_t ob);
+    key_t key;
+    gdb_beat_t lb;
+    gdb_csc_up_t ub;
+    logic signed [CascW-1:0] si, sq;
+    bit pair_ok, alone_ok, filler_match;
+    bit exp_swap;
+    logic exp_swap_bank;
+    int unsigned dummy;
+    beats_out++;
+    key = make_key(ob.tag.frame, ob.tag.step, ob.tag.beat);
+
+    // Order and whole steps
+    if (ob.tag.beat !== order_beat) begin
+      errors++;
+      $display("ORDER: beat %0d, expected %0d", ob.tag.beat, order_beat);
+    end
+    order_beat = (ob.tag.beat == NumBeats - 1) ? '0 : ob.tag.beat + 1'b1;
+
+    if (!ref_loc.exists(key)) begin
+      errors++;
+      $display("UNKNOWN BEAT %h", key);
+      return;
+    end
+    seen[key] = seen.exists(key) ? seen[key] + 1 : 1;
+    lb = ref_loc[key];
+
+    // Announcement: latched from a paired upstream beat, held to the end of its frame
+    if (ob.tag.beat == 0 && ann_valid && ann_frame != ob.tag.frame) ann_valid = 1'b0;
+    pair_ok = 1'b0;
+    if (ref_up.exists(key)) begin
+      ub = ref_up[key];
+      dummy = 0;
+      pair_ok = 1'b1;
+      for (int q = 0; q < NumPipes; q++) begin
+        si = sat_add(lb.data[q].i, ub.data[q].i, dummy);
+        sq = sat_add(lb.data[q].q, ub.data[q].q, dummy);
+        if (ob.data[q].i !== si || ob.data[q].q !== sq) pair_ok = 1'b0;
+      end
+      if (ob.tag.degraded !== (lb.tag.degraded | ub.tag.degraded)) pair_ok = 1'b0;
+    end
+    alone_ok = (ob.data == lb.data) && (ob.tag.degraded === !head_role_now);
+    filler_match = (ob.data == '0) && ob.tag.degraded && (!tail_role || ob.map == '0);
+
+    case (ref_mode[key])
+      ModePair:
+      if (!pair_ok) begin
+        errors++;
+        if (errors < 20)
+          $display("PAIR MISMATCH at %h: got %h deg %0d", key, ob.data, ob.tag.degraded);
+      end
+      ModeAlone:
+      if (!alone_ok) begin
+        errors++;
+        if (errors < 20)
+          $display("ALONE MISMATCH at %h: got %h deg %0d", key, ob.data, ob.tag.degraded);
+      end
+      ModeEither:
+      if (!pair_ok && !alone_ok) begin
+        errors++;
+        if (errors < 20) $display("EITHER MISMATCH at %h", key);
+      end
+      default:
+      if (!pair_ok && !alone_ok && !(filler_ok && filler_match)) begin
+        errors++;
+        if (errors < 20)
+          $display("ANY MISMATCH at %h: got %h deg %0d", key, ob.data, ob.tag.degraded);
+      end
+    endcase
+
+    // Saturations of the expected sum
+    if (ref_mode[key] == ModePair) begin
+      for (int q = 0; q < NumPipes; q++) begin
+        void'(sat_add(lb.data[q].i, ub.data[q].i, exp_sat));
+        void'(sat_add(lb.data[q].q, ub.data[q].q, exp_sat));
+      end
+    end
+
+    if (!head_role_now && pair_ok && ub.tag.swap && ref_mode[key] != ModeAlone) begin
+      ann_valid = 1'b1;
+      ann_bank  = ub.tag.swap_bank;
+      ann_frame = ub.tag.frame;
+    end
+    exp_swap = lb.tag.swap || (ann_valid && ann_frame == ob.tag.frame);
+    exp_swap_bank = lb.tag.swap ? lb.tag.swap_bank : ann_bank;
+    if (ob.tag.swap !== exp_swap || (exp_swap && ob.tag.swap_bank !== exp_swap_bank)) begin
+      errors++;
+      if (errors < 20)
+        $display(
+            "SWAP at %h: got %0d/%0d exp %0d/%0d",
+            key,
+            ob.tag.swap,
+            ob.tag.swap_bank,
+            exp_swap,
+            exp_swap_bank
+        );
+    end
+
+    // Tag fields and local map
+    if (ob.tag.bank !== lb.tag.bank) begin
+      errors++;
+      $display("BANK at %h", key);
+    end
+    if (tail_role && !(filler_ok && filler_match) && (ob.map !== lb.map || ob.start !== lb.start)) begin
+      errors++;
+      $display("MAP at %h", key);
+    end
+
+    // Degraded steps at the tail
+    if (ob.tag.beat == 0) step_degraded = 1'b0;
+    if (ob.tag.degraded) step_degraded = 1'b1;
+    if (ob.tag.beat == NumBeats - 1 && step_degraded && tail_role) exp_degraded_step++;
+  endtask
+
+  // Event totals
+  always @(posedge clk) begin
+    if (rst_n) begin
+      got_sat += evt.sat;
+      got_tag_err += evt.tag_err;
+      got_beat_err += evt.beat_err;
+      got_bank_err += evt.bank_err;
+      got_skew_ovf += evt.skew_ovf;
+      got_alone += evt.local_alone;
+      got_step_drop += evt.step_drop;
+      got_degraded_step += evt.degraded_step;
+    end
+  end
+
+  // Announcement port against the reference, away from step edges
+  always @(negedge clk) begin
+    if (cfg.enable && !head_role_now && order_beat > 10 && order_beat < 1100) begin
+      if (announce.valid !== ann_valid ||
+          (ann_valid && (announce.bank !== ann_bank || announce.frame !== ann_frame))) begin
+        errors++;
+        if (errors < 20)
+          $display("ANNOUNCE PORT %0d/%0d/%0d", announce.valid, announce.bank, announce.frame);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Phases
+  // ---------------------------------------------------------------------------
+  function automatic step_t plain_step(input int unsigned frame, input int unsigned step);
+    step_t s;
+    s.frame = CascFrameW'(frame);
+    s.step = StepW'(step);
+    s.bank = 1'b0;
+    s.up_bank = 1'b0;
+    s.skew = 0;
+    s.fault = FaultNone;
+    s.fault_beat = 0;
+    s.up_swap = 1'b0;
+    s.up_swap_bank = 1'b0;
+    s.up_degraded = 1'b0;
+    s.loc_swap = 1'b0;
+    return s;
+  endfunction
+
+  task automatic clear_tables();
+    loc_at.delete();
+    up_at.delete();
+    up_last_at.delete();
+    ref_loc.delete();
+    ref_up.delete();
+    ref_mode.delete();
+    seen.delete();
+    step_keys.delete();
+    exp_sat = 0;
+    exp_tag_err = 0;
+    exp_beat_err = 0;
+    exp_bank_err = 0;
+    exp_degraded_step = 0;
+    got_sat = 0;
+    got_tag_err = 0;
+    got_beat_err = 0;
+    got_bank_err = 0;
+    got_skew_ovf = 0;
+    got_alone = 0;
+    got_step_drop = 0;
+    got_degraded_step = 0;
+    ann_valid = 1'b0;
+    order_beat = '0;
+    stall_from = 0;
+    stall_to = 0;
+    bursts = 0;
+  endtask
+
+  task automatic run_phase(input string name, input step_t steps[$], input gdb_role_e role,
+                           input logic [2:0] position, input bit exact);
+    int unsigned start;
+    int unsigned errors_at_start;
+    errors_at_start = errors;
+    // Disable flushes the unit between phases
+    @(negedge clk);
+    cfg.enable = 1'b0;
+    repeat (4) @(negedge clk);
+    clear_tables();
+    cfg.role = role;
+    cfg.position = position;
+    tail_role = (role == RoleTail);
+    head_role_now = (position == 0);
+    filler_ok = !exact;
+    cfg.enable = 1'b1;
+    start = cycle + Base;
+    for (int i = 0; i < steps.size(); i++) begin
+      build_step(steps[i], start + i * StepCycles, head_role_now, exact);
+    end
+  endtask
+
+  task automatic finish_phase(input string name, input int unsigned steps, input bit exact,
+                              input bit expect_ovf, input bit expect_alone, input bit expect_drop);
+    int unsigned errors_at_start;
+    int unsigned whole;
+    errors_at_start = errors;
+    repeat (steps * StepCycles + 3 * Base) @(negedge clk);
+    whole = 0;
+    foreach (step_keys[i]) begin
+      int unsigned n;
+      n = 0;
+      for (int j = 0; j < NumBeats; j++)
+      if (seen.exists(step_keys[i] + j)) n += seen[step_keys[i]+j];
+      if (n == NumBeats) whole++;
+      else if (n != 0 || exact) begin
+        errors++;
+        $display("%s: step %h carried %0d beats", name, step_keys[i], n);
+      end
+    end
+    if (exact) begin
+      if (got_sat != exp_sat || got_tag_err != exp_tag_err || got_beat_err != exp_beat_err ||
+          got_bank_err != exp_bank_err || got_skew_ovf != 0 || got_alone != 0 ||
+          got_step_drop != 0 || got_degraded_step != exp_degraded_step) begin
+        errors++;
+        $display(
+            "%s: counts sat %0d/%0d tag %0d/%0d beat %0d/%0d bank %0d/%0d ovf %0d alone %0d drop %0d degraded %0d/%0d",
+            name, got_sat, exp_sat, got_tag_err, exp_tag_err, got_beat_err, exp_beat_err,
+            got_bank_err, exp_bank_err, got_skew_ovf, got_alone, got_step_drop, got_degraded_step,
+            exp_degraded_step);
+      end
+    end else begin
+      if (expect_ovf && got_skew_ovf == 0) begin
+        errors++;
+        $display("%s: no skew overflow counted", name);
+      end
+      if (expect_alone && got_alone == 0) begin
+        errors++;
+        $display("%s: no local_alone counted", name);
+      end
+      if (expect_drop && got_step_drop == 0) begin
+        errors++;
+        $display("%s: no step drop counted", name);
+      end
+    end
+    $display(
+        "%-28s steps %0d whole %0d sat %0d tag %0d beat %0d bank %0d ovf %0d alone %0d drop %0d degraded %0d : %s",
+        name, steps, whole, got_sat, got_tag_err, got_beat_err, got_bank_err, got_skew_ovf,
+        got_alone, got_step_drop, got_degraded_step, (errors == errors_at_start) ? "ok" : "FAIL");
+  endtask
+
+  initial begin
+    step_t steps[$];
+    step_t s;
+    cfg = '0;
+    local_valid = 1'b0;
+    in_tvalid = 1'b0;
+    out_tready = 1'b1;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Skew both ways up to 64 cycles, short backpressure bursts
+    steps.delete();
+    begin
+      int skews[6] = '{-64, -40, 0, 17, 64, -1};
+      for (int i = 0; i < 6; i++) begin
+        s = plain_step(100, 10 + i);
+        s.skew = skews[i];
+        s.up_degraded = (i == 3);
+        steps.push_back(s);
+      end
+    end
+    run_phase("skew", steps, RoleMid, 1, 1);
+    finish_phase("skew 64 either way", steps.size(), 1, 0, 0, 0);
+
+    // Downstream backpressure bursts within the skew budget
+    steps.delete();
+    for (int i = 0; i < 4; i++) begin
+      s = plain_step(150, 20 + i);
+      s.skew = (i % 2 == 0) ? -10 : 10;
+      steps.push_back(s);
+    end
+    run_phase("bursts", steps, RoleMid, 1, 1);
+    bursts = 1;
+    finish_phase("backpressure bursts", steps.size(), 1, 0, 0, 0);
+
+    // Faults in the middle of a step, bank mismatch
+    steps.delete();
+    s = plain_step(200, 0);
+    steps.push_back(s);
+    s = plain_step(200, 1);
+    s.fault = FaultWrongFrame;
+    s.fault_beat = 500;
+    s.skew = -30;
+    steps.push_back(s);
+    s = plain_step(200, 2);
+    s.fault = FaultMissing;
+    s.fault_beat = 400;
+    s.skew = 30;
+    steps.push_back(s);
+    s = plain_step(200, 3);
+    s.fault = FaultExtra;
+    s.fault_beat = 700;
+    steps.push_back(s);
+    s = plain_step(200, 4);
+    s.up_bank = 1'b1;
+    steps.push_back(s);
+    s = plain_step(200, 5);
+    s.fault = FaultWrongFrame;
+    s.fault_beat = 1151;
+    steps.push_back(s);
+    s = plain_step(200, 6);
+    s.fault = FaultExtra;
+    s.fault_beat = NumBeats - 1;
+    steps.push_back(s);
+    s = plain_step(200, 7);
+    steps.push_back(s);
+    run_phase("faults", steps, RoleMid, 3, 1);
+    finish_phase("wrong tag, missing, extra", steps.size(), 1, 0, 0, 0);
+
+    // Announcement held past a bad step, cleared at the next frame
+    steps.delete();
+    for (int i = 252; i < 256; i++) begin
+      s = plain_step(300, i);
+      s.up_swap = 1'b1;
+      s.up_swap_bank = 1'b1;
+      if (i == 253) begin
+        s.fault = FaultWrongFrame;
+        s.fault_beat = 0;
+      end
+      if (i == 254) begin
+        s.fault = FaultMissing;
+        s.fault_beat = 5;
+      end
+      steps.push_back(s);
+    end
+    s = plain_step(301, 0);
+    steps.push_back(s);
+    run_phase("announce", steps, RoleMid, 2, 1);
+    finish_phase("announcement past bad steps", steps.size(), 1, 0, 0, 0);
+
+    // Tail: sums to the switch port, degraded steps counted
+    steps.delete();
+    s = plain_step(400, 7);
+    steps.push_back(s);
+    s = plain_step(400, 8);
+    s.fault = FaultMissing;
+    s.fault_beat = 1000;
+    steps.push_back(s);
+    s = plain_step(400, 9);
+    s.up_degraded = 1'b1;
+    s.skew = -64;
+    steps.push_back(s);
+    s = plain_step(400, 10);
+    s.skew = 64;
+    steps.push_back(s);
+    run_phase("tail", steps, RoleTail, 3, 1);
+    finish_phase("tail", steps.size(), 1, 0, 0, 0);
+
+    // Head: upstream ignored
+    steps.delete();
+    s = plain_step(500, 0);
+    steps.push_back(s);
+    s = plain_step(500, 1);
+    s.loc_swap = 1'b1;
+    steps.push_back(s);
+    run_phase("head", steps, RoleHead, 0, 1);
+    finish_phase("head", steps.size(), 1, 0, 0, 0);
+
+    // Upstream leads by more than the FIFO
+    steps.delete();
+    for (int i = 0; i < 3; i++) begin
+      s = plain_step(600, i);
+      s.skew = (i == 1) ? -120 : -20;
+      steps.push_back(s);
+    end
+    run_phase("overflow", steps, RoleMid, 1, 0);
+    finish_phase("upstream overflow", steps.size(), 0, 1, 0, 0);
+
+    // Upstream late by more than the FIFO
+    steps.delete();
+    for (int i = 0; i < 3; i++) begin
+      s = plain_step(700, i);
+      s.skew = (i == 1) ? 110 : 20;
+      steps.push_back(s);
+    end
+    run_phase("alone", steps, RoleMid, 1, 0);
+    finish_phase("local alone", steps.size(), 0, 0, 1, 0);
+
+    // Upstream absent for a step
+    steps.delete();
+    s = plain_step(800, 0);
+    steps.push_back(s);
+    s = plain_step(800, 1);
+    s.fault = FaultAbsent;
+    steps.push_back(s);
+    s = plain_step(800, 2);
+    steps.push_back(s);
+    run_phase("absent", steps, RoleMid, 1, 0);
+    finish_phase("upstream absent", steps.size(), 0, 0, 1, 0);
+
+    // Downstream stall past the local FIFO
+    steps.delete();
+    for (int i = 0; i < 5; i++) begin
+      s = plain_step(900, i);
+      steps.push_back(s);
+    end
+    run_phase("stall", steps, RoleMid, 1, 0);
+    stall_from = cycle + Base + 600;
+    stall_to   = cycle + Base + 600 + 3 * StepCycles;
+    finish_phase("downstream stall", steps.size(), 0, 0, 0, 1);
+
+    $display("csc: %0d beats checked, %0d errors", beats_out, errors);
+    if (errors == 0) $display("PASS");
+    else $display("FAIL");
+    $finish;
+  end
+
+endmodule

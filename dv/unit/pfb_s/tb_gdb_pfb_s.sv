@@ -1,0 +1,359 @@
+// -----------------------------------------------------------------------------
+// tb_gdb_pfb_s.sv : smoke testbench of the synthesis commutator
+// -----------------------------------------------------------------------------
+
+module tb_gdb_pfb_s;
+
+  import gdb_pkg::*;
+
+  localparam int unsigned Points = FeedK;
+  localparam int unsigned Hop = FeedHop;
+  localparam int unsigned Taps = FeedProducts;
+  localparam int unsigned Coefs = FeedCoefs;
+  localparam int unsigned MaxSteps = 64;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // ---------------------------------------------------------------------------
+  logic clk;
+  logic rst_n;
+  logic enable;
+  logic in_valid;
+  gdb_pair_t in_pair;
+  gdb_tbl_wr_t tbl;
+  logic feed_tvalid;
+  logic feed_tready;
+  logic [FeedTdataW-1:0] feed_tdata;
+  logic [FeedTuserW-1:0] feed_tuser;
+  logic feed_tlast;
+  gdb_pfbs_evt_t evt;
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  gdb_pfb_s dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .enable_i     (enable),
+      .in_valid_i   (in_valid),
+      .in_i         (in_pair),
+      .tbl_i        (tbl),
+      .feed_tvalid_o(feed_tvalid),
+      .feed_tready_i(feed_tready),
+      .feed_tdata_o (feed_tdata),
+      .feed_tuser_o (feed_tuser),
+      .feed_tlast_o (feed_tlast),
+      .evt_o        (evt)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Reference arithmetic, written from the fixed-point specification
+  // ---------------------------------------------------------------------------
+  function automatic longint floor_div(longint a, int s);
+    longint d;
+    longint q;
+    d = longint'(1) << s;
+    q = a / d;
+    if ((a % d != 0) && (a < 0)) q = q - 1;
+    return q;
+  endfunction
+
+  function automatic longint rnd(longint a, int s);
+    longint q;
+    longint r;
+    longint half;
+    if (s == 0) return a;
+    q = floor_div(a, s);
+    r = a - q * (longint'(1) << s);
+    half = longint'(1) << (s - 1);
+    if (r > half) return q + 1;
+    if (r < half) return q;
+    return q + ((q % 2 != 0) ? 1 : 0);
+  endfunction
+
+  function automatic longint sat(longint a, int w, inout int count);
+    longint lim;
+    lim = (longint'(1) << (w - 1)) - 1;
+    if (a > lim) begin
+      count++;
+      return lim;
+    end
+    if (a < -lim) begin
+      count++;
+      return -lim;
+    end
+    return a;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reference state
+  // ---------------------------------------------------------------------------
+  int g[Coefs];
+  int zi[MaxSteps][Points];
+  int zq[MaxSteps][Points];
+  int num_steps;
+  int first_step;
+
+  typedef struct {
+    int i;
+    int q;
+    int user;
+    bit last;
+  } sample_t;
+
+  sample_t exp_q[$];
+  int errors;
+  int exp_sat;
+  int got_sat;
+  int exp_drop;
+  int got_drop;
+  int checked;
+  longint cycle;
+  longint done_cycle;
+  int latency;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Feeder samples of step m, in order, for the transforms since first_step
+  task automatic expect_step(int m, int frame, int step, int keep);
+    for (int n = 0; n < Hop; n++) begin
+      longint  acc_i;
+      longint  acc_q;
+      sample_t s;
+      acc_i = 0;
+      acc_q = 0;
+      for (int j = 0; j < Taps; j++) begin
+        int k;
+        if (m - j < first_step) break;
+        k = n + Hop * (j % 2);
+        acc_i += longint'(g[n+Hop*j]) * zi[m-j][k];
+        acc_q += longint'(g[n+Hop*j]) * zq[m-j][k];
+      end
+      s.i = int'(sat(rnd(acc_i, PfbSShift), FeedW, exp_sat));
+      s.q = int'(sat(rnd(acc_q, PfbSShift), FeedW, exp_sat));
+      s.user = ((frame & 8'hff) << 8) | (step & 8'hff);
+      s.last = (n == Hop - 1);
+      if (n < keep) exp_q.push_back(s);
+    end
+    exp_drop += Hop - keep;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Drivers
+  // ---------------------------------------------------------------------------
+  task automatic load_coefs();
+    for (int c = 0; c < Coefs; c++) begin
+      int pick;
+      pick = $urandom_range(199, 0);
+      if (pick == 0) g[c] = -131072;
+      else if (pick == 1) g[c] = 131071;
+      else g[c] = $urandom_range(262142, 0) - 131071;
+      @(negedge clk);
+      tbl = '0;
+      tbl.valid = 1'b1;
+      tbl.target = TblPfbS;
+      tbl.addr = TblAddrW'(c);
+      tbl.data = TblDataW'(g[c] & 32'h3ffff);
+    end
+    @(negedge clk);
+    tbl = '0;
+  endtask
+
+  // One inverse FFT output block, amplitude bits in amp
+  task automatic drive_transform(int frame, int step, bit start, int amp, int keep = Hop,
+                                 int gap = StepCycles - Hop);
+    int m;
+    int lim;
+    m   = num_steps;
+    lim = (1 << amp) - 1;
+    for (int k = 0; k < Points; k++) begin
+      zi[m][k] = $urandom_range(2 * lim, 0) - lim;
+      zq[m][k] = $urandom_range(2 * lim, 0) - lim;
+      if ($urandom_range(49, 0) == 0) zi[m][k] = (k % 2) ? 131071 : -131071;
+    end
+    for (int n = 0; n < Hop; n++) begin
+      @(negedge clk);
+      in_valid = 1'b1;
+      in_pair = '0;
+      in_pair.tag.start = start;
+      in_pair.tag.frame = FrameW'(frame);
+      in_pair.tag.step = StepW'(step);
+      in_pair.index = 10'(n);
+      in_pair.data[0].i = AnaW'(zi[m][n]);
+      in_pair.data[0].q = AnaW'(zq[m][n]);
+      in_pair.data[1].i = AnaW'(zi[m][n+Hop]);
+      in_pair.data[1].q = AnaW'(zq[m][n+Hop]);
+    end
+    expect_step(m, frame, step, keep);
+    num_steps++;
+    for (int c = 0; c < gap; c++) begin
+      @(negedge clk);
+      in_valid = 1'b0;
+      in_pair  = gdb_pair_t'({$urandom, $urandom, $urandom, $urandom, $urandom});
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Feeder sink and checker
+  // ---------------------------------------------------------------------------
+  int ready_pct;
+  bit flush_req;
+
+  always @(negedge clk) begin
+    feed_tready <= ($urandom_range(99, 0) < ready_pct);
+  end
+
+  always @(posedge clk) begin
+    got_sat  <= got_sat + int'(evt.sat);
+    got_drop <= got_drop + int'(evt.drop);
+    if (in_valid && (in_pair.index == 10'(Hop - 1))) done_cycle = cycle;
+    if (rst_n && feed_tvalid && (latency < 0)) latency = int'(cycle - done_cycle);
+    if (rst_n && feed_tvalid && feed_tready) begin
+      if (exp_q.size() == 0) begin
+        $display("ERROR: unexpected feeder sample");
+        errors++;
+      end else begin
+        sample_t s;
+        s = exp_q.pop_front();
+        checked++;
+        if (int'($signed(
+                feed_tdata[15:0]
+            )) != s.i || int'($signed(
+                feed_tdata[31:16]
+            )) != s.q || feed_tuser != 16'(s.user) || feed_tlast != s.last) begin
+          if (errors < 20) begin
+            $display("ERROR: sample %0d: got (%0d, %0d) user %h last %0d, expected (%0d, %0d)",
+                     " user %h last %0d", checked - 1, $signed(feed_tdata[15:0]),
+                     $signed(feed_tdata[31:16]), feed_tuser, feed_tlast, s.i, s.q, s.user, s.last);
+          end
+          errors++;
+        end
+      end
+    end
+    if (flush_req) begin
+      exp_q.delete();
+      flush_req = 1'b0;
+    end
+  end
+
+  task automatic wait_empty();
+    while (exp_q.size() != 0) @(negedge clk);
+    repeat (20) @(negedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    int frame;
+    int step;
+    errors = 0;
+    exp_sat = 0;
+    got_sat = 0;
+    exp_drop = 0;
+    got_drop = 0;
+    checked = 0;
+    cycle = 0;
+    latency = -1;
+    num_steps = 0;
+    first_step = 0;
+    flush_req = 1'b0;
+    ready_pct = 100;
+    rst_n = 1'b0;
+    enable = 1'b0;
+    in_valid = 1'b0;
+    in_pair = '0;
+    tbl = '0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    got_sat  = 0;
+    got_drop = 0;
+
+    $display("case: coefficient load");
+    load_coefs();
+    enable = 1'b1;
+    repeat (10) @(negedge clk);
+
+    // Fill from start, bank wrap, frame boundary
+    $display("case: 30 steps from acquisition start");
+    frame = 32'h0001_2345;
+    step  = 250;
+    for (int t = 0; t < 30; t++) begin
+      drive_transform(frame, step, t == 0, (t % 5 == 3) ? 17 : 11);
+      if (t == 0) ready_pct = 90;
+      step++;
+      if (step == 256) begin
+        step = 0;
+        frame++;
+      end
+    end
+
+    $display("case: back-to-back transforms");
+    ready_pct = 100;
+    for (int t = 0; t < 3; t++) begin
+      drive_transform(frame, step, 1'b0, 11, Hop, 0);
+      step++;
+    end
+    @(negedge clk);
+    in_valid = 1'b0;
+    repeat (StepCycles) @(negedge clk);
+    ready_pct = 90;
+
+    $display("case: feeder stalled, FIFO overflow");
+    wait_empty();
+    ready_pct = 0;
+    drive_transform(frame, step, 1'b0, 11, FeedFifoDepth, Hop + 64);
+    step++;
+    ready_pct = 90;
+    wait_empty();
+
+    $display("case: disable and new acquisition");
+    drive_transform(frame, step, 1'b0, 11, Hop, 200);
+    enable = 1'b0;
+    flush_req = 1'b1;
+    repeat (20) @(negedge clk);
+    enable = 1'b1;
+    exp_drop = got_drop;
+    exp_sat = got_sat;
+    first_step = num_steps;
+    frame = 32'h0000_0042;
+    for (int t = 0; t < 4; t++) begin
+      drive_transform(frame, t, t == 0, (t == 2) ? 17 : 12);
+    end
+    wait_empty();
+    repeat (100) @(negedge clk);
+
+    if (exp_q.size() != 0) begin
+      $display("ERROR: %0d feeder samples never appeared", exp_q.size());
+      errors++;
+    end
+    if (got_sat != exp_sat) begin
+      $display("ERROR: saturation count %0d, expected %0d", got_sat, exp_sat);
+      errors++;
+    end
+    if (got_drop != exp_drop) begin
+      $display("ERROR: drop count %0d, expected %0d", got_drop, exp_drop);
+      errors++;
+    end
+    if (checked < 30 * Hop) begin
+      $display("ERROR: only %0d samples checked", checked);
+      errors++;
+    end
+    $display("samples %0d, saturations %0d, drops %0d, latency %0d cycles", checked, got_sat,
+             got_drop, latency);
+    if (latency < 0) begin
+      $display("ERROR: latency never measured");
+      errors++;
+    end
+    if (errors == 0) $display("PASS tb_gdb_pfb_s");
+    else $display("FAIL tb_gdb_pfb_s: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #2_000_000;
+    $fatal(1, "FAIL tb_gdb_pfb_s: timeout");
+  end
+
+endmodule

@@ -1,0 +1,518 @@
+// -----------------------------------------------------------------------------
+// tb_gdb_sw.sv : smoke testbench of the channel switch
+// -----------------------------------------------------------------------------
+
+module tb_gdb_sw;
+
+  import gdb_pkg::*;
+
+  localparam int unsigned Bins = FeedK;
+  localparam int unsigned Slots = NumTraffic;
+  localparam int unsigned PairCycles = FeedK / 2;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // ---------------------------------------------------------------------------
+  logic clk;
+  logic rst_n;
+  gdb_cfg_t cfg;
+  logic beat_valid;
+  gdb_beat_t beat;
+  gdb_tbl_wr_t tbl;
+  logic out_valid;
+  gdb_pair_t out;
+  gdb_sw_evt_t evt;
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  gdb_sw dut (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .cfg_i       (cfg),
+      .beat_valid_i(beat_valid),
+      .beat_i      (beat),
+      .tbl_i       (tbl),
+      .out_valid_o (out_valid),
+      .out_o       (out),
+      .evt_o       (evt)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Reference arithmetic, written from the fixed-point specification
+  // ---------------------------------------------------------------------------
+  function automatic longint floor_div(longint a, int s);
+    longint d;
+    longint q;
+    d = longint'(1) << s;
+    q = a / d;
+    if ((a % d != 0) && (a < 0)) q = q - 1;
+    return q;
+  endfunction
+
+  function automatic longint rnd(longint a, int s);
+    longint q;
+    longint r;
+    longint half;
+    if (s == 0) return a;
+    q = floor_div(a, s);
+    r = a - q * (longint'(1) << s);
+    half = longint'(1) << (s - 1);
+    if (r > half) return q + 1;
+    if (r < half) return q;
+    return q + ((q % 2 != 0) ? 1 : 0);
+  endfunction
+
+  function automatic longint sat(longint a, int w, inout int count);
+    longint lim;
+    lim = (longint'(1) << (w - 1)) - 1;
+    if (a > lim) begin
+      count++;
+      return lim;
+    end
+    if (a < -lim) begin
+      count++;
+      return -lim;
+    end
+    return a;
+  endfunction
+
+  function automatic int bitrev(int value, int bits);
+    int r;
+    r = 0;
+    for (int b = 0; b < bits; b++) if (value[b]) r |= 1 << (bits - 1 - b);
+    return r;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Slot assignment of each bank
+  // ---------------------------------------------------------------------------
+  bit slot_valid[2][Slots];
+  int slot_bin  [2][Slots];
+  int slot_gain [2][Slots];
+  int bin_owner [2][ Bins];
+
+  task automatic assign_bank(int bank, int seed_pct);
+    int perm[Bins];
+    for (int b = 0; b < Bins; b++) perm[b] = b;
+    for (int b = Bins - 1; b > 0; b--) begin
+      int k;
+      int t;
+      k = $urandom_range(b, 0);
+      t = perm[b];
+      perm[b] = perm[k];
+      perm[k] = t;
+    end
+    for (int b = 0; b < Bins; b++) bin_owner[bank][b] = -1;
+    for (int s = 0; s < Slots; s++) begin
+      int pick;
+      slot_valid[bank][s] = ($urandom_range(99, 0) < seed_pct);
+      slot_bin[bank][s] = perm[s];
+      pick = $urandom_range(9, 0);
+      if (pick == 0) slot_gain[bank][s] = -32768;
+      else if (pick == 1) slot_gain[bank][s] = 32767;
+      else slot_gain[bank][s] = $urandom_range(65535, 0) - 32768;
+      if (slot_valid[bank][s]) bin_owner[bank][perm[s]] = s;
+    end
+    // Edge bins always owned
+    for (int e = 0; e < 2; e++) begin
+      int bin;
+      int s;
+      bin = (e == 0) ? 0 : Bins - 1;
+      if (bin_owner[bank][bin] < 0) begin
+        for (s = 0; s < Slots; s++) if (slot_bin[bank][s] == bin) break;
+        slot_valid[bank][s]  = 1'b1;
+        bin_owner[bank][bin] = s;
+      end
+    end
+  endtask
+
+  task automatic write_table(int bank);
+    for (int b = 0; b < Bins; b++) begin
+      @(negedge clk);
+      tbl = '0;
+      tbl.valid = 1'b1;
+      tbl.target = TblBin;
+      tbl.bank = bank[0];
+      tbl.addr = TblAddrW'(b);
+      tbl.data[0] = (bin_owner[bank][b] >= 0);
+      tbl.data[1] = (bin_owner[bank][b] >= 0) ? bin_owner[bank][b][0] : 1'($urandom);
+    end
+    @(negedge clk);
+    tbl = '0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Expected steps
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    bit start;
+    int frame;
+    int step;
+    int bank;
+    longint beat_cycle;
+    int vi[Bins];
+    int vq[Bins];
+    bit known[Bins];
+  } exp_step_t;
+
+  exp_step_t exp_q[$];
+  longint cycle;
+  int errors;
+  int exp_sat;
+  int got_sat;
+  int checked_bins;
+  int steps_seen;
+  int latency;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ---------------------------------------------------------------------------
+  // Beat driver
+  // ---------------------------------------------------------------------------
+  // keep[i] = 0 drops beat i. gap_pct spreads idle cycles inside the step.
+  task automatic drive_step(int frame, int step, int bank, bit start, ref bit keep[NumBeats],
+                            input int gap_pct, input bit expect_out, input int span = StepCycles,
+                            input bit timed = 1'b1);
+    exp_step_t e;
+    int used;
+    int value_pct;
+    bit pushed;
+    pushed = 1'b0;
+    e.start = start;
+    e.frame = frame & 16'hffff;
+    e.step = step;
+    e.bank = bank;
+    e.beat_cycle = -1;
+    for (int b = 0; b < Bins; b++) begin
+      e.known[b] = (bin_owner[bank][b] < 0);
+      e.vi[b] = 0;
+      e.vq[b] = 0;
+    end
+    used = 0;
+    value_pct = $urandom_range(99, 0);
+    for (int i = 0; i < NumBeats; i++) begin
+      if (!keep[i]) continue;
+      while ((used < span - (NumBeats - i)) && ($urandom_range(
+          99, 0
+      ) < gap_pct)) begin
+        @(negedge clk);
+        beat_valid = 1'b0;
+        beat = gdb_beat_t'({
+          $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+        });
+        used++;
+      end
+      @(negedge clk);
+      used++;
+      beat_valid = 1'b1;
+      beat = '0;
+      beat.start = start;
+      beat.tag.frame = CascFrameW'(frame);
+      beat.tag.step = StepW'(step);
+      beat.tag.beat = BeatW'(i);
+      beat.tag.bank = bank[0];
+      for (int q = 0; q < NumPipes; q++) begin
+        int slot;
+        int ci;
+        int cq;
+        int lim;
+        slot = NumPipes * i + q;
+        lim  = (value_pct < 50) ? (1 << 23) - 1 : (1 << 17);
+        ci   = $urandom_range(2 * lim, 0) - lim;
+        cq   = $urandom_range(2 * lim, 0) - lim;
+        if ($urandom_range(19, 0) == 0) ci = (1 << 23) - 1;
+        if ($urandom_range(19, 0) == 0) cq = -((1 << 23) - 1);
+        beat.data[q].i = CascW'(ci);
+        beat.data[q].q = CascW'(cq);
+        if (slot < Slots) begin
+          beat.map[q].valid = slot_valid[bank][slot];
+          beat.map[q].bin = BinW'(slot_bin[bank][slot]);
+          beat.map[q].gain = GainW'(slot_gain[bank][slot]);
+          beat.map[q].user_sub = SubW'($urandom);
+          if (slot_valid[bank][slot]) begin
+            int b;
+            longint vi;
+            longint vq;
+            int clips;
+            b = slot_bin[bank][slot];
+            clips = 0;
+            vi = sat(rnd(longint'(ci) * slot_gain[bank][slot], SwShift), AnaW, clips);
+            vq = sat(rnd(longint'(cq) * slot_gain[bank][slot], SwShift), AnaW, clips);
+            if (cfg.enable && cfg.role == RoleTail) exp_sat += clips;
+            if (((b * step) % 2) == 1) begin
+              vi = -vi;
+              vq = -vq;
+            end
+            e.vi[b] = int'(vi);
+            e.vq[b] = int'(vq);
+            e.known[b] = 1'b1;
+          end
+        end else begin
+          // Monitor slots carry arbitrary bins and gains, which must be ignored
+          beat.map[q] = gdb_map_t'({$urandom, $urandom});
+        end
+      end
+      if ((i == NumTrafficBeats - 1) && timed) e.beat_cycle = cycle;
+      if ((i >= NumTrafficBeats - 1) && expect_out && !pushed) begin
+        exp_q.push_back(e);
+        pushed = 1'b1;
+      end
+    end
+    @(negedge clk);
+    beat_valid = 1'b0;
+    used++;
+    if (expect_out && !pushed) exp_q.push_back(e);
+    while (used < span) begin
+      @(negedge clk);
+      used++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Output checker
+  // ---------------------------------------------------------------------------
+  exp_step_t cur;
+  bit cur_active;
+  int next_index;
+
+  bit flush_req;
+  bit enable_q;
+
+  always @(posedge clk) begin
+    got_sat  <= got_sat + int'(evt.sat);
+    enable_q <= cfg.enable;
+    if (out_valid && !cfg.enable && !enable_q) begin
+      $display("ERROR: output while disabled");
+      errors++;
+    end
+    if (rst_n && out_valid && enable_q) begin
+      if (!cur_active) begin
+        if (exp_q.size() == 0) begin
+          $display("ERROR: unexpected output step, index %0d", out.index);
+          errors++;
+        end else begin
+          cur = exp_q.pop_front();
+          cur_active = 1'b1;
+          next_index = 0;
+          steps_seen++;
+          if (cur.beat_cycle >= 0) begin
+            if (latency < 0) latency = int'(cycle - cur.beat_cycle);
+            else if (latency != int'(cycle - cur.beat_cycle)) begin
+              $display("ERROR: latency %0d differs from %0d", cycle - cur.beat_cycle, latency);
+              errors++;
+            end
+          end
+        end
+      end
+      if (cur_active) begin
+        if (out.index != 10'(next_index)) begin
+          $display("ERROR: index %0d, expected %0d", out.index, next_index);
+          errors++;
+        end
+        if (out.tag.start != cur.start || out.tag.frame != FrameW'(cur.frame) ||
+            out.tag.step != StepW'(cur.step)) begin
+          $display("ERROR: tag %p, expected start %0d frame %0d step %0d", out.tag, cur.start,
+                   cur.frame, cur.step);
+          errors++;
+        end
+        for (int p = 0; p < 2; p++) begin
+          int b;
+          b = bitrev(next_index, 10) + p * PairCycles;
+          if (cur.known[b]) begin
+            checked_bins++;
+            if (int'(out.data[p].i) != cur.vi[b] || int'(out.data[p].q) != cur.vq[b]) begin
+              if (errors < 20) begin
+                $display("ERROR: step %0d bin %0d: got (%0d, %0d), expected (%0d, %0d)", cur.step,
+                         b, out.data[p].i, out.data[p].q, cur.vi[b], cur.vq[b]);
+              end
+              errors++;
+            end
+          end
+        end
+        next_index++;
+        if (next_index == PairCycles) cur_active = 1'b0;
+      end
+    end else if (cur_active && rst_n) begin
+      $display("ERROR: output gap at index %0d", next_index);
+      errors++;
+      cur_active = 1'b0;
+    end
+    if (flush_req) begin
+      if (cur_active) $display("flushed step %0d at index %0d", cur.step, next_index);
+      cur_active = 1'b0;
+      exp_q.delete();
+      flush_req = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Test sequence
+  // ---------------------------------------------------------------------------
+  bit keep[NumBeats];
+
+  task automatic keep_all();
+    for (int i = 0; i < NumBeats; i++) keep[i] = 1'b1;
+  endtask
+
+  task automatic wait_drain();
+    repeat (PairCycles + 64) @(negedge clk);
+  endtask
+
+  initial begin
+    int frame;
+    errors = 0;
+    exp_sat = 0;
+    got_sat = 0;
+    checked_bins = 0;
+    steps_seen = 0;
+    latency = -1;
+    cycle = 0;
+    cur_active = 1'b0;
+    flush_req = 1'b0;
+    rst_n = 1'b0;
+    beat_valid = 1'b0;
+    beat = '0;
+    tbl = '0;
+    cfg = '0;
+    cfg.role = RoleTail;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    got_sat = 0;
+
+    assign_bank(0, 85);
+    assign_bank(1, 60);
+    write_table(0);
+    write_table(1);
+    cfg.enable = 1'b1;
+    repeat (10) @(negedge clk);
+
+    // Full steps across a frame boundary, both banks, both parities
+    $display("case: full steps");
+    frame = 32'h0001_fffe;
+    keep_all();
+    drive_step(frame, 254, 0, 1'b1, keep, 0, 1'b1);
+    drive_step(frame, 255, 0, 1'b1, keep, 8, 1'b1);
+    frame++;
+    for (int s = 0; s < 4; s++) drive_step(frame, s, s / 2, 1'b0, keep, 10, 1'b1);
+
+    // Back-to-back steps with no idle cycles
+    $display("case: back-to-back steps");
+    for (int s = 4; s < 7; s++) drive_step(frame, s, s % 2, 1'b0, keep, 0, 1'b1, NumBeats + 1);
+
+    // Missing traffic beats inside a step
+    $display("case: beats 300 to 700 missing");
+    keep_all();
+    for (int i = 300; i <= 700; i++) keep[i] = 1'b0;
+    drive_step(frame, 7, 0, 1'b0, keep, 5, 1'b1, StepCycles, 1'b0);
+
+    // Beats 1,000 to the end missing, closed by the next step
+    $display("case: tail of a step missing");
+    keep_all();
+    for (int i = 1000; i < NumBeats; i++) keep[i] = 1'b0;
+    drive_step(frame, 8, 1, 1'b0, keep, 5, 1'b1);
+    keep_all();
+    drive_step(frame, 9, 1, 1'b0, keep, 5, 1'b1);
+
+    // Beat 1,023 missing, closed by a monitor beat
+    $display("case: beat 1023 missing");
+    keep_all();
+    for (int i = 1020; i <= 1030; i++) keep[i] = 1'b0;
+    drive_step(frame, 10, 0, 1'b0, keep, 5, 1'b1);
+
+    // Skipped step, two steps of one parity in a row
+    $display("case: skipped step");
+    keep_all();
+    drive_step(frame, 12, 0, 1'b0, keep, 5, 1'b1);
+    drive_step(frame, 14, 1, 1'b0, keep, 5, 1'b1);
+
+    // Rewrite the standby bank while bank 0 runs
+    $display("case: standby bank rewrite");
+    drive_step(frame, 15, 0, 1'b0, keep, 5, 1'b1);
+    fork
+      begin
+        assign_bank(1, 95);
+        write_table(1);
+      end
+      begin
+        drive_step(frame, 16, 0, 1'b0, keep, 5, 1'b1);
+        drive_step(frame, 17, 0, 1'b0, keep, 5, 1'b1);
+        drive_step(frame, 18, 0, 1'b0, keep, 5, 1'b1);
+      end
+    join
+    drive_step(frame, 19, 1, 1'b0, keep, 5, 1'b1);
+    drive_step(frame, 20, 1, 1'b0, keep, 5, 1'b1);
+
+    // Disable in the middle of a step, then a new acquisition
+    $display("case: disable during output and mid-step");
+    drive_step(frame, 21, 1, 1'b0, keep, 5, 1'b1);
+    for (int i = 600; i < NumBeats; i++) keep[i] = 1'b0;
+    drive_step(frame, 22, 1, 1'b0, keep, 0, 1'b0, 700);
+    cfg.enable = 1'b0;
+    flush_req  = 1'b1;
+    repeat (20) @(negedge clk);
+    cfg.enable = 1'b1;
+    keep_all();
+    frame = 32'h0000_1234;
+    drive_step(frame, 0, 0, 1'b1, keep, 5, 1'b1);
+    drive_step(frame, 1, 0, 1'b1, keep, 5, 1'b1);
+
+    // Head role ignores beats
+    $display("case: head role");
+    wait_drain();
+    cfg.role = RoleHead;
+    drive_step(frame, 2, 0, 1'b0, keep, 5, 1'b0);
+    cfg.role = RoleTail;
+
+    // Step whose remaining beats never arrive
+    $display("case: stream stops mid-step");
+    keep_all();
+    for (int i = 501; i < NumBeats; i++) keep[i] = 1'b0;
+    drive_step(frame, 3, 1, 1'b0, keep, 5, 1'b1, 600);
+    repeat (StepCycles + PairCycles + 64) @(negedge clk);
+
+    // Its late beats are dropped, and the next step runs normally
+    $display("case: late beats after the idle close");
+    for (int i = 0; i < NumBeats; i++) keep[i] = (i > 500);
+    begin
+      int saved_sat;
+      saved_sat = exp_sat;
+      drive_step(frame, 3, 1, 1'b0, keep, 5, 1'b0);
+      exp_sat = saved_sat;
+    end
+    keep_all();
+    drive_step(frame, 4, 1, 1'b0, keep, 5, 1'b1);
+    drive_step(frame, 5, 0, 1'b0, keep, 5, 1'b1);
+
+    wait_drain();
+    if (exp_q.size() != 0 || cur_active) begin
+      $display("ERROR: %0d expected steps never appeared", exp_q.size() + int'(cur_active));
+      errors++;
+    end
+    if (got_sat != exp_sat) begin
+      $display("ERROR: saturation count %0d, expected %0d", got_sat, exp_sat);
+      errors++;
+    end
+    if (checked_bins < 20 * Bins) begin
+      $display("ERROR: only %0d bins checked", checked_bins);
+      errors++;
+    end
+    $display("steps %0d, bins checked %0d, saturations %0d, latency %0d cycles", steps_seen,
+             checked_bins, got_sat, latency);
+    if (latency < 0) begin
+      $display("ERROR: latency never measured");
+      errors++;
+    end
+    if (errors == 0) $display("PASS tb_gdb_sw");
+    else $display("FAIL tb_gdb_sw: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #20ms;
+    $display("ERROR: timeout");
+    $fatal(1, "FAIL tb_gdb_sw: timeout");
+  end
+
+endmodule

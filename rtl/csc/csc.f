@@ -1,0 +1,3 @@
+${GDB_ROOT}/rtl/csc/gdb_csc_pkg.sv
+${GDB_ROOT}/rtl/csc/gdb_csc_up.sv
+${GDB_ROOT}/rtl/csc/gdb_csc.sv

@@ -1,0 +1,478 @@
+// -----------------------------------------------------------------------------
+// gdb_csc.sv : cascade adder, pairing and step integrity
+// -----------------------------------------------------------------------------
+
+`include "gdb_assert.svh"
+
+module gdb_csc
+  import gdb_pkg::*;
+  import gdb_csc_pkg::*;
+(
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    // Only enable, role and position are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  gdb_cfg_t                       cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                           local_valid_i,
+    input  gdb_beat_t                      local_i,
+    input  logic                           casc_in_tvalid_i,
+    output logic                           casc_in_tready_o,
+    input  logic          [CascTdataW-1:0] casc_in_tdata_i,
+    input  logic          [CascTuserW-1:0] casc_in_tuser_i,
+    input  logic                           casc_in_tlast_i,
+    output logic                           casc_out_tvalid_o,
+    input  logic                           casc_out_tready_i,
+    output logic          [CascTdataW-1:0] casc_out_tdata_o,
+    output logic          [CascTuserW-1:0] casc_out_tuser_o,
+    output logic                           casc_out_tlast_o,
+    output logic                           sw_valid_o,
+    output gdb_beat_t                      sw_o,
+    output gdb_csc_evt_t                   evt_o,
+    output gdb_announce_t                  announce_o
+);
+
+  localparam int unsigned CountW = $clog2(CscFifoDepth + 1);
+  localparam int unsigned MaxMag = (1 << (CascW - 1)) - 1;
+
+  // An upstream beat two steps ahead of the local head cannot pair within the
+  // skew budget. It is dropped like a stale one, so a bad tag on an upstream
+  // first beat never blocks the FIFO head.
+  localparam int unsigned FarSteps = 2;
+
+  logic enable, head, tail;
+
+  assign enable = cfg_i.enable;
+  assign head   = (cfg_i.position == '0);
+  assign tail   = (cfg_i.role == RoleTail);
+
+  // ---------------------------------------------------------------------------
+  // Upstream side
+  // ---------------------------------------------------------------------------
+  logic up_valid;
+  gdb_csc_up_t up;
+  logic up_pop;
+  gdb_csc_step_t up_discard;
+  gdb_csc_step_t up_discard_alt;
+  logic up_tag_err, up_beat_err, up_skew_ovf;
+
+  gdb_csc_up u_up (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .run_i        (enable && !head),
+      .tvalid_i     (casc_in_tvalid_i),
+      .tready_o     (casc_in_tready_o),
+      .tdata_i      (casc_in_tdata_i),
+      .tuser_i      (casc_in_tuser_i),
+      .tlast_i      (casc_in_tlast_i),
+      .head_valid_o (up_valid),
+      .head_o       (up),
+      .head_pop_i   (up_pop),
+      .discard_o    (up_discard),
+      .discard_alt_o(up_discard_alt),
+      .tag_err_o    (up_tag_err),
+      .beat_err_o   (up_beat_err),
+      .skew_ovf_o   (up_skew_ovf)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Local side: a step enters whole from its first beat or not at all
+  // ---------------------------------------------------------------------------
+  logic loc_ready;
+  logic loc_push;
+  logic loc_valid;
+  gdb_beat_t loc;
+  logic loc_pop;
+  logic [CountW-1:0] loc_count;
+  logic drop_d, drop_q;
+  gdb_csc_step_t lost_d, lost_q;
+  logic lost_clear;
+  logic step_drop;
+
+  always_comb begin
+    drop_d    = drop_q;
+    lost_d    = lost_q;
+    loc_push  = 1'b0;
+    step_drop = 1'b0;
+    if (!enable) begin
+      drop_d       = 1'b0;
+      lost_d.valid = 1'b0;
+    end else begin
+      if (lost_clear) lost_d.valid = 1'b0;
+      if (local_valid_i) begin
+        if (local_i.tag.beat == '0) begin
+          drop_d    = !loc_ready;
+          loc_push  = loc_ready;
+          step_drop = !loc_ready;
+        end else if (!drop_q) begin
+          loc_push = loc_ready;
+          if (!loc_ready) begin
+            // The step already entered: the rest is lost and padded at the output
+            drop_d       = 1'b1;
+            step_drop    = 1'b1;
+            lost_d.valid = 1'b1;
+            lost_d.frame = local_i.tag.frame;
+            lost_d.step  = local_i.tag.step;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_q <= 1'b0;
+      lost_q <= '0;
+    end else begin
+      drop_q <= drop_d;
+      lost_q <= lost_d;
+    end
+  end
+
+  gdb_fifo #(
+      .Depth(CscFifoDepth),
+      .Width($bits(gdb_beat_t))
+  ) u_loc_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (!enable),
+      .in_valid_i (loc_push),
+      .in_ready_o (loc_ready),
+      .in_data_i  (local_i),
+      .out_valid_o(loc_valid),
+      .out_ready_i(loc_pop),
+      .out_data_o (loc),
+      .count_o    (loc_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Output stages
+  // ---------------------------------------------------------------------------
+  logic out_valid_q;
+  gdb_beat_t out_q;
+  logic out_ready;
+  logic out_adv;
+  logic pair_valid_q;
+  gdb_csc_pair_t pair_q;
+  logic pair_adv;
+
+  assign out_ready = tail || casc_out_tready_i;
+  assign out_adv   = !out_valid_q || out_ready;
+  assign pair_adv  = !pair_valid_q || out_adv;
+
+  // ---------------------------------------------------------------------------
+  // Pairing decision
+  // ---------------------------------------------------------------------------
+  logic seq_active_d, seq_active_q;
+  logic [CascFrameW-1:0] seq_frame_d, seq_frame_q;
+  logic [StepW-1:0] seq_step_d, seq_step_q;
+  logic [BeatW-1:0] seq_beat_d, seq_beat_q;
+  logic seq_bank_d, seq_bank_q;
+  logic seq_start_d, seq_start_q;
+  logic seq_degraded_d, seq_degraded_q;
+  logic seq_bank_err_d, seq_bank_err_q;
+  gdb_announce_t ann_d, ann_q;
+
+  logic [KeyW-1:0] loc_key, up_key, key_diff;
+  logic loc_match, loc_first;
+  logic up_same, up_old, up_new, up_far;
+  logic loc_full, discard_here, lost_here;
+  logic fire, send_pair, send_alone, send_filler, discard_loc;
+  logic count_alone, count_bank_err, count_degraded;
+  gdb_beat_t beat;
+  gdb_csc_pair_t pair_d;
+
+  assign loc_key = {loc.tag.frame, loc.tag.step, loc.tag.beat};
+  assign up_key = {up.tag.frame, up.tag.step, up.tag.beat};
+  assign key_diff = up_key - loc_key;
+
+  assign loc_first = loc.tag.beat == '0;
+  assign loc_match = loc_valid && (seq_active_q ?
+      (loc.tag.frame == seq_frame_q && loc.tag.step == seq_step_q && loc.tag.beat == seq_beat_q) :
+      loc_first);
+  assign up_same = up_valid && (key_diff == '0);
+  assign up_old = up_valid && key_diff[KeyW-1];
+  assign up_new = up_valid && !up_same && !up_old;
+  assign up_far = up_new && (key_diff >= KeyW'(FarSteps << BeatW));
+  assign loc_full = loc_count >= CountW'(CscFifoDepth - 1);
+  assign discard_here = (up_discard.valid && up_discard.frame == loc.tag.frame &&
+                         up_discard.step == loc.tag.step) ||
+                        (up_discard_alt.valid && up_discard_alt.frame == loc.tag.frame &&
+                         up_discard_alt.step == loc.tag.step);
+  assign lost_here = lost_q.valid && lost_q.frame == seq_frame_q && lost_q.step == seq_step_q;
+
+  always_comb begin
+    send_pair   = 1'b0;
+    send_alone  = 1'b0;
+    send_filler = 1'b0;
+    discard_loc = 1'b0;
+    up_pop      = 1'b0;
+    count_alone = 1'b0;
+    if (enable && pair_adv) begin
+      if (seq_active_q && !loc_match && (loc_valid || lost_here)) begin
+        send_filler = 1'b1;
+      end else if (!seq_active_q && loc_valid && !loc_first) begin
+        discard_loc = 1'b1;
+      end else if (loc_match) begin
+        if (head) begin
+          send_alone = 1'b1;
+        end else if (up_same) begin
+          send_pair = 1'b1;
+          up_pop    = 1'b1;
+        end else if (up_old || up_far) begin
+          up_pop      = 1'b1;
+          send_alone  = loc_full;
+          count_alone = loc_full;
+        end else if (up_new || discard_here) begin
+          send_alone = 1'b1;
+        end else if (loc_full) begin
+          send_alone  = 1'b1;
+          count_alone = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign fire    = send_pair || send_alone || send_filler;
+  assign loc_pop = send_pair || send_alone || discard_loc;
+
+  // Outgoing beat and its tag
+  always_comb begin
+    beat = loc;
+    if (send_filler) begin
+      beat           = '0;
+      beat.start     = seq_start_q;
+      beat.tag.frame = seq_frame_q;
+      beat.tag.step  = seq_step_q;
+      beat.tag.beat  = seq_beat_q;
+      beat.tag.bank  = seq_bank_q;
+    end
+    beat.tag.degraded = beat.tag.degraded || send_filler || (send_alone && !head) ||
+                        (send_pair && up.tag.degraded);
+    if (loc.tag.swap && !send_filler) begin
+      beat.tag.swap      = 1'b1;
+      beat.tag.swap_bank = loc.tag.swap_bank;
+    end else if (send_pair && up.tag.swap) begin
+      beat.tag.swap      = 1'b1;
+      beat.tag.swap_bank = up.tag.swap_bank;
+    end else if (ann_q.valid && ann_q.frame == beat.tag.frame) begin
+      beat.tag.swap      = 1'b1;
+      beat.tag.swap_bank = ann_q.bank;
+    end else begin
+      beat.tag.swap      = 1'b0;
+      beat.tag.swap_bank = 1'b0;
+    end
+  end
+
+  assign pair_d.beat   = beat;
+  assign pair_d.up     = up.data;
+  assign pair_d.use_up = send_pair;
+
+  // Step sequence, announcement and per-step flags
+  always_comb begin
+    seq_active_d   = seq_active_q;
+    seq_frame_d    = seq_frame_q;
+    seq_step_d     = seq_step_q;
+    seq_beat_d     = seq_beat_q;
+    seq_bank_d     = seq_bank_q;
+    seq_start_d    = seq_start_q;
+    seq_degraded_d = seq_degraded_q;
+    seq_bank_err_d = seq_bank_err_q;
+    ann_d          = ann_q;
+    lost_clear     = 1'b0;
+    count_bank_err = 1'b0;
+    count_degraded = 1'b0;
+    if (!enable) begin
+      seq_active_d = 1'b0;
+      ann_d.valid  = 1'b0;
+    end else if (fire) begin
+      if (!seq_active_q) begin
+        seq_active_d   = 1'b1;
+        seq_frame_d    = loc.tag.frame;
+        seq_step_d     = loc.tag.step;
+        seq_bank_d     = loc.tag.bank;
+        seq_start_d    = loc.start;
+        seq_degraded_d = 1'b0;
+        seq_bank_err_d = 1'b0;
+        if (ann_q.frame != loc.tag.frame) ann_d.valid = 1'b0;
+      end
+      seq_beat_d = beat.tag.beat + 1'b1;
+      if (send_pair && up.tag.bank != loc.tag.bank) begin
+        count_bank_err = !seq_bank_err_d;
+        seq_bank_err_d = 1'b1;
+      end
+      if (send_pair && up.tag.swap && !head) begin
+        ann_d.valid = 1'b1;
+        ann_d.bank  = up.tag.swap_bank;
+        ann_d.frame = up.tag.frame;
+      end
+      if (beat.tag.degraded) seq_degraded_d = 1'b1;
+      if (beat.tag.beat == BeatW'(NumBeats - 1)) begin
+        seq_active_d   = 1'b0;
+        seq_beat_d     = '0;
+        lost_clear     = lost_here;
+        count_degraded = tail && seq_degraded_d;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_active_q   <= 1'b0;
+      seq_frame_q    <= '0;
+      seq_step_q     <= '0;
+      seq_beat_q     <= '0;
+      seq_bank_q     <= 1'b0;
+      seq_start_q    <= 1'b0;
+      seq_degraded_q <= 1'b0;
+      seq_bank_err_q <= 1'b0;
+      ann_q          <= '0;
+    end else begin
+      seq_active_q   <= seq_active_d;
+      seq_frame_q    <= seq_frame_d;
+      seq_step_q     <= seq_step_d;
+      seq_beat_q     <= seq_beat_d;
+      seq_bank_q     <= seq_bank_d;
+      seq_start_q    <= seq_start_d;
+      seq_degraded_q <= seq_degraded_d;
+      seq_bank_err_q <= seq_bank_err_d;
+      ann_q          <= ann_d;
+    end
+  end
+
+  assign announce_o = ann_q;
+
+  // ---------------------------------------------------------------------------
+  // Pair register
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_valid_q <= 1'b0;
+    end else if (!enable) begin
+      pair_valid_q <= 1'b0;
+    end else if (pair_adv) begin
+      pair_valid_q <= fire;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pair_adv && fire) begin
+      pair_q <= pair_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sum, sat(local + upstream, 24)
+  // ---------------------------------------------------------------------------
+  function automatic logic signed [CascW-1:0] sat_sum(
+      input logic signed [CascW-1:0] a, input logic signed [CascW-1:0] b, output logic clipped);
+    logic signed [CascW:0] sum;
+    sum = (CascW + 1)'(a) + (CascW + 1)'(b);
+    clipped = 1'b1;
+    if (sum > $signed((CascW + 1)'(MaxMag))) return CascW'(MaxMag);
+    if (sum < -$signed((CascW + 1)'(MaxMag))) return -CascW'(MaxMag);
+    clipped = 1'b0;
+    return CascW'(sum);
+  endfunction
+
+  gdb_beat_t sum_beat;
+  logic [NumPipes-1:0][1:0] clip;
+  cplx24_t [NumPipes-1:0] up_term;
+
+  always_comb begin
+    sum_beat = pair_q.beat;
+    for (int unsigned q = 0; q < NumPipes; q++) begin
+      up_term[q] = pair_q.use_up ? pair_q.up[q] : '0;
+      sum_beat.data[q].i = sat_sum(pair_q.beat.data[q].i, up_term[q].i, clip[q][0]);
+      sum_beat.data[q].q = sat_sum(pair_q.beat.data[q].q, up_term[q].q, clip[q][1]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else if (!enable) begin
+      out_valid_q <= 1'b0;
+    end else if (out_adv) begin
+      out_valid_q <= pair_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_adv && pair_valid_q) begin
+      out_q <= sum_beat;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Ports
+  // ---------------------------------------------------------------------------
+  assign casc_out_tvalid_o = out_valid_q && !tail;
+  assign casc_out_tdata_o  = CascTdataW'(out_q.data);
+  assign casc_out_tuser_o  = out_q.tag;
+  assign casc_out_tlast_o  = out_q.tag.beat == BeatW'(NumBeats - 1);
+  assign sw_valid_o        = out_valid_q && tail;
+  assign sw_o              = out_q;
+
+  // ---------------------------------------------------------------------------
+  // Events
+  // ---------------------------------------------------------------------------
+  gdb_csc_evt_t evt_d, evt_q;
+  logic sum_fire;
+
+  assign sum_fire = enable && out_adv && pair_valid_q;
+
+  always_comb begin
+    evt_d               = '0;
+    evt_d.sat           = sum_fire ? 3'(unsigned'($countones(clip))) : '0;
+    evt_d.tag_err       = up_tag_err;
+    evt_d.bank_err      = count_bank_err;
+    evt_d.beat_err      = up_beat_err;
+    evt_d.skew_ovf      = up_skew_ovf;
+    evt_d.local_alone   = count_alone;
+    evt_d.step_drop     = step_drop;
+    evt_d.degraded_step = count_degraded;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_q <= '0;
+    end else begin
+      evt_q <= evt_d;
+    end
+  end
+
+  assign evt_o = evt_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  logic out_fire;
+  logic [BeatW-1:0] order_beat_q;
+
+  assign out_fire = out_valid_q && out_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_beat_q <= '0;
+    end else if (!enable) begin
+      order_beat_q <= '0;
+    end else if (out_fire) begin
+      order_beat_q <= (out_q.tag.beat == BeatW'(NumBeats - 1)) ? '0 : out_q.tag.beat + 1'b1;
+    end
+  end
+
+  `GDB_ASSERT(SlotOrder, out_fire |-> out_q.tag.beat == order_beat_q, clk_i, rst_ni)
+  `GDB_ASSERT(LocalNoOverflowPush, loc_push |-> loc_ready, clk_i, rst_ni)
+  `GDB_ASSERT(LocalPopValid, loc_pop |-> loc_valid, clk_i, rst_ni)
+  `GDB_ASSERT(
+      CascOutStable,
+      casc_out_tvalid_o && !casc_out_tready_i && enable |=> !enable || (casc_out_tvalid_o && $stable
+      (casc_out_tdata_o) && $stable(casc_out_tuser_o) && $stable(casc_out_tlast_o)), clk_i, rst_ni)
+  `GDB_ASSERT(HeadNotReady, head |-> !casc_in_tready_o, clk_i, rst_ni)
+  `GDB_ASSERT(TailNoCascOut, tail |-> !casc_out_tvalid_o, clk_i, rst_ni)
+  `GDB_ASSERT(OneOutcome, $onehot0({send_pair, send_alone, send_filler, discard_loc}), clk_i,
+              rst_ni)
+  `GDB_ASSERT_KNOWN(OutValidKnown, out_valid_q, clk_i, rst_ni)
+
+endmodule

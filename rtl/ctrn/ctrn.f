@@ -1,0 +1,1 @@
+${GDB_ROOT}/rtl/ctrn/gdb_ctrn.sv

@@ -1,0 +1,4 @@
+${GDB_ROOT}/rtl/sw/gdb_sw_pkg.sv
+${GDB_ROOT}/rtl/sw/gdb_sw_gain.sv
+${GDB_ROOT}/rtl/sw/gdb_sw_tbl.sv
+${GDB_ROOT}/rtl/sw/gdb_sw.sv
