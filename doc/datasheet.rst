@@ -196,6 +196,55 @@ alone with the degraded flag. If the downstream tile holds TREADY low past the
 local FIFO, whole steps are dropped and counted. The degraded flag is ORed down
 the chain, and the tail counts degraded steps.
 
+The pairing rules are exact, so the C model and the testbench can predict
+every beat.
+
+.. list-table:: Cascade pairing rules
+   :header-rows: 1
+
+   * - Case
+     - Rule
+   * - Upstream step
+     - A step opens on upstream beat 0, whatever its tag. Every later beat must
+       carry the same frame and step, the next beat number, and TLAST exactly
+       on beat 1,151.
+   * - Upstream error
+     - The first break in a step counts once: a wrong frame or step as a tag
+       error, a wrong beat number, a misplaced TLAST, a beat after 1,151 or a
+       beat 0 inside a short step as a beat error. The bad beat and the rest
+       of that upstream step are discarded without further counts.
+   * - Upstream overflow
+     - A beat that finds the upstream FIFO full counts a skew overflow, and
+       the rest of its step is discarded.
+   * - Pairing
+     - A local beat pairs with the upstream beat of the same frame, step and
+       beat number. Older upstream beats are discarded silently, and so is an
+       upstream beat two or more steps ahead.
+   * - Local beat alone
+     - A local beat leaves alone, degraded, when the upstream has passed it or
+       is discarding its step. Otherwise it waits until the local FIFO holds
+       67 beats, then leaves alone, degraded, and counts as local_alone.
+   * - Degraded flag
+     - Set on a local-only or filler beat (never on the head) and copied from
+       the upstream beat of a pair. The tail counts every output step that
+       holds a degraded beat once.
+   * - Local FIFO full
+     - A step whose beat 0 finds the local FIFO full is dropped whole and
+       counted. If a later beat of an admitted step is lost, the step is
+       counted as dropped and completed with filler beats (zero data, zero map
+       fields, degraded, the step's tag), so every output step carries 1,152
+       beats.
+   * - Bank mismatch
+     - Counted at most once per output step.
+   * - Swap announcement
+     - Latched from a paired upstream beat with the swap flag set, applied to
+       every outgoing beat of that frame, local-only and filler beats
+       included, and cleared when the output starts a step of another frame.
+
+Downstream TREADY stalls use the same FIFO room as the skew. A step in which
+stall cycles and skew together exceed about 64 cycles overflows the upstream
+FIFO.
+
 3.6 Channel switch and synthesis
 --------------------------------
 
@@ -206,6 +255,12 @@ bin bit 10, because the inverse FFT reads bins ``b`` and ``b + 1024`` together.
 The bin table, written by the map command, tells the reader which lane holds
 each bin, and unused bins read as zero.
 
+The switch buffer half alternates with every step received rather than
+following the step parity, so a dropped step or a restart at step 0 can never
+make the writer meet the reader. The beamformer sum cannot saturate (16 products
+of at most 2^32 each, shifted by 15, stay below 2^23), so its counter reads
+zero by construction.
+
 The 2,048-point inverse FFT takes two bins per cycle and emits samples ``n`` and
 ``n + 1024`` together. The synthesis commutator keeps the last 26 transforms,
 each as 1,024 words of 72 bits holding both samples, and sums 24 products per
@@ -213,7 +268,8 @@ feeder sample from 24 coefficient banks. The feeder FIFO holds 512 samples.
 pfb_s writes 1,024 samples per step at one per cycle while the port drains 0.8
 per cycle on average, a swing of about 205 entries, and upstream skew moves
 the burst by up to 64 cycles. A sample that finds the FIFO full is dropped and
-counted.
+counted. Clearing the enable flushes the feeder FIFO, and TVALID falls
+without a transfer, so the sink must treat a disable as a stream reset.
 
 4. Memories
 ===========

@@ -91,7 +91,7 @@ package gdb_pkg;
   localparam int unsigned CtrnRdLat = 2;
 
   // Last sample 127 of a step at the element port to the head's first beat
-  localparam int unsigned LatStepOut = 2600;
+  localparam int unsigned LatStepOut = 1343;
 
   // ---------------------------------------------------------------------------
   // Bus widths
