@@ -12,7 +12,8 @@ SEED      ?= 1
 
 VSIM_FLAGS := --binary --timing --assert -Wno-lint -Wno-style -Wno-fatal \
               --x-assign unique --x-initial unique -j 0 -O2 \
-              -CFLAGS "-O2" --Mdir
+              --output-split 20000 --output-split-cfuncs 2000 \
+              -CFLAGS "-O1" --Mdir
 VRUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 UNIT_TESTS :=
