@@ -7,7 +7,6 @@ BUILD     ?= $(CURDIR)/build
 VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
-PYTHON    ?= $(BUILD)/venv/bin/python3
 SEED      ?= 1
 
 VSIM_FLAGS := --binary --timing --assert -Wno-lint -Wno-style -Wno-fatal \
@@ -26,14 +25,9 @@ all: lint test elab
 -include dv/tb/top.mk
 
 # -----------------------------------------------------------------------------
-# Python environment for the models
+# Python environment for the models (rule in dv/unit/py/unit.mk)
 # -----------------------------------------------------------------------------
-venv: $(BUILD)/venv/.done
-
-$(BUILD)/venv/.done:
-	python3 -m venv $(BUILD)/venv
-	$(BUILD)/venv/bin/pip install --quiet numpy scipy
-	touch $@
+venv: $(BUILD)/venv/.installed
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on the shipped build

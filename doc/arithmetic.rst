@@ -264,7 +264,8 @@ With ``D = 2^s``, for every block of ``2D`` entries starting at ``b`` and
     A[b + j + D] = S(x - t, sh(s), 18)
 
 with the inverse twiddles of section 1.4. After stage 10, ``z[n] = A[n]`` in
-natural order. Saturations of every stage and twiddle add to the inverse FFT
+natural order. Feeder bin ``b`` is centred at ``b * 125 kHz`` for ``b < 1024``
+and at ``(b - 2048) * 125 kHz`` otherwise, relative to the feeder band centre. Saturations of every stage and twiddle add to the inverse FFT
 counter.
 
 8.2 Synthesis commutator

@@ -257,9 +257,16 @@ each bin, and unused bins read as zero.
 
 The switch buffer half alternates with every step received rather than
 following the step parity, so a dropped step or a restart at step 0 can never
-make the writer meet the reader. The beamformer sum cannot saturate (16 products
-of at most 2^32 each, shifted by 15, stay below 2^23), so its counter reads
+make the writer meet the reader. The beamformer sum cannot saturate (16 complex
+products of at most 2^33 per part, shifted by 15, stay below 2^23), so its counter reads
 zero by construction.
+
+Adjacent sub-channels add in phase across the chain only if the two
+prototypes line up: the analysis prototype's delay plus one eighth of the
+feeder prototype's delay, less 127, must be a multiple of 256 input samples.
+The project's prototypes give exactly 11 x 256. A prototype of full symmetric
+length gives 11.5 x 256, which cancels adjacent sub-channels at their
+crossover.
 
 The 2,048-point inverse FFT takes two bins per cycle and emits samples ``n`` and
 ``n + 1024`` together. The synthesis commutator keeps the last 26 transforms,

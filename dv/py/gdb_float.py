@@ -1,0 +1,221 @@
+# -----------------------------------------------------------------------------
+# gdb_float.py : double-precision model of the datapath
+# -----------------------------------------------------------------------------
+"""Float64 model of the analysis bank, beamformer, switch and synthesis bank.
+
+Every scaling point of the fixed-point specification is kept as the same power
+of two, but nothing is rounded or saturated. Leading array axes are batch axes
+(elements, tones), so one call can run many independent inputs.
+"""
+
+import numpy as np
+
+# -----------------------------------------------------------------------------
+# Dimensions and scaling points
+# -----------------------------------------------------------------------------
+FS_IN = 32.0e6
+FS_OUT = 256.0e6
+SUB_SPACING = 125.0e3
+
+USER_K = 256
+USER_M = 128
+USER_TAPS = 12
+USER_COEFS = USER_K * USER_TAPS
+
+FEED_K = 2048
+FEED_HOP = 1024
+FEED_TAPS = 12
+FEED_PRODUCTS = FEED_TAPS * FEED_K // FEED_HOP
+FEED_COEFS = FEED_K * FEED_TAPS
+
+ELEM_PER_TILE = 16
+NUM_SLOTS = 2304
+NUM_TRAFFIC = 2048
+
+ING_SHIFT = 12
+PFB_A_SHIFT = 17
+BFM_SHIFT = 15
+SW_SHIFT = 18
+PFB_S_SHIFT = 18
+
+FFT_A_STAGES = 8
+FFT_S_STAGES = 11
+
+
+def shift_count(scale, stages):
+    """Total right shift of an FFT schedule register."""
+    return bin(scale & ((1 << stages) - 1)).count("1")
+
+
+def sub_freq(k):
+    """Centre of user sub-channel k relative to the band centre (Hz)."""
+    k = np.asarray(k)
+    return np.where(k < USER_K // 2, k, k - USER_K) * SUB_SPACING
+
+
+def bin_freq(b):
+    """Centre of feeder bin b relative to the feeder band centre (Hz)."""
+    b = np.asarray(b)
+    return np.where(b < FEED_K // 2, b, b - FEED_K) * SUB_SPACING
+
+
+# -----------------------------------------------------------------------------
+# Ingress
+# -----------------------------------------------------------------------------
+def ingress(x, gain=16384 + 0j, delay=0):
+    """y[n] = x[n - d] * g * 2^-12 along the last axis."""
+    x = np.asarray(x, dtype=np.complex128)
+    y = np.zeros_like(x)
+    if delay:
+        y[..., delay:] = x[..., :-delay]
+    else:
+        y[...] = x
+    return y * (complex(gain) * 2.0 ** -ING_SHIFT)
+
+
+# -----------------------------------------------------------------------------
+# Analysis bank
+# -----------------------------------------------------------------------------
+def _analysis_index():
+    # Window position w holds y[128 m + 127 - (3071 - w)], that is tap
+    # i = 3071 - w, which feeds branch r = (127 - i) mod 256.
+    i = USER_COEFS - 1 - np.arange(USER_COEFS)
+    branch = (127 - i) % USER_K
+    return i, branch
+
+
+def analysis(y, h, scale_a, steps=None):
+    """Sub-channel samples X[..., m, k] of arithmetic sections 4.1 to 4.3.
+
+    y is the ingress output with sample 0 at index 0. Returns steps x 256
+    sub-channel samples per batch entry, after the circular-shift correction.
+    """
+    y = np.asarray(y, dtype=np.complex128)
+    h = np.asarray(h, dtype=np.float64)
+    if steps is None:
+        steps = y.shape[-1] // USER_M
+    need = steps * USER_M
+    batch = y.shape[:-1]
+    pad = np.zeros(batch + (USER_COEFS + need,), dtype=np.complex128)
+    take = min(need, y.shape[-1])
+    pad[..., USER_COEFS:USER_COEFS + take] = y[..., :take]
+
+    # window of step m ends at sample 128 m + 127
+    windows = np.lib.stride_tricks.sliding_window_view(pad, USER_COEFS, axis=-1)
+    windows = windows[..., USER_M:USER_M + steps * USER_M:USER_M, :]
+
+    tap, branch = _analysis_index()
+    weights = h[tap]
+    order = np.argsort(branch, kind="stable").reshape(USER_K, USER_TAPS)
+    coef = weights[order]
+
+    u = np.empty(batch + (steps, USER_K), dtype=np.complex128)
+    for r in range(USER_K):
+        u[..., r] = windows[..., order[r]] @ coef[r]
+    u *= 2.0 ** -PFB_A_SHIFT
+
+    a = np.fft.fft(u, axis=-1) * 2.0 ** -shift_count(scale_a, FFT_A_STAGES)
+    parity = (np.arange(steps)[:, None] * np.arange(USER_K)[None, :]) & 1
+    return np.where(parity == 1, -a, a)
+
+
+# -----------------------------------------------------------------------------
+# Beamformer, cascade and switch
+# -----------------------------------------------------------------------------
+def beamform(x_sub, user_sub, weights):
+    """Beamlets z[..., m, s] = sum over e of X_e[k_s] w[s, e] * 2^-15.
+
+    x_sub has shape (elements, steps, 256), weights (slots, elements) complex
+    integers. The sum over every element is the whole cascade without
+    saturation.
+    """
+    x_sel = x_sub[:, :, np.asarray(user_sub)]
+    z = np.einsum("ems,se->ms", x_sel, np.asarray(weights, dtype=np.complex128))
+    return z * 2.0 ** -BFM_SHIFT
+
+
+def switch(c, feeder_bin, gain):
+    """Feeder bins V[..., m, b] with the switch gain and parity sign."""
+    c = np.asarray(c, dtype=np.complex128)
+    steps = c.shape[-2]
+    v = c * (np.asarray(gain, dtype=np.float64) * 2.0 ** -SW_SHIFT)
+    bins = np.zeros(c.shape[:-1] + (FEED_K,), dtype=np.complex128)
+    bins[..., np.asarray(feeder_bin)] = v
+    parity = (np.arange(steps)[:, None] * np.arange(FEED_K)[None, :]) & 1
+    return np.where(parity == 1, -bins, bins)
+
+
+# -----------------------------------------------------------------------------
+# Synthesis bank
+# -----------------------------------------------------------------------------
+def synthesis(v_bins, g, scale_s, first_step=0):
+    """Feeder samples f[..., 1024 m + n] of arithmetic sections 8.1 and 8.2.
+
+    v_bins holds every step from acquisition start. Output covers steps
+    first_step onward, flattened to samples.
+    """
+    v_bins = np.asarray(v_bins, dtype=np.complex128)
+    g = np.asarray(g, dtype=np.float64)
+    steps = v_bins.shape[-2]
+    batch = v_bins.shape[:-2]
+    lo = max(0, first_step - (FEED_PRODUCTS - 1))
+    z = np.fft.ifft(v_bins[..., lo:, :], axis=-1) * (
+        FEED_K * 2.0 ** -shift_count(scale_s, FFT_S_STAGES))
+
+    # zero transforms ahead of the acquisition
+    lead = FEED_PRODUCTS - 1 - (first_step - lo)
+    zp = np.concatenate(
+        [np.zeros(batch + (lead, FEED_K), dtype=np.complex128), z], axis=-2)
+    count = steps - first_step
+    out = np.zeros(batch + (count, FEED_HOP), dtype=np.complex128)
+    base = FEED_PRODUCTS - 1
+    for j in range(FEED_PRODUCTS):
+        half = (j % 2) * FEED_HOP
+        coef = g[FEED_HOP * j:FEED_HOP * (j + 1)]
+        out += coef * zp[..., base - j:base - j + count, half:half + FEED_HOP]
+    out *= 2.0 ** -PFB_S_SHIFT
+    return out.reshape(batch + (count * FEED_HOP,))
+
+
+# -----------------------------------------------------------------------------
+# Whole chain
+# -----------------------------------------------------------------------------
+def chain(x, h, g, scale_a, scale_s, slots, weights, steps, first_step=0,
+          elem_gain=16384 + 0j, elem_delay=0):
+    """Element input to feeder output for one cascade of tiles.
+
+    x: raw element samples (elements, samples), complex, from sample 0.
+    slots: list of (user_sub, feeder_bin, gain) for traffic slots.
+    weights: (slots, elements) complex integers.
+    """
+    y = ingress(x, elem_gain, elem_delay)
+    x_sub = analysis(y, h, scale_a, steps)
+    user_sub = [s[0] for s in slots]
+    feeder_bin = [s[1] for s in slots]
+    gain = [s[2] for s in slots]
+    c = beamform(x_sub, user_sub, weights)
+    v_bins = switch(c, feeder_bin, gain)
+    return synthesis(v_bins, g, scale_s, first_step)
+
+
+# -----------------------------------------------------------------------------
+# Coefficient files
+# -----------------------------------------------------------------------------
+def read_coefs(path, count):
+    values = []
+    with open(path) as handle:
+        for line in handle:
+            text = line.strip()
+            if not text or text.startswith("#"):
+                continue
+            values.append(int(text))
+    if len(values) != count:
+        raise ValueError(f"{path}: {len(values)} coefficients, expected {count}")
+    return np.array(values, dtype=np.int64)
+
+
+def write_coefs(path, values, script):
+    with open(path, "w") as handle:
+        handle.write(f"# generated by {script}, do not edit\n")
+        for value in values:
+            handle.write(f"{int(value)}\n")
