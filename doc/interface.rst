@@ -667,8 +667,8 @@ bits must be zero, or the command is refused with BAD_FIELD.
      -
      -
 
-The detail field of a wload holds the number of slots written. The detail of a
-refused map holds the slot that owns the requested bin when it is known.
+The detail field of a wload holds the number of slots written, also after a
+bus error. The detail field of every other command is zero.
 
 3.3 Status codes
 ----------------

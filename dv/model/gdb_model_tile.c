@@ -270,7 +270,6 @@ static int cmd_exec(tile_t *t, const unsigned d[8], const unsigned *tw, int tl,
       }
       int owner = t->bin_owner[bank][bin];
       if (valid && owner >= 0 && owner != slot) {
-        t->detail = owner;
         return GDB_ST_BIN_OWNED;
       }
       int old_valid = (int)((sh >> 11) & 1), old_bin = (int)(sh & 0x7FF);

@@ -1,0 +1,973 @@
+// -----------------------------------------------------------------------------
+// tb_cmd.sv : unit testbench of gdb_cmd
+// -----------------------------------------------------------------------------
+
+module tb_cmd;
+  import gdb_pkg::*;
+
+  import "DPI-C" function longint unsigned gdb_ref_secded_encode(input longint unsigned data,
+                                                                 input int data_w);
+
+  localparam int unsigned FrameCycles = StepCycles * StepsPerFrame;
+  localparam logic [31:0] RingBase    = 32'h1000_0000;
+  localparam logic [31:0] TableBase   = 32'h2000_0000;
+  localparam logic [31:0] WloadBase   = 32'h3000_0840;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // ---------------------------------------------------------------------------
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+  always #5 clk_i = ~clk_i;
+
+  longint unsigned cycle = 0;
+  always @(posedge clk_i) cycle <= cycle + 1;
+
+  logic                   s_axil_awvalid, s_axil_awready, s_axil_wvalid, s_axil_wready;
+  logic                   s_axil_bvalid, s_axil_bready, s_axil_arvalid, s_axil_arready;
+  logic                   s_axil_rvalid, s_axil_rready;
+  logic [AxilAddrW-1:0]   s_axil_awaddr, s_axil_araddr;
+  logic [31:0]            s_axil_wdata, s_axil_rdata;
+  logic [3:0]             s_axil_wstrb;
+  logic [1:0]             s_axil_bresp, s_axil_rresp;
+
+  logic                   m_axi_awvalid, m_axi_awready, m_axi_wvalid, m_axi_wready, m_axi_wlast;
+  logic                   m_axi_bvalid, m_axi_bready, m_axi_arvalid, m_axi_arready;
+  logic                   m_axi_rvalid, m_axi_rready, m_axi_rlast;
+  logic [AxiIdW-1:0]      m_axi_awid, m_axi_bid, m_axi_arid, m_axi_rid;
+  logic [AxiAddrW-1:0]    m_axi_awaddr, m_axi_araddr;
+  logic [7:0]             m_axi_awlen, m_axi_arlen;
+  logic [2:0]             m_axi_awsize, m_axi_arsize;
+  logic [1:0]             m_axi_awburst, m_axi_arburst, m_axi_bresp, m_axi_rresp;
+  logic [AxiDataW-1:0]    m_axi_wdata, m_axi_rdata;
+  logic [AxiStrbW-1:0]    m_axi_wstrb;
+
+  logic                   irq;
+  gdb_cfg_t               cfg;
+  gdb_tbl_wr_t            tbl;
+  logic                   acquired = 1'b0;
+  logic [31:0]            frame = '0;
+  logic                   preset_done = 1'b0;
+  gdb_ing_evt_t           ing_evt = '0;
+  gdb_pfba_evt_t          pfba_evt = '0;
+  gdb_ffta_evt_t          ffta_evt = '0;
+  gdb_bfm_evt_t           bfm_evt = '0;
+  gdb_csc_evt_t           csc_evt = '0;
+  gdb_sw_evt_t            sw_evt = '0;
+  gdb_ffts_evt_t          ffts_evt = '0;
+  gdb_pfbs_evt_t          pfbs_evt = '0;
+  gdb_ded_log_t           ded_log = '0;
+
+  gdb_cmd u_dut (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .s_axil_awvalid_i(s_axil_awvalid),
+    .s_axil_awready_o(s_axil_awready),
+    .s_axil_awaddr_i (s_axil_awaddr),
+    .s_axil_wvalid_i (s_axil_wvalid),
+    .s_axil_wready_o (s_axil_wready),
+    .s_axil_wdata_i  (s_axil_wdata),
+    .s_axil_wstrb_i  (s_axil_wstrb),
+    .s_axil_bvalid_o (s_axil_bvalid),
+    .s_axil_bready_i (s_axil_bready),
+    .s_axil_bresp_o  (s_axil_bresp),
+    .s_axil_arvalid_i(s_axil_arvalid),
+    .s_axil_arready_o(s_axil_arready),
+    .s_axil_araddr_i (s_axil_araddr),
+    .s_axil_rvalid_o (s_axil_rvalid),
+    .s_axil_rready_i (s_axil_rready),
+    .s_axil_rdata_o  (s_axil_rdata),
+    .s_axil_rresp_o  (s_axil_rresp),
+    .m_axi_awvalid_o (m_axi_awvalid),
+    .m_axi_awready_i (m_axi_awready),
+    .m_axi_awid_o    (m_axi_awid),
+    .m_axi_awaddr_o  (m_axi_awaddr),
+    .m_axi_awlen_o   (m_axi_awlen),
+    .m_axi_awsize_o  (m_axi_awsize),
+    .m_axi_awburst_o (m_axi_awburst),
+    .m_axi_wvalid_o  (m_axi_wvalid),
+    .m_axi_wready_i  (m_axi_wready),
+    .m_axi_wdata_o   (m_axi_wdata),
+    .m_axi_wstrb_o   (m_axi_wstrb),
+    .m_axi_wlast_o   (m_axi_wlast),
+    .m_axi_bvalid_i  (m_axi_bvalid),
+    .m_axi_bready_o  (m_axi_bready),
+    .m_axi_bid_i     (m_axi_bid),
+    .m_axi_bresp_i   (m_axi_bresp),
+    .m_axi_arvalid_o (m_axi_arvalid),
+    .m_axi_arready_i (m_axi_arready),
+    .m_axi_arid_o    (m_axi_arid),
+    .m_axi_araddr_o  (m_axi_araddr),
+    .m_axi_arlen_o   (m_axi_arlen),
+    .m_axi_arsize_o  (m_axi_arsize),
+    .m_axi_arburst_o (m_axi_arburst),
+    .m_axi_rvalid_i  (m_axi_rvalid),
+    .m_axi_rready_o  (m_axi_rready),
+    .m_axi_rid_i     (m_axi_rid),
+    .m_axi_rdata_i   (m_axi_rdata),
+    .m_axi_rresp_i   (m_axi_rresp),
+    .m_axi_rlast_i   (m_axi_rlast),
+    .irq_o           (irq),
+    .cfg_o           (cfg),
+    .tbl_o           (tbl),
+    .acquired_i      (acquired),
+    .frame_i         (frame),
+    .preset_done_i   (preset_done),
+    .ing_evt_i       (ing_evt),
+    .pfba_evt_i      (pfba_evt),
+    .ffta_evt_i      (ffta_evt),
+    .bfm_evt_i       (bfm_evt),
+    .csc_evt_i       (csc_evt),
+    .sw_evt_i        (sw_evt),
+    .ffts_evt_i      (ffts_evt),
+    .pfbs_evt_i      (pfbs_evt),
+    .ded_log_i       (ded_log)
+  );
+
+  gdb_axi_mem u_mem (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .awvalid_i(m_axi_awvalid),
+    .awready_o(m_axi_awready),
+    .awid_i   (m_axi_awid),
+    .awaddr_i (m_axi_awaddr),
+    .awlen_i  (m_axi_awlen),
+    .awsize_i (m_axi_awsize),
+    .awburst_i(m_axi_awburst),
+    .wvalid_i (m_axi_wvalid),
+    .wready_o (m_axi_wready),
+    .wdata_i  (m_axi_wdata),
+    .wstrb_i  (m_axi_wstrb),
+    .wlast_i  (m_axi_wlast),
+    .bvalid_o (m_axi_bvalid),
+    .bready_i (m_axi_bready),
+    .bid_o    (m_axi_bid),
+    .bresp_o  (m_axi_bresp),
+    .arvalid_i(m_axi_arvalid),
+    .arready_o(m_axi_arready),
+    .arid_i   (m_axi_arid),
+    .araddr_i (m_axi_araddr),
+    .arlen_i  (m_axi_arlen),
+    .arsize_i (m_axi_arsize),
+    .arburst_i(m_axi_arburst),
+    .rvalid_o (m_axi_rvalid),
+    .rready_i (m_axi_rready),
+    .rid_o    (m_axi_rid),
+    .rdata_o  (m_axi_rdata),
+    .rresp_o  (m_axi_rresp),
+    .rlast_o  (m_axi_rlast)
+  );
+
+  gdb_axil_drv u_drv (
+    .clk_i    (clk_i),
+    .awvalid_o(s_axil_awvalid),
+    .awready_i(s_axil_awready),
+    .awaddr_o (s_axil_awaddr),
+    .wvalid_o (s_axil_wvalid),
+    .wready_i (s_axil_wready),
+    .wdata_o  (s_axil_wdata),
+    .wstrb_o  (s_axil_wstrb),
+    .bvalid_i (s_axil_bvalid),
+    .bready_o (s_axil_bready),
+    .bresp_i  (s_axil_bresp),
+    .arvalid_o(s_axil_arvalid),
+    .arready_i(s_axil_arready),
+    .araddr_o (s_axil_araddr),
+    .rvalid_i (s_axil_rvalid),
+    .rready_o (s_axil_rready),
+    .rdata_i  (s_axil_rdata),
+    .rresp_i  (s_axil_rresp)
+  );
+
+  `include "gdb_cmd_lib.svh"
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+  int unsigned errors = 0, checks = 0;
+
+  function automatic void check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("check failed: %s", what);
+    end
+  endfunction
+
+  task automatic reg_expect(input logic [11:0] addr, input logic [31:0] value,
+                            input logic [31:0] mask = '1, input string what = "");
+    logic [31:0] data;
+    u_drv.peek(addr, data);
+    check(((data ^ value) & mask) == 0,
+          $sformatf("%s reg %h = %h, expected %h", what, addr, data, value));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Table port scoreboard: writes must arrive in the predicted order
+  // ---------------------------------------------------------------------------
+  gdb_tbl_wr_t exp_q[$];
+  int unsigned tbl_matched = 0, tbl_total = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && tbl.valid) begin
+      tbl_total++;
+      if (exp_q.size() == 0) begin
+        errors++;
+        $error("table write not expected: target %0d addr %0d sel %0d data %h",
+               tbl.target, tbl.addr, tbl.sel, tbl.data);
+      end else begin
+        automatic gdb_tbl_wr_t e = exp_q.pop_front();
+        if (tbl !== e) begin
+          errors++;
+          $error("table write: target %0d bank %0d sweep %0d addr %0d sel %0d data %h, expected target %0d bank %0d sweep %0d addr %0d sel %0d data %h",
+                 tbl.target, tbl.bank, tbl.sweep, tbl.addr, tbl.sel, tbl.data,
+                 e.target, e.bank, e.sweep, e.addr, e.sel, e.data);
+        end
+        tbl_matched++;
+      end
+    end
+  end
+
+  function automatic void expect_write(input gdb_tbl_target_e target, input bit bank,
+                                       input int unsigned addr, input int unsigned sel,
+                                       input logic [TblDataW-1:0] data, input bit sweep = 1'b0);
+    gdb_tbl_wr_t w = '0;
+    w.valid  = 1'b1;
+    w.target = target;
+    w.bank   = bank;
+    w.sweep  = sweep;
+    w.addr   = TblAddrW'(addr);
+    w.sel    = TblSelW'(sel);
+    w.data   = data;
+    exp_q.push_back(w);
+  endfunction
+
+  function automatic void expect_sweep();
+    for (int a = 0; a < NumBeats; a++) expect_write(TblWgt, 1'b0, a, 0, '0, 1'b1);
+  endfunction
+
+  // After a partial load: exactly `written` of the predicted writes arrived
+  function automatic void expect_partial(input int unsigned mark, input int unsigned written,
+                                         input string what);
+    check(tbl_matched - mark == written,
+          $sformatf("%s: %0d table writes, expected %0d", what, tbl_matched - mark, written));
+    exp_q.delete();
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reference state kept by the testbench
+  // ---------------------------------------------------------------------------
+  int          owner_m[2][NumTraffic];      // bin -> slot, -1 free
+  bit          sh_valid_m[2][NumTraffic];
+  int unsigned sh_bin_m[2][NumTraffic];
+  int unsigned sh_err_m[2][NumTraffic];     // bits flipped in the stored shadow
+  bit          active_m;
+  bit [1:0]    bank_valid_m;
+  int unsigned refused_m, sh_sec_m, sh_ded_m;
+  logic [31:0] inject_m;                    // ECC_INJECT as last written
+
+  function automatic void model_reset();
+    foreach (owner_m[b, k]) owner_m[b][k] = -1;
+    foreach (sh_valid_m[b, s]) begin
+      sh_valid_m[b][s] = 1'b0;
+      sh_bin_m[b][s]   = 0;
+      sh_err_m[b][s]   = 0;
+    end
+    active_m     = 1'b0;
+    bank_valid_m = 2'b11;
+    refused_m    = 0;
+    sh_sec_m     = 0;
+    sh_ded_m     = 0;
+    inject_m     = '0;
+  endfunction
+
+  // Flips armed in ECC_INJECT, as a mask over a code word
+  function automatic logic [63:0] inject_flips();
+    logic [63:0] mask = '0;
+    if (inject_m[16]) mask ^= 64'd1 << inject_m[5:0];
+    if (inject_m[17]) mask ^= 64'd1 << inject_m[13:8];
+    return mask;
+  endfunction
+
+  // Flip mask of the next code word of a kind, consuming the one-shot flips
+  function automatic logic [63:0] take_inject(input int unsigned kind_bit);
+    logic [63:0] mask = inject_m[kind_bit] ? inject_flips() : '0;
+    if (inject_m[kind_bit]) inject_m[17:16] = 2'b00;
+    return mask;
+  endfunction
+
+  // Map and shadow words of a traffic slot are written in one cycle
+  function automatic logic [127:0] take_inject_pair();
+    logic [63:0] map_flip = inject_m[21] ? inject_flips() : '0;
+    logic [63:0] sh_flip  = inject_m[22] ? inject_flips() : '0;
+    if (inject_m[21] || inject_m[22]) inject_m[17:16] = 2'b00;
+    return {map_flip, sh_flip};
+  endfunction
+
+  task automatic set_inject(input logic [31:0] value);
+    inject_m = value;
+    u_drv.write_check(GDB_REG_ECC_INJECT, value);
+  endtask
+
+  function automatic logic [WgtCodeW-1:0] wgt_code(input logic [31:0] word);
+    return WgtCodeW'(gdb_ref_secded_encode(64'(word), 32));
+  endfunction
+
+  // Expected writes and status of a map command
+  function automatic logic [7:0] model_map(input bit bank, input int unsigned slot,
+                                           input int unsigned sub, input int unsigned bin,
+                                           input int unsigned gain, input bit valid);
+    logic [35:0] data = {valid, 8'(sub), 11'(bin), 16'(gain)};
+    logic [63:0] map_flip, sh_flip;
+    if (slot < NumTraffic) begin
+      if (sh_err_m[bank][slot] >= 2) begin
+        sh_ded_m++;
+        return GDB_ST_SHADOW_ECC;
+      end
+      if (sh_err_m[bank][slot] == 1) sh_sec_m++;
+      if (valid && owner_m[bank][bin] >= 0 && owner_m[bank][bin] != int'(slot)) begin
+        return GDB_ST_BIN_OWNED;
+      end
+      if (sh_valid_m[bank][slot] && !(valid && sh_bin_m[bank][slot] == bin)) begin
+        expect_write(TblBin, bank, sh_bin_m[bank][slot], 0, '0);
+        owner_m[bank][sh_bin_m[bank][slot]] = -1;
+      end
+      if (valid) begin
+        expect_write(TblBin, bank, bin, 0, TblDataW'({slot[0], 1'b1}));
+        owner_m[bank][bin] = slot;
+      end
+      {map_flip, sh_flip} = take_inject_pair();
+      sh_valid_m[bank][slot] = valid;
+      sh_bin_m[bank][slot]   = bin;
+      sh_err_m[bank][slot]   = $countones(sh_flip[38:0]);
+    end else begin
+      map_flip = take_inject(21);
+    end
+    expect_write(TblMap, bank, slot, 0,
+                 TblDataW'(gdb_ref_secded_encode(64'(data), 36)) ^ TblDataW'(map_flip));
+    return GDB_ST_OK;
+  endfunction
+
+  task automatic run_map(input bit bank, input int unsigned slot, input int unsigned sub,
+                         input int unsigned bin, input int unsigned gain, input bit valid,
+                         input string what);
+    logic [7:0] exp;
+    logic [15:0] detail;
+    exp = model_map(bank, slot, sub, bin, gain, valid);
+    if (exp != GDB_ST_OK) refused_m++;
+    cmd_run(cmd_desc_map(bank, slot, sub, bin, gain, valid), exp, detail, -1, what);
+    check(exp_q.size() == 0, {what, ": map writes all seen"});
+  endtask
+
+  // Random table of words in memory
+  function automatic void fill_table(input logic [31:0] addr, input int unsigned words,
+                                     ref logic [31:0] table_q[$]);
+    table_q.delete();
+    for (int i = 0; i < words; i++) begin
+      table_q.push_back($urandom());
+      u_mem.write32(addr + 32'(4 * i), table_q[i]);
+    end
+  endfunction
+
+  function automatic void expect_pfb(input bit side, ref logic [31:0] table_q[$]);
+    foreach (table_q[i]) begin
+      expect_write(side ? TblPfbS : TblPfbA, 1'b0, i, 0, TblDataW'(table_q[i][17:0]));
+    end
+  endfunction
+
+  function automatic void expect_wload(input bit bank, input int unsigned first,
+                                       input int unsigned count, ref logic [31:0] table_q[$]);
+    for (int s = 0; s < int'(count); s++) begin
+      for (int e = 0; e < NumElem; e++) begin
+        logic [63:0] flip = take_inject(20);
+        expect_write(TblWgt, bank, first + s, e,
+                     TblDataW'(wgt_code(table_q[s * NumElem + e]) ^ flip[WgtCodeW-1:0]));
+      end
+    end
+  endfunction
+
+  task automatic refuse(input gdb_desc_t desc, input logic [7:0] status, input string what);
+    logic [15:0] detail;
+    refused_m++;
+    cmd_run(desc, status, detail, -1, what);
+  endtask
+
+  task automatic irq_expect(input logic [8:0] bits, input string what);
+    logic [31:0] data;
+    u_drv.peek(GDB_REG_IRQ_STATUS, data);
+    check((data[8:0] & bits) == bits, $sformatf("%s: IRQ_STATUS %h lacks %h", what, data, bits));
+    u_drv.write_check(GDB_REG_IRQ_STATUS, 32'h1FF);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reset with the first access in the first cycle after its release
+  // ---------------------------------------------------------------------------
+  task automatic do_reset(input bit first_cycle_access);
+    @(negedge clk_i);
+    rst_ni = 1'b0;
+    exp_q.delete();
+    model_reset();
+    repeat (4) @(negedge clk_i);
+    expect_sweep();
+    rst_ni = 1'b1;
+    if (first_cycle_access) begin
+      fork
+        u_drv.read_check(GDB_REG_ID, 32'h4744_4246);
+        u_drv.write_check(GDB_REG_HOP_LATENCY, 32'd7);
+      join
+      reg_expect(GDB_REG_HOP_LATENCY, 32'd7, '1, "first-cycle write");
+    end
+    wait_ready();
+  endtask
+
+  task automatic wait_ready();
+    logic [31:0] data;
+    int unsigned polls = 0;
+    do begin
+      u_drv.peek(GDB_REG_STATUS, data);
+      polls++;
+    end while (!data[1] && polls < 2000);
+    check(data[1], "READY after the sweep");
+    check(exp_q.size() == 0, "every sweep write seen");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+  task automatic test_registers();
+    reg_expect(GDB_REG_VERSION, 32'h0001_0000, '1, "VERSION");
+    reg_expect(GDB_REG_CTRL, 32'h0, '1, "CTRL");
+    reg_expect(GDB_REG_STATUS, 32'h2, '1, "STATUS");
+    reg_expect(GDB_REG_RING_SIZE, 32'h0, '1, "RING_SIZE");
+    reg_expect(GDB_REG_CHAIN, 32'h0000_0210, '1, "CHAIN");
+    reg_expect(GDB_REG_FFT_A_SCALE, 32'hFF, '1, "FFT_A_SCALE");
+    reg_expect(GDB_REG_FFT_S_SCALE, 32'h007, '1, "FFT_S_SCALE");
+    reg_expect(GDB_REG_LANE_ENABLE, 32'hFFFF, '1, "LANE_ENABLE");
+    reg_expect(GDB_REG_BANK_VALID, 32'h3, '1, "BANK_VALID");
+    reg_expect(GDB_REG_ELEM_GAIN + 12'd60, 32'h4000, '1, "ELEM_GAIN[15]");
+    reg_expect(GDB_REG_COUNTER + 12'd4 * 12'd43, 32'h0, '1, "COUNTER[43]");
+
+    // Read-only and unmapped
+    u_drv.write_check(GDB_REG_ID, 32'h1, 2'b10);
+    u_drv.write_check(GDB_REG_STATUS, 32'h1, 2'b10);
+    u_drv.write_check(GDB_REG_RING_CONS, 32'h1, 2'b10);
+    u_drv.write_check(GDB_REG_CHAIN, 32'h1, 2'b10);
+    u_drv.write_check(GDB_REG_COUNTER, 32'h1, 2'b10);
+    u_drv.write_check(12'h060, 32'h1, 2'b10);
+    u_drv.read_check(12'h060, 32'h0, '1, 2'b10);
+    u_drv.read_check(12'h1B0, 32'h0, '1, 2'b10);
+    u_drv.read_check(12'hFFC, 32'h0, '1, 2'b10);
+    reg_expect(GDB_REG_ID, 32'h4744_4246, '1, "ID after write");
+
+    // Delay limit and strobes
+    u_drv.write_check(GDB_REG_ELEM_DELAY + 12'd8, 32'd64);
+    u_drv.write_check(GDB_REG_ELEM_DELAY + 12'd8, 32'd65, 2'b10);
+    reg_expect(GDB_REG_ELEM_DELAY + 12'd8, 32'd64, '1, "ELEM_DELAY[2]");
+    check(cfg.delay[2] == 7'd64, "cfg delay");
+    u_drv.write_check(GDB_REG_ELEM_GAIN + 12'd4, 32'hAABB_CCDD, 2'b00, 4'b0101);
+    reg_expect(GDB_REG_ELEM_GAIN + 12'd4, 32'h00BB_40DD, '1, "strobed gain");
+    check(cfg.gain[1].i == 16'h40DD && cfg.gain[1].q == 16'h00BB, "cfg gain");
+    u_drv.write_check(GDB_REG_FFT_S_SCALE, 32'hFFFF_FFFF);
+    reg_expect(GDB_REG_FFT_S_SCALE, 32'h7FF, '1, "FFT_S_SCALE field");
+    check(cfg.fft_s_scale == 11'h7FF, "cfg fft_s_scale");
+    u_drv.write_check(GDB_REG_LANE_ENABLE, 32'h0000_00F0);
+    check(cfg.lane_en == 16'h00F0, "cfg lane_en");
+
+    // Independent AW and W
+    u_drv.aw_w_gap = 3;
+    u_drv.write_check(GDB_REG_FRAME_PRESET, 32'h1234_5678);
+    u_drv.aw_w_gap = -3;
+    u_drv.write_check(GDB_REG_IRQ_ENABLE, 32'h1FF);
+    u_drv.aw_w_gap = 0;
+    reg_expect(GDB_REG_FRAME_PRESET, 32'h1234_5678, '1, "FRAME_PRESET");
+    reg_expect(GDB_REG_IRQ_ENABLE, 32'h1FF, '1, "IRQ_ENABLE");
+
+    // Preset handshake with the ingress
+    u_drv.write_check(GDB_REG_CTRL, 32'h2);
+    reg_expect(GDB_REG_STATUS, 32'h40, 32'h40, "PRESET_PENDING");
+    check(cfg.preset_valid && cfg.preset_frame == 32'h1234_5678, "cfg preset");
+    @(negedge clk_i) preset_done = 1'b1;
+    @(negedge clk_i) preset_done = 1'b0;
+    reg_expect(GDB_REG_STATUS, 32'h0, 32'h40, "PRESET_PENDING cleared");
+    reg_expect(GDB_REG_CTRL, 32'h0, 32'h2, "PRESET_ARM cleared");
+    check(!cfg.preset_valid, "cfg preset cleared");
+
+    // Ingress state
+    acquired = 1'b1;
+    frame    = 32'd777;
+    reg_expect(GDB_REG_STATUS, 32'h20, 32'h20, "ACQUIRED");
+    reg_expect(GDB_REG_FRAME_COUNT, 32'd777, '1, "FRAME_COUNT");
+    acquired = 1'b0;
+
+    // Ring index rules
+    u_drv.write_check(GDB_REG_RING_PROD, 32'd1, 2'b10);
+    u_drv.write_check(GDB_REG_RING_BASE, 32'h1000_001F);
+    reg_expect(GDB_REG_RING_BASE, 32'h1000_0000, '1, "RING_BASE low bits");
+  endtask
+
+  task automatic test_chain();
+    logic [15:0] detail;
+    u_drv.write_check(GDB_REG_HOP_LATENCY, 32'd160);
+    cmd_run(cmd_desc_chain(2, 3, RoleTail), GDB_ST_OK, detail, 0, "chain 2 of 3");
+    reg_expect(GDB_REG_CHAIN, {7'b0, 9'd320, 6'b0, 2'd2, 4'd3, 1'b0, 3'd2}, '1, "CHAIN 2/3");
+    check(cfg.position == 3'd2 && cfg.length == 4'd3 && cfg.role == RoleTail &&
+          cfg.offset == 9'd320, "cfg chain");
+    cmd_run(cmd_desc_chain(1, 3, RoleMid), GDB_ST_OK, detail, 0, "chain 1 of 3");
+    cmd_run(cmd_desc_chain(0, 7, RoleHead), GDB_ST_OK, detail, 0, "chain head");
+    u_drv.write_check(GDB_REG_HOP_LATENCY, 32'd161);
+    refuse(cmd_desc_chain(2, 3, RoleTail), GDB_ST_BAD_FIELD, "offset 322");
+    refuse(cmd_desc_chain(1, 3, RoleTail), GDB_ST_BAD_FIELD, "role mismatch");
+    refuse(cmd_desc_chain(0, 1, RoleHead), GDB_ST_BAD_FIELD, "single tile not tail");
+    refuse(cmd_desc_chain(3, 3, RoleTail), GDB_ST_BAD_FIELD, "position past length");
+    refuse(cmd_desc_chain(0, 8, RoleHead), GDB_ST_BAD_FIELD, "length 8");
+    refuse(cmd_desc_chain(0, 0, RoleTail), GDB_ST_BAD_FIELD, "length 0");
+    refuse(cmd_desc_chain(0, 2, 3), GDB_ST_BAD_FIELD, "role 3");
+    begin
+      gdb_desc_t d = cmd_desc_chain(0, 1, RoleTail);
+      d[5] = 32'h1;
+      refuse(d, GDB_ST_BAD_FIELD, "unused word");
+      d = cmd_desc_chain(0, 1, RoleTail);
+      d[0][8] = 1'b1;
+      refuse(d, GDB_ST_BAD_FIELD, "reserved opcode bits");
+    end
+    u_drv.write_check(GDB_REG_HOP_LATENCY, 32'd0);
+    cmd_run(cmd_desc_chain(0, 1, RoleTail), GDB_ST_OK, detail, 0, "chain single");
+    reg_expect(GDB_REG_CHAIN, 32'h0000_0210, '1, "CHAIN single");
+    irq_expect(9'b11, "chain done and error");
+  endtask
+
+  task automatic test_pfb();
+    logic [31:0] table_q[$];
+    logic [15:0] detail;
+    int unsigned mark;
+    fill_table(TableBase, UserCoefs, table_q);
+    expect_pfb(1'b0, table_q);
+    cmd_run(cmd_desc_pfb(1'b0, TableBase), GDB_ST_OK, detail, 0, "pfb user");
+    check(exp_q.size() == 0, "pfb user writes");
+
+    // Table address that is not 16-byte aligned
+    refuse(cmd_desc_pfb(1'b0, TableBase + 32'h8), GDB_ST_BAD_FIELD, "pfb misaligned");
+
+    // Bus error on the second table burst, from its sixth beat
+    fill_table(TableBase + 32'h100, UserCoefs, table_q);
+    expect_pfb(1'b0, table_q);
+    mark = tbl_matched;
+    u_mem.arm_read_error(3, 5);
+    cmd_run(cmd_desc_pfb(1'b0, TableBase + 32'h100), GDB_ST_BUS_ERROR, detail, 0,
+            "pfb bus error");
+    expect_partial(mark, 4 * 21, "pfb bus error");
+    u_mem.clear_errors();
+    irq_expect(9'b11, "pfb bus error");
+  endtask
+
+  task automatic test_wload();
+    logic [31:0] table_q[$];
+    logic [15:0] detail;
+    fill_table(WloadBase, 16 * NumElem, table_q);
+    expect_wload(1'b1, 100, 16, table_q);
+    cmd_run(cmd_desc_wload(1'b1, 100, 16, WloadBase), GDB_ST_OK, detail, 16, "wload 16");
+    check(exp_q.size() == 0, "wload writes");
+
+    // Weight injection on the next word: bit 3 and bit 38 of one word
+    set_inject(32'h0013_2603);
+    fill_table(WloadBase, 2 * NumElem, table_q);
+    expect_wload(1'b1, 2302, 2, table_q);
+    cmd_run(cmd_desc_wload(1'b1, 2302, 2, WloadBase), GDB_ST_OK, detail, 2, "wload injected");
+    check(exp_q.size() == 0, "injected wload writes");
+    reg_expect(GDB_REG_ECC_INJECT, 32'h0003_2603, '1, "weight kind self-clears");
+
+    refuse(cmd_desc_wload(1'b1, 2300, 5, WloadBase), GDB_ST_BAD_FIELD, "wload past 2304");
+    refuse(cmd_desc_wload(1'b1, 0, 0, WloadBase), GDB_ST_BAD_FIELD, "wload count 0");
+    refuse(cmd_desc_wload(1'b1, 0, 4, WloadBase + 32'h4), GDB_ST_BAD_FIELD, "wload misaligned");
+    refuse(cmd_desc_wload(1'b1, 0, 2305, WloadBase), GDB_ST_BAD_FIELD, "wload count 2305");
+  endtask
+
+  // Full bank at 200 cycles of read latency, without backpressure
+  task automatic test_wload_time();
+    logic [31:0] table_q[$];
+    int unsigned index;
+    logic [7:0] status;
+    logic [15:0] detail;
+    longint unsigned start, finish;
+    u_mem.set_backpressure(100);
+    u_mem.rd_latency = 200;
+    fill_table(WloadBase, NumSlots * NumElem, table_q);
+    expect_wload(1'b1, 0, NumSlots, table_q);
+    index = cmd_place(cmd_desc_wload(1'b1, 0, NumSlots, WloadBase));
+    cmd_kick();
+    start = cycle;
+    fork
+      begin
+        // The status write-back marks the end of the command
+        do @(posedge clk_i); while (!(m_axi_awvalid && m_axi_awready));
+        finish = cycle;
+      end
+    join
+    cmd_wait(index, status, detail);
+    check(status == GDB_ST_OK && detail == 16'(NumSlots), "full-bank wload status");
+    check(exp_q.size() == 0, "full-bank wload writes");
+    $display("[tb_cmd] full-bank wload: %0d slots in %0d cycles at %0d cycles read latency (limit %0d, max %0d reads outstanding)",
+             NumSlots, finish - start, u_mem.rd_latency, FrameCycles, u_mem.max_reads_seen);
+    check(finish - start <= FrameCycles, "full-bank wload within one frame");
+    u_mem.set_backpressure(70);
+  endtask
+
+  task automatic test_map();
+    logic [31:0] data;
+    run_map(1'b0, 10, 5, 100, 16'h1234, 1'b1, "map claim");
+    run_map(1'b0, 12, 6, 100, 16'h1111, 1'b1, "map owned by another");
+    run_map(1'b0, 10, 5, 100, 16'h2222, 1'b1, "map same slot same bin");
+    run_map(1'b0, 10, 5, 200, 16'h3333, 1'b1, "map move to free bin");
+    run_map(1'b0, 12, 6, 100, 16'h1111, 1'b1, "map released bin");
+    run_map(1'b0, 10, 5, 200, 16'h3333, 1'b0, "map release");
+    run_map(1'b0, 11, 7, 100, 16'h4444, 1'b1, "map odd slot on owned bin");
+    run_map(1'b1, 11, 7, 100, 16'h4444, 1'b1, "map other bank");
+    run_map(1'b0, 2050, 9, 100, 16'h5555, 1'b1, "monitor slot");
+    run_map(1'b0, 2303, 9, 2047, 16'hFFFF, 1'b1, "last monitor slot");
+    run_map(1'b0, 2047, 1, 2047, 16'h0001, 1'b1, "last traffic slot");
+    refuse(cmd_desc_map(1'b0, 2304, 0, 0, 0, 1'b1), GDB_ST_BAD_FIELD, "map slot 2304");
+    begin
+      gdb_desc_t d = cmd_desc_map(1'b0, 1, 0, 0, 0, 1'b1);
+      d[6] = 32'h3;
+      refuse(d, GDB_ST_BAD_FIELD, "map valid word bits");
+      d = cmd_desc_map(1'b0, 1, 0, 0, 0, 1'b1);
+      d[4] = 32'h800;
+      refuse(d, GDB_ST_BAD_FIELD, "map bin 2048");
+    end
+
+    // Shadow with a double error
+    set_inject(32'h0043_0100);
+    run_map(1'b0, 20, 1, 300, 16'h0, 1'b1, "map with shadow double flip");
+    reg_expect(GDB_REG_ECC_INJECT, 32'h0003_0100, '1, "shadow kind self-clears");
+    run_map(1'b0, 20, 1, 301, 16'h0, 1'b1, "map on double-error shadow");
+    reg_expect(GDB_REG_COUNTER + 12'd4 * 12'd43, 32'(sh_ded_m), '1, "shadow uncorrectable");
+
+    // Shadow with a single error
+    set_inject(32'h0041_0005);
+    run_map(1'b0, 30, 1, 400, 16'h0, 1'b1, "map with shadow single flip");
+    run_map(1'b0, 30, 1, 401, 16'h0, 1'b1, "map on single-error shadow");
+    reg_expect(GDB_REG_COUNTER + 12'd4 * 12'd42, 32'(sh_sec_m), '1, "shadow corrected");
+    check(sh_sec_m == 1 && sh_ded_m == 1, "shadow counts seen");
+
+    // Map word injection
+    set_inject(32'h0023_2A00);
+    run_map(1'b0, 31, 2, 500, 16'h7, 1'b1, "map word injected");
+    reg_expect(GDB_REG_BANK_VALID, 32'h3, '1, "BANK_VALID after maps");
+    u_drv.peek(GDB_REG_ECC_INJECT, data);
+    check(data[21] == 1'b0 && data[17:16] == 2'b11, "map kind self-clears");
+    set_inject(32'h0);
+  endtask
+
+  task automatic test_commit();
+    logic [15:0] detail;
+    logic [31:0] data;
+    u_drv.write_check(GDB_REG_IRQ_STATUS, 32'h1FF);
+    cmd_run(cmd_desc_commit(1'b1, 32'd4242), GDB_ST_OK, detail, 0, "commit bank 1");
+    active_m = 1'b1;
+    check(cfg.active_bank == 1'b1, "cfg active bank");
+    reg_expect(GDB_REG_STATUS, 32'h10, 32'h18, "ACTIVE_BANK");
+    reg_expect(GDB_REG_COMMIT_STATUS, 32'h1, '1, "COMMIT_STATUS");
+    reg_expect(GDB_REG_COMMIT_FRAME, 32'd4242, '1, "COMMIT_FRAME");
+    u_drv.peek(GDB_REG_IRQ_STATUS, data);
+    check(data[2:0] == 3'b101, "COMMIT_DONE and CMD_DONE");
+    check(irq == 1'b1, "irq_o with enables");
+    u_drv.write_check(GDB_REG_IRQ_STATUS, 32'h1FF);
+    check(irq == 1'b0, "irq_o cleared");
+    refuse(cmd_desc_commit(1'b1, 32'd1), GDB_ST_BANK_ACTIVE, "commit active bank");
+    reg_expect(GDB_REG_COMMIT_STATUS, 32'h9, '1, "COMMIT_STATUS refused");
+    begin
+      gdb_desc_t d = cmd_desc_commit(1'b0, 32'd1);
+      d[1] = 32'h2;
+      refuse(d, GDB_ST_BAD_FIELD, "commit bank word bits");
+    end
+  endtask
+
+  // Bus error in the middle of a wload with a commit queued behind it
+  task automatic test_bus_error_wload();
+    logic [31:0] table_q[$];
+    logic [7:0] status;
+    logic [15:0] detail;
+    int unsigned i_load, i_commit, mark;
+    fill_table(WloadBase, 64 * NumElem, table_q);
+    expect_wload(1'b0, 100, 64, table_q);
+    mark = tbl_matched;
+    // Beat 82 (slot 20, third beat) fails
+    u_mem.set_error_range(WloadBase + 32'd1312, WloadBase + 32'd1328, 1'b1, 1'b0, 2'b11);
+    i_load   = cmd_place(cmd_desc_wload(1'b0, 100, 64, WloadBase));
+    i_commit = cmd_place(cmd_desc_commit(1'b0, 32'd5));
+    cmd_kick();
+    cmd_wait(i_load, status, detail);
+    check(status == GDB_ST_BUS_ERROR && detail == 16'd20,
+          $sformatf("wload bus error: status %h detail %0d", status, detail));
+    cmd_wait(i_commit, status, detail);
+    refused_m++;
+    check(status == GDB_ST_BANK_INVALID, $sformatf("commit after failed load: %h", status));
+    expect_partial(mark, 20 * NumElem, "wload bus error");
+    u_mem.clear_errors();
+    reg_expect(GDB_REG_BANK_VALID, 32'h2, '1, "bank 0 invalid");
+
+    // A load that misses part of the failed range leaves the bank invalid
+    fill_table(WloadBase, 30 * NumElem, table_q);
+    expect_wload(1'b0, 100, 30, table_q);
+    cmd_run(cmd_desc_wload(1'b0, 100, 30, WloadBase), GDB_ST_OK, detail, 30, "partial cover");
+    reg_expect(GDB_REG_BANK_VALID, 32'h2, '1, "bank 0 still invalid");
+    fill_table(WloadBase, 80 * NumElem, table_q);
+    expect_wload(1'b0, 90, 80, table_q);
+    cmd_run(cmd_desc_wload(1'b0, 90, 80, WloadBase), GDB_ST_OK, detail, 80, "full cover");
+    reg_expect(GDB_REG_BANK_VALID, 32'h3, '1, "bank 0 valid again");
+    check(exp_q.size() == 0, "cover loads written");
+    cmd_run(cmd_desc_commit(1'b0, 32'd6), GDB_ST_OK, detail, 0, "commit bank 0");
+    active_m = 1'b0;
+  endtask
+
+  task automatic test_ring_errors();
+    logic [7:0] status;
+    logic [15:0] detail;
+    int unsigned index;
+    logic [31:0] addr;
+
+    // Descriptor fetch error: RING_ERROR written back, ring moves on
+    u_drv.write_check(GDB_REG_IRQ_STATUS, 32'h1FF);
+    index = cmd_place(cmd_desc_chain(0, 1, RoleTail));
+    addr  = cmd_slot_addr(index);
+    u_mem.set_error_range(addr, addr + 32'd16, 1'b1, 1'b0, 2'b10);
+    cmd_kick();
+    cmd_wait(index, status, detail);
+    check(status == GDB_ST_RING_ERROR, $sformatf("fetch error status %h", status));
+    reg_expect(GDB_REG_RING_ERR_ADDR, addr, '1, "RING_ERR_ADDR fetch");
+    irq_expect(9'h043, "fetch error irq");
+    u_mem.clear_errors();
+    cmd_run(cmd_desc_chain(0, 1, RoleTail), GDB_ST_OK, detail, 0, "after fetch error");
+
+    // Write-back error: status stays pending, the ring still advances
+    index = cmd_place(cmd_desc_chain(0, 1, RoleTail));
+    addr  = cmd_slot_addr(index);
+    u_mem.set_error_range(addr + 32'd16, addr + 32'd32, 1'b0, 1'b1, 2'b11);
+    cmd_kick();
+    cmd_wait(index, status, detail);
+    check(status == GDB_ST_PENDING, $sformatf("write-back error status %h", status));
+    reg_expect(GDB_REG_RING_ERR_ADDR, addr, '1, "RING_ERR_ADDR write-back");
+    irq_expect(9'h040, "write-back error irq");
+    u_mem.clear_errors();
+    cmd_run(cmd_desc_chain(0, 1, RoleTail), GDB_ST_OK, detail, 0, "after write-back error");
+  endtask
+
+  task automatic test_enable();
+    logic [31:0] table_q[$];
+    logic [31:0] data;
+    logic [7:0] status;
+    logic [15:0] detail;
+    int unsigned index;
+    bit seen_blocked;
+
+    // ENABLE during a feeder pfb load: ENABLED waits for the load to end
+    fill_table(TableBase, FeedCoefs, table_q);
+    expect_pfb(1'b1, table_q);
+    cmd_post(cmd_desc_pfb(1'b1, TableBase), index);
+    repeat (300) @(negedge clk_i);
+    u_drv.write_check(GDB_REG_CTRL, 32'h1);
+    u_drv.write_check(GDB_REG_RING_BASE, RingBase, 2'b10);
+    u_drv.write_check(GDB_REG_RING_SIZE, 32'd8, 2'b10);
+    // ENABLED must stay low until the last table write of the load
+    seen_blocked = 1'b0;
+    while (exp_q.size() != 0) begin
+      seen_blocked = 1'b1;
+      check(!cfg.enable, "ENABLED held while the pfb load runs");
+      @(negedge clk_i);
+    end
+    check(seen_blocked, "pfb load still running when ENABLE was set");
+    cmd_wait(index, status, detail);
+    check(status == GDB_ST_OK, "feeder pfb load");
+    check(exp_q.size() == 0, "feeder pfb writes");
+    reg_expect(GDB_REG_STATUS, 32'h1, 32'h1, "ENABLED after the load");
+    check(cfg.enable, "cfg enable");
+
+    // Enabled rules
+    refuse(cmd_desc_chain(0, 1, RoleTail), GDB_ST_ENABLED, "chain while enabled");
+    refuse(cmd_desc_pfb(1'b0, TableBase), GDB_ST_ENABLED, "pfb while enabled");
+    refuse(cmd_desc_wload(active_m, 0, 1, WloadBase), GDB_ST_BANK_BUSY, "wload active bank");
+    refuse(cmd_desc_map(active_m, 5, 0, 0, 0, 1'b1), GDB_ST_BANK_BUSY, "map active bank");
+    refuse(cmd_desc_commit(!active_m, 32'd9), GDB_ST_UNSUPPORTED, "commit while enabled");
+    fill_table(WloadBase, 4 * NumElem, table_q);
+    expect_wload(!active_m, 8, 4, table_q);
+    cmd_run(cmd_desc_wload(!active_m, 8, 4, WloadBase), GDB_ST_OK, detail, 4, "wload standby");
+    run_map(!active_m, 40, 3, 600, 16'h9, 1'b1, "map standby while enabled");
+    reg_expect(GDB_REG_STATUS, 32'h1, 32'h1, "still ENABLED");
+
+    // Clearing ENABLE drops ENABLED at once
+    u_drv.write_check(GDB_REG_CTRL, 32'h0);
+    check(!cfg.enable, "ENABLED cleared with ENABLE");
+    reg_expect(GDB_REG_STATUS, 32'h0, 32'h1, "ENABLED clear");
+  endtask
+
+  task automatic test_misc_commands();
+    refuse(cmd_desc_mon(2048, 1, 10, 32'h4000_0000), GDB_ST_UNSUPPORTED, "mon");
+    refuse(cmd_desc_stats(32'h4000_0000, 1'b1), GDB_ST_UNSUPPORTED, "stats");
+    refuse(cmd_desc_stats(32'h4000_0000, 1'b0), GDB_ST_UNSUPPORTED, "stats no clear");
+    begin
+      gdb_desc_t d = cmd_desc_stats(32'h4000_0000, 1'b1);
+      d[2] = 32'h2;
+      refuse(d, GDB_ST_BAD_FIELD, "stats field");
+      d = '0;
+      refuse(d, GDB_ST_BAD_OPCODE, "opcode 0");
+      d[0] = 32'h08;
+      refuse(d, GDB_ST_BAD_OPCODE, "opcode 8");
+      d[0] = 32'hFF;
+      refuse(d, GDB_ST_BAD_OPCODE, "opcode FF");
+    end
+  endtask
+
+  // Ring wrap with a small ring and many commands in flight
+  task automatic test_wrap();
+    logic [7:0] status;
+    logic [15:0] detail;
+    int unsigned index[$];
+    for (int round = 0; round < 3; round++) begin
+      index.delete();
+      for (int n = 0; n < 6; n++) begin
+        index.push_back(cmd_place(cmd_desc_chain(0, 1, RoleTail)));
+      end
+      cmd_kick();
+      foreach (index[n]) begin
+        cmd_wait(index[n], status, detail);
+        check(status == GDB_ST_OK, $sformatf("wrap round %0d command %0d", round, n));
+      end
+    end
+
+    // A write of RING_SIZE while idle resets both indices
+    reg_expect(GDB_REG_RING_CONS, 32'(cmd_ring_prod), '1, "RING_CONS caught up");
+    check(cmd_ring_prod != 0, "ring indices away from zero");
+    u_drv.write_check(GDB_REG_RING_SIZE, 32'd8);
+    reg_expect(GDB_REG_RING_PROD, 32'h0, '1, "RING_PROD reset by RING_SIZE");
+    reg_expect(GDB_REG_RING_CONS, 32'h0, '1, "RING_CONS reset by RING_SIZE");
+    cmd_ring_prod = 0;
+    cmd_run(cmd_desc_chain(0, 1, RoleTail), GDB_ST_OK, detail, 0, "after ring reset");
+  endtask
+
+  task automatic test_counters();
+    logic [31:0] data;
+    reg_expect(GDB_REG_COUNTER + 12'd4 * 12'd38, 32'(refused_m), '1, "refused commands");
+    @(negedge clk_i);
+    ing_evt  = '{clip: 16'h8001, gain_sat: 3'd4, misalign: 1'b1, overflow: 1'b1};
+    pfba_evt = '{sat: 4'd8};
+    ffta_evt = '{sat: 7'd100};
+    bfm_evt  = '{sat: 3'd3, wgt_sec: 6'd32, wgt_ded: 6'd1, map_sec: 2'd2, map_ded: 2'd1};
+    csc_evt  = '{sat: 3'd4, tag_err: 1'b1, bank_err: 1'b0, beat_err: 1'b0, skew_ovf: 1'b0,
+                 local_alone: 1'b1, step_drop: 1'b1, degraded_step: 1'b1};
+    sw_evt   = '{sat: 3'd2};
+    ffts_evt = '{sat: 7'd127};
+    pfbs_evt = '{sat: 2'd2, drop: 1'b1};
+    ded_log  = '{valid: 1'b1, is_map: 1'b0, bank: 1'b1, slot: 12'd77, elem: 4'd9};
+    @(negedge clk_i);
+    ded_log  = '{valid: 1'b1, is_map: 1'b1, bank: 1'b0, slot: 12'd99, elem: 4'd0};
+    @(negedge clk_i);
+    ded_log  = '{valid: 1'b1, is_map: 1'b0, bank: 1'b0, slot: 12'd1, elem: 4'd1};
+    ing_evt  = '0;
+    pfba_evt = '0;
+    ffta_evt = '0;
+    bfm_evt  = '0;
+    csc_evt  = '0;
+    sw_evt   = '0;
+    ffts_evt = '0;
+    pfbs_evt = '0;
+    @(negedge clk_i);
+    ded_log  = '0;
+    reg_expect(GDB_REG_COUNTER + 12'd0, 32'd2, '1, "clip 0");
+    reg_expect(GDB_REG_COUNTER + 12'd60, 32'd2, '1, "clip 15");
+    reg_expect(GDB_REG_COUNTER + 12'd4, 32'd0, '1, "clip 1");
+    reg_expect(GDB_REG_COUNTER + 12'd4 * 12'd16, 32'd8, '1, "gain sat");
+    reg_expect(GDB_REG_COUNTER + 12'd4 * 12'd17, 32'd2, '1, "misalign");
+    reg_expect(GDB_REG_COUNTER + 12'd4 * 12'd19, 32'd16, '1, "pfb_a sat");
+    reg_expect(GDB_REG_COUNTER + 12'd4 * 12'd20, 32'd200, '1, "fft_a sat");
+    reg_expect(GDB_REG_COUNTER + 12'd4 * 12'd22, 32'd64, '1, "wgt sec");
+    reg_expect(GDB_REG_COUNTER + 12'd4 * 12'd25, 32'd2, '1, "map ded");
+    reg_expect(GDB_REG_COUNTER + 12'd4 * 12'd26, 32'd8, '1, "csc sat");
+    reg_expect(GDB_REG_COUNTER + 12'd4 * 12'd27, 32'd2, '1, "tag err");
+    reg_expect(GDB_REG_COUNTER + 12'd4 * 12'd28, 32'd0, '1, "bank err");
+    reg_expect(GDB_REG_COUNTER + 12'd4 * 12'd33, 32'd2, '1, "degraded");
+    reg_expect(GDB_REG_COUNTER + 12'd4 * 12'd35, 32'd254, '1, "fft_s sat");
+    reg_expect(GDB_REG_COUNTER + 12'd4 * 12'd36, 32'd4, '1, "pfb_s sat");
+    reg_expect(GDB_REG_COUNTER + 12'd4 * 12'd37, 32'd2, '1, "feed drop");
+    reg_expect(GDB_REG_WGT_ERR_LOG, 32'h8001_904D, '1, "WGT_ERR_LOG first error");
+    reg_expect(GDB_REG_MAP_ERR_LOG, 32'h8000_0063, '1, "MAP_ERR_LOG");
+    u_drv.peek(GDB_REG_IRQ_STATUS, data);
+    check(data[8:4] == 5'b11011, $sformatf("event interrupts %h", data));
+    u_drv.write_check(GDB_REG_WGT_ERR_LOG, 32'h0);
+    reg_expect(GDB_REG_WGT_ERR_LOG, 32'h0, '1, "WGT_ERR_LOG cleared");
+    u_drv.write_check(GDB_REG_IRQ_STATUS, 32'h1FF);
+    u_drv.write_check(GDB_REG_CTRL, 32'h4);
+    reg_expect(GDB_REG_CTRL, 32'h0, 32'h4, "CNT_CLEAR reads 0");
+    reg_expect(GDB_REG_COUNTER + 12'd4 * 12'd20, 32'd0, '1, "cleared");
+    reg_expect(GDB_REG_COUNTER + 12'd4 * 12'd38, 32'd0, '1, "refused cleared");
+  endtask
+
+  // Reset in the middle of a full-bank load, then a clean restart
+  task automatic test_reset_mid_command();
+    logic [31:0] table_q[$];
+    logic [15:0] detail;
+    int unsigned index;
+    fill_table(WloadBase, NumSlots * NumElem, table_q);
+    expect_wload(1'b1, 0, NumSlots, table_q);
+    cmd_post(cmd_desc_wload(1'b1, 0, NumSlots, WloadBase), index);
+    repeat (3000) @(negedge clk_i);
+    check(tbl_matched > 0, "load under way at reset");
+    do_reset(1'b1);
+    reg_expect(GDB_REG_RING_CONS, 32'h0, '1, "RING_CONS after reset");
+    reg_expect(GDB_REG_BANK_VALID, 32'h3, '1, "BANK_VALID after reset");
+    reg_expect(GDB_REG_CHAIN, 32'h210, '1, "CHAIN after reset");
+    cmd_ring_init(RingBase, 8);
+    run_map(1'b0, 10, 5, 100, 16'h1234, 1'b1, "map after reset");
+    fill_table(WloadBase, 4 * NumElem, table_q);
+    expect_wload(1'b1, 0, 4, table_q);
+    cmd_run(cmd_desc_wload(1'b1, 0, 4, WloadBase), GDB_ST_OK, detail, 4, "wload after reset");
+    check(exp_q.size() == 0, "writes after reset");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    void'($urandom(32'd20261220));
+    u_mem.set_backpressure(70);
+    u_mem.rd_latency = 200;
+    u_mem.wr_latency = 30;
+
+    do_reset(1'b1);
+    test_registers();
+    cmd_ring_init(RingBase, 8);
+    test_chain();
+    test_pfb();
+    test_wload();
+    test_map();
+    test_commit();
+    test_bus_error_wload();
+    test_ring_errors();
+    test_misc_commands();
+    test_enable();
+    test_wrap();
+    test_wload_time();
+    test_counters();
+    test_reset_mid_command();
+
+    repeat (50) @(negedge clk_i);
+    errors += u_drv.errors + cmd_lib_errors + u_mem.protocol_errors;
+    check(exp_q.size() == 0, "no table write left over");
+    $display("[tb_cmd] %0d checks, %0d table writes, %0d read bursts, %0d write bursts",
+             checks, tbl_total, u_mem.rd_bursts, u_mem.wr_bursts);
+    if (errors == 0) begin
+      $display("1 passed, 0 failed");
+    end else begin
+      $display("[tb_cmd] %0d errors", errors);
+      $display("0 passed, 1 failed");
+    end
+    $finish;
+  end
+
+  initial begin
+    #(64'd400_000_000);
+    $display("[tb_cmd] timeout");
+    $display("0 passed, 1 failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,20 @@
+# -----------------------------------------------------------------------------
+# dv/unit/cmd/unit.mk : command unit testbench
+# -----------------------------------------------------------------------------
+
+CMD_TB_DIR := $(GDB_ROOT)/dv/unit/cmd
+CMD_COMMON := $(GDB_ROOT)/dv/tb/common
+CMD_MODEL  := $(filter-out %/test_model.c,$(wildcard $(GDB_ROOT)/dv/model/*.c))
+
+UNIT_TESTS += test-cmd
+
+.PHONY: test-cmd
+test-cmd:
+	@mkdir -p $(BUILD)/cmd
+	$(VERILATOR) $(VSIM_FLAGS) $(BUILD)/cmd --timescale 1ns/1ps \
+	  -f $(GDB_ROOT)/rtl/common.f -f $(GDB_ROOT)/rtl/cmd/cmd.f +incdir+$(CMD_COMMON) \
+	  $(CMD_COMMON)/gdb_axi_mem.sv $(CMD_COMMON)/gdb_axil_drv.sv $(CMD_TB_DIR)/tb_cmd.sv \
+	  $(CMD_MODEL) -CFLAGS "-I$(GDB_ROOT)/dv/model" -LDFLAGS -lm \
+	  --top-module tb_cmd -o tb_cmd
+	$(BUILD)/cmd/tb_cmd $(VRUN_FLAGS) +verilator+error+limit+100 | tee $(BUILD)/cmd/test.log
+	@grep -q "^1 passed, 0 failed" $(BUILD)/cmd/test.log

@@ -1,0 +1,514 @@
+// -----------------------------------------------------------------------------
+// gdb_cmd.sv : registers, command ring, table fetch and counters
+// -----------------------------------------------------------------------------
+
+`include "gdb_assert.svh"
+
+module gdb_cmd
+  import gdb_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Control port
+    input  logic                   s_axil_awvalid_i,
+    output logic                   s_axil_awready_o,
+    input  logic [  AxilAddrW-1:0] s_axil_awaddr_i,
+    input  logic                   s_axil_wvalid_i,
+    output logic                   s_axil_wready_o,
+    input  logic [  AxilDataW-1:0] s_axil_wdata_i,
+    input  logic [AxilDataW/8-1:0] s_axil_wstrb_i,
+    output logic                   s_axil_bvalid_o,
+    input  logic                   s_axil_bready_i,
+    output logic [            1:0] s_axil_bresp_o,
+    input  logic                   s_axil_arvalid_i,
+    output logic                   s_axil_arready_o,
+    input  logic [  AxilAddrW-1:0] s_axil_araddr_i,
+    output logic                   s_axil_rvalid_o,
+    input  logic                   s_axil_rready_i,
+    output logic [  AxilDataW-1:0] s_axil_rdata_o,
+    output logic [            1:0] s_axil_rresp_o,
+
+    // Memory port
+    output logic                m_axi_awvalid_o,
+    input  logic                m_axi_awready_i,
+    output logic [  AxiIdW-1:0] m_axi_awid_o,
+    output logic [AxiAddrW-1:0] m_axi_awaddr_o,
+    output logic [         7:0] m_axi_awlen_o,
+    output logic [         2:0] m_axi_awsize_o,
+    output logic [         1:0] m_axi_awburst_o,
+    output logic                m_axi_wvalid_o,
+    input  logic                m_axi_wready_i,
+    output logic [AxiDataW-1:0] m_axi_wdata_o,
+    output logic [AxiStrbW-1:0] m_axi_wstrb_o,
+    output logic                m_axi_wlast_o,
+    input  logic                m_axi_bvalid_i,
+    output logic                m_axi_bready_o,
+    input  logic [  AxiIdW-1:0] m_axi_bid_i,
+    input  logic [         1:0] m_axi_bresp_i,
+    output logic                m_axi_arvalid_o,
+    input  logic                m_axi_arready_i,
+    output logic [  AxiIdW-1:0] m_axi_arid_o,
+    output logic [AxiAddrW-1:0] m_axi_araddr_o,
+    output logic [         7:0] m_axi_arlen_o,
+    output logic [         2:0] m_axi_arsize_o,
+    output logic [         1:0] m_axi_arburst_o,
+    input  logic                m_axi_rvalid_i,
+    output logic                m_axi_rready_o,
+    input  logic [  AxiIdW-1:0] m_axi_rid_i,
+    input  logic [AxiDataW-1:0] m_axi_rdata_i,
+    input  logic [         1:0] m_axi_rresp_i,
+    input  logic                m_axi_rlast_i,
+
+    output logic irq_o,
+
+    // Unit configuration and tables
+    output gdb_cfg_t    cfg_o,
+    output gdb_tbl_wr_t tbl_o,
+
+    // Ingress state
+    input logic        acquired_i,
+    input logic [31:0] frame_i,
+    input logic        preset_done_i,
+
+    // Unit events
+    input gdb_ing_evt_t  ing_evt_i,
+    input gdb_pfba_evt_t pfba_evt_i,
+    input gdb_ffta_evt_t ffta_evt_i,
+    input gdb_bfm_evt_t  bfm_evt_i,
+    input gdb_csc_evt_t  csc_evt_i,
+    input gdb_sw_evt_t   sw_evt_i,
+    input gdb_ffts_evt_t ffts_evt_i,
+    input gdb_pfbs_evt_t pfbs_evt_i,
+    input gdb_ded_log_t  ded_log_i
+);
+
+  localparam int unsigned ShadowAddrW = $clog2(NumTraffic);
+  localparam logic [AxiIdW-1:0] RingId = AxiIdW'(0);
+  localparam logic [AxiIdW-1:0] TableId = AxiIdW'(1);
+  localparam logic [2:0] Size16 = 3'd4;
+  localparam logic [1:0] BurstIncr = 2'b01;
+  localparam int unsigned MaxReads = 4;
+
+  // ---------------------------------------------------------------------------
+  // Interconnect
+  // ---------------------------------------------------------------------------
+  logic enabled, enable_block, ready;
+  logic [OffsetW-1:0] hop_latency;
+  // ECC_INJECT fields are decoded bit by bit below
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [       31:0] ecc_inject;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [        2:0] ecc_consume;
+  logic               cnt_clear;
+  logic [       31:0] ring_base;
+  logic [15:0] ring_size, ring_prod, ring_cons;
+  logic ring_cfg_wr, ring_busy;
+  logic        ring_err;
+  logic [31:0] ring_err_addr;
+  logic cmd_done, cmd_error, commit_done;
+  logic      [        5:0] cnt_index;
+  logic      [   CntW-1:0] cnt_data;
+  logic      [        8:0] irq_set;
+
+  logic      [        2:0] position;
+  logic      [        3:0] length;
+  gdb_role_e               role;
+  logic      [OffsetW-1:0] offset;
+  logic                    active_bank;
+  logic      [        1:0] bank_valid;
+  logic      [        7:0] commit_status;
+  logic      [ FrameW-1:0] commit_frame;
+  logic refused, shadow_sec, shadow_ded;
+
+  logic              desc_valid;
+  logic [ 6:0][31:0] desc;
+  logic              exec_done;
+  logic [ 7:0]       exec_status;
+  logic [15:0]       exec_detail;
+
+  logic fetch_start, fetch_wload, fetch_side, fetch_bank;
+  logic [AxiAddrW-1:0] fetch_addr;
+  logic [        13:0] fetch_beats;
+  logic [   SlotW-1:0] fetch_first;
+  logic fetch_busy, fetch_done, fetch_error;
+  logic [12:0] fetch_slots;
+
+  logic ring_ar_valid, ring_ar_ready, ring_r_ready;
+  logic [AxiAddrW-1:0] ring_ar_addr;
+  logic fetch_ar_valid, fetch_ar_ready, fetch_r_ready;
+  logic [AxiAddrW-1:0] fetch_ar_addr;
+  logic [         7:0] fetch_ar_len;
+
+  gdb_tbl_wr_t sweep_tbl, fetch_tbl, exec_tbl;
+  logic                   sweep_clear;
+  logic [ShadowAddrW-1:0] sweep_addr;
+
+  logic shadow_req, shadow_we, shadow_bank, owned, own_set, own_clear;
+  logic [ShadowAddrW-1:0] shadow_addr;
+  logic [ShadowCodeW-1:0] shadow_wdata, shadow_rdata;
+  logic [BinW-1:0] own_bin, own_upd_bin;
+
+  logic inject_wgt, inject_map, inject_shadow;
+  logic [MapCodeW-1:0] inject_mask;
+  logic                fetch_inject_used;
+  logic [         1:0] exec_inject_used;
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+  gdb_cmd_regs u_regs (
+      .clk_i,
+      .rst_ni,
+      .s_axil_awvalid_i,
+      .s_axil_awready_o,
+      .s_axil_awaddr_i,
+      .s_axil_wvalid_i,
+      .s_axil_wready_o,
+      .s_axil_wdata_i,
+      .s_axil_wstrb_i,
+      .s_axil_bvalid_o,
+      .s_axil_bready_i,
+      .s_axil_bresp_o,
+      .s_axil_arvalid_i,
+      .s_axil_arready_o,
+      .s_axil_araddr_i,
+      .s_axil_rvalid_o,
+      .s_axil_rready_i,
+      .s_axil_rdata_o,
+      .s_axil_rresp_o,
+      .enable_block_i (enable_block),
+      .enabled_o      (enabled),
+      .lane_en_o      (cfg_o.lane_en),
+      .gain_o         (cfg_o.gain),
+      .delay_o        (cfg_o.delay),
+      .preset_valid_o (cfg_o.preset_valid),
+      .preset_frame_o (cfg_o.preset_frame),
+      .fft_a_scale_o  (cfg_o.fft_a_scale),
+      .fft_s_scale_o  (cfg_o.fft_s_scale),
+      .hop_latency_o  (hop_latency),
+      .ecc_inject_o   (ecc_inject),
+      .ecc_consume_i  (ecc_consume),
+      .cnt_clear_o    (cnt_clear),
+      .ring_base_o    (ring_base),
+      .ring_size_o    (ring_size),
+      .ring_prod_o    (ring_prod),
+      .ring_cfg_wr_o  (ring_cfg_wr),
+      .ring_cons_i    (ring_cons),
+      .ring_busy_i    (ring_busy),
+      .ring_err_i     (ring_err),
+      .ring_err_addr_i(ring_err_addr),
+      .ready_i        (ready),
+      .active_bank_i  (active_bank),
+      .acquired_i,
+      .frame_i,
+      .preset_done_i,
+      .commit_status_i(commit_status),
+      .commit_frame_i (commit_frame),
+      .chain_i        ({7'b0, offset, 6'b0, role, length, 1'b0, position}),
+      .bank_valid_i   (bank_valid),
+      .ded_log_i,
+      .irq_set_i      (irq_set),
+      .irq_o,
+      .cnt_index_o    (cnt_index),
+      .cnt_data_i     (cnt_data)
+  );
+
+  assign cfg_o.enable = enabled;
+  assign cfg_o.role = role;
+  assign cfg_o.position = position;
+  assign cfg_o.length = length;
+  assign cfg_o.offset = offset;
+  assign cfg_o.active_bank = active_bank;
+
+  assign irq_set = {
+    pfbs_evt_i.drop,
+    csc_evt_i.tag_err || csc_evt_i.bank_err || csc_evt_i.beat_err || csc_evt_i.skew_ovf,
+    ring_err,
+    ded_log_i.valid && ded_log_i.is_map,
+    ded_log_i.valid && !ded_log_i.is_map,
+    1'b0,
+    commit_done,
+    cmd_error,
+    cmd_done
+  };
+
+  // ---------------------------------------------------------------------------
+  // Counters
+  // ---------------------------------------------------------------------------
+  gdb_cmd_cnt u_cnt (
+      .clk_i,
+      .rst_ni,
+      .clear_i     (cnt_clear),
+      .ing_evt_i,
+      .pfba_evt_i,
+      .ffta_evt_i,
+      .bfm_evt_i,
+      .csc_evt_i,
+      .sw_evt_i,
+      .ffts_evt_i,
+      .pfbs_evt_i,
+      .refused_i   (refused),
+      .shadow_sec_i(shadow_sec),
+      .shadow_ded_i(shadow_ded),
+      .index_i     (cnt_index),
+      .data_o      (cnt_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Code injection
+  // ---------------------------------------------------------------------------
+  logic inject_armed;
+  assign inject_armed  = ecc_inject[16] || ecc_inject[17];
+  assign inject_wgt    = inject_armed && ecc_inject[20];
+  assign inject_map    = inject_armed && ecc_inject[21];
+  assign inject_shadow = inject_armed && ecc_inject[22];
+  always_comb begin
+    for (int unsigned b = 0; b < MapCodeW; b++) begin
+      inject_mask[b] = (ecc_inject[16] && ecc_inject[5:0] == 6'(b)) ^
+                       (ecc_inject[17] && ecc_inject[13:8] == 6'(b));
+    end
+  end
+  assign ecc_consume = {exec_inject_used, fetch_inject_used};
+
+  // ---------------------------------------------------------------------------
+  // Sweep and shadow
+  // ---------------------------------------------------------------------------
+  gdb_cmd_sweep u_sweep (
+      .clk_i,
+      .rst_ni,
+      .tbl_o         (sweep_tbl),
+      .shadow_clear_o(sweep_clear),
+      .shadow_addr_o (sweep_addr),
+      .done_o        (ready)
+  );
+
+  gdb_cmd_shadow u_shadow (
+      .clk_i,
+      .rst_ni,
+      .clear_i      (sweep_clear),
+      .clear_addr_i (sweep_addr),
+      .req_i        (shadow_req),
+      .we_i         (shadow_we),
+      .bank_i       (shadow_bank),
+      .addr_i       (shadow_addr),
+      .wdata_i      (shadow_wdata),
+      .rdata_o      (shadow_rdata),
+      .own_bank_i   (shadow_bank),
+      .own_bin_i    (own_bin),
+      .owned_o      (owned),
+      .own_set_i    (own_set),
+      .own_clear_i  (own_clear),
+      .own_upd_bin_i(own_upd_bin)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Ring
+  // ---------------------------------------------------------------------------
+  gdb_cmd_ring u_ring (
+      .clk_i,
+      .rst_ni,
+      .ready_i          (ready),
+      .base_i           (ring_base),
+      .size_i           (ring_size),
+      .prod_i           (ring_prod),
+      .cfg_wr_i         (ring_cfg_wr),
+      .cons_o           (ring_cons),
+      .busy_o           (ring_busy),
+      .ar_valid_o       (ring_ar_valid),
+      .ar_ready_i       (ring_ar_ready),
+      .ar_addr_o        (ring_ar_addr),
+      .r_valid_i        (m_axi_rvalid_i && m_axi_rid_i == RingId),
+      .r_ready_o        (ring_r_ready),
+      .r_data_i         (m_axi_rdata_i),
+      .r_resp_i         (m_axi_rresp_i),
+      .r_last_i         (m_axi_rlast_i),
+      .aw_valid_o       (m_axi_awvalid_o),
+      .aw_ready_i       (m_axi_awready_i),
+      .aw_addr_o        (m_axi_awaddr_o),
+      .w_valid_o        (m_axi_wvalid_o),
+      .w_ready_i        (m_axi_wready_i),
+      .w_data_o         (m_axi_wdata_o),
+      .w_strb_o         (m_axi_wstrb_o),
+      .b_valid_i        (m_axi_bvalid_i),
+      .b_ready_o        (m_axi_bready_o),
+      .b_resp_i         (m_axi_bresp_i),
+      .desc_valid_o     (desc_valid),
+      .desc_o           (desc),
+      .exec_done_i      (exec_done),
+      .exec_status_i    (exec_status),
+      .exec_detail_i    (exec_detail),
+      .cmd_done_o       (cmd_done),
+      .cmd_error_o      (cmd_error),
+      .ring_error_o     (ring_err),
+      .ring_error_addr_o(ring_err_addr)
+  );
+
+  assign m_axi_awid_o    = RingId;
+  assign m_axi_awlen_o   = 8'd0;
+  assign m_axi_awsize_o  = Size16;
+  assign m_axi_awburst_o = BurstIncr;
+  assign m_axi_wlast_o   = 1'b1;
+
+  // ---------------------------------------------------------------------------
+  // Execution
+  // ---------------------------------------------------------------------------
+  gdb_cmd_exec u_exec (
+      .clk_i,
+      .rst_ni,
+      .desc_valid_i   (desc_valid),
+      .desc_i         (desc),
+      .done_o         (exec_done),
+      .status_o       (exec_status),
+      .detail_o       (exec_detail),
+      .enabled_i      (enabled),
+      .enable_block_o (enable_block),
+      .hop_latency_i  (hop_latency),
+      .position_o     (position),
+      .length_o       (length),
+      .role_o         (role),
+      .offset_o       (offset),
+      .active_bank_o  (active_bank),
+      .bank_valid_o   (bank_valid),
+      .commit_status_o(commit_status),
+      .commit_frame_o (commit_frame),
+      .commit_done_o  (commit_done),
+      .refused_o      (refused),
+      .shadow_sec_o   (shadow_sec),
+      .shadow_ded_o   (shadow_ded),
+      .inject_map_i   (inject_map),
+      .inject_shadow_i(inject_shadow),
+      .inject_mask_i  (inject_mask),
+      .inject_used_o  (exec_inject_used),
+      .fetch_start_o  (fetch_start),
+      .fetch_wload_o  (fetch_wload),
+      .fetch_side_o   (fetch_side),
+      .fetch_bank_o   (fetch_bank),
+      .fetch_addr_o   (fetch_addr),
+      .fetch_beats_o  (fetch_beats),
+      .fetch_first_o  (fetch_first),
+      .fetch_done_i   (fetch_done),
+      .fetch_error_i  (fetch_error),
+      .fetch_slots_i  (fetch_slots),
+      .shadow_req_o   (shadow_req),
+      .shadow_we_o    (shadow_we),
+      .shadow_bank_o  (shadow_bank),
+      .shadow_addr_o  (shadow_addr),
+      .shadow_wdata_o (shadow_wdata),
+      .shadow_rdata_i (shadow_rdata),
+      .own_bin_o      (own_bin),
+      .owned_i        (owned),
+      .own_set_o      (own_set),
+      .own_clear_o    (own_clear),
+      .own_upd_bin_o  (own_upd_bin),
+      .tbl_o          (exec_tbl)
+  );
+
+  gdb_cmd_fetch #(
+      .MaxOutstanding(MaxReads)
+  ) u_fetch (
+      .clk_i,
+      .rst_ni,
+      .start_i      (fetch_start),
+      .wload_i      (fetch_wload),
+      .side_i       (fetch_side),
+      .bank_i       (fetch_bank),
+      .addr_i       (fetch_addr),
+      .beats_i      (fetch_beats),
+      .first_slot_i (fetch_first),
+      .busy_o       (fetch_busy),
+      .done_o       (fetch_done),
+      .error_o      (fetch_error),
+      .slots_o      (fetch_slots),
+      .ar_valid_o   (fetch_ar_valid),
+      .ar_ready_i   (fetch_ar_ready),
+      .ar_addr_o    (fetch_ar_addr),
+      .ar_len_o     (fetch_ar_len),
+      .r_valid_i    (m_axi_rvalid_i && m_axi_rid_i == TableId),
+      .r_ready_o    (fetch_r_ready),
+      .r_data_i     (m_axi_rdata_i),
+      .r_resp_i     (m_axi_rresp_i),
+      .r_last_i     (m_axi_rlast_i),
+      .inject_i     (inject_wgt),
+      .inject_mask_i(inject_mask[WgtCodeW-1:0]),
+      .inject_used_o(fetch_inject_used),
+      .tbl_o        (fetch_tbl)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Read address arbiter: the owner keeps the channel until its handshake
+  // ---------------------------------------------------------------------------
+  logic ar_lock_q, ar_fetch_q, ar_fetch;
+
+  assign ar_fetch = ar_lock_q ? ar_fetch_q : !ring_ar_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_lock_q  <= 1'b0;
+      ar_fetch_q <= 1'b0;
+    end else begin
+      ar_lock_q  <= m_axi_arvalid_o && !m_axi_arready_i;
+      ar_fetch_q <= ar_fetch;
+    end
+  end
+
+  assign m_axi_arvalid_o = ar_fetch ? fetch_ar_valid : ring_ar_valid;
+  assign m_axi_arid_o    = ar_fetch ? TableId : RingId;
+  assign m_axi_araddr_o  = ar_fetch ? fetch_ar_addr : ring_ar_addr;
+  assign m_axi_arlen_o   = ar_fetch ? fetch_ar_len : 8'd1;
+  assign m_axi_arsize_o  = Size16;
+  assign m_axi_arburst_o = BurstIncr;
+  assign ring_ar_ready   = !ar_fetch && m_axi_arready_i;
+  assign fetch_ar_ready  = ar_fetch && m_axi_arready_i;
+  assign m_axi_rready_o  = (m_axi_rid_i == RingId) ? ring_r_ready : fetch_r_ready;
+
+  // ---------------------------------------------------------------------------
+  // Table port
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    tbl_o = '0;
+    if (sweep_tbl.valid) begin
+      tbl_o = sweep_tbl;
+    end else if (fetch_tbl.valid) begin
+      tbl_o = fetch_tbl;
+    end else if (exec_tbl.valid) begin
+      tbl_o = exec_tbl;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  logic [2:0] reads_q;
+  logic       write_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reads_q <= '0;
+      write_q <= 1'b0;
+    end else begin
+      reads_q <= reads_q + 3'(m_axi_arvalid_o && m_axi_arready_i)
+                         - 3'(m_axi_rvalid_i && m_axi_rready_o && m_axi_rlast_i);
+      if (m_axi_awvalid_o && m_axi_awready_i) write_q <= 1'b1;
+      else if (m_axi_bvalid_i && m_axi_bready_o) write_q <= 1'b0;
+    end
+  end
+
+  `GDB_ASSERT_STABLE_UNTIL_READY(ArStable, m_axi_arvalid_o, m_axi_arready_i, {
+                                 m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o, m_axi_arsize_o,
+                                 m_axi_arburst_o}, clk_i, rst_ni)
+  `GDB_ASSERT_STABLE_UNTIL_READY(AwStable, m_axi_awvalid_o, m_axi_awready_i, {
+                                 m_axi_awid_o, m_axi_awaddr_o, m_axi_awlen_o, m_axi_awsize_o,
+                                 m_axi_awburst_o}, clk_i, rst_ni)
+  `GDB_ASSERT_STABLE_UNTIL_READY(WStable, m_axi_wvalid_o, m_axi_wready_i, {
+                                 m_axi_wdata_o, m_axi_wstrb_o, m_axi_wlast_o}, clk_i, rst_ni)
+  `GDB_ASSERT(RingWriteId, m_axi_bvalid_i |-> m_axi_bid_i == RingId, clk_i, rst_ni)
+  `GDB_ASSERT(ReadsBounded, reads_q <= 3'(MaxReads), clk_i, rst_ni)
+  `GDB_ASSERT(OneWrite, m_axi_awvalid_o |-> !write_q, clk_i, rst_ni)
+  `GDB_ASSERT(OneTableWrite, $onehot0({sweep_tbl.valid, fetch_tbl.valid, exec_tbl.valid}), clk_i,
+              rst_ni)
+  `GDB_ASSERT(FetchIdleBetween, fetch_tbl.valid |-> fetch_busy || $past(fetch_busy), clk_i, rst_ni)
+  `GDB_ASSERT(SweepFirst, m_axi_arvalid_o |-> ready, clk_i, rst_ni)
+  `GDB_ASSERT(TableAfterSweep, (fetch_tbl.valid || exec_tbl.valid) |-> ready, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,94 @@
+// -----------------------------------------------------------------------------
+// gdb_cmd_cnt.sv : saturating event counter bank
+// -----------------------------------------------------------------------------
+
+`include "gdb_assert.svh"
+
+module gdb_cmd_cnt
+  import gdb_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+
+    input gdb_ing_evt_t  ing_evt_i,
+    input gdb_pfba_evt_t pfba_evt_i,
+    input gdb_ffta_evt_t ffta_evt_i,
+    input gdb_bfm_evt_t  bfm_evt_i,
+    input gdb_csc_evt_t  csc_evt_i,
+    input gdb_sw_evt_t   sw_evt_i,
+    input gdb_ffts_evt_t ffts_evt_i,
+    input gdb_pfbs_evt_t pfbs_evt_i,
+    input logic          refused_i,
+    input logic          shadow_sec_i,
+    input logic          shadow_ded_i,
+
+    input  logic [     5:0] index_i,
+    output logic [CntW-1:0] data_o
+);
+
+  localparam int unsigned IncW = 8;
+
+  logic [NumCounters-1:0][IncW-1:0] inc;
+  logic [NumCounters-1:0][CntW-1:0] count_q;
+  logic [NumCounters-1:0][CntW-1:0] count_d;
+  logic [NumCounters-1:0][  CntW:0] sum;
+
+  // Increment per counter
+  always_comb begin
+    inc = '0;
+    for (int e = 0; e < NumElem; e++) begin
+      inc[e] = IncW'(ing_evt_i.clip[e]);
+    end
+    inc[CntIngGainSat]  = IncW'(ing_evt_i.gain_sat);
+    inc[CntIngMisalign] = IncW'(ing_evt_i.misalign);
+    inc[CntIngOverflow] = IncW'(ing_evt_i.overflow);
+    inc[CntPfbASat]     = IncW'(pfba_evt_i.sat);
+    inc[CntFftASat]     = IncW'(ffta_evt_i.sat);
+    inc[CntBfmSat]      = IncW'(bfm_evt_i.sat);
+    inc[CntWgtSec]      = IncW'(bfm_evt_i.wgt_sec);
+    inc[CntWgtDed]      = IncW'(bfm_evt_i.wgt_ded);
+    inc[CntMapSec]      = IncW'(bfm_evt_i.map_sec);
+    inc[CntMapDed]      = IncW'(bfm_evt_i.map_ded);
+    inc[CntCscSat]      = IncW'(csc_evt_i.sat);
+    inc[CntCscTagErr]   = IncW'(csc_evt_i.tag_err);
+    inc[CntCscBankErr]  = IncW'(csc_evt_i.bank_err);
+    inc[CntCscBeatErr]  = IncW'(csc_evt_i.beat_err);
+    inc[CntCscSkewOvf]  = IncW'(csc_evt_i.skew_ovf);
+    inc[CntCscAlone]    = IncW'(csc_evt_i.local_alone);
+    inc[CntCscStepDrop] = IncW'(csc_evt_i.step_drop);
+    inc[CntCscDegraded] = IncW'(csc_evt_i.degraded_step);
+    inc[CntSwSat]       = IncW'(sw_evt_i.sat);
+    inc[CntFftSSat]     = IncW'(ffts_evt_i.sat);
+    inc[CntPfbSSat]     = IncW'(pfbs_evt_i.sat);
+    inc[CntFeedDrop]    = IncW'(pfbs_evt_i.drop);
+    inc[CntCmdRefused]  = IncW'(refused_i);
+    inc[CntShadowSec]   = IncW'(shadow_sec_i);
+    inc[CntShadowDed]   = IncW'(shadow_ded_i);
+  end
+
+  // Saturating add
+  always_comb begin
+    for (int c = 0; c < NumCounters; c++) begin
+      sum[c] = {1'b0, count_q[c]} + (CntW + 1)'(inc[c]);
+      count_d[c] = sum[c][CntW] ? '1 : sum[c][CntW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+    end else if (clear_i) begin
+      count_q <= '0;
+    end else begin
+      count_q <= count_d;
+    end
+  end
+
+  assign data_o = (index_i < 6'(NumCounters)) ? count_q[index_i] : '0;
+
+  for (genvar c = 0; c < NumCounters; c++) begin : g_mono
+    `GDB_ASSERT(NeverDecrease, !clear_i |=> count_q[c] >= $past(count_q[c]), clk_i, rst_ni)
+  end
+
+endmodule

@@ -1,0 +1,517 @@
+// -----------------------------------------------------------------------------
+// gdb_cmd_exec.sv : command checks and execution
+// -----------------------------------------------------------------------------
+
+`include "gdb_assert.svh"
+
+module gdb_cmd_exec
+  import gdb_pkg::*;
+#(
+    localparam int unsigned ShadowAddrW = $clog2(NumTraffic)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Descriptor in, status out
+    input  logic              desc_valid_i,
+    input  logic [ 6:0][31:0] desc_i,
+    output logic              done_o,
+    output logic [ 7:0]       status_o,
+    output logic [15:0]       detail_o,
+
+    // Mode
+    input  logic               enabled_i,
+    output logic               enable_block_o,
+    input  logic [OffsetW-1:0] hop_latency_i,
+
+    // Tile state owned here
+    output logic      [        2:0] position_o,
+    output logic      [        3:0] length_o,
+    output gdb_role_e               role_o,
+    output logic      [OffsetW-1:0] offset_o,
+    output logic                    active_bank_o,
+    output logic      [        1:0] bank_valid_o,
+    output logic      [        7:0] commit_status_o,
+    output logic      [ FrameW-1:0] commit_frame_o,
+    output logic                    commit_done_o,
+
+    // Counter events
+    output logic refused_o,
+    output logic shadow_sec_o,
+    output logic shadow_ded_o,
+
+    // Code injection for maps and shadows
+    input  logic                inject_map_i,
+    input  logic                inject_shadow_i,
+    input  logic [MapCodeW-1:0] inject_mask_i,
+    output logic [         1:0] inject_used_o,
+
+    // Table fetch
+    output logic                fetch_start_o,
+    output logic                fetch_wload_o,
+    output logic                fetch_side_o,
+    output logic                fetch_bank_o,
+    output logic [AxiAddrW-1:0] fetch_addr_o,
+    output logic [        13:0] fetch_beats_o,
+    output logic [   SlotW-1:0] fetch_first_o,
+    input  logic                fetch_done_i,
+    input  logic                fetch_error_i,
+    input  logic [        12:0] fetch_slots_i,
+
+    // Slot shadow and bin bitmaps
+    output logic                   shadow_req_o,
+    output logic                   shadow_we_o,
+    output logic                   shadow_bank_o,
+    output logic [ShadowAddrW-1:0] shadow_addr_o,
+    output logic [ShadowCodeW-1:0] shadow_wdata_o,
+    input  logic [ShadowCodeW-1:0] shadow_rdata_i,
+    output logic [       BinW-1:0] own_bin_o,
+    input  logic                   owned_i,
+    output logic                   own_set_o,
+    output logic                   own_clear_o,
+    output logic [       BinW-1:0] own_upd_bin_o,
+
+    // Map and bin table writes
+    output gdb_tbl_wr_t tbl_o
+);
+
+  typedef enum logic [3:0] {
+    Idle,
+    Decode,
+    Fetch,
+    MapRead,
+    MapDecode,
+    MapCheck,
+    MapRelease,
+    MapClaim,
+    MapWrite,
+    Finish
+  } state_e;
+
+  state_e                        state_q;
+  logic      [        6:0][31:0] desc_q;
+  logic                          cmd_enabled_q;
+  logic      [        7:0]       status_q;
+  logic      [       15:0]       detail_q;
+
+  logic      [        2:0]       position_q;
+  logic      [        3:0]       length_q;
+  gdb_role_e                     role_q;
+  logic      [OffsetW-1:0]       offset_q;
+  logic                          active_bank_q;
+  logic      [        1:0]       bank_valid_q;
+  logic [1:0][13:0] fail_lo_q, fail_hi_q;
+  logic [       7:0] commit_status_q;
+  logic [FrameW-1:0] commit_frame_q;
+
+  logic old_valid_q, sec_q, ded_q, owned_q;
+  logic    [ BinW-1:0] old_bin_q;
+
+  // ---------------------------------------------------------------------------
+  // Descriptor fields
+  // ---------------------------------------------------------------------------
+  gdb_op_e             opcode;
+  logic                rsv_op;
+  logic    [      2:0] ch_position;
+  logic    [      3:0] ch_length;
+  logic    [      1:0] ch_role;
+  logic    [     11:0] ch_offset;
+  logic    [      1:0] ch_expect;
+  logic                bank;
+  logic    [SlotW-1:0] slot;
+  logic    [     12:0] count;
+  logic    [     13:0] wl_end;
+  logic                map_valid;
+  logic    [ SubW-1:0] map_sub;
+  logic    [ BinW-1:0] map_bin;
+  logic    [GainW-1:0] map_gain;
+  logic                monitor;
+
+  assign opcode      = gdb_op_e'(desc_q[0][7:0]);
+  assign rsv_op      = desc_q[0][31:8] != '0;
+  assign ch_position = desc_q[1][2:0];
+  assign ch_length   = desc_q[2][3:0];
+  assign ch_role     = desc_q[3][1:0];
+  assign ch_offset   = 12'(ch_position) * 12'(hop_latency_i);
+  assign bank        = desc_q[1][0];
+  assign slot        = desc_q[2][SlotW-1:0];
+  assign count       = desc_q[3][12:0];
+  assign wl_end      = 14'(slot) + 14'(count);
+  assign map_sub     = desc_q[3][SubW-1:0];
+  assign map_bin     = desc_q[4][BinW-1:0];
+  assign map_gain    = desc_q[5][GainW-1:0];
+  assign map_valid   = desc_q[6][0];
+  assign monitor     = (slot >= SlotW'(NumTraffic));
+
+  always_comb begin
+    if (ch_length == 4'd1) begin
+      ch_expect = RoleTail;
+    end else if (ch_position == 3'd0) begin
+      ch_expect = RoleHead;
+    end else if (4'(ch_position) == ch_length - 4'd1) begin
+      ch_expect = RoleTail;
+    end else begin
+      ch_expect = RoleMid;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Verdict of the checks made before execution
+  // ---------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    ActNone,
+    ActChain,
+    ActFetchPfb,
+    ActFetchWgt,
+    ActMap,
+    ActCommit
+  } action_e;
+
+  logic [7:0] verdict;
+  action_e    action;
+
+  always_comb begin
+    verdict = StOk;
+    action  = ActNone;
+    case (opcode)
+      OpChain: begin
+        if (rsv_op || desc_q[1][31:3] != '0 || desc_q[2][31:4] != '0 ||
+            desc_q[3][31:2] != '0 || desc_q[4] != '0 || desc_q[5] != '0 || desc_q[6] != '0 ||
+            ch_length == 4'd0 || ch_length > 4'(MaxTiles) || ch_role == 2'd3 ||
+            4'(ch_position) >= ch_length || ch_role != ch_expect ||
+            ch_offset > 12'(MaxOffset)) begin
+          verdict = StBadField;
+        end else if (cmd_enabled_q) begin
+          verdict = StEnabled;
+        end else begin
+          action = ActChain;
+        end
+      end
+
+      OpPfbLoad: begin
+        if (rsv_op || desc_q[1][31:1] != '0 || desc_q[2][3:0] != '0 ||
+            desc_q[3] != '0 || desc_q[4] != '0 || desc_q[5] != '0 || desc_q[6] != '0) begin
+          verdict = StBadField;
+        end else if (cmd_enabled_q) begin
+          verdict = StEnabled;
+        end else begin
+          action = ActFetchPfb;
+        end
+      end
+
+      OpWload: begin
+        if (rsv_op || desc_q[1][31:1] != '0 || desc_q[2][31:SlotW] != '0 ||
+            desc_q[3][31:13] != '0 || desc_q[4][3:0] != '0 ||
+            desc_q[5] != '0 || desc_q[6] != '0 ||
+            count == '0 || wl_end > 14'(NumSlots)) begin
+          verdict = StBadField;
+        end else if (cmd_enabled_q && bank == active_bank_q) begin
+          verdict = StBankBusy;
+        end else begin
+          action = ActFetchWgt;
+        end
+      end
+
+      OpMap: begin
+        if (rsv_op || desc_q[1][31:1] != '0 || desc_q[2][31:SlotW] != '0 ||
+            slot >= SlotW'(NumSlots) || desc_q[3][31:SubW] != '0 ||
+            desc_q[4][31:BinW] != '0 || desc_q[5][31:GainW] != '0 ||
+            desc_q[6][31:1] != '0) begin
+          verdict = StBadField;
+        end else if (cmd_enabled_q && bank == active_bank_q) begin
+          verdict = StBankBusy;
+        end else begin
+          action = ActMap;
+        end
+      end
+
+      OpCommit: begin
+        if (rsv_op || desc_q[1][31:1] != '0 || desc_q[3] != '0 || desc_q[4] != '0 ||
+            desc_q[5] != '0 || desc_q[6] != '0) begin
+          verdict = StBadField;
+        end else if (cmd_enabled_q) begin
+          verdict = StUnsupported;
+        end else if (bank == active_bank_q) begin
+          verdict = StBankActive;
+        end else if (!bank_valid_q[bank]) begin
+          verdict = StBankInvalid;
+        end else begin
+          action = ActCommit;
+        end
+      end
+
+      OpMon: begin
+        if (rsv_op || desc_q[1][31:SlotW] != '0 || desc_q[2][31:SubW] != '0 ||
+            desc_q[3][31:16] != '0 || desc_q[5] != '0 || desc_q[6] != '0) begin
+          verdict = StBadField;
+        end else begin
+          verdict = StUnsupported;
+        end
+      end
+
+      OpStats: begin
+        if (rsv_op || desc_q[2][31:1] != '0 || desc_q[3] != '0 || desc_q[4] != '0 ||
+            desc_q[5] != '0 || desc_q[6] != '0) begin
+          verdict = StBadField;
+        end else begin
+          verdict = StUnsupported;
+        end
+      end
+
+      default: verdict = StBadOpcode;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Map code words
+  // ---------------------------------------------------------------------------
+  logic [MapCodeW-1:0]    map_code;
+  logic [ShadowCodeW-1:0] shadow_code;
+  logic [ShadowDataW-1:0] shadow_data;
+  logic shadow_sec, shadow_ded;
+  // Only the valid and bin fields of the old shadow word are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  gdb_shadow_t shadow_old;
+  /* verilator lint_on UNUSEDSIGNAL */
+  gdb_shadow_t shadow_new;
+  gdb_map_t    map_word;
+
+  assign map_word   = '{valid: map_valid, user_sub: map_sub, bin: map_bin, gain: map_gain};
+  assign shadow_new = '{pad: '0, valid: map_valid, bin: map_bin};
+  assign shadow_old = gdb_shadow_t'(shadow_data);
+
+  gdb_secded_enc #(
+      .DataW(MapDataW)
+  ) u_map_enc (
+      .data_i(map_word),
+      .code_o(map_code)
+  );
+  gdb_secded_enc #(
+      .DataW(ShadowDataW)
+  ) u_shadow_enc (
+      .data_i(shadow_new),
+      .code_o(shadow_code)
+  );
+
+  gdb_secded_dec #(
+      .DataW(ShadowDataW)
+  ) u_shadow_dec (
+      .code_i(shadow_rdata_i),
+      .data_o(shadow_data),
+      .sec_o (shadow_sec),
+      .ded_o (shadow_ded)
+  );
+
+  logic release_old, same_bin;
+  assign same_bin    = old_valid_q && (old_bin_q == map_bin);
+  assign release_old = old_valid_q && !(map_valid && old_bin_q == map_bin);
+
+  // ---------------------------------------------------------------------------
+  // Sequencer
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q         <= Idle;
+      desc_q          <= '0;
+      cmd_enabled_q   <= 1'b0;
+      status_q        <= StOk;
+      detail_q        <= '0;
+      position_q      <= '0;
+      length_q        <= 4'd1;
+      role_q          <= RoleTail;
+      offset_q        <= '0;
+      active_bank_q   <= 1'b0;
+      bank_valid_q    <= 2'b11;
+      fail_lo_q       <= '0;
+      fail_hi_q       <= '0;
+      commit_status_q <= '0;
+      commit_frame_q  <= '0;
+      old_valid_q     <= 1'b0;
+      old_bin_q       <= '0;
+      sec_q           <= 1'b0;
+      ded_q           <= 1'b0;
+      owned_q         <= 1'b0;
+    end else begin
+      case (state_q)
+        Idle: begin
+          if (desc_valid_i) begin
+            desc_q        <= desc_i;
+            cmd_enabled_q <= enabled_i;
+            state_q       <= Decode;
+          end
+        end
+
+        Decode: begin
+          status_q <= verdict;
+          detail_q <= '0;
+          state_q  <= Finish;
+          case (action)
+            ActChain: begin
+              position_q <= ch_position;
+              length_q   <= ch_length;
+              role_q     <= gdb_role_e'(ch_role);
+              offset_q   <= OffsetW'(ch_offset);
+            end
+            ActCommit: begin
+              active_bank_q   <= bank;
+              commit_status_q <= StOk;
+              commit_frame_q  <= desc_q[2];
+            end
+            ActFetchPfb, ActFetchWgt: state_q <= Fetch;
+            ActMap: state_q <= monitor ? MapWrite : MapRead;
+            default: ;
+          endcase
+          if (opcode == OpCommit && (verdict == StBankActive || verdict == StBankInvalid)) begin
+            commit_status_q <= verdict;
+          end
+        end
+
+        Fetch: begin
+          if (fetch_done_i) begin
+            state_q <= Finish;
+            if (opcode == OpWload) begin
+              detail_q <= 16'(fetch_slots_i);
+              if (fetch_error_i) begin
+                status_q           <= StBusError;
+                bank_valid_q[bank] <= 1'b0;
+                if (bank_valid_q[bank]) begin
+                  fail_lo_q[bank] <= 14'(slot);
+                  fail_hi_q[bank] <= wl_end;
+                end else begin
+                  if (14'(slot) < fail_lo_q[bank]) fail_lo_q[bank] <= 14'(slot);
+                  if (wl_end > fail_hi_q[bank]) fail_hi_q[bank] <= wl_end;
+                end
+              end else if (14'(slot) <= fail_lo_q[bank] && wl_end >= fail_hi_q[bank]) begin
+                bank_valid_q[bank] <= 1'b1;
+              end
+            end else if (fetch_error_i) begin
+              status_q <= StBusError;
+            end
+          end
+        end
+
+        MapRead: state_q <= MapDecode;
+
+        MapDecode: begin
+          old_valid_q <= shadow_old.valid;
+          old_bin_q   <= shadow_old.bin;
+          sec_q       <= shadow_sec;
+          ded_q       <= shadow_ded;
+          owned_q     <= owned_i;
+          state_q     <= MapCheck;
+        end
+
+        MapCheck: begin
+          if (ded_q) begin
+            status_q <= StShadowEcc;
+            state_q  <= Finish;
+          end else if (map_valid && owned_q && !same_bin) begin
+            status_q <= StBinOwned;
+            state_q  <= Finish;
+          end else if (release_old) begin
+            state_q <= MapRelease;
+          end else if (map_valid) begin
+            state_q <= MapClaim;
+          end else begin
+            state_q <= MapWrite;
+          end
+        end
+
+        MapRelease: state_q <= map_valid ? MapClaim : MapWrite;
+        MapClaim:   state_q <= MapWrite;
+        MapWrite:   state_q <= Finish;
+        Finish:     state_q <= Idle;
+        default:    state_q <= Idle;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Fetch, shadow and table requests
+  // ---------------------------------------------------------------------------
+  assign fetch_start_o = (state_q == Decode) && (action == ActFetchPfb || action == ActFetchWgt);
+  assign fetch_wload_o = (action == ActFetchWgt);
+  assign fetch_side_o = desc_q[1][0];
+  assign fetch_bank_o = bank;
+  assign fetch_addr_o = (action == ActFetchWgt) ? desc_q[4] : desc_q[2];
+  assign fetch_beats_o = (action == ActFetchWgt) ? {count[11:0], 2'b00} :
+                         desc_q[1][0] ? 14'(FeedCoefs / 4) : 14'(UserCoefs / 4);
+  assign fetch_first_o = slot;
+
+  logic map_write, inject_map, inject_shadow;
+  assign map_write      = (state_q == MapWrite);
+  assign inject_map     = map_write && inject_map_i;
+  assign inject_shadow  = map_write && !monitor && inject_shadow_i;
+
+  assign shadow_req_o   = (state_q == MapRead) || (map_write && !monitor);
+  assign shadow_we_o    = map_write;
+  assign shadow_bank_o  = bank;
+  assign shadow_addr_o  = slot[ShadowAddrW-1:0];
+  assign shadow_wdata_o = shadow_code ^ (inject_shadow ? inject_mask_i[ShadowCodeW-1:0] : '0);
+  assign inject_used_o  = {inject_shadow, inject_map};
+
+  assign own_bin_o      = map_bin;
+  assign own_clear_o    = (state_q == MapRelease);
+  assign own_set_o      = (state_q == MapClaim);
+  assign own_upd_bin_o  = own_clear_o ? old_bin_q : map_bin;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tbl_o <= '0;
+    end else begin
+      tbl_o      <= '0;
+      tbl_o.bank <= bank;
+      case (state_q)
+        MapRelease: begin
+          tbl_o.valid  <= 1'b1;
+          tbl_o.target <= TblBin;
+          tbl_o.addr   <= TblAddrW'(old_bin_q);
+        end
+        MapClaim: begin
+          tbl_o.valid  <= 1'b1;
+          tbl_o.target <= TblBin;
+          tbl_o.addr   <= TblAddrW'(map_bin);
+          tbl_o.data   <= TblDataW'({slot[0], 1'b1});
+        end
+        MapWrite: begin
+          tbl_o.valid  <= 1'b1;
+          tbl_o.target <= TblMap;
+          tbl_o.addr   <= TblAddrW'(slot);
+          tbl_o.data   <= TblDataW'(inject_map ? map_code ^ inject_mask_i : map_code);
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  logic refusal;
+  always_comb begin
+    refusal = !(status_q inside {StOk, StBusError, StRingError, StPending});
+  end
+
+  assign done_o          = (state_q == Finish);
+  assign status_o        = status_q;
+  assign detail_o        = detail_q;
+  assign refused_o       = done_o && refusal;
+  assign shadow_sec_o    = (state_q == MapCheck) && sec_q;
+  assign shadow_ded_o    = (state_q == MapCheck) && ded_q;
+  assign commit_done_o   = (state_q == Decode) && (action == ActCommit);
+
+  // A command taken while disabled holds off ENABLED until it has finished
+  assign enable_block_o  = desc_valid_i || (state_q != Idle && !cmd_enabled_q);
+
+  assign position_o      = position_q;
+  assign length_o        = length_q;
+  assign role_o          = role_q;
+  assign offset_o        = offset_q;
+  assign active_bank_o   = active_bank_q;
+  assign bank_valid_o    = bank_valid_q;
+  assign commit_status_o = commit_status_q;
+  assign commit_frame_o  = commit_frame_q;
+
+  `GDB_ASSERT(NoDescriptorWhileBusy, desc_valid_i |-> state_q == Idle, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,431 @@
+// -----------------------------------------------------------------------------
+// gdb_cmd_regs.sv : AXI4-Lite control and status registers
+// -----------------------------------------------------------------------------
+
+`include "gdb_assert.svh"
+
+module gdb_cmd_regs
+  import gdb_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // AXI4-Lite subordinate
+    input  logic                   s_axil_awvalid_i,
+    output logic                   s_axil_awready_o,
+    // Registers are word aligned, so the byte offset is ignored
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [  AxilAddrW-1:0] s_axil_awaddr_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                   s_axil_wvalid_i,
+    output logic                   s_axil_wready_o,
+    input  logic [  AxilDataW-1:0] s_axil_wdata_i,
+    input  logic [AxilDataW/8-1:0] s_axil_wstrb_i,
+    output logic                   s_axil_bvalid_o,
+    input  logic                   s_axil_bready_i,
+    output logic [            1:0] s_axil_bresp_o,
+    input  logic                   s_axil_arvalid_i,
+    output logic                   s_axil_arready_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [  AxilAddrW-1:0] s_axil_araddr_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                   s_axil_rvalid_o,
+    input  logic                   s_axil_rready_i,
+    output logic [  AxilDataW-1:0] s_axil_rdata_o,
+    output logic [            1:0] s_axil_rresp_o,
+
+    // Enable handshake
+    input  logic enable_block_i,
+    output logic enabled_o,
+
+    // Configuration
+    output logic    [   NumElem-1:0]             lane_en_o,
+    output cplx16_t [   NumElem-1:0]             gain_o,
+    output logic    [   NumElem-1:0][DelayW-1:0] delay_o,
+    output logic                                 preset_valid_o,
+    output logic    [    FrameW-1:0]             preset_frame_o,
+    output logic    [FftAStages-1:0]             fft_a_scale_o,
+    output logic    [FftSStages-1:0]             fft_s_scale_o,
+    output logic    [   OffsetW-1:0]             hop_latency_o,
+    output logic    [          31:0]             ecc_inject_o,
+    input  logic    [           2:0]             ecc_consume_i,
+    output logic                                 cnt_clear_o,
+
+    // Ring
+    output logic [31:0] ring_base_o,
+    output logic [15:0] ring_size_o,
+    output logic [15:0] ring_prod_o,
+    output logic        ring_cfg_wr_o,
+    input  logic [15:0] ring_cons_i,
+    input  logic        ring_busy_i,
+    input  logic        ring_err_i,
+    input  logic [31:0] ring_err_addr_i,
+
+    // Status sources
+    input logic                      ready_i,
+    input logic                      active_bank_i,
+    input logic                      acquired_i,
+    input logic         [FrameW-1:0] frame_i,
+    input logic                      preset_done_i,
+    input logic         [       7:0] commit_status_i,
+    input logic         [FrameW-1:0] commit_frame_i,
+    input logic         [      31:0] chain_i,
+    input logic         [       1:0] bank_valid_i,
+    input gdb_ded_log_t              ded_log_i,
+
+    // Interrupts
+    input  logic [8:0] irq_set_i,
+    output logic       irq_o,
+
+    // Counter read port
+    output logic [     5:0] cnt_index_o,
+    input  logic [CntW-1:0] cnt_data_i
+);
+
+  // ---------------------------------------------------------------------------
+  // Register offsets
+  // ---------------------------------------------------------------------------
+  localparam logic [9:0] RegId = 10'h000 >> 2;
+  localparam logic [9:0] RegVersion = 10'h004 >> 2;
+  localparam logic [9:0] RegCtrl = 10'h008 >> 2;
+  localparam logic [9:0] RegStatus = 10'h00C >> 2;
+  localparam logic [9:0] RegRingBase = 10'h010 >> 2;
+  localparam logic [9:0] RegRingSize = 10'h014 >> 2;
+  localparam logic [9:0] RegRingProd = 10'h018 >> 2;
+  localparam logic [9:0] RegRingCons = 10'h01C >> 2;
+  localparam logic [9:0] RegIrqStatus = 10'h020 >> 2;
+  localparam logic [9:0] RegIrqEnable = 10'h024 >> 2;
+  localparam logic [9:0] RegFrameCount = 10'h028 >> 2;
+  localparam logic [9:0] RegFramePreset = 10'h02C >> 2;
+  localparam logic [9:0] RegCommitStat = 10'h030 >> 2;
+  localparam logic [9:0] RegCommitFrame = 10'h034 >> 2;
+  localparam logic [9:0] RegChain = 10'h038 >> 2;
+  localparam logic [9:0] RegHopLatency = 10'h03C >> 2;
+  localparam logic [9:0] RegFftAScale = 10'h040 >> 2;
+  localparam logic [9:0] RegFftSScale = 10'h044 >> 2;
+  localparam logic [9:0] RegLaneEnable = 10'h048 >> 2;
+  localparam logic [9:0] RegEccInject = 10'h04C >> 2;
+  localparam logic [9:0] RegBankValid = 10'h050 >> 2;
+  localparam logic [9:0] RegWgtErrLog = 10'h054 >> 2;
+  localparam logic [9:0] RegMapErrLog = 10'h058 >> 2;
+  localparam logic [9:0] RegRingErrAddr = 10'h05C >> 2;
+  localparam logic [9:0] RegGainBase = 10'h080 >> 2;
+  localparam logic [9:0] RegDelayBase = 10'h0C0 >> 2;
+  localparam logic [9:0] RegCntBase = 10'h100 >> 2;
+
+  localparam logic [31:0] IdValue = 32'h4744_4246;
+  localparam logic [31:0] VersionValue = 32'h0001_0000;
+  localparam logic [31:0] EccMask = 32'h0073_3F3F;
+  localparam logic [1:0] RespOkay = 2'b00;
+  localparam logic [1:0] RespSlvErr = 2'b10;
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+  logic live_q;
+  logic aw_full_q, w_full_q;
+  logic [ 9:0] aw_word_q;
+  logic [31:0] w_data_q;
+  logic [ 3:0] w_strb_q;
+  logic        bvalid_q;
+  logic [ 1:0] bresp_q;
+  logic        rvalid_q;
+  logic [31:0] rdata_q;
+  logic [ 1:0] rresp_q;
+
+  logic enable_q, enabled_q, preset_arm_q, cnt_clear_q;
+  logic [31:5] ring_base_q;
+  logic [15:0] ring_size_q, ring_prod_q;
+  logic [8:0] irq_status_q, irq_enable_q;
+  logic [          31:0] frame_preset_q;
+  logic [   OffsetW-1:0] hop_latency_q;
+  logic [FftAStages-1:0] fft_a_scale_q;
+  logic [FftSStages-1:0] fft_s_scale_q;
+  logic [   NumElem-1:0] lane_en_q;
+  logic [          31:0] ecc_inject_q;
+  logic [31:0] wgt_err_log_q, map_err_log_q, ring_err_addr_q;
+  logic [NumElem-1:0][      31:0] gain_q;
+  logic [NumElem-1:0][DelayW-1:0] delay_q;
+
+  // ---------------------------------------------------------------------------
+  // Write channel
+  // ---------------------------------------------------------------------------
+  logic                           wr_fire;
+  logic [31:0] wr_mask, wr_old, wr_new;
+  logic       wr_ok;
+  logic [9:0] wr_word;
+
+  assign s_axil_awready_o = live_q && !aw_full_q;
+  assign s_axil_wready_o = live_q && !w_full_q;
+  assign s_axil_bvalid_o = bvalid_q;
+  assign s_axil_bresp_o = bresp_q;
+
+  assign wr_fire = aw_full_q && w_full_q && (!bvalid_q || s_axil_bready_i);
+  assign wr_word = aw_word_q;
+  assign wr_mask = {{8{w_strb_q[3]}}, {8{w_strb_q[2]}}, {8{w_strb_q[1]}}, {8{w_strb_q[0]}}};
+  assign wr_new = (wr_old & ~wr_mask) | (w_data_q & wr_mask);
+
+  // Current value of a writable register, for the strobe merge
+  always_comb begin
+    wr_old = '0;
+    case (wr_word) inside
+      RegCtrl: wr_old = {29'b0, 1'b0, preset_arm_q, enable_q};
+      RegRingBase: wr_old = {ring_base_q, 5'b0};
+      RegRingSize: wr_old = {16'b0, ring_size_q};
+      RegRingProd: wr_old = {16'b0, ring_prod_q};
+      RegIrqEnable: wr_old = {23'b0, irq_enable_q};
+      RegFramePreset: wr_old = frame_preset_q;
+      RegHopLatency: wr_old = 32'(hop_latency_q);
+      RegFftAScale: wr_old = 32'(fft_a_scale_q);
+      RegFftSScale: wr_old = 32'(fft_s_scale_q);
+      RegLaneEnable: wr_old = 32'(lane_en_q);
+      RegEccInject: wr_old = ecc_inject_q;
+      [RegGainBase : RegGainBase + 10'(NumElem - 1)]: wr_old = gain_q[wr_word[3:0]];
+      [RegDelayBase : RegDelayBase + 10'(NumElem - 1)]: wr_old = 32'(delay_q[wr_word[3:0]]);
+      default: wr_old = '0;
+    endcase
+  end
+
+  // Writable registers and their refusals
+  always_comb begin
+    wr_ok = 1'b0;
+    case (wr_word) inside
+      RegCtrl, RegIrqStatus, RegIrqEnable, RegFramePreset, RegHopLatency,
+      RegFftAScale, RegFftSScale, RegLaneEnable, RegEccInject, RegWgtErrLog,
+      RegMapErrLog, [RegGainBase : RegGainBase + 10'(NumElem - 1)]:
+      wr_ok = 1'b1;
+      RegRingBase, RegRingSize: wr_ok = !ring_busy_i;
+      RegRingProd:
+      wr_ok = (wr_new[31:16] == '0) && (wr_new[15:0] < ring_size_q || wr_new[15:0] == '0);
+      [RegDelayBase : RegDelayBase + 10'(NumElem - 1)]: wr_ok = (wr_new <= 32'(MaxDelay));
+      default: wr_ok = 1'b0;
+    endcase
+  end
+
+  logic wr_apply;
+  assign wr_apply = wr_fire && wr_ok;
+  assign ring_cfg_wr_o = wr_apply && (wr_word == RegRingBase || wr_word == RegRingSize);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q    <= 1'b0;
+      aw_full_q <= 1'b0;
+      w_full_q  <= 1'b0;
+      aw_word_q <= '0;
+      w_data_q  <= '0;
+      w_strb_q  <= '0;
+      bvalid_q  <= 1'b0;
+      bresp_q   <= RespOkay;
+    end else begin
+      live_q <= 1'b1;
+      if (s_axil_awvalid_i && s_axil_awready_o) begin
+        aw_full_q <= 1'b1;
+        aw_word_q <= s_axil_awaddr_i[AxilAddrW-1:2];
+      end
+      if (s_axil_wvalid_i && s_axil_wready_o) begin
+        w_full_q <= 1'b1;
+        w_data_q <= s_axil_wdata_i;
+        w_strb_q <= s_axil_wstrb_i;
+      end
+      if (wr_fire) begin
+        aw_full_q <= 1'b0;
+        w_full_q  <= 1'b0;
+        bvalid_q  <= 1'b1;
+        bresp_q   <= wr_ok ? RespOkay : RespSlvErr;
+      end else if (s_axil_bready_i) begin
+        bvalid_q <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Register state
+  // ---------------------------------------------------------------------------
+  logic [8:0] irq_clear;
+  assign irq_clear = (wr_apply && wr_word == RegIrqStatus) ? (w_data_q[8:0] & wr_mask[8:0]) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q        <= 1'b0;
+      enabled_q       <= 1'b0;
+      preset_arm_q    <= 1'b0;
+      cnt_clear_q     <= 1'b0;
+      ring_base_q     <= '0;
+      ring_size_q     <= '0;
+      ring_prod_q     <= '0;
+      irq_status_q    <= '0;
+      irq_enable_q    <= '0;
+      frame_preset_q  <= '0;
+      hop_latency_q   <= '0;
+      fft_a_scale_q   <= '1;
+      fft_s_scale_q   <= FftSStages'(11'h007);
+      lane_en_q       <= '1;
+      ecc_inject_q    <= '0;
+      wgt_err_log_q   <= '0;
+      map_err_log_q   <= '0;
+      ring_err_addr_q <= '0;
+      for (int e = 0; e < NumElem; e++) begin
+        gain_q[e]  <= 32'h0000_4000;
+        delay_q[e] <= '0;
+      end
+    end else begin
+      cnt_clear_q <= 1'b0;
+
+      // Enable follows the request once no disabled-rules command runs
+      if (!enable_q) begin
+        enabled_q <= 1'b0;
+      end else if (!enable_block_i) begin
+        enabled_q <= 1'b1;
+      end
+
+      if (preset_done_i) begin
+        preset_arm_q <= 1'b0;
+      end
+      // One injection per kind: weights, maps, shadow
+      for (int unsigned kind = 0; kind < 3; kind++) begin
+        if (ecc_consume_i[kind]) begin
+          ecc_inject_q[20+kind] <= 1'b0;
+        end
+      end
+      if (ded_log_i.valid && !ded_log_i.is_map && !wgt_err_log_q[31]) begin
+        wgt_err_log_q <= {1'b1, 14'b0, ded_log_i.bank, ded_log_i.elem, ded_log_i.slot};
+      end
+      if (ded_log_i.valid && ded_log_i.is_map && !map_err_log_q[31]) begin
+        map_err_log_q <= {1'b1, 14'b0, ded_log_i.bank, 4'b0, ded_log_i.slot};
+      end
+      if (ring_err_i) begin
+        ring_err_addr_q <= ring_err_addr_i;
+      end
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set_i;
+
+      if (wr_apply) begin
+        case (wr_word) inside
+          RegCtrl: begin
+            enable_q <= wr_new[0];
+            if (wr_new[1]) preset_arm_q <= 1'b1;
+            cnt_clear_q <= wr_new[2];
+            if (!wr_new[0]) enabled_q <= 1'b0;
+          end
+          RegRingBase: begin
+            ring_base_q <= wr_new[31:5];
+            ring_prod_q <= '0;
+          end
+          RegRingSize: begin
+            ring_size_q <= wr_new[15:0];
+            ring_prod_q <= '0;
+          end
+          RegRingProd: ring_prod_q <= wr_new[15:0];
+          RegIrqEnable: irq_enable_q <= wr_new[8:0];
+          RegFramePreset: frame_preset_q <= wr_new;
+          RegHopLatency: hop_latency_q <= wr_new[OffsetW-1:0];
+          RegFftAScale: fft_a_scale_q <= wr_new[FftAStages-1:0];
+          RegFftSScale: fft_s_scale_q <= wr_new[FftSStages-1:0];
+          RegLaneEnable: lane_en_q <= wr_new[NumElem-1:0];
+          RegEccInject: ecc_inject_q <= wr_new & EccMask;
+          RegWgtErrLog: wgt_err_log_q <= '0;
+          RegMapErrLog: map_err_log_q <= '0;
+          [RegGainBase : RegGainBase + 10'(NumElem - 1)]: gain_q[wr_word[3:0]] <= wr_new;
+          [RegDelayBase : RegDelayBase + 10'(NumElem - 1)]:
+          delay_q[wr_word[3:0]] <= wr_new[DelayW-1:0];
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read channel
+  // ---------------------------------------------------------------------------
+  logic [ 9:0] rd_word;
+  logic [31:0] rd_data;
+  logic        rd_ok;
+  logic [31:0] status;
+
+  assign s_axil_arready_o = live_q && (!rvalid_q || s_axil_rready_i);
+  assign s_axil_rvalid_o = rvalid_q;
+  assign s_axil_rdata_o = rdata_q;
+  assign s_axil_rresp_o = rresp_q;
+
+  assign rd_word = s_axil_araddr_i[AxilAddrW-1:2];
+  assign cnt_index_o = 6'(rd_word - RegCntBase);
+  assign status = {
+    25'b0, preset_arm_q, acquired_i, active_bank_i, 1'b0, ring_busy_i, ready_i, enabled_q
+  };
+
+  always_comb begin
+    rd_ok   = 1'b1;
+    rd_data = '0;
+    case (rd_word) inside
+      RegId:                                            rd_data = IdValue;
+      RegVersion:                                       rd_data = VersionValue;
+      RegCtrl:                                          rd_data = {30'b0, preset_arm_q, enable_q};
+      RegStatus:                                        rd_data = status;
+      RegRingBase:                                      rd_data = {ring_base_q, 5'b0};
+      RegRingSize:                                      rd_data = {16'b0, ring_size_q};
+      RegRingProd:                                      rd_data = {16'b0, ring_prod_q};
+      RegRingCons:                                      rd_data = {16'b0, ring_cons_i};
+      RegIrqStatus:                                     rd_data = {23'b0, irq_status_q};
+      RegIrqEnable:                                     rd_data = {23'b0, irq_enable_q};
+      RegFrameCount:                                    rd_data = frame_i;
+      RegFramePreset:                                   rd_data = frame_preset_q;
+      RegCommitStat:                                    rd_data = {24'b0, commit_status_i};
+      RegCommitFrame:                                   rd_data = commit_frame_i;
+      RegChain:                                         rd_data = chain_i;
+      RegHopLatency:                                    rd_data = 32'(hop_latency_q);
+      RegFftAScale:                                     rd_data = 32'(fft_a_scale_q);
+      RegFftSScale:                                     rd_data = 32'(fft_s_scale_q);
+      RegLaneEnable:                                    rd_data = 32'(lane_en_q);
+      RegEccInject:                                     rd_data = ecc_inject_q;
+      RegBankValid:                                     rd_data = {30'b0, bank_valid_i};
+      RegWgtErrLog:                                     rd_data = wgt_err_log_q;
+      RegMapErrLog:                                     rd_data = map_err_log_q;
+      RegRingErrAddr:                                   rd_data = ring_err_addr_q;
+      [RegGainBase : RegGainBase + 10'(NumElem - 1)]:   rd_data = gain_q[rd_word[3:0]];
+      [RegDelayBase : RegDelayBase + 10'(NumElem - 1)]: rd_data = 32'(delay_q[rd_word[3:0]]);
+      [RegCntBase : RegCntBase + 10'(NumCounters - 1)]: rd_data = cnt_data_i;
+      default:                                          rd_ok = 1'b0;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rvalid_q <= 1'b0;
+      rdata_q  <= '0;
+      rresp_q  <= RespOkay;
+    end else if (s_axil_arvalid_i && s_axil_arready_o) begin
+      rvalid_q <= 1'b1;
+      rdata_q  <= rd_ok ? rd_data : '0;
+      rresp_q  <= rd_ok ? RespOkay : RespSlvErr;
+    end else if (s_axil_rready_i) begin
+      rvalid_q <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  assign enabled_o      = enabled_q;
+  assign lane_en_o      = lane_en_q;
+  assign gain_o         = gain_q;
+  assign delay_o        = delay_q;
+  assign preset_valid_o = preset_arm_q;
+  assign preset_frame_o = frame_preset_q;
+  assign fft_a_scale_o  = fft_a_scale_q;
+  assign fft_s_scale_o  = fft_s_scale_q;
+  assign hop_latency_o  = hop_latency_q;
+  assign ecc_inject_o   = ecc_inject_q;
+  assign cnt_clear_o    = cnt_clear_q;
+  assign ring_base_o    = {ring_base_q, 5'b0};
+  assign ring_size_o    = ring_size_q;
+  assign ring_prod_o    = ring_prod_q;
+  assign irq_o          = |(irq_status_q & irq_enable_q);
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `GDB_ASSERT_STABLE_UNTIL_READY(BStable, s_axil_bvalid_o, s_axil_bready_i, s_axil_bresp_o, clk_i,
+                                 rst_ni)
+  `GDB_ASSERT_STABLE_UNTIL_READY(RStable, s_axil_rvalid_o, s_axil_rready_i, {
+                                 s_axil_rdata_o, s_axil_rresp_o}, clk_i, rst_ni)
+
+endmodule
