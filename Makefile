@@ -9,7 +9,8 @@ SLANG     ?= slang
 YOSYS     ?= yosys
 SEED      ?= 1
 
-VSIM_FLAGS := --binary --timing --assert -Wno-lint -Wno-style -Wno-fatal \
+# Simulation builds add the models of the memory macros to the RTL lists
+VSIM_FLAGS := -f $(GDB_ROOT)/dv/macros/macros.f --binary --timing --assert -Wno-lint -Wno-style -Wno-fatal \
               --x-assign unique --x-initial unique -j 0 -O2 \
               --output-split 20000 --output-split-cfuncs 2000 \
               -CFLAGS "-O1" --Mdir
@@ -34,8 +35,8 @@ venv: $(BUILD)/venv/.installed
 # -----------------------------------------------------------------------------
 lint:
 	$(VERILATOR) --lint-only -Wall rtl/lint/gdb_lint.vlt -f rtl/gdb_top.f \
-	  --top-module gdb_top
-	$(SLANG) -f rtl/gdb_top.f --top gdb_top -Weverything -Wno-unused \
+	  -f dv/macros/macros.f --top-module gdb_top
+	$(SLANG) -f rtl/gdb_top.f -f dv/macros/macros.f --top gdb_top -Werror \
 	  --error-limit 50
 
 # -----------------------------------------------------------------------------

@@ -10,4 +10,3 @@ ${GDB_ROOT}/rtl/common/gdb_ram_rf_cell.sv
 ${GDB_ROOT}/rtl/common/gdb_fifo.sv
 ${GDB_ROOT}/rtl/common/gdb_secded_enc.sv
 ${GDB_ROOT}/rtl/common/gdb_secded_dec.sv
--f ${GDB_ROOT}/dv/macros/macros.f

@@ -162,7 +162,7 @@ module gdb_fifo #(
 
   end
 
-  `GDB_ASSERT(CountInRange, count_q <= CntW'(Depth), clk_i, rst_ni)
+  `GDB_ASSERT(CountInRange, {1'b0, count_q} <= (CntW + 1)'(Depth), clk_i, rst_ni)
   `GDB_ASSERT(OutStable, out_valid_o && !out_ready_i && !flush_i |=> out_valid_o &&
               $stable(out_data_o), clk_i, rst_ni)
 
