@@ -63,7 +63,7 @@ module tb_gdb_csc;
   logic sw_valid;
   gdb_beat_t sw_beat;
   gdb_csc_evt_t evt;
-  gdb_csc_announce_t announce;
+  gdb_announce_t announce;
 
   always #1.5625 clk = !clk;
 
