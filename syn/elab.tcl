@@ -17,10 +17,10 @@ foreach macro {
 }
 
 read_slang -D SYNTHESIS -f $root/rtl/gdb_top.f --top gdb_top
-hierarchy -check -top gdb_top
-proc
+yosys hierarchy -check -top gdb_top
+yosys proc
 
 # Latches, loops, undriven and multiply driven nets
-select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
-check -assert
-tee -o $root/build/elab/stat.txt stat
+yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
+yosys check -assert
+yosys tee -q -o $root/build/elab/stat.txt stat
