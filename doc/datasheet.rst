@@ -183,8 +183,10 @@ in slot order, with the tag of the interface document. Every tile starts its
 beamformer a cascade offset after its corner-turn half is ready. The offset is
 ``position x HOP_LATENCY`` and may not exceed 320 cycles. All tiles see the same
 element samples at the same time, so the offset lines the local sums up with
-the upstream beats of the same step. Each skew FIFO holds 64 beats, so either
-stream may lead by 64 cycles.
+the upstream beats of the same step. Either stream may lead the other by 64
+beats, measured from the nominal step times of interface section 5. Each skew
+FIFO holds 80 beats, because lane jitter and a step start spread of a few
+cycles come on top of that skew.
 
 gdb_csc pairs beats by frame, step and beat number and adds them. The cascade
 input is always ready while the tile is enabled, and the local stream is never
@@ -223,7 +225,7 @@ every beat.
    * - Local beat alone
      - A local beat leaves alone, degraded, when the upstream has passed it or
        is discarding its step. Otherwise it waits until the local FIFO holds
-       67 beats, then leaves alone, degraded, and counts as local_alone.
+       79 beats, then leaves alone, degraded, and counts as local_alone.
    * - Degraded flag
      - Set on a local-only or filler beat (never on the head) and copied from
        the upstream beat of a pair. The tail counts every output step that

@@ -812,7 +812,10 @@ When every lane delivers a sample each ten cycles, the head's first beat of a
 step leaves the cascade output ``LatStepOut`` cycles (gdb_pkg) after the last
 lane's sample 127 of that step is accepted. A tile at position ``p`` starts
 its beamformer ``p * HOP_LATENCY`` cycles later than the head would. Either
-cascade stream may lead the other by up to 64 beats.
+cascade stream may lead the other by up to 64 beats from these nominal times.
+The first local beat of a step can leave the beamformer up to a few cycles
+before its nominal time, and the skew FIFOs hold 80 beats to cover that and
+lane jitter.
 
 6. Internal interfaces
 ======================

@@ -6,9 +6,9 @@ package gdb_csc_pkg;
 
   import gdb_pkg::*;
 
-  // FIFO depth above the skew, so a beat that leads by SkewDepth never waits
-  // at the local_alone threshold
-  localparam int unsigned CscFifoDepth = SkewDepth + 4;
+  // FIFO room beyond the 64 beats of skew, because lane jitter and the step
+  // start spread of a few cycles come on top of the skew a tile may see
+  localparam int unsigned CscFifoDepth = SkewDepth + 16;
 
   // Beat order key: frame, step, beat number
   localparam int unsigned KeyW = CascFrameW + StepW + BeatW;

@@ -1,0 +1,772 @@
+/* -----------------------------------------------------------------------------
+ * gdb_tb_dpi.c : stimulus, chain model and scoreboards of the top testbench
+ * -----------------------------------------------------------------------------
+ */
+#include "gdb_model.h"
+
+#include <math.h>
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#define NE 16
+#define NBEAT 1152
+#define NSLOT 2304
+#define FRAME_LEN 32768
+#define RING 32
+#define LANE_BUF 8192
+#define MAX_ERRORS_SHOWN 12
+
+typedef unsigned long long u64;
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* ----------------------------------------------------------------------------
+ * Stimulus kinds
+ * ------------------------------------------------------------------------- */
+enum { STIM_RANDOM = 0, STIM_CLIP = 1, STIM_TONES = 2, STIM_ZERO = 3 };
+
+/* ----------------------------------------------------------------------------
+ * Table ids shared with the testbench
+ * ------------------------------------------------------------------------- */
+enum {
+  TBL_PFB_USER = 0,
+  TBL_PFB_FEED = 1,
+  TBL_WGT_A = 2,
+  TBL_WGT_B = 3,
+  NUM_TBL = 4
+};
+
+/* ----------------------------------------------------------------------------
+ * Expected step record
+ * ------------------------------------------------------------------------- */
+typedef struct {
+  long long step;       /* absolute index since acquisition start, -1 empty */
+  int acq;              /* acquisition the step belongs to */
+  unsigned frame;
+  int casc[NBEAT * 4];
+  int tags[NBEAT * 2];
+  int feed[2048];
+  int feed_defined;
+  int casc_seen, feed_seen;
+  int casc_next, feed_next;
+} step_rec_t;
+
+typedef struct {
+  int count;
+  double freq[8];
+  double amp[8];
+  double phase[8][112];
+} tones_t;
+
+static struct {
+  unsigned seed;
+  int position, length;
+  int stim, amp;
+  void *dut;
+  void *up[7];
+  int nup;
+  /* acquisition */
+  int acq;
+  unsigned frame0;
+  unsigned lane_mask;
+  int armed[NE];
+  long long lane_n[NE];
+  int lane_iq[NE][LANE_BUF][2];
+  long long steps_done;
+  /* expectations */
+  step_rec_t *rec;
+  int up_beats[RING][NBEAT * 4];
+  int up_tags[RING][NBEAT * 2];
+  long long up_step[RING];
+  /* tables */
+  unsigned *tbl[NUM_TBL];
+  int tbl_len[NUM_TBL];
+  unsigned *up_wgt[7];
+  /* scoreboard */
+  long long casc_beats, feed_samples, casc_steps, feed_steps, feed_skipped;
+  long long errors;
+  int shown;
+  /* scenario */
+  tones_t tones;
+  int scen_steps, scen_a_scale, scen_s_scale;
+  int scen_nslots;
+  int scen_slot[NSLOT][4];
+  /* dumps */
+  FILE *f_elem, *f_feed;
+  /* signal levels of the expectations */
+  double feed_power, casc_power;
+  long long feed_count, casc_count;
+  /* timing report */
+  long long casc_first_cycle[RING];
+} tb;
+
+/* ----------------------------------------------------------------------------
+ * Helpers
+ * ------------------------------------------------------------------------- */
+static u64 mix64(u64 x)
+{
+  x += 0x9E3779B97F4A7C15ULL;
+  x = (x ^ (x >> 30)) * 0xBF58476D1CE4E5B9ULL;
+  x = (x ^ (x >> 27)) * 0x94D049BB133111EBULL;
+  return x ^ (x >> 31);
+}
+
+static u64 hash3(u64 a, u64 b, u64 c)
+{
+  return mix64(a * 0x100000001B3ULL ^ mix64(b * 0x9E37ULL ^ mix64(c)));
+}
+
+static int sext(unsigned v, int w)
+{
+  unsigned m = 1u << (w - 1);
+  v &= (1u << w) - 1;
+  return (int)((v ^ m) - m);
+}
+
+static void error_msg(const char *fmt, ...)
+{
+  tb.errors++;
+  if (tb.shown < MAX_ERRORS_SHOWN) {
+    va_list ap;
+    tb.shown++;
+    printf("ERROR: ");
+    va_start(ap, fmt);
+    vprintf(fmt, ap);
+    va_end(ap);
+    printf("\n");
+  }
+}
+
+static int round_away(double v)
+{
+  double r = v >= 0 ? floor(v + 0.5) : -floor(-v + 0.5);
+  if (r > 8191) r = 8191;
+  if (r < -8191) r = -8191;
+  return (int)r;
+}
+
+/* ----------------------------------------------------------------------------
+ * Element samples: global element e (0..111), n from the acquisition start
+ * ------------------------------------------------------------------------- */
+static void elem_iq(int e, long long n, int *i, int *q)
+{
+  u64 h = hash3(tb.seed, (u64)e, (u64)n + (u64)tb.acq * 0x1000000ULL);
+  if (n < 0) {
+    *i = (int)(h % 201) - 100;
+    *q = (int)((h >> 20) % 201) - 100;
+    return;
+  }
+  switch (tb.stim) {
+  case STIM_CLIP: {
+    /* the same full-scale sequence on every element adds up in the beam */
+    u64 c = hash3(tb.seed, 0, (u64)n);
+    *i = (c & 1) ? 8191 : -8192;
+    *q = (c & 2) ? 8191 : -8192;
+    break;
+  }
+  case STIM_TONES: {
+    double si = 0, sq = 0;
+    for (int t = 0; t < tb.tones.count; t++) {
+      double ph = 2.0 * M_PI * tb.tones.freq[t] * (double)n / 32e6 +
+                  tb.tones.phase[t][e];
+      si += tb.tones.amp[t] * cos(ph);
+      sq += tb.tones.amp[t] * sin(ph);
+    }
+    *i = round_away(si);
+    *q = round_away(sq);
+    break;
+  }
+  case STIM_ZERO:
+    *i = 0;
+    *q = 0;
+    break;
+  default: {
+    int span = 2 * tb.amp + 1;
+    *i = (int)(h % (u64)span) - tb.amp;
+    *q = (int)((h >> 24) % (u64)span) - tb.amp;
+  }
+  }
+}
+
+static unsigned pack_tdata(int i, int q)
+{
+  return ((unsigned)i & 0x3FFFu) | (((unsigned)q & 0x3FFFu) << 16);
+}
+
+/* TDATA of lane l of the chip, n from the acquisition start; the junk bits
+ * [15:14] and [31:30] are set at random because the chip ignores them */
+int tb_elem_tdata(int lane, long long n)
+{
+  int i, q;
+  elem_iq(tb.position * NE + lane, n, &i, &q);
+  u64 h = hash3(tb.seed ^ 0x55, (u64)lane, (u64)n);
+  unsigned junk = ((unsigned)(h & 3) << 14) | ((unsigned)((h >> 2) & 3) << 30);
+  return (int)(pack_tdata(i, q) | junk);
+}
+
+/* ----------------------------------------------------------------------------
+ * Tables
+ * ------------------------------------------------------------------------- */
+static int read_coefs(const char *path, unsigned *out, int need)
+{
+  FILE *f = fopen(path, "r");
+  if (!f) {
+    printf("ERROR: cannot open %s\n", path);
+    tb.errors++;
+    return 0;
+  }
+  char line[256];
+  int n = 0;
+  while (n < need && fgets(line, sizeof(line), f)) {
+    char *p = line;
+    while (*p == ' ' || *p == '\t') p++;
+    if (*p == '#' || *p == '\n' || *p == '\r' || *p == 0) continue;
+    long v = strtol(p, NULL, 0);
+    out[n++] = (unsigned)v & 0x3FFFFu;
+  }
+  fclose(f);
+  if (n != need) {
+    printf("ERROR: %s holds %d coefficients, %d needed\n", path, n, need);
+    tb.errors++;
+  }
+  return n;
+}
+
+int tb_load_pfb(const char *user_path, const char *feed_path)
+{
+  for (int s = 0; s < 2; s++) {
+    int need = s ? 24576 : 3072;
+    free(tb.tbl[s]);
+    tb.tbl[s] = (unsigned *)calloc(need, sizeof(unsigned));
+    tb.tbl_len[s] = need;
+    if (read_coefs(s ? feed_path : user_path, tb.tbl[s], need) != need)
+      return 0;
+  }
+  return 1;
+}
+
+/* weight word for tile, slot, element: kind 0 random, 1 worst case,
+ * 2 scenario (filled separately), 3 zero */
+static unsigned weight_word(int kind, int tile, int table, int slot, int e)
+{
+  u64 h = hash3(tb.seed ^ (0xA5A5ULL + (u64)table), (u64)(tile * NSLOT + slot),
+                (u64)e);
+  if (kind == 1) {
+    /* w = 32767 - 32767j on every element gives the largest beamlet */
+    return 0x80017FFFu;
+  }
+  if (kind == 3) return 0;
+  return (unsigned)h;
+}
+
+void tb_make_weights(int table, int kind)
+{
+  int t = TBL_WGT_A + (table & 1);
+  free(tb.tbl[t]);
+  tb.tbl[t] = (unsigned *)calloc(NSLOT * NE, sizeof(unsigned));
+  tb.tbl_len[t] = NSLOT * NE;
+  for (int s = 0; s < NSLOT; s++)
+    for (int e = 0; e < NE; e++)
+      tb.tbl[t][s * NE + e] = weight_word(kind, tb.position, t, s, e);
+  for (int u = 0; u < tb.nup; u++) {
+    free(tb.up_wgt[u]);
+    tb.up_wgt[u] = (unsigned *)calloc(NSLOT * NE, sizeof(unsigned));
+    for (int s = 0; s < NSLOT; s++)
+      for (int e = 0; e < NE; e++)
+        tb.up_wgt[u][s * NE + e] = weight_word(kind, u, t, s, e);
+  }
+}
+
+int tb_tbl_len(int id) { return (id >= 0 && id < NUM_TBL) ? tb.tbl_len[id] : 0; }
+
+int tb_tbl_word(int id, int idx)
+{
+  if (id < 0 || id >= NUM_TBL || idx < 0 || idx >= tb.tbl_len[id]) return 0;
+  return (int)tb.tbl[id][idx];
+}
+
+/* ----------------------------------------------------------------------------
+ * Scenario file of the accuracy test
+ * ------------------------------------------------------------------------- */
+int tb_scenario(const char *path)
+{
+  FILE *f = fopen(path, "r");
+  if (!f) {
+    printf("ERROR: cannot open %s\n", path);
+    tb.errors++;
+    return 0;
+  }
+  memset(&tb.tones, 0, sizeof(tb.tones));
+  tb.scen_nslots = 0;
+  tb.scen_steps = 0;
+  tb.scen_a_scale = 0xFF;
+  tb.scen_s_scale = 0x7;
+  /* weights of every tile start at zero */
+  for (int t = TBL_WGT_A; t <= TBL_WGT_B; t++) {
+    free(tb.tbl[t]);
+    tb.tbl[t] = (unsigned *)calloc(NSLOT * NE, sizeof(unsigned));
+    tb.tbl_len[t] = NSLOT * NE;
+  }
+  for (int u = 0; u < tb.nup; u++) {
+    free(tb.up_wgt[u]);
+    tb.up_wgt[u] = (unsigned *)calloc(NSLOT * NE, sizeof(unsigned));
+  }
+  char line[512];
+  int bad = 0;
+  while (fgets(line, sizeof(line), f)) {
+    char key[32];
+    if (line[0] == '#' || sscanf(line, "%31s", key) != 1) continue;
+    if (!strcmp(key, "scale")) {
+      unsigned a, s;
+      if (sscanf(line, "%*s %x %x", &a, &s) == 2) {
+        tb.scen_a_scale = (int)a;
+        tb.scen_s_scale = (int)s;
+      } else bad++;
+    } else if (!strcmp(key, "steps")) {
+      if (sscanf(line, "%*s %d", &tb.scen_steps) != 1) bad++;
+    } else if (!strcmp(key, "tone")) {
+      int t;
+      double fr, am;
+      if (sscanf(line, "%*s %d %lf %lf", &t, &fr, &am) == 3 && t >= 0 && t < 8) {
+        tb.tones.freq[t] = fr;
+        tb.tones.amp[t] = am;
+        if (t + 1 > tb.tones.count) tb.tones.count = t + 1;
+      } else bad++;
+    } else if (!strcmp(key, "phase")) {
+      int t, e;
+      double ph;
+      if (sscanf(line, "%*s %d %d %lf", &t, &e, &ph) == 3 && t >= 0 && t < 8 &&
+          e >= 0 && e < 112)
+        tb.tones.phase[t][e] = ph;
+      else bad++;
+    } else if (!strcmp(key, "slot")) {
+      int s, sub, bin, g;
+      if (sscanf(line, "%*s %d %d %d %d", &s, &sub, &bin, &g) == 4 &&
+          tb.scen_nslots < NSLOT) {
+        tb.scen_slot[tb.scen_nslots][0] = s;
+        tb.scen_slot[tb.scen_nslots][1] = sub;
+        tb.scen_slot[tb.scen_nslots][2] = bin;
+        tb.scen_slot[tb.scen_nslots][3] = g;
+        tb.scen_nslots++;
+      } else bad++;
+    } else if (!strcmp(key, "weight")) {
+      int s, e, wi, wq;
+      if (sscanf(line, "%*s %d %d %d %d", &s, &e, &wi, &wq) == 4 && s >= 0 &&
+          s < NSLOT && e >= 0 && e < 112) {
+        unsigned w = ((unsigned)wi & 0xFFFFu) | (((unsigned)wq & 0xFFFFu) << 16);
+        int tile = e / NE;
+        if (tile == tb.position) tb.tbl[TBL_WGT_A][s * NE + e % NE] = w;
+        else if (tile < tb.nup) tb.up_wgt[tile][s * NE + e % NE] = w;
+      } else bad++;
+    } else bad++;
+  }
+  fclose(f);
+  if (bad) {
+    printf("ERROR: %d malformed scenario records in %s\n", bad, path);
+    tb.errors++;
+  }
+  tb.stim = STIM_TONES;
+  return tb.scen_steps;
+}
+
+int tb_scen_a_scale(void) { return tb.scen_a_scale; }
+int tb_scen_s_scale(void) { return tb.scen_s_scale; }
+int tb_scen_nslots(void) { return tb.scen_nslots; }
+int tb_scen_slot(int i, int field) { return tb.scen_slot[i][field & 3]; }
+
+/* ----------------------------------------------------------------------------
+ * Setup
+ * ------------------------------------------------------------------------- */
+static int cmd_tile(void *t, unsigned w0, unsigned w1, unsigned w2, unsigned w3,
+                    unsigned w4, unsigned w5, unsigned w6, const unsigned *tw,
+                    int tl, int enabled)
+{
+  unsigned d[8] = {w0, w1, w2, w3, w4, w5, w6, 0};
+  return gdb_tile_cmd(t, d, tw, tl, enabled);
+}
+
+void tb_init(int position, int length, int seed, int stim, int amp)
+{
+  tb.seed = (unsigned)seed;
+  tb.position = position;
+  tb.length = length;
+  tb.stim = stim;
+  tb.amp = amp;
+  if (!tb.dut) tb.dut = gdb_tile_new();
+  gdb_tile_reset(tb.dut);
+  tb.nup = position;
+  for (int u = 0; u < tb.nup; u++) {
+    if (!tb.up[u]) tb.up[u] = gdb_tile_new();
+    gdb_tile_reset(tb.up[u]);
+  }
+  if (!tb.rec) tb.rec = (step_rec_t *)calloc(RING, sizeof(step_rec_t));
+  for (int r = 0; r < RING; r++) {
+    tb.rec[r].step = -1;
+    tb.up_step[r] = -1;
+  }
+  tb.acq = 0;
+}
+
+/* reset of the chip: the model of the chip returns to its reset state */
+void tb_model_reset(void)
+{
+  gdb_tile_reset(tb.dut);
+  for (int u = 0; u < tb.nup; u++) gdb_tile_reset(tb.up[u]);
+}
+
+/* upstream tiles take their chain command at hop latency hop */
+void tb_up_chain(int hop)
+{
+  for (int u = 0; u < tb.nup; u++) {
+    gdb_tile_write_reg(tb.up[u], 0x03C, (unsigned)hop);
+    int role = u == 0 ? 0 : 1;
+    int st = cmd_tile(tb.up[u], 1, (unsigned)u, (unsigned)tb.length,
+                      (unsigned)role, 0, 0, 0, NULL, 0, 0);
+    if (st != GDB_ST_OK) {
+      printf("ERROR: upstream tile %d refused its chain command (%d)\n", u, st);
+      tb.errors++;
+    }
+  }
+}
+
+/* register write on the chip model, mirrored on the upstream tiles except
+ * for the lane enables */
+void tb_model_reg(int offset, int value)
+{
+  gdb_tile_write_reg(tb.dut, offset, (unsigned)value);
+  if (offset == 0x048) return;
+  for (int u = 0; u < tb.nup; u++)
+    gdb_tile_write_reg(tb.up[u], offset, (unsigned)value);
+}
+
+/* command on the chip model; tbl_avail is the number of table words the
+ * chip can read before a bus error (-1: all); upstream tiles take the same
+ * command with their own weights when mirror is set */
+int tb_model_cmd(int w0, int w1, int w2, int w3, int w4, int w5, int w6,
+                 int tbl_id, int tbl_avail, int enabled, int mirror)
+{
+  const unsigned *tw = NULL;
+  int tl = 0;
+  unsigned op = (unsigned)w0 & 0xFF;
+  if (tbl_id >= 0 && tbl_id < NUM_TBL) {
+    tw = tb.tbl[tbl_id];
+    tl = tb.tbl_len[tbl_id];
+    if (op == 3) {
+      /* wload tables start at slot 0 of the table image */
+      int first = w2 & 0xFFF;
+      tw = tb.tbl[tbl_id] + first * NE;
+      tl = (NSLOT - first) * NE;
+    }
+    if (tbl_avail >= 0 && tbl_avail < tl) tl = tbl_avail;
+  }
+  int st = cmd_tile(tb.dut, (unsigned)w0, (unsigned)w1, (unsigned)w2,
+                    (unsigned)w3, (unsigned)w4, (unsigned)w5, (unsigned)w6, tw,
+                    tl, enabled);
+  int detail = gdb_tile_cmd_detail(tb.dut);
+  if (mirror && op != 1) {
+    for (int u = 0; u < tb.nup; u++) {
+      const unsigned *uw = tw;
+      int ul = tl;
+      if (op == 3) {
+        uw = tb.up_wgt[u] + (w2 & 0xFFF) * NE;
+        ul = (NSLOT - (w2 & 0xFFF)) * NE;
+      }
+      cmd_tile(tb.up[u], (unsigned)w0, (unsigned)w1, (unsigned)w2,
+               (unsigned)w3, (unsigned)w4, (unsigned)w5, (unsigned)w6, uw, ul,
+               enabled);
+    }
+  }
+  return st | (detail << 16);
+}
+
+long long tb_model_counter(int idx)
+{
+  return (long long)gdb_tile_counter(tb.dut, idx);
+}
+
+int tb_model_bank_valid(void) { return gdb_tile_bank_valid(tb.dut); }
+int tb_model_chain(void) { return gdb_tile_chain(tb.dut); }
+int tb_model_active_bank(void) { return gdb_tile_active_bank(tb.dut); }
+int tb_model_bin_owner(int bank, int bin) { return gdb_tile_bin_owner(tb.dut, bank, bin); }
+
+/* ----------------------------------------------------------------------------
+ * Acquisition and element ports
+ * ------------------------------------------------------------------------- */
+void tb_acq_arm(int frame0, int lane_mask)
+{
+  tb.acq++;
+  tb.frame0 = (unsigned)frame0;
+  tb.lane_mask = (unsigned)lane_mask & 0xFFFF;
+  tb.steps_done = 0;
+  for (int l = 0; l < NE; l++) {
+    tb.armed[l] = 0;
+    tb.lane_n[l] = 0;
+  }
+  gdb_tile_start(tb.dut, tb.frame0);
+  for (int u = 0; u < tb.nup; u++) gdb_tile_start(tb.up[u], tb.frame0);
+  for (int r = 0; r < RING; r++) {
+    tb.rec[r].step = -1;
+    tb.up_step[r] = -1;
+  }
+}
+
+int tb_acq_id(void) { return tb.acq; }
+
+/* lane mask of the acquisition changes (a lane is dropped by software) */
+void tb_acq_lanes(int lane_mask) { tb.lane_mask = (unsigned)lane_mask & 0xFFFF; }
+
+static void dump_elem(int e, long long n, int i, int q)
+{
+  if (tb.f_elem) fprintf(tb.f_elem, "%d %lld %d %d\n", e, n, i, q);
+}
+
+static void run_step(long long m)
+{
+  int raw[NE * 128 * 2];
+  int up_out[NBEAT * 4];
+  int have_up = 0;
+  /* upstream tiles */
+  for (int u = 0; u < tb.nup; u++) {
+    for (int e = 0; e < NE; e++)
+      for (int s = 0; s < 128; s++) {
+        int i, q;
+        elem_iq(u * NE + e, 128 * m + s, &i, &q);
+        raw[(e * 128 + s) * 2] = i;
+        raw[(e * 128 + s) * 2 + 1] = q;
+        dump_elem(u * NE + e, 128 * m + s, i, q);
+      }
+    gdb_tile_step(tb.up[u], raw);
+    gdb_tile_cascade(tb.up[u], have_up ? up_out : NULL, up_out);
+    have_up = 1;
+    if (u == tb.nup - 1) {
+      int r = (int)(m % RING);
+      memcpy(tb.up_beats[r], up_out, sizeof(up_out));
+      gdb_tile_local(tb.up[u], NULL, tb.up_tags[r]);
+      tb.up_step[r] = m;
+    }
+  }
+  /* chip */
+  for (int e = 0; e < NE; e++)
+    for (int s = 0; s < 128; s++) {
+      long long n = 128 * m + s;
+      int i = 0, q = 0;
+      if ((tb.lane_mask >> e) & 1) {
+        i = tb.lane_iq[e][n % LANE_BUF][0];
+        q = tb.lane_iq[e][n % LANE_BUF][1];
+      }
+      raw[(e * 128 + s) * 2] = i;
+      raw[(e * 128 + s) * 2 + 1] = q;
+      dump_elem(tb.position * NE + e, n, (tb.lane_mask >> e) & 1 ? sext(i, 14) : 0,
+                (tb.lane_mask >> e) & 1 ? sext(q, 14) : 0);
+    }
+  gdb_tile_step(tb.dut, raw);
+  step_rec_t *rec = &tb.rec[m % RING];
+  if (rec->step >= 0 && (rec->casc_seen < NBEAT || rec->feed_seen < 1024)) {
+    /* the slot is reused; whatever was not seen is accounted at the end */
+  }
+  rec->step = m;
+  rec->acq = tb.acq;
+  rec->frame = gdb_tile_frame(tb.dut);
+  gdb_tile_local(tb.dut, NULL, rec->tags);
+  gdb_tile_cascade(tb.dut, have_up ? up_out : NULL, rec->casc);
+  int unknown[2048];
+  gdb_tile_feeder(tb.dut, rec->feed, unknown);
+  rec->feed_defined = gdb_tile_feeder_defined(tb.dut);
+  for (int i = 0; i < 2048; i++) tb.feed_power += (double)rec->feed[i] * rec->feed[i];
+  for (int i = 0; i < NBEAT * 4; i++) tb.casc_power += (double)rec->casc[i] * rec->casc[i];
+  tb.feed_count += 2048;
+  tb.casc_count += NBEAT * 4;
+  rec->casc_seen = 0;
+  rec->feed_seen = 0;
+  rec->casc_next = 0;
+  rec->feed_next = 0;
+}
+
+/* sample accepted on lane l; returns the absolute step completed by it, or
+ * -1. tuser is the frame strobe. */
+long long tb_accept(int lane, int tdata, int tuser)
+{
+  if (lane < 0 || lane >= NE) return -1;
+  if (!tb.armed[lane]) {
+    if (!tuser) return -1;
+    tb.armed[lane] = 1;
+    tb.lane_n[lane] = 0;
+  }
+  long long n = tb.lane_n[lane]++;
+  tb.lane_iq[lane][n % LANE_BUF][0] = tdata & 0x3FFF;
+  tb.lane_iq[lane][n % LANE_BUF][1] = (tdata >> 16) & 0x3FFF;
+  if (tuser && n != 0 && (n % FRAME_LEN) != 0) {
+    error_msg("lane %d strobe at sample %lld of the acquisition", lane, n);
+  }
+  /* a step is complete when every enabled lane holds its sample 127 */
+  long long m = tb.steps_done;
+  long long need = 128 * (m + 1);
+  for (int l = 0; l < NE; l++)
+    if (((tb.lane_mask >> l) & 1) && (!tb.armed[l] || tb.lane_n[l] < need))
+      return -1;
+  if (tb.lane_mask == 0) return -1;
+  run_step(m);
+  tb.steps_done++;
+  return m;
+}
+
+long long tb_steps_done(void) { return tb.steps_done; }
+
+/* ----------------------------------------------------------------------------
+ * Upstream beats for the cascade input
+ * ------------------------------------------------------------------------- */
+int tb_up_ready(long long m)
+{
+  return m >= 0 && tb.up_step[m % RING] == m;
+}
+
+void tb_up_beat(long long m, int beat, int *i0, int *q0, int *i1, int *q1,
+                int *tag_lo, int *tag_hi)
+{
+  int r = (int)(m % RING);
+  const int *b = &tb.up_beats[r][beat * 4];
+  *i0 = b[0];
+  *q0 = b[1];
+  *i1 = b[2];
+  *q1 = b[3];
+  *tag_lo = tb.up_tags[r][beat * 2];
+  *tag_hi = tb.up_tags[r][beat * 2 + 1];
+}
+
+/* ----------------------------------------------------------------------------
+ * Scoreboards
+ * ------------------------------------------------------------------------- */
+static step_rec_t *find_step(unsigned frame, unsigned step, unsigned frame_mask)
+{
+  step_rec_t *best = NULL;
+  for (int r = 0; r < RING; r++) {
+    step_rec_t *s = &tb.rec[r];
+    if (s->step < 0 || s->acq != tb.acq) continue;
+    if (((s->frame & frame_mask) == (frame & frame_mask)) &&
+        ((unsigned)(s->step & 255) == step)) {
+      if (!best || s->step > best->step) best = s;
+    }
+  }
+  return best;
+}
+
+/* one cascade output beat; returns the number of new errors */
+int tb_casc_check(int i0, int q0, int i1, int q1, int tag_lo, int tag_hi,
+                  int last, long long cycle)
+{
+  long long before = tb.errors;
+  unsigned frame = (unsigned)tag_lo & 0xFFFF;
+  unsigned step = ((unsigned)tag_lo >> 16) & 0xFF;
+  int beat = (int)((((unsigned)tag_lo >> 24) & 0xFF) | (((unsigned)tag_hi & 7) << 8));
+  step_rec_t *s = find_step(frame, step, 0xFFFF);
+  tb.casc_beats++;
+  if (!s) {
+    error_msg("cascade beat of frame %u step %u beat %d matches no modelled step",
+              frame, step, beat);
+    return (int)(tb.errors - before);
+  }
+  if (beat == 0) tb.casc_first_cycle[s->step % RING] = cycle;
+  if (beat != s->casc_next)
+    error_msg("cascade step %lld: beat %d where %d was due", s->step, beat,
+              s->casc_next);
+  int b = beat < NBEAT ? beat : NBEAT - 1;
+  const int *e = &s->casc[b * 4];
+  int got[4] = {sext((unsigned)i0, 24), sext((unsigned)q0, 24),
+                sext((unsigned)i1, 24), sext((unsigned)q1, 24)};
+  if (got[0] != e[0] || got[1] != e[1] || got[2] != e[2] || got[3] != e[3])
+    error_msg("cascade step %lld beat %d: data (%d,%d,%d,%d) expected (%d,%d,%d,%d)",
+              s->step, beat, got[0], got[1], got[2], got[3], e[0], e[1], e[2], e[3]);
+  if ((unsigned)tag_lo != (unsigned)s->tags[b * 2] ||
+      ((unsigned)tag_hi & 0x7F) != ((unsigned)s->tags[b * 2 + 1] & 0x7F))
+    error_msg("cascade step %lld beat %d: tag %02x_%08x expected %02x_%08x",
+              s->step, beat, (unsigned)tag_hi & 0x7F, (unsigned)tag_lo,
+              (unsigned)s->tags[b * 2 + 1] & 0x7F, (unsigned)s->tags[b * 2]);
+  if (last != (beat == NBEAT - 1))
+    error_msg("cascade step %lld beat %d: TLAST %d", s->step, beat, last);
+  s->casc_next = beat + 1;
+  s->casc_seen++;
+  if (s->casc_seen == NBEAT) tb.casc_steps++;
+  return (int)(tb.errors - before);
+}
+
+long long tb_casc_first_cycle(long long m) { return tb.casc_first_cycle[m % RING]; }
+
+/* one feeder sample */
+int tb_feed_check(int tdata, int tuser, int last)
+{
+  long long before = tb.errors;
+  unsigned step = (unsigned)tuser & 0xFF;
+  unsigned frame = ((unsigned)tuser >> 8) & 0xFF;
+  step_rec_t *s = find_step(frame, step, 0xFF);
+  tb.feed_samples++;
+  if (!s) {
+    error_msg("feeder sample of frame %u step %u matches no modelled step", frame,
+              step);
+    return (int)(tb.errors - before);
+  }
+  int n = s->feed_next;
+  int gi = sext((unsigned)tdata & 0xFFFF, 16), gq = sext((unsigned)tdata >> 16, 16);
+  if (n < 1024 && s->feed_defined) {
+    if (gi != s->feed[2 * n] || gq != s->feed[2 * n + 1])
+      error_msg("feeder step %lld sample %d: (%d,%d) expected (%d,%d)", s->step, n,
+                gi, gq, s->feed[2 * n], s->feed[2 * n + 1]);
+  }
+  if (n >= 1024)
+    error_msg("feeder step %lld: sample %d past the end of the step", s->step, n);
+  if (last != (n == 1023))
+    error_msg("feeder step %lld sample %d: TLAST %d", s->step, n, last);
+  if (tb.f_feed) fprintf(tb.f_feed, "%lld %d %d %d\n", s->step, n, gi, gq);
+  s->feed_next = n + 1;
+  s->feed_seen++;
+  if (s->feed_seen == 1024) {
+    if (s->feed_defined) tb.feed_steps++;
+    else tb.feed_skipped++;
+  }
+  return (int)(tb.errors - before);
+}
+
+/* a check by the testbench itself */
+void tb_error(void) { tb.errors++; }
+
+long long tb_errors(void) { return tb.errors; }
+
+/* RMS of the expected feeder and cascade values, I and Q together */
+double tb_feed_rms(void) { return tb.feed_count ? sqrt(tb.feed_power / tb.feed_count) : 0; }
+double tb_casc_rms(void) { return tb.casc_count ? sqrt(tb.casc_power / tb.casc_count) : 0; }
+long long tb_casc_steps(void) { return tb.casc_steps; }
+long long tb_feed_steps(void) { return tb.feed_steps; }
+long long tb_feed_skipped(void) { return tb.feed_skipped; }
+long long tb_casc_beats(void) { return tb.casc_beats; }
+long long tb_feed_samples(void) { return tb.feed_samples; }
+
+/* ----------------------------------------------------------------------------
+ * Dumps
+ * ------------------------------------------------------------------------- */
+void tb_dump_open(const char *dir)
+{
+  char path[1024];
+  snprintf(path, sizeof(path), "%s/elements.txt", dir);
+  tb.f_elem = fopen(path, "w");
+  snprintf(path, sizeof(path), "%s/feeder.txt", dir);
+  tb.f_feed = fopen(path, "w");
+  if (!tb.f_elem || !tb.f_feed) {
+    printf("ERROR: cannot write the dumps in %s\n", dir);
+    tb.errors++;
+  }
+}
+
+void tb_dump_close(void)
+{
+  if (tb.f_elem) fclose(tb.f_elem);
+  if (tb.f_feed) fclose(tb.f_feed);
+  tb.f_elem = NULL;
+  tb.f_feed = NULL;
+}
+
+#ifdef __cplusplus
+}
+#endif

@@ -1,0 +1,68 @@
+# -----------------------------------------------------------------------------
+# dv/tb/top.mk : top-level testbench of gdb_top
+# -----------------------------------------------------------------------------
+# Every test drives the chip through its control port and memory port, checks
+# each cascade beat and feeder sample against the C model and the counters at
+# the end. Steps are of 1,280 cycles.
+#   single    tail of one, 2,304 slots mapped, 52 steps
+#   mid       position 3 of 7 with three upstream tiles, 384 slots, upstream
+#             skew up to 32 beats both ways, cascade TREADY low 1 in 64, 30 steps
+#   accuracy  tail of 7, dv/tests/cases/accuracy_scenario.txt, then accuracy.py
+#   jitter    tail of 2, lane jitter 0..6 and skew 0..9 cycles, feeder TREADY
+#             4 in 5, upstream skew alternating +64 and -64 beats, 30 steps
+#   onesub    bank 0 all 2,304 slots on sub-channel 255 (50 steps), commit,
+#             bank 1 on sub-channel 0 (30 steps), bins 0, 1 and 2,047 in both
+#   clip      full-scale input, worst-case weights, saturation counters, 28 steps
+#   reset     reset 9 steps into a run, a write in the first cycle after the
+#             release, full setup again, 30 steps
+#   commit    bank 0 for 26 steps, commit, bank 1 for 26 steps, then a wload
+#             ending in SLVERR with a commit behind it (BANK_INVALID)
+#   lanes     four lanes for 26 steps, then lane 6 stops, is disabled and the
+#             tile realigns at the next strobe, 26 steps
+#   mapecc    double-bit map error for 8 steps, re-map to the same and to a
+#             free bin, 28 steps
+# +skew_mode=N, +casc_ready=N and +feed_ready=N in the run flags override the
+# upstream skew pattern (3: -32, 4: +32, 5: +64, 6: -64 beats) and the TREADY
+# patterns (0 always ready, 1 low 1 in 64, 2 high 4 in 5).
+
+TOP_BLD    := $(BUILD)/top
+TOP_TB     := $(GDB_ROOT)/dv/tb
+TOP_RTL_F  ?= $(GDB_ROOT)/rtl/gdb_top.f
+TOP_BIN    := $(TOP_BLD)/Vgdb_tb_top
+TOP_CASES  := $(GDB_ROOT)/dv/tests/cases
+TOP_SV     := $(TOP_TB)/gdb_tb_sva.sv $(TOP_TB)/gdb_tb_bind.sv \
+              $(TOP_TB)/common/gdb_axi_mem.sv $(TOP_TB)/common/gdb_axil_drv.sv \
+              $(TOP_TB)/gdb_tb_top.sv
+TOP_C      := $(TOP_TB)/gdb_tb_dpi.c \
+              $(filter-out %/test_model.c,$(wildcard $(GDB_ROOT)/dv/model/*.c))
+TOP_NAMES  := single mid accuracy jitter onesub clip reset commit lanes mapecc
+
+# rebuild when any RTL file changes
+TOP_RTL    := $(wildcard $(GDB_ROOT)/rtl/*.sv $(GDB_ROOT)/rtl/*/*.sv $(GDB_ROOT)/rtl/*/*.svh)
+
+$(TOP_BIN): $(TOP_SV) $(TOP_C) $(TOP_TB)/gdb_tb_dpi.svh $(TOP_RTL_F) $(TOP_RTL) \
+            $(wildcard $(GDB_ROOT)/dv/model/*.h)
+	@mkdir -p $(TOP_BLD)
+	$(VERILATOR) $(VSIM_FLAGS) $(TOP_BLD) --top-module gdb_tb_top -o Vgdb_tb_top \
+	  -I$(TOP_TB) -I$(GDB_ROOT)/rtl/common -f $(TOP_RTL_F) $(TOP_SV) $(TOP_C) \
+	  -CFLAGS "-I$(GDB_ROOT)/dv/model -D_DEFAULT_SOURCE" -LDFLAGS -lm
+
+define TOP_TEST_RULE
+.PHONY: test-top-$(1)
+test-top-$(1): $(TOP_BIN)
+	@mkdir -p $(TOP_BLD)/$(1)
+	cd $(TOP_BLD)/$(1) && $(TOP_BIN) +test=$(1) +outdir=$(TOP_BLD)/$(1) \
+	  +cases=$(TOP_CASES) +verilator+error+limit+100 $(VRUN_FLAGS)
+endef
+
+$(foreach t,$(filter-out accuracy,$(TOP_NAMES)),$(eval $(call TOP_TEST_RULE,$(t))))
+
+.PHONY: test-top-accuracy
+test-top-accuracy: $(TOP_BIN) $(PY_STAMP)
+	@mkdir -p $(TOP_BLD)/accuracy
+	cd $(TOP_BLD)/accuracy && $(TOP_BIN) +test=accuracy +outdir=$(TOP_BLD)/accuracy \
+	  +cases=$(TOP_CASES) +verilator+error+limit+100 $(VRUN_FLAGS); \
+	  status=$$?; $(PYTHON) $(GDB_ROOT)/dv/py/accuracy.py $(TOP_BLD)/accuracy || status=1; \
+	  exit $$status
+
+TOP_TESTS += $(addprefix test-top-,$(TOP_NAMES))
