@@ -24,6 +24,7 @@ all: lint test elab
 
 -include dv/unit/*/unit.mk
 -include dv/tb/top.mk
+-include syn/synth.mk
 
 # -----------------------------------------------------------------------------
 # Python environment for the models (rule in dv/unit/py/unit.mk)

@@ -1,0 +1,47 @@
+# -----------------------------------------------------------------------------
+# sta.tcl : slow-corner setup timing of a synthesized top
+# -----------------------------------------------------------------------------
+
+set root   $::env(GDB_ROOT)
+set top    $::env(SYNTH_TOP)
+set out    $::env(SYNTH_OUT)
+set libdir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+
+# Output-pin timing groups in the ASAP7 SIMPLE library are harmless
+suppress_msg 1212
+
+# Cell libraries first, so their ps unit applies to the constraints
+foreach group {AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz
+               OA_RVT_SS_nldm_211120.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz
+               SEQ_RVT_SS_nldm_220123.lib} {
+  read_liberty $libdir/asap7sc7p5t_$group
+}
+foreach lib [glob $libdir/fakeram*.lib $libdir/fakeregfile*.lib] {
+  read_liberty $lib
+}
+
+read_verilog $out/$top.v
+link_design $top
+read_sdc $root/syn/gdb_top.sdc
+
+# Recovery and removal on the unbuffered reset tree are checked after layout
+set sta_recovery_removal_checks_enabled 0
+
+# -----------------------------------------------------------------------------
+# Reports
+# -----------------------------------------------------------------------------
+check_setup -verbose -no_clock -unconstrained_endpoints -loops
+
+report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
+  -fields {fanout cap slew} -digits 0
+report_checks -path_delay max -group_path_count 200 -endpoint_path_count 1 \
+  -format end -digits 0
+report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
+  -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+  -format end -digits 0
+report_tns -digits 0
+report_wns -digits 0
+
+set leaf_cells [get_cells -hierarchical -filter is_hierarchical==0 *]
+puts [format "summary %s cells %d wns %.0f ps tns %.0f ps" $top [llength $leaf_cells] \
+  [worst_slack -max] [total_negative_slack -max]]
