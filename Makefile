@@ -25,6 +25,7 @@ all: lint test elab
 -include dv/unit/*/unit.mk
 -include dv/tb/top.mk
 -include syn/synth.mk
+-include formal/formal.mk
 
 # -----------------------------------------------------------------------------
 # Python environment for the models (rule in dv/unit/py/unit.mk)

@@ -225,7 +225,9 @@ every beat.
    * - Local beat alone
      - A local beat leaves alone, degraded, when the upstream has passed it or
        is discarding its step. Otherwise it waits until the local FIFO holds
-       79 beats, then leaves alone, degraded, and counts as local_alone.
+       79 beats, or for 79 cycles in which the output could advance, then
+       leaves alone, degraded, and counts as local_alone. The wait limit
+       lets the last beats of a stream leave when no upstream beat follows.
    * - Degraded flag
      - Set on a local-only or filler beat (never on the head) and copied from
        the upstream beat of a pair. The tail counts every output step that

@@ -177,6 +177,8 @@ module gdb_csc
   logic loc_match, loc_first;
   logic up_same, up_old, up_new, up_far;
   logic loc_full, discard_here, lost_here;
+  logic [CountW-1:0] wait_d, wait_q;
+  logic wait_over;
   logic fire, send_pair, send_alone, send_filler, discard_loc;
   logic count_alone, count_bank_err, count_degraded;
   gdb_beat_t beat;
@@ -194,7 +196,9 @@ module gdb_csc
   assign up_old = up_valid && key_diff[KeyW-1];
   assign up_new = up_valid && !up_same && !up_old;
   assign up_far = up_new && (key_diff >= KeyW'(FarSteps << BeatW));
-  assign loc_full = loc_count >= CountW'(CscFifoDepth - 1);
+  // A head beat leaves alone once the FIFO is nearly full or it has waited as
+  // long as a full FIFO would take, so the last beats of a stream never stay
+  assign loc_full = loc_count >= CountW'(CscFifoDepth - 1) || wait_over;
   assign discard_here = (up_discard.valid && up_discard.frame == loc.tag.frame &&
                          up_discard.step == loc.tag.step) ||
                         (up_discard_alt.valid && up_discard_alt.frame == loc.tag.frame &&
@@ -234,6 +238,26 @@ module gdb_csc
   end
 
   assign fire    = send_pair || send_alone || send_filler;
+
+  // Head wait, counted only while the output advances
+  assign wait_over = wait_q >= CountW'(CscFifoDepth - 1);
+
+  always_comb begin
+    wait_d = wait_q;
+    if (!enable || !loc_valid || loc_pop) begin
+      wait_d = '0;
+    end else if (pair_adv && !wait_over) begin
+      wait_d = wait_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else begin
+      wait_q <= wait_d;
+    end
+  end
   assign loc_pop = send_pair || send_alone || discard_loc;
 
   // Outgoing beat and its tag
