@@ -26,6 +26,7 @@ all: lint test elab
 -include dv/tb/top.mk
 -include syn/synth.mk
 -include formal/formal.mk
+-include dv/mutants/mutants.mk
 
 # -----------------------------------------------------------------------------
 # Python environment for the models (rule in dv/unit/py/unit.mk)

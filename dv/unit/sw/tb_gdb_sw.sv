@@ -386,7 +386,10 @@ module tb_gdb_sw;
     write_table(0);
     write_table(1);
     cfg.enable = 1'b1;
-    repeat (10) @(negedge clk);
+
+    // Two idle steps with no step open must give no output
+    $display("case: idle after enable");
+    repeat (2 * StepCycles + 64) @(negedge clk);
 
     // Full steps across a frame boundary, both banks, both parities
     $display("case: full steps");
@@ -396,6 +399,11 @@ module tb_gdb_sw;
     drive_step(frame, 255, 0, 1'b1, keep, 8, 1'b1);
     frame++;
     for (int s = 0; s < 4; s++) drive_step(frame, s, s / 2, 1'b0, keep, 10, 1'b1);
+
+    // Two idle steps after a step closed by its last beat
+    $display("case: idle after a closed step");
+    wait_drain();
+    repeat (2 * StepCycles + 64) @(negedge clk);
 
     // Back-to-back steps with no idle cycles
     $display("case: back-to-back steps");

@@ -1,0 +1,18 @@
+# -----------------------------------------------------------------------------
+# mutants.mk : mutation testing on copies of the tree
+# -----------------------------------------------------------------------------
+
+# Tests whose mutant rows run. A unit joins once its own tests pass.
+MUTANT_TESTS ?= test-ingress test-pfb_a test-fft_a test-ctrn test-bfm test-csc test-sw \
+                test-fft_s test-pfb_s test-cmd
+MUTANT_JOBS  ?= 4
+
+.PHONY: mutants mutants-draw
+
+mutants:
+	BUILD=$(BUILD) TESTS="$(MUTANT_TESTS)" JOBS=$(MUTANT_JOBS) \
+	  $(GDB_ROOT)/dv/mutants/run_mutants.sh
+
+# Keeps every row and only adds new ones
+mutants-draw:
+	python3 $(GDB_ROOT)/dv/mutants/draw_mutants.py

@@ -50,6 +50,64 @@ or multiply driven net. `bash .ci/run` does all of it from a clean clone.
 
 ## Features
 
+The features below are built at full size and checked at the top level
+against the C reference model, bit for bit.
+
+- Sixteen element lanes with per-lane FIFOs, frame-strobe alignment, a lane
+  enable mask, per-element complex gain and delay, clip and saturation counts.
+- Analysis bank of K = 256, M = 128 and 12 taps per branch, four groups in
+  lockstep, four radix-2^2 SDF FFTs with the circular-shift correction.
+- Ping-pong corner turn with two read copies, two beamformer pipes over 2,304
+  slots, double-banked weights and maps with SECDED.
+- Cascade adder with 80-beat skew FIFOs, tag, beat and bank checks, degraded
+  beats and swap announcement latching.
+- Channel switch onto 2,048 feeder bins with gain and parity sign, 2,048-point
+  inverse FFT at two samples per cycle, synthesis commutator with 24 products
+  per sample and a 512-entry feeder FIFO.
+- Command ring with chain, pfb load, wload, map and commit (while disabled),
+  every refusal code, bus-error recovery, bank validity after a failed load,
+  and feeder-bin ownership kept in a SECDED-protected slot shadow.
+- Reset-time sweep of the weight and map banks, 44 saturating counters, ECC
+  fault injection for test.
+
 ## Measured results
 
+Every figure below was measured by the make target named beside it. The
+targets are those of the requirements.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Tail output error against the double-precision model, seven tiles, 112 elements, tones at -12 dBFS | at most -60 dB | -78.5 dB | `make test` (test-top-accuracy) |
+| Flatness of a 1 MHz channel over 0.906 MHz, double-precision model | 0.5 dB p-p | 0.001 dB p-p | `make test` (test-py) |
+| Flatness of a 4 MHz channel over 3.906 MHz, double-precision model | 0.5 dB p-p | 0.001 dB p-p | `make test` (test-py) |
+| Isolation of sub-channel k in k +- 2 and beyond, double-precision model | at least 55 dB | 92.1 dB | `make test` (test-py) |
+| Flatness and isolation, shorter sweep of the C model | as above | 0.002 dB p-p, 83.4 dB | `make test` (test-py) |
+| Full-bank wload of 2,304 slots at 200 cycles of memory latency | within one frame (327,680 cycles) | 37,278 cycles | `make test` (test-cmd) |
+| Worst setup slack per unit at 3.125 ns, slow corner, before placement | 0 ps or more | +798 ps (gdb_csc) to +1,743 ps | `make synth-<unit>` (not in CI) |
+| Hitless commit over 64 frames at full load | sample-exact | not measured | not built |
+
 ## Known issues
+
+Each line names a feature not yet built, a missed target, or a weakness found
+by tests or review.
+
+| Item | Kind | Detail |
+|---|---|---|
+| Commit scheduler for the enabled datapath | not built | A commit while the datapath is enabled is refused with UNSUPPORTED. The head never sets the swap flag, so the late, cancelled and missed commit counters stay zero. The rules are fixed in the datasheet, section 5.3. |
+| Hitless commit over 64 frames | target not measured | Needs the commit scheduler. |
+| gdb_mon and the mon command | not built | mon is refused with UNSUPPORTED. |
+| stats command | not built | stats is refused with UNSUPPORTED. Every counter is readable over AXI4-Lite. |
+| SECDED scrubber | not built | Weight, map and slot shadow words are corrected on read only, so a single-bit error is counted again at every read. |
+| coverage target | not built | Line, branch and cover-point figures are not measured. |
+| make pnr | not built | No layout has been run. Timing comes from synthesis before placement (make synth-<unit>). |
+| Map word with a double-bit error | limitation | The slot writes nothing for the step, so its feeder bin holds an undefined value until the map is rewritten (datasheet 7.1). |
+| Command throughput | weakness | Descriptors run one at a time without prefetch. A map takes about 415 cycles at 200 cycles of memory latency, so remapping all 2,304 slots takes about three frames. |
+| Element FIFO overflow count | weakness | Overflows on several lanes in one cycle count once. Lane skew must stay within 15 samples of the 16-entry FIFOs. |
+| Lane enabled in mid-run | weakness | The lane joins alignment only at the next realignment. |
+| Element TREADY | weakness | elem_tready_o follows the synchronized reset directly, not through a register of the ingress. |
+| Combinational port paths in gdb_cmd | weakness | m_axi_rid_i reaches m_axi_rready_o and s_axil_rready_i reaches s_axil_arready_o without a register. Both meet timing before placement. |
+| Cascade stalls | weakness | Downstream TREADY stalls use the same FIFO room as the skew, so stalls and skew together must stay within about 64 cycles per step. |
+| Feeder disable | weakness | Clearing the enable flushes the feeder FIFO, and TVALID falls without a transfer. |
+| Weight error log | weakness | WGT_ERR_LOG and MAP_ERR_LOG keep the first error of a cycle only. Counters count every error. |
+| Memory macro use | weakness | The ingress delay RAMs use 28 of 64 bits of their register-file macros, and the 12 analysis coefficient RAMs take one macro each. |
+| Testbench lint | weakness | The top-level testbench is formatted with Verible but not linted with Verilator -Wall or slang. |
