@@ -4,7 +4,10 @@
 
 SBY           ?= sby
 FORMAL_BUILD  := $(BUILD)/formal
-FORMAL_SBY    := $(sort $(wildcard $(GDB_ROOT)/formal/*.sby))
+# FORMAL_EXCLUDE names .sby files to leave out of a run
+FORMAL_EXCLUDE ?=
+FORMAL_SBY    := $(filter-out $(addprefix $(GDB_ROOT)/formal/,$(FORMAL_EXCLUDE)), \
+                   $(sort $(wildcard $(GDB_ROOT)/formal/*.sby)))
 FORMAL_SVA    := fifo secded ctrn sw csc
 
 # Checks that fail on the current RTL, each with a case for the designer.

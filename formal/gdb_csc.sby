@@ -6,28 +6,16 @@
 # take any value in any cycle. The proof covers every head beat and every
 # upstream behaviour, so it holds for the real FIFOs.
 
-# The progress task keeps the real local FIFO and holds the upstream silent,
-# and its depth bounds the search.
-
-[tasks]
-integrity
-progress
-
 [options]
-integrity: mode prove
-progress: mode bmc
-progress: depth 96
-integrity: timeout 1200
-progress: timeout 1800
+mode prove
+timeout 1200
 
 [engines]
-integrity: abc pdr
-progress: smtbmc bitwuzla
+abc pdr
 
 [script]
-integrity: read_slang -D FORMAL --ignore-initial --top gdb_csc_formal -f csc.f
-progress: read_slang -D FORMAL --ignore-initial --top gdb_csc_formal -G WaitBound=88 -f csc.f
-integrity: cutpoint w:u_dut.loc_valid w:u_dut.loc w:u_dut.loc_ready w:u_dut.loc_count
+read_slang -D FORMAL --ignore-initial --top gdb_csc_formal -f csc.f
+cutpoint w:u_dut.loc_valid w:u_dut.loc w:u_dut.loc_ready w:u_dut.loc_count
 cutpoint w:u_dut.up_valid w:u_dut.up w:u_dut.up_discard w:u_dut.up_discard_alt
 prep -top gdb_csc_formal
 

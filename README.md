@@ -39,14 +39,21 @@ register header is `sw/include/gdb_regs.h`.
 The test command is
 
 ```
-make venv && make lint test elab
+make venv && make lint test elab && make -j2 formal formal-sva mutants FORMAL_EXCLUDE=gdb_csc_progress.sby
 ```
 
 `make venv` puts NumPy and SciPy into `build/venv`. `make lint` runs Verilator
 `-Wall` and slang on the shipped build, `make test` runs every unit and
 top-level test and prints the measured figures, and `make elab` reads the
 design into Yosys and fails on a latch, a combinational loop, or an undriven
-or multiply driven net. `bash .ci/run` does all of it from a clean clone.
+or multiply driven net. `make formal` runs the SymbiYosys proofs in `formal/`
+and `make formal-sva` their concurrent-assertion twins in Verilator, and
+`make mutants` runs the 30 rows of `dv/mutants/mutants.tsv` (deliberate test
+bugs applied to copies of the tree) against their tests. CI leaves out the
+bounded cascade progress check (`formal/gdb_csc_progress.sby`), which runs for
+about half an hour. `bash .ci/run` does all of the rest from a clean clone.
+`make synth` and `make synth-<unit>` synthesize and time the design on ASAP7
+outside CI.
 
 ## Features
 
