@@ -2,6 +2,8 @@
 // gdb_cmd_shadow.sv : slot shadow RAMs and bin ownership bitmaps
 // -----------------------------------------------------------------------------
 
+`include "gdb_assert.svh"
+
 module gdb_cmd_shadow
   import gdb_pkg::*;
 #(
@@ -76,5 +78,8 @@ module gdb_cmd_shadow
   end
 
   assign owned_o = owner_q[own_bank_i][own_bin_i];
+
+  `GDB_ASSERT(SetOrClear, !(own_set_i && own_clear_i), clk_i, rst_ni)
+  `GDB_ASSERT(NoAccessInSweep, clear_i |-> !req_i, clk_i, rst_ni)
 
 endmodule

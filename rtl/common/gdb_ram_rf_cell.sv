@@ -2,6 +2,8 @@
 // gdb_ram_rf_cell.sv : one ASAP7 two-port fakeregfile macro
 // -----------------------------------------------------------------------------
 
+`include "gdb_assert.svh"
+
 module gdb_ram_rf_cell #(
     parameter  int unsigned Macro  = 0,
     localparam int unsigned DepthM = gdb_ram_pkg::rf_depth(Macro),
@@ -10,10 +12,10 @@ module gdb_ram_rf_cell #(
 ) (
     input  logic              clk_i,
     input  logic              we_i,
-    input  logic [AddrW-1:0]  waddr_i,
+    input  logic [ AddrW-1:0] waddr_i,
     input  logic [WidthM-1:0] wdata_i,
     input  logic              re_i,
-    input  logic [AddrW-1:0]  raddr_i,
+    input  logic [ AddrW-1:0] raddr_i,
     output logic [WidthM-1:0] rdata_o
 );
 
@@ -47,7 +49,8 @@ module gdb_ram_rf_cell #(
           .wmask_in (FullMask)
       );
     end
-    default: begin : g_32x46
+    default:
+    begin : g_32x46
       fakeregfile_32x46 u_macro (
           .rclk     (clk_i),
           .wclk     (clk_i),
@@ -61,5 +64,7 @@ module gdb_ram_rf_cell #(
       );
     end
   endcase
+
+  `GDB_ASSERT_INIT(MacroKnown, Macro < gdb_ram_pkg::NumRfMacros)
 
 endmodule

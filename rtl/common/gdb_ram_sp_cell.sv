@@ -2,6 +2,8 @@
 // gdb_ram_sp_cell.sv : one ASAP7 single-port fakeram macro
 // -----------------------------------------------------------------------------
 
+`include "gdb_assert.svh"
+
 module gdb_ram_sp_cell #(
     parameter  int unsigned Macro  = 0,
     localparam int unsigned DepthM = gdb_ram_pkg::sp_depth(Macro),
@@ -11,7 +13,7 @@ module gdb_ram_sp_cell #(
     input  logic              clk_i,
     input  logic              ce_i,
     input  logic              we_i,
-    input  logic [AddrW-1:0]  addr_i,
+    input  logic [ AddrW-1:0] addr_i,
     input  logic [WidthM-1:0] wdata_i,
     output logic [WidthM-1:0] rdata_o
 );
@@ -117,7 +119,8 @@ module gdb_ram_sp_cell #(
           .rd_out(rdata_o)
       );
     end
-    default: begin : g_64x21
+    default:
+    begin : g_64x21
       fakeram7_64x21 u_macro (
           .clk   (clk_i),
           .ce_in (ce_i),
@@ -128,5 +131,7 @@ module gdb_ram_sp_cell #(
       );
     end
   endcase
+
+  `GDB_ASSERT_INIT(MacroKnown, Macro < gdb_ram_pkg::NumSpMacros)
 
 endmodule

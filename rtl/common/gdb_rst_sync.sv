@@ -2,6 +2,8 @@
 // gdb_rst_sync.sv : reset deassertion synchronizer
 // -----------------------------------------------------------------------------
 
+`include "gdb_assert.svh"
+
 module gdb_rst_sync #(
     parameter int unsigned Stages = 2
 ) (
@@ -21,5 +23,7 @@ module gdb_rst_sync #(
   end
 
   assign rst_no = sync_q[Stages-1];
+
+  `GDB_ASSERT_INIT(TwoStagesOrMore, Stages >= 2)
 
 endmodule

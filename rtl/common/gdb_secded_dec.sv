@@ -2,8 +2,10 @@
 // gdb_secded_dec.sv : Hsiao SECDED decoder
 // -----------------------------------------------------------------------------
 
+`include "gdb_assert.svh"
+
 module gdb_secded_dec #(
-    parameter int unsigned DataW = 32,
+    parameter  int unsigned DataW = 32,
     localparam int unsigned CodeW = DataW + gdb_secded_pkg::ChkW
 ) (
     input  logic [CodeW-1:0] code_i,
@@ -14,7 +16,7 @@ module gdb_secded_dec #(
 
   import gdb_secded_pkg::*;
 
-  logic [ChkW-1:0]  syndrome;
+  logic [ ChkW-1:0] syndrome;
   logic [DataW-1:0] flip;
 
   always_comb begin
@@ -35,5 +37,7 @@ module gdb_secded_dec #(
   assign data_o = code_i[DataW-1:0] ^ flip;
   assign sec_o  = (|flip) || ($countones(syndrome) == 1);
   assign ded_o  = (syndrome != '0) && !sec_o;
+
+  `GDB_ASSERT_INIT(DataFitsColumns, DataW <= NumColumns)
 
 endmodule

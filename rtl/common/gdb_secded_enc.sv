@@ -2,8 +2,10 @@
 // gdb_secded_enc.sv : Hsiao SECDED encoder
 // -----------------------------------------------------------------------------
 
+`include "gdb_assert.svh"
+
 module gdb_secded_enc #(
-    parameter int unsigned DataW = 32,
+    parameter  int unsigned DataW = 32,
     localparam int unsigned CodeW = DataW + gdb_secded_pkg::ChkW
 ) (
     input  logic [DataW-1:0] data_i,
@@ -24,5 +26,7 @@ module gdb_secded_enc #(
   end
 
   assign code_o = {check, data_i};
+
+  `GDB_ASSERT_INIT(DataFitsColumns, DataW <= NumColumns)
 
 endmodule

@@ -92,6 +92,8 @@ targets are those of the requirements.
 | Full-bank wload of 2,304 slots at 200 cycles of memory latency | within one frame (327,680 cycles) | 37,278 cycles | `make test` (test-cmd) |
 | Worst setup slack per unit at 3.125 ns, slow corner, before placement | 0 ps or more | +798 ps (gdb_csc) to +1,743 ps | `make synth-<unit>` (not in CI) |
 | Hitless commit over 64 frames at full load | sample-exact | not measured | not built |
+| Mutants killed of the 30 drawn | all, at most two waived | 30 of 30, none waived | `make mutants` |
+| SymbiYosys proofs (FIFO flop and RAM builds, SECDED, corner-turn halves, switch writes, cascade step integrity) | proved | 9 of 9 proved | `make formal` |
 
 ## Known issues
 
@@ -117,4 +119,5 @@ by tests or review.
 | Feeder disable | weakness | Clearing the enable flushes the feeder FIFO, and TVALID falls without a transfer. |
 | Weight error log | weakness | WGT_ERR_LOG and MAP_ERR_LOG keep the first error of a cycle only. Counters count every error. |
 | Memory macro use | weakness | The ingress delay RAMs use 28 of 64 bits of their register-file macros, and the 12 analysis coefficient RAMs take one macro each. |
+| Cascade progress proof | check outside CI | The bound that a head beat leaves within 88 cycles with the upstream silent is a BMC of depth 96 that runs about half an hour, so CI leaves it out. The check that every local beat leaves exactly once and in order through the real FIFO is not written. |
 | Testbench lint | weakness | The top-level testbench is formatted with Verible but not linted with Verilator -Wall or slang. |
