@@ -1,6 +1,5 @@
 ${GDB_ROOT}/rtl/fft_a/gdb_fft_a_pkg.sv
 ${GDB_ROOT}/rtl/fft_a/gdb_fft_a_twiddle.sv
-${GDB_ROOT}/rtl/fft_a/gdb_fft_a_delay.sv
 ${GDB_ROOT}/rtl/fft_a/gdb_fft_a_bf.sv
 ${GDB_ROOT}/rtl/fft_a/gdb_fft_a_rot.sv
 ${GDB_ROOT}/rtl/fft_a/gdb_fft_a.sv

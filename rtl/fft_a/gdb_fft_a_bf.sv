@@ -7,6 +7,7 @@
 module gdb_fft_a_bf
   import gdb_pkg::*;
   import gdb_fft_a_pkg::*;
+  import gdb_fft_pkg::*;
 #(
     parameter int unsigned Stage  = 0,
     parameter int unsigned Delay  = 128,
@@ -138,7 +139,7 @@ module gdb_fft_a_bf
       '{sat: count_clips(diff_clip), data: diff}
       : '{sat: '0, data: in_data_i};
 
-  gdb_fft_a_delay #(
+  gdb_delay #(
       .Depth(Delay),
       .Width(WordW)
   ) u_line (

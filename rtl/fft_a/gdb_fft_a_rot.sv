@@ -7,6 +7,7 @@
 module gdb_fft_a_rot
   import gdb_pkg::*;
   import gdb_fft_a_pkg::*;
+  import gdb_fft_pkg::*;
 #(
     parameter int unsigned Pair = 0
 ) (

@@ -5,7 +5,7 @@
 `include "gdb_assert.svh"
 
 module gdb_fft_a_twiddle
-  import gdb_fft_a_pkg::*;
+  import gdb_fft_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,

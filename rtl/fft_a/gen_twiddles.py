@@ -41,7 +41,7 @@ def literal(value, width):
     return f"{width}'sd{value}"
 
 
-def write_rom(path, module, package, entries, addr_width):
+def write_rom(path, module, entries, addr_width):
     name = os.path.basename(path)
     rule = "// " + "-" * 77
     lines = [
@@ -52,7 +52,7 @@ def write_rom(path, module, package, entries, addr_width):
         "`include \"gdb_assert.svh\"",
         "",
         f"module {module}",
-        f"  import {package}::*;",
+        "  import gdb_fft_pkg::*;",
         "(",
         "    input logic clk_i,",
         "    input logic rst_ni,",
@@ -96,9 +96,9 @@ def main():
             if not (-limit < wi < limit and -limit < wq < limit):
                 sys.exit(f"twiddle ({wi}, {wq}) does not fit 18 bits")
     write_rom(os.path.join(ROOT, "rtl/fft_a/gdb_fft_a_twiddle.sv"), "gdb_fft_a_twiddle",
-              "gdb_fft_a_pkg", [analysis(e) for e in range(256)], 8)
+              [analysis(e) for e in range(256)], 8)
     write_rom(os.path.join(ROOT, "rtl/fft_s/gdb_fft_s_twiddle.sv"), "gdb_fft_s_twiddle",
-              "gdb_fft_s_pkg", [inverse(e) for e in range(1024)], 10)
+              [inverse(e) for e in range(1024)], 10)
 
 
 if __name__ == "__main__":

@@ -7,6 +7,7 @@
 module gdb_fft_s_bf
   import gdb_pkg::*;
   import gdb_fft_s_pkg::*;
+  import gdb_fft_pkg::*;
 #(
     parameter int unsigned Stage = 1
 ) (

@@ -49,12 +49,13 @@ module gdb_fft_s_comm
   cplx18_t lower_delayed, upper, lower, upper_delayed;
   pair_data_t out_data_q;
 
-  gdb_fft_s_delay #(
+  gdb_delay #(
       .Depth(Delay),
       .Width($bits(cplx18_t))
   ) u_lower (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
+      .en_i  (1'b1),
       .data_i(in_data_i[1]),
       .data_o(lower_delayed)
   );
@@ -62,12 +63,13 @@ module gdb_fft_s_comm
   assign upper = swap ? lower_delayed : in_data_i[0];
   assign lower = swap ? in_data_i[0] : lower_delayed;
 
-  gdb_fft_s_delay #(
+  gdb_delay #(
       .Depth(Delay),
       .Width($bits(cplx18_t))
   ) u_upper (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
+      .en_i  (1'b1),
       .data_i(upper),
       .data_o(upper_delayed)
   );

@@ -1,20 +1,18 @@
 // -----------------------------------------------------------------------------
-// gdb_fft_s_delay.sv : fixed delay line of Depth cycles
+// gdb_delay.sv : enabled delay line of Depth words
 // -----------------------------------------------------------------------------
 
 `include "gdb_assert.svh"
 
-module gdb_fft_s_delay
+module gdb_delay
   import gdb_ram_pkg::*;
 #(
     parameter int unsigned Depth = 16,
     parameter int unsigned Width = 32
 ) (
     input  logic             clk_i,
-    // Only the RAM pointer is reset, the flop line holds data alone
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic             rst_ni,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic             en_i,
     input  logic [Width-1:0] data_i,
     output logic [Width-1:0] data_o
 );
@@ -27,7 +25,7 @@ module gdb_fft_s_delay
     logic [AddrW-1:0] ptr_d, ptr_q;
 
     // Read one word ahead because the RAM answers a cycle after the address
-    assign ptr_d = ptr_q + 1'b1;
+    assign ptr_d = en_i ? ptr_q + 1'b1 : ptr_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -42,7 +40,7 @@ module gdb_fft_s_delay
         .Width(Width)
     ) u_ram (
         .clk_i  (clk_i),
-        .we_i   (1'b1),
+        .we_i   (en_i),
         .waddr_i(ptr_q),
         .wdata_i(data_i),
         .re_i   (1'b1),
@@ -55,15 +53,17 @@ module gdb_fft_s_delay
     logic [Depth-1:0][Width-1:0] line_q;
 
     always_ff @(posedge clk_i) begin
-      line_q[0] <= data_i;
-      for (int unsigned word = 1; word < Depth; word++) begin
-        line_q[word] <= line_q[word-1];
+      if (en_i) begin
+        line_q[0] <= data_i;
+        for (int unsigned word = 1; word < Depth; word++) begin
+          line_q[word] <= line_q[word-1];
+        end
       end
     end
 
     assign data_o = line_q[Depth-1];
   end
 
-  `GDB_ASSERT_INIT(DepthPositive, Depth > 0)
+  `GDB_ASSERT_KNOWN(EnKnown, en_i, clk_i, rst_ni)
 
 endmodule
