@@ -88,7 +88,45 @@ path through the command ring.
    * - test-top-mapecc
      - map word double-bit error, repair through the slot shadow
 
-3. Planned cases
+3. Formal proofs and mutants
+============================
+
+SymbiYosys proves the properties below at the sizes given, and each has a
+concurrent-assertion twin that runs in Verilator (make formal-sva).
+
+.. list-table:: Formal proofs
+   :header-rows: 1
+
+   * - Task
+     - Property
+     - Method
+   * - gdb_fifo flop and RAM builds, depth 4 and 5
+     - order kept, nothing lost or duplicated, count, ready exactly when not
+       full, output held while not accepted
+     - unbounded (pdr, or 1-step induction)
+   * - gdb_secded, 32 and 36 data bits
+     - clean words pass, every single error corrected, every double error
+       flagged
+     - complete
+   * - gdb_ctrn
+     - the writer and the readers are never on one half
+     - unbounded (pdr)
+   * - gdb_sw
+     - each traffic beat written at most once per step
+     - unbounded (pdr)
+   * - gdb_csc
+     - output beats 0 to 1,151 in order within one step, never a partial
+       step, payload held while stalled
+     - unbounded (pdr)
+   * - gdb_csc_progress
+     - with the upstream silent, a head beat leaves within 88 cycles
+     - bounded, depth 96, outside CI
+
+make mutants applies each row of the mutant table (deliberate test bugs,
+drawn with shuf across the units, half in control logic) to a copy of the tree
+and runs the test named in its row.
+
+4. Planned cases
 ================
 
 The cases below wait for the commit scheduler, the monitor, the scrubber and
