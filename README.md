@@ -55,6 +55,27 @@ about half an hour. `bash .ci/run` does all of the rest from a clean clone.
 `make synth` and `make synth-<unit>` synthesize and time the design on ASAP7
 outside CI.
 
+The top-level tests drive the chip through its control and memory ports and
+check every cascade beat, feeder sample and counter against the C model. A
+step is 1,280 cycles.
+
+| Target | What it runs |
+|---|---|
+| test-top-single | tail of one, all 2,304 slots mapped, 52 steps |
+| test-top-mid | position 3 of 7 with three upstream tiles, upstream skew up to 32 beats both ways, cascade TREADY low one cycle in 64, 30 steps |
+| test-top-accuracy | tail of seven with the scenario in `dv/tests/cases`, 64 steps, then the accuracy figure |
+| test-top-jitter | tail of two, lane jitter and skew, feeder TREADY four cycles in five, upstream skew alternating +64 and -64 beats, 30 steps |
+| test-top-onesub | all slots on sub-channel 255, a commit, all slots on sub-channel 0, feeder bins 0, 1 and 2,047 |
+| test-top-clip | full-scale input with worst-case weights, every saturation counter, 28 steps |
+| test-top-reset | reset nine steps into a run, a write in the first cycle after it, a full restart, 30 steps |
+| test-top-commit | 26 steps on each bank around a commit, then a wload ending in SLVERR with a commit queued behind it |
+| test-top-lanes | four enabled lanes, then a lane that stops, is disabled and realigns |
+| test-top-mapecc | a map word with a double-bit error, then re-maps to the same and to a free bin |
+
+The unit tests are listed in `doc/test_plan.rst`. On a machine with eight
+cores, lint, test and elab take about ten minutes, and formal, formal-sva and
+mutants about ten more.
+
 ## Features
 
 The features below are built at full size and checked at the top level
