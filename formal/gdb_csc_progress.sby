@@ -8,7 +8,7 @@
 [options]
 mode bmc
 depth 96
-timeout 2400
+timeout 3000
 
 [engines]
 smtbmc bitwuzla
