@@ -20,6 +20,7 @@ data36: read_slang -D FORMAL --top gdb_secded_formal -G DataW=36 -f secded.f
 prep -top gdb_secded_formal
 
 [files]
+../rtl/common/gdb_assert.svh
 ../rtl/common/gdb_secded_pkg.sv
 ../rtl/common/gdb_secded_enc.sv
 ../rtl/common/gdb_secded_dec.sv
