@@ -112,6 +112,7 @@ targets are those of the requirements.
 | Flatness and isolation, shorter sweep of the C model | as above | 0.002 dB p-p, 83.4 dB | `make test` (test-py) |
 | Full-bank wload of 2,304 slots at 200 cycles of memory latency | within one frame (327,680 cycles) | 37,278 cycles | `make test` (test-cmd) |
 | Worst setup slack per unit at 3.125 ns, slow corner, before placement | 0 ps or more | +798 ps (gdb_csc) to +1,743 ps | `make synth-<unit>` (not in CI) |
+| Worst setup slack of the whole gdb_top (1,125,174 cells) at 3.125 ns, slow corner, before placement, reset tree cut | 0 ps or more | +171 ps, total negative slack 0 | `make synth` (not in CI, 57 minutes) |
 | Hitless commit over 64 frames at full load | sample-exact | not measured | not built |
 | Mutants killed of the 30 drawn | all, at most two waived | 30 of 30, none waived | `make mutants` |
 | SymbiYosys proofs (FIFO flop and RAM builds, SECDED, corner-turn halves, switch writes, cascade step integrity) | proved | 9 of 9 proved | `make formal` |
@@ -129,7 +130,7 @@ by tests or review.
 | stats command | not built | stats is refused with UNSUPPORTED. Every counter is readable over AXI4-Lite. |
 | SECDED scrubber | not built | Weight, map and slot shadow words are corrected on read only, so a single-bit error is counted again at every read. |
 | coverage target | not built | Line, branch and cover-point figures are not measured. |
-| make pnr | not built | No layout has been run. Timing comes from synthesis before placement (make synth-<unit>). |
+| make pnr | not built | No layout has been run. Timing comes from synthesis before placement. With the synchronized reset left as one unbuffered net of 18,412 loads, gdb_top misses by 32.9 ns on paths from the reset synchronizer (make synth). Those paths are cut in the constraints until the reset tree is buffered in layout, and the synchronous use of the reset for element TREADY is then timed there. |
 | Map word with a double-bit error | limitation | The slot writes nothing for the step, so its feeder bin holds an undefined value until the map is rewritten (datasheet 7.1). |
 | Command throughput | weakness | Descriptors run one at a time without prefetch. A map takes about 415 cycles at 200 cycles of memory latency, so remapping all 2,304 slots takes about three frames. |
 | Element FIFO overflow count | weakness | Overflows on several lanes in one cycle count once. Lane skew must stay within 15 samples of the 16-entry FIFOs. |
