@@ -120,7 +120,7 @@ concurrent-assertion twin that runs in Verilator (make formal-sva).
      - unbounded (pdr)
    * - gdb_csc_progress
      - with the upstream silent, a head beat leaves within 88 cycles
-     - bounded, depth 96, outside CI
+     - bounded, depth 96, outside CI; fails at depth 94 (known issue)
 
 make mutants applies each row of the mutant table (deliberate test bugs,
 drawn with shuf across the units, half in control logic) to a copy of the tree
