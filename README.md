@@ -141,5 +141,5 @@ by tests or review.
 | Feeder disable | weakness | Clearing the enable flushes the feeder FIFO, and TVALID falls without a transfer. |
 | Weight error log | weakness | WGT_ERR_LOG and MAP_ERR_LOG keep the first error of a cycle only. Counters count every error. |
 | Memory macro use | weakness | The ingress delay RAMs use 28 of 64 bits of their register-file macros, and the 12 analysis coefficient RAMs take one macro each. |
-| Cascade progress check fails | failing check, outside CI | `formal/gdb_csc_progress.sby` (make formal) asks that a head beat leave within 88 cycles with the upstream silent. Its BMC ran 34 minutes and found a trace at depth 94 in which the beat waits longer. The cascade's 79-cycle wait limit does end the wait (the check failed within 77 cycles before that limit existed), but its exact bound through the FIFO and output pipeline is not yet established. CI leaves the check out for its run time. The check that every local beat leaves exactly once and in order through the real FIFO is not written. |
+| Cascade progress check fails | failing check, outside CI | `formal/gdb_csc_progress.sby` (make formal) asks that a head beat leave within 88 cycles with the upstream silent. Its BMC ran 34 minutes and found a trace at depth 94 in which the beat waits longer. The 79-cycle wait limit of the cascade was added after an earlier run showed a head beat that never left. No run has yet shown the bound that the limit gives through the FIFO and the output pipeline. CI leaves the check out for its run time. The check that every local beat leaves exactly once and in order through the real FIFO is not written. |
 | Testbench lint | weakness | The top-level testbench is formatted with Verible but not linted with Verilator -Wall or slang. |
