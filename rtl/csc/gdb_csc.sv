@@ -176,7 +176,7 @@ module gdb_csc
   logic [KeyW-1:0] loc_key, up_key, key_diff;
   logic loc_match, loc_first;
   logic up_same, up_old, up_new, up_far;
-  logic loc_full, discard_here, lost_here;
+  logic head_expired, discard_here, lost_here;
   logic [CountW-1:0] wait_d, wait_q;
   logic wait_over;
   logic fire, send_pair, send_alone, send_filler, discard_loc;
@@ -198,7 +198,7 @@ module gdb_csc
   assign up_far = up_new && (key_diff >= KeyW'(FarSteps << BeatW));
   // A head beat leaves alone once the FIFO is nearly full or it has waited as
   // long as a full FIFO would take, so the last beats of a stream never stay
-  assign loc_full = loc_count >= CountW'(CscFifoDepth - 1) || wait_over;
+  assign head_expired = loc_count >= CountW'(CscFifoDepth - 1) || wait_over;
   assign discard_here = (up_discard.valid && up_discard.frame == loc.tag.frame &&
                          up_discard.step == loc.tag.step) ||
                         (up_discard_alt.valid && up_discard_alt.frame == loc.tag.frame &&
@@ -225,11 +225,11 @@ module gdb_csc
           up_pop    = 1'b1;
         end else if (up_old || up_far) begin
           up_pop      = 1'b1;
-          send_alone  = loc_full;
-          count_alone = loc_full;
+          send_alone  = head_expired;
+          count_alone = head_expired;
         end else if (up_new || discard_here) begin
           send_alone = 1'b1;
-        end else if (loc_full) begin
+        end else if (head_expired) begin
           send_alone  = 1'b1;
           count_alone = 1'b1;
         end
