@@ -378,7 +378,8 @@ Reset values are given in hexadecimal. RW1C bits clear where a one is written.
      - COMMIT_STATUS
      - RO
      - 0
-     - [7:0] status of the last commit, [8] pending, [9] pending bank
+     - [7:0] outcome of the last accepted commit (PENDING, OK or CANCELLED),
+       [8] pending, [9] pending bank, [10] applied and not yet complete
    * - 0x034
      - COMMIT_FRAME
      - RO
@@ -435,6 +436,24 @@ Reset values are given in hexadecimal. RW1C bits clear where a one is written.
      - RO
      - 0
      - address of the last descriptor whose fetch or write-back failed
+   * - 0x060
+     - MON_STATUS
+     - RO
+     - 0
+     - [7:0] outcome of the last mon (result status, or BUS_ERROR when its
+       result write failed), [8] MON_BUSY
+   * - 0x064
+     - SCRUB_CTRL
+     - RW
+     - 00000001
+     - [0] scrubber enable, [15:8] GAP, free cycles left unused after each
+       word visit (0 is the highest rate)
+   * - 0x068
+     - SCRUB_ERR_LOG
+     - RW
+     - 0
+     - [11:0] slot (shadow: traffic slot), [15:12] element, [16] bank,
+       [18:17] kind (0 weight, 1 map, 2 shadow), [31] valid; a write clears
    * - 0x080 + 4e
      - ELEM_GAIN[e]
      - RW
@@ -515,6 +534,12 @@ code word flips nothing, and the sweep after reset is never flipped.
    * - 8
      - FEED_DROP
      - a feeder sample is dropped
+   * - 9
+     - MON_DONE
+     - a mon result block write has completed, with either response
+   * - 10
+     - SCRUB_DED
+     - the scrubber finds an uncorrectable word
 
 2.3 Counters
 ------------
@@ -531,7 +556,7 @@ Counters 0 to 15 are the clip counters of elements 0 to 15. The others follow.
    * - 17
      - lane misalignments
    * - 18
-     - element FIFO overflows
+     - element FIFO overflows, one per overflowing lane and cycle
    * - 19
      - analysis filter saturations
    * - 20
@@ -576,6 +601,8 @@ Counters 0 to 15 are the clip counters of elements 0 to 15. The others follow.
      - missed swap announcements
    * - 42, 43
      - slot shadow words corrected, uncorrectable
+   * - 44, 45
+     - words corrected and uncorrectable words found by the scrubber
 
 3. Command ring
 ===============
@@ -725,6 +752,19 @@ bus error. The detail field of every other command is zero.
    * - 0x0E
      - RING_ERROR
      - the descriptor fetch failed
+   * - 0x0F
+     - CANCELLED
+     - COMMIT_STATUS only: an armed commit was cancelled
+   * - 0x10
+     - MON_BUSY
+     - mon while another mon is armed, integrating or writing its result
+   * - 0x11
+     - ABORTED
+     - mon result only: the datapath was disabled before the window ended
+   * - 0x12
+     - MAP_MISMATCH
+     - mon result only: a monitored slot was inactive or on another
+       sub-channel at a checked step
 
 3.4 Command rules
 -----------------
@@ -765,10 +805,148 @@ SHADOW_ECC.
 commit while the datapath is disabled takes effect at once: the named bank
 becomes active and COMMIT_DONE is raised. It is refused with BANK_ACTIVE if the
 bank is already active and with BANK_INVALID if the bank is marked invalid.
-While the datapath is enabled, commit is refused with UNSUPPORTED in this
-release.
 
-mon and stats are refused with UNSUPPORTED in this release.
+commit while the datapath is enabled names bank ``B`` and frame ``F``. Its
+state checks are COMMIT_BUSY (a commit is pending, from acceptance until it
+completes or is cancelled), BANK_ACTIVE, BANK_INVALID and LATE. On the head it
+is late once the beamformer has started step 252 of frame ``F - 1``, and on
+any other tile once the beamformer has started step 0 of frame ``F``; a commit
+executed in the cycle of that step start is late. Frames compare as 32-bit
+serial numbers (``F`` is in the past when ``F - frame``, taken as a signed
+32-bit value, is negative). A LATE commit is counted and changes nothing.
+Before the beamformer has started a step after ENABLED, no commit is late. An
+accepted commit writes status OK at once, so the ring goes on, and arms the
+tile: COMMIT_STATUS shows it pending with outcome PENDING, COMMIT_FRAME holds
+``F``, and bank ``B`` is sealed. wload and map to a sealed bank are refused
+with BANK_BUSY.
+
+An armed head sets swap and swap_bank ``B`` in the tag of every beat of steps
+252 to 255 of frame ``F - 1`` that its beamformer sends. Every other tile
+takes the announcement latched by its cascade (section 4). At the decision
+point of frame ``G``, the cycle the beamformer starts reading step 0 of
+``G``, the tile decides as the table below gives. An announcement for ``G``
+is one latched from beats of frame ``G - 1`` (16-bit compare).
+
+.. list-table:: Decision point of frame G
+   :header-rows: 1
+
+   * - Tile state
+     - Outcome
+   * - armed for ``F = G``, head
+     - swap to ``B``
+   * - armed for ``F = G``, announcement of ``B`` for ``G``
+     - swap to ``B``
+   * - armed for ``F = G``, no announcement for ``G``
+     - commit cancelled
+   * - armed for ``F = G``, announcement of the other bank for ``G``
+     - commit cancelled, missed commit counted, tile degraded
+   * - armed for ``F`` before ``G``
+     - commit cancelled
+   * - not armed for ``G``, announcement for ``G`` of a bank other than the
+       active one
+     - missed commit counted, tile degraded
+   * - anything else
+     - no change
+
+A swap makes ``B`` the bank of step 0 of ``G`` and every later step, and
+ACTIVE_BANK changes. The commit completes when the beamformer starts step 2
+of ``G``, when the last step of the old bank has left the switch: COMMIT_STATUS
+shows OK and no longer pending, COMMIT_DONE is raised and the old bank, now
+standby, accepts writes again. A cancelled commit sets the outcome CANCELLED,
+counts a cancelled commit, raises COMMIT_CANCEL and unseals ``B``. A pending
+commit is also cancelled when ENABLED clears and at a frame start that takes
+FRAME_PRESET. A degraded tile sets the degraded flag on every beat its
+beamformer sends, from the decision point that degraded it until a later
+decision point at which the announced bank equals its active bank, or until
+ENABLED clears.
+
+mon names three consecutive slots, the sum beam ``S`` at the first slot and
+the east-west and north-south difference beams ``D_EW`` and ``D_NS`` at the
+next two, all on one user sub-channel, a number of frames ``N`` and a
+16-byte-aligned result address. A first slot above 2,301, ``N = 0`` or an
+unaligned address is BAD_FIELD, and a mon while MON_BUSY is set is refused
+with MON_BUSY. An accepted mon writes status OK at once and sets MON_BUSY.
+gdb_mon then watches the beats leaving this tile's cascade adder (the cascade
+output beats that are transferred, or on the tail the beats sent to the
+switch). The window opens at the first beat of step 0 of a frame ``f0``
+after acceptance and holds frames ``f0`` to ``f0 + N - 1`` (16-bit tag frame
+numbers). Every step of the window whose beats arrive adds one sample of each
+slot:
+
+* power += ``S.i^2 + S.q^2``
+* ew_re += ``S.i D.i + S.q D.q`` and ew_im += ``S.q D.i - S.i D.q`` for
+  ``D = D_EW``
+* ns_re and ns_im likewise for ``D = D_NS``
+
+The window closes after the last monitored beat of step 255 of frame
+``f0 + N - 1``, or at the first beat of a frame outside the window. Samples
+counts the steps added. Degraded counts the beats holding a monitored slot
+(two per step) with the degraded flag. Bank changed is set when a monitored
+beat carries a bank other than that of the window's first beat. At the first
+step of the window and at the first step after every bank change, the map
+fields of the three slots in the beats are checked: any slot with valid clear
+or another user sub-channel makes the result status MAP_MISMATCH, and the
+integration goes on. Clearing ENABLED ends the window with status ABORTED. The
+result block (section 3.5) is then written with AWID 2. When its write
+response arrives, MON_STATUS takes the result status (BUS_ERROR on SLVERR or
+DECERR), MON_BUSY clears and MON_DONE is raised. Reset abandons a mon without
+a write.
+
+stats writes a snapshot of every counter to the result address (16-byte
+aligned, BAD_FIELD otherwise) with AWID 1. All counters are taken in one
+cycle. With the clear bit set, every counter takes in that same cycle only
+the events of that cycle, so no event is lost. The descriptor's status is
+written after the block's write response: OK, or BUS_ERROR on SLVERR or
+DECERR, in which case each counter gets its snapshot value added back
+(saturating), as if no clear had happened.
+
+Descriptors are fetched ahead of execution and status words are posted, but
+execution, status write-back and RING_CONS keep ring order, and CMD_DONE and
+CMD_ERROR follow the status write-back as before.
+
+3.5 Result blocks
+-----------------
+
+Both blocks are little endian and written as one burst of 16-byte beats.
+
+.. list-table:: mon result block (96 bytes)
+   :header-rows: 1
+
+   * - Bytes
+     - Content
+   * - 0
+     - result status: OK, MAP_MISMATCH or ABORTED
+   * - 1
+     - [0] bank changed inside the window
+   * - 4 to 5
+     - first frame of the window (tag frame number)
+   * - 8 to 11
+     - samples integrated
+   * - 12 to 15
+     - degraded beats seen
+   * - 16 to 31
+     - power, unsigned, zero-extended
+   * - 32 to 47
+     - ew_re, two's complement, sign-extended
+   * - 48 to 63
+     - ew_im
+   * - 64 to 79
+     - ns_re
+   * - 80 to 95
+     - ns_im
+
+The accumulated values hold at most 72 significant bits for every ``N`` up
+to 65,535.
+
+.. list-table:: stats result block (192 bytes)
+   :header-rows: 1
+
+   * - Bytes
+     - Content
+   * - ``4i`` to ``4i + 3``
+     - counter ``i`` of section 2.3, 0 to 45
+   * - 184 to 191
+     - zero
 
 4. Cascade tag
 ==============
@@ -874,6 +1052,31 @@ ready. The receiving unit takes every valid beat.
      - gdb_cmd
      - event structs, ``gdb_ded_log_t``
      - one increment set per cycle
+   * - gdb_cmd
+     - gdb_bfm
+     - ``gdb_sched_t``
+     - level, the armed commit, changes only at acceptance and outcome
+   * - gdb_bfm
+     - gdb_cmd
+     - ``gdb_bfm_pos_t``, ``gdb_sched_evt_t``
+     - position set in the cycle a step starts, outcome pulses in the cycle
+       of the decision point
+   * - gdb_csc
+     - gdb_bfm
+     - ``gdb_announce_t``
+     - level, the latched announcement
+   * - gdb_csc
+     - gdb_mon
+     - ``gdb_beat_t``
+     - every beat that leaves the adder, in the cycle it leaves
+   * - gdb_cmd
+     - gdb_mon
+     - ``gdb_mon_cmd_t`` with a start pulse
+     - one start per accepted mon
+   * - gdb_mon
+     - gdb_cmd
+     - ``gdb_mon_block_t`` with a write request, ``gdb_mon_stat_t``
+     - block held until the write response pulse
 
 6.1 Table port
 --------------
@@ -931,10 +1134,18 @@ The bin tables are cleared by reset.
        schedules (next step at the unit) and HOP_LATENCY (read by chain only)
    * - ENABLE set while a command accepted under the disabled rules runs
      - ENABLED rises when that command has finished
-   * - A commit in the cycle of a decision point
-     - late (enabled commits are refused in this release)
-   * - A wload and the scrubber on one word
+   * - A commit in the cycle of its late limit
+     - late
+   * - A commit and a decision point, disable or preset in one cycle
+     - the decision point, disable or preset sees the commit not yet armed
+   * - A wload or map and the scrubber on one word
      - the scrubber's write-back of a word that a table write reached after
-       the scrubber read it is dropped (the scrubber is not in this release)
+       the scrubber read it is dropped, and the word is visited again
+   * - A scrubber write-back and a beamformer read of that bank
+     - the write-back is dropped, and the word is visited again
+   * - Status write-back, stats block and mon block on the AXI4 write channels
+     - the order between them is free, each burst is sent whole
+   * - stats with clear and a counted event in one cycle
+     - the event is counted after the clear
    * - CNT_CLEAR in the cycle of a counted event
      - the event is lost

@@ -43,6 +43,10 @@ package gdb_pkg;
   localparam int unsigned SkewDepth = 64;
   localparam int unsigned MaxOffset = 320;
   localparam int unsigned AnnounceSteps = 4;
+  localparam int unsigned CommitDoneSteps = 2;
+  localparam int unsigned MonSlots = 3;
+  localparam int unsigned MonBlockBeats = 6;
+  localparam int unsigned StatsBlockBeats = 12;
 
   // ---------------------------------------------------------------------------
   // Widths
@@ -74,6 +78,8 @@ package gdb_pkg;
   localparam int unsigned BinW = 11;
   localparam int unsigned OffsetW = 9;
   localparam int unsigned CntW = 32;
+  localparam int unsigned MonFramesW = 16;
+  localparam int unsigned MonAccW = 72;
 
   // ---------------------------------------------------------------------------
   // Fixed scaling points (right shifts with convergent rounding)
@@ -164,7 +170,11 @@ package gdb_pkg;
     StBankInvalid = 8'h0B,
     StShadowEcc   = 8'h0C,
     StUnsupported = 8'h0D,
-    StRingError   = 8'h0E
+    StRingError   = 8'h0E,
+    StCancelled   = 8'h0F,
+    StMonBusy     = 8'h10,
+    StAborted     = 8'h11,
+    StMapMismatch = 8'h12
   } gdb_status_e;
 
   typedef enum logic [2:0] {
@@ -314,7 +324,7 @@ package gdb_pkg;
     logic [NumElem-1:0] clip;
     logic [2:0]         gain_sat;
     logic               misalign;
-    logic               overflow;
+    logic [NumElem-1:0] overflow;
   } gdb_ing_evt_t;
 
   typedef struct packed {
@@ -397,10 +407,75 @@ package gdb_pkg;
     CntCmdCancelled = 6'd40,
     CntCmdMissed    = 6'd41,
     CntShadowSec    = 6'd42,
-    CntShadowDed    = 6'd43
+    CntShadowDed    = 6'd43,
+    CntScrubSec     = 6'd44,
+    CntScrubDed     = 6'd45
   } gdb_cnt_e;
 
-  localparam int unsigned NumCounters = 44;
+  localparam int unsigned NumCounters = 46;
+
+  // ---------------------------------------------------------------------------
+  // AXI4 write IDs
+  // ---------------------------------------------------------------------------
+  localparam logic [AxiIdW-1:0] AwIdRing = AxiIdW'(0);
+  localparam logic [AxiIdW-1:0] AwIdStats = AxiIdW'(1);
+  localparam logic [AxiIdW-1:0] AwIdMon = AxiIdW'(2);
+
+  // ---------------------------------------------------------------------------
+  // Commit scheduler between gdb_cmd and gdb_bfm
+  // ---------------------------------------------------------------------------
+  // Armed commit, held by gdb_cmd until the beamformer reports its outcome
+  typedef struct packed {
+    logic              armed;
+    logic              bank;
+    logic [FrameW-1:0] frame;
+  } gdb_sched_t;
+
+  // Step the beamformer reads, updated in the cycle it starts the step
+  typedef struct packed {
+    logic              valid;
+    logic [FrameW-1:0] frame;
+    logic [StepW-1:0]  step;
+  } gdb_bfm_pos_t;
+
+  // Decision point outcomes, single-cycle pulses
+  typedef struct packed {
+    logic step_start;
+    logic swapped;
+    logic cancelled;
+    logic missed;
+  } gdb_sched_evt_t;
+
+  // ---------------------------------------------------------------------------
+  // Monitor beams
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [SlotW-1:0]      first_slot;
+    logic [SubW-1:0]       sub;
+    logic [MonFramesW-1:0] frames;
+    logic [AxiAddrW-1:0]   addr;
+  } gdb_mon_cmd_t;
+
+  // Result block, six 128-bit beats, beat 0 in the low bits
+  typedef struct packed {
+    logic [127:0]                ns_im;
+    logic [127:0]                ns_re;
+    logic [127:0]                ew_im;
+    logic [127:0]                ew_re;
+    logic [127:0]                power;
+    logic [31:0]                 degraded;
+    logic [31:0]                 samples;
+    logic [15:0]                 pad1;
+    logic [CascFrameW-1:0]       first_frame;
+    logic [22:0]                 pad0;
+    logic                        bank_changed;
+    gdb_status_e                 status;
+  } gdb_mon_block_t;
+
+  typedef struct packed {
+    logic        busy;
+    gdb_status_e status;
+  } gdb_mon_stat_t;
 
   // ---------------------------------------------------------------------------
   // Arithmetic helpers for constants

@@ -42,7 +42,7 @@ module gdb_cmd_cnt
     end
     inc[CntIngGainSat]  = IncW'(ing_evt_i.gain_sat);
     inc[CntIngMisalign] = IncW'(ing_evt_i.misalign);
-    inc[CntIngOverflow] = IncW'(ing_evt_i.overflow);
+    inc[CntIngOverflow] = IncW'(unsigned'($countones(ing_evt_i.overflow)));
     inc[CntPfbASat]     = IncW'(pfba_evt_i.sat);
     inc[CntFftASat]     = IncW'(ffta_evt_i.sat);
     inc[CntBfmSat]      = IncW'(bfm_evt_i.sat);

@@ -330,7 +330,7 @@ module gdb_ingress
       evt_q.gain_sat <= 3'(cmul_sat[0][0]) + 3'(cmul_sat[0][1]) + 3'(cmul_sat[1][0]) +
           3'(cmul_sat[1][1]);
       evt_q.misalign <= misalign;
-      evt_q.overflow <= overflow_any;
+      evt_q.overflow <= overflow_lane;
       preset_done_q <= frame_start && cfg_i.preset_valid;
     end
   end
