@@ -189,8 +189,8 @@ package gdb_pkg;
   // Tags
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic [FrameW-1:0]  frame;
-    logic [StepW-1:0]   step;
+    logic [FrameW-1:0] frame;
+    logic [StepW-1:0] step;
     logic [SampleW-1:0] sample;
   } gdb_vtag_t;
 
@@ -218,10 +218,10 @@ package gdb_pkg;
   // Map entry and beats
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic              valid;
-    logic [SubW-1:0]   user_sub;
-    logic [BinW-1:0]   bin;
-    logic [GainW-1:0]  gain;
+    logic             valid;
+    logic [SubW-1:0]  user_sub;
+    logic [BinW-1:0]  bin;
+    logic [GainW-1:0] gain;
   } gdb_map_t;
 
   // Slot-bin shadow word held by gdb_cmd, padded to the weight code's data width
@@ -233,10 +233,10 @@ package gdb_pkg;
 
   // One cascade beat: index 0 is the even slot, index 1 the odd slot
   typedef struct packed {
-    logic                        start;
-    gdb_ctag_t                   tag;
-    gdb_map_t [NumPipes-1:0]     map;
-    cplx24_t [NumPipes-1:0]      data;
+    logic                    start;
+    gdb_ctag_t               tag;
+    gdb_map_t [NumPipes-1:0] map;
+    cplx24_t [NumPipes-1:0]  data;
   } gdb_beat_t;
 
   // Swap announcement latched by the cascade
@@ -251,53 +251,53 @@ package gdb_pkg;
   // ---------------------------------------------------------------------------
   // start marks sample 0 of the first step of an acquisition
   typedef struct packed {
-    logic                    start;
-    gdb_vtag_t               tag;
-    cplx16_t [NumElem-1:0]   data;
+    logic                  start;
+    gdb_vtag_t             tag;
+    cplx16_t [NumElem-1:0] data;
   } gdb_vec_t;
 
   typedef struct packed {
-    gdb_stag_t                 tag;
-    logic [1:0]                elem;
-    logic [StepW-1:0]          index;
-    cplx18_t [NumGroups-1:0]   data;
+    gdb_stag_t               tag;
+    logic [1:0]              elem;
+    logic [StepW-1:0]        index;
+    cplx18_t [NumGroups-1:0] data;
   } gdb_lane4_t;
 
   typedef struct packed {
-    logic                   half;
-    gdb_stag_t              tag;
+    logic      half;
+    gdb_stag_t tag;
   } gdb_ctrn_rdy_t;
 
   typedef struct packed {
-    logic                              half;
-    logic [NumPipes-1:0][SubW-1:0]     sub;
+    logic                          half;
+    logic [NumPipes-1:0][SubW-1:0] sub;
   } gdb_ctrn_rd_t;
 
   typedef cplx18_t [NumPipes-1:0][NumElem-1:0] gdb_ctrn_data_t;
 
   typedef struct packed {
-    gdb_stag_t          tag;
-    logic [9:0]         index;
-    cplx18_t [1:0]      data;
+    gdb_stag_t     tag;
+    logic [9:0]    index;
+    cplx18_t [1:0] data;
   } gdb_pair_t;
 
   // ---------------------------------------------------------------------------
   // Configuration from gdb_cmd
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic                              enable;
-    logic [NumElem-1:0]                lane_en;
-    cplx16_t [NumElem-1:0]             gain;
-    logic [NumElem-1:0][DelayW-1:0]    delay;
-    logic                              preset_valid;
-    logic [FrameW-1:0]                 preset_frame;
-    logic [FftAStages-1:0]             fft_a_scale;
-    logic [FftSStages-1:0]             fft_s_scale;
-    gdb_role_e                         role;
-    logic [2:0]                        position;
-    logic [3:0]                        length;
-    logic [OffsetW-1:0]                offset;
-    logic                              active_bank;
+    logic                           enable;
+    logic [NumElem-1:0]             lane_en;
+    cplx16_t [NumElem-1:0]          gain;
+    logic [NumElem-1:0][DelayW-1:0] delay;
+    logic                           preset_valid;
+    logic [FrameW-1:0]              preset_frame;
+    logic [FftAStages-1:0]          fft_a_scale;
+    logic [FftSStages-1:0]          fft_s_scale;
+    gdb_role_e                      role;
+    logic [2:0]                     position;
+    logic [3:0]                     length;
+    logic [OffsetW-1:0]             offset;
+    logic                           active_bank;
   } gdb_cfg_t;
 
   // ---------------------------------------------------------------------------
@@ -308,13 +308,13 @@ package gdb_pkg;
   localparam int unsigned TblDataW = MapCodeW;
 
   typedef struct packed {
-    logic                  valid;
-    gdb_tbl_target_e       target;
-    logic                  bank;
-    logic                  sweep;
-    logic [TblAddrW-1:0]   addr;
-    logic [TblSelW-1:0]    sel;
-    logic [TblDataW-1:0]   data;
+    logic                valid;
+    gdb_tbl_target_e     target;
+    logic                bank;
+    logic                sweep;
+    logic [TblAddrW-1:0] addr;
+    logic [TblSelW-1:0]  sel;
+    logic [TblDataW-1:0] data;
   } gdb_tbl_wr_t;
 
   // ---------------------------------------------------------------------------
@@ -327,29 +327,25 @@ package gdb_pkg;
     logic [NumElem-1:0] overflow;
   } gdb_ing_evt_t;
 
-  typedef struct packed {
-    logic [3:0] sat;
-  } gdb_pfba_evt_t;
+  typedef struct packed {logic [3:0] sat;} gdb_pfba_evt_t;
+
+  typedef struct packed {logic [6:0] sat;} gdb_ffta_evt_t;
 
   typedef struct packed {
-    logic [6:0] sat;
-  } gdb_ffta_evt_t;
-
-  typedef struct packed {
-    logic [2:0]          sat;
-    logic [5:0]          wgt_sec;
-    logic [5:0]          wgt_ded;
-    logic [1:0]          map_sec;
-    logic [1:0]          map_ded;
+    logic [2:0] sat;
+    logic [5:0] wgt_sec;
+    logic [5:0] wgt_ded;
+    logic [1:0] map_sec;
+    logic [1:0] map_ded;
   } gdb_bfm_evt_t;
 
   // First uncorrectable error of a cycle, for the location logs
   typedef struct packed {
-    logic                valid;
-    logic                is_map;
-    logic                bank;
-    logic [SlotW-1:0]    slot;
-    logic [3:0]          elem;
+    logic             valid;
+    logic             is_map;
+    logic             bank;
+    logic [SlotW-1:0] slot;
+    logic [3:0]       elem;
   } gdb_ded_log_t;
 
   typedef struct packed {
@@ -363,13 +359,9 @@ package gdb_pkg;
     logic       degraded_step;
   } gdb_csc_evt_t;
 
-  typedef struct packed {
-    logic [2:0] sat;
-  } gdb_sw_evt_t;
+  typedef struct packed {logic [2:0] sat;} gdb_sw_evt_t;
 
-  typedef struct packed {
-    logic [6:0] sat;
-  } gdb_ffts_evt_t;
+  typedef struct packed {logic [6:0] sat;} gdb_ffts_evt_t;
 
   typedef struct packed {
     logic [1:0] sat;
@@ -458,24 +450,54 @@ package gdb_pkg;
 
   // Result block, six 128-bit beats, beat 0 in the low bits
   typedef struct packed {
-    logic [127:0]                ns_im;
-    logic [127:0]                ns_re;
-    logic [127:0]                ew_im;
-    logic [127:0]                ew_re;
-    logic [127:0]                power;
-    logic [31:0]                 degraded;
-    logic [31:0]                 samples;
-    logic [15:0]                 pad1;
-    logic [CascFrameW-1:0]       first_frame;
-    logic [22:0]                 pad0;
-    logic                        bank_changed;
-    gdb_status_e                 status;
+    logic [127:0]          ns_im;
+    logic [127:0]          ns_re;
+    logic [127:0]          ew_im;
+    logic [127:0]          ew_re;
+    logic [127:0]          power;
+    logic [31:0]           degraded;
+    logic [31:0]           samples;
+    logic [15:0]           pad1;
+    logic [CascFrameW-1:0] first_frame;
+    logic [22:0]           pad0;
+    logic                  bank_changed;
+    gdb_status_e           status;
   } gdb_mon_block_t;
 
   typedef struct packed {
     logic        busy;
     gdb_status_e status;
   } gdb_mon_stat_t;
+
+  // ---------------------------------------------------------------------------
+  // Scrubber
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    ScrubWgt    = 2'd0,
+    ScrubMap    = 2'd1,
+    ScrubShadow = 2'd2
+  } gdb_scrub_kind_e;
+
+  // SCRUB_CTRL fields
+  typedef struct packed {
+    logic [7:0] gap;
+    logic       enable;
+  } gdb_scrub_ctrl_t;
+
+  // Words corrected and found uncorrectable in a cycle
+  typedef struct packed {
+    logic [5:0] sec;
+    logic [5:0] ded;
+  } gdb_scrub_evt_t;
+
+  // First uncorrectable word of a cycle, for SCRUB_ERR_LOG
+  typedef struct packed {
+    logic             valid;
+    gdb_scrub_kind_e  kind;
+    logic             bank;
+    logic [SlotW-1:0] slot;
+    logic [3:0]       elem;
+  } gdb_scrub_log_t;
 
   // ---------------------------------------------------------------------------
   // Arithmetic helpers for constants
