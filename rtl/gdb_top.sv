@@ -144,6 +144,9 @@ module gdb_top
   gdb_pfbs_evt_t  pfbs_evt;
   gdb_ded_log_t   ded_log;
   gdb_announce_t  announce;
+  gdb_sched_t     sched;
+  gdb_bfm_pos_t   bfm_pos;
+  gdb_sched_evt_t sched_evt;
 
   // ---------------------------------------------------------------------------
   // Control
@@ -211,7 +214,10 @@ module gdb_top
       .sw_evt_i        (sw_evt),
       .ffts_evt_i      (ffts_evt),
       .pfbs_evt_i      (pfbs_evt),
-      .ded_log_i       (ded_log)
+      .ded_log_i       (ded_log),
+      .sched_o         (sched),
+      .bfm_pos_i       (bfm_pos),
+      .sched_evt_i     (sched_evt)
   );
 
   // ---------------------------------------------------------------------------
@@ -284,6 +290,10 @@ module gdb_top
       .tbl_i       (tbl),
       .beat_valid_o(beat_valid),
       .beat_o      (beat),
+      .sched_i     (sched),
+      .announce_i  (announce),
+      .pos_o       (bfm_pos),
+      .sched_evt_o (sched_evt),
       .evt_o       (bfm_evt),
       .ded_log_o   (ded_log)
   );

@@ -10,7 +10,7 @@ module gdb_bfm
 (
     input  logic           clk_i,
     input  logic           rst_ni,
-    // Only enable, offset and the active bank are read
+    // Only enable, position, offset and the active bank are read
     /* verilator lint_off UNUSEDSIGNAL */
     input  gdb_cfg_t       cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -22,12 +22,18 @@ module gdb_bfm
     input  gdb_tbl_wr_t    tbl_i,
     output logic           beat_valid_o,
     output gdb_beat_t      beat_o,
+    input  gdb_sched_t     sched_i,
+    input  gdb_announce_t  announce_i,
+    output gdb_bfm_pos_t   pos_o,
+    output gdb_sched_evt_t sched_evt_o,
     output gdb_bfm_evt_t   evt_o,
     output gdb_ded_log_t   ded_log_o
 );
 
   localparam int unsigned ElemW = unsigned'($clog2(NumElem));
   localparam int unsigned DotLat = 5;
+  localparam int unsigned PipeDepth = 5 + DotLat;
+  localparam logic [StepW-1:0] AnnounceStep = StepW'(StepsPerFrame - AnnounceSteps);
 
   logic enable;
   assign enable = cfg_i.enable;
@@ -119,10 +125,20 @@ module gdb_bfm
     end
   end
 
+  // Neighbour frame numbers are taken with the step, so the decision point
+  // compares registers only
+  logic [FrameW-1:0] run_next_frame_q;
+  logic [CascFrameW-1:0] run_prev_frame_q;
+  logic step_bank;
+
   always_ff @(posedge clk_i) begin
     run_rdy_q <= run_rdy_d;
+    if (start) begin
+      run_next_frame_q <= start_rdy.tag.frame + 1'b1;
+      run_prev_frame_q <= start_rdy.tag.frame[CascFrameW-1:0] - 1'b1;
+    end
     if (run_valid_q && run_beat_q == '0) begin
-      run_bank_q <= cfg_i.active_bank;
+      run_bank_q <= step_bank;
     end
   end
 
@@ -131,8 +147,94 @@ module gdb_bfm
   assign s0_ctx.frame = run_rdy_q.tag.frame[CascFrameW-1:0];
   assign s0_ctx.step  = run_rdy_q.tag.step;
   assign s0_ctx.beat  = run_beat_q;
-  assign s0_ctx.bank  = (run_beat_q == '0) ? cfg_i.active_bank : run_bank_q;
+  assign s0_ctx.bank  = (run_beat_q == '0) ? step_bank : run_bank_q;
   assign s0_ctx.half  = run_rdy_q.half;
+
+  // ---------------------------------------------------------------------------
+  // Commit scheduler: decision point, announcement and degraded state
+  // ---------------------------------------------------------------------------
+  logic head;
+  logic step_start, decide;
+  logic pos_valid_q;
+  logic armed_now, armed_past, announced, announce_agrees;
+  logic swap, cancel, missed;
+  logic degraded_d, degraded_q;
+  logic [FrameW-1:0] frame_ahead;
+  gdb_sched_evt_t sched_evt;
+
+  assign head       = (cfg_i.position == '0);
+  assign step_start = enable && run_valid_q && run_beat_q == '0;
+  assign decide     = step_start && run_rdy_q.tag.step == '0;
+
+  // Frames compare as 32-bit serial numbers
+  assign frame_ahead = sched_i.frame - run_rdy_q.tag.frame;
+  assign armed_now   = sched_i.armed && sched_i.frame == run_rdy_q.tag.frame;
+  assign armed_past  = sched_i.armed && frame_ahead[FrameW-1];
+
+  // The head decides alone, every other tile follows the latched announcement
+  assign announced       = !head && announce_i.valid && announce_i.frame == run_prev_frame_q;
+  assign announce_agrees = announce_i.bank == sched_i.bank;
+
+  assign swap   = decide && armed_now && (head || (announced && announce_agrees));
+  assign cancel = decide && ((armed_now && !swap) || armed_past);
+  assign missed = decide && announced &&
+                  (armed_now ? !announce_agrees : announce_i.bank != cfg_i.active_bank);
+
+  assign step_bank = swap ? sched_i.bank : cfg_i.active_bank;
+
+  always_comb begin
+    degraded_d = degraded_q;
+    if (!enable) begin
+      degraded_d = 1'b0;
+    end else if (missed) begin
+      degraded_d = 1'b1;
+    end else if (decide && announced && announce_i.bank == step_bank) begin
+      degraded_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      degraded_q  <= 1'b0;
+      pos_valid_q <= 1'b0;
+    end else begin
+      degraded_q  <= degraded_d;
+      pos_valid_q <= enable && (pos_valid_q || start);
+    end
+  end
+
+  assign sched_evt.step_start = step_start;
+  assign sched_evt.swapped    = swap;
+  assign sched_evt.cancelled  = cancel;
+  assign sched_evt.missed     = missed;
+
+  assign sched_evt_o = sched_evt;
+  assign pos_o.valid = pos_valid_q;
+  assign pos_o.frame = run_rdy_q.tag.frame;
+  assign pos_o.step  = run_rdy_q.tag.step;
+
+  // An armed head announces on every beat of the last steps of frame F - 1
+  typedef struct packed {
+    logic degraded;
+    logic swap_bank;
+    logic swap;
+  } flags_t;
+
+  flags_t s0_flags;
+  flags_t [PipeDepth-1:0] flags_q;
+
+  assign s0_flags.swap = head && sched_i.armed && run_rdy_q.tag.step >= AnnounceStep &&
+                         run_next_frame_q == sched_i.frame;
+  assign s0_flags.swap_bank = s0_flags.swap && sched_i.bank;
+  assign s0_flags.degraded = degraded_d;
+
+  // Flags travel beside the context down to the beat output
+  always_ff @(posedge clk_i) begin
+    flags_q[0] <= s0_flags;
+    for (int unsigned d = 1; d < PipeDepth; d++) begin
+      flags_q[d] <= flags_q[d-1];
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Tables
@@ -340,17 +442,15 @@ module gdb_bfm
   end
 
   // ---------------------------------------------------------------------------
-  // Commit scheduler hook
+  // Scheduler tag bits
   // ---------------------------------------------------------------------------
-  // The enabled-datapath commit scheduler drives these three tag bits. Until
-  // it lands, no beat announces a swap or is degraded at the source.
   logic sched_swap;
   logic sched_swap_bank;
   logic sched_degraded;
 
-  assign sched_swap      = 1'b0;
-  assign sched_swap_bank = 1'b0;
-  assign sched_degraded  = 1'b0;
+  assign sched_swap      = flags_q[PipeDepth-1].swap;
+  assign sched_swap_bank = flags_q[PipeDepth-1].swap_bank;
+  assign sched_degraded  = flags_q[PipeDepth-1].degraded;
 
   // ---------------------------------------------------------------------------
   // Beat output
@@ -454,5 +554,13 @@ module gdb_bfm
   `GDB_ASSERT(BeatsInOrder, beat_valid_o && beat_o.tag.beat != '0 |-> $past(beat_valid_o)
                             && beat_o.tag.beat == $past(beat_o.tag.beat) + 1'b1, clk_i, rst_ni)
   `GDB_ASSERT_KNOWN(BeatValidKnown, beat_valid_o, clk_i, rst_ni)
+  `GDB_ASSERT(OneOutcome, $onehot0({swap, cancel}), clk_i, rst_ni)
+  `GDB_ASSERT(SwapAtDecision, swap || cancel |-> decide && sched_i.armed, clk_i, rst_ni)
+  `GDB_ASSERT(MissedAtDecision, missed |-> decide && !head, clk_i, rst_ni)
+  `GDB_ASSERT(SwapToStandby, swap |-> sched_i.bank != cfg_i.active_bank, clk_i, rst_ni)
+  `GDB_ASSERT(HeadNeverDegraded, head |-> !degraded_q, clk_i, rst_ni)
+  `GDB_ASSERT(BankSteadyInStep, beat_valid_o && beat_o.tag.beat != '0 |-> beat_o.tag.bank == $past(
+              beat_o.tag.bank), clk_i, rst_ni)
+  `GDB_ASSERT_KNOWN(OutcomeKnown, {swap, cancel, missed}, clk_i, rst_ni)
 
 endmodule

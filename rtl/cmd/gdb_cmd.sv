@@ -80,7 +80,12 @@ module gdb_cmd
     input gdb_sw_evt_t   sw_evt_i,
     input gdb_ffts_evt_t ffts_evt_i,
     input gdb_pfbs_evt_t pfbs_evt_i,
-    input gdb_ded_log_t  ded_log_i
+    input gdb_ded_log_t  ded_log_i,
+
+    // Commit scheduler
+    output gdb_sched_t     sched_o,
+    input  gdb_bfm_pos_t   bfm_pos_i,
+    input  gdb_sched_evt_t sched_evt_i
 );
 
   localparam int unsigned ShadowAddrW = $clog2(NumTraffic);
@@ -106,7 +111,7 @@ module gdb_cmd
   logic ring_cfg_wr, ring_busy;
   logic        ring_err;
   logic [31:0] ring_err_addr;
-  logic cmd_done, cmd_error, commit_done;
+  logic cmd_done, cmd_error;
   logic      [        5:0] cnt_index;
   logic      [   CntW-1:0] cnt_data;
   logic      [        8:0] irq_set;
@@ -117,9 +122,15 @@ module gdb_cmd
   logic      [OffsetW-1:0] offset;
   logic                    active_bank;
   logic      [        1:0] bank_valid;
-  logic      [        7:0] commit_status;
-  logic      [ FrameW-1:0] commit_frame;
   logic refused, shadow_sec, shadow_ded;
+
+  logic commit_arm, commit_apply, commit_late, commit_bank;
+  logic [FrameW-1:0] commit_desc_frame;
+  logic commit_pending, commit_too_late;
+  logic [1:0] bank_sealed;
+  logic [10:0] commit_status;
+  logic [FrameW-1:0] commit_frame;
+  logic commit_done, commit_cancel, late_count, missed_count;
 
   logic              desc_valid;
   logic [ 6:0][31:0] desc;
@@ -227,7 +238,7 @@ module gdb_cmd
     ring_err,
     ded_log_i.valid && ded_log_i.is_map,
     ded_log_i.valid && !ded_log_i.is_map,
-    1'b0,
+    commit_cancel,
     commit_done,
     cmd_error,
     cmd_done
@@ -249,6 +260,9 @@ module gdb_cmd
       .ffts_evt_i,
       .pfbs_evt_i,
       .refused_i   (refused),
+      .late_i      (late_count),
+      .cancelled_i (commit_cancel),
+      .missed_i    (missed_count),
       .shadow_sec_i(shadow_sec),
       .shadow_ded_i(shadow_ded),
       .index_i     (cnt_index),
@@ -368,11 +382,16 @@ module gdb_cmd
       .length_o       (length),
       .role_o         (role),
       .offset_o       (offset),
-      .active_bank_o  (active_bank),
       .bank_valid_o   (bank_valid),
-      .commit_status_o(commit_status),
-      .commit_frame_o (commit_frame),
-      .commit_done_o  (commit_done),
+      .active_bank_i   (active_bank),
+      .commit_pending_i(commit_pending),
+      .commit_late_i   (commit_too_late),
+      .bank_sealed_i   (bank_sealed),
+      .commit_arm_o    (commit_arm),
+      .commit_apply_o  (commit_apply),
+      .commit_late_o   (commit_late),
+      .commit_bank_o   (commit_bank),
+      .commit_frame_o  (commit_desc_frame),
       .refused_o      (refused),
       .shadow_sec_o   (shadow_sec),
       .shadow_ded_o   (shadow_ded),
@@ -402,6 +421,35 @@ module gdb_cmd
       .own_clear_o    (own_clear),
       .own_upd_bin_o  (own_upd_bin),
       .tbl_o          (exec_tbl)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Commit scheduler
+  // ---------------------------------------------------------------------------
+  gdb_cmd_sched u_sched (
+      .clk_i,
+      .rst_ni,
+      .enabled_i     (enabled),
+      .head_i        (position == '0),
+      .preset_done_i,
+      .arm_i         (commit_arm),
+      .apply_i       (commit_apply),
+      .late_i        (commit_late),
+      .bank_i        (commit_bank),
+      .frame_i       (commit_desc_frame),
+      .late_o        (commit_too_late),
+      .pending_o     (commit_pending),
+      .sealed_o      (bank_sealed),
+      .active_bank_o (active_bank),
+      .sched_o,
+      .pos_i         (bfm_pos_i),
+      .evt_i         (sched_evt_i),
+      .status_o      (commit_status),
+      .frame_o       (commit_frame),
+      .done_o        (commit_done),
+      .cancel_o      (commit_cancel),
+      .late_count_o  (late_count),
+      .missed_count_o(missed_count)
   );
 
   gdb_cmd_fetch #(

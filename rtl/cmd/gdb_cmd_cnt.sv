@@ -20,6 +20,9 @@ module gdb_cmd_cnt
     input gdb_ffts_evt_t ffts_evt_i,
     input gdb_pfbs_evt_t pfbs_evt_i,
     input logic          refused_i,
+    input logic          late_i,
+    input logic          cancelled_i,
+    input logic          missed_i,
     input logic          shadow_sec_i,
     input logic          shadow_ded_i,
 
@@ -63,6 +66,9 @@ module gdb_cmd_cnt
     inc[CntPfbSSat]     = IncW'(pfbs_evt_i.sat);
     inc[CntFeedDrop]    = IncW'(pfbs_evt_i.drop);
     inc[CntCmdRefused]  = IncW'(refused_i);
+    inc[CntCmdLate]     = IncW'(late_i);
+    inc[CntCmdCancelled] = IncW'(cancelled_i);
+    inc[CntCmdMissed]   = IncW'(missed_i);
     inc[CntShadowSec]   = IncW'(shadow_sec_i);
     inc[CntShadowDed]   = IncW'(shadow_ded_i);
   end

@@ -29,11 +29,18 @@ module gdb_cmd_exec
     output logic      [        3:0] length_o,
     output gdb_role_e               role_o,
     output logic      [OffsetW-1:0] offset_o,
-    output logic                    active_bank_o,
     output logic      [        1:0] bank_valid_o,
-    output logic      [        7:0] commit_status_o,
+
+    // Commit scheduler
+    input  logic                    active_bank_i,
+    input  logic                    commit_pending_i,
+    input  logic                    commit_late_i,
+    input  logic      [        1:0] bank_sealed_i,
+    output logic                    commit_arm_o,
+    output logic                    commit_apply_o,
+    output logic                    commit_late_o,
+    output logic                    commit_bank_o,
     output logic      [ FrameW-1:0] commit_frame_o,
-    output logic                    commit_done_o,
 
     // Counter events
     output logic refused_o,
@@ -98,11 +105,8 @@ module gdb_cmd_exec
   logic      [        3:0]       length_q;
   gdb_role_e                     role_q;
   logic      [OffsetW-1:0]       offset_q;
-  logic                          active_bank_q;
   logic      [        1:0]       bank_valid_q;
   logic [1:0][13:0] fail_lo_q, fail_hi_q;
-  logic [       7:0] commit_status_q;
-  logic [FrameW-1:0] commit_frame_q;
 
   logic old_valid_q, sec_q, ded_q, owned_q;
   logic    [ BinW-1:0] old_bin_q;
@@ -205,7 +209,7 @@ module gdb_cmd_exec
             desc_q[5] != '0 || desc_q[6] != '0 ||
             count == '0 || wl_end > 14'(NumSlots)) begin
           verdict = StBadField;
-        end else if (cmd_enabled_q && bank == active_bank_q) begin
+        end else if (cmd_enabled_q && (bank == active_bank_i || bank_sealed_i[bank])) begin
           verdict = StBankBusy;
         end else begin
           action = ActFetchWgt;
@@ -218,7 +222,7 @@ module gdb_cmd_exec
             desc_q[4][31:BinW] != '0 || desc_q[5][31:GainW] != '0 ||
             desc_q[6][31:1] != '0) begin
           verdict = StBadField;
-        end else if (cmd_enabled_q && bank == active_bank_q) begin
+        end else if (cmd_enabled_q && (bank == active_bank_i || bank_sealed_i[bank])) begin
           verdict = StBankBusy;
         end else begin
           action = ActMap;
@@ -229,10 +233,12 @@ module gdb_cmd_exec
         if (rsv_op || desc_q[1][31:1] != '0 || desc_q[3] != '0 || desc_q[4] != '0 ||
             desc_q[5] != '0 || desc_q[6] != '0) begin
           verdict = StBadField;
-        end else if (cmd_enabled_q) begin
-          verdict = StUnsupported;
-        end else if (bank == active_bank_q) begin
+        end else if (commit_pending_i) begin
+          verdict = StCommitBusy;
+        end else if (bank == active_bank_i) begin
           verdict = StBankActive;
+        end else if (cmd_enabled_q && commit_late_i) begin
+          verdict = StLate;
         end else if (!bank_valid_q[bank]) begin
           verdict = StBankInvalid;
         end else begin
@@ -320,12 +326,9 @@ module gdb_cmd_exec
       length_q        <= 4'd1;
       role_q          <= RoleTail;
       offset_q        <= '0;
-      active_bank_q   <= 1'b0;
       bank_valid_q    <= 2'b11;
       fail_lo_q       <= '0;
       fail_hi_q       <= '0;
-      commit_status_q <= '0;
-      commit_frame_q  <= '0;
       old_valid_q     <= 1'b0;
       old_bin_q       <= '0;
       sec_q           <= 1'b0;
@@ -352,18 +355,10 @@ module gdb_cmd_exec
               role_q     <= gdb_role_e'(ch_role);
               offset_q   <= OffsetW'(ch_offset);
             end
-            ActCommit: begin
-              active_bank_q   <= bank;
-              commit_status_q <= StOk;
-              commit_frame_q  <= desc_q[2];
-            end
             ActFetchPfb, ActFetchWgt: state_q <= Fetch;
             ActMap: state_q <= monitor ? MapWrite : MapRead;
             default: ;
           endcase
-          if (opcode == OpCommit && (verdict == StBankActive || verdict == StBankInvalid)) begin
-            commit_status_q <= verdict;
-          end
         end
 
         Fetch: begin
@@ -498,7 +493,13 @@ module gdb_cmd_exec
   assign refused_o       = done_o && refusal;
   assign shadow_sec_o    = (state_q == MapCheck) && sec_q;
   assign shadow_ded_o    = (state_q == MapCheck) && ded_q;
-  assign commit_done_o   = (state_q == Decode) && (action == ActCommit);
+
+  // An enabled commit arms the scheduler, a disabled one applies at once
+  assign commit_arm_o    = (state_q == Decode) && (action == ActCommit) && cmd_enabled_q;
+  assign commit_apply_o  = (state_q == Decode) && (action == ActCommit) && !cmd_enabled_q;
+  assign commit_late_o   = (state_q == Decode) && (opcode == OpCommit) && (verdict == StLate);
+  assign commit_bank_o   = bank;
+  assign commit_frame_o  = desc_q[2];
 
   // A command taken while disabled holds off ENABLED until it has finished
   assign enable_block_o  = desc_valid_i || (state_q != Idle && !cmd_enabled_q);
@@ -507,10 +508,7 @@ module gdb_cmd_exec
   assign length_o        = length_q;
   assign role_o          = role_q;
   assign offset_o        = offset_q;
-  assign active_bank_o   = active_bank_q;
   assign bank_valid_o    = bank_valid_q;
-  assign commit_status_o = commit_status_q;
-  assign commit_frame_o  = commit_frame_q;
 
   `GDB_ASSERT(NoDescriptorWhileBusy, desc_valid_i |-> state_q == Idle, clk_i, rst_ni)
 

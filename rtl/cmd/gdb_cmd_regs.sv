@@ -67,7 +67,7 @@ module gdb_cmd_regs
     input logic                      acquired_i,
     input logic         [FrameW-1:0] frame_i,
     input logic                      preset_done_i,
-    input logic         [       7:0] commit_status_i,
+    input logic         [      10:0] commit_status_i,
     input logic         [FrameW-1:0] commit_frame_i,
     input logic         [      31:0] chain_i,
     input logic         [       1:0] bank_valid_i,
@@ -349,7 +349,14 @@ module gdb_cmd_regs
   assign rd_word = s_axil_araddr_i[AxilAddrW-1:2];
   assign cnt_index_o = 6'(rd_word - RegCntBase);
   assign status = {
-    25'b0, preset_arm_q, acquired_i, active_bank_i, 1'b0, ring_busy_i, ready_i, enabled_q
+    25'b0,
+    preset_arm_q,
+    acquired_i,
+    active_bank_i,
+    commit_status_i[8],
+    ring_busy_i,
+    ready_i,
+    enabled_q
   };
 
   always_comb begin
@@ -368,7 +375,7 @@ module gdb_cmd_regs
       RegIrqEnable:                                     rd_data = {23'b0, irq_enable_q};
       RegFrameCount:                                    rd_data = frame_i;
       RegFramePreset:                                   rd_data = frame_preset_q;
-      RegCommitStat:                                    rd_data = {24'b0, commit_status_i};
+      RegCommitStat:                                    rd_data = 32'(commit_status_i);
       RegCommitFrame:                                   rd_data = commit_frame_i;
       RegChain:                                         rd_data = chain_i;
       RegHopLatency:                                    rd_data = 32'(hop_latency_q);

@@ -39,6 +39,7 @@ module gdb_csc
   // skew budget. It is dropped like a stale one, so a bad tag on an upstream
   // first beat never blocks the FIFO head.
   localparam int unsigned FarSteps = 2;
+  localparam logic [StepW-1:0] AnnounceStep = StepW'(StepsPerFrame - AnnounceSteps);
 
   logic enable, head, tail;
 
@@ -181,6 +182,7 @@ module gdb_csc
   logic wait_over;
   logic fire, send_pair, send_alone, send_filler, discard_loc;
   logic count_alone, count_bank_err, count_degraded;
+  logic up_announce, loc_announce;
   gdb_beat_t beat;
   gdb_csc_pair_t pair_d;
 
@@ -260,6 +262,12 @@ module gdb_csc
   end
   assign loc_pop = send_pair || send_alone || discard_loc;
 
+  // Announcement sources: a paired upstream beat of the last steps of a frame,
+  // and on the head the beamformer's own beats
+  assign up_announce  = send_pair && up.tag.swap && !head && up.tag.step >= AnnounceStep;
+  assign loc_announce = (send_pair || send_alone) && loc.tag.swap && head &&
+                        loc.tag.step >= AnnounceStep;
+
   // Outgoing beat and its tag
   always_comb begin
     beat = loc;
@@ -276,7 +284,7 @@ module gdb_csc
     if (loc.tag.swap && !send_filler) begin
       beat.tag.swap      = 1'b1;
       beat.tag.swap_bank = loc.tag.swap_bank;
-    end else if (send_pair && up.tag.swap) begin
+    end else if (up_announce) begin
       beat.tag.swap      = 1'b1;
       beat.tag.swap_bank = up.tag.swap_bank;
     end else if (ann_q.valid && ann_q.frame == beat.tag.frame) begin
@@ -325,10 +333,14 @@ module gdb_csc
         count_bank_err = !seq_bank_err_d;
         seq_bank_err_d = 1'b1;
       end
-      if (send_pair && up.tag.swap && !head) begin
+      if (up_announce) begin
         ann_d.valid = 1'b1;
         ann_d.bank  = up.tag.swap_bank;
         ann_d.frame = up.tag.frame;
+      end else if (loc_announce) begin
+        ann_d.valid = 1'b1;
+        ann_d.bank  = loc.tag.swap_bank;
+        ann_d.frame = loc.tag.frame;
       end
       if (beat.tag.degraded) seq_degraded_d = 1'b1;
       if (beat.tag.beat == BeatW'(NumBeats - 1)) begin
@@ -498,5 +510,8 @@ module gdb_csc
   `GDB_ASSERT(OneOutcome, $onehot0({send_pair, send_alone, send_filler, discard_loc}), clk_i,
               rst_ni)
   `GDB_ASSERT_KNOWN(OutValidKnown, out_valid_q, clk_i, rst_ni)
+  `GDB_ASSERT(AnnounceOnLastSteps, ann_q.valid |-> !seq_active_q || seq_frame_q == ann_q.frame,
+              clk_i, rst_ni)
+  `GDB_ASSERT(AnnounceOneSource, !(up_announce && loc_announce), clk_i, rst_ni)
 
 endmodule
