@@ -24,6 +24,10 @@ module tb_gdb_bfm;
   gdb_beat_t beat;
   gdb_bfm_evt_t evt;
   gdb_ded_log_t ded_log;
+  gdb_sched_t sched;
+  gdb_announce_t announce;
+  gdb_bfm_pos_t pos;
+  gdb_sched_evt_t sched_evt;
 
   always #1.5625 clk = !clk;
 
@@ -39,6 +43,10 @@ module tb_gdb_bfm;
       .tbl_i       (tbl),
       .beat_valid_o(beat_valid),
       .beat_o      (beat),
+      .sched_i     (sched),
+      .announce_i  (announce),
+      .pos_o       (pos),
+      .sched_evt_o (sched_evt),
       .evt_o       (evt),
       .ded_log_o   (ded_log)
   );
@@ -187,11 +195,23 @@ module tb_gdb_bfm;
     return a;
   endfunction
 
+  // Expected tag of every step, in the order the steps are started
+  typedef struct {
+    logic [CascFrameW-1:0] frame;
+    logic [StepW-1:0]      step;
+    logic                  half;
+    logic                  bank;
+    logic                  swap;
+    logic                  swap_bank;
+    logic                  degraded;
+  } step_exp_t;
+
+  step_exp_t exp_steps[$];
+  step_exp_t cur;
   int unsigned beats_seen = 0;
   int unsigned first_beat_cycles[2];
   int unsigned rdy_cycles[2];
   int unsigned cycle = 0;
-  logic step_half;
   logic step_bank;
   int unsigned step_index = 0;
 
@@ -214,12 +234,22 @@ module tb_gdb_bfm;
   task automatic check_beat();
     int unsigned b;
     b = beat.tag.beat;
-    if (b == 0) first_beat_cycles[step_index] = cycle;
+    if (b == 0) begin
+      if (step_index < 2) first_beat_cycles[step_index] = cycle;
+      if (exp_steps.size() == 0) begin
+        errors++;
+        $display("UNEXPECTED STEP %p", beat.tag);
+        cur = '{default: 'x};
+      end else begin
+        cur = exp_steps.pop_front();
+      end
+    end
     beats_seen++;
-    if (beat.tag.bank !== step_bank || beat.tag.swap !== 1'b0 || beat.tag.degraded !== 1'b0 ||
-        beat.tag.frame !== 16'h1234 || beat.tag.step !== StepW'(7 + step_index)) begin
+    if (beat.tag.bank !== cur.bank || beat.tag.swap !== cur.swap ||
+        beat.tag.degraded !== cur.degraded || (cur.swap && beat.tag.swap_bank !== cur.swap_bank) ||
+        beat.tag.frame !== cur.frame || beat.tag.step !== cur.step) begin
       errors++;
-      $display("TAG beat %0d: %p", b, beat.tag);
+      if (errors < 20) $display("TAG beat %0d: %p, expected %p", b, beat.tag, cur);
     end
     for (int q = 0; q < NumPipes; q++) begin
       int unsigned slot;
@@ -228,20 +258,20 @@ module tb_gdb_bfm;
       longint acc_i, acc_q;
       longint exp_i, exp_q;
       slot = 2 * b + q;
-      m = map_ref[step_bank][slot];
-      active = m.valid && map_fault[step_bank][slot] < 2;
+      m = map_ref[cur.bank][slot];
+      active = m.valid && map_fault[cur.bank][slot] < 2;
       acc_i = 0;
       acc_q = 0;
-      if (map_fault[step_bank][slot] == 1) exp_map_sec++;
-      if (map_fault[step_bank][slot] == 2) exp_map_ded++;
+      if (map_fault[cur.bank][slot] == 1) exp_map_sec++;
+      if (map_fault[cur.bank][slot] == 2) exp_map_ded++;
       if (active) begin
         for (int e = 0; e < NumElem; e++) begin
           cplx18_t x;
           cplx16_t w;
-          x = xmem[step_half][e][m.user_sub];
-          w = wgt_ref[step_bank][slot][e];
-          if (wgt_fault[step_bank][slot][e] == 1) exp_wgt_sec++;
-          if (wgt_fault[step_bank][slot][e] == 2) begin
+          x = xmem[cur.half][e][m.user_sub];
+          w = wgt_ref[cur.bank][slot][e];
+          if (wgt_fault[cur.bank][slot][e] == 1) exp_wgt_sec++;
+          if (wgt_fault[cur.bank][slot][e] == 2) begin
             exp_wgt_ded++;
             continue;
           end
@@ -277,6 +307,240 @@ module tb_gdb_bfm;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Commit scheduler reference, written from the decision point table
+  // ---------------------------------------------------------------------------
+  // The testbench plays gdb_cmd: one cycle after an outcome it disarms the
+  // commit, and after a swap it makes the new bank active.
+  logic ref_degraded = 1'b0;
+  logic next_half = 1'b0;
+  int unsigned sched_steps = 0;
+  int unsigned stray_outcomes = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && !sched_evt.step_start &&
+        (sched_evt.swapped || sched_evt.cancelled || sched_evt.missed)) begin
+      stray_outcomes++;
+    end
+  end
+
+  task automatic sched_step(input logic [FrameW-1:0] frame, input int unsigned step,
+                            input string name);
+    step_exp_t e;
+    bit head, announced, armed_now, armed_past;
+    bit swap, cancel, missed;
+    logic bank;
+    gdb_bfm_pos_t old_pos;
+
+    head       = (cfg.position == 0);
+    announced  = !head && announce.valid && announce.frame == CascFrameW'(frame - 1);
+    armed_now  = sched.armed && sched.frame == frame;
+    armed_past = sched.armed && $signed(sched.frame - frame) < 0;
+    swap       = 1'b0;
+    cancel     = 1'b0;
+    missed     = 1'b0;
+    if (step == 0) begin
+      if (armed_now && head) begin
+        swap = 1'b1;
+      end else if (armed_now && announced && announce.bank == sched.bank) begin
+        swap = 1'b1;
+      end else if (armed_now && !announced) begin
+        cancel = 1'b1;
+      end else if (armed_now) begin
+        cancel = 1'b1;
+        missed = 1'b1;
+      end else if (armed_past) begin
+        cancel = 1'b1;
+      end
+      if (!armed_now && announced && announce.bank != cfg.active_bank) missed = 1'b1;
+    end
+    bank = swap ? sched.bank : cfg.active_bank;
+    if (missed) ref_degraded = 1'b1;
+    else if (step == 0 && announced && announce.bank == bank) ref_degraded = 1'b0;
+
+    e.frame     = CascFrameW'(frame);
+    e.step      = StepW'(step);
+    e.half      = next_half;
+    e.bank      = bank;
+    e.swap      = head && sched.armed && step >= StepsPerFrame - AnnounceSteps &&
+                  frame + 1 == sched.frame;
+    e.swap_bank = sched.bank;
+    e.degraded  = ref_degraded;
+    exp_steps.push_back(e);
+
+    // Ready pulse: the step starts reading in the next cycle
+    @(negedge clk);
+    old_pos       = pos;
+    rdy_valid     = 1'b1;
+    rdy.half      = next_half;
+    rdy.tag.start = 1'b0;
+    rdy.tag.frame = frame;
+    rdy.tag.step  = StepW'(step);
+    @(negedge clk);
+    rdy_valid = 1'b0;
+    next_half = !next_half;
+    sched_steps++;
+
+    // Decision point cycle
+    if (!sched_evt.step_start || sched_evt.swapped !== swap || sched_evt.cancelled !== cancel ||
+        sched_evt.missed !== missed || !pos.valid || pos.frame !== frame ||
+        pos.step !== StepW'(step)) begin
+      errors++;
+      $display("SCHED %s: frame %h step %0d got %p pos %p, expected swap %0d cancel %0d missed %0d",
+               name, frame, step, sched_evt, pos, swap, cancel, missed);
+    end
+    if (old_pos.valid && (old_pos.frame === frame && old_pos.step === StepW'(step))) begin
+      errors++;
+      $display("SCHED %s: position moved before the step started", name);
+    end
+    @(negedge clk);
+    if (swap) begin
+      cfg.active_bank = sched.bank;
+      sched.armed = 1'b0;
+    end
+    if (cancel) sched.armed = 1'b0;
+    repeat (StepCycles - 130) @(negedge clk);
+  endtask
+
+  task automatic sched_arm(input logic bank, input logic [FrameW-1:0] frame);
+    sched.armed = 1'b1;
+    sched.bank  = bank;
+    sched.frame = frame;
+  endtask
+
+  task automatic sched_announce(input logic valid, input logic bank,
+                                input logic [CascFrameW-1:0] frame);
+    announce.valid = valid;
+    announce.bank  = bank;
+    announce.frame = frame;
+  endtask
+
+  task automatic sched_drain();
+    repeat (200) @(negedge clk);
+    if (exp_steps.size() != 0) begin
+      errors++;
+      $display("SCHED: %0d steps never left", exp_steps.size());
+      exp_steps.delete();
+    end
+  endtask
+
+  task automatic sched_cases();
+    int unsigned errors_at_start;
+    errors_at_start = errors;
+
+    // Both banks loaded and distinct
+    for (int a = 0; a < NumBeats; a++) begin
+      @(negedge clk);
+      tbl       = '0;
+      tbl.valid = 1'b1;
+      tbl.sweep = 1'b1;
+      tbl.addr  = TblAddrW'(a);
+    end
+    @(negedge clk);
+    tbl = '0;
+    load_bank(1'b0);
+    load_bank(1'b1);
+    cfg.offset      = '0;
+    cfg.active_bank = 1'b0;
+
+    // Head: announcement on steps 252 to 255 of F - 1, swap at step 0 of F
+    cfg.position = 3'd0;
+    sched_arm(1'b1, 32'h0000_0101);
+    sched_announce(1'b1, 1'b0, 16'h0100);
+    for (int s = 251; s < 256; s++) sched_step(32'h0000_0100, s, "head announces");
+    sched_step(32'h0000_0101, 0, "head swaps");
+    sched_step(32'h0000_0101, 1, "head after swap");
+    sched_announce(1'b0, 1'b0, '0);
+
+    // Head: 32-bit frame compare across the 16-bit tag wrap
+    sched_arm(1'b0, 32'h0002_0000);
+    sched_step(32'h0000_FFFF, 254, "wrap, other epoch");
+    sched_step(32'h0000_FFFF, 255, "wrap, other epoch");
+    sched_step(32'h0001_0000, 0, "wrap, early frame");
+    sched_step(32'h0001_FFFF, 253, "wrap, announcing");
+    sched_step(32'h0001_FFFF, 255, "wrap, announcing");
+    sched_step(32'h0002_0000, 0, "wrap, head swaps");
+
+    // Head: an announcement is never its own decision
+    sched_announce(1'b1, 1'b1, 16'h02FF);
+    sched_step(32'h0000_0300, 0, "head ignores announcement");
+    sched_drain();
+
+    // Other tile: armed with the announcement of B for G
+    cfg.position = 3'd2;
+    sched_arm(1'b1, 32'h0001_0000);
+    sched_announce(1'b1, 1'b1, 16'hFFFF);
+    sched_step(32'h0000_FFFF, 255, "mid before swap");
+    sched_step(32'h0001_0000, 0, "mid swaps across the wrap");
+    sched_step(32'h0001_0000, 1, "mid after swap");
+
+    // Armed, no announcement for G: a stale one does not count
+    sched_arm(1'b0, 32'h0000_0400);
+    sched_announce(1'b1, 1'b0, 16'h03FE);
+    sched_step(32'h0000_0400, 0, "mid without announcement");
+
+    // Armed, announcement of the other bank: cancelled, missed, degraded
+    sched_arm(1'b0, 32'h0000_0500);
+    sched_announce(1'b1, 1'b1, 16'h04FF);
+    sched_step(32'h0000_04FF, 255, "before the split");
+    sched_step(32'h0000_0500, 0, "announcement disagrees");
+    sched_step(32'h0000_0500, 1, "degraded");
+    sched_announce(1'b0, 1'b0, '0);
+    sched_step(32'h0000_0501, 0, "degraded, no announcement");
+
+    // Agreement again clears the degraded flag at the decision point
+    sched_announce(1'b1, 1'b1, 16'h05FF);
+    sched_step(32'h0000_05FF, 255, "degraded before agreement");
+    sched_step(32'h0000_0600, 0, "agreement");
+    sched_step(32'h0000_0600, 1, "after agreement");
+
+    // Not armed, announcement of a bank other than the active one
+    sched_announce(1'b1, 1'b0, 16'h06FF);
+    sched_step(32'h0000_0700, 0, "missed while not armed");
+    sched_step(32'h0000_0700, 1, "degraded");
+
+    // Disable clears the degraded state and the position
+    repeat (150) @(negedge clk);
+    cfg.enable = 1'b0;
+    ref_degraded = 1'b0;
+    repeat (20) @(negedge clk);
+    if (pos.valid) begin
+      errors++;
+      $display("SCHED: position valid while disabled");
+    end
+    cfg.enable = 1'b1;
+    sched_announce(1'b0, 1'b0, '0);
+    sched_step(32'h0000_0701, 3, "after disable");
+
+    // Armed for a frame already past: cancelled at the next decision point
+    sched_arm(1'b0, 32'h0000_0800);
+    sched_step(32'h0000_0900, 1, "past frame, no decision point");
+    sched_step(32'h0000_0900, 0, "past frame");
+    cfg.position = 3'd0;
+    sched_arm(1'b0, 32'h0000_0950);
+    sched_step(32'h0000_0A00, 0, "head, past frame");
+
+    // Armed for a later frame: no change, then swaps at its own frame
+    cfg.position = 3'd1;
+    sched_arm(1'b0, 32'h0000_0B10);
+    sched_announce(1'b1, 1'b0, 16'h0AFF);
+    sched_step(32'h0000_0B00, 0, "future frame");
+    sched_announce(1'b1, 1'b0, 16'h0B0F);
+    sched_step(32'h0000_0B10, 0, "future frame reached");
+
+    // Not armed, announcement of the active bank: no change
+    sched_announce(1'b1, 1'b0, 16'h0BFF);
+    sched_step(32'h0000_0C00, 0, "announcement agrees");
+    sched_drain();
+
+    if (stray_outcomes != 0) begin
+      errors++;
+      $display("SCHED: %0d outcome pulses away from a step start", stray_outcomes);
+    end
+    $display("bfm: scheduler, %0d steps : %s", sched_steps,
+             (errors == errors_at_start) ? "ok" : "FAIL");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -285,6 +549,8 @@ module tb_gdb_bfm;
     rdy_valid = 1'b0;
     rdy       = '0;
     tbl       = '0;
+    sched     = '0;
+    announce  = '0;
     for (int h = 0; h < 2; h++)
     for (int e = 0; e < NumElem; e++)
     for (int k = 0; k < Bins; k++) begin
@@ -314,7 +580,8 @@ module tb_gdb_bfm;
     for (int s = 0; s < 2; s++) begin
       repeat (20) @(negedge clk);
       if (s == 1) cfg.offset = OffsetW'(MaxOffset);
-      step_half     = 1'(s);
+      exp_steps.push_back('{frame: 16'h1234, step: StepW'(7 + s), half: 1'(s), bank: step_bank,
+                            swap: 1'b0, swap_bank: 1'b0, degraded: 1'b0});
       rdy_valid     = 1'b1;
       rdy.half      = 1'(s);
       rdy.tag.start = 1'b0;
@@ -356,6 +623,14 @@ module tb_gdb_bfm;
       errors++;
       $display("OFFSET: first beat %0d cycles after the pulse",
                first_beat_cycles[1] - rdy_cycles[1]);
+    end
+    sched_cases();
+    if (got_wgt_sec != exp_wgt_sec || got_wgt_ded != exp_wgt_ded || got_map_sec != exp_map_sec ||
+        got_map_ded != exp_map_ded || got_sat != exp_sat) begin
+      errors++;
+      $display("SCHED COUNTS wsec %0d/%0d wded %0d/%0d msec %0d/%0d mded %0d/%0d sat %0d/%0d",
+               got_wgt_sec, exp_wgt_sec, got_wgt_ded, exp_wgt_ded, got_map_sec, exp_map_sec,
+               got_map_ded, exp_map_ded, got_sat, exp_sat);
     end
     $display("bfm: first beat %0d cycles after the ready pulse (offset 0)",
              first_beat_cycles[0] - rdy_cycles[0]);
