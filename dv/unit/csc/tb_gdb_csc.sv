@@ -126,6 +126,8 @@ module tb_gdb_csc;
 
   int unsigned errors = 0;
   int unsigned beats_out = 0;
+  int unsigned filler_swaps = 0;
+  int unsigned alone_swaps = 0;
 
   // Expected and observed event totals
   int unsigned exp_sat, exp_tag_err, exp_beat_err, exp_bank_err, exp_degraded_step;
@@ -357,13 +359,24 @@ module tb_gdb_csc;
       end
     end
 
-    if (!head_role_now && pair_ok && ub.tag.swap && ref_mode[key] != ModeAlone) begin
+    // Only the last steps of a frame announce: a paired upstream beat on other
+    // tiles, the beamformer's own beat on the head
+    if (!head_role_now && pair_ok && ub.tag.swap && ref_mode[key] != ModeAlone &&
+        ob.tag.step >= StepsPerFrame - AnnounceSteps) begin
       ann_valid = 1'b1;
       ann_bank  = ub.tag.swap_bank;
       ann_frame = ub.tag.frame;
     end
+    if (head_role_now && lb.tag.swap && alone_ok && ob.tag.step >= StepsPerFrame - AnnounceSteps)
+    begin
+      ann_valid = 1'b1;
+      ann_bank  = lb.tag.swap_bank;
+      ann_frame = lb.tag.frame;
+    end
     exp_swap = lb.tag.swap || (ann_valid && ann_frame == ob.tag.frame);
     exp_swap_bank = lb.tag.swap ? lb.tag.swap_bank : ann_bank;
+    if (filler_match && !pair_ok && !alone_ok && ob.tag.swap) filler_swaps++;
+    if (!pair_ok && !(ref_mode[key] == ModeAny && filler_match) && ob.tag.swap) alone_swaps++;
     if (ob.tag.swap !== exp_swap || (exp_swap && ob.tag.swap_bank !== exp_swap_bank)) begin
       errors++;
       if (errors < 20)
@@ -409,7 +422,7 @@ module tb_gdb_csc;
 
   // Announcement port against the reference, away from step edges
   always @(negedge clk) begin
-    if (cfg.enable && !head_role_now && order_beat > 10 && order_beat < 1100) begin
+    if (cfg.enable && order_beat > 10 && order_beat < 1100) begin
       if (announce.valid !== ann_valid ||
           (ann_valid && (announce.bank !== ann_bank || announce.frame !== ann_frame))) begin
         errors++;
@@ -461,6 +474,8 @@ module tb_gdb_csc;
     got_step_drop = 0;
     got_degraded_step = 0;
     ann_valid = 1'b0;
+    filler_swaps = 0;
+    alone_swaps = 0;
     order_beat = '0;
     stall_from = 0;
     stall_to = 0;
@@ -627,6 +642,91 @@ module tb_gdb_csc;
     steps.push_back(s);
     run_phase("announce", steps, RoleMid, 2, 1);
     finish_phase("announcement past bad steps", steps.size(), 1, 0, 0, 0);
+
+    // One bad upstream beat opens step 252: the later announcing steps latch
+    steps.delete();
+    for (int i = 251; i < 256; i++) begin
+      s = plain_step(16'hFFFF, i);
+      s.up_swap = (i >= 252);
+      s.up_swap_bank = 1'b1;
+      s.skew = (i % 2 == 0) ? 20 : -20;
+      if (i == 252) begin
+        s.fault = FaultWrongFrame;
+        s.fault_beat = 0;
+      end
+      steps.push_back(s);
+    end
+    s = plain_step(16'h0000, 0);
+    steps.push_back(s);
+    s = plain_step(16'h0000, 1);
+    steps.push_back(s);
+    run_phase("announce 252", steps, RoleTail, 1, 1);
+    finish_phase("bad beat in step 252", steps.size(), 1, 0, 0, 0);
+    if (!ann_valid && announce.valid) begin
+      errors++;
+      $display("announcement kept into the next frame");
+    end
+
+    // A swap flag on a step before 252 is neither latched nor forwarded
+    steps.delete();
+    for (int i = 100; i < 102; i++) begin
+      s = plain_step(310, i);
+      s.up_swap = 1'b1;
+      s.up_swap_bank = 1'b1;
+      steps.push_back(s);
+    end
+    run_phase("early swap", steps, RoleMid, 1, 1);
+    finish_phase("swap flag outside 252 to 255", steps.size(), 1, 0, 0, 0);
+
+    // Local-only beats of an announcing step with its upstream missing
+    steps.delete();
+    for (int i = 252; i < 256; i++) begin
+      s = plain_step(320, i);
+      s.up_swap = 1'b1;
+      s.up_swap_bank = 1'b0;
+      if (i == 253) begin
+        s.fault = FaultMissing;
+        s.fault_beat = 2;
+      end
+      steps.push_back(s);
+    end
+    run_phase("local only", steps, RoleMid, 2, 1);
+    finish_phase("announcement on local-only beats", steps.size(), 1, 0, 0, 0);
+    if (alone_swaps < NumBeats - 3) begin
+      errors++;
+      $display("local only: %0d local-only beats with the swap flag", alone_swaps);
+    end
+
+    // Filler beats after a downstream stall carry the announcement
+    steps.delete();
+    for (int i = 252; i < 256; i++) begin
+      s = plain_step(330, i);
+      s.up_swap = 1'b1;
+      s.up_swap_bank = 1'b1;
+      steps.push_back(s);
+    end
+    s = plain_step(331, 0);
+    steps.push_back(s);
+    run_phase("filler", steps, RoleMid, 1, 0);
+    stall_from = cycle + Base + 1600;
+    stall_to   = cycle + Base + 1600 + 2 * StepCycles;
+    finish_phase("announcement on filler beats", steps.size(), 0, 0, 0, 1);
+    if (filler_swaps == 0) begin
+      errors++;
+      $display("filler: no filler beat carried the swap flag");
+    end
+
+    // Head: its own swap bits pass and hold to the end of the frame
+    steps.delete();
+    for (int i = 253; i < 256; i++) begin
+      s = plain_step(340, i);
+      s.loc_swap = 1'b1;
+      steps.push_back(s);
+    end
+    s = plain_step(341, 0);
+    steps.push_back(s);
+    run_phase("head announces", steps, RoleHead, 0, 1);
+    finish_phase("head announcement", steps.size(), 1, 0, 0, 0);
 
     // Tail: sums to the switch port, degraded steps counted
     steps.delete();
