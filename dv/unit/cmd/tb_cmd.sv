@@ -57,6 +57,9 @@ module tb_cmd;
   gdb_ffts_evt_t          ffts_evt = '0;
   gdb_pfbs_evt_t          pfbs_evt = '0;
   gdb_ded_log_t           ded_log = '0;
+  gdb_sched_t             sched;
+  gdb_bfm_pos_t           bfm_pos = '0;
+  gdb_sched_evt_t         sched_evt = '0;
 
   gdb_cmd u_dut (
     .clk_i           (clk_i),
@@ -121,7 +124,10 @@ module tb_cmd;
     .sw_evt_i        (sw_evt),
     .ffts_evt_i      (ffts_evt),
     .pfbs_evt_i      (pfbs_evt),
-    .ded_log_i       (ded_log)
+    .ded_log_i       (ded_log),
+    .sched_o         (sched),
+    .bfm_pos_i       (bfm_pos),
+    .sched_evt_i     (sched_evt)
   );
 
   gdb_axi_mem u_mem (
@@ -674,7 +680,7 @@ module tb_cmd;
     u_drv.write_check(GDB_REG_IRQ_STATUS, 32'h1FF);
     check(irq == 1'b0, "irq_o cleared");
     refuse(cmd_desc_commit(1'b1, 32'd1), GDB_ST_BANK_ACTIVE, "commit active bank");
-    reg_expect(GDB_REG_COMMIT_STATUS, 32'h9, '1, "COMMIT_STATUS refused");
+    reg_expect(GDB_REG_COMMIT_STATUS, 32'h1, '1, "COMMIT_STATUS kept by a refusal");
     begin
       gdb_desc_t d = cmd_desc_commit(1'b0, 32'd1);
       d[1] = 32'h2;
@@ -787,7 +793,6 @@ module tb_cmd;
     refuse(cmd_desc_pfb(1'b0, TableBase), GDB_ST_ENABLED, "pfb while enabled");
     refuse(cmd_desc_wload(active_m, 0, 1, WloadBase), GDB_ST_BANK_BUSY, "wload active bank");
     refuse(cmd_desc_map(active_m, 5, 0, 0, 0, 1'b1), GDB_ST_BANK_BUSY, "map active bank");
-    refuse(cmd_desc_commit(!active_m, 32'd9), GDB_ST_UNSUPPORTED, "commit while enabled");
     fill_table(WloadBase, 4 * NumElem, table_q);
     expect_wload(!active_m, 8, 4, table_q);
     cmd_run(cmd_desc_wload(!active_m, 8, 4, WloadBase), GDB_ST_OK, detail, 4, "wload standby");
@@ -901,6 +906,199 @@ module tb_cmd;
     reg_expect(GDB_REG_COUNTER + 12'd4 * 12'd38, 32'd0, '1, "refused cleared");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Commit scheduler: the testbench plays the beamformer
+  // ---------------------------------------------------------------------------
+  int unsigned late_m = 0, cancelled_m = 0, missed_m = 0;
+
+  task automatic bfm_step(input logic [31:0] frame, input int unsigned step,
+                          input bit swapped = 1'b0, input bit cancelled = 1'b0,
+                          input bit missed = 1'b0);
+    @(negedge clk_i);
+    bfm_pos   = '{valid: 1'b1, frame: frame, step: StepW'(step)};
+    sched_evt = '{step_start: 1'b1, swapped: swapped, cancelled: cancelled, missed: missed};
+    @(negedge clk_i);
+    sched_evt = '0;
+  endtask
+
+  // A commit whose execution cycle meets a step start (lead 0) or precedes it
+  // by one cycle (lead 1)
+  task automatic commit_at_step(input bit bank, input logic [31:0] frame,
+                                input logic [31:0] step_frame, input int unsigned step,
+                                input int unsigned lead, input logic [7:0] exp_status,
+                                input string what);
+    int unsigned index;
+    logic [7:0] status;
+    logic [15:0] detail;
+    cmd_post(cmd_desc_commit(bank, frame), index);
+    do @(negedge clk_i); while (!u_dut.u_exec.desc_valid_i);
+    @(negedge clk_i);
+    check(int'(u_dut.u_exec.state_q) == 1, {what, ": execution cycle found"});
+    repeat (lead) @(negedge clk_i);
+    bfm_pos   = '{valid: 1'b1, frame: step_frame, step: StepW'(step)};
+    sched_evt = '{step_start: 1'b1, swapped: 1'b0, cancelled: 1'b0, missed: 1'b0};
+    @(negedge clk_i);
+    sched_evt = '0;
+    cmd_wait(index, status, detail);
+    check(status == exp_status, $sformatf("%s: status %h, expected %h", what, status, exp_status));
+    if (exp_status == GDB_ST_LATE) begin
+      refused_m++;
+      late_m++;
+    end
+  endtask
+
+  task automatic commit_now(input bit bank, input logic [31:0] frame, input string what);
+    logic [15:0] detail;
+    cmd_run(cmd_desc_commit(bank, frame), GDB_ST_OK, detail, 0, what);
+    reg_expect(GDB_REG_COMMIT_STATUS, {21'b0, 1'b0, bank, 1'b1, 8'h00}, '1, {what, ": armed"});
+    reg_expect(GDB_REG_COMMIT_FRAME, frame, '1, {what, ": COMMIT_FRAME"});
+    check(sched.armed && sched.bank == bank && sched.frame == frame, {what, ": armed commit"});
+  endtask
+
+  task automatic set_enable(input bit enable);
+    u_drv.write_check(GDB_REG_CTRL, 32'(enable));
+    if (!enable) bfm_pos.valid = 1'b0;
+    repeat (4) @(negedge clk_i);
+    check(cfg.enable == enable, "ENABLED follows ENABLE");
+  endtask
+
+  task automatic sched_counts(input string what);
+    reg_expect(GDB_REG_COUNTER + 12'd4 * 12'd39, 32'(late_m), '1, {what, ": late commits"});
+    reg_expect(GDB_REG_COUNTER + 12'd4 * 12'd40, 32'(cancelled_m), '1, {what, ": cancelled"});
+    reg_expect(GDB_REG_COUNTER + 12'd4 * 12'd41, 32'(missed_m), '1, {what, ": missed"});
+  endtask
+
+  task automatic test_commit_sched();
+    logic [31:0] table_q[$];
+    logic [31:0] data;
+    logic [15:0] detail;
+    bit b;
+
+    // Head of two, enabled
+    cmd_run(cmd_desc_chain(0, 2, RoleHead), GDB_ST_OK, detail, 0, "chain head of two");
+    set_enable(1'b1);
+    u_drv.write_check(GDB_REG_IRQ_STATUS, 32'h7FF);
+    b = !active_m;
+
+    // Head: late once step 252 of F - 1 has started, also in the execution cycle
+    bfm_step(32'd99, 251);
+    commit_at_step(b, 32'd100, 32'd99, 252, 0, GDB_ST_LATE, "head at the limit");
+    reg_expect(GDB_REG_COMMIT_STATUS, 32'h1, '1, "LATE changes nothing");
+    check(!sched.armed, "LATE arms nothing");
+    sched_counts("late at the limit");
+    bfm_step(32'd199, 251);
+    commit_at_step(b, 32'd200, 32'd199, 252, 1, GDB_ST_OK, "head a cycle before the limit");
+    reg_expect(GDB_REG_COMMIT_STATUS, {21'b0, 1'b0, b, 1'b1, 8'h00}, '1, "armed");
+    reg_expect(GDB_REG_COMMIT_FRAME, 32'd200, '1, "COMMIT_FRAME armed");
+    reg_expect(GDB_REG_STATUS, {27'b0, !b, 1'b1, 3'b0}, 32'h18, "COMMIT_PENDING");
+    check(sched.armed && sched.bank == b && sched.frame == 32'd200, "armed commit");
+
+    // The sealed bank, the active bank and a second commit are refused
+    refuse(cmd_desc_wload(b, 0, 1, WloadBase), GDB_ST_BANK_BUSY, "wload to the sealed bank");
+    refuse(cmd_desc_map(b, 5, 0, 0, 0, 1'b1), GDB_ST_BANK_BUSY, "map to the sealed bank");
+    refuse(cmd_desc_wload(!b, 0, 1, WloadBase), GDB_ST_BANK_BUSY, "wload to the active bank");
+    refuse(cmd_desc_commit(b, 32'd300), GDB_ST_COMMIT_BUSY, "commit while armed");
+
+    // Swap at step 0 of F, completion when step 2 starts
+    for (int s = 253; s < 256; s++) bfm_step(32'd199, s);
+    u_drv.write_check(GDB_REG_IRQ_STATUS, 32'h7FF);
+    bfm_step(32'd200, 0, 1'b1);
+    active_m = b;
+    check(cfg.active_bank == b && !sched.armed, "swap makes the bank active");
+    reg_expect(GDB_REG_STATUS, {27'b0, b, 1'b1, 3'b0}, 32'h18, "ACTIVE_BANK at the swap");
+    reg_expect(GDB_REG_COMMIT_STATUS, {21'b0, 1'b1, b, 1'b1, 8'h00}, '1, "applied");
+    refuse(cmd_desc_wload(!b, 0, 1, WloadBase), GDB_ST_BANK_BUSY, "old bank before done");
+    refuse(cmd_desc_map(b, 5, 0, 0, 0, 1'b1), GDB_ST_BANK_BUSY, "new bank after the swap");
+    refuse(cmd_desc_commit(!b, 32'd300), GDB_ST_COMMIT_BUSY, "commit before done");
+    bfm_step(32'd200, 1);
+    u_drv.peek(GDB_REG_IRQ_STATUS, data);
+    check(!data[2], "no COMMIT_DONE one step after the swap");
+    reg_expect(GDB_REG_COMMIT_STATUS, 32'h100, 32'h100, "pending one step after the swap");
+    bfm_step(32'd200, 2);
+    reg_expect(GDB_REG_COMMIT_STATUS, 32'h1, '1, "done two steps after the swap");
+    reg_expect(GDB_REG_STATUS, {27'b0, b, 1'b0, 3'b0}, 32'h18, "not pending after done");
+    irq_expect(9'h004, "COMMIT_DONE");
+    fill_table(WloadBase, 2 * NumElem, table_q);
+    expect_wload(!b, 0, 2, table_q);
+    cmd_run(cmd_desc_wload(!b, 0, 2, WloadBase), GDB_ST_OK, detail, 2, "old bank after done");
+    check(exp_q.size() == 0, "old bank written");
+    sched_counts("after the swap");
+
+    // Cancel on disable, the bank unsealed
+    b = !active_m;
+    commit_now(b, 32'd400, "commit before disable");
+    set_enable(1'b0);
+    cancelled_m++;
+    reg_expect(GDB_REG_COMMIT_STATUS, 32'h0F, '1, "cancelled on disable");
+    reg_expect(GDB_REG_COMMIT_FRAME, 32'd400, '1, "COMMIT_FRAME after cancel");
+    irq_expect(9'h008, "COMMIT_CANCEL on disable");
+    sched_counts("cancel on disable");
+
+    // Cancel on preset
+    set_enable(1'b1);
+    commit_now(b, 32'd500, "commit before preset");
+    @(negedge clk_i);
+    preset_done = 1'b1;
+    @(negedge clk_i);
+    preset_done = 1'b0;
+    cancelled_m++;
+    reg_expect(GDB_REG_COMMIT_STATUS, 32'h0F, '1, "cancelled on preset");
+    irq_expect(9'h008, "COMMIT_CANCEL on preset");
+    check(!sched.armed, "disarmed on preset");
+
+    // Cancel at a decision point past F, then a missed announcement
+    bfm_step(32'd600, 10);
+    commit_now(b, 32'd601, "commit for 601");
+    bfm_step(32'd602, 0, 1'b0, 1'b1);
+    cancelled_m++;
+    reg_expect(GDB_REG_COMMIT_STATUS, 32'h0F, '1, "cancelled past its frame");
+    irq_expect(9'h008, "COMMIT_CANCEL past its frame");
+    bfm_step(32'd603, 0, 1'b0, 1'b0, 1'b1);
+    missed_m++;
+    sched_counts("cancel on preset and past frame");
+
+    // The next commit works
+    fill_table(WloadBase, 2 * NumElem, table_q);
+    expect_wload(b, 4, 2, table_q);
+    cmd_run(cmd_desc_wload(b, 4, 2, WloadBase), GDB_ST_OK, detail, 2, "unsealed after cancel");
+    check(exp_q.size() == 0, "unsealed bank written");
+    commit_now(b, 32'd700, "commit after cancels");
+    bfm_step(32'd700, 0, 1'b1);
+    active_m = b;
+    bfm_step(32'd700, 1);
+    bfm_step(32'd700, 2);
+    reg_expect(GDB_REG_COMMIT_STATUS, 32'h1, '1, "next commit done");
+    check(cfg.active_bank == b, "next commit active");
+    irq_expect(9'h004, "COMMIT_DONE of the next commit");
+
+    // Other tile: late once step 0 of F has started
+    set_enable(1'b0);
+    cmd_run(cmd_desc_chain(1, 2, RoleTail), GDB_ST_OK, detail, 0, "chain tail of two");
+    set_enable(1'b1);
+    b = !active_m;
+    commit_now(b, 32'd42, "no step started, never late");
+    set_enable(1'b0);
+    cancelled_m++;
+    set_enable(1'b1);
+    bfm_step(32'd799, 255);
+    commit_at_step(b, 32'd800, 32'd800, 0, 0, GDB_ST_LATE, "tile at the limit");
+    bfm_step(32'd899, 255);
+    commit_at_step(b, 32'd900, 32'd900, 0, 1, GDB_ST_OK, "tile a cycle before the limit");
+    check(sched.armed && sched.frame == 32'd900, "tile armed");
+
+    // Disable after the swap completes the commit
+    bfm_step(32'd900, 0, 1'b1);
+    active_m = b;
+    u_drv.write_check(GDB_REG_IRQ_STATUS, 32'h7FF);
+    set_enable(1'b0);
+    reg_expect(GDB_REG_COMMIT_STATUS, 32'h1, '1, "disable after the swap completes");
+    irq_expect(9'h004, "COMMIT_DONE on disable after the swap");
+    sched_counts("other tile");
+    u_drv.peek(GDB_REG_IRQ_STATUS, data);
+    check(!data[3], "no COMMIT_CANCEL after a swap");
+    cmd_run(cmd_desc_chain(0, 1, RoleTail), GDB_ST_OK, detail, 0, "chain single again");
+  endtask
+
   // Reset in the middle of a full-bank load, then a clean restart
   task automatic test_reset_mid_command();
     logic [31:0] table_q[$];
@@ -944,6 +1142,7 @@ module tb_cmd;
     test_ring_errors();
     test_misc_commands();
     test_enable();
+    test_commit_sched();
     test_wrap();
     test_wload_time();
     test_counters();
