@@ -365,8 +365,9 @@ released correctly.
 5.3 Commits while enabled
 -------------------------
 
-The rules below are fixed for the frame-keyed commit scheduler. The head
-decides every swap for the whole chain. A commit names the bank to activate
+The frame-keyed commit scheduler lets a chain change bank at the same step on
+every tile while the datapath runs. The head decides every swap for the whole
+chain. A commit names the bank to activate
 and a frame ``F``. It is refused if a commit is pending, if the bank is already
 active or if the bank is invalid, and an accepted commit arms the tile and
 seals its standby bank. The head announces the swap by setting the swap flag
@@ -384,8 +385,18 @@ the chain agrees again. A pending commit is cancelled when the datapath is
 disabled, when the frame counter is preset, and at any decision point whose
 frame is past ``F``. An applied commit completes two steps after the swap, when
 the last step of the old bank has left the switch, and only then can the old
-bank be written. In this release the scheduler is not built, and a commit
-while the datapath is enabled is refused with UNSUPPORTED.
+bank be written.
+
+The scheduler is split between gdb_cmd and gdb_bfm. gdb_cmd checks a commit
+against the step the beamformer reads, arms it, seals the bank and keeps
+COMMIT_STATUS, COMMIT_FRAME, ACTIVE_BANK and the late, cancelled and missed
+counters. gdb_bfm reports the step it starts and makes the decision in the
+cycle it starts reading step 0 of a frame, from the armed commit, the
+announcement latched by gdb_csc and the tile position. A swap selects the
+new bank for that first read, so the bank travels in the tag and the switch
+and the feeder change bank at the same step as the beamformer. The beamformer
+sets the swap and degraded flags of its own beats, and the cascade keeps the
+announcement on every beat it sends to the end of the frame.
 
 6. Control
 ==========

@@ -379,7 +379,8 @@ Reset values are given in hexadecimal. RW1C bits clear where a one is written.
      - RO
      - 0
      - [7:0] outcome of the last accepted commit (PENDING, OK or CANCELLED),
-       [8] pending, [9] pending bank, [10] applied and not yet complete
+       [8] pending, [9] pending bank, [10] applied and not yet complete. A
+       refused commit changes nothing
    * - 0x034
      - COMMIT_FRAME
      - RO
@@ -807,11 +808,13 @@ becomes active and COMMIT_DONE is raised. It is refused with BANK_ACTIVE if the
 bank is already active and with BANK_INVALID if the bank is marked invalid.
 
 commit while the datapath is enabled names bank ``B`` and frame ``F``. Its
-state checks are COMMIT_BUSY (a commit is pending, from acceptance until it
-completes or is cancelled), BANK_ACTIVE, BANK_INVALID and LATE. On the head it
-is late once the beamformer has started step 252 of frame ``F - 1``, and on
-any other tile once the beamformer has started step 0 of frame ``F``; a commit
-executed in the cycle of that step start is late. Frames compare as 32-bit
+state checks are, in the order of the status code table, COMMIT_BUSY (a commit
+is pending, from acceptance until it completes or is cancelled), BANK_ACTIVE,
+LATE and BANK_INVALID. In the commit rules the head is the tile at position 0,
+which for a chain of one is the tail. On the head a commit is late once the
+beamformer has started step 252 of frame ``F - 1``, and on any other tile once
+the beamformer has started step 0 of frame ``F``. A commit executed in the
+cycle of that step start is late. Frames compare as 32-bit
 serial numbers (``F`` is in the past when ``F - frame``, taken as a signed
 32-bit value, is negative). A LATE commit is counted and changes nothing.
 Before the beamformer has started a step after ENABLED, no commit is late. An
@@ -822,7 +825,9 @@ with BANK_BUSY.
 
 An armed head sets swap and swap_bank ``B`` in the tag of every beat of steps
 252 to 255 of frame ``F - 1`` that its beamformer sends. Every other tile
-takes the announcement latched by its cascade (section 4). At the decision
+takes the announcement latched by its cascade from the upstream beats of steps
+252 to 255 that pair with a local beat (section 4), and the head ignores its
+own latched announcement. At the decision
 point of frame ``G``, the cycle the beamformer starts reading step 0 of
 ``G``, the tile decides as the table below gives. An announcement for ``G``
 is one latched from beats of frame ``G - 1`` (16-bit compare).
@@ -852,10 +857,16 @@ A swap makes ``B`` the bank of step 0 of ``G`` and every later step, and
 ACTIVE_BANK changes. The commit completes when the beamformer starts step 2
 of ``G``, when the last step of the old bank has left the switch: COMMIT_STATUS
 shows OK and no longer pending, COMMIT_DONE is raised and the old bank, now
-standby, accepts writes again. A cancelled commit sets the outcome CANCELLED,
-counts a cancelled commit, raises COMMIT_CANCEL and unseals ``B``. A pending
-commit is also cancelled when ENABLED clears and at a frame start that takes
-FRAME_PRESET. A degraded tile sets the degraded flag on every beat its
+standby, accepts writes again. From the swap to completion the old bank is
+sealed. A cancelled commit sets the outcome CANCELLED, counts a cancelled
+commit, raises COMMIT_CANCEL and unseals ``B``. A commit that is armed and not
+yet swapped is also cancelled when ENABLED clears and at a frame start that
+takes FRAME_PRESET. A commit that has swapped completes at once when ENABLED
+clears, because the old bank is then no longer read, and a preset does not
+affect it. Where several rows of the table hold, every outcome they give
+applies (an armed commit for a past frame is cancelled, and a missed commit is
+also counted when an announcement for ``G`` names a bank other than the
+active one). A degraded tile sets the degraded flag on every beat its
 beamformer sends, from the decision point that degraded it until a later
 decision point at which the announced bank equals its active bank, or until
 ENABLED clears.
