@@ -214,26 +214,17 @@ module gdb_bfm
   assign pos_o.step  = run_rdy_q.tag.step;
 
   // An armed head announces on every beat of the last steps of frame F - 1
-  typedef struct packed {
-    logic degraded;
-    logic swap_bank;
-    logic swap;
-  } flags_t;
+  logic s0_swap;
+  logic [PipeDepth-1:0] swap_pipe_q, swap_bank_pipe_q, degraded_pipe_q;
 
-  flags_t s0_flags;
-  flags_t [PipeDepth-1:0] flags_q;
-
-  assign s0_flags.swap = head && sched_i.armed && run_rdy_q.tag.step >= AnnounceStep &&
-                         run_next_frame_q == sched_i.frame;
-  assign s0_flags.swap_bank = s0_flags.swap && sched_i.bank;
-  assign s0_flags.degraded = degraded_d;
+  assign s0_swap = head && sched_i.armed && run_rdy_q.tag.step >= AnnounceStep &&
+                   run_next_frame_q == sched_i.frame;
 
   // Flags travel beside the context down to the beat output
   always_ff @(posedge clk_i) begin
-    flags_q[0] <= s0_flags;
-    for (int unsigned d = 1; d < PipeDepth; d++) begin
-      flags_q[d] <= flags_q[d-1];
-    end
+    swap_pipe_q      <= {swap_pipe_q[PipeDepth-2:0], s0_swap};
+    swap_bank_pipe_q <= {swap_bank_pipe_q[PipeDepth-2:0], s0_swap && sched_i.bank};
+    degraded_pipe_q  <= {degraded_pipe_q[PipeDepth-2:0], degraded_d};
   end
 
   // ---------------------------------------------------------------------------
@@ -448,9 +439,9 @@ module gdb_bfm
   logic sched_swap_bank;
   logic sched_degraded;
 
-  assign sched_swap      = flags_q[PipeDepth-1].swap;
-  assign sched_swap_bank = flags_q[PipeDepth-1].swap_bank;
-  assign sched_degraded  = flags_q[PipeDepth-1].degraded;
+  assign sched_swap      = swap_pipe_q[PipeDepth-1];
+  assign sched_swap_bank = swap_bank_pipe_q[PipeDepth-1];
+  assign sched_degraded  = degraded_pipe_q[PipeDepth-1];
 
   // ---------------------------------------------------------------------------
   // Beat output
