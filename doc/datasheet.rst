@@ -381,11 +381,11 @@ that holds the announcement swaps at its decision point of frame ``F``, the
 cycle its beamformer starts reading step 0. An armed tile without the
 announcement cancels its commit, and a tile with the announcement but no
 commit keeps its bank, counts a missed commit and sets the degraded flag until
-the chain agrees again. A pending commit is cancelled when the datapath is
+the chain agrees again. An armed commit is cancelled when the datapath is
 disabled, when the frame counter is preset, and at any decision point whose
 frame is past ``F``. An applied commit completes two steps after the swap, when
 the last step of the old bank has left the switch, and only then can the old
-bank be written.
+bank be written. Disabling the datapath completes an applied commit at once.
 
 The scheduler is split between gdb_cmd and gdb_bfm. gdb_cmd checks a commit
 against the step the beamformer reads, arms it, seals the bank and keeps

@@ -1148,7 +1148,8 @@ The bin tables are cleared by reset.
    * - A commit in the cycle of its late limit
      - late
    * - A commit and a decision point, disable or preset in one cycle
-     - the decision point, disable or preset sees the commit not yet armed
+     - the decision point, disable or preset sees the commit not yet armed. A
+       commit armed in the cycle ENABLED clears is cancelled in the next cycle
    * - A wload or map and the scrubber on one word
      - the scrubber's write-back of a word that a table write reached after
        the scrubber read it is dropped, and the word is visited again
