@@ -367,25 +367,25 @@ released correctly.
 
 The frame-keyed commit scheduler lets a chain change bank at the same step on
 every tile while the datapath runs. The head decides every swap for the whole
-chain. A commit names the bank to activate
-and a frame ``F``. It is refused if a commit is pending, if the bank is already
-active or if the bank is invalid, and an accepted commit arms the tile and
-seals its standby bank. The head announces the swap by setting the swap flag
-and the new bank in the tag of every beat of the last four steps of frame
-``F - 1``. A commit reaching the head after its beamformer has started step 252
-of frame ``F - 1`` is late. A tile other than the head latches the
-announcement from any correctly tagged upstream beat of those steps and sets
-it on every beat it sends until the end of the frame, local-only beats
-included, so one faulty upstream step cannot split the chain. Every armed tile
-that holds the announcement swaps at its decision point of frame ``F``, the
-cycle its beamformer starts reading step 0. An armed tile without the
-announcement cancels its commit, and a tile with the announcement but no
-commit keeps its bank, counts a missed commit and sets the degraded flag until
-the chain agrees again. An armed commit is cancelled when the datapath is
-disabled, when the frame counter is preset, and at any decision point whose
-frame is past ``F``. An applied commit completes two steps after the swap, when
-the last step of the old bank has left the switch, and only then can the old
-bank be written. Disabling the datapath completes an applied commit at once.
+chain. A commit names the bank to activate and a frame ``F``. It is refused if a
+commit is pending, if the bank is already active or if the bank is invalid, and
+an accepted commit arms the tile and seals its standby bank. The head announces
+the swap by setting the swap flag and the new bank in the tag of every beat of
+the last four steps of frame ``F - 1``. A commit reaching the head after its
+beamformer has started step 252 of frame ``F - 1`` is late. A tile other than
+the head latches the announcement from any upstream beat of those steps that
+pairs with a local beat and sets it on every beat it sends until the end of the
+frame, local-only and filler beats included, so one faulty upstream step cannot
+split the chain. Every armed tile that holds the announcement swaps at its
+decision point of frame ``F``, the cycle its beamformer starts reading step 0.
+An armed tile without the announcement cancels its commit, and a tile with the
+announcement but no commit keeps its bank, counts a missed commit and sets the
+degraded flag until the chain agrees again. An armed commit is cancelled when
+the datapath is disabled, when the frame counter is preset, and at any decision
+point whose frame is past ``F``. An applied commit completes two steps after the
+swap, when the last step of the old bank has left the switch, and only then can
+the old bank be written. Disabling the datapath completes an applied commit at
+once.
 
 The scheduler is split between gdb_cmd and gdb_bfm. gdb_cmd checks a commit
 against the step the beamformer reads, arms it, seals the bank and keeps
