@@ -130,7 +130,7 @@ module gdb_cmd
   logic [1:0] bank_sealed;
   logic [10:0] commit_status;
   logic [FrameW-1:0] commit_frame;
-  logic commit_done, commit_cancel, late_count, missed_count;
+  logic commit_done, commit_cancel, commit_missed;
 
   logic              desc_valid;
   logic [ 6:0][31:0] desc;
@@ -260,9 +260,9 @@ module gdb_cmd
       .ffts_evt_i,
       .pfbs_evt_i,
       .refused_i   (refused),
-      .late_i      (late_count),
+      .late_i      (commit_late),
       .cancelled_i (commit_cancel),
-      .missed_i    (missed_count),
+      .missed_i    (commit_missed),
       .shadow_sec_i(shadow_sec),
       .shadow_ded_i(shadow_ded),
       .index_i     (cnt_index),
@@ -429,27 +429,25 @@ module gdb_cmd
   gdb_cmd_sched u_sched (
       .clk_i,
       .rst_ni,
-      .enabled_i     (enabled),
-      .head_i        (position == '0),
+      .enabled_i    (enabled),
+      .head_i       (position == '0),
       .preset_done_i,
-      .arm_i         (commit_arm),
-      .apply_i       (commit_apply),
-      .late_i        (commit_late),
-      .bank_i        (commit_bank),
-      .frame_i       (commit_desc_frame),
-      .late_o        (commit_too_late),
-      .pending_o     (commit_pending),
-      .sealed_o      (bank_sealed),
-      .active_bank_o (active_bank),
+      .arm_i        (commit_arm),
+      .apply_i      (commit_apply),
+      .bank_i       (commit_bank),
+      .frame_i      (commit_desc_frame),
+      .late_o       (commit_too_late),
+      .pending_o    (commit_pending),
+      .sealed_o     (bank_sealed),
+      .active_bank_o(active_bank),
       .sched_o,
-      .pos_i         (bfm_pos_i),
-      .evt_i         (sched_evt_i),
-      .status_o      (commit_status),
-      .frame_o       (commit_frame),
-      .done_o        (commit_done),
-      .cancel_o      (commit_cancel),
-      .late_count_o  (late_count),
-      .missed_count_o(missed_count)
+      .pos_i        (bfm_pos_i),
+      .evt_i        (sched_evt_i),
+      .status_o     (commit_status),
+      .frame_o      (commit_frame),
+      .done_o       (commit_done),
+      .cancel_o     (commit_cancel),
+      .missed_o     (commit_missed)
   );
 
   gdb_cmd_fetch #(

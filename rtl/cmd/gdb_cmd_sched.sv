@@ -11,14 +11,13 @@ module gdb_cmd_sched
     input logic rst_ni,
 
     // Tile state
-    input logic             enabled_i,
-    input logic             head_i,
-    input logic             preset_done_i,
+    input logic enabled_i,
+    input logic head_i,
+    input logic preset_done_i,
 
     // Commit from execution
     input  logic              arm_i,
     input  logic              apply_i,
-    input  logic              late_i,
     input  logic              bank_i,
     input  logic [FrameW-1:0] frame_i,
     output logic              late_o,
@@ -36,8 +35,7 @@ module gdb_cmd_sched
     output logic [FrameW-1:0] frame_o,
     output logic              done_o,
     output logic              cancel_o,
-    output logic              late_count_o,
-    output logic              missed_count_o
+    output logic              missed_o
 );
 
   localparam logic [StepW-1:0] AnnounceStep = StepW'(StepsPerFrame - AnnounceSteps);
@@ -51,9 +49,9 @@ module gdb_cmd_sched
   logic [FrameW-1:0] frames_ahead;
   logic frame_reached, frame_last;
 
-  assign frames_ahead  = frame_i - pos_i.frame;
+  assign frames_ahead = frame_i - pos_i.frame;
   assign frame_reached = frames_ahead[FrameW-1] || frames_ahead == '0;
-  assign frame_last    = frames_ahead == FrameW'(1);
+  assign frame_last = frames_ahead == FrameW'(1);
 
   assign late_o = pos_i.valid &&
                   (frame_reached || (head_i && frame_last && pos_i.step >= AnnounceStep));
@@ -145,22 +143,21 @@ module gdb_cmd_sched
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
-  assign sched_o.armed  = armed_q;
-  assign sched_o.bank   = bank_q;
-  assign sched_o.frame  = frame_q;
+  assign sched_o.armed = armed_q;
+  assign sched_o.bank  = bank_q;
+  assign sched_o.frame = frame_q;
 
   // The new bank is sealed until the swap, the old one until completion
-  assign pending_o      = armed_q || applied_q;
-  assign sealed_o[0]    = (armed_q && !bank_q) || (applied_q && bank_q);
-  assign sealed_o[1]    = (armed_q && bank_q) || (applied_q && !bank_q);
-  assign active_bank_o  = active_q;
+  assign pending_o     = armed_q || applied_q;
+  assign sealed_o[0]   = (armed_q && !bank_q) || (applied_q && bank_q);
+  assign sealed_o[1]   = (armed_q && bank_q) || (applied_q && !bank_q);
+  assign active_bank_o = active_q;
 
-  assign status_o       = {applied_q, bank_q && pending_o, pending_o, outcome_q};
-  assign frame_o        = frame_q;
-  assign done_o         = done;
-  assign cancel_o       = cancel;
-  assign late_count_o   = late_i;
-  assign missed_count_o = evt_i.missed;
+  assign status_o      = {applied_q, bank_q && pending_o, pending_o, outcome_q};
+  assign frame_o       = frame_q;
+  assign done_o        = done;
+  assign cancel_o      = cancel;
+  assign missed_o      = evt_i.missed;
 
   // ---------------------------------------------------------------------------
   // Assertions
