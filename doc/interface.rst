@@ -814,23 +814,22 @@ LATE and BANK_INVALID. In the commit rules the head is the tile at position 0,
 which for a chain of one is the tail. On the head a commit is late once the
 beamformer has started step 252 of frame ``F - 1``, and on any other tile once
 the beamformer has started step 0 of frame ``F``. A commit executed in the
-cycle of that step start is late. Frames compare as 32-bit
-serial numbers (``F`` is in the past when ``F - frame``, taken as a signed
-32-bit value, is negative). A LATE commit is counted and changes nothing.
-Before the beamformer has started a step after ENABLED, no commit is late. An
-accepted commit writes status OK at once, so the ring goes on, and arms the
-tile: COMMIT_STATUS shows it pending with outcome PENDING, COMMIT_FRAME holds
-``F``, and bank ``B`` is sealed. wload and map to a sealed bank are refused
-with BANK_BUSY.
+cycle of that step start is late. Frames compare as 32-bit serial numbers
+(``F`` is in the past when ``F - frame``, taken as a signed 32-bit value, is
+negative). A LATE commit is counted and changes nothing. Before the beamformer
+has started a step after ENABLED, no commit is late. An accepted commit writes
+status OK at once, so the ring goes on, and arms the tile: COMMIT_STATUS shows
+it pending with outcome PENDING, COMMIT_FRAME holds ``F``, and bank ``B`` is
+sealed. wload and map to a sealed bank are refused with BANK_BUSY.
 
 An armed head sets swap and swap_bank ``B`` in the tag of every beat of steps
 252 to 255 of frame ``F - 1`` that its beamformer sends. Every other tile
 takes the announcement latched by its cascade from the upstream beats of steps
 252 to 255 that pair with a local beat (section 4), and the head ignores its
-own latched announcement. At the decision
-point of frame ``G``, the cycle the beamformer starts reading step 0 of
-``G``, the tile decides as the table below gives. An announcement for ``G``
-is one latched from beats of frame ``G - 1`` (16-bit compare).
+own latched announcement. At the decision point of frame ``G``, the cycle the
+beamformer starts reading step 0 of ``G``, the tile decides as the table below
+gives. An announcement for ``G`` is one latched from beats of frame ``G - 1``
+(16-bit compare).
 
 .. list-table:: Decision point of frame G
    :header-rows: 1
