@@ -1,13 +1,14 @@
 /* -----------------------------------------------------------------------------
  * gdb_model.h : bit-exact C reference model of the Goderich-DBF datapath
  *
- * Written from doc/arithmetic.rst, doc/interface.rst and rtl/gdb_pkg.sv only.
+ * Written from the arithmetic and interface documents and gdb_pkg only.
  * Every function is DPI-C friendly: int, unsigned, long long, int arrays and
  * void* handles. Complex arrays are I,Q interleaved (I at even index).
  *
  * Sources: dv/model/gdb_model.c (primitives, FFTs, SECDED; self-contained,
  * enough for the FFT unit testbenches) and dv/model/gdb_model_tile.c (tile
- * model). Compile every dv/model/gdb_model*.c with -lm. Not thread-safe.
+ * model and commit scheduler). Compile every dv/model/gdb_model*.c with -lm.
+ * Not thread-safe.
  * -----------------------------------------------------------------------------
  */
 #ifndef GDB_MODEL_H
@@ -18,7 +19,7 @@ extern "C" {
 #endif
 
 /* ---------------------------------------------------------------------------
- * Primitives (arithmetic.rst section 1)
+ * Primitives (arithmetic document, section 1)
  * ------------------------------------------------------------------------- */
 
 /* rnd(a, s): a / 2^s, convergent (ties to even). s = 0 returns a. */
@@ -84,8 +85,8 @@ int gdb_ref_secded_check(unsigned long long data, int data_w);
  * Tile model (one chip)
  * ------------------------------------------------------------------------- */
 
-/* Counter indices: see interface.rst 2.3 / gdb_pkg gdb_cnt_e. */
-#define GDB_NUM_COUNTERS 44
+/* Counter indices: see the interface document, section 2.3, and gdb_pkg gdb_cnt_e. */
+#define GDB_NUM_COUNTERS 46
 
 /* Status codes (gdb_pkg gdb_status_e) */
 #define GDB_ST_PENDING      0x00
@@ -103,6 +104,13 @@ int gdb_ref_secded_check(unsigned long long data, int data_w);
 #define GDB_ST_SHADOW_ECC   0x0C
 #define GDB_ST_UNSUPPORTED  0x0D
 #define GDB_ST_RING_ERROR   0x0E
+#define GDB_ST_CANCELLED    0x0F
+
+/* Commit scheduler constants (interface document, section 3.4, and gdb_pkg) */
+#define GDB_ANNOUNCE_FIRST_STEP 252 /* head announces in steps 252 to 255 */
+#define GDB_COMMIT_DONE_STEPS   2   /* completion at step 2 of the swap frame */
+#define GDB_IRQ_COMMIT_DONE     (1u << 2)
+#define GDB_IRQ_COMMIT_CANCEL   (1u << 3)
 
 void *gdb_tile_new(void);
 void gdb_tile_free(void *t);
@@ -135,12 +143,14 @@ void gdb_tile_write_reg(void *t, int offset, unsigned value);
  * enabled: 1 when the datapath is enabled (ENABLED set).
  * Returns the status code ([7:0] of word 7); gdb_tile_cmd_detail gives the
  * detail field ([31:16]). */
-/* Readings of doc/interface.rst the model makes:
+/* Readings of the interface document the model makes:
  *  - check order: BAD_OPCODE (opcode not 1..7), BAD_FIELD (word 0 [31:8],
  *    any unused bit of words 1..6, ranges, chain disagreement, offset > 320,
- *    misaligned table address), then the state checks (ENABLED, BANK_BUSY,
- *    UNSUPPORTED, BANK_ACTIVE before BANK_INVALID, SHADOW_ECC before
- *    BIN_OWNED). mon and stats: BAD_FIELD on reserved bits, else UNSUPPORTED.
+ *    misaligned table address), then the state checks (ENABLED, BANK_BUSY
+ *    for the active or a sealed bank, COMMIT_BUSY, BANK_ACTIVE, BANK_INVALID,
+ *    LATE, SHADOW_ECC before BIN_OWNED). mon and stats: BAD_FIELD on
+ *    reserved bits, else UNSUPPORTED.
+ *  - a wload or map refused with BANK_BUSY changes nothing.
  *  - map: BIN_OWNED whenever the requested bin is owned by another slot of
  *    the bank, also when the valid bit is clear (literal reading). detail =
  *    owner slot for BIN_OWNED, 0 otherwise.
@@ -174,15 +184,107 @@ void gdb_tile_step(void *t, const int raw_iq[16 * 128 * 2]);
 
 /* Local beats of the last step: beats[i*4 + 0..3] = I0,Q0,I1,Q1 (slot 2i,
  * slot 2i+1), 24-bit signed. tags[i*2+0] = cascade TUSER [31:0],
- * tags[i*2+1] = TUSER [38:32]. The model drives swap = 0, swap_bank = 0 and
- * degraded = 0 (no commits while enabled in this release). */
+ * tags[i*2+1] = TUSER [38:32], as the beamformer sends them: the head sets
+ * swap and swap_bank in steps 252 to 255 of the frame before an armed
+ * commit's frame, and a degraded tile sets degraded. */
 void gdb_tile_local(void *t, int beats[1152 * 4], int tags[1152 * 2]);
 
 /* Cascade output of the last step: sat(local + upstream, 24). upstream is
  * ignored (taken as zero) at position 0 (head, or single tile) and when NULL.
  * Call at most once per step (saturations are counted on the first call; a
- * second call recomputes the output without counting). */
+ * second call recomputes the output without counting). Every upstream beat
+ * pairs with its local beat. */
 void gdb_tile_cascade(void *t, const int *upstream, int out[1152 * 4]);
+
+/* Same with the upstream tags of the step as they arrived, in arrival order
+ * (up_tags[i*2+0/1] as for gdb_tile_local), and the output tags. The pairing
+ * rules of datasheet 3.5 are applied to one upstream step that arrives
+ * within the skew the FIFOs hold:
+ *   - the step opens on beat 0 whatever its tag; the first later beat with
+ *     another frame or step counts a tag error (27), a wrong beat number a
+ *     beat error (29), and that beat and the rest of the step are unpaired;
+ *   - an upstream step whose beat 0 names another frame or step pairs with
+ *     nothing;
+ *   - an unpaired local beat leaves alone with degraded set (local_alone,
+ *     counter 31, is left to the caller because it depends on timing);
+ *   - a paired beat adds, copies the upstream degraded flag, and an upstream
+ *     bank other than the local one counts one bank mismatch (28) per step;
+ *   - a paired upstream beat with swap set latches the announcement (bank,
+ *     16-bit frame of the local step); the latch is applied to that beat and
+ *     every later beat of the frame, and cleared when a step of another frame
+ *     starts at the output;
+ *   - on the tail every output step holding a degraded beat counts once (33).
+ * out_tags: swap and swap_bank from the latch (from the beamformer on the
+ * head), degraded as above, the rest as the local tag. up_tags NULL gives the
+ * behaviour of gdb_tile_cascade. */
+void gdb_tile_cascade_tags(void *t, const int *upstream, const int *up_tags,
+                           int out[1152 * 4], int out_tags[1152 * 2]);
+
+/* ---------------------------------------------------------------------------
+ * Commit scheduler (interface document 3.4, datasheet 5.3)
+ *
+ * The model runs the scheduler at the beamformer's step starts, which are
+ * the gdb_tile_step calls. At the start of step 0 of frame G (the decision
+ * point) it applies the decision table of the interface document, section 3.4, before the bank
+ * of the step is chosen, so a swap makes the new bank that of step 0 of G.
+ * The head is the tile at position 0; a single tile decides as a head and
+ * never announces. An applied commit completes at the start of step 2 of G.
+ *
+ * Commit (opcode 5) through gdb_tile_cmd with enabled = 1:
+ *   - checks in order COMMIT_BUSY (armed, or applied and not complete),
+ *     BANK_ACTIVE, BANK_INVALID, LATE; LATE counts counter 39 and counter 38
+ *     like every other refusal;
+ *   - LATE is judged from the beamformer position, the step last started:
+ *     at position 0 when it is step 252 of F - 1 or later, elsewhere when
+ *     it is step 0 of F or later (32-bit serial compare). No position (no
+ *     step since gdb_tile_start or gdb_tile_disable) is never late.
+ *     gdb_tile_cmd takes the position of the last gdb_tile_step call;
+ *     gdb_tile_cmd_at takes the one given, for a caller whose model runs
+ *     ahead of or behind the chip;
+ *   - an accepted commit arms the tile and seals bank B: wload and map to it
+ *     are refused with BANK_BUSY. After a swap the old bank stays sealed
+ *     until completion.
+ * Commit with enabled = 0 takes effect at once, sets COMMIT_STATUS to OK,
+ * COMMIT_FRAME to word 2 and raises COMMIT_DONE.
+ *
+ * Outcomes: a cancel sets the outcome CANCELLED, counts counter 40 and
+ * raises COMMIT_CANCEL; a missed announcement counts counter 41 and degrades
+ * the tile, which then sets degraded on its local beats until a decision
+ * point at which the announcement for the frame names its active bank.
+ * Completion sets the outcome OK and raises COMMIT_DONE.
+ *
+ * Frame numbers: the first step after gdb_tile_start is numbered as given,
+ * every later step 0 the previous frame plus one, unless PRESET_ARM (CTRL
+ * bit 1, gdb_tile_write_reg) is set: then the next frame start (the next
+ * gdb_tile_start, or the next step 0) takes FRAME_PRESET (0x02C), clears
+ * the arm and cancels an armed commit. IRQ_STATUS writes (0x020) clear the
+ * commit interrupt bits written as one.
+ * ------------------------------------------------------------------------- */
+int gdb_tile_cmd_at(void *t, const unsigned desc[8], const unsigned *table_words,
+                    int table_len, int enabled, int pos_valid, unsigned pos_frame,
+                    int pos_step);
+
+/* ENABLED clears: an armed commit is cancelled, an applied one completes
+ * (the old bank has left the flushed datapath), the degraded state, the
+ * announcement latch and the beamformer position clear. */
+void gdb_tile_disable(void *t);
+
+/* COMMIT_STATUS: [7:0] outcome (PENDING, OK or CANCELLED), [8] pending (armed
+ * or applied and not complete), [9] bank of the last accepted commit, [10]
+ * applied and not complete. COMMIT_FRAME: frame of the last accepted
+ * commit. */
+unsigned gdb_tile_commit_status(void *t);
+unsigned gdb_tile_commit_frame(void *t);
+int gdb_tile_degraded(void *t);
+/* COMMIT_DONE and COMMIT_CANCEL bits of IRQ_STATUS raised since reset or
+ * the last clearing write */
+unsigned gdb_tile_irq(void *t);
+/* banks refused with BANK_BUSY besides the active one, bit per bank */
+int gdb_tile_sealed(void *t);
+/* announcement latch of a non-head tile: returns valid, gives the bank and
+ * the 16-bit frame it was latched in */
+int gdb_tile_announce(void *t, int *bank, unsigned *frame);
+int gdb_tile_preset_pending(void *t);
 
 /* Feeder samples of the last step (tail only, zeros otherwise):
  * out[n*2+0/1] = I,Q of f[1024 m + n], n = 0..1023. Uses the cascade output
@@ -197,12 +299,13 @@ void gdb_tile_cascade(void *t, const int *upstream, int out[1152 * 4]);
 void gdb_tile_feeder(void *t, int out[1024 * 2], int unknown_bins[2048]);
 int gdb_tile_feeder_defined(void *t);
 
-/* Counter value (interface.rst 2.3), 32-bit saturating. Counters modelled:
+/* Counter value (interface document, section 2.3), 32-bit saturating. Counters modelled:
  * 0-15 clip, 16 ingress gain sat, 19 pfb_a sat, 20 fft_a sat, 21 bfm sat,
  * 22-25 weight/map corrected/uncorrectable, 26 cascade sat, 34 switch sat,
  * 35 inverse FFT sat, 36 synthesis sat, 38 refused commands,
- * 42-43 shadow corrected/uncorrectable. Counters 17, 18, 27-33, 37, 39-41
- * depend on timing or on features not in this release and stay zero. */
+ * 42-43 shadow corrected/uncorrectable, and from the scheduler and the
+ * pairing of gdb_tile_cascade_tags 27-29, 33, 39-41. Counters 17, 18, 30-32,
+ * 37 depend on timing and 44-45 on the scrubber; they stay zero here. */
 unsigned long long gdb_tile_counter(void *t, int index);
 
 /* Helpers */
@@ -231,7 +334,7 @@ unsigned gdb_tile_reg_ecc_inject(void *t); /* ECC_INJECT after one-shot use */
 unsigned gdb_tile_frame(void *t);          /* frame number of the last step */
 int gdb_tile_step_num(void *t);            /* step in frame of the last step */
 /* number the next acquisition's first frame gets without PRESET_ARM
- * (interface.rst 2.1): 0 after reset, else the last frame number + 1 */
+ * (interface document, section 2.1): 0 after reset, else the last frame number + 1 */
 unsigned gdb_tile_next_frame(void *t);
 /* coefficient tables as loaded (sign-extended 18-bit) */
 int gdb_tile_coef_user(void *t, int idx);

@@ -60,6 +60,27 @@ typedef struct {
   int z[ZH][4096];      /* z[(m) % ZH] */
   int z_unknown[ZH];
   int feed[1024 * 2];
+  /* commit scheduler */
+  unsigned frame_preset;
+  int preset_armed;
+  unsigned cur_frame;     /* frame of the step in progress */
+  int pos_valid;          /* the beamformer has started a step since start */
+  unsigned pos_frame;
+  int pos_step;
+  int armed, arm_bank;    /* accepted commit waiting for its decision point */
+  unsigned arm_frame;
+  int applied;            /* swapped, not yet complete */
+  int applied_steps;
+  int old_bank;
+  int outcome;            /* COMMIT_STATUS[7:0] */
+  int last_bank;          /* COMMIT_STATUS[9] */
+  unsigned commit_frame;  /* COMMIT_FRAME */
+  int degraded;
+  int announce_step;      /* head: swap flag on the beats of this step */
+  int ann_valid, ann_bank;
+  unsigned ann_frame;     /* 16-bit frame of the beats it was latched from */
+  unsigned irq;           /* COMMIT_DONE and COMMIT_CANCEL, sticky */
+  int out_tags[NBEAT * 2];
   /* counters */
   u64 cnt[GDB_NUM_COUNTERS];
 } tile_t;
@@ -87,10 +108,21 @@ void *gdb_tile_new(void)
 
 void gdb_tile_free(void *t) { free(t); }
 
+static void sched_cancel(tile_t *t);
+
 void gdb_tile_start(void *vt, unsigned frame)
 {
   tile_t *t = (tile_t *)vt;
+  if (t->preset_armed) {
+    frame = t->frame_preset;
+    t->preset_armed = 0;
+    if (t->armed) sched_cancel(t);
+  }
   t->frame0 = frame;
+  t->cur_frame = frame;
+  t->pos_valid = 0;
+  t->announce_step = 0;
+  t->ann_valid = 0;
   t->nsteps = 0;
   t->m = -1;
   memset(t->xi, 0, sizeof(t->xi));
@@ -136,6 +168,11 @@ void gdb_tile_write_reg(void *vt, int offset, unsigned value)
   tile_t *t = (tile_t *)vt;
   if (offset == 0x008) {
     if (value & 4u) memset(t->cnt, 0, sizeof(t->cnt));
+    if (value & 2u) t->preset_armed = 1;
+  } else if (offset == 0x02C) {
+    t->frame_preset = value;
+  } else if (offset == 0x020) {
+    t->irq &= ~value;
   } else if (offset == 0x03C) {
     t->hop_latency = value & 0x1FF;
   } else if (offset == 0x040) {
@@ -172,7 +209,132 @@ static u64 inject(tile_t *t, u64 code, int kind_bit, int code_w)
 }
 
 /* ---------------------------------------------------------------------------
- * Commands (interface.rst 3)
+ * Commit scheduler (interface document, section 3.4)
+ * ------------------------------------------------------------------------- */
+static int is_head(const tile_t *t) { return t->position == 0; }
+
+/* serial compare of 32-bit frame numbers: a - b as a signed value */
+static int frame_diff(unsigned a, unsigned b) { return (int)(a - b); }
+
+static int bank_sealed(const tile_t *t, int bank)
+{
+  if (t->armed && bank == t->arm_bank) return 1;
+  if (t->applied && bank == t->old_bank) return 1;
+  return 0;
+}
+
+static int commit_late(const tile_t *t, unsigned frame)
+{
+  if (!t->pos_valid) return 0;
+  if (is_head(t)) {
+    int d = frame_diff(t->pos_frame, frame - 1u);
+    return d > 0 || (d == 0 && t->pos_step >= GDB_ANNOUNCE_FIRST_STEP);
+  }
+  return frame_diff(t->pos_frame, frame) >= 0;
+}
+
+static void sched_cancel(tile_t *t)
+{
+  t->armed = 0;
+  t->outcome = GDB_ST_CANCELLED;
+  t->irq |= GDB_IRQ_COMMIT_CANCEL;
+  cnt_add(t, 40, 1);
+}
+
+static void sched_complete(tile_t *t)
+{
+  t->applied = 0;
+  t->outcome = GDB_ST_OK;
+  t->irq |= GDB_IRQ_COMMIT_DONE;
+}
+
+/* decision point of frame g, before the bank of step 0 is chosen */
+static void sched_decide(tile_t *t, unsigned g)
+{
+  int ann = !is_head(t) && t->ann_valid &&
+            t->ann_frame == ((g - 1u) & 0xFFFFu);
+  int was_degraded = t->degraded;
+  if (t->armed && t->arm_frame == g) {
+    if (is_head(t) || (ann && t->ann_bank == t->arm_bank)) {
+      t->armed = 0;
+      t->applied = 1;
+      t->applied_steps = 0;
+      t->old_bank = t->active_bank;
+      t->active_bank = t->arm_bank;
+    } else if (!ann) {
+      sched_cancel(t);
+    } else {
+      sched_cancel(t);
+      cnt_add(t, 41, 1);
+      t->degraded = 1;
+      return;
+    }
+  } else if (t->armed && frame_diff(t->arm_frame, g) < 0) {
+    sched_cancel(t);
+  } else if (ann && t->ann_bank != t->active_bank) {
+    cnt_add(t, 41, 1);
+    t->degraded = 1;
+    return;
+  }
+  /* the chain agrees again, at a decision point after the one that degraded */
+  if (was_degraded && ann && t->ann_bank == t->active_bank) t->degraded = 0;
+}
+
+/* the beamformer starts step sim of frame */
+static void sched_step_start(tile_t *t, unsigned frame, int sim)
+{
+  if (t->applied && ++t->applied_steps >= GDB_COMMIT_DONE_STEPS)
+    sched_complete(t);
+  if (sim == 0) sched_decide(t, frame);
+  t->pos_valid = 1;
+  t->pos_frame = frame;
+  t->pos_step = sim;
+  t->announce_step = is_head(t) && t->length > 1 && t->armed &&
+                     t->arm_frame - 1u == frame &&
+                     sim >= GDB_ANNOUNCE_FIRST_STEP;
+}
+
+void gdb_tile_disable(void *vt)
+{
+  tile_t *t = (tile_t *)vt;
+  if (t->armed) sched_cancel(t);
+  if (t->applied) sched_complete(t);
+  t->degraded = 0;
+  t->ann_valid = 0;
+  t->announce_step = 0;
+  t->pos_valid = 0;
+}
+
+unsigned gdb_tile_commit_status(void *vt)
+{
+  tile_t *t = (tile_t *)vt;
+  int pending = t->armed || t->applied;
+  return (unsigned)t->outcome | ((unsigned)pending << 8) |
+         ((unsigned)t->last_bank << 9) | ((unsigned)t->applied << 10);
+}
+
+unsigned gdb_tile_commit_frame(void *vt) { return ((tile_t *)vt)->commit_frame; }
+int gdb_tile_degraded(void *vt) { return ((tile_t *)vt)->degraded; }
+unsigned gdb_tile_irq(void *vt) { return ((tile_t *)vt)->irq; }
+
+int gdb_tile_sealed(void *vt)
+{
+  tile_t *t = (tile_t *)vt;
+  return bank_sealed(t, 0) | (bank_sealed(t, 1) << 1);
+}
+
+int gdb_tile_announce(void *vt, int *bank, unsigned *frame)
+{
+  tile_t *t = (tile_t *)vt;
+  if (bank) *bank = t->ann_bank;
+  if (frame) *frame = t->ann_frame;
+  return t->ann_valid;
+}
+
+int gdb_tile_preset_pending(void *vt) { return ((tile_t *)vt)->preset_armed; }
+
+/* ---------------------------------------------------------------------------
+ * Commands (interface document, section 3)
  * ------------------------------------------------------------------------- */
 int gdb_tile_cmd_detail(void *vt) { return ((tile_t *)vt)->detail; }
 
@@ -228,7 +390,8 @@ static int cmd_exec(tile_t *t, const unsigned d[8], const unsigned *tw, int tl,
     int first = (int)d[2], count = (int)d[3];
     if (first >= NSLOT || count < 1 || count > NSLOT || first + count > NSLOT)
       return GDB_ST_BAD_FIELD;
-    if (enabled && bank == t->active_bank) return GDB_ST_BANK_BUSY;
+    if (enabled && (bank == t->active_bank || bank_sealed(t, bank)))
+      return GDB_ST_BANK_BUSY;
     int avail = tl < 0 ? 0 : tl / 16;
     int nsl = avail < count ? avail : count;
     for (int s = 0; s < nsl; s++)
@@ -258,7 +421,8 @@ static int cmd_exec(tile_t *t, const unsigned d[8], const unsigned *tw, int tl,
     int slot = (int)d[2];
     unsigned sub = d[3], bin = d[4], gain = d[5], valid = d[6] & 1;
     if (slot >= NSLOT) return GDB_ST_BAD_FIELD;
-    if (enabled && bank == t->active_bank) return GDB_ST_BANK_BUSY;
+    if (enabled && (bank == t->active_bank || bank_sealed(t, bank)))
+      return GDB_ST_BANK_BUSY;
     u64 data = ((u64)valid << 35) | ((u64)sub << 27) | ((u64)bin << 16) | gain;
     if (slot < NTRAF) {
       u64 sh;
@@ -284,10 +448,30 @@ static int cmd_exec(tile_t *t, const unsigned d[8], const unsigned *tw, int tl,
   }
   case 5: { /* commit */
     int bank = (int)(d[1] & 1);
-    if (enabled) return GDB_ST_UNSUPPORTED;
+    unsigned frame = d[2];
+    if (!enabled) {
+      if (bank == t->active_bank) return GDB_ST_BANK_ACTIVE;
+      if (!t->bank_valid[bank]) return GDB_ST_BANK_INVALID;
+      t->active_bank = bank;
+      t->outcome = GDB_ST_OK;
+      t->last_bank = bank;
+      t->commit_frame = frame;
+      t->irq |= GDB_IRQ_COMMIT_DONE;
+      return GDB_ST_OK;
+    }
+    if (t->armed || t->applied) return GDB_ST_COMMIT_BUSY;
     if (bank == t->active_bank) return GDB_ST_BANK_ACTIVE;
     if (!t->bank_valid[bank]) return GDB_ST_BANK_INVALID;
-    t->active_bank = bank;
+    if (commit_late(t, frame)) {
+      cnt_add(t, 39, 1);
+      return GDB_ST_LATE;
+    }
+    t->armed = 1;
+    t->arm_bank = bank;
+    t->arm_frame = frame;
+    t->outcome = GDB_ST_PENDING;
+    t->last_bank = bank;
+    t->commit_frame = frame;
     return GDB_ST_OK;
   }
   default: /* mon, stats */
@@ -304,20 +488,102 @@ int gdb_tile_cmd(void *vt, const unsigned desc[8], const unsigned *table_words,
   return st;
 }
 
+int gdb_tile_cmd_at(void *vt, const unsigned desc[8], const unsigned *table_words,
+                    int table_len, int enabled, int pos_valid, unsigned pos_frame,
+                    int pos_step)
+{
+  tile_t *t = (tile_t *)vt;
+  int valid = t->pos_valid, step = t->pos_step;
+  unsigned frame = t->pos_frame;
+  t->pos_valid = pos_valid;
+  t->pos_frame = pos_frame;
+  t->pos_step = pos_step;
+  int st = gdb_tile_cmd(vt, desc, table_words, table_len, enabled);
+  t->pos_valid = valid;
+  t->pos_frame = frame;
+  t->pos_step = step;
+  return st;
+}
+
 /* ---------------------------------------------------------------------------
  * Datapath
  * ------------------------------------------------------------------------- */
 static void run_switch_synth(tile_t *t);
 
-static void run_cascade(tile_t *t, const int *up, int count)
+#define TAG_FRAME(lo) ((unsigned)(lo) & 0xFFFFu)
+#define TAG_STEP(lo) (((unsigned)(lo) >> 16) & 0xFFu)
+#define TAG_BEAT(lo, hi) ((((unsigned)(lo) >> 24) & 0xFFu) | (((unsigned)(hi) & 7u) << 8))
+#define TAG_BANK(hi) (((unsigned)(hi) >> 3) & 1u)
+#define TAG_SWAP(hi) (((unsigned)(hi) >> 4) & 1u)
+#define TAG_SWAP_BANK(hi) (((unsigned)(hi) >> 5) & 1u)
+#define TAG_DEGRADED(hi) (((unsigned)(hi) >> 6) & 1u)
+
+/* Pairs one upstream step with the local step (datasheet 3.5). Without tags
+ * every upstream beat pairs. */
+static void run_cascade(tile_t *t, const int *up, const int *up_tags, int count)
 {
   int sat = 0;
-  for (int i = 0; i < NBEAT * 4; i++) {
-    long long v = t->beats[i];
-    if (up && t->position != 0) v += up[i];
-    t->casc[i] = gdb_ref_sat(v, 24, &sat);
+  int use_up = up && t->position != 0;
+  int paired_to = use_up ? NBEAT : 0;
+  int tag_err = 0, beat_err = 0, bank_err = 0, any_degraded = 0;
+  unsigned frame = TAG_FRAME(t->tags[0]), step = TAG_STEP(t->tags[0]);
+  if (use_up && up_tags) {
+    unsigned of = TAG_FRAME(up_tags[0]), os = TAG_STEP(up_tags[0]);
+    int brk = NBEAT;
+    if (TAG_BEAT(up_tags[0], up_tags[1]) != 0) {
+      beat_err = 1;
+      brk = 0;
+    }
+    for (int i = 1; i < NBEAT && brk == NBEAT; i++) {
+      const int *g = &up_tags[2 * i];
+      if (TAG_FRAME(g[0]) != of || TAG_STEP(g[0]) != os) {
+        tag_err = 1;
+        brk = i;
+      } else if (TAG_BEAT(g[0], g[1]) != (unsigned)i) {
+        beat_err = 1;
+        brk = i;
+      }
+    }
+    paired_to = (of == frame && os == step) ? brk : 0;
   }
-  if (count) cnt_add(t, 26, sat);
+  if (t->position != 0 && t->ann_valid && t->ann_frame != frame) t->ann_valid = 0;
+  for (int b = 0; b < NBEAT; b++) {
+    int paired = b < paired_to;
+    int lo = t->tags[2 * b], hi = t->tags[2 * b + 1];
+    int degraded = (int)TAG_DEGRADED(hi);
+    for (int k = 0; k < 4; k++) {
+      long long v = t->beats[4 * b + k];
+      if (paired) v += up[4 * b + k];
+      t->casc[4 * b + k] = gdb_ref_sat(v, 24, &sat);
+    }
+    if (t->position != 0) {
+      if (paired && up_tags) {
+        int uh = up_tags[2 * b + 1];
+        degraded |= (int)TAG_DEGRADED(uh);
+        if (TAG_BANK(uh) != TAG_BANK(hi)) bank_err = 1;
+        if (TAG_SWAP(uh)) {
+          t->ann_valid = 1;
+          t->ann_bank = (int)TAG_SWAP_BANK(uh);
+          t->ann_frame = frame;
+        }
+      } else if (use_up && !paired) {
+        degraded = 1;
+      }
+      hi &= ~0x70;
+      if (t->ann_valid)
+        hi |= (1 << 4) | (t->ann_bank << 5);
+    }
+    hi |= degraded << 6;
+    any_degraded |= degraded;
+    t->out_tags[2 * b] = lo;
+    t->out_tags[2 * b + 1] = hi;
+  }
+  if (!count) return;
+  cnt_add(t, 26, sat);
+  cnt_add(t, 27, tag_err);
+  cnt_add(t, 28, bank_err);
+  cnt_add(t, 29, beat_err);
+  if (t->role == 2) cnt_add(t, 33, any_degraded);
 }
 
 /* ensure the previous step finished its cascade and synthesis */
@@ -325,7 +591,7 @@ static void finish_step(tile_t *t)
 {
   if (t->m < 0) return;
   if (!t->casc_done) {
-    run_cascade(t, NULL, 1);
+    run_cascade(t, NULL, NULL, 1);
     t->casc_done = 1;
   }
   if (!t->feed_done) {
@@ -341,8 +607,17 @@ void gdb_tile_step(void *vt, const int raw_iq[16 * 128 * 2])
   long long m = t->nsteps++;
   t->m = m;
   int sim = (int)(m & 255);
+  if (sim == 0 && m > 0) {
+    if (t->preset_armed) {
+      t->cur_frame = t->frame_preset;
+      t->preset_armed = 0;
+      if (t->armed) sched_cancel(t);
+    } else {
+      t->cur_frame++;
+    }
+  }
   t->started = 1;
-  t->last_frame = t->frame0 + (unsigned)(m >> 8);
+  t->last_frame = t->cur_frame;
   if (sim == 0) {
     for (int e = 0; e < NE; e++) {
       t->lat_gain_i[e] = t->reg_gain_i[e];
@@ -405,11 +680,12 @@ void gdb_tile_step(void *vt, const int raw_iq[16 * 128 * 2])
   cnt_add(t, 19, psat);
   cnt_add(t, 20, fsat);
   /* beamformer */
+  unsigned frame = t->cur_frame;
+  sched_step_start(t, frame, sim);
   int B = t->active_bank;
   t->bank_of_step = B;
   int bsat = 0;
   long long wsec = 0, wded = 0, msec = 0, mded = 0;
-  unsigned frame = t->frame0 + (unsigned)(m >> 8);
   for (int s = 0; s < NSLOT; s++) {
     u64 md;
     int st = gdb_ref_secded_decode(t->map[B][s], 36, &md);
@@ -444,7 +720,10 @@ void gdb_tile_step(void *vt, const int raw_iq[16 * 128 * 2])
   for (int i = 0; i < NBEAT; i++) {
     t->tags[2 * i] = (int)((frame & 0xFFFF) | ((unsigned)sim << 16) |
                            (((unsigned)i & 0xFF) << 24));
-    t->tags[2 * i + 1] = (int)(((unsigned)i >> 8) | ((unsigned)B << 3));
+    t->tags[2 * i + 1] = (int)(((unsigned)i >> 8) | ((unsigned)B << 3) |
+                               ((unsigned)t->announce_step << 4) |
+                               ((unsigned)(t->announce_step & t->arm_bank) << 5) |
+                               ((unsigned)t->degraded << 6));
   }
   cnt_add(t, 21, bsat);
   cnt_add(t, 22, wsec);
@@ -464,12 +743,19 @@ void gdb_tile_local(void *vt, int beats[1152 * 4], int tags[1152 * 2])
 
 void gdb_tile_cascade(void *vt, const int *upstream, int out[1152 * 4])
 {
+  gdb_tile_cascade_tags(vt, upstream, NULL, out, NULL);
+}
+
+void gdb_tile_cascade_tags(void *vt, const int *upstream, const int *up_tags,
+                           int out[1152 * 4], int out_tags[1152 * 2])
+{
   tile_t *t = (tile_t *)vt;
   if (t->m >= 0 && !t->feed_done) {
-    run_cascade(t, upstream, !t->casc_done);
+    run_cascade(t, upstream, up_tags, !t->casc_done);
     t->casc_done = 1;
   }
   if (out) memcpy(out, t->casc, sizeof(t->casc));
+  if (out_tags) memcpy(out_tags, t->out_tags, sizeof(t->out_tags));
 }
 
 static void run_switch_synth(tile_t *t)
@@ -549,7 +835,7 @@ void gdb_tile_feeder(void *vt, int out[1024 * 2], int unknown_bins[2048])
   tile_t *t = (tile_t *)vt;
   if (t->m >= 0 && !t->feed_done) {
     if (!t->casc_done) {
-      run_cascade(t, NULL, 1);
+      run_cascade(t, NULL, NULL, 1);
       t->casc_done = 1;
     }
     run_switch_synth(t);
@@ -656,11 +942,7 @@ int gdb_tile_chain(void *vt)
 
 unsigned gdb_tile_reg_ecc_inject(void *vt) { return ((tile_t *)vt)->ecc_inject; }
 
-unsigned gdb_tile_frame(void *vt)
-{
-  tile_t *t = (tile_t *)vt;
-  return t->frame0 + (unsigned)((t->m < 0 ? 0 : t->m) >> 8);
-}
+unsigned gdb_tile_frame(void *vt) { return ((tile_t *)vt)->cur_frame; }
 
 unsigned gdb_tile_next_frame(void *vt)
 {

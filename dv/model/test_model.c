@@ -748,7 +748,7 @@ static void test_tile_cmd_ecc(void)
   CHECK_EQ(gdb_tile_bank_valid(t), 1);
   CHECK_EQ(cmd(t, 5, 1, 0, 0, 0, 0, 0, NULL, 0, 0), GDB_ST_BANK_INVALID);
   CHECK_EQ(cmd(t, 5, 0, 0, 0, 0, 0, 0, NULL, 0, 0), GDB_ST_BANK_ACTIVE);
-  CHECK_EQ(cmd(t, 5, 1, 0, 0, 0, 0, 0, NULL, 0, 1), GDB_ST_UNSUPPORTED);
+  CHECK_EQ(cmd(t, 5, 1, 0, 0, 0, 0, 0, NULL, 0, 1), GDB_ST_BANK_INVALID);
   CHECK_EQ(cmd(t, 3, 1, 4, 9, 0, 0, 0, w, 256, 0), GDB_ST_OK); /* short of 13 */
   CHECK_EQ(gdb_tile_bank_valid(t), 1);
   CHECK_EQ(cmd(t, 3, 1, 3, 11, 0, 0, 0, w, 256, 0), GDB_ST_OK); /* covers 4..13 */
@@ -944,6 +944,343 @@ static void test_tile_sat(void)
   gdb_tile_free(t2);
 }
 
+/* ---------------------------------------------------------------------------
+ * 5. Commit scheduler
+ * ------------------------------------------------------------------------- */
+#define NCH 3
+
+typedef struct {
+  void *t[NCH];
+  int n;
+  int out[NCH][1152 * 4];
+  int tags[NCH][1152 * 2];
+  int bad_beat;   /* upstream beat of tile 1 given a wrong frame, -1 none */
+} chain_t;
+
+static void chain_new(chain_t *c, int n)
+{
+  memset(c, 0, sizeof(*c));
+  c->n = n;
+  c->bad_beat = -1;
+  for (int i = 0; i < n; i++) {
+    c->t[i] = gdb_tile_new();
+    gdb_tile_write_reg(c->t[i], 0x03C, 40);
+    int role = n == 1 ? 2 : (i == 0 ? 0 : (i == n - 1 ? 2 : 1));
+    CHECK_EQ(cmd(c->t[i], 1, (unsigned)i, (unsigned)n, (unsigned)role, 0, 0, 0, NULL, 0, 0),
+             GDB_ST_OK);
+  }
+}
+
+static void chain_free(chain_t *c)
+{
+  for (int i = 0; i < c->n; i++) gdb_tile_free(c->t[i]);
+}
+
+static void chain_start(chain_t *c, unsigned frame)
+{
+  for (int i = 0; i < c->n; i++) gdb_tile_start(c->t[i], frame);
+}
+
+/* one step on every tile, tags passed down the chain */
+static void chain_step(chain_t *c)
+{
+  static int raw[16 * 128 * 2];
+  static int up_tags[1152 * 2];
+  for (int i = 0; i < c->n; i++) {
+    gdb_tile_step(c->t[i], raw);
+    if (i == 0) {
+      gdb_tile_cascade_tags(c->t[i], NULL, NULL, c->out[i], c->tags[i]);
+    } else {
+      memcpy(up_tags, c->tags[i - 1], sizeof(up_tags));
+      if (i == 1 && c->bad_beat >= 0)
+        up_tags[2 * c->bad_beat] ^= 0x1; /* frame tag off by one */
+      gdb_tile_cascade_tags(c->t[i], c->out[i - 1], up_tags, c->out[i], c->tags[i]);
+    }
+  }
+}
+
+static int commit(void *t, int bank, unsigned frame)
+{
+  return cmd(t, 5, (unsigned)bank, frame, 0, 0, 0, 0, NULL, 0, 1);
+}
+
+#define TAG_BANK(c, i, b) (((c)->tags[i][2 * (b) + 1] >> 3) & 1)
+#define TAG_SWAP(c, i, b) (((c)->tags[i][2 * (b) + 1] >> 4) & 3)
+#define TAG_DEG(c, i, b) (((c)->tags[i][2 * (b) + 1] >> 6) & 1)
+
+/* run to frame f step s (the step last run), checking tags on the way */
+static void chain_run_to(chain_t *c, unsigned f, int s)
+{
+  for (int guard = 0; guard < 2000; guard++) {
+    if (gdb_tile_frame(c->t[0]) == f && gdb_tile_step_num(c->t[0]) == s) return;
+    chain_step(c);
+  }
+  CHECK(0, "chain never reached frame %u step %d", f, s);
+}
+
+static void test_sched_on_time(void)
+{
+  chain_t c;
+  unsigned w[16 * 4];
+  memset(w, 0, sizeof(w));
+  chain_new(&c, 3);
+  chain_start(&c, 9);
+  /* before any step no commit is late */
+  for (int i = 0; i < 3; i++) CHECK_EQ(commit(c.t[i], 1, 10), GDB_ST_OK);
+  CHECK_EQ(gdb_tile_commit_status(c.t[1]), 0x300);
+  CHECK_EQ(gdb_tile_commit_frame(c.t[1]), 10);
+  CHECK_EQ(gdb_tile_sealed(c.t[1]), 2);
+  CHECK_EQ(commit(c.t[1], 1, 10), GDB_ST_COMMIT_BUSY);
+  CHECK_EQ(cmd(c.t[1], 3, 1, 0, 4, 0, 0, 0, w, 64, 1), GDB_ST_BANK_BUSY);
+  CHECK_EQ(map_cmd(c.t[1], 1, 5, 1, 1, 100, 1, 1), GDB_ST_BANK_BUSY);
+  CHECK_EQ(gdb_tile_counter(c.t[1], 38), 3);
+  chain_run_to(&c, 9, 251);
+  for (int i = 0; i < 3; i++) CHECK_EQ(TAG_SWAP(&c, i, 600), 0);
+  chain_step(&c); /* 252 */
+  CHECK_EQ(TAG_SWAP(&c, 0, 0), 3);
+  CHECK_EQ(TAG_SWAP(&c, 1, 0), 3);
+  CHECK_EQ(TAG_SWAP(&c, 2, 1151), 3);
+  CHECK_EQ(gdb_tile_announce(c.t[2], NULL, NULL), 1);
+  chain_run_to(&c, 9, 255);
+  CHECK_EQ(TAG_SWAP(&c, 2, 1151), 3);
+  CHECK_EQ(TAG_BANK(&c, 2, 1151), 0);
+  chain_step(&c); /* frame 10 step 0: every tile swaps */
+  for (int i = 0; i < 3; i++) {
+    CHECK_EQ(TAG_BANK(&c, i, 0), 1);
+    CHECK_EQ(TAG_SWAP(&c, i, 0), 0);
+    CHECK_EQ(TAG_DEG(&c, i, 0), 0);
+    CHECK_EQ(gdb_tile_active_bank(c.t[i]), 1);
+    CHECK_EQ(gdb_tile_commit_status(c.t[i]), 0x700);
+    CHECK_EQ(gdb_tile_sealed(c.t[i]), 1);
+  }
+  CHECK_EQ(gdb_tile_announce(c.t[2], NULL, NULL), 0);
+  CHECK_EQ(commit(c.t[0], 0, 11), GDB_ST_COMMIT_BUSY);
+  chain_step(&c); /* step 1 */
+  CHECK_EQ(gdb_tile_commit_status(c.t[1]) & 0x100, 0x100);
+  CHECK_EQ(gdb_tile_irq(c.t[1]) & GDB_IRQ_COMMIT_DONE, 0);
+  chain_step(&c); /* step 2: complete */
+  for (int i = 0; i < 3; i++) {
+    CHECK_EQ(gdb_tile_commit_status(c.t[i]), 0x201);
+    CHECK_EQ(gdb_tile_irq(c.t[i]), GDB_IRQ_COMMIT_DONE);
+    CHECK_EQ(gdb_tile_sealed(c.t[i]), 0);
+    CHECK_EQ(gdb_tile_counter(c.t[i], 40), 0);
+    CHECK_EQ(gdb_tile_counter(c.t[i], 41), 0);
+  }
+  CHECK_EQ(gdb_tile_counter(c.t[2], 33), 0);
+  CHECK_EQ(cmd(c.t[1], 3, 0, 0, 4, 0, 0, 0, w, 64, 1), GDB_ST_OK);
+  gdb_tile_write_reg(c.t[1], 0x020, GDB_IRQ_COMMIT_DONE);
+  CHECK_EQ(gdb_tile_irq(c.t[1]), 0);
+  chain_free(&c);
+}
+
+static void test_sched_late(void)
+{
+  unsigned d[8] = {5, 1, 20, 0, 0, 0, 0, 0};
+  chain_t c;
+  chain_new(&c, 3);
+  chain_start(&c, 19);
+  chain_step(&c);
+  /* head: late from the start of step 252 of F - 1 */
+  CHECK_EQ(gdb_tile_cmd_at(c.t[0], d, NULL, 0, 1, 1, 19, 252), GDB_ST_LATE);
+  CHECK_EQ(gdb_tile_cmd_at(c.t[0], d, NULL, 0, 1, 1, 20, 0), GDB_ST_LATE);
+  CHECK_EQ(gdb_tile_counter(c.t[0], 39), 2);
+  CHECK_EQ(gdb_tile_counter(c.t[0], 38), 2);
+  CHECK_EQ(gdb_tile_commit_status(c.t[0]), 0);
+  CHECK_EQ(gdb_tile_sealed(c.t[0]), 0);
+  /* other tiles: late from the start of step 0 of F */
+  CHECK_EQ(gdb_tile_cmd_at(c.t[1], d, NULL, 0, 1, 1, 19, 255), GDB_ST_OK);
+  CHECK_EQ(gdb_tile_cmd_at(c.t[2], d, NULL, 0, 1, 1, 20, 0), GDB_ST_LATE);
+  /* serial compare across the wrap of the frame number */
+  d[2] = 0x00000002u;
+  CHECK_EQ(gdb_tile_cmd_at(c.t[2], d, NULL, 0, 1, 1, 0xFFFFFFFFu, 200), GDB_ST_OK);
+  chain_free(&c);
+  chain_new(&c, 3);
+  chain_start(&c, 19);
+  chain_run_to(&c, 19, 251);
+  CHECK_EQ(commit(c.t[0], 1, 20), GDB_ST_OK);
+  chain_free(&c);
+  chain_new(&c, 3);
+  chain_start(&c, 19);
+  chain_run_to(&c, 19, 252);
+  CHECK_EQ(commit(c.t[0], 1, 20), GDB_ST_LATE);
+  chain_run_to(&c, 20, 3);
+  CHECK_EQ(gdb_tile_active_bank(c.t[0]), 0);
+  CHECK_EQ(TAG_BANK(&c, 2, 0), 0);
+  chain_free(&c);
+}
+
+static void test_sched_split(void)
+{
+  chain_t c;
+  /* one wrong frame tag in beat 0 of step 252: the mid latches at 253 */
+  chain_new(&c, 3);
+  chain_start(&c, 4);
+  for (int i = 0; i < 3; i++) CHECK_EQ(commit(c.t[i], 1, 5), GDB_ST_OK);
+  chain_run_to(&c, 4, 251);
+  c.bad_beat = 0;
+  chain_step(&c);
+  c.bad_beat = -1;
+  CHECK_EQ(gdb_tile_counter(c.t[1], 27), 1);
+  CHECK_EQ(TAG_DEG(&c, 1, 0), 1);
+  CHECK_EQ(TAG_DEG(&c, 1, 1151), 1);
+  CHECK_EQ(TAG_SWAP(&c, 1, 1151), 0);
+  CHECK_EQ(TAG_DEG(&c, 2, 10), 1);
+  CHECK_EQ(gdb_tile_counter(c.t[2], 33), 1);
+  chain_step(&c);
+  CHECK_EQ(TAG_SWAP(&c, 1, 0), 3);
+  CHECK_EQ(TAG_DEG(&c, 1, 0), 0);
+  chain_run_to(&c, 5, 0);
+  for (int i = 0; i < 3; i++) CHECK_EQ(gdb_tile_active_bank(c.t[i]), 1);
+  CHECK_EQ(gdb_tile_counter(c.t[2], 33), 1);
+  chain_free(&c);
+  /* a bad beat in the middle: the beats before it latch the announcement */
+  chain_new(&c, 3);
+  chain_start(&c, 4);
+  for (int i = 0; i < 3; i++) CHECK_EQ(commit(c.t[i], 1, 5), GDB_ST_OK);
+  chain_run_to(&c, 4, 254);
+  c.bad_beat = 500;
+  chain_step(&c);
+  c.bad_beat = -1;
+  CHECK_EQ(TAG_DEG(&c, 1, 499), 0);
+  CHECK_EQ(TAG_DEG(&c, 1, 500), 1);
+  CHECK_EQ(TAG_SWAP(&c, 1, 1000), 3);
+  CHECK_EQ(gdb_tile_counter(c.t[1], 27), 1);
+  chain_run_to(&c, 5, 0);
+  for (int i = 0; i < 3; i++) CHECK_EQ(gdb_tile_active_bank(c.t[i]), 1);
+  chain_free(&c);
+}
+
+static void test_sched_cancel_missed(void)
+{
+  chain_t c;
+  /* mid armed without an announcement: cancelled */
+  chain_new(&c, 3);
+  chain_start(&c, 7);
+  CHECK_EQ(commit(c.t[1], 1, 8), GDB_ST_OK);
+  chain_run_to(&c, 8, 0);
+  CHECK_EQ(gdb_tile_active_bank(c.t[1]), 0);
+  CHECK_EQ(gdb_tile_commit_status(c.t[1]), 0x200 | GDB_ST_CANCELLED);
+  CHECK_EQ(gdb_tile_irq(c.t[1]), GDB_IRQ_COMMIT_CANCEL);
+  CHECK_EQ(gdb_tile_counter(c.t[1], 40), 1);
+  CHECK_EQ(gdb_tile_counter(c.t[1], 41), 0);
+  CHECK_EQ(gdb_tile_sealed(c.t[1]), 0);
+  CHECK_EQ(TAG_DEG(&c, 1, 0), 0);
+  /* head and tail armed, mid not: the mid misses and is degraded */
+  CHECK_EQ(commit(c.t[0], 1, 9), GDB_ST_OK);
+  CHECK_EQ(commit(c.t[2], 1, 9), GDB_ST_OK);
+  chain_run_to(&c, 9, 0);
+  CHECK_EQ(gdb_tile_active_bank(c.t[0]), 1);
+  CHECK_EQ(gdb_tile_active_bank(c.t[1]), 0);
+  CHECK_EQ(gdb_tile_active_bank(c.t[2]), 1);
+  CHECK_EQ(gdb_tile_counter(c.t[1], 41), 1);
+  CHECK_EQ(gdb_tile_degraded(c.t[1]), 1);
+  CHECK_EQ(TAG_DEG(&c, 1, 0), 1);
+  CHECK_EQ(TAG_DEG(&c, 2, 0), 1);
+  CHECK_EQ(TAG_BANK(&c, 1, 0), 0);
+  CHECK_EQ(gdb_tile_counter(c.t[1], 28), 1);
+  CHECK_EQ(gdb_tile_counter(c.t[2], 28), 1);
+  chain_step(&c);
+  CHECK_EQ(gdb_tile_counter(c.t[2], 33), 2);
+  /* the chain returns to bank 0 at frame 10: the mid agrees again */
+  CHECK_EQ(commit(c.t[0], 0, 10), GDB_ST_COMMIT_BUSY);
+  chain_run_to(&c, 9, 2);
+  CHECK_EQ(commit(c.t[0], 1, 10), GDB_ST_BANK_ACTIVE);
+  CHECK_EQ(commit(c.t[0], 0, 10), GDB_ST_OK);
+  CHECK_EQ(commit(c.t[2], 0, 10), GDB_ST_OK);
+  chain_run_to(&c, 9, 255);
+  CHECK_EQ(TAG_DEG(&c, 1, 0), 1);
+  chain_step(&c);
+  CHECK_EQ(gdb_tile_degraded(c.t[1]), 0);
+  CHECK_EQ(TAG_DEG(&c, 1, 0), 0);
+  CHECK_EQ(TAG_DEG(&c, 2, 0), 0);
+  CHECK_EQ(gdb_tile_counter(c.t[1], 41), 1);
+  for (int i = 0; i < 3; i++) CHECK_EQ(gdb_tile_active_bank(c.t[i]), 0);
+  /* an armed mid with the other bank announced: cancelled, missed, degraded */
+  chain_run_to(&c, 10, 5);
+  CHECK_EQ(commit(c.t[0], 1, 11), GDB_ST_OK);
+  gdb_tile_write_reg(c.t[1], 0x020, 0xFFFFFFFFu);
+  chain_run_to(&c, 11, 0);
+  CHECK_EQ(gdb_tile_counter(c.t[1], 41), 2);
+  CHECK_EQ(gdb_tile_degraded(c.t[1]), 1);
+  CHECK_EQ(gdb_tile_counter(c.t[2], 41), 1);
+  chain_free(&c);
+  /* head and mid armed to bank 1, tail armed to bank 0 is BANK_ACTIVE; the
+   * tail armed for another bank than announced cancels and misses */
+  chain_new(&c, 3);
+  CHECK_EQ(cmd(c.t[2], 5, 1, 0, 0, 0, 0, 0, NULL, 0, 0), GDB_ST_OK);
+  CHECK_EQ(gdb_tile_commit_status(c.t[2]), 0x201);
+  CHECK_EQ(gdb_tile_irq(c.t[2]), GDB_IRQ_COMMIT_DONE);
+  chain_start(&c, 2);
+  CHECK_EQ(commit(c.t[0], 1, 3), GDB_ST_OK);
+  CHECK_EQ(commit(c.t[2], 0, 3), GDB_ST_OK);
+  chain_run_to(&c, 3, 0);
+  CHECK_EQ(gdb_tile_commit_status(c.t[2]) & 0x1FF, GDB_ST_CANCELLED);
+  CHECK_EQ(gdb_tile_counter(c.t[2], 40), 1);
+  CHECK_EQ(gdb_tile_counter(c.t[2], 41), 1);
+  CHECK_EQ(gdb_tile_degraded(c.t[2]), 1);
+  CHECK_EQ(gdb_tile_active_bank(c.t[2]), 1);
+  /* no announcement at the next decision point: still degraded */
+  chain_run_to(&c, 4, 0);
+  CHECK_EQ(gdb_tile_degraded(c.t[2]), 1);
+  chain_free(&c);
+}
+
+static void test_sched_stranded(void)
+{
+  chain_t c;
+  unsigned d[8] = {5, 1, 6, 0, 0, 0, 0, 0};
+  chain_new(&c, 3);
+  /* disable while pending */
+  chain_start(&c, 5);
+  chain_step(&c);
+  CHECK_EQ(commit(c.t[0], 1, 6), GDB_ST_OK);
+  gdb_tile_disable(c.t[0]);
+  CHECK_EQ(gdb_tile_commit_status(c.t[0]), 0x200 | GDB_ST_CANCELLED);
+  CHECK_EQ(gdb_tile_counter(c.t[0], 40), 1);
+  CHECK_EQ(gdb_tile_sealed(c.t[0]), 0);
+  /* the next commit works */
+  chain_start(&c, 5);
+  CHECK_EQ(commit(c.t[0], 1, 6), GDB_ST_OK);
+  /* preset while pending: cancelled at the frame start that takes it */
+  gdb_tile_write_reg(c.t[0], 0x02C, 5000);
+  gdb_tile_write_reg(c.t[0], 0x008, 3);
+  CHECK_EQ(gdb_tile_preset_pending(c.t[0]), 1);
+  chain_run_to(&c, 5, 255);
+  CHECK_EQ(gdb_tile_commit_status(c.t[0]) & 0x100, 0x100);
+  CHECK_EQ(TAG_SWAP(&c, 0, 0), 3);
+  chain_step(&c);
+  CHECK_EQ(gdb_tile_frame(c.t[0]), 5000);
+  CHECK_EQ(gdb_tile_preset_pending(c.t[0]), 0);
+  CHECK_EQ(gdb_tile_commit_status(c.t[0]), 0x200 | GDB_ST_CANCELLED);
+  CHECK_EQ(gdb_tile_active_bank(c.t[0]), 0);
+  CHECK_EQ(gdb_tile_counter(c.t[0], 40), 2);
+  /* a commit whose frame has passed is late */
+  d[2] = 6;
+  CHECK_EQ(gdb_tile_cmd(c.t[0], d, NULL, 0, 1), GDB_ST_LATE);
+  CHECK_EQ(gdb_tile_cmd(c.t[1], d, NULL, 0, 1), GDB_ST_LATE);
+  /* armed before the first step for a frame already past at the first
+   * decision point: cancelled there */
+  gdb_tile_disable(c.t[1]);
+  gdb_tile_start(c.t[1], 6000);
+  CHECK_EQ(gdb_tile_cmd(c.t[1], d, NULL, 0, 1), GDB_ST_OK);
+  static int raw[16 * 128 * 2];
+  gdb_tile_step(c.t[1], raw);
+  CHECK_EQ(gdb_tile_commit_status(c.t[1]), 0x200 | GDB_ST_CANCELLED);
+  CHECK_EQ(gdb_tile_counter(c.t[1], 40), 1);
+  d[2] = 6001;
+  CHECK_EQ(gdb_tile_cmd(c.t[1], d, NULL, 0, 1), GDB_ST_OK);
+  chain_free(&c);
+}
+
+static void test_sched(void)
+{
+  test_sched_on_time();
+  test_sched_late();
+  test_sched_split();
+  test_sched_cancel_missed();
+  test_sched_stranded();
+}
+
 int main(void)
 {
   tbl_user = (unsigned *)calloc(3072, sizeof(unsigned));
@@ -956,6 +1293,7 @@ int main(void)
   test_tile_tone();
   test_tile_cmd_ecc();
   test_tile_sat();
+  test_sched();
   free(tbl_user);
   free(tbl_feed);
   if (fails) {
