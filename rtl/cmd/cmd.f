@@ -4,5 +4,6 @@ ${GDB_ROOT}/rtl/cmd/gdb_cmd_sweep.sv
 ${GDB_ROOT}/rtl/cmd/gdb_cmd_shadow.sv
 ${GDB_ROOT}/rtl/cmd/gdb_cmd_ring.sv
 ${GDB_ROOT}/rtl/cmd/gdb_cmd_fetch.sv
+${GDB_ROOT}/rtl/cmd/gdb_cmd_wr.sv
 ${GDB_ROOT}/rtl/cmd/gdb_cmd_exec.sv
 ${GDB_ROOT}/rtl/cmd/gdb_cmd.sv

@@ -80,7 +80,18 @@ module gdb_cmd
     input gdb_sw_evt_t   sw_evt_i,
     input gdb_ffts_evt_t ffts_evt_i,
     input gdb_pfbs_evt_t pfbs_evt_i,
-    input gdb_ded_log_t  ded_log_i
+    input gdb_ded_log_t  ded_log_i,
+
+    // Monitor beams
+    output logic                          mon_start_o,
+    output gdb_mon_cmd_t                  mon_cmd_o,
+    input  gdb_mon_stat_t                 mon_stat_i,
+    input  logic                          mon_wr_req_i,
+    input  logic           [AxiAddrW-1:0] mon_wr_addr_i,
+    input  gdb_mon_block_t                mon_block_i,
+    output logic                          mon_wr_done_o,
+    output logic                          mon_wr_err_o,
+    input  logic                          mon_done_i
 );
 
   localparam int unsigned ShadowAddrW = $clog2(NumTraffic);
@@ -89,6 +100,8 @@ module gdb_cmd
   localparam logic [2:0] Size16 = 3'd4;
   localparam logic [1:0] BurstIncr = 2'b01;
   localparam int unsigned MaxReads = 4;
+  localparam int unsigned NumIrq = 11;
+  localparam int unsigned ReadW = $clog2(MaxReads + 1);
 
   // ---------------------------------------------------------------------------
   // Interconnect
@@ -109,7 +122,7 @@ module gdb_cmd
   logic cmd_done, cmd_error, commit_done;
   logic      [        5:0] cnt_index;
   logic      [   CntW-1:0] cnt_data;
-  logic      [        8:0] irq_set;
+  logic      [ NumIrq-1:0] irq_set;
 
   logic      [        2:0] position;
   logic      [        3:0] length;
@@ -134,8 +147,26 @@ module gdb_cmd
   logic fetch_busy, fetch_done, fetch_error;
   logic [12:0] fetch_slots;
 
-  logic ring_ar_valid, ring_ar_ready, ring_r_ready;
+  logic ring_ar_valid, ring_ar_ready;
   logic [AxiAddrW-1:0] ring_ar_addr;
+  logic [         7:0] ring_ar_len;
+
+  logic st_valid, st_take, st_resp, st_err;
+  logic [AxiAddrW-1:0] st_addr;
+  logic [AxiDataW-1:0] st_data;
+  logic [AxiStrbW-1:0] st_strb;
+
+  logic stats_snap, stats_clear, stats_restore, stats_req, stats_resp, stats_err;
+  logic [AxiAddrW-1:0] stats_addr;
+  logic [NumCounters-1:0][CntW-1:0] stats_snapshot;
+  logic [StatsBlockBeats*4-1:0][CntW-1:0] stats_words;
+
+  // SCRUB_CTRL is read by the scrubber
+  /* verilator lint_off UNUSEDSIGNAL */
+  gdb_scrub_ctrl_t scrub_ctrl;
+  /* verilator lint_on UNUSEDSIGNAL */
+  gdb_scrub_evt_t scrub_evt;
+  gdb_scrub_log_t scrub_log;
   logic fetch_ar_valid, fetch_ar_ready, fetch_r_ready;
   logic [AxiAddrW-1:0] fetch_ar_addr;
   logic [         7:0] fetch_ar_len;
@@ -157,7 +188,9 @@ module gdb_cmd
   // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
-  gdb_cmd_regs u_regs (
+  gdb_cmd_regs #(
+      .NumIrq(NumIrq)
+  ) u_regs (
       .clk_i,
       .rst_ni,
       .s_axil_awvalid_i,
@@ -208,6 +241,9 @@ module gdb_cmd
       .chain_i        ({7'b0, offset, 6'b0, role, length, 1'b0, position}),
       .bank_valid_i   (bank_valid),
       .ded_log_i,
+      .mon_stat_i,
+      .scrub_ctrl_o   (scrub_ctrl),
+      .scrub_log_i    (scrub_log),
       .irq_set_i      (irq_set),
       .irq_o,
       .cnt_index_o    (cnt_index),
@@ -222,6 +258,8 @@ module gdb_cmd
   assign cfg_o.active_bank = active_bank;
 
   assign irq_set = {
+    scrub_log.valid,
+    mon_done_i,
     pfbs_evt_i.drop,
     csc_evt_i.tag_err || csc_evt_i.bank_err || csc_evt_i.beat_err || csc_evt_i.skew_ovf,
     ring_err,
@@ -251,9 +289,18 @@ module gdb_cmd
       .refused_i   (refused),
       .shadow_sec_i(shadow_sec),
       .shadow_ded_i(shadow_ded),
+      .scrub_evt_i (scrub_evt),
+      .snap_i      (stats_snap),
+      .snap_clear_i(stats_clear),
+      .restore_i   (stats_restore),
+      .snap_o      (stats_snapshot),
       .index_i     (cnt_index),
       .data_o      (cnt_data)
   );
+
+  // Scrubber events and log, zero until the scrubber drives them
+  assign scrub_evt = '0;
+  assign scrub_log = '0;
 
   // ---------------------------------------------------------------------------
   // Code injection
@@ -318,21 +365,18 @@ module gdb_cmd
       .ar_valid_o       (ring_ar_valid),
       .ar_ready_i       (ring_ar_ready),
       .ar_addr_o        (ring_ar_addr),
-      .r_valid_i        (m_axi_rvalid_i && m_axi_rid_i == RingId),
-      .r_ready_o        (ring_r_ready),
+      .ar_len_o         (ring_ar_len),
+      .r_valid_i        (m_axi_rvalid_i && m_axi_rready_o && m_axi_rid_i == RingId),
       .r_data_i         (m_axi_rdata_i),
       .r_resp_i         (m_axi_rresp_i),
       .r_last_i         (m_axi_rlast_i),
-      .aw_valid_o       (m_axi_awvalid_o),
-      .aw_ready_i       (m_axi_awready_i),
-      .aw_addr_o        (m_axi_awaddr_o),
-      .w_valid_o        (m_axi_wvalid_o),
-      .w_ready_i        (m_axi_wready_i),
-      .w_data_o         (m_axi_wdata_o),
-      .w_strb_o         (m_axi_wstrb_o),
-      .b_valid_i        (m_axi_bvalid_i),
-      .b_ready_o        (m_axi_bready_o),
-      .b_resp_i         (m_axi_bresp_i),
+      .st_valid_o       (st_valid),
+      .st_take_i        (st_take),
+      .st_addr_o        (st_addr),
+      .st_data_o        (st_data),
+      .st_strb_o        (st_strb),
+      .st_resp_i        (st_resp),
+      .st_err_i         (st_err),
       .desc_valid_o     (desc_valid),
       .desc_o           (desc),
       .exec_done_i      (exec_done),
@@ -344,11 +388,48 @@ module gdb_cmd
       .ring_error_addr_o(ring_err_addr)
   );
 
-  assign m_axi_awid_o    = RingId;
-  assign m_axi_awlen_o   = 8'd0;
-  assign m_axi_awsize_o  = Size16;
-  assign m_axi_awburst_o = BurstIncr;
-  assign m_axi_wlast_o   = 1'b1;
+  // ---------------------------------------------------------------------------
+  // Write channels
+  // ---------------------------------------------------------------------------
+  assign stats_words = {{(StatsBlockBeats * 4 - NumCounters) {CntW'(0)}}, stats_snapshot};
+
+  gdb_cmd_wr u_wr (
+      .clk_i,
+      .rst_ni,
+      .ring_valid_i (st_valid),
+      .ring_take_o  (st_take),
+      .ring_addr_i  (st_addr),
+      .ring_data_i  (st_data),
+      .ring_strb_i  (st_strb),
+      .ring_resp_o  (st_resp),
+      .ring_err_o   (st_err),
+      .stats_req_i  (stats_req),
+      .stats_addr_i (stats_addr),
+      .stats_block_i(stats_words),
+      .stats_resp_o (stats_resp),
+      .stats_err_o  (stats_err),
+      .mon_req_i    (mon_wr_req_i),
+      .mon_addr_i   (mon_wr_addr_i),
+      .mon_block_i,
+      .mon_resp_o   (mon_wr_done_o),
+      .mon_err_o    (mon_wr_err_o),
+      .m_axi_awvalid_o,
+      .m_axi_awready_i,
+      .m_axi_awid_o,
+      .m_axi_awaddr_o,
+      .m_axi_awlen_o,
+      .m_axi_awsize_o,
+      .m_axi_awburst_o,
+      .m_axi_wvalid_o,
+      .m_axi_wready_i,
+      .m_axi_wdata_o,
+      .m_axi_wstrb_o,
+      .m_axi_wlast_o,
+      .m_axi_bvalid_i,
+      .m_axi_bready_o,
+      .m_axi_bid_i,
+      .m_axi_bresp_i
+  );
 
   // ---------------------------------------------------------------------------
   // Execution
@@ -401,7 +482,17 @@ module gdb_cmd
       .own_set_o      (own_set),
       .own_clear_o    (own_clear),
       .own_upd_bin_o  (own_upd_bin),
-      .tbl_o          (exec_tbl)
+      .tbl_o          (exec_tbl),
+      .mon_start_o,
+      .mon_cmd_o,
+      .mon_busy_i     (mon_stat_i.busy),
+      .stats_snap_o   (stats_snap),
+      .stats_clear_o  (stats_clear),
+      .stats_restore_o(stats_restore),
+      .stats_req_o    (stats_req),
+      .stats_addr_o   (stats_addr),
+      .stats_resp_i   (stats_resp),
+      .stats_err_i    (stats_err)
   );
 
   gdb_cmd_fetch #(
@@ -436,31 +527,54 @@ module gdb_cmd
   );
 
   // ---------------------------------------------------------------------------
-  // Read address arbiter: the owner keeps the channel until its handshake
+  // Read address register, ring ahead of tables, four bursts in flight
   // ---------------------------------------------------------------------------
-  logic ar_lock_q, ar_fetch_q, ar_fetch;
+  logic                ar_valid_q;
+  logic [  AxiIdW-1:0] ar_id_q;
+  logic [AxiAddrW-1:0] ar_addr_q;
+  logic [         7:0] ar_len_q;
+  logic [   ReadW-1:0] reads_q;
+  logic ar_load, ar_ring, ar_fetch, ar_valid_d, r_last_fire;
 
-  assign ar_fetch = ar_lock_q ? ar_fetch_q : !ring_ar_valid;
+  assign ar_load = (!ar_valid_q || m_axi_arready_i) && reads_q < ReadW'(MaxReads);
+  assign ar_ring = ar_load && ring_ar_valid;
+  assign ar_fetch = ar_load && !ring_ar_valid && fetch_ar_valid;
+  assign ar_valid_d = ar_ring || ar_fetch || (ar_valid_q && !m_axi_arready_i);
+  assign r_last_fire = m_axi_rvalid_i && m_axi_rready_o && m_axi_rlast_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ar_lock_q  <= 1'b0;
-      ar_fetch_q <= 1'b0;
+      ar_valid_q <= 1'b0;
+      ar_id_q    <= '0;
+      ar_addr_q  <= '0;
+      ar_len_q   <= '0;
+      reads_q    <= '0;
     end else begin
-      ar_lock_q  <= m_axi_arvalid_o && !m_axi_arready_i;
-      ar_fetch_q <= ar_fetch;
+      ar_valid_q <= ar_valid_d;
+      if (ar_ring) begin
+        ar_id_q   <= RingId;
+        ar_addr_q <= ring_ar_addr;
+        ar_len_q  <= ring_ar_len;
+      end else if (ar_fetch) begin
+        ar_id_q   <= TableId;
+        ar_addr_q <= fetch_ar_addr;
+        ar_len_q  <= fetch_ar_len;
+      end
+      reads_q <= reads_q + ReadW'(ar_ring || ar_fetch) - ReadW'(r_last_fire);
     end
   end
 
-  assign m_axi_arvalid_o = ar_fetch ? fetch_ar_valid : ring_ar_valid;
-  assign m_axi_arid_o    = ar_fetch ? TableId : RingId;
-  assign m_axi_araddr_o  = ar_fetch ? fetch_ar_addr : ring_ar_addr;
-  assign m_axi_arlen_o   = ar_fetch ? fetch_ar_len : 8'd1;
+  assign ring_ar_ready   = ar_ring;
+  assign fetch_ar_ready  = ar_fetch;
+  assign m_axi_arvalid_o = ar_valid_q;
+  assign m_axi_arid_o    = ar_id_q;
+  assign m_axi_araddr_o  = ar_addr_q;
+  assign m_axi_arlen_o   = ar_len_q;
   assign m_axi_arsize_o  = Size16;
   assign m_axi_arburst_o = BurstIncr;
-  assign ring_ar_ready   = !ar_fetch && m_axi_arready_i;
-  assign fetch_ar_ready  = ar_fetch && m_axi_arready_i;
-  assign m_axi_rready_o  = (m_axi_rid_i == RingId) ? ring_r_ready : fetch_r_ready;
+
+  // The ring has a place for every beat it asks for, so the table fetch alone sets RREADY
+  assign m_axi_rready_o  = fetch_r_ready;
 
   // ---------------------------------------------------------------------------
   // Table port
@@ -479,18 +593,14 @@ module gdb_cmd
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  logic [2:0] reads_q;
-  logic       write_q;
+  logic [ReadW-1:0] port_reads_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      reads_q <= '0;
-      write_q <= 1'b0;
+      port_reads_q <= '0;
     end else begin
-      reads_q <= reads_q + 3'(m_axi_arvalid_o && m_axi_arready_i)
-                         - 3'(m_axi_rvalid_i && m_axi_rready_o && m_axi_rlast_i);
-      if (m_axi_awvalid_o && m_axi_awready_i) write_q <= 1'b1;
-      else if (m_axi_bvalid_i && m_axi_bready_o) write_q <= 1'b0;
+      port_reads_q <= port_reads_q + ReadW'(m_axi_arvalid_o && m_axi_arready_i)
+                                   - ReadW'(r_last_fire);
     end
   end
 
@@ -502,9 +612,13 @@ module gdb_cmd
                                  m_axi_awburst_o}, clk_i, rst_ni)
   `GDB_ASSERT_STABLE_UNTIL_READY(WStable, m_axi_wvalid_o, m_axi_wready_i, {
                                  m_axi_wdata_o, m_axi_wstrb_o, m_axi_wlast_o}, clk_i, rst_ni)
-  `GDB_ASSERT(RingWriteId, m_axi_bvalid_i |-> m_axi_bid_i == RingId, clk_i, rst_ni)
-  `GDB_ASSERT(ReadsBounded, reads_q <= 3'(MaxReads), clk_i, rst_ni)
-  `GDB_ASSERT(OneWrite, m_axi_awvalid_o |-> !write_q, clk_i, rst_ni)
+  `GDB_ASSERT(ReadsBounded, port_reads_q <= ReadW'(MaxReads), clk_i, rst_ni)
+  `GDB_ASSERT(KnownRid, m_axi_rvalid_i |-> m_axi_rid_i inside {RingId, TableId}, clk_i, rst_ni)
+
+  // Port rules: the read address register and RREADY are flops, RREADY without RID
+  `GDB_ASSERT(ArvalidRegistered, $past(rst_ni) |-> m_axi_arvalid_o == $past(ar_valid_d), clk_i,
+              rst_ni)
+  `GDB_ASSERT(RreadyIsFetchFlop, m_axi_rready_o == u_fetch.r_ready_q, clk_i, rst_ni)
   `GDB_ASSERT(OneTableWrite, $onehot0({sweep_tbl.valid, fetch_tbl.valid, exec_tbl.valid}), clk_i,
               rst_ni)
   `GDB_ASSERT(FetchIdleBetween, fetch_tbl.valid |-> fetch_busy || $past(fetch_busy), clk_i, rst_ni)

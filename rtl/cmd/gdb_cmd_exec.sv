@@ -72,8 +72,27 @@ module gdb_cmd_exec
     output logic [       BinW-1:0] own_upd_bin_o,
 
     // Map and bin table writes
-    output gdb_tbl_wr_t tbl_o
+    output gdb_tbl_wr_t tbl_o,
+
+    // Monitor beams
+    output logic         mon_start_o,
+    output gdb_mon_cmd_t mon_cmd_o,
+    input  logic         mon_busy_i,
+
+    // Stats snapshot and block write
+    output logic                stats_snap_o,
+    output logic                stats_clear_o,
+    output logic                stats_restore_o,
+    output logic                stats_req_o,
+    output logic [AxiAddrW-1:0] stats_addr_o,
+    input  logic                stats_resp_i,
+    input  logic                stats_err_i
 );
+
+  localparam int unsigned MonLastFirst = NumSlots - MonSlots;
+  localparam int unsigned MonBytes = MonBlockBeats * AxiStrbW;
+  localparam int unsigned StatsBytes = StatsBlockBeats * AxiStrbW;
+  localparam int unsigned PageBytes = 4096;
 
   typedef enum logic [3:0] {
     Idle,
@@ -85,6 +104,7 @@ module gdb_cmd_exec
     MapRelease,
     MapClaim,
     MapWrite,
+    StatsWrite,
     Finish
   } state_e;
 
@@ -126,22 +146,36 @@ module gdb_cmd_exec
   logic    [ BinW-1:0] map_bin;
   logic    [GainW-1:0] map_gain;
   logic                monitor;
+  logic    [SlotW-1:0] mon_first;
+  logic    [     31:0] mon_addr;
+  logic    [     31:0] stats_addr;
+  logic                stats_clear;
+  logic                mon_page_cross;
+  logic                stats_page_cross;
 
-  assign opcode      = gdb_op_e'(desc_q[0][7:0]);
-  assign rsv_op      = desc_q[0][31:8] != '0;
-  assign ch_position = desc_q[1][2:0];
-  assign ch_length   = desc_q[2][3:0];
-  assign ch_role     = desc_q[3][1:0];
-  assign ch_offset   = 12'(ch_position) * 12'(hop_latency_i);
-  assign bank        = desc_q[1][0];
-  assign slot        = desc_q[2][SlotW-1:0];
-  assign count       = desc_q[3][12:0];
-  assign wl_end      = 14'(slot) + 14'(count);
-  assign map_sub     = desc_q[3][SubW-1:0];
-  assign map_bin     = desc_q[4][BinW-1:0];
-  assign map_gain    = desc_q[5][GainW-1:0];
-  assign map_valid   = desc_q[6][0];
-  assign monitor     = (slot >= SlotW'(NumTraffic));
+  assign opcode           = gdb_op_e'(desc_q[0][7:0]);
+  assign rsv_op           = desc_q[0][31:8] != '0;
+  assign ch_position      = desc_q[1][2:0];
+  assign ch_length        = desc_q[2][3:0];
+  assign ch_role          = desc_q[3][1:0];
+  assign ch_offset        = 12'(ch_position) * 12'(hop_latency_i);
+  assign bank             = desc_q[1][0];
+  assign slot             = desc_q[2][SlotW-1:0];
+  assign count            = desc_q[3][12:0];
+  assign wl_end           = 14'(slot) + 14'(count);
+  assign map_sub          = desc_q[3][SubW-1:0];
+  assign map_bin          = desc_q[4][BinW-1:0];
+  assign map_gain         = desc_q[5][GainW-1:0];
+  assign map_valid        = desc_q[6][0];
+  assign monitor          = (slot >= SlotW'(NumTraffic));
+  assign mon_first        = desc_q[1][SlotW-1:0];
+  assign mon_addr         = desc_q[4];
+  assign stats_addr       = desc_q[1];
+  assign stats_clear      = desc_q[2][0];
+
+  // A result block is one burst, so it must not cross a 4 kB page
+  assign mon_page_cross   = (13'(mon_addr[11:0]) + 13'(MonBytes)) > 13'(PageBytes);
+  assign stats_page_cross = (13'(stats_addr[11:0]) + 13'(StatsBytes)) > 13'(PageBytes);
 
   always_comb begin
     if (ch_length == 4'd1) begin
@@ -164,11 +198,17 @@ module gdb_cmd_exec
     ActFetchPfb,
     ActFetchWgt,
     ActMap,
-    ActCommit
+    ActCommit,
+    ActMon,
+    ActStats
   } action_e;
 
-  logic [7:0] verdict;
-  action_e    action;
+  logic    [7:0] verdict;
+  action_e       action;
+  logic          mon_busy;
+
+  // The start pulse covers the cycle before gdb_mon shows MON_BUSY
+  assign mon_busy = mon_busy_i || mon_start_o;
 
   always_comb begin
     verdict = StOk;
@@ -242,19 +282,24 @@ module gdb_cmd_exec
 
       OpMon: begin
         if (rsv_op || desc_q[1][31:SlotW] != '0 || desc_q[2][31:SubW] != '0 ||
-            desc_q[3][31:16] != '0 || desc_q[5] != '0 || desc_q[6] != '0) begin
+            desc_q[3][31:MonFramesW] != '0 || desc_q[5] != '0 || desc_q[6] != '0 ||
+            mon_first > SlotW'(MonLastFirst) || desc_q[3][MonFramesW-1:0] == '0 ||
+            mon_addr[3:0] != '0 || mon_page_cross) begin
           verdict = StBadField;
+        end else if (mon_busy) begin
+          verdict = StMonBusy;
         end else begin
-          verdict = StUnsupported;
+          action = ActMon;
         end
       end
 
       OpStats: begin
         if (rsv_op || desc_q[2][31:1] != '0 || desc_q[3] != '0 || desc_q[4] != '0 ||
-            desc_q[5] != '0 || desc_q[6] != '0) begin
+            desc_q[5] != '0 || desc_q[6] != '0 || stats_addr[3:0] != '0 ||
+            stats_page_cross) begin
           verdict = StBadField;
         end else begin
-          verdict = StUnsupported;
+          action = ActStats;
         end
       end
 
@@ -359,6 +404,7 @@ module gdb_cmd_exec
             end
             ActFetchPfb, ActFetchWgt: state_q <= Fetch;
             ActMap: state_q <= monitor ? MapWrite : MapRead;
+            ActStats: state_q <= StatsWrite;
             default: ;
           endcase
           if (opcode == OpCommit && (verdict == StBankActive || verdict == StBankInvalid)) begin
@@ -414,6 +460,13 @@ module gdb_cmd_exec
             state_q <= MapClaim;
           end else begin
             state_q <= MapWrite;
+          end
+        end
+
+        StatsWrite: begin
+          if (stats_resp_i) begin
+            status_q <= stats_err_i ? StBusError : StOk;
+            state_q  <= Finish;
           end
         end
 
@@ -512,6 +565,34 @@ module gdb_cmd_exec
   assign commit_status_o = commit_status_q;
   assign commit_frame_o  = commit_frame_q;
 
+  // ---------------------------------------------------------------------------
+  // Mon start and stats block
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mon_start_o <= 1'b0;
+      mon_cmd_o   <= '0;
+    end else begin
+      mon_start_o <= (state_q == Decode) && (action == ActMon);
+      if ((state_q == Decode) && (action == ActMon)) begin
+        mon_cmd_o <= '{
+            first_slot: mon_first,
+            sub: desc_q[2][SubW-1:0],
+            frames: desc_q[3][MonFramesW-1:0],
+            addr: mon_addr
+        };
+      end
+    end
+  end
+
+  assign stats_snap_o    = (state_q == Decode) && (action == ActStats);
+  assign stats_clear_o   = stats_clear;
+  assign stats_req_o     = (state_q == StatsWrite);
+  assign stats_addr_o    = stats_addr;
+  assign stats_restore_o = (state_q == StatsWrite) && stats_resp_i && stats_err_i && stats_clear;
+
   `GDB_ASSERT(NoDescriptorWhileBusy, desc_valid_i |-> state_q == Idle, clk_i, rst_ni)
+  `GDB_ASSERT(StatsRespWhileWaiting, stats_resp_i |-> state_q == StatsWrite, clk_i, rst_ni)
+  `GDB_ASSERT(MonStartOnce, mon_start_o |=> !mon_start_o, clk_i, rst_ni)
 
 endmodule

@@ -122,8 +122,24 @@ module gdb_cmd_fetch
 
   // Beats after an error are taken and dropped so no burst is left hanging
   assign beat_error = r_resp_i[1];
-  assign r_ready_o  = active_q && (error_q || fifo_ready);
   assign push       = r_fire && !error_q && !beat_error;
+
+  // RREADY is shared with the ring, so it is a flop set while a beat has room
+  logic r_ready_q, error_d;
+  logic [CountW-1:0] count_d;
+
+  assign error_d = !start_i && (error_q || (r_fire && beat_error));
+  assign count_d = finish ? '0 : fifo_count + CountW'(push) - CountW'(fifo_pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_ready_q <= 1'b0;
+    end else begin
+      r_ready_q <= error_d || (count_d < CountW'(FifoBeats));
+    end
+  end
+
+  assign r_ready_o = r_ready_q;
 
   gdb_fifo #(
       .Depth(FifoBeats),
@@ -263,6 +279,10 @@ module gdb_cmd_fetch
   `GDB_ASSERT(No4kCross, ar_valid_o |-> (ar_addr_o[11:0] + {ar_len_o, 4'b0}) < 13'h1000, clk_i,
               rst_ni)
   `GDB_ASSERT(BufferedBeat, emit |-> fifo_valid, clk_i, rst_ni)
+  `GDB_ASSERT(PushHasRoom, push |-> fifo_ready, clk_i, rst_ni)
+  `GDB_ASSERT(BeatOnlyWhileActive, r_valid_i |-> active_q, clk_i, rst_ni)
+  `GDB_ASSERT(RreadyRegistered, $past(rst_ni) |-> r_ready_o == $past
+                                (error_d || (count_d < CountW'(FifoBeats))), clk_i, rst_ni)
   `GDB_ASSERT(NoStartWhileBusy, start_i |-> !active_q, clk_i, rst_ni)
 
 endmodule

@@ -6,7 +6,9 @@
 
 module gdb_cmd_regs
   import gdb_pkg::*;
-(
+#(
+    parameter int unsigned NumIrq = 11
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -62,20 +64,25 @@ module gdb_cmd_regs
     input  logic [31:0] ring_err_addr_i,
 
     // Status sources
-    input logic                      ready_i,
-    input logic                      active_bank_i,
-    input logic                      acquired_i,
-    input logic         [FrameW-1:0] frame_i,
-    input logic                      preset_done_i,
-    input logic         [       7:0] commit_status_i,
-    input logic         [FrameW-1:0] commit_frame_i,
-    input logic         [      31:0] chain_i,
-    input logic         [       1:0] bank_valid_i,
-    input gdb_ded_log_t              ded_log_i,
+    input logic                       ready_i,
+    input logic                       active_bank_i,
+    input logic                       acquired_i,
+    input logic          [FrameW-1:0] frame_i,
+    input logic                       preset_done_i,
+    input logic          [       7:0] commit_status_i,
+    input logic          [FrameW-1:0] commit_frame_i,
+    input logic          [      31:0] chain_i,
+    input logic          [       1:0] bank_valid_i,
+    input gdb_ded_log_t               ded_log_i,
+    input gdb_mon_stat_t              mon_stat_i,
+
+    // Scrubber
+    output gdb_scrub_ctrl_t scrub_ctrl_o,
+    input  gdb_scrub_log_t  scrub_log_i,
 
     // Interrupts
-    input  logic [8:0] irq_set_i,
-    output logic       irq_o,
+    input  logic [NumIrq-1:0] irq_set_i,
+    output logic              irq_o,
 
     // Counter read port
     output logic [     5:0] cnt_index_o,
@@ -109,6 +116,9 @@ module gdb_cmd_regs
   localparam logic [9:0] RegWgtErrLog = 10'h054 >> 2;
   localparam logic [9:0] RegMapErrLog = 10'h058 >> 2;
   localparam logic [9:0] RegRingErrAddr = 10'h05C >> 2;
+  localparam logic [9:0] RegMonStatus = 10'h060 >> 2;
+  localparam logic [9:0] RegScrubCtrl = 10'h064 >> 2;
+  localparam logic [9:0] RegScrubErrLog = 10'h068 >> 2;
   localparam logic [9:0] RegGainBase = 10'h080 >> 2;
   localparam logic [9:0] RegDelayBase = 10'h0C0 >> 2;
   localparam logic [9:0] RegCntBase = 10'h100 >> 2;
@@ -116,14 +126,15 @@ module gdb_cmd_regs
   localparam logic [31:0] IdValue = 32'h4744_4246;
   localparam logic [31:0] VersionValue = 32'h0001_0000;
   localparam logic [31:0] EccMask = 32'h0073_3F3F;
+  localparam logic [31:0] ScrubCtrlMask = 32'h0000_FF01;
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespSlvErr = 2'b10;
 
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  logic live_q;
-  logic aw_full_q, w_full_q;
+  logic aw_full_q, w_full_q, aw_full_d, w_full_d;
+  logic awready_q, wready_q, arready_q;
   logic [ 9:0] aw_word_q;
   logic [31:0] w_data_q;
   logic [ 3:0] w_strb_q;
@@ -136,7 +147,9 @@ module gdb_cmd_regs
   logic enable_q, enabled_q, preset_arm_q, cnt_clear_q;
   logic [31:5] ring_base_q;
   logic [15:0] ring_size_q, ring_prod_q;
-  logic [8:0] irq_status_q, irq_enable_q;
+  logic [NumIrq-1:0] irq_status_q, irq_enable_q;
+  logic irq_q;
+  logic [31:0] scrub_ctrl_q, scrub_err_log_q;
   logic [          31:0] frame_preset_q;
   logic [   OffsetW-1:0] hop_latency_q;
   logic [FftAStages-1:0] fft_a_scale_q;
@@ -155,8 +168,8 @@ module gdb_cmd_regs
   logic       wr_ok;
   logic [9:0] wr_word;
 
-  assign s_axil_awready_o = live_q && !aw_full_q;
-  assign s_axil_wready_o = live_q && !w_full_q;
+  assign s_axil_awready_o = awready_q;
+  assign s_axil_wready_o = wready_q;
   assign s_axil_bvalid_o = bvalid_q;
   assign s_axil_bresp_o = bresp_q;
 
@@ -164,6 +177,18 @@ module gdb_cmd_regs
   assign wr_word = aw_word_q;
   assign wr_mask = {{8{w_strb_q[3]}}, {8{w_strb_q[2]}}, {8{w_strb_q[1]}}, {8{w_strb_q[0]}}};
   assign wr_new = (wr_old & ~wr_mask) | (w_data_q & wr_mask);
+
+  // Channel occupancy after this cycle, so the ready outputs come from flops
+  always_comb begin
+    aw_full_d = aw_full_q;
+    w_full_d  = w_full_q;
+    if (s_axil_awvalid_i && s_axil_awready_o) aw_full_d = 1'b1;
+    if (s_axil_wvalid_i && s_axil_wready_o) w_full_d = 1'b1;
+    if (wr_fire) begin
+      aw_full_d = 1'b0;
+      w_full_d  = 1'b0;
+    end
+  end
 
   // Current value of a writable register, for the strobe merge
   always_comb begin
@@ -173,13 +198,14 @@ module gdb_cmd_regs
       RegRingBase: wr_old = {ring_base_q, 5'b0};
       RegRingSize: wr_old = {16'b0, ring_size_q};
       RegRingProd: wr_old = {16'b0, ring_prod_q};
-      RegIrqEnable: wr_old = {23'b0, irq_enable_q};
+      RegIrqEnable: wr_old = 32'(irq_enable_q);
       RegFramePreset: wr_old = frame_preset_q;
       RegHopLatency: wr_old = 32'(hop_latency_q);
       RegFftAScale: wr_old = 32'(fft_a_scale_q);
       RegFftSScale: wr_old = 32'(fft_s_scale_q);
       RegLaneEnable: wr_old = 32'(lane_en_q);
       RegEccInject: wr_old = ecc_inject_q;
+      RegScrubCtrl: wr_old = scrub_ctrl_q;
       [RegGainBase : RegGainBase + 10'(NumElem - 1)]: wr_old = gain_q[wr_word[3:0]];
       [RegDelayBase : RegDelayBase + 10'(NumElem - 1)]: wr_old = 32'(delay_q[wr_word[3:0]]);
       default: wr_old = '0;
@@ -192,7 +218,7 @@ module gdb_cmd_regs
     case (wr_word) inside
       RegCtrl, RegIrqStatus, RegIrqEnable, RegFramePreset, RegHopLatency,
       RegFftAScale, RegFftSScale, RegLaneEnable, RegEccInject, RegWgtErrLog,
-      RegMapErrLog, [RegGainBase : RegGainBase + 10'(NumElem - 1)]:
+      RegMapErrLog, RegScrubCtrl, RegScrubErrLog, [RegGainBase : RegGainBase + 10'(NumElem - 1)]:
       wr_ok = 1'b1;
       RegRingBase, RegRingSize: wr_ok = !ring_busy_i;
       RegRingProd:
@@ -208,7 +234,8 @@ module gdb_cmd_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      live_q    <= 1'b0;
+      awready_q <= 1'b0;
+      wready_q  <= 1'b0;
       aw_full_q <= 1'b0;
       w_full_q  <= 1'b0;
       aw_word_q <= '0;
@@ -217,21 +244,20 @@ module gdb_cmd_regs
       bvalid_q  <= 1'b0;
       bresp_q   <= RespOkay;
     end else begin
-      live_q <= 1'b1;
+      aw_full_q <= aw_full_d;
+      w_full_q  <= w_full_d;
+      awready_q <= !aw_full_d;
+      wready_q  <= !w_full_d;
       if (s_axil_awvalid_i && s_axil_awready_o) begin
-        aw_full_q <= 1'b1;
         aw_word_q <= s_axil_awaddr_i[AxilAddrW-1:2];
       end
       if (s_axil_wvalid_i && s_axil_wready_o) begin
-        w_full_q <= 1'b1;
         w_data_q <= s_axil_wdata_i;
         w_strb_q <= s_axil_wstrb_i;
       end
       if (wr_fire) begin
-        aw_full_q <= 1'b0;
-        w_full_q  <= 1'b0;
-        bvalid_q  <= 1'b1;
-        bresp_q   <= wr_ok ? RespOkay : RespSlvErr;
+        bvalid_q <= 1'b1;
+        bresp_q  <= wr_ok ? RespOkay : RespSlvErr;
       end else if (s_axil_bready_i) begin
         bvalid_q <= 1'b0;
       end
@@ -241,8 +267,11 @@ module gdb_cmd_regs
   // ---------------------------------------------------------------------------
   // Register state
   // ---------------------------------------------------------------------------
-  logic [8:0] irq_clear;
-  assign irq_clear = (wr_apply && wr_word == RegIrqStatus) ? (w_data_q[8:0] & wr_mask[8:0]) : '0;
+  logic [NumIrq-1:0] irq_clear, irq_status_d, irq_enable_d;
+  assign irq_clear = (wr_apply && wr_word == RegIrqStatus) ?
+                     (w_data_q[NumIrq-1:0] & wr_mask[NumIrq-1:0]) : '0;
+  assign irq_status_d = (irq_status_q & ~irq_clear) | irq_set_i;
+  assign irq_enable_d = (wr_apply && wr_word == RegIrqEnable) ? wr_new[NumIrq-1:0] : irq_enable_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -264,6 +293,9 @@ module gdb_cmd_regs
       wgt_err_log_q   <= '0;
       map_err_log_q   <= '0;
       ring_err_addr_q <= '0;
+      scrub_ctrl_q    <= 32'h0000_0001;
+      scrub_err_log_q <= '0;
+      irq_q           <= 1'b0;
       for (int e = 0; e < NumElem; e++) begin
         gain_q[e]  <= 32'h0000_4000;
         delay_q[e] <= '0;
@@ -293,10 +325,16 @@ module gdb_cmd_regs
       if (ded_log_i.valid && ded_log_i.is_map && !map_err_log_q[31]) begin
         map_err_log_q <= {1'b1, 14'b0, ded_log_i.bank, 4'b0, ded_log_i.slot};
       end
+      if (scrub_log_i.valid && !scrub_err_log_q[31]) begin
+        scrub_err_log_q <= {
+          1'b1, 12'b0, scrub_log_i.kind, scrub_log_i.bank, scrub_log_i.elem, scrub_log_i.slot
+        };
+      end
       if (ring_err_i) begin
         ring_err_addr_q <= ring_err_addr_i;
       end
-      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set_i;
+      irq_status_q <= irq_status_d;
+      irq_q        <= |(irq_status_d & irq_enable_d);
 
       if (wr_apply) begin
         case (wr_word) inside
@@ -315,7 +353,7 @@ module gdb_cmd_regs
             ring_prod_q <= '0;
           end
           RegRingProd: ring_prod_q <= wr_new[15:0];
-          RegIrqEnable: irq_enable_q <= wr_new[8:0];
+          RegIrqEnable: irq_enable_q <= irq_enable_d;
           RegFramePreset: frame_preset_q <= wr_new;
           RegHopLatency: hop_latency_q <= wr_new[OffsetW-1:0];
           RegFftAScale: fft_a_scale_q <= wr_new[FftAStages-1:0];
@@ -324,6 +362,8 @@ module gdb_cmd_regs
           RegEccInject: ecc_inject_q <= wr_new & EccMask;
           RegWgtErrLog: wgt_err_log_q <= '0;
           RegMapErrLog: map_err_log_q <= '0;
+          RegScrubCtrl: scrub_ctrl_q <= wr_new & ScrubCtrlMask;
+          RegScrubErrLog: scrub_err_log_q <= '0;
           [RegGainBase : RegGainBase + 10'(NumElem - 1)]: gain_q[wr_word[3:0]] <= wr_new;
           [RegDelayBase : RegDelayBase + 10'(NumElem - 1)]:
           delay_q[wr_word[3:0]] <= wr_new[DelayW-1:0];
@@ -341,7 +381,9 @@ module gdb_cmd_regs
   logic        rd_ok;
   logic [31:0] status;
 
-  assign s_axil_arready_o = live_q && (!rvalid_q || s_axil_rready_i);
+  logic        rvalid_d;
+
+  assign s_axil_arready_o = arready_q;
   assign s_axil_rvalid_o = rvalid_q;
   assign s_axil_rdata_o = rdata_q;
   assign s_axil_rresp_o = rresp_q;
@@ -364,8 +406,8 @@ module gdb_cmd_regs
       RegRingSize:                                      rd_data = {16'b0, ring_size_q};
       RegRingProd:                                      rd_data = {16'b0, ring_prod_q};
       RegRingCons:                                      rd_data = {16'b0, ring_cons_i};
-      RegIrqStatus:                                     rd_data = {23'b0, irq_status_q};
-      RegIrqEnable:                                     rd_data = {23'b0, irq_enable_q};
+      RegIrqStatus:                                     rd_data = 32'(irq_status_q);
+      RegIrqEnable:                                     rd_data = 32'(irq_enable_q);
       RegFrameCount:                                    rd_data = frame_i;
       RegFramePreset:                                   rd_data = frame_preset_q;
       RegCommitStat:                                    rd_data = {24'b0, commit_status_i};
@@ -380,6 +422,9 @@ module gdb_cmd_regs
       RegWgtErrLog:                                     rd_data = wgt_err_log_q;
       RegMapErrLog:                                     rd_data = map_err_log_q;
       RegRingErrAddr:                                   rd_data = ring_err_addr_q;
+      RegMonStatus:                                     rd_data = 32'(mon_stat_i);
+      RegScrubCtrl:                                     rd_data = scrub_ctrl_q;
+      RegScrubErrLog:                                   rd_data = scrub_err_log_q;
       [RegGainBase : RegGainBase + 10'(NumElem - 1)]:   rd_data = gain_q[rd_word[3:0]];
       [RegDelayBase : RegDelayBase + 10'(NumElem - 1)]: rd_data = 32'(delay_q[rd_word[3:0]]);
       [RegCntBase : RegCntBase + 10'(NumCounters - 1)]: rd_data = cnt_data_i;
@@ -387,17 +432,29 @@ module gdb_cmd_regs
     endcase
   end
 
+  always_comb begin
+    rvalid_d = rvalid_q;
+    if (s_axil_arvalid_i && s_axil_arready_o) begin
+      rvalid_d = 1'b1;
+    end else if (s_axil_rready_i) begin
+      rvalid_d = 1'b0;
+    end
+  end
+
+  // An address is taken only while no read data waits, so ARREADY is a flop
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rvalid_q <= 1'b0;
-      rdata_q  <= '0;
-      rresp_q  <= RespOkay;
-    end else if (s_axil_arvalid_i && s_axil_arready_o) begin
-      rvalid_q <= 1'b1;
-      rdata_q  <= rd_ok ? rd_data : '0;
-      rresp_q  <= rd_ok ? RespOkay : RespSlvErr;
-    end else if (s_axil_rready_i) begin
-      rvalid_q <= 1'b0;
+      arready_q <= 1'b0;
+      rvalid_q  <= 1'b0;
+      rdata_q   <= '0;
+      rresp_q   <= RespOkay;
+    end else begin
+      arready_q <= !rvalid_d;
+      rvalid_q  <= rvalid_d;
+      if (s_axil_arvalid_i && s_axil_arready_o) begin
+        rdata_q <= rd_ok ? rd_data : '0;
+        rresp_q <= rd_ok ? RespOkay : RespSlvErr;
+      end
     end
   end
 
@@ -418,13 +475,23 @@ module gdb_cmd_regs
   assign ring_base_o    = {ring_base_q, 5'b0};
   assign ring_size_o    = ring_size_q;
   assign ring_prod_o    = ring_prod_q;
-  assign irq_o          = |(irq_status_q & irq_enable_q);
+  assign irq_o          = irq_q;
+  assign scrub_ctrl_o   = '{gap: scrub_ctrl_q[15:8], enable: scrub_ctrl_q[0]};
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
   `GDB_ASSERT_STABLE_UNTIL_READY(BStable, s_axil_bvalid_o, s_axil_bready_i, s_axil_bresp_o, clk_i,
                                  rst_ni)
+  `GDB_ASSERT(ArreadyRegistered, $past(rst_ni) |-> s_axil_arready_o == $past(!rvalid_d), clk_i,
+              rst_ni)
+  `GDB_ASSERT(AwreadyRegistered, $past(rst_ni) |-> s_axil_awready_o == $past(!aw_full_d), clk_i,
+              rst_ni)
+  `GDB_ASSERT(WreadyRegistered, $past(rst_ni) |-> s_axil_wready_o == $past(!w_full_d), clk_i,
+              rst_ni)
+  `GDB_ASSERT(IrqRegistered, $past(rst_ni) |-> irq_o == |$past(irq_status_d & irq_enable_d), clk_i,
+              rst_ni)
+  `GDB_ASSERT(OneReadInFlight, s_axil_arready_o |-> !s_axil_rvalid_o, clk_i, rst_ni)
   `GDB_ASSERT_STABLE_UNTIL_READY(RStable, s_axil_rvalid_o, s_axil_rready_i, {
                                  s_axil_rdata_o, s_axil_rresp_o}, clk_i, rst_ni)
 

@@ -12,6 +12,16 @@ module tb_cmd;
   localparam logic [31:0] RingBase    = 32'h1000_0000;
   localparam logic [31:0] TableBase   = 32'h2000_0000;
   localparam logic [31:0] WloadBase   = 32'h3000_0840;
+  localparam logic [31:0] ResultBase  = 32'h4000_0000;
+  localparam logic [31:0] BigRingBase = 32'h5000_0000;
+  localparam logic [31:0] EdgeRingBase = 32'h6000_0FA0;
+
+  localparam logic [11:0] RegMonStatus   = 12'h060;
+  localparam logic [11:0] RegScrubCtrl   = 12'h064;
+  localparam logic [11:0] RegScrubErrLog = 12'h068;
+  localparam int unsigned IrqMonDone     = 9;
+  localparam int unsigned IrqScrubDed    = 10;
+  localparam logic [7:0]  StMonBusy      = 8'h10;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -57,6 +67,14 @@ module tb_cmd;
   gdb_ffts_evt_t          ffts_evt = '0;
   gdb_pfbs_evt_t          pfbs_evt = '0;
   gdb_ded_log_t           ded_log = '0;
+
+  logic                   mon_start, mon_wr_done, mon_wr_err;
+  gdb_mon_cmd_t           mon_cmd;
+  gdb_mon_stat_t          mon_stat = '0;
+  logic                   mon_wr_req = 1'b0;
+  logic [AxiAddrW-1:0]    mon_wr_addr = '0;
+  gdb_mon_block_t         mon_block = '0;
+  logic                   mon_done = 1'b0;
 
   gdb_cmd u_dut (
     .clk_i           (clk_i),
@@ -121,7 +139,16 @@ module tb_cmd;
     .sw_evt_i        (sw_evt),
     .ffts_evt_i      (ffts_evt),
     .pfbs_evt_i      (pfbs_evt),
-    .ded_log_i       (ded_log)
+    .ded_log_i       (ded_log),
+    .mon_start_o     (mon_start),
+    .mon_cmd_o       (mon_cmd),
+    .mon_stat_i      (mon_stat),
+    .mon_wr_req_i    (mon_wr_req),
+    .mon_wr_addr_i   (mon_wr_addr),
+    .mon_block_i     (mon_block),
+    .mon_wr_done_o   (mon_wr_done),
+    .mon_wr_err_o    (mon_wr_err),
+    .mon_done_i      (mon_done)
   );
 
   gdb_axi_mem u_mem (
@@ -453,9 +480,10 @@ module tb_cmd;
     u_drv.write_check(GDB_REG_RING_CONS, 32'h1, 2'b10);
     u_drv.write_check(GDB_REG_CHAIN, 32'h1, 2'b10);
     u_drv.write_check(GDB_REG_COUNTER, 32'h1, 2'b10);
-    u_drv.write_check(12'h060, 32'h1, 2'b10);
-    u_drv.read_check(12'h060, 32'h0, '1, 2'b10);
-    u_drv.read_check(12'h1B0, 32'h0, '1, 2'b10);
+    u_drv.write_check(RegMonStatus, 32'h1, 2'b10);
+    u_drv.read_check(12'h06C, 32'h0, '1, 2'b10);
+    u_drv.write_check(12'h06C, 32'h1, 2'b10);
+    u_drv.read_check(12'h1B8, 32'h0, '1, 2'b10);
     u_drv.read_check(12'hFFC, 32'h0, '1, 2'b10);
     reg_expect(GDB_REG_ID, 32'h4744_4246, '1, "ID after write");
 
@@ -801,9 +829,6 @@ module tb_cmd;
   endtask
 
   task automatic test_misc_commands();
-    refuse(cmd_desc_mon(2048, 1, 10, 32'h4000_0000), GDB_ST_UNSUPPORTED, "mon");
-    refuse(cmd_desc_stats(32'h4000_0000, 1'b1), GDB_ST_UNSUPPORTED, "stats");
-    refuse(cmd_desc_stats(32'h4000_0000, 1'b0), GDB_ST_UNSUPPORTED, "stats no clear");
     begin
       gdb_desc_t d = cmd_desc_stats(32'h4000_0000, 1'b1);
       d[2] = 32'h2;
@@ -924,6 +949,459 @@ module tb_cmd;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Write and read channel monitors
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    logic [AxiIdW-1:0]   id;
+    logic [AxiAddrW-1:0] addr;
+    int unsigned         beats;
+  } burst_rec_t;
+
+  burst_rec_t  aw_log[$];
+  burst_rec_t  ring_ar_log[$];
+  int unsigned b_count[4];
+  int unsigned b_errors[4];
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      if (m_axi_awvalid && m_axi_awready) begin
+        aw_log.push_back('{id: m_axi_awid, addr: m_axi_awaddr, beats: int'(m_axi_awlen) + 1});
+      end
+      if (m_axi_arvalid && m_axi_arready && m_axi_arid == '0) begin
+        ring_ar_log.push_back('{id: m_axi_arid, addr: m_axi_araddr, beats: int'(m_axi_arlen) + 1});
+      end
+      if (m_axi_bvalid && m_axi_bready && m_axi_bid < 4) begin
+        b_count[m_axi_bid]++;
+        if (m_axi_bresp[1]) b_errors[m_axi_bid]++;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // gdb_mon stand-in: MON_BUSY from the cycle after a start
+  // ---------------------------------------------------------------------------
+  gdb_mon_cmd_t mon_seen[$];
+
+  always @(posedge clk_i) begin
+    if (rst_ni && mon_start) begin
+      mon_seen.push_back(mon_cmd);
+      mon_stat.busy <= 1'b1;
+    end
+  end
+
+  // Write a result block through gdb_cmd and return the response
+  task automatic mon_write(input gdb_mon_block_t block, input logic [31:0] addr, output bit err);
+    int unsigned waited = 0;
+    @(negedge clk_i);
+    mon_block   = block;
+    mon_wr_addr = addr;
+    mon_wr_req  = 1'b1;
+    do begin
+      @(negedge clk_i);
+      waited++;
+    end while (!mon_wr_done && waited < 5000);
+    check(mon_wr_done, "mon block write response");
+    err = mon_wr_err;
+    mon_wr_req = 1'b0;
+    @(negedge clk_i);
+    check(!mon_wr_done, "one mon write response pulse");
+  endtask
+
+  // Window end as gdb_mon reports it
+  task automatic mon_finish(input logic [7:0] status);
+    @(negedge clk_i);
+    mon_stat = '{busy: 1'b0, status: gdb_status_e'(status)};
+    mon_done = 1'b1;
+    @(negedge clk_i);
+    mon_done = 1'b0;
+  endtask
+
+  function automatic gdb_mon_block_t random_block();
+    gdb_mon_block_t block;
+    for (int w = 0; w < $bits(gdb_mon_block_t) / 32; w++) block[32*w+:32] = $urandom();
+    return block;
+  endfunction
+
+  function automatic bit block_in_memory(input gdb_mon_block_t block, input logic [31:0] addr);
+    for (int b = 0; b < MonBlockBeats; b++) begin
+      if (u_mem.read_beat(addr + 32'(16 * b)) != block[128*b+:128]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic test_mon();
+    gdb_desc_t d;
+    logic [7:0] status;
+    logic [15:0] detail;
+    logic [31:0] data;
+    gdb_mon_block_t block;
+    int unsigned i_mon, i_commit, aw_mark;
+    bit err;
+
+    // Field checks
+    refuse(cmd_desc_mon(2302, 1, 1, ResultBase), GDB_ST_BAD_FIELD, "mon first slot 2302");
+    refuse(cmd_desc_mon(0, 1, 0, ResultBase), GDB_ST_BAD_FIELD, "mon zero frames");
+    refuse(cmd_desc_mon(0, 1, 1, ResultBase + 32'h8), GDB_ST_BAD_FIELD, "mon unaligned result");
+    refuse(cmd_desc_mon(0, 1, 1, ResultBase + 32'hFB0), GDB_ST_BAD_FIELD, "mon block over 4 kB");
+    d = cmd_desc_mon(0, 1, 1, ResultBase);
+    d[1][12] = 1'b1;
+    refuse(d, GDB_ST_BAD_FIELD, "mon slot word bits");
+    d = cmd_desc_mon(0, 1, 1, ResultBase);
+    d[2][8] = 1'b1;
+    refuse(d, GDB_ST_BAD_FIELD, "mon sub-channel word bits");
+    d = cmd_desc_mon(0, 1, 1, ResultBase);
+    d[3][16] = 1'b1;
+    refuse(d, GDB_ST_BAD_FIELD, "mon frames word bits");
+    d = cmd_desc_mon(0, 1, 1, ResultBase);
+    d[6] = 32'h1;
+    refuse(d, GDB_ST_BAD_FIELD, "mon unused word");
+    check(mon_seen.size() == 0, "no mon start on a refusal");
+
+    // Accepted mon with a commit queued behind it: both complete at once
+    u_drv.write_check(GDB_REG_IRQ_STATUS, 32'h7FF);
+    i_mon    = cmd_place(cmd_desc_mon(2301, 200, 65535, ResultBase + 32'hFA0));
+    i_commit = cmd_place(cmd_desc_commit(!active_m, 32'd77));
+    cmd_kick();
+    cmd_wait(i_mon, status, detail);
+    check(status == GDB_ST_OK && detail == 0, $sformatf("mon accepted: %h", status));
+    cmd_wait(i_commit, status, detail);
+    check(status == GDB_ST_OK, $sformatf("commit behind a running mon: %h", status));
+    active_m = !active_m;
+    check(mon_seen.size() == 1, $sformatf("one mon start, %0d seen", mon_seen.size()));
+    if (mon_seen.size() != 0) begin
+      gdb_mon_cmd_t c = mon_seen.pop_front();
+      check(c.first_slot == 12'd2301 && c.sub == 8'd200 && c.frames == 16'd65535 &&
+            c.addr == ResultBase + 32'hFA0, "mon command fields");
+    end
+    reg_expect(RegMonStatus, 32'h100, '1, "MON_STATUS busy");
+    refuse(cmd_desc_mon(0, 1, 1, ResultBase), StMonBusy, "mon while busy");
+    check(mon_seen.size() == 0, "no start while busy");
+
+    // Result block with AWID 2
+    block = random_block();
+    aw_mark = aw_log.size();
+    mon_write(block, ResultBase + 32'hFA0, err);
+    check(!err, "mon block written");
+    check(block_in_memory(block, ResultBase + 32'hFA0), "mon block in memory");
+    check(aw_log.size() == aw_mark + 1 && aw_log[aw_mark].id == 4'd2 &&
+          aw_log[aw_mark].beats == MonBlockBeats, "mon block is one burst with AWID 2");
+    mon_finish(8'h12);
+    reg_expect(RegMonStatus, 32'h12, '1, "MON_STATUS outcome");
+    u_drv.peek(GDB_REG_IRQ_STATUS, data);
+    check(data[IrqMonDone], "MON_DONE");
+    u_drv.write_check(GDB_REG_IRQ_STATUS, 32'h7FF);
+
+    // A second mon, its block write ending in SLVERR
+    cmd_run(cmd_desc_mon(0, 3, 1, ResultBase + 32'h200), GDB_ST_OK, detail, 0, "second mon");
+    check(mon_seen.size() == 1, "second mon start");
+    mon_seen.delete();
+    u_mem.set_error_range(ResultBase + 32'h200, ResultBase + 32'h260, 1'b0, 1'b1, 2'b10);
+    mon_write(random_block(), ResultBase + 32'h200, err);
+    check(err, "mon block write error reported");
+    u_mem.clear_errors();
+    mon_finish(GDB_ST_BUS_ERROR);
+    reg_expect(RegMonStatus, 32'h07, '1, "MON_STATUS bus error");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Counter model for the stats block
+  // ---------------------------------------------------------------------------
+  logic [31:0] cnt_m[NumCounters];
+  bit          hold_event = 1'b0;
+  int unsigned hold_cycles = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && hold_event) hold_cycles++;
+  end
+
+  function automatic void cnt_model_clear();
+    foreach (cnt_m[c]) cnt_m[c] = '0;
+  endfunction
+
+  // One cycle of events on every unit interface, counted in the model
+  task automatic pulse_events(input int unsigned scale);
+    @(negedge clk_i);
+    ing_evt  = '{clip: 16'h8001, gain_sat: 3'(scale), misalign: 1'b1, overflow: 16'h0005};
+    pfba_evt = '{sat: 4'(scale)};
+    ffta_evt = '{sat: 7'(scale + 60)};
+    bfm_evt  = '{sat: 3'(scale), wgt_sec: 6'(scale + 7), wgt_ded: 6'd1, map_sec: 2'd2,
+                 map_ded: 2'd1};
+    csc_evt  = '{sat: 3'd4, tag_err: 1'b1, bank_err: 1'b1, beat_err: 1'b1, skew_ovf: 1'b1,
+                 local_alone: 1'b1, step_drop: 1'b1, degraded_step: 1'b1};
+    sw_evt   = '{sat: 3'd2};
+    ffts_evt = '{sat: 7'd127};
+    pfbs_evt = '{sat: 2'd2, drop: 1'b1};
+    @(negedge clk_i);
+    ing_evt  = '0;
+    pfba_evt = '0;
+    ffta_evt = '0;
+    bfm_evt  = '0;
+    csc_evt  = '0;
+    sw_evt   = '0;
+    ffts_evt = '0;
+    pfbs_evt = '0;
+    cnt_m[0] += 1;
+    cnt_m[15] += 1;
+    cnt_m[16] += 32'(3'(scale));
+    cnt_m[17] += 1;
+    cnt_m[18] += 2;
+    cnt_m[19] += 32'(4'(scale));
+    cnt_m[20] += 32'(7'(scale + 60));
+    cnt_m[21] += 32'(3'(scale));
+    cnt_m[22] += 32'(6'(scale + 7));
+    cnt_m[23] += 1;
+    cnt_m[24] += 2;
+    cnt_m[25] += 1;
+    cnt_m[26] += 4;
+    for (int c = 27; c <= 33; c++) cnt_m[c] += 1;
+    cnt_m[34] += 2;
+    cnt_m[35] += 127;
+    cnt_m[36] += 2;
+    cnt_m[37] += 1;
+  endtask
+
+  function automatic bit stats_block_matches(input logic [31:0] addr, input string what);
+    bit ok = 1'b1;
+    for (int w = 0; w < StatsBlockBeats * 4; w++) begin
+      logic [31:0] got = u_mem.read32(addr + 32'(4 * w));
+      logic [31:0] exp = (w < NumCounters) ? cnt_m[w] : '0;
+      if (got !== exp) begin
+        ok = 1'b0;
+        $error("%s: stats word %0d = %0d, expected %0d", what, w, got, exp);
+      end
+    end
+    return ok;
+  endfunction
+
+  task automatic counters_expect(input string what);
+    for (int c = 0; c < NumCounters; c++) begin
+      reg_expect(GDB_REG_COUNTER + 12'(4 * c), cnt_m[c], '1, $sformatf("%s counter %0d", what, c));
+    end
+  endtask
+
+  task automatic test_stats();
+    gdb_desc_t d;
+    logic [15:0] detail;
+    logic [31:0] data, after;
+    int unsigned aw_mark;
+
+    // Field checks
+    refuse(cmd_desc_stats(ResultBase + 32'h4, 1'b0), GDB_ST_BAD_FIELD, "stats unaligned");
+    refuse(cmd_desc_stats(ResultBase + 32'hF50, 1'b0), GDB_ST_BAD_FIELD, "stats block over 4 kB");
+    d = cmd_desc_stats(ResultBase, 1'b0);
+    d[3] = 32'h1;
+    refuse(d, GDB_ST_BAD_FIELD, "stats unused word");
+
+    // Known counts, then a snapshot without clear at the end of a 4 kB page
+    u_drv.write_check(GDB_REG_CTRL, 32'h4);
+    refused_m = 0;
+    cnt_model_clear();
+    pulse_events(3);
+    pulse_events(5);
+    aw_mark = aw_log.size();
+    cmd_run(cmd_desc_stats(ResultBase + 32'hF40, 1'b0), GDB_ST_OK, detail, 0, "stats");
+    check(stats_block_matches(ResultBase + 32'hF40, "stats"), "stats block");
+    check(aw_log.size() > aw_mark && aw_log[aw_mark].id == 4'd1 &&
+          aw_log[aw_mark].beats == StatsBlockBeats, "stats block is one burst with AWID 1");
+    counters_expect("after stats");
+
+    // Clear with an event held in every cycle: none is lost or counted twice
+    u_drv.write_check(GDB_REG_CTRL, 32'h4);
+    cnt_model_clear();
+    pulse_events(2);
+    @(negedge clk_i);
+    hold_cycles = 0;
+    hold_event  = 1'b1;
+    ing_evt.clip[1] = 1'b1;
+    cmd_run(cmd_desc_stats(ResultBase + 32'h100, 1'b1), GDB_ST_OK, detail, 0, "stats clear");
+    @(negedge clk_i);
+    ing_evt.clip[1] = 1'b0;
+    hold_event = 1'b0;
+    u_drv.peek(GDB_REG_COUNTER + 12'd4, after);
+    data = u_mem.read32(ResultBase + 32'h100 + 32'd4);
+    check(data != 0 && after != 0, $sformatf("event both sides of the snapshot: %0d, %0d", data,
+                                             after));
+    check(data + after == hold_cycles,
+          $sformatf("held event: %0d in the block + %0d after = %0d cycles", data, after,
+                    hold_cycles));
+    cnt_m[1] = data;
+    check(stats_block_matches(ResultBase + 32'h100, "stats clear"), "stats clear block");
+    cnt_m[1] = after;
+    for (int c = 0; c < NumCounters; c++) if (c != 1 && c != 38) cnt_m[c] = '0;
+    cnt_m[38] = u_mem.read32(ResultBase + 32'h100 + 32'd4 * 32'd38);
+    check(cnt_m[38] == 0, "refused count cleared earlier");
+    counters_expect("after stats clear");
+
+    // Bus error on the block with clear: every count comes back
+    pulse_events(1);
+    cnt_m[1] = after;
+    @(negedge clk_i);
+    hold_cycles = 0;
+    hold_event  = 1'b1;
+    ing_evt.clip[1] = 1'b1;
+    u_drv.write_check(GDB_REG_IRQ_STATUS, 32'h7FF);
+    u_mem.set_error_range(ResultBase + 32'h300, ResultBase + 32'h3C0, 1'b0, 1'b1, 2'b11);
+    cmd_run(cmd_desc_stats(ResultBase + 32'h300, 1'b1), GDB_ST_BUS_ERROR, detail, 0,
+            "stats bus error");
+    u_mem.clear_errors();
+    @(negedge clk_i);
+    ing_evt.clip[1] = 1'b0;
+    hold_event = 1'b0;
+    cnt_m[1] += hold_cycles;
+    counters_expect("after stats bus error");
+    irq_expect(9'h003, "stats bus error");
+    u_drv.write_check(GDB_REG_CTRL, 32'h4);
+    refused_m = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Prefetch and posted status
+  // ---------------------------------------------------------------------------
+  task automatic test_prefetch();
+    logic [7:0] status;
+    logic [15:0] detail;
+    logic [31:0] addr;
+    int unsigned index[$];
+    int unsigned ar_mark, longest;
+    gdb_desc_t bad;
+
+    // RING_PROD moved forward while the first burst is in flight
+    ar_mark = ring_ar_log.size();
+    for (int n = 0; n < 3; n++) index.push_back(cmd_place(cmd_desc_chain(0, 1, RoleTail)));
+    cmd_kick();
+    repeat (20) @(negedge clk_i);
+    for (int n = 0; n < 3; n++) index.push_back(cmd_place(cmd_desc_chain(0, 1, RoleTail)));
+    cmd_kick();
+    foreach (index[n]) begin
+      cmd_wait(index[n], status, detail);
+      check(status == GDB_ST_OK, $sformatf("prefetch command %0d", n));
+    end
+    longest = 0;
+    for (int r = ar_mark; r < ring_ar_log.size(); r++) begin
+      if (ring_ar_log[r].beats > longest) longest = ring_ar_log[r].beats;
+    end
+    check(longest > 2, $sformatf("descriptors fetched in bursts, longest %0d beats", longest));
+
+    // RING_PROD moved back over fetched descriptors: they are fetched again
+    index.delete();
+    for (int n = 0; n < 4; n++) index.push_back(cmd_place(cmd_desc_chain(0, 1, RoleTail)));
+    cmd_kick();
+    repeat (5) @(negedge clk_i);
+    u_drv.write_check(GDB_REG_RING_PROD, 32'((index[0] + 1) % cmd_ring_size));
+    repeat (600) @(negedge clk_i);
+    bad = '0;
+    for (int n = 1; n < 4; n++) begin
+      for (int w = 0; w < 7; w++) u_mem.write32(cmd_slot_addr(index[n]) + 32'(4 * w), bad[w]);
+    end
+    cmd_kick();
+    foreach (index[n]) begin
+      cmd_wait(index[n], status, detail);
+      if (n > 0) refused_m++;
+      check(status == ((n == 0) ? GDB_ST_OK : GDB_ST_BAD_OPCODE),
+            $sformatf("descriptor %0d after RING_PROD moved back: %h", n, status));
+    end
+
+    // Write-back error in a stream of posted status words
+    u_drv.write_check(GDB_REG_IRQ_STATUS, 32'h7FF);
+    index.delete();
+    for (int n = 0; n < 4; n++) index.push_back(cmd_place(cmd_desc_chain(0, 1, RoleTail)));
+    addr = cmd_slot_addr(index[1]);
+    u_mem.set_error_range(addr + 32'd16, addr + 32'd32, 1'b0, 1'b1, 2'b10);
+    cmd_kick();
+    foreach (index[n]) begin
+      cmd_wait(index[n], status, detail);
+      check(status == ((n == 1) ? GDB_ST_PENDING : GDB_ST_OK),
+            $sformatf("posted write-back %0d: %h", n, status));
+    end
+    u_mem.clear_errors();
+    reg_expect(GDB_REG_RING_ERR_ADDR, addr, '1, "RING_ERR_ADDR posted write-back");
+    reg_expect(GDB_REG_RING_CONS, 32'(cmd_ring_prod), '1, "RING_CONS past the failed write-back");
+    irq_expect(9'h041, "posted write-back error irq");
+
+    // Fetch error inside a burst
+    u_drv.write_check(GDB_REG_IRQ_STATUS, 32'h7FF);
+    index.delete();
+    for (int n = 0; n < 4; n++) index.push_back(cmd_place(cmd_desc_chain(0, 1, RoleTail)));
+    addr = cmd_slot_addr(index[2]);
+    u_mem.set_error_range(addr + 32'd16, addr + 32'd32, 1'b1, 1'b0, 2'b11);
+    cmd_kick();
+    foreach (index[n]) begin
+      cmd_wait(index[n], status, detail);
+      check(status == ((n == 2) ? GDB_ST_RING_ERROR : GDB_ST_OK),
+            $sformatf("fetch error in a burst, descriptor %0d: %h", n, status));
+    end
+    u_mem.clear_errors();
+    reg_expect(GDB_REG_RING_ERR_ADDR, addr, '1, "RING_ERR_ADDR fetch in a burst");
+    irq_expect(9'h043, "fetch error in a burst irq");
+
+    // Ring three descriptors before a 4 kB boundary
+    cmd_ring_init(EdgeRingBase, 8);
+    index.delete();
+    for (int n = 0; n < 7; n++) index.push_back(cmd_place(cmd_desc_chain(0, 1, RoleTail)));
+    cmd_kick();
+    foreach (index[n]) begin
+      cmd_wait(index[n], status, detail);
+      check(status == GDB_ST_OK, $sformatf("ring across 4 kB, descriptor %0d", n));
+    end
+    cmd_ring_init(RingBase, 8);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Full remap and a commit at 200 cycles of read and write latency
+  // ---------------------------------------------------------------------------
+  task automatic test_remap_time();
+    int unsigned index[$];
+    logic [7:0] exp_status[$];
+    logic [7:0] status;
+    logic [15:0] detail;
+    longint unsigned start, finish;
+    int unsigned b_mark, waited;
+    bit bank;
+
+    u_mem.set_backpressure(100);
+    u_mem.rd_latency = 200;
+    u_mem.wr_latency = 200;
+    cmd_ring_init(BigRingBase, 4096);
+    bank = !active_m;
+    for (int s = 0; s < NumSlots; s++) begin
+      exp_status.push_back(model_map(bank, s, s % 256, s % NumTraffic, 16'h100 + s, 1'b1));
+      index.push_back(cmd_place(cmd_desc_map(bank, s, s % 256, s % NumTraffic, 16'h100 + s,
+                                             1'b1)));
+    end
+    exp_status.push_back(GDB_ST_OK);
+    index.push_back(cmd_place(cmd_desc_commit(bank, 32'd900)));
+
+    b_mark = b_count[0];
+    cmd_kick();
+    start  = cycle;
+    waited = 0;
+    while (b_count[0] < b_mark + index.size() && waited < 2 * FrameCycles) begin
+      @(negedge clk_i);
+      waited++;
+    end
+    finish = cycle;
+    $display("[tb_cmd] full remap: %0d maps and a commit in %0d cycles at %0d/%0d cycles read/write latency (limit %0d)",
+             NumSlots, finish - start, u_mem.rd_latency, u_mem.wr_latency, FrameCycles);
+    check(finish - start < FrameCycles, "full remap and commit within one frame");
+
+    foreach (index[n]) begin
+      cmd_wait(index[n], status, detail);
+      if (status != exp_status[n]) begin
+        check(1'b0, $sformatf("remap descriptor %0d: %h, expected %h", n, status,
+                              exp_status[n]));
+      end
+      if (exp_status[n] != GDB_ST_OK) refused_m++;
+    end
+    check(exp_q.size() == 0, "remap table writes");
+    active_m = bank;
+    check(cfg.active_bank == bank, "remap commit applied");
+
+    u_mem.set_backpressure(70);
+    u_mem.wr_latency = 30;
+    cmd_ring_init(RingBase, 8);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -943,9 +1421,13 @@ module tb_cmd;
     test_bus_error_wload();
     test_ring_errors();
     test_misc_commands();
+    test_mon();
+    test_stats();
+    test_prefetch();
     test_enable();
     test_wrap();
     test_wload_time();
+    test_remap_time();
     test_counters();
     test_reset_mid_command();
 
