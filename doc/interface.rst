@@ -218,8 +218,10 @@ ring.
 The memory port is an AXI4 manager with 32-bit addresses and 128-bit data. It
 issues INCR bursts of 16-byte beats (AxSIZE = 4) of at most 16 beats that never
 cross a 4 kB boundary. Reads use ARID 0 for the ring and ARID 1 for tables, and
-up to four read bursts may be outstanding. Writes use AWID 0 and one burst at a
-time. A response of SLVERR or DECERR is a bus error.
+up to four read bursts may be outstanding. Writes use AWID 0 for descriptor
+status words, AWID 1 for stats blocks and AWID 2 for mon blocks. Several writes
+may be outstanding, and the beats of one burst are sent without another
+burst's beats in between. A response of SLVERR or DECERR is a bus error.
 
 .. list-table:: Memory ports
    :header-rows: 1
@@ -863,9 +865,9 @@ ENABLED clears.
 mon names three consecutive slots, the sum beam ``S`` at the first slot and
 the east-west and north-south difference beams ``D_EW`` and ``D_NS`` at the
 next two, all on one user sub-channel, a number of frames ``N`` and a
-16-byte-aligned result address. A first slot above 2,301, ``N = 0`` or an
-unaligned address is BAD_FIELD, and a mon while MON_BUSY is set is refused
-with MON_BUSY. An accepted mon writes status OK at once and sets MON_BUSY.
+16-byte-aligned result address. A first slot above 2,301, ``N = 0``, an
+unaligned address or a result block that would cross a 4 kB boundary is
+BAD_FIELD, and a mon while MON_BUSY is set is refused with MON_BUSY. An accepted mon writes status OK at once and sets MON_BUSY.
 gdb_mon then watches the beats leaving this tile's cascade adder (the cascade
 output beats that are transferred, or on the tail the beats sent to the
 switch). The window opens at the first beat of step 0 of a frame ``f0``
@@ -892,8 +894,9 @@ response arrives, MON_STATUS takes the result status (BUS_ERROR on SLVERR or
 DECERR), MON_BUSY clears and MON_DONE is raised. Reset abandons a mon without
 a write.
 
-stats writes a snapshot of every counter to the result address (16-byte
-aligned, BAD_FIELD otherwise) with AWID 1. All counters are taken in one
+stats writes a snapshot of every counter to the result address with AWID 1.
+An unaligned address or a block that would cross a 4 kB boundary is
+BAD_FIELD. All counters are taken in one
 cycle. With the clear bit set, every counter takes in that same cycle only
 the events of that cycle, so no event is lost. The descriptor's status is
 written after the block's write response: OK, or BUS_ERROR on SLVERR or
@@ -902,7 +905,10 @@ DECERR, in which case each counter gets its snapshot value added back
 
 Descriptors are fetched ahead of execution and status words are posted, but
 execution, status write-back and RING_CONS keep ring order, and CMD_DONE and
-CMD_ERROR follow the status write-back as before.
+CMD_ERROR follow the status write-back as before. Only descriptors between
+RING_CONS and RING_PROD are fetched. When RING_PROD is moved back over
+descriptors already fetched, those not yet executed are discarded and fetched
+again once RING_PROD passes them.
 
 3.5 Result blocks
 -----------------
@@ -1072,7 +1078,7 @@ ready. The receiving unit takes every valid beat.
    * - gdb_cmd
      - gdb_mon
      - ``gdb_mon_cmd_t`` with a start pulse
-     - one start per accepted mon
+     - one start per accepted mon, MON_BUSY set from the next cycle
    * - gdb_mon
      - gdb_cmd
      - ``gdb_mon_block_t`` with a write request, ``gdb_mon_stat_t``

@@ -34,12 +34,15 @@
 #define GDB_REG_WGT_ERR_LOG        0x054u
 #define GDB_REG_MAP_ERR_LOG        0x058u
 #define GDB_REG_RING_ERR_ADDR      0x05Cu
+#define GDB_REG_MON_STATUS         0x060u
+#define GDB_REG_SCRUB_CTRL         0x064u
+#define GDB_REG_SCRUB_ERR_LOG      0x068u
 #define GDB_REG_ELEM_GAIN(e)       (0x080u + 4u * (uint32_t)(e))
 #define GDB_REG_ELEM_DELAY(e)      (0x0C0u + 4u * (uint32_t)(e))
 #define GDB_REG_COUNTER(i)         (0x100u + 4u * (uint32_t)(i))
 
 #define GDB_NUM_ELEM               16u
-#define GDB_NUM_COUNTERS_REG       44u
+#define GDB_NUM_COUNTERS_REG       46u
 
 /* Reset values */
 #define GDB_ID_VALUE               0x47444246u
@@ -49,6 +52,7 @@
 #define GDB_LANE_ENABLE_RESET      0x0000FFFFu
 #define GDB_BANK_VALID_RESET       0x00000003u
 #define GDB_ELEM_GAIN_RESET        0x00004000u
+#define GDB_SCRUB_CTRL_RESET       0x00000001u
 
 /* -----------------------------------------------------------------------------
  * Register fields
@@ -77,7 +81,9 @@
 #define GDB_IRQ_RING_ERROR         (1u << 6)
 #define GDB_IRQ_CASC_ERROR         (1u << 7)
 #define GDB_IRQ_FEED_DROP          (1u << 8)
-#define GDB_IRQ_ALL                0x000001FFu
+#define GDB_IRQ_MON_DONE           (1u << 9)
+#define GDB_IRQ_SCRUB_DED          (1u << 10)
+#define GDB_IRQ_ALL                0x000007FFu
 
 #define GDB_COMMIT_STATUS_CODE(v)  ((v) & 0xFFu)
 #define GDB_COMMIT_STATUS_PENDING  (1u << 8)
@@ -104,6 +110,22 @@
 #define GDB_ERR_LOG_ELEM(v)        (((v) >> 12) & 0xFu)
 #define GDB_ERR_LOG_BANK(v)        (((v) >> 16) & 0x1u)
 #define GDB_ERR_LOG_VALID          (1u << 31)
+
+#define GDB_MON_STATUS_CODE(v)     ((v) & 0xFFu)
+#define GDB_MON_STATUS_BUSY        (1u << 8)
+
+#define GDB_SCRUB_CTRL_ENABLE      (1u << 0)
+#define GDB_SCRUB_CTRL_GAP(g)      (((uint32_t)(g) & 0xFFu) << 8)
+#define GDB_SCRUB_CTRL_GAP_OF(v)   (((v) >> 8) & 0xFFu)
+
+#define GDB_SCRUB_LOG_SLOT(v)      ((v) & 0xFFFu)
+#define GDB_SCRUB_LOG_ELEM(v)      (((v) >> 12) & 0xFu)
+#define GDB_SCRUB_LOG_BANK(v)      (((v) >> 16) & 0x1u)
+#define GDB_SCRUB_LOG_KIND(v)      (((v) >> 17) & 0x3u)
+#define GDB_SCRUB_LOG_VALID        (1u << 31)
+#define GDB_SCRUB_KIND_WEIGHT      0u
+#define GDB_SCRUB_KIND_MAP         1u
+#define GDB_SCRUB_KIND_SHADOW      2u
 
 #define GDB_ELEM_GAIN(i, q)        (((uint32_t)(uint16_t)(q) << 16) | (uint16_t)(i))
 #define GDB_ELEM_DELAY_MAX         64u
@@ -140,6 +162,8 @@
 #define GDB_CNT_CMD_MISSED         41u
 #define GDB_CNT_SHADOW_SEC         42u
 #define GDB_CNT_SHADOW_DED         43u
+#define GDB_CNT_SCRUB_SEC          44u
+#define GDB_CNT_SCRUB_DED          45u
 
 /* -----------------------------------------------------------------------------
  * Command descriptor: eight little-endian words, word 7 the status word
@@ -178,6 +202,10 @@ typedef struct {
 #define GDB_ST_SHADOW_ECC          0x0Cu
 #define GDB_ST_UNSUPPORTED         0x0Du
 #define GDB_ST_RING_ERROR          0x0Eu
+#define GDB_ST_CANCELLED           0x0Fu
+#define GDB_ST_MON_BUSY            0x10u
+#define GDB_ST_ABORTED             0x11u
+#define GDB_ST_MAP_MISMATCH        0x12u
 
 #define GDB_ROLE_HEAD              0u
 #define GDB_ROLE_MID               1u
@@ -191,6 +219,34 @@ typedef struct {
 #define GDB_WLOAD_BYTES_PER_SLOT   64u
 #define GDB_MAX_TILES              7u
 #define GDB_MAX_OFFSET             320u
+#define GDB_MON_LAST_FIRST_SLOT    2301u
+
+/* Result blocks, one burst each, 16-byte aligned and inside one 4 kB page */
+#define GDB_RESULT_ALIGN           16u
+#define GDB_MON_BLOCK_BYTES        96u
+#define GDB_STATS_BLOCK_BYTES      192u
+
+typedef struct {
+  uint8_t  status;
+  uint8_t  flags;
+  uint16_t pad0;
+  uint16_t first_frame;
+  uint16_t pad1;
+  uint32_t samples;
+  uint32_t degraded;
+  uint32_t power[4];
+  uint32_t ew_re[4];
+  uint32_t ew_im[4];
+  uint32_t ns_re[4];
+  uint32_t ns_im[4];
+} gdb_mon_block_t;
+
+#define GDB_MON_FLAG_BANK_CHANGED  (1u << 0)
+
+typedef struct {
+  uint32_t counter[GDB_NUM_COUNTERS_REG];
+  uint32_t pad[2];
+} gdb_stats_block_t;
 
 /* Word layouts per command (unused words and bits are zero) */
 static inline gdb_desc_t gdb_desc_chain(uint32_t position, uint32_t length, uint32_t role)
