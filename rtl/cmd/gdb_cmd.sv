@@ -615,10 +615,28 @@ module gdb_cmd
   `GDB_ASSERT(ReadsBounded, port_reads_q <= ReadW'(MaxReads), clk_i, rst_ni)
   `GDB_ASSERT(KnownRid, m_axi_rvalid_i |-> m_axi_rid_i inside {RingId, TableId}, clk_i, rst_ni)
 
-  // Port rules: the read address register and RREADY are flops, RREADY without RID
+  // Port rules: every output toward the tile ports is a flop, and the ready flops
+  // are set from state of the previous cycle (see their own assertions)
   `GDB_ASSERT(ArvalidRegistered, $past(rst_ni) |-> m_axi_arvalid_o == $past(ar_valid_d), clk_i,
               rst_ni)
-  `GDB_ASSERT(RreadyIsFetchFlop, m_axi_rready_o == u_fetch.r_ready_q, clk_i, rst_ni)
+  `GDB_ASSERT(ArvalidFlop, m_axi_arvalid_o == ar_valid_q, clk_i, rst_ni)
+  `GDB_ASSERT(AraddrFlop, m_axi_araddr_o == ar_addr_q, clk_i, rst_ni)
+  `GDB_ASSERT(RreadyFlop, m_axi_rready_o == u_fetch.r_ready_q, clk_i, rst_ni)
+  `GDB_ASSERT(AwvalidFlop, m_axi_awvalid_o == u_wr.aw_valid_q, clk_i, rst_ni)
+  `GDB_ASSERT(AwaddrFlop, m_axi_awaddr_o == u_wr.aw_addr_q, clk_i, rst_ni)
+  `GDB_ASSERT(AwidFlop, m_axi_awid_o == u_wr.aw_id_q, clk_i, rst_ni)
+  `GDB_ASSERT(AwlenFlop, m_axi_awlen_o == u_wr.aw_len_q, clk_i, rst_ni)
+  `GDB_ASSERT(WvalidFlop, m_axi_wvalid_o == u_wr.w_valid_q, clk_i, rst_ni)
+  `GDB_ASSERT(WdataFlop, m_axi_wdata_o == u_wr.w_data_q, clk_i, rst_ni)
+  `GDB_ASSERT(WlastFlop, m_axi_wlast_o == u_wr.w_last_q, clk_i, rst_ni)
+  `GDB_ASSERT(BreadyFlop, m_axi_bready_o == u_wr.bready_q, clk_i, rst_ni)
+  `GDB_ASSERT(AxilAwreadyFlop, s_axil_awready_o == u_regs.awready_q, clk_i, rst_ni)
+  `GDB_ASSERT(AxilWreadyFlop, s_axil_wready_o == u_regs.wready_q, clk_i, rst_ni)
+  `GDB_ASSERT(AxilBvalidFlop, s_axil_bvalid_o == u_regs.bvalid_q, clk_i, rst_ni)
+  `GDB_ASSERT(AxilArreadyFlop, s_axil_arready_o == u_regs.arready_q, clk_i, rst_ni)
+  `GDB_ASSERT(AxilRvalidFlop, s_axil_rvalid_o == u_regs.rvalid_q, clk_i, rst_ni)
+  `GDB_ASSERT(AxilRdataFlop, s_axil_rdata_o == u_regs.rdata_q, clk_i, rst_ni)
+  `GDB_ASSERT(IrqFlop, irq_o == u_regs.irq_q, clk_i, rst_ni)
   `GDB_ASSERT(OneTableWrite, $onehot0({sweep_tbl.valid, fetch_tbl.valid, exec_tbl.valid}), clk_i,
               rst_ni)
   `GDB_ASSERT(FetchIdleBetween, fetch_tbl.valid |-> fetch_busy || $past(fetch_busy), clk_i, rst_ni)
