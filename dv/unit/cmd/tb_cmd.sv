@@ -1255,6 +1255,52 @@ module tb_cmd;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Scrubber registers, with the scrubber's event and log inputs forced
+  // ---------------------------------------------------------------------------
+  task automatic test_scrub_regs();
+    logic [31:0] data;
+    reg_expect(RegScrubCtrl, 32'h1, '1, "SCRUB_CTRL reset");
+    check(u_dut.scrub_ctrl.enable && u_dut.scrub_ctrl.gap == 8'd0, "scrub_ctrl reset");
+    u_drv.write_check(RegScrubCtrl, 32'hFFFF_FFFE);
+    reg_expect(RegScrubCtrl, 32'h0000_FF00, '1, "SCRUB_CTRL fields");
+    check(!u_dut.scrub_ctrl.enable && u_dut.scrub_ctrl.gap == 8'hFF, "scrub_ctrl written");
+    u_drv.write_check(RegScrubCtrl, 32'h0000_2501, 2'b00, 4'b0010);
+    reg_expect(RegScrubCtrl, 32'h0000_2500, '1, "SCRUB_CTRL strobed");
+    u_drv.write_check(RegScrubCtrl, 32'h1);
+
+    u_drv.write_check(GDB_REG_CTRL, 32'h4);
+    u_drv.write_check(GDB_REG_IRQ_STATUS, 32'h7FF);
+    reg_expect(RegScrubErrLog, 32'h0, '1, "SCRUB_ERR_LOG reset");
+    @(negedge clk_i);
+    force u_dut.scrub_evt = '{sec: 6'd5, ded: 6'd0};
+    @(negedge clk_i);
+    force u_dut.scrub_evt = '{sec: 6'd63, ded: 6'd2};
+    force u_dut.scrub_log = '{valid: 1'b1, kind: ScrubShadow, bank: 1'b1, slot: 12'd2047,
+                              elem: 4'd0};
+    @(negedge clk_i);
+    force u_dut.scrub_evt = '{sec: 6'd0, ded: 6'd1};
+    force u_dut.scrub_log = '{valid: 1'b1, kind: ScrubWgt, bank: 1'b0, slot: 12'd5, elem: 4'd7};
+    @(negedge clk_i);
+    release u_dut.scrub_evt;
+    release u_dut.scrub_log;
+    @(negedge clk_i);
+    reg_expect(GDB_REG_COUNTER + 12'd4 * 12'd44, 32'd68, '1, "scrub corrected words");
+    reg_expect(GDB_REG_COUNTER + 12'd4 * 12'd45, 32'd3, '1, "scrub uncorrectable words");
+    reg_expect(RegScrubErrLog, 32'h8005_07FF, '1, "SCRUB_ERR_LOG first error");
+    u_drv.peek(GDB_REG_IRQ_STATUS, data);
+    check(data[IrqScrubDed] && data[10:0] == 11'h400, $sformatf("SCRUB_DED alone: %h", data));
+    u_drv.write_check(RegScrubErrLog, 32'h0);
+    reg_expect(RegScrubErrLog, 32'h0, '1, "SCRUB_ERR_LOG cleared");
+    u_drv.write_check(GDB_REG_IRQ_ENABLE, 32'h400);
+    check(irq, "irq_o from SCRUB_DED");
+    u_drv.write_check(GDB_REG_IRQ_STATUS, 32'h400);
+    check(!irq, "irq_o cleared");
+    u_drv.write_check(GDB_REG_IRQ_ENABLE, 32'h1FF);
+    u_drv.write_check(GDB_REG_CTRL, 32'h4);
+    refused_m = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Prefetch and posted status
   // ---------------------------------------------------------------------------
   task automatic test_prefetch();
@@ -1423,6 +1469,7 @@ module tb_cmd;
     test_misc_commands();
     test_mon();
     test_stats();
+    test_scrub_regs();
     test_prefetch();
     test_enable();
     test_wrap();
