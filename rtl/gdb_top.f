@@ -9,4 +9,5 @@
 -f ${GDB_ROOT}/rtl/sw/sw.f
 -f ${GDB_ROOT}/rtl/fft_s/fft_s.f
 -f ${GDB_ROOT}/rtl/pfb_s/pfb_s.f
+-f ${GDB_ROOT}/rtl/mon/mon.f
 ${GDB_ROOT}/rtl/gdb_top.sv
