@@ -318,3 +318,60 @@ corrected. Any other syndrome is uncorrectable.
 
 Every counter is 32 bits and stops at 2^32 - 1. An event source may add more
 than one in a cycle, and the counter adds the full amount.
+
+11. Monitor sums
+================
+
+A mon window adds one sample per step to five sums, with the products and sums
+of interface section 3.4. Every product and sum is exact. Nothing is rounded or
+saturated, so the widths below are chosen to make an overflow impossible.
+
+11.1 Bound per sample
+---------------------
+
+Each part of ``S``, ``D_EW`` and ``D_NS`` is a 24-bit two's complement value of
+magnitude at most 2^23. The cascade never produces -2^23, but the bound is
+taken over every 24-bit code. A real product is then at most 2^46 in
+magnitude, and each sum adds two products per sample, so one sample changes a
+sum by at most 2^47. A power sample lies between 0 and 2^47.
+
+11.2 Samples per window
+-----------------------
+
+A window holds at most ``256 N`` steps and adds at most one sample per step.
+The unit also closes a window when its sample count reaches ``256 N``, which
+matters only when a frame preset moves the frame numbers back inside the
+window. At ``N = 65,535`` a window holds at most 16,776,960 samples, which is
+less than 2^24.
+
+11.3 Widths
+-----------
+
+The bounds of a full window at ``N = 65,535`` and the widths they need are
+listed below.
+
+.. list-table:: Monitor sum widths
+   :header-rows: 1
+
+   * - Value
+     - Bound
+     - Width
+   * - power
+     - 0 to 2^47 x 16,776,960 = 2^71 - 2^55
+     - 71 bits unsigned
+   * - ew_re, ew_im, ns_re, ns_im
+     - magnitude at most 2^71 - 2^55
+     - 72 bits two's complement
+   * - samples
+     - at most 16,776,960
+     - 24 bits
+   * - degraded
+     - at most 2 x 16,776,960 = 33,553,920
+     - 26 bits
+
+The bound 2^71 - 2^55 is reached by ``ew_re`` when every part of ``S`` and
+``D_EW`` is -2^23, so 71 bits two's complement would not hold it. The
+accumulators are 72 bits wide (MonAccW) and the result block carries each sum
+extended to 128 bits, so no window can wrap. The two products of a sum are
+added one at a time, and an intermediate value differs from a sample boundary
+by one product of at most 2^46, which stays inside the same bound.

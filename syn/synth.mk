@@ -26,3 +26,6 @@ synth-%:
 	@grep -h "Chip area" $(SYNTH_DIR)/$*/stat.txt
 	@grep -h "^summary" $(SYNTH_DIR)/$*/sta.log
 	@cat $(SYNTH_DIR)/$*/time.txt
+
+# The monitor unit goes by its folder name, like its unit test
+synth-mon: synth-gdb_mon ;
