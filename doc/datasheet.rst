@@ -282,6 +282,84 @@ the burst by up to 64 cycles. A sample that finds the FIFO full is dropped and
 counted. Clearing the enable flushes the feeder FIFO, and TVALID falls
 without a transfer, so the sink must treat a disable as a stream reset.
 
+3.7 Monitor beams
+-----------------
+
+gdb_mon integrates the sum beam and the two difference beams named by a mon
+command. It watches the beats that leave this tile's cascade adder, which are
+the transferred cascade output beats on the head and mid tiles and the beats
+sent to the switch on the tail. gdb_cmd decodes the command and writes the
+result block over AXI4, and gdb_mon keeps the window, the sums and the outcome
+shown in MON_STATUS.
+
+An accepted mon arms the unit, and the window opens on beat 0 of step 0 of the
+next frame. For first slot ``s`` the three slots sit in beats ``s / 2`` and
+``s / 2 + 1`` (slot ``k`` in pipe ``k mod 2``), so ``S`` and, for an even
+``s``, ``D_EW`` are held until the second beat arrives. A sample is complete
+when both beats of one step have arrived. Its ten real products are then
+issued one per cycle to a single 25 x 24-bit multiplier, with the operand of
+each subtracted product negated first, and one shared 72-bit adder adds each
+product into its sum. Operand, product and sum registers form a three-stage
+pipeline, and a sample is in the sums 13 cycles after its second beat.
+Consecutive samples are at least 1,152 beats apart, so one multiplier is
+enough even when steps follow each other with no gap.
+
+When the window ends, the unit waits for the product pipeline to drain and
+then requests the write of the block, which it holds unchanged until the write
+response. MON_STATUS, MON_BUSY and the pulse that raises MON_DONE change one
+cycle after the write response. Reset clears the unit at once, and no block is
+written.
+
+The states of the unit are listed below.
+
+.. list-table:: Monitor states
+   :header-rows: 1
+
+   * - State
+     - Held while
+     - Left
+   * - Idle
+     - no mon is active
+     - on an accepted mon
+   * - Armed
+     - the window has not opened
+     - on beat 0 of step 0 (Open), or when ENABLED clears (Drain)
+   * - Open
+     - the window integrates
+     - when the window closes or ENABLED clears (Drain)
+   * - Drain
+     - the last sample is in the product pipeline
+     - when the pipeline is empty (Write)
+   * - Write
+     - the block waits for its write response
+     - on the write response (Idle)
+
+A step is map-checked when it is the first step of the window with monitored
+beats, or when its bank differs from that of the previous such step. The check
+is decided on the first monitored beat of the step and applies to both beats.
+The table below gives the outcome of the cases that meet in the unit.
+
+.. list-table:: Monitor cases
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - A beat in the cycle in which ENABLED clears
+     - the beat is taken first, and the result is ABORTED unless that beat
+       closed the window
+   * - A mon accepted while the datapath is disabled
+     - armed until ENABLED is set and a frame starts, because only a falling
+       ENABLED aborts
+   * - A mon accepted in the cycle in which ENABLED clears
+     - armed after the disable, like a mon accepted while disabled
+   * - ENABLED clears after the window has ended
+     - no effect on the block or its status
+   * - A mon aborted before its window opened
+     - a block with status ABORTED and every other field zero
+   * - A frame preset moves the frame numbers back inside the window
+     - the steps count again, and the window closes when the sample count
+       reaches ``256 N``, which keeps the sums inside their widths
+
 4. Memories
 ===========
 
