@@ -8,23 +8,23 @@ module gdb_mon
   import gdb_pkg::*;
   import gdb_mon_pkg::*;
 (
-    input  logic                clk_i,
-    input  logic                rst_ni,
-    input  logic                enable_i,
-    input  logic                start_i,
-    input  gdb_mon_cmd_t        cmd_i,
-    input  logic                beat_valid_i,
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          enable_i,
+    input  logic                          start_i,
+    input  gdb_mon_cmd_t                  cmd_i,
+    input  logic                          beat_valid_i,
     // The start flag, swap fields, bins and gains are not monitored
     /* verilator lint_off UNUSEDSIGNAL */
-    input  gdb_beat_t           beat_i,
+    input  gdb_beat_t                     beat_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                wr_req_o,
-    output logic [AxiAddrW-1:0] wr_addr_o,
-    output gdb_mon_block_t      block_o,
-    input  logic                wr_done_i,
-    input  logic                wr_err_i,
-    output gdb_mon_stat_t       stat_o,
-    output logic                done_o
+    output logic                          wr_req_o,
+    output logic           [AxiAddrW-1:0] wr_addr_o,
+    output gdb_mon_block_t                block_o,
+    input  logic                          wr_done_i,
+    input  logic                          wr_err_i,
+    output gdb_mon_stat_t                 stat_o,
+    output logic                          done_o
 );
 
   localparam int unsigned LastStep = StepsPerFrame - 1;
@@ -94,10 +94,10 @@ module gdb_mon
   assign in_frames  = offset < frames_q;
   assign last_frame = offset == frames_q - 1'b1;
 
-  assign open_now = armed && beat_valid_i && beat_i.tag.step == '0 && beat_i.tag.beat == '0;
-  assign take = beat_valid_i && (open_now || (open && in_frames));
-  assign outside = beat_valid_i && open && !in_frames;
-  assign hit_first = take && beat_i.tag.beat == first_beat_q;
+  assign open_now   = armed && beat_valid_i && beat_i.tag.step == '0 && beat_i.tag.beat == '0;
+  assign take       = beat_valid_i && (open_now || (open && in_frames));
+  assign outside    = beat_valid_i && open && !in_frames;
+  assign hit_first  = take && beat_i.tag.beat == first_beat_q;
   assign hit_second = take && beat_i.tag.beat == second_beat_q;
 
   // ---------------------------------------------------------------------------
@@ -126,7 +126,9 @@ module gdb_mon
     for (int unsigned p = 0; p < NumPipes; p++) begin
       slot_bad[p] = !beat_i.map[p].valid || beat_i.map[p].user_sub != sub_q;
     end
-    unique case ({hit_second, hit_first})
+    unique case ({
+      hit_second, hit_first
+    })
       2'b01:   slot_mask = odd_q ? 2'b10 : 2'b11;
       2'b10:   slot_mask = odd_q ? 2'b11 : 2'b01;
       default: slot_mask = 2'b00;
@@ -346,8 +348,7 @@ module gdb_mon
   `GDB_ASSERT(StartWhenIdle, start_i |-> idle, clk_i, rst_ni)
   `GDB_ASSERT(BusyAfterStart, start_i |=> stat_o.busy, clk_i, rst_ni)
   `GDB_ASSERT(BusyEndsWithDone, $fell(stat_o.busy) |-> done_o, clk_i, rst_ni)
-  `GDB_ASSERT(DoneWhenIdle, done_o |-> !stat_o.busy && $past(wr_req_o && wr_done_i), clk_i,
-              rst_ni)
+  `GDB_ASSERT(DoneWhenIdle, done_o |-> !stat_o.busy && $past(wr_req_o && wr_done_i), clk_i, rst_ni)
   `GDB_ASSERT(WriteWhileBusy, wr_req_o |-> stat_o.busy, clk_i, rst_ni)
   `GDB_ASSERT(ResponseOnRequest, wr_done_i |-> wr_req_o, clk_i, rst_ni)
   `GDB_ASSERT(RequestHeld, wr_req_o && !wr_done_i |=> wr_req_o, clk_i, rst_ni)

@@ -85,8 +85,8 @@ module tb_gdb_mon;
   // One clean step at the expected window start, bank flips with clean maps
   logic [CascFrameW-1:0] clean_frame = '0;
   bit flip_en = 1'b0;
-  logic [CascFrameW-1:0] flip_frame [2];
-  logic [StepW-1:0] flip_step [2];
+  logic [CascFrameW-1:0] flip_frame[2];
+  logic [StepW-1:0] flip_step[2];
   bit bad_en = 1'b0;
   logic [CascFrameW-1:0] bad_frame = '0;
   logic [StepW-1:0] bad_step = '0;
@@ -112,6 +112,10 @@ module tb_gdb_mon;
     value.i = random_part();
     value.q = random_part();
     return value;
+  endfunction
+
+  function automatic bit gap_now();
+    return $urandom_range(0, 99) < gen_gap_pct;
   endfunction
 
   function automatic gdb_map_t random_map();
@@ -161,7 +165,7 @@ module tb_gdb_mon;
     bad_role = $urandom_range(0, MonSlots - 1);
 
     for (int unsigned b = 0; b < NumBeats; b++) begin
-      while ($urandom_range(0, 99) < gen_gap_pct) begin
+      while (gap_now()) begin
         @(negedge clk);
         beat_valid = 1'b0;
       end
@@ -200,7 +204,7 @@ module tb_gdb_mon;
     end
     @(negedge clk);
     beat_valid = 1'b0;
-    gen_step = gen_step + 1'b1;
+    gen_step   = gen_step + 1'b1;
     if (gen_step == 0) gen_frame = gen_frame + 1'b1;
   endtask
 
@@ -237,7 +241,7 @@ module tb_gdb_mon;
   bit ref_check;
   bit [2:0] ref_got;
   bit ref_added;
-  cplx24_t ref_value [3];
+  cplx24_t ref_value[3];
   wide_t ref_power, ref_ew_re, ref_ew_im, ref_ns_re, ref_ns_im;
   longint unsigned ref_samples, ref_degraded;
   bit ref_bank_changed, ref_mismatch, ref_aborted;
@@ -479,8 +483,7 @@ module tb_gdb_mon;
         errors++;
       end
       if (stat.busy != (ref_state != RefIdle)) begin
-        $display("ERROR %0d: MON_BUSY %0d, reference state %s", cycle, stat.busy,
-                 ref_state.name());
+        $display("ERROR %0d: MON_BUSY %0d, reference state %s", cycle, stat.busy, ref_state.name());
         errors++;
       end
       if (done != ref_done_due) begin
@@ -506,8 +509,8 @@ module tb_gdb_mon;
   // Case helpers
   // ---------------------------------------------------------------------------
   task automatic start_mon(input int unsigned first_slot, input int unsigned frames,
-                           input gdb_status_e status, input int bank_changed,
-                           input longint samples, input bit now = 1'b0);
+                           input gdb_status_e status, input int bank_changed, input longint samples,
+                           input bit now = 1'b0);
     gen_first_slot = first_slot;
     gen_sub = SubW'($urandom);
     want_status = status;
@@ -524,7 +527,7 @@ module tb_gdb_mon;
     cmd.addr = AxiAddrW'($urandom) & ~AxiAddrW'(15);
     @(negedge clk);
     start = 1'b0;
-    cmd = $bits(gdb_mon_cmd_t)'({$urandom, $urandom, $urandom});
+    cmd   = $bits(gdb_mon_cmd_t)'({$urandom, $urandom, $urandom});
   endtask
 
   task automatic wait_done();
@@ -580,10 +583,10 @@ module tb_gdb_mon;
 
     full_sum.i = CascW'(PartMin);
     full_sum.q = CascW'(PartMin);
-    full_ew.i  = CascW'(PartMin);
-    full_ew.q  = CascW'(PartMin);
-    full_ns.i  = CascW'(PartMax);
-    full_ns.q  = CascW'(PartMin);
+    full_ew.i = CascW'(PartMin);
+    full_ew.q = CascW'(PartMin);
+    full_ns.i = CascW'(PartMax);
+    full_ns.q = CascW'(PartMin);
     per_power = wide(full_sum.i) * wide(full_sum.i) + wide(full_sum.q) * wide(full_sum.q);
     per_ew_re = wide(full_sum.i) * wide(full_ew.i) + wide(full_sum.q) * wide(full_ew.q);
     per_ew_im = wide(full_sum.q) * wide(full_ew.i) - wide(full_sum.i) * wide(full_ew.q);
@@ -621,7 +624,7 @@ module tb_gdb_mon;
 
     // Closed form of the full window, and the width it needs
     expected = ref_block();
-    limit71 = wide_t'(1) <<< 70;
+    limit71  = wide_t'(1) <<< 70;
     if (wide_t'(last_block.power) != per_power * wide_t'(longint'(FullFrames) * StepsPerFrame) ||
         wide_t'(last_block.ew_re) != per_ew_re * wide_t'(longint'(FullFrames) * StepsPerFrame) ||
         wide_t'(last_block.ns_im) != per_ns_im * wide_t'(longint'(FullFrames) * StepsPerFrame) ||
@@ -631,10 +634,10 @@ module tb_gdb_mon;
       errors++;
     end
     $display("full scale: power %0d ew_re %0d ns_im %0d over %0d samples", $signed(
-             last_block.power), $signed(last_block.ew_re), $signed(last_block.ns_im),
-             last_block.samples);
+                                                                               last_block.power),
+             $signed(last_block.ew_re), $signed(last_block.ns_im), last_block.samples);
     report("full scale, N = 65,535");
-    gen_full_scale = 1'b0;
+    gen_full_scale  = 1'b0;
     gen_random_maps = 1'b1;
   endtask
 
@@ -745,8 +748,7 @@ module tb_gdb_mon;
     fork
       send_steps(6 + StepsPerFrame + 78);
       begin
-        wait (gen_frame == 16'd212 && gen_step == 8'd77 && beat_valid &&
-              beat.tag.beat == 11'd900);
+        wait (gen_frame == 16'd212 && gen_step == 8'd77 && beat_valid && beat.tag.beat == 11'd900);
         enable   = 1'b0;
         gen_stop = 1'b1;
       end
@@ -759,7 +761,7 @@ module tb_gdb_mon;
     // Disable while the write waits
     jump_to(16'd220, 8'd255);
     clean_frame = 16'd221;
-    resp_delay = 300;
+    resp_delay  = 300;
     start_mon(odd_slot(), 1, StOk, 0, StepsPerFrame);
     fork
       send_steps(StepsPerFrame + 2);
