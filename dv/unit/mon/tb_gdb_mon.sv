@@ -646,6 +646,7 @@ module tb_gdb_mon;
   // ---------------------------------------------------------------------------
   initial begin
     int unsigned written;
+    int unsigned first_slot;
 
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
@@ -757,6 +758,28 @@ module tb_gdb_mon;
     wait_done();
     enable = 1'b1;
     report("abort inside the window");
+
+    // Disable in the cycle of the closing beat, then while the last sample drains
+    for (int unsigned wait_cycles = 0; wait_cycles < 5; wait_cycles += 4) begin
+      jump_to(16'd250 + 16'(wait_cycles), 8'd255);
+      clean_frame = 16'd251 + 16'(wait_cycles);
+      first_slot  = odd_slot();
+      start_mon(first_slot, 1, StOk, 0, StepsPerFrame);
+      fork
+        send_steps(StepsPerFrame + 2);
+        begin
+          wait (gen_step == 8'd255 && gen_frame == clean_frame && beat_valid &&
+                beat.tag.beat == BeatW'((first_slot + 2) / 2));
+          repeat (wait_cycles) @(negedge clk);
+          enable   = 1'b0;
+          gen_stop = 1'b1;
+        end
+      join
+      gen_stop = 1'b0;
+      wait_done();
+      enable = 1'b1;
+      report(wait_cycles == 0 ? "disable with the closing beat" : "disable while draining");
+    end
 
     // Disable while the write waits
     jump_to(16'd220, 8'd255);
