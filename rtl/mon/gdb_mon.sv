@@ -27,6 +27,7 @@ module gdb_mon
     output logic                          done_o
 );
 
+  localparam int unsigned CountW = 32;
   localparam int unsigned LastStep = StepsPerFrame - 1;
   localparam int unsigned StepBits = $clog2(StepsPerFrame);
 
@@ -173,9 +174,9 @@ module gdb_mon
   // ---------------------------------------------------------------------------
   // Window control
   // ---------------------------------------------------------------------------
-  logic [MonCountW-1:0] samples_d, samples_q;
-  logic [MonCountW-1:0] degraded_d, degraded_q;
-  logic [MonCountW-1:0] sample_limit;
+  logic [CountW-1:0] samples_d, samples_q;
+  logic [CountW-1:0] degraded_d, degraded_q;
+  logic [CountW-1:0] sample_limit;
   logic bank_changed_d, bank_changed_q;
   logic mismatch_d, mismatch_q;
   logic aborted_d, aborted_q;
@@ -188,7 +189,7 @@ module gdb_mon
 
   // A frame preset can bring frame numbers of the window back, so the sample
   // count also closes the window. Otherwise the sums could outgrow 72 bits.
-  assign sample_limit = MonCountW'({frames_q, StepBits'(0)});
+  assign sample_limit = CountW'({frames_q, StepBits'(0)});
 
   assign close_last = hit_second && beat_i.tag.step == StepW'(LastStep) && last_frame;
   assign close_full = sample_done && samples_q + 1'b1 == sample_limit;

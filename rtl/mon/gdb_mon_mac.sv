@@ -19,6 +19,11 @@ module gdb_mon_mac
     output gdb_mon_sums_t sums_o
 );
 
+  // One operand is negated before the multiplier, so it takes one more bit
+  localparam int unsigned OpAW = CascW + 1;
+  localparam int unsigned OpBW = CascW;
+  localparam int unsigned ProdW = 2 * CascW;
+
   // ---------------------------------------------------------------------------
   // Product sequence
   // ---------------------------------------------------------------------------
@@ -43,8 +48,8 @@ module gdb_mon_mac
   // ---------------------------------------------------------------------------
   gdb_mon_op_t op;
   cplx24_t b_src;
-  logic signed [MonOpAW-1:0] a_d;
-  logic signed [MonOpBW-1:0] b_d;
+  logic signed [OpAW-1:0] a_d;
+  logic signed [OpBW-1:0] b_d;
 
   assign op = mon_op(op_q);
 
@@ -54,15 +59,15 @@ module gdb_mon_mac
       SrcNs:   b_src = ns_i;
       default: b_src = sum_i;
     endcase
-    a_d = op.a_q ? MonOpAW'(sum_i.q) : MonOpAW'(sum_i.i);
+    a_d = op.a_q ? OpAW'(sum_i.q) : OpAW'(sum_i.i);
     if (op.a_neg) a_d = -a_d;
     b_d = op.b_q ? b_src.q : b_src.i;
   end
 
   logic mul_valid_q;
   gdb_mon_acc_e mul_acc_q;
-  logic signed [MonOpAW-1:0] a_q;
-  logic signed [MonOpBW-1:0] b_q;
+  logic signed [OpAW-1:0] a_q;
+  logic signed [OpBW-1:0] b_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -84,10 +89,10 @@ module gdb_mon_mac
   // Product stage
   // ---------------------------------------------------------------------------
   // Parts are at most 2^23 in magnitude, so every product fits 48 bits
-  logic signed [MonOpAW+MonOpBW-1:0] prod_full;
+  logic signed [OpAW+OpBW-1:0] prod_full;
   logic prod_valid_q;
   gdb_mon_acc_e prod_acc_q;
-  logic signed [MonProdW-1:0] prod_q;
+  logic signed [ProdW-1:0] prod_q;
 
   assign prod_full = a_q * b_q;
 
@@ -102,7 +107,7 @@ module gdb_mon_mac
   always_ff @(posedge clk_i) begin
     if (mul_valid_q) begin
       prod_acc_q <= mul_acc_q;
-      prod_q     <= MonProdW'(prod_full);
+      prod_q     <= ProdW'(prod_full);
     end
   end
 
@@ -121,7 +126,7 @@ module gdb_mon_mac
       AccNsIm: acc_cur = sums_q.ns_im;
       default: acc_cur = sums_q.power;
     endcase
-    acc_next = acc_cur + {{(MonAccW - MonProdW) {prod_q[MonProdW-1]}}, prod_q};
+    acc_next = acc_cur + {{(MonAccW - ProdW) {prod_q[ProdW-1]}}, prod_q};
   end
 
   always_ff @(posedge clk_i) begin
@@ -146,8 +151,8 @@ module gdb_mon_mac
   // ---------------------------------------------------------------------------
   `GDB_ASSERT(SampleWhileIdle, sample_i |-> !busy_o, clk_i, rst_ni)
   `GDB_ASSERT(ClearWhileIdle, clear_i |-> !busy_o && !sample_i, clk_i, rst_ni)
-  `GDB_ASSERT(ProductFits, mul_valid_q |-> prod_full[MonOpAW+MonOpBW-1] == prod_full[MonProdW-1],
-              clk_i, rst_ni)
+  `GDB_ASSERT(ProductFits, mul_valid_q |-> prod_full[OpAW+OpBW-1] == prod_full[ProdW-1], clk_i,
+              rst_ni)
   `GDB_ASSERT(PowerNotNegative, prod_valid_q |=> !sums_q.power[MonAccW-1], clk_i, rst_ni)
   `GDB_ASSERT_KNOWN(BusyKnown, busy_o, clk_i, rst_ni)
 

@@ -7,14 +7,8 @@ package gdb_mon_pkg;
   import gdb_pkg::*;
 
   // ---------------------------------------------------------------------------
-  // Widths
+  // Product schedule length
   // ---------------------------------------------------------------------------
-  // One operand is negated before the multiplier, so it takes one more bit
-  localparam int unsigned MonOpAW = CascW + 1;
-  localparam int unsigned MonOpBW = CascW;
-  localparam int unsigned MonProdW = 2 * CascW;
-  localparam int unsigned MonCountW = 32;
-
   // Ten real products per sample on one multiplier
   localparam int unsigned MonOps = 10;
   localparam int unsigned MonOpW = $clog2(MonOps);
