@@ -90,6 +90,7 @@ module gdb_mon
   logic in_frames, last_frame;
   logic open_now, take, outside;
   logic hit_first, hit_second;
+  logic [1:0] hit;
 
   assign offset     = beat_i.tag.frame - f0_q;
   assign in_frames  = offset < frames_q;
@@ -100,6 +101,7 @@ module gdb_mon
   assign outside    = beat_valid_i && open && !in_frames;
   assign hit_first  = take && beat_i.tag.beat == first_beat_q;
   assign hit_second = take && beat_i.tag.beat == second_beat_q;
+  assign hit        = {hit_second, hit_first};
 
   // ---------------------------------------------------------------------------
   // Map check, bank and degraded flags
@@ -127,9 +129,7 @@ module gdb_mon
     for (int unsigned p = 0; p < NumPipes; p++) begin
       slot_bad[p] = !beat_i.map[p].valid || beat_i.map[p].user_sub != sub_q;
     end
-    unique case ({
-      hit_second, hit_first
-    })
+    unique case (hit)
       2'b01:   slot_mask = odd_q ? 2'b10 : 2'b11;
       2'b10:   slot_mask = odd_q ? 2'b11 : 2'b01;
       default: slot_mask = 2'b00;
