@@ -7,88 +7,88 @@
 module gdb_top
   import gdb_pkg::*;
 (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
     // Element streams
-    input  logic [NumElem-1:0]                   elem_tvalid_i,
-    output logic [NumElem-1:0]                   elem_tready_o,
-    input  logic [NumElem-1:0][ElemTdataW-1:0]   elem_tdata_i,
-    input  logic [NumElem-1:0]                   elem_tuser_i,
+    input  logic [NumElem-1:0]                 elem_tvalid_i,
+    output logic [NumElem-1:0]                 elem_tready_o,
+    input  logic [NumElem-1:0][ElemTdataW-1:0] elem_tdata_i,
+    input  logic [NumElem-1:0]                 elem_tuser_i,
 
     // Cascade input
-    input  logic                                 casc_in_tvalid_i,
-    output logic                                 casc_in_tready_o,
-    input  logic [CascTdataW-1:0]                casc_in_tdata_i,
-    input  logic [CascTuserW-1:0]                casc_in_tuser_i,
-    input  logic                                 casc_in_tlast_i,
+    input  logic                  casc_in_tvalid_i,
+    output logic                  casc_in_tready_o,
+    input  logic [CascTdataW-1:0] casc_in_tdata_i,
+    input  logic [CascTuserW-1:0] casc_in_tuser_i,
+    input  logic                  casc_in_tlast_i,
 
     // Cascade output
-    output logic                                 casc_out_tvalid_o,
-    input  logic                                 casc_out_tready_i,
-    output logic [CascTdataW-1:0]                casc_out_tdata_o,
-    output logic [CascTuserW-1:0]                casc_out_tuser_o,
-    output logic                                 casc_out_tlast_o,
+    output logic                  casc_out_tvalid_o,
+    input  logic                  casc_out_tready_i,
+    output logic [CascTdataW-1:0] casc_out_tdata_o,
+    output logic [CascTuserW-1:0] casc_out_tuser_o,
+    output logic                  casc_out_tlast_o,
 
     // Feeder output
-    output logic                                 feed_tvalid_o,
-    input  logic                                 feed_tready_i,
-    output logic [FeedTdataW-1:0]                feed_tdata_o,
-    output logic [FeedTuserW-1:0]                feed_tuser_o,
-    output logic                                 feed_tlast_o,
+    output logic                  feed_tvalid_o,
+    input  logic                  feed_tready_i,
+    output logic [FeedTdataW-1:0] feed_tdata_o,
+    output logic [FeedTuserW-1:0] feed_tuser_o,
+    output logic                  feed_tlast_o,
 
     // Control
-    input  logic                                 s_axil_awvalid_i,
-    output logic                                 s_axil_awready_o,
-    input  logic [AxilAddrW-1:0]                 s_axil_awaddr_i,
-    input  logic                                 s_axil_wvalid_i,
-    output logic                                 s_axil_wready_o,
-    input  logic [AxilDataW-1:0]                 s_axil_wdata_i,
-    input  logic [AxilDataW/8-1:0]               s_axil_wstrb_i,
-    output logic                                 s_axil_bvalid_o,
-    input  logic                                 s_axil_bready_i,
-    output logic [1:0]                           s_axil_bresp_o,
-    input  logic                                 s_axil_arvalid_i,
-    output logic                                 s_axil_arready_o,
-    input  logic [AxilAddrW-1:0]                 s_axil_araddr_i,
-    output logic                                 s_axil_rvalid_o,
-    input  logic                                 s_axil_rready_i,
-    output logic [AxilDataW-1:0]                 s_axil_rdata_o,
-    output logic [1:0]                           s_axil_rresp_o,
+    input  logic                   s_axil_awvalid_i,
+    output logic                   s_axil_awready_o,
+    input  logic [  AxilAddrW-1:0] s_axil_awaddr_i,
+    input  logic                   s_axil_wvalid_i,
+    output logic                   s_axil_wready_o,
+    input  logic [  AxilDataW-1:0] s_axil_wdata_i,
+    input  logic [AxilDataW/8-1:0] s_axil_wstrb_i,
+    output logic                   s_axil_bvalid_o,
+    input  logic                   s_axil_bready_i,
+    output logic [            1:0] s_axil_bresp_o,
+    input  logic                   s_axil_arvalid_i,
+    output logic                   s_axil_arready_o,
+    input  logic [  AxilAddrW-1:0] s_axil_araddr_i,
+    output logic                   s_axil_rvalid_o,
+    input  logic                   s_axil_rready_i,
+    output logic [  AxilDataW-1:0] s_axil_rdata_o,
+    output logic [            1:0] s_axil_rresp_o,
 
     // Memory
-    output logic                                 m_axi_awvalid_o,
-    input  logic                                 m_axi_awready_i,
-    output logic [AxiIdW-1:0]                    m_axi_awid_o,
-    output logic [AxiAddrW-1:0]                  m_axi_awaddr_o,
-    output logic [7:0]                           m_axi_awlen_o,
-    output logic [2:0]                           m_axi_awsize_o,
-    output logic [1:0]                           m_axi_awburst_o,
-    output logic                                 m_axi_wvalid_o,
-    input  logic                                 m_axi_wready_i,
-    output logic [AxiDataW-1:0]                  m_axi_wdata_o,
-    output logic [AxiStrbW-1:0]                  m_axi_wstrb_o,
-    output logic                                 m_axi_wlast_o,
-    input  logic                                 m_axi_bvalid_i,
-    output logic                                 m_axi_bready_o,
-    input  logic [AxiIdW-1:0]                    m_axi_bid_i,
-    input  logic [1:0]                           m_axi_bresp_i,
-    output logic                                 m_axi_arvalid_o,
-    input  logic                                 m_axi_arready_i,
-    output logic [AxiIdW-1:0]                    m_axi_arid_o,
-    output logic [AxiAddrW-1:0]                  m_axi_araddr_o,
-    output logic [7:0]                           m_axi_arlen_o,
-    output logic [2:0]                           m_axi_arsize_o,
-    output logic [1:0]                           m_axi_arburst_o,
-    input  logic                                 m_axi_rvalid_i,
-    output logic                                 m_axi_rready_o,
-    input  logic [AxiIdW-1:0]                    m_axi_rid_i,
-    input  logic [AxiDataW-1:0]                  m_axi_rdata_i,
-    input  logic [1:0]                           m_axi_rresp_i,
-    input  logic                                 m_axi_rlast_i,
+    output logic                m_axi_awvalid_o,
+    input  logic                m_axi_awready_i,
+    output logic [  AxiIdW-1:0] m_axi_awid_o,
+    output logic [AxiAddrW-1:0] m_axi_awaddr_o,
+    output logic [         7:0] m_axi_awlen_o,
+    output logic [         2:0] m_axi_awsize_o,
+    output logic [         1:0] m_axi_awburst_o,
+    output logic                m_axi_wvalid_o,
+    input  logic                m_axi_wready_i,
+    output logic [AxiDataW-1:0] m_axi_wdata_o,
+    output logic [AxiStrbW-1:0] m_axi_wstrb_o,
+    output logic                m_axi_wlast_o,
+    input  logic                m_axi_bvalid_i,
+    output logic                m_axi_bready_o,
+    input  logic [  AxiIdW-1:0] m_axi_bid_i,
+    input  logic [         1:0] m_axi_bresp_i,
+    output logic                m_axi_arvalid_o,
+    input  logic                m_axi_arready_i,
+    output logic [  AxiIdW-1:0] m_axi_arid_o,
+    output logic [AxiAddrW-1:0] m_axi_araddr_o,
+    output logic [         7:0] m_axi_arlen_o,
+    output logic [         2:0] m_axi_arsize_o,
+    output logic [         1:0] m_axi_arburst_o,
+    input  logic                m_axi_rvalid_i,
+    output logic                m_axi_rready_o,
+    input  logic [  AxiIdW-1:0] m_axi_rid_i,
+    input  logic [AxiDataW-1:0] m_axi_rdata_i,
+    input  logic [         1:0] m_axi_rresp_i,
+    input  logic                m_axi_rlast_i,
 
     // Interrupt
-    output logic                                 irq_o
+    output logic irq_o
 );
 
   // ---------------------------------------------------------------------------
@@ -105,48 +105,59 @@ module gdb_top
   // ---------------------------------------------------------------------------
   // Unit connections
   // ---------------------------------------------------------------------------
-  gdb_cfg_t       cfg;
-  gdb_tbl_wr_t    tbl;
+  gdb_cfg_t                      cfg;
+  gdb_tbl_wr_t                   tbl;
 
-  logic           acquired;
-  logic [FrameW-1:0] frame;
-  logic           preset_done;
+  logic                          acquired;
+  logic           [  FrameW-1:0] frame;
+  logic                          preset_done;
 
-  logic           vec_valid;
-  gdb_vec_t       vec;
-  logic           pfba_valid;
-  gdb_lane4_t     pfba_out;
-  logic           ffta_valid;
-  gdb_lane4_t     ffta_out;
+  logic                          vec_valid;
+  gdb_vec_t                      vec;
+  logic                          pfba_valid;
+  gdb_lane4_t                    pfba_out;
+  logic                          ffta_valid;
+  gdb_lane4_t                    ffta_out;
 
-  logic           ctrn_rdy_valid;
-  gdb_ctrn_rdy_t  ctrn_rdy;
-  logic           ctrn_rd_valid;
-  gdb_ctrn_rd_t   ctrn_rd;
-  gdb_ctrn_data_t ctrn_rd_data;
+  logic                          ctrn_rdy_valid;
+  gdb_ctrn_rdy_t                 ctrn_rdy;
+  logic                          ctrn_rd_valid;
+  gdb_ctrn_rd_t                  ctrn_rd;
+  gdb_ctrn_data_t                ctrn_rd_data;
 
-  logic           beat_valid;
-  gdb_beat_t      beat;
-  logic           sw_valid;
-  gdb_beat_t      sw_beat;
-  logic           pair_valid;
-  gdb_pair_t      pair;
-  logic           ffts_valid;
-  gdb_pair_t      ffts_out;
+  logic                          beat_valid;
+  gdb_beat_t                     beat;
+  logic                          sw_valid;
+  gdb_beat_t                     sw_beat;
+  logic                          pair_valid;
+  gdb_pair_t                     pair;
+  logic                          ffts_valid;
+  gdb_pair_t                     ffts_out;
 
-  gdb_ing_evt_t   ing_evt;
-  gdb_pfba_evt_t  pfba_evt;
-  gdb_ffta_evt_t  ffta_evt;
-  gdb_bfm_evt_t   bfm_evt;
-  gdb_csc_evt_t   csc_evt;
-  gdb_sw_evt_t    sw_evt;
-  gdb_ffts_evt_t  ffts_evt;
-  gdb_pfbs_evt_t  pfbs_evt;
-  gdb_ded_log_t   ded_log;
-  gdb_announce_t  announce;
-  gdb_sched_t     sched;
-  gdb_bfm_pos_t   bfm_pos;
-  gdb_sched_evt_t sched_evt;
+  gdb_ing_evt_t                  ing_evt;
+  gdb_pfba_evt_t                 pfba_evt;
+  gdb_ffta_evt_t                 ffta_evt;
+  gdb_bfm_evt_t                  bfm_evt;
+  gdb_csc_evt_t                  csc_evt;
+  gdb_sw_evt_t                   sw_evt;
+  gdb_ffts_evt_t                 ffts_evt;
+  gdb_pfbs_evt_t                 pfbs_evt;
+  gdb_ded_log_t                  ded_log;
+  gdb_announce_t                 announce;
+
+  logic                          mon_start;
+  gdb_mon_cmd_t                  mon_cmd;
+  gdb_mon_stat_t                 mon_stat;
+  logic                          mon_wr_req;
+  logic           [AxiAddrW-1:0] mon_wr_addr;
+  gdb_mon_block_t                mon_block;
+  logic                          mon_wr_done;
+  logic                          mon_wr_err;
+  logic                          mon_done;
+  logic                          mon_beat_valid;
+  gdb_sched_t                    sched;
+  gdb_bfm_pos_t                  bfm_pos;
+  gdb_sched_evt_t                sched_evt;
 
   // ---------------------------------------------------------------------------
   // Control
@@ -217,7 +228,16 @@ module gdb_top
       .ded_log_i       (ded_log),
       .sched_o         (sched),
       .bfm_pos_i       (bfm_pos),
-      .sched_evt_i     (sched_evt)
+      .sched_evt_i     (sched_evt),
+      .mon_start_o     (mon_start),
+      .mon_cmd_o       (mon_cmd),
+      .mon_stat_i      (mon_stat),
+      .mon_wr_req_i    (mon_wr_req),
+      .mon_wr_addr_i   (mon_wr_addr),
+      .mon_block_i     (mon_block),
+      .mon_wr_done_o   (mon_wr_done),
+      .mon_wr_err_o    (mon_wr_err),
+      .mon_done_i      (mon_done)
   );
 
   // ---------------------------------------------------------------------------
@@ -318,6 +338,29 @@ module gdb_top
       .sw_o             (sw_beat),
       .announce_o       (announce),
       .evt_o            (csc_evt)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Monitor beams
+  // ---------------------------------------------------------------------------
+  // sw_beat is the cascade output register for every role
+  assign mon_beat_valid = sw_valid || (casc_out_tvalid_o && casc_out_tready_i);
+
+  gdb_mon u_mon (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .enable_i    (cfg.enable),
+      .start_i     (mon_start),
+      .cmd_i       (mon_cmd),
+      .beat_valid_i(mon_beat_valid),
+      .beat_i      (sw_beat),
+      .wr_req_o    (mon_wr_req),
+      .wr_addr_o   (mon_wr_addr),
+      .block_o     (mon_block),
+      .wr_done_i   (mon_wr_done),
+      .wr_err_i    (mon_wr_err),
+      .stat_o      (mon_stat),
+      .done_o      (mon_done)
   );
 
   // ---------------------------------------------------------------------------
