@@ -37,12 +37,19 @@ module gdb_ingress
   // ---------------------------------------------------------------------------
   // Ready
   // ---------------------------------------------------------------------------
-  // TREADY follows the reset directly, so the first cycle out of reset already
-  // accepts. The reset input is released synchronously by the top.
-  logic ready;
+  // One flop per lane, set in the first cycle out of reset and never cleared.
+  // A full lane drops the sample and counts it, so TREADY never falls.
+  logic [NumElem-1:0] ready_q;
 
-  assign ready         = rst_ni;
-  assign elem_tready_o = {NumElem{ready}};
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= '0;
+    end else begin
+      ready_q <= '1;
+    end
+  end
+
+  assign elem_tready_o = ready_q;
 
   // ---------------------------------------------------------------------------
   // Lane FIFOs
@@ -65,7 +72,7 @@ module gdb_ingress
     assign lane_in[e].x.i = $signed(elem_tdata_i[e][ElemInW-1:0]);
     assign lane_in[e].x.q = $signed(elem_tdata_i[e][QLsb+:ElemInW]);
     assign lane_active[e] = cfg_i.enable && cfg_i.lane_en[e];
-    assign push_valid[e] = elem_tvalid_i[e] && ready;
+    assign push_valid[e] = elem_tvalid_i[e] && ready_q[e];
     assign strobe_head[e] = head_valid[e] && head[e].strobe;
     assign overflow_lane[e] = push_valid[e] && !fifo_ready[e] && lane_active[e];
 
@@ -394,7 +401,9 @@ module gdb_ingress
   `GDB_ASSERT(IssueNeedsAll, issue |-> all_valid && any_active, clk_i, rst_ni)
   `GDB_ASSERT(CmulLockstep, cmul_valid[0] == cmul_valid[1], clk_i, rst_ni)
   `GDB_ASSERT(SlotsMatch, cmul_valid[0] |-> cmul_slot[0] == cmul_slot[1], clk_i, rst_ni)
-  `GDB_ASSERT(ReadyOutOfReset, elem_tready_o == '1, clk_i, rst_ni)
+  `GDB_ASSERT(ReadyAfterFirstCycle, $past(rst_ni) |-> elem_tready_o == '1, clk_i, rst_ni)
+  `GDB_ASSERT(PushOnHandshake, push_valid == (elem_tvalid_i & elem_tready_o), clk_i, rst_ni)
+  `GDB_ASSERT(OverflowCountedNow, evt_o.overflow == $past(overflow_lane), clk_i, rst_ni)
   `GDB_ASSERT_KNOWN(VecValidKnown, vec_valid_o, clk_i, rst_ni)
   `GDB_ASSERT_KNOWN(StateKnown, state_q, clk_i, rst_ni)
 

@@ -17,10 +17,15 @@ module tb_gdb_ingress;
   localparam int ResumeAt = LastSample + 20;
   localparam int ResetAt = ResumeAt + 60;
   localparam int ResetStrobe = ResetAt + 100;
-  localparam int FinalSample = ResetStrobe + 500;
+  localparam int MultiAt = ResetStrobe + 300;
+  localparam int MultiStrobe = MultiAt + 400;
+  localparam int FinalSample = MultiStrobe + 500;
   localparam int NumSamples = FinalSample + 8;
   localparam int BurstLane = 3;
   localparam int BurstLen = 20;
+  // Lanes that overflow together share skew and phase
+  localparam logic [NumElem-1:0] MultiLanes = NumElem'((1 << 7) | (1 << 9) | (1 << 12));
+  localparam int MultiRef = 7;
   localparam int OffLane = 5;
   localparam logic [FrameW-1:0] PresetFrame = 32'hFFFF_FFFE;
   localparam int ModelSteps = 4;
@@ -126,7 +131,7 @@ module tb_gdb_ingress;
         accepted[e][k] = -1;
       end
       strobe[k] = (k == FirstStrobe) || (k == SecondFrame) || (k == EarlyStrobe) ||
-          (k == RestartStrobe) || (k == ResetStrobe);
+          (k == RestartStrobe) || (k == ResetStrobe) || (k == MultiStrobe);
     end
     for (int e = 0; e < NumElem; e++) begin
       skew[e]  = $urandom_range(0, 2);
@@ -135,6 +140,12 @@ module tb_gdb_ingress;
         gain_i[c][e] = draw_gain();
         gain_q[c][e] = draw_gain();
         delay[c][e]  = (e == 0) ? 0 : (e == 1) ? MaxDelay : $urandom_range(0, MaxDelay);
+      end
+    end
+    for (int e = 0; e < NumElem; e++) begin
+      if (MultiLanes[e]) begin
+        skew[e]  = skew[MultiRef];
+        phase[e] = phase[MultiRef];
       end
     end
   end
@@ -169,12 +180,15 @@ module tb_gdb_ingress;
   // ---------------------------------------------------------------------------
   // Lane drivers
   // ---------------------------------------------------------------------------
-  longint cycle = 0;
-  int     slot_k           [NumElem];
-  bit     driving = 1'b0;
-  longint burst_cycle = -1;
-  int     burst_base = 0;
-  int     last_sent = -1;
+  longint               cycle = 0;
+  int                   slot_k                                 [NumElem];
+  bit                   driving = 1'b0;
+  longint               burst_cycle = -1;
+  int                   burst_base = 0;
+  int                   burst_acq = -1;
+  int                   burst_ref = BurstLane;
+  logic   [NumElem-1:0] burst_lanes = NumElem'(1 << BurstLane);
+  int                   last_sent                              [NumElem];
 
   always @(negedge clk) begin
     for (int e = 0; e < NumElem; e++) begin
@@ -188,7 +202,7 @@ module tb_gdb_ingress;
       if (driving && rel >= 0 && rel % CyclesPerSample == 0) begin
         k = int'(rel / CyclesPerSample) - skew[e];
         // Samples sent early by the burst are not sent again
-        if (e == BurstLane && burst_cycle >= 0 && k >= burst_base && k < burst_base + BurstLen) begin
+        if (burst_lanes[e] && burst_cycle >= 0 && k >= burst_base && k < burst_base + BurstLen) begin
           k = -1;
         end
         if (k >= 0 && k < NumSamples) begin
@@ -199,8 +213,8 @@ module tb_gdb_ingress;
           slot_k[e] = k;
         end
       end
-      // One lane sends its next samples back to back and overflows its FIFO
-      if (e == BurstLane && burst_cycle >= 0 && cycle + 1 >= burst_cycle &&
+      // Burst lanes send their next samples back to back and overflow
+      if (burst_lanes[e] && burst_cycle >= 0 && cycle + 1 >= burst_cycle &&
           cycle + 1 < burst_cycle + BurstLen) begin
         k = burst_base + int'(cycle + 1 - burst_cycle);
         tvalid[e] = 1'b1;
@@ -209,7 +223,7 @@ module tb_gdb_ingress;
         tdata[e][16+:ElemInW] = ElemInW'(x_q[e][k]);
         slot_k[e] = k;
       end
-      if (e == BurstLane && tvalid[e]) last_sent = slot_k[e];
+      if (tvalid[e]) last_sent[e] = slot_k[e];
     end
   end
 
@@ -221,22 +235,25 @@ module tb_gdb_ingress;
     logic [FrameW-1:0] frame;
   } acq_t;
 
-  int   dut_i             [NumElem] [ModelVectors];
-  int   dut_q             [NumElem] [ModelVectors];
+  int   dut_i               [NumElem] [ModelVectors];
+  int   dut_q               [NumElem] [ModelVectors];
   int   dut_seen = 0;
-  acq_t acq_list          [      $];
+  acq_t acq_list            [      $];
   acq_t acq;
   bit   acq_valid = 1'b0;
   int   n_vec = 0;
   int   errors = 0;
   int   vectors = 0;
   int   latency = -1;
-  int   clip_exp          [NumElem];
-  int   clip_got          [NumElem];
+  int   clip_exp            [NumElem];
+  int   clip_got            [NumElem];
   int   sat_exp = 0;
   int   sat_got = 0;
   int   misalign_got = 0;
   int   overflow_got = 0;
+  int   overflow_widest = 0;
+  bit   rst_seen = 1'b0;
+  bit   rst_held = 1'b0;
   int   preset_pulses = 0;
   int   last_k = -1;
 
@@ -289,8 +306,8 @@ module tb_gdb_ingress;
     if (last < 0) begin
       $display("ERROR: vector %0d has no accepted samples", k);
       errors++;
-    end else if (burst_cycle >= 0 && acq.k0 == EarlyStrobe && k >= burst_base) begin
-      // The burst lane is off the nominal rate, so the latency is not fixed here
+    end else if (burst_cycle >= 0 && acq.k0 == burst_acq && k >= burst_base) begin
+      // The burst lanes are off the nominal rate, so the latency is not fixed here
     end else if (latency < 0) begin
       latency = int'(cycle - last);
     end else if (latency != int'(cycle - last)) begin
@@ -335,7 +352,12 @@ module tb_gdb_ingress;
       end
       sat_got += int'(evt.gain_sat);
       misalign_got += int'(evt.misalign);
-      overflow_got += int'(evt.overflow);
+      overflow_got += $countones(evt.overflow);
+      if ($countones(evt.overflow) > overflow_widest) overflow_widest = $countones(evt.overflow);
+      if ((evt.overflow & ~burst_lanes) != '0) begin
+        $display("ERROR: overflow %b outside the burst lanes %b", evt.overflow, burst_lanes);
+        errors++;
+      end
       if (preset_done) begin
         preset_pulses++;
         cfg.preset_valid <= 1'b0;
@@ -344,13 +366,24 @@ module tb_gdb_ingress;
         vectors++;
         check_vector();
       end
-      if (tready != '1) begin
+      // TREADY comes from a flop, so it is set one cycle after the reset
+      if (rst_seen && tready != '1) begin
         $display("ERROR: TREADY low out of reset");
         errors++;
       end
-    end else if (tready != '0) begin
-      $display("ERROR: TREADY high in reset");
-      errors++;
+      if (!rst_seen && tready != '0) begin
+        $display("ERROR: TREADY high in the first cycle out of reset");
+        errors++;
+      end
+      rst_seen = 1'b1;
+    end else begin
+      // The flop starts unknown in simulation, until the first clock in reset
+      if (rst_held && tready != '0) begin
+        $display("ERROR: TREADY high in reset");
+        errors++;
+      end
+      rst_seen = 1'b0;
+      rst_held = 1'b1;
     end
   end
 
@@ -493,11 +526,12 @@ module tb_gdb_ingress;
                misalign_got, preset_pulses);
       errors++;
     end
-    burst_base  = last_sent + 1;
+    burst_base  = last_sent[burst_ref] + 1;
+    burst_acq   = EarlyStrobe;
     burst_cycle = cycle + 3;
     acq_list.push_back('{k0: RestartStrobe, frame: PresetFrame + 1});
     wait_sample(BurstAt + 50);
-    if (acquired || overflow_got != 1) begin
+    if (acquired || overflow_got != 1 || overflow_widest != 1) begin
       $display("ERROR: overflow %0d, acquired %0b", overflow_got, acquired);
       errors++;
     end
@@ -537,13 +571,33 @@ module tb_gdb_ingress;
       errors++;
     end
 
+    // Three lanes overflow in the same cycle and count three
+    wait_sample(MultiAt);
+    burst_ref = MultiRef;
+    burst_base = last_sent[burst_ref] + 1;
+    burst_acq = ResetStrobe;
+    overflow_widest = 0;
+    burst_lanes = MultiLanes;
+    burst_cycle = cycle + 3;
+    acq_list.push_back('{k0: MultiStrobe, frame: FrameW'(1)});
+    wait_sample(MultiAt + 50);
+    if (acquired || overflow_got != $countones(
+            MultiLanes
+        ) || overflow_widest != $countones(
+            MultiLanes
+        )) begin
+      $display("ERROR: overflow %0d, %0d lanes in one cycle, expected %0d in one, acquired %0b",
+               overflow_got, overflow_widest, $countones(MultiLanes), acquired);
+      errors++;
+    end
+
     // Stop the lanes, drain, then disable
     wait_sample(FinalSample);
     driving = 1'b0;
     repeat (60) @(negedge clk);
     cfg.enable = 1'b0;
     repeat (20) @(negedge clk);
-    check_counts(FinalSample, 0, 0);
+    check_counts(FinalSample, 0, $countones(MultiLanes));
     if (acq_list.size() != 0) begin
       $display("ERROR: %0d acquisitions never started", acq_list.size());
       errors++;
