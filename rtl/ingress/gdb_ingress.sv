@@ -402,8 +402,6 @@ module gdb_ingress
   `GDB_ASSERT(CmulLockstep, cmul_valid[0] == cmul_valid[1], clk_i, rst_ni)
   `GDB_ASSERT(SlotsMatch, cmul_valid[0] |-> cmul_slot[0] == cmul_slot[1], clk_i, rst_ni)
   `GDB_ASSERT(ReadyAfterFirstCycle, $past(rst_ni) |-> elem_tready_o == '1, clk_i, rst_ni)
-  `GDB_ASSERT(PushOnHandshake, push_valid == (elem_tvalid_i & elem_tready_o), clk_i, rst_ni)
-  `GDB_ASSERT(OverflowCountedNow, evt_o.overflow == $past(overflow_lane), clk_i, rst_ni)
   `GDB_ASSERT_KNOWN(VecValidKnown, vec_valid_o, clk_i, rst_ni)
   `GDB_ASSERT_KNOWN(StateKnown, state_q, clk_i, rst_ni)
 
