@@ -279,8 +279,16 @@ feeder sample from 24 coefficient banks. The feeder FIFO holds 512 samples.
 pfb_s writes 1,024 samples per step at one per cycle while the port drains 0.8
 per cycle on average, a swing of about 205 entries, and upstream skew moves
 the burst by up to 64 cycles. A sample that finds the FIFO full is dropped and
-counted. Clearing the enable flushes the feeder FIFO, and TVALID falls
-without a transfer, so the sink must treat a disable as a stream reset.
+counted.
+
+When the enable is cleared, a sample already shown on the feeder port stays
+there unchanged until the sink takes it. The feeder FIFO is emptied in the
+cycle of that transfer, or at once if no sample is shown, and TVALID then stays
+low until a new acquisition produces samples. The step in progress ends
+without TLAST, so the sink must discard a step that holds fewer than 1,024
+samples. If the enable is set again while the sample still waits, the FIFO is
+emptied after the transfer all the same, and no sample from before the
+disable follows it.
 
 4. Memories
 ===========

@@ -141,7 +141,8 @@ counted, and the datapath never stalls.
    * - ``feed_tvalid_o``
      - out
      - 1
-     - sample valid
+     - sample valid, held with its sample until the transfer, also after the
+       enable is cleared
    * - ``feed_tready_i``
      - in
      - 1
@@ -157,7 +158,7 @@ counted, and the datapath never stalls.
    * - ``feed_tlast_o``
      - out
      - 1
-     - sample 1,023 of a step
+     - sample 1,023 of a step, missing from a step cut short by a disable
 
 1.5 Control port
 ----------------

@@ -308,14 +308,29 @@ module gdb_pfb_s
   // ---------------------------------------------------------------------------
   logic push;
   logic fifo_ready;
+  logic fifo_flush;
+  logic held;
+  logic stop_d, stop_q;
   gdb_feed_word_t fifo_in;
   gdb_feed_word_t fifo_out;
   logic [FifoCntW-1:0] fifo_count;
 
-  // A disable flushes the FIFO and drops TVALID without a handshake, so the
-  // feeder sink sees the disable as a stream reset.
-  assign push = enable_i && sum_valid[0];
-  assign fifo_in = '{last: side_last_q[SideLat-1], user: side_user_q[SideLat-1], data: sample};
+  // A disable keeps the sample on the port until it is taken and only then
+  // empties the FIFO, so TVALID never falls without a transfer. stop_q holds
+  // the owed flush across an enable that returns before the sample is taken.
+  assign held       = feed_tvalid_o && !feed_tready_i;
+  assign stop_d     = (stop_q || !enable_i) && held;
+  assign fifo_flush = (stop_q || !enable_i) && !held;
+  assign push       = enable_i && !stop_q && sum_valid[0];
+  assign fifo_in    = '{last: side_last_q[SideLat-1], user: side_user_q[SideLat-1], data: sample};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stop_q <= 1'b0;
+    end else begin
+      stop_q <= stop_d;
+    end
+  end
 
   gdb_fifo #(
       .Depth(FeedFifoDepth),
@@ -323,7 +338,7 @@ module gdb_pfb_s
   ) u_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (!enable_i),
+      .flush_i    (fifo_flush),
       .in_valid_i (push),
       .in_ready_o (fifo_ready),
       .in_data_i  (fifo_in),
@@ -344,7 +359,7 @@ module gdb_pfb_s
       evt_q <= '0;
     end else begin
       evt_q.sat  <= 2'(sum_sat[0]) + 2'(sum_sat[1]);
-      evt_q.drop <= push && !fifo_ready;
+      evt_q.drop <= enable_i && sum_valid[0] && (stop_q || !fifo_ready);
     end
   end
 
@@ -372,14 +387,14 @@ module gdb_pfb_s
 
   // Feeder FIFO and stream
   `GDB_ASSERT(FifoCountInRange, fifo_count <= FifoCntW'(FeedFifoDepth), clk_i, rst_ni)
-  `GDB_ASSERT(DropOnlyWhenFull, evt_q.drop |-> $past(fifo_count) == FifoCntW'(FeedFifoDepth),
-              clk_i, rst_ni)
+  `GDB_ASSERT(DropOnlyWhenFull, evt_q.drop |-> $past(stop_q) || $past(fifo_count)
+                                == FifoCntW'(FeedFifoDepth), clk_i, rst_ni)
   `GDB_ASSERT(PushAlignedWithSums, sum_valid[0] == sum_valid[1], clk_i, rst_ni)
   `GDB_ASSERT_KNOWN(FeedValidKnown, feed_tvalid_o, clk_i, rst_ni)
   logic [FeedWordW-1:0] feed_word;
   assign feed_word = {feed_tlast_o, feed_tuser_o, feed_tdata_o};
-  `GDB_ASSERT(FeedStable, feed_tvalid_o && !feed_tready_i && enable_i |=> (feed_tvalid_o && $stable
-                          (feed_word)) || !enable_i, clk_i, rst_ni)
-  `GDB_ASSERT(FeedIdleWhenDisabled, !enable_i |=> !feed_tvalid_o, clk_i, rst_ni)
+  `GDB_ASSERT_STABLE_UNTIL_READY(FeedHeldUntilReady, feed_tvalid_o, feed_tready_i, feed_word,
+                                 clk_i, rst_ni)
+  `GDB_ASSERT(FeedStopsAfterTaken, (stop_q || !enable_i) && !held |=> !feed_tvalid_o, clk_i, rst_ni)
 
 endmodule

@@ -198,6 +198,7 @@ module tb_gdb_pfb_s;
   // ---------------------------------------------------------------------------
   int ready_pct;
   bit flush_req;
+  int transfers;
 
   always @(negedge clk) begin
     feed_tready <= ($urandom_range(99, 0) < ready_pct);
@@ -209,6 +210,7 @@ module tb_gdb_pfb_s;
     if (in_valid && (in_pair.index == 10'(Hop - 1))) done_cycle = cycle;
     if (rst_n && feed_tvalid && (latency < 0)) latency = int'(cycle - done_cycle);
     if (rst_n && feed_tvalid && feed_tready) begin
+      transfers <= transfers + 1;
       if (exp_q.size() == 0) begin
         $display("ERROR: unexpected feeder sample");
         errors++;
@@ -241,6 +243,62 @@ module tb_gdb_pfb_s;
     repeat (20) @(negedge clk);
   endtask
 
+  // Expectations left behind by a disable are dropped once TVALID is low
+  task automatic forget_after_disable();
+    while (feed_tvalid) @(negedge clk);
+    flush_req = 1'b1;
+    @(negedge clk);
+    exp_drop = got_drop;
+    exp_sat  = got_sat;
+  endtask
+
+  // TREADY low, then a disable: the sample shown stays until it is taken,
+  // after which TVALID stays low. With reenable set, the enable returns while
+  // the sample is still held, and the stale samples behind it must not follow.
+  task automatic disable_while_stalled(bit reenable);
+    logic [FeedTdataW+FeedTuserW:0] shown;
+    int count_before;
+    ready_pct = 0;
+    repeat (3) @(negedge clk);
+    if (!feed_tvalid) begin
+      $display("ERROR: no feeder sample shown at the disable");
+      errors++;
+    end
+    shown  = {feed_tlast, feed_tuser, feed_tdata};
+    enable = 1'b0;
+    for (int c = 0; c < 40; c++) begin
+      @(negedge clk);
+      if (reenable && c == 10) enable = 1'b1;
+      if (!feed_tvalid || {feed_tlast, feed_tuser, feed_tdata} != shown) begin
+        $display("ERROR: held feeder sample lost or changed %0d cycles after the disable", c);
+        errors++;
+        break;
+      end
+    end
+    count_before = transfers;
+    ready_pct = 100;
+    for (int c = 0; c < 10 && transfers == count_before; c++) @(negedge clk);
+    if (transfers != count_before + 1) begin
+      $display("ERROR: %0d transfers of the held sample", transfers - count_before);
+      errors++;
+    end
+    count_before = transfers;
+    for (int c = 0; c < 60; c++) begin
+      @(negedge clk);
+      if (feed_tvalid) begin
+        $display("ERROR: TVALID set again %0d cycles after the held sample was taken", c);
+        errors++;
+        break;
+      end
+    end
+    flush_req = 1'b1;
+    @(negedge clk);
+    exp_drop = got_drop;
+    exp_sat = got_sat;
+    enable = 1'b1;
+    ready_pct = 90;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
@@ -258,6 +316,7 @@ module tb_gdb_pfb_s;
     num_steps = 0;
     first_step = 0;
     flush_req = 1'b0;
+    transfers = 0;
     ready_pct = 100;
     rst_n = 1'b0;
     enable = 1'b0;
@@ -311,15 +370,33 @@ module tb_gdb_pfb_s;
     $display("case: disable and new acquisition");
     drive_transform(frame, step, 1'b0, 11, Hop, 200);
     enable = 1'b0;
-    flush_req = 1'b1;
+    forget_after_disable();
     repeat (20) @(negedge clk);
     enable = 1'b1;
-    exp_drop = got_drop;
-    exp_sat = got_sat;
     first_step = num_steps;
     frame = 32'h0000_0042;
     for (int t = 0; t < 4; t++) begin
       drive_transform(frame, t, t == 0, (t == 2) ? 17 : 12);
+    end
+    wait_empty();
+
+    $display("case: disable with TREADY low, held sample taken, then stop");
+    drive_transform(frame, 4, 1'b0, 11, Hop, 100);
+    disable_while_stalled(1'b0);
+    first_step = num_steps;
+    frame = 32'h0000_0043;
+    for (int t = 0; t < 3; t++) begin
+      drive_transform(frame, t, t == 0, 12);
+    end
+    wait_empty();
+
+    $display("case: enable back while the held sample waits");
+    drive_transform(frame, 3, 1'b0, 11, Hop, 100);
+    disable_while_stalled(1'b1);
+    first_step = num_steps;
+    frame = 32'h0000_0044;
+    for (int t = 0; t < 3; t++) begin
+      drive_transform(frame, t, t == 0, 12);
     end
     wait_empty();
     repeat (100) @(negedge clk);
