@@ -357,4 +357,25 @@ module gdb_top
   `GDB_ASSERT(TailDrivesNoCascade, cfg.role == RoleTail |-> !casc_out_tvalid_o, clk_i, rst_n)
   `GDB_ASSERT(OnlyTailFeeds, cfg.role != RoleTail |-> !feed_tvalid_o, clk_i, rst_n)
 
+  // Element TREADY is the ready flop of gdb_ingress, wired to the port with no
+  // gate between. Simulation cannot tell a flop from a gate, so that part of
+  // the rule is kept by the port connection of u_ingress.
+  `GDB_ASSERT(ElemReadyOutOfReset, $past(rst_n) |-> elem_tready_o == '1, clk_i, rst_n)
+
+  // Feeder stream, also across a disable
+  logic [FeedTdataW+FeedTuserW:0] feed_word;
+  assign feed_word = {feed_tlast_o, feed_tuser_o, feed_tdata_o};
+  `GDB_ASSERT_STABLE_UNTIL_READY(FeedHeldUntilReady, feed_tvalid_o, feed_tready_i, feed_word,
+                                 clk_i, rst_n)
+  `GDB_ASSERT(FeedStopsOnDisable,
+              !cfg.enable && (!feed_tvalid_o || feed_tready_i) |=> !feed_tvalid_o, clk_i, rst_n)
+
+  // Cascade output. A disable still ends a held beat without a transfer.
+  logic [CascTdataW+CascTuserW:0] casc_out_word;
+  assign casc_out_word = {casc_out_tlast_o, casc_out_tuser_o, casc_out_tdata_o};
+  `GDB_ASSERT(
+      CascOutHeldUntilReady,
+      casc_out_tvalid_o && !casc_out_tready_i && cfg.enable |=> !cfg.enable || (casc_out_tvalid_o && $stable
+      (casc_out_word)), clk_i, rst_n)
+
 endmodule
