@@ -120,22 +120,25 @@ module gdb_csc_formal
   // ---------------------------------------------------------------------------
   // Properties in one-expression form
   // ---------------------------------------------------------------------------
-  OutBeatInOrder :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(enable && out_fire) || out_tag.beat == expect_beat_q);
+  // The progress run checks its bound only, so these stay out of its cone
+  if (WaitBound == 0) begin : g_integrity
+    OutBeatInOrder :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(enable && out_fire) || out_tag.beat == expect_beat_q);
 
-  OutStepConstant :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(enable && out_fire && out_tag.beat != '0) ||
-      (out_tag.frame == step_frame_q && out_tag.step == step_step_q));
+    OutStepConstant :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(enable && out_fire && out_tag.beat != '0) ||
+        (out_tag.frame == step_frame_q && out_tag.step == step_step_q));
 
-  OutHeld :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(hold_q && enable) || (casc_out_tvalid && casc_out_tuser == held_tuser_q &&
-      casc_out_tdata == held_tdata_q));
+    OutHeld :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(hold_q && enable) || (casc_out_tvalid && casc_out_tuser == held_tuser_q &&
+        casc_out_tdata == held_tdata_q));
 
-  OneOutputPort :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(sw_valid && casc_out_tvalid));
+    OneOutputPort :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(sw_valid && casc_out_tvalid));
+  end
 
   // ---------------------------------------------------------------------------
   // Progress of the local FIFO head with the downstream ready
@@ -156,15 +159,46 @@ module gdb_csc_formal
     LocalHeadLeaves :
     assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q < 8'(WaitBound));
 
-    // The search keeps the upstream silent and the local payload at zero.
-    // Both are legal inputs, so any trace found is a real one. The upstream
-    // block is cut at its outputs and held at what it shows when silent.
 `ifdef FORMAL
+    // Local source: whole steps, beats in order
+    logic                  src_seen_q;
+    logic                  src_open_q;
+    logic [     BeatW-1:0] src_beat_q;
+    logic [CascFrameW-1:0] src_frame_q;
+    logic [     StepW-1:0] src_step_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        src_seen_q  <= 1'b0;
+        src_open_q  <= 1'b0;
+        src_beat_q  <= '0;
+        src_frame_q <= '0;
+        src_step_q  <= '0;
+      end else if (local_valid_i) begin
+        src_seen_q  <= 1'b1;
+        src_open_q  <= local_i.tag.beat != BeatW'(NumBeats - 1);
+        src_beat_q  <= local_i.tag.beat + 1'b1;
+        src_frame_q <= local_i.tag.frame;
+        src_step_q  <= local_i.tag.step;
+      end
+    end
+
+    // The beamformer delivers whole steps of beats 0 to 1,151 in order, with
+    // gaps allowed between any two beats. The first beat after reset may be
+    // any beat of a step. The upstream block is cut at its outputs and left
+    // free, and the downstream is always ready.
     always_comb begin
       assume (casc_out_tready_i);
       assume (!casc_in_tvalid_i);
       assume (local_i.map == '0 && local_i.data == '0);
-      assume (!u_dut.up_valid && !u_dut.up_discard.valid && !u_dut.up_discard_alt.valid);
+      assume (local_i.tag.beat < BeatW'(NumBeats));
+      if (local_valid_i && src_open_q) begin
+        assume (local_i.tag.beat == src_beat_q);
+        assume (local_i.tag.frame == src_frame_q && local_i.tag.step == src_step_q);
+      end
+      if (local_valid_i && src_seen_q && !src_open_q) begin
+        assume (local_i.tag.beat == '0);
+      end
     end
 `else
     LocalHeadLeavesSva :

@@ -2,19 +2,34 @@
 # gdb_csc_progress.sby : bounded progress check of gdb_csc
 # -----------------------------------------------------------------------------
 
-# The real local FIFO is kept and the upstream is held silent. A head beat
-# must leave within 88 cycles, and the search depth of 96 cycles bounds it.
+# The real local FIFO is kept, the upstream block is cut at its outputs and
+# left free, and the downstream is always ready. The local stream is made of
+# whole steps, beats 0 to 1,151 in order, as the beamformer sends them.
+#
+# With the downstream ready the output registers advance in every cycle, so a
+# head beat that is next in the output step counts one wait cycle per cycle.
+# It leaves alone when the count reaches 79, or earlier when the FIFO holds 79
+# beats or its upstream beat is there. The FIFO read latency is spent before
+# the beat reaches the head, so the longest wait is 79 cycles and the beat
+# leaves in the 80th. The bound is therefore 80. With a bound of 79 the search
+# fails at depth 84, on the first beat after reset.
+#
+# The former bound of 88 failed at depth 94 with the local stream free. That
+# trace sends beat 0 twice. The first copy opens a step, and the second then
+# waits while filler beats complete the step, for up to 1,151 cycles. In the
+# chip a gap in the local beat numbers follows only a beat lost to a full
+# local FIFO, which takes downstream stalls beyond the FIFO room.
 
 [options]
 mode bmc
-depth 96
-timeout 3000
+depth 90
+timeout 900
 
 [engines]
-smtbmc bitwuzla
+abc bmc3
 
 [script]
-read_slang -D FORMAL --ignore-initial --top gdb_csc_formal -G WaitBound=88 -f csc.f
+read_slang -D FORMAL --ignore-initial --top gdb_csc_formal -G WaitBound=80 -f csc.f
 cutpoint w:u_dut.up_valid w:u_dut.up w:u_dut.up_discard w:u_dut.up_discard_alt
 prep -top gdb_csc_formal
 
