@@ -39,7 +39,7 @@ register header is `sw/include/gdb_regs.h`.
 The test command is
 
 ```
-make venv && make lint test elab && make -j2 formal formal-sva mutants FORMAL_EXCLUDE=gdb_csc_progress.sby
+make venv && make lint test elab && make -j2 formal formal-sva mutants
 ```
 
 `make venv` puts NumPy and SciPy into `build/venv`. `make lint` runs Verilator
@@ -49,9 +49,10 @@ design into Yosys and fails on a latch, a combinational loop, or an undriven
 or multiply driven net. `make formal` runs the SymbiYosys proofs in `formal/`
 and `make formal-sva` their concurrent-assertion twins in Verilator, and
 `make mutants` runs the 30 rows of `dv/mutants/mutants.tsv` (deliberate test
-bugs applied to copies of the tree) against their tests. CI leaves out the
-bounded cascade progress check (`formal/gdb_csc_progress.sby`), which runs for
-about half an hour. `bash .ci/run` does all of the rest from a clean clone.
+bugs applied to copies of the tree) against their tests. The bounded cascade
+progress check (`formal/gdb_csc_progress.sby`) searches 90 cycles deep and
+takes about a minute and a half. `bash .ci/run` does all of it from a clean
+clone.
 `make synth` and `make synth-<unit>` synthesize and time the design on ASAP7
 outside CI.
 
