@@ -500,6 +500,34 @@ package gdb_pkg;
   } gdb_scrub_log_t;
 
   // ---------------------------------------------------------------------------
+  // Scrubber row access between gdb_cmd and gdb_bfm
+  // ---------------------------------------------------------------------------
+  localparam int unsigned ScrubQueueDepth = 4;
+  localparam int unsigned ScrubGapW = 8;
+
+  // Row read request, and the mark of a table port write-back in the same cycle
+  typedef struct packed {
+    logic                 valid;
+    logic                 epoch;
+    logic                 bank;
+    logic [BeatW-1:0]     addr;
+    logic [ScrubGapW-1:0] gap;
+    logic                 wb;
+  } gdb_scrub_req_t;
+
+  // Row read data, one cycle after the read, and the outcome of a write-back
+  typedef struct packed {
+    logic                                           valid;
+    logic                                           epoch;
+    logic                                           bank;
+    logic [BeatW-1:0]                               addr;
+    logic [NumPipes-1:0][MapCodeW-1:0]              map;
+    logic [NumPipes-1:0][NumElem-1:0][WgtCodeW-1:0] wgt;
+    logic                                           wb_done;
+    logic                                           wb_dropped;
+  } gdb_scrub_rsp_t;
+
+  // ---------------------------------------------------------------------------
   // Arithmetic helpers for constants
   // ---------------------------------------------------------------------------
   function automatic logic [7:0] bitrev8(input logic [7:0] value);

@@ -107,6 +107,8 @@ module gdb_top
   // ---------------------------------------------------------------------------
   gdb_cfg_t       cfg;
   gdb_tbl_wr_t    tbl;
+  gdb_scrub_req_t scrub_req;
+  gdb_scrub_rsp_t scrub_rsp;
 
   logic           acquired;
   logic [FrameW-1:0] frame;
@@ -200,6 +202,8 @@ module gdb_top
       .irq_o           (irq_o),
       .cfg_o           (cfg),
       .tbl_o           (tbl),
+      .scrub_req_o     (scrub_req),
+      .scrub_rsp_i     (scrub_rsp),
       .acquired_i      (acquired),
       .frame_i         (frame),
       .preset_done_i   (preset_done),
@@ -285,7 +289,9 @@ module gdb_top
       .beat_valid_o(beat_valid),
       .beat_o      (beat),
       .evt_o       (bfm_evt),
-      .ded_log_o   (ded_log)
+      .ded_log_o   (ded_log),
+      .scrub_req_i (scrub_req),
+      .scrub_rsp_o (scrub_rsp)
   );
 
   gdb_csc u_csc (

@@ -23,7 +23,9 @@ module gdb_bfm
     output logic           beat_valid_o,
     output gdb_beat_t      beat_o,
     output gdb_bfm_evt_t   evt_o,
-    output gdb_ded_log_t   ded_log_o
+    output gdb_ded_log_t   ded_log_o,
+    input  gdb_scrub_req_t scrub_req_i,
+    output gdb_scrub_rsp_t scrub_rsp_o
 );
 
   localparam int unsigned ElemW = unsigned'($clog2(NumElem));
@@ -154,7 +156,9 @@ module gdb_bfm
       .wgt_re_i   (s2_active_q & {NumPipes{s2_valid_q}}),
       .wgt_bank_i (s2_ctx_q.bank),
       .wgt_addr_i (s2_ctx_q.beat[WordAddrW-1:0]),
-      .wgt_rdata_o(wgt_code)
+      .wgt_rdata_o(wgt_code),
+      .scrub_req_i(scrub_req_i),
+      .scrub_rsp_o(scrub_rsp_o)
   );
 
   // ---------------------------------------------------------------------------

@@ -2,6 +2,7 @@ ${GDB_ROOT}/rtl/cmd/gdb_cmd_regs.sv
 ${GDB_ROOT}/rtl/cmd/gdb_cmd_cnt.sv
 ${GDB_ROOT}/rtl/cmd/gdb_cmd_sweep.sv
 ${GDB_ROOT}/rtl/cmd/gdb_cmd_shadow.sv
+${GDB_ROOT}/rtl/cmd/gdb_cmd_scrub.sv
 ${GDB_ROOT}/rtl/cmd/gdb_cmd_ring.sv
 ${GDB_ROOT}/rtl/cmd/gdb_cmd_fetch.sv
 ${GDB_ROOT}/rtl/cmd/gdb_cmd_exec.sv

@@ -66,6 +66,10 @@ module gdb_cmd
     output gdb_cfg_t    cfg_o,
     output gdb_tbl_wr_t tbl_o,
 
+    // Scrubber rows in gdb_bfm
+    output gdb_scrub_req_t scrub_req_o,
+    input  gdb_scrub_rsp_t scrub_rsp_i,
+
     // Ingress state
     input logic        acquired_i,
     input logic [31:0] frame_i,
@@ -272,6 +276,46 @@ module gdb_cmd
   assign ecc_consume = {exec_inject_used, fetch_inject_used};
 
   // ---------------------------------------------------------------------------
+  // Scrubber
+  // ---------------------------------------------------------------------------
+  gdb_scrub_ctrl_t scrub_ctrl;
+  // The counters and SCRUB_ERR_LOG read these on the register side
+  /* verilator lint_off UNUSEDSIGNAL */
+  gdb_scrub_evt_t  scrub_evt;
+  gdb_scrub_log_t  scrub_log;
+  /* verilator lint_on UNUSEDSIGNAL */
+  gdb_tbl_wr_t cmd_tbl, scrub_tbl;
+  logic scrub_sh_req, scrub_sh_we, scrub_sh_bank;
+  logic [ShadowAddrW-1:0] scrub_sh_addr;
+  logic [ShadowCodeW-1:0] scrub_sh_wdata, scrub_sh_rdata;
+
+  // SCRUB_CTRL at its reset value until the register is in place
+  assign scrub_ctrl = '{enable: 1'b1, gap: '0};
+
+  gdb_cmd_scrub u_scrub (
+      .clk_i,
+      .rst_ni,
+      .ready_i       (ready),
+      .ctrl_i        (scrub_ctrl),
+      .req_o         (scrub_req_o),
+      .rsp_i         (scrub_rsp_i),
+      .tbl_i         (cmd_tbl),
+      .tbl_o         (scrub_tbl),
+      .cmd_req_i     (shadow_req),
+      .cmd_we_i      (shadow_we),
+      .cmd_bank_i    (shadow_bank),
+      .cmd_addr_i    (shadow_addr),
+      .shadow_req_o  (scrub_sh_req),
+      .shadow_we_o   (scrub_sh_we),
+      .shadow_bank_o (scrub_sh_bank),
+      .shadow_addr_o (scrub_sh_addr),
+      .shadow_wdata_o(scrub_sh_wdata),
+      .shadow_rdata_i(scrub_sh_rdata),
+      .evt_o         (scrub_evt),
+      .log_o         (scrub_log)
+  );
+
+  // ---------------------------------------------------------------------------
   // Sweep and shadow
   // ---------------------------------------------------------------------------
   gdb_cmd_sweep u_sweep (
@@ -294,6 +338,12 @@ module gdb_cmd
       .addr_i       (shadow_addr),
       .wdata_i      (shadow_wdata),
       .rdata_o      (shadow_rdata),
+      .scrub_req_i  (scrub_sh_req),
+      .scrub_we_i   (scrub_sh_we),
+      .scrub_bank_i (scrub_sh_bank),
+      .scrub_addr_i (scrub_sh_addr),
+      .scrub_wdata_i(scrub_sh_wdata),
+      .scrub_rdata_o(scrub_sh_rdata),
       .own_bank_i   (shadow_bank),
       .own_bin_i    (own_bin),
       .owned_o      (owned),
@@ -463,18 +513,20 @@ module gdb_cmd
   assign m_axi_rready_o  = (m_axi_rid_i == RingId) ? ring_r_ready : fetch_r_ready;
 
   // ---------------------------------------------------------------------------
-  // Table port
+  // Table port: sweep, fetch, exec, then scrubber write-backs
   // ---------------------------------------------------------------------------
   always_comb begin
-    tbl_o = '0;
+    cmd_tbl = '0;
     if (sweep_tbl.valid) begin
-      tbl_o = sweep_tbl;
+      cmd_tbl = sweep_tbl;
     end else if (fetch_tbl.valid) begin
-      tbl_o = fetch_tbl;
+      cmd_tbl = fetch_tbl;
     end else if (exec_tbl.valid) begin
-      tbl_o = exec_tbl;
+      cmd_tbl = exec_tbl;
     end
   end
+
+  assign tbl_o = cmd_tbl.valid ? cmd_tbl : scrub_tbl;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -24,6 +24,14 @@ module gdb_cmd_shadow
     input  logic [ShadowCodeW-1:0] wdata_i,
     output logic [ShadowCodeW-1:0] rdata_o,
 
+    // Scrubber access, only in cycles without a command access
+    input  logic                   scrub_req_i,
+    input  logic                   scrub_we_i,
+    input  logic                   scrub_bank_i,
+    input  logic [      AddrW-1:0] scrub_addr_i,
+    input  logic [ShadowCodeW-1:0] scrub_wdata_i,
+    output logic [ShadowCodeW-1:0] scrub_rdata_o,
+
     // Bitmaps
     input  logic            own_bank_i,
     input  logic [BinW-1:0] own_bin_i,
@@ -35,15 +43,20 @@ module gdb_cmd_shadow
 
   logic [1:0][ShadowCodeW-1:0] rdata;
   logic                        bank_q;
+  logic                        scrub_bank_q;
   logic [1:0][ NumTraffic-1:0] owner_q;
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
-    logic req, we;
+    logic req, we, cmd, scrub;
     logic [AddrW-1:0] addr;
+    logic [ShadowCodeW-1:0] wdata;
 
-    assign req  = clear_i || (req_i && bank_i == 1'(b));
-    assign we   = clear_i || we_i;
-    assign addr = clear_i ? clear_addr_i : addr_i;
+    assign cmd   = req_i && bank_i == 1'(b);
+    assign scrub = scrub_req_i && scrub_bank_i == 1'(b);
+    assign req   = clear_i || cmd || scrub;
+    assign we    = clear_i || (cmd ? we_i : scrub_we_i);
+    assign addr  = clear_i ? clear_addr_i : cmd ? addr_i : scrub_addr_i;
+    assign wdata = clear_i ? '0 : cmd ? wdata_i : scrub_wdata_i;
 
     gdb_ram_sp #(
         .Depth(NumTraffic),
@@ -53,7 +66,7 @@ module gdb_cmd_shadow
         .req_i  (req),
         .we_i   (we),
         .addr_i (addr),
-        .wdata_i(clear_i ? '0 : wdata_i),
+        .wdata_i(wdata),
         .rdata_o(rdata[b])
     );
   end
@@ -68,6 +81,16 @@ module gdb_cmd_shadow
 
   assign rdata_o = rdata[bank_q];
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_bank_q <= 1'b0;
+    end else if (scrub_req_i) begin
+      scrub_bank_q <= scrub_bank_i;
+    end
+  end
+
+  assign scrub_rdata_o = rdata[scrub_bank_q];
+
   // Ownership bitmaps
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -81,5 +104,7 @@ module gdb_cmd_shadow
 
   `GDB_ASSERT(SetOrClear, !(own_set_i && own_clear_i), clk_i, rst_ni)
   `GDB_ASSERT(NoAccessInSweep, clear_i |-> !req_i, clk_i, rst_ni)
+  `GDB_ASSERT(NoScrubInSweep, clear_i |-> !scrub_req_i, clk_i, rst_ni)
+  `GDB_ASSERT(ScrubYields, req_i |-> !scrub_req_i, clk_i, rst_ni)
 
 endmodule
