@@ -333,6 +333,12 @@ count, so no output depends on an unwritten word.
      - pfb_s
      - 512 x 32
 
+The weight, map and slot shadow words carry SECDED check bits and are
+scrubbed. Every weight and map RAM of a bank shares its word address, so the
+scrubber reads a whole row of 16 weights and a map word for both pipes in one
+cycle. Because the RAMs are single-port, a scrubber access takes only cycles
+that the beamformer, the table writes and the command engine leave free.
+
 5. Banks and commits
 ====================
 
@@ -421,6 +427,12 @@ in the interface document.
      - that weight's product is zero for the slot, counted, logged, interrupt
    * - Map word with a double-bit error
      - the slot is inactive for the step, counted, logged, interrupt
+   * - Weight, map or slot shadow word with a single-bit error found by the
+       scrubber
+     - rewritten corrected, counted once
+   * - Weight, map or slot shadow word with a double-bit error found by the
+       scrubber
+     - counted, logged, interrupt, not rewritten
    * - Cascade tag, bank, beat-count and skew errors
      - counted, degraded beats as section 3.5
    * - Feeder FIFO full
@@ -431,5 +443,14 @@ in the interface document.
 
 A map word with a double-bit error makes its slot write nothing for the step.
 Its feeder bin then holds whatever the switch buffer held, until the map is
-rewritten. The SECDED scrubber that would find such words before the
-beamformer does is not in this release.
+rewritten. The scrubber reports such a word in the standby bank within one
+sweep, which is much shorter than a frame at the highest rate, so software can
+rewrite it before a later commit makes that bank active. In the active bank
+the beamformer reads every word at every step and usually finds the error
+first.
+
+The scrubber corrects a single-bit error only in memory, and the read paths
+still correct and count the error at every read until the scrubber has
+rewritten the word. A word that collects a second error before the scrubber
+visits it is uncorrectable. SCRUB_ERR_LOG keeps one word of a cycle, while the
+counter counts every word.

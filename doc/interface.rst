@@ -604,6 +604,47 @@ Counters 0 to 15 are the clip counters of elements 0 to 15. The others follow.
    * - 44, 45
      - words corrected and uncorrectable words found by the scrubber
 
+2.4 Scrubber
+------------
+
+The scrubber reads every weight, map and slot shadow word of both banks in
+turn and rewrites the words that hold a single-bit error. A table visit reads
+one row, which is the 16 weight words and the map word of both pipes at one
+word address (34 code words). A shadow visit reads one word. The tables and the
+shadow are walked side by side, bank 0 before bank 1 and in address order.
+
+A row is read only in a cycle in which the beamformer reads neither table of
+that bank and no table write goes to that bank. In the active bank these are
+the idle cycles of each step, and the standby bank is free in nearly every
+cycle. A shadow word is read in a cycle without a command access to the
+shadow. After each visit, GAP free cycles (SCRUB_CTRL [15:8]) are left unused.
+Clearing the enable stops new visits, and at most four row reads already
+queued in the beamformer still complete.
+
+.. list-table:: Scrubber sweep time
+   :header-rows: 1
+
+   * - Condition
+     - Target
+     - Measured
+   * - GAP 0, beamformer reading one bank 1,152 of every 1,280 cycles, both
+       banks of tables and shadow
+     - one frame (327,680 cycles)
+     - 14,939 cycles
+
+A word with a single-bit error is corrected and written back. It is counted
+once in counter 44, when the write-back is done, and after it the beamformer
+no longer sees the error. A table write-back is dropped when a table write
+reaches the word after the scrubber read it or when it would meet a beamformer
+read of its bank, and a shadow write-back is dropped when a command write
+reaches the word first (section 7). The row or word is then visited again.
+An uncorrectable word is counted in counter 45, written to SCRUB_ERR_LOG and
+raises SCRUB_DED at every visit, and it is never rewritten. A row visited again
+after a dropped write-back does not report its uncorrectable words a second
+time. Where several uncorrectable words are found in one cycle, SCRUB_ERR_LOG
+takes the first in the order map words, weight words of pipe 0 and pipe 1 by
+element, shadow word.
+
 3. Command ring
 ===============
 
@@ -1077,6 +1118,17 @@ ready. The receiving unit takes every valid beat.
      - gdb_cmd
      - ``gdb_mon_block_t`` with a write request, ``gdb_mon_stat_t``
      - block held until the write response pulse
+   * - gdb_cmd
+     - gdb_bfm
+     - ``gdb_scrub_req_t``
+     - one row read request per cycle at most, never more than
+       ``ScrubQueueDepth`` unanswered, and the mark of a write-back on the
+       table port in the same cycle
+   * - gdb_bfm
+     - gdb_cmd
+     - ``gdb_scrub_rsp_t``
+     - row data one cycle after the read, in request order, and the outcome
+       of a write-back two cycles after it was on the table port
 
 6.1 Table port
 --------------
@@ -1112,6 +1164,10 @@ ready. The receiving unit takes every valid beat.
 With ``sweep`` set the write goes to word address ``addr`` (slot / 2) of every
 weight RAM and every map RAM, in both banks and both pipes, with zero data.
 The bin tables are cleared by reset.
+
+The sources of the table port are served in the order sweep, fetch, exec and
+scrubber, and the scrubber writes only in a cycle that no other source uses.
+gdb_bfm drops a scrubber write-back that meets a beamformer read of its bank.
 
 7. Requests that meet
 =====================
