@@ -98,7 +98,8 @@ module gdb_cmd_scrub
   logic [CreditW-1:0] credits_q;
   gdb_scrub_req_t req_q;
   logic send;
-  logic hold_q, hold_start, hold_end, revisit;
+  logic hold_q, hold_start, hold_end;
+  logic revisit_q;
   logic row_valid_q, row_bank_q;
   logic [BeatW-1:0] row_addr_q;
 
@@ -126,7 +127,7 @@ module gdb_cmd_scrub
       if (hold_start) begin
         epoch_q <= !epoch_q;
         {next_bank_q, next_addr_q} <= next_row(row_bank_q, row_addr_q);
-      end else if (hold_end && revisit) begin
+      end else if (hold_end && revisit_q) begin
         {next_bank_q, next_addr_q} <= {row_bank_q, row_addr_q};
       end else if (send) begin
         {next_bank_q, next_addr_q} <= next_row(next_bank_q, next_addr_q);
@@ -206,7 +207,6 @@ module gdb_cmd_scrub
   // Hold and write-back of corrected words
   // ---------------------------------------------------------------------------
   logic [NumWords-1:0] pending_q, pending_live;
-  logic revisit_q;
   logic wb_valid_q, wb_grant, wb_drop;
   logic [WordW-1:0] wb_word_q, pick;
   logic [TblDataW-1:0] wb_code_q;
@@ -220,7 +220,6 @@ module gdb_cmd_scrub
   assign wb_drop = wb_valid_q && hit_now[wb_word_q];
   assign wb_grant = wb_valid_q && !tbl_i.valid;
   assign hold_end = hold_q && (pending_q == '0) && !wb_valid_q && (wb_out_q == '0);
-  assign revisit = revisit_q;
 
   always_comb begin
     pick_valid = 1'b0;
@@ -319,7 +318,7 @@ module gdb_cmd_scrub
       again_q      <= 1'b0;
       again_bank_q <= 1'b0;
       again_addr_q <= '0;
-    end else if (hold_end && revisit) begin
+    end else if (hold_end && revisit_q) begin
       again_q      <= 1'b1;
       again_bank_q <= row_bank_q;
       again_addr_q <= row_addr_q;
@@ -508,7 +507,7 @@ module gdb_cmd_scrub
       exp_addr_q <= '0;
     end else if (hold_start) begin
       {exp_bank_q, exp_addr_q} <= next_row(row_bank_q, row_addr_q);
-    end else if (hold_end && revisit) begin
+    end else if (hold_end && revisit_q) begin
       {exp_bank_q, exp_addr_q} <= {row_bank_q, row_addr_q};
     end else if (take) begin
       {exp_bank_q, exp_addr_q} <= next_row(rsp_i.bank, rsp_i.addr);

@@ -584,7 +584,9 @@ module tb_gdb_scrub;
     bfm_on = 1'b1;
     ctrl   = '{enable: 1'b1, gap: '0};
     for (int k = 0; k < 3; k++) begin
-      for (int delay = 0; delay < 4; delay++) begin
+      // Delay -1 writes in the cycle the read data returns, the others count
+      // from the cycle after it
+      for (int delay = -1; delay < 4; delay++) begin
         race_word = pick_word(gdb_scrub_kind_e'(k), 1'b1);
         inject(race_word, 1);
         fresh = random_code((race_word.kind == ScrubMap) ? MapDataW : WgtDataW);
@@ -592,10 +594,21 @@ module tb_gdb_scrub;
         race_written = 1'b0;
         race_armed   = 1'b1;
 
-        // The cycle the scrubber takes the row or word
+        // The cycle the scrubber reads, or takes, the row or word
         forever begin
           @(posedge clk);
-          if (race_word.kind == ScrubShadow) begin
+          if (delay < 0) begin
+            if (race_word.kind == ScrubShadow) begin
+              if (scrub_sh_req && !scrub_sh_we && scrub_sh_bank == race_word.bank &&
+                  scrub_sh_addr == ShadowAddrW'(race_word.addr)) begin
+                break;
+              end
+            end else if (u_tables.scrub_read && u_tables.scrub_head.bank == race_word.bank &&
+                         u_tables.scrub_head.addr == BeatW'(race_word.addr) &&
+                         u_tables.scrub_head.epoch == u_scrub.epoch_q) begin
+              break;
+            end
+          end else if (race_word.kind == ScrubShadow) begin
             if (u_scrub.sh_take && u_scrub.sh_rbank_q == race_word.bank &&
                 u_scrub.sh_raddr_q == ShadowAddrW'(race_word.addr)) begin
               break;
@@ -605,7 +618,7 @@ module tb_gdb_scrub;
             break;
           end
         end
-        repeat (delay) @(posedge clk);
+        if (delay > 0) repeat (delay) @(posedge clk);
         @(negedge clk);
         race_written = 1'b1;
         if (race_word.kind == ScrubShadow) begin
