@@ -662,13 +662,21 @@ module tb_gdb_scrub;
   // Case 3: the bank of a write-back becomes active before it lands
   // ---------------------------------------------------------------------------
   task automatic case_swap();
-    word_t w;
-    int unsigned base, drops;
+    word_t w, neighbour;
+    int unsigned base, drops, logged;
+    longint unsigned started;
     $display("case: write-back across a swap at the frame boundary");
     base  = sec_total;
     drops = drops_seen;
     w = pick_word(ScrubWgt, 1'b1);
     inject(w, 1);
+
+    // A double error in the same row is reported at the first visit only
+    neighbour = w;
+    neighbour.kind = ScrubMap;
+    neighbour.elem = 0;
+    inject(neighbour, 2);
+    started = cycle;
     @(negedge clk);
     bfm_on = 1'b1;
     ctrl = '{enable: 1'b1, gap: '0};
@@ -690,6 +698,9 @@ module tb_gdb_scrub;
              sec_total - base);
     if (drops_seen - drops == 0) fail("write-back across the swap was not dropped");
     if (sec_total - base != 1) fail("word not corrected exactly once after the swap");
+    logged = times_logged(neighbour, started, cycle);
+    $display("swap: double error in the same row logged %0d times", logged);
+    if (logged != 1) fail("double error of a row visited again reported twice");
     @(negedge clk);
     ctrl.enable = 1'b0;
     bfm_on = 1'b0;
