@@ -55,9 +55,10 @@ module gdb_bfm_tables
     tw_q <= tbl_i;
   end
 
-  // A sweep names the word address directly, a table write names the slot
   // A scrubber write-back that meets a beamformer read of its bank is dropped
   assign tw_drop  = tw_valid_q && tw_scrub_q && bfm_busy[tw_q.bank];
+
+  // A sweep names the word address directly, a table write names the slot
   assign tw_sweep = tw_valid_q && tw_q.sweep;
   assign tw_map   = tw_valid_q && !tw_drop && !tw_q.sweep && (tw_q.target == TblMap);
   assign tw_wgt   = tw_valid_q && !tw_drop && !tw_q.sweep && (tw_q.target == TblWgt);
