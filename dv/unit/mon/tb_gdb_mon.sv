@@ -11,6 +11,7 @@ module tb_gdb_mon;
   localparam int PartMin = -(1 << (CascW - 1));
   localparam int unsigned FullFrames = 65535;
   localparam int unsigned WriteLatency = 20;
+  localparam int unsigned SoakRounds = 12;
 
   typedef logic signed [127:0] wide_t;
 
@@ -404,6 +405,7 @@ module tb_gdb_mon;
   gdb_mon_block_t last_block;
 
   // Intended outcome of the current case, checked against the reference too
+  bit want_any = 1'b0;
   gdb_status_e want_status = StOk;
   int want_bank_changed = -1;
   longint want_samples = -1;
@@ -441,7 +443,7 @@ module tb_gdb_mon;
       $display("  ns_im    %h expected %h", block.ns_im, expected.ns_im);
       errors++;
     end
-    if (expected.status != want_status ||
+    if (!want_any && expected.status != want_status ||
         (want_bank_changed >= 0 && expected.bank_changed != want_bank_changed[0]) ||
         (want_samples >= 0 && longint'(expected.samples) != want_samples)) begin
       $display("ERROR %0d: case meant status %h bank %0d samples %0d, reference has %h %0d %0d",
@@ -567,6 +569,93 @@ module tb_gdb_mon;
   function automatic int unsigned even_slot();
     return 2 * $urandom_range(0, NumBeats - 2);
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Random windows, outcome from the reference alone
+  // ---------------------------------------------------------------------------
+  typedef enum int {
+    SoakPlain,
+    SoakDisable,
+    SoakOutside,
+    SoakPreset
+  } soak_e;
+
+  task automatic soak_tail(input soak_e plan, input logic [CascFrameW-1:0] first,
+                           input int unsigned frames, input int unsigned sent);
+    unique case (plan)
+      SoakOutside: begin
+        jump_to(first + 16'(frames) + 16'($urandom_range(0, 3)), 8'($urandom_range(0, 255)));
+        send_steps(1);
+      end
+      SoakPreset: begin
+        jump_to(first, 8'($urandom_range(0, sent - 1)));
+        send_steps(StepsPerFrame);
+        if (frames > 1) begin
+          jump_to(first + 16'(frames - 1), 8'd0);
+          send_steps(StepsPerFrame);
+        end
+      end
+      default: begin
+        send_steps(StepsPerFrame - sent);
+        if (frames > 1) begin
+          jump_to(first + 16'(frames - 1), 8'd0);
+          send_steps(StepsPerFrame);
+        end
+      end
+    endcase
+  endtask
+
+  task automatic soak_case(input int unsigned round);
+    soak_e plan;
+    logic [CascFrameW-1:0] first;
+    int unsigned frames;
+    int unsigned sent;
+    int unsigned disable_after;
+
+    plan = soak_e'($urandom_range(0, 3));
+    first = CascFrameW'($urandom);
+    frames = ($urandom_range(0, 2) == 0) ? $urandom_range(2, 65535) : 1;
+    sent = $urandom_range(1, StepsPerFrame - 1);
+    disable_after = $urandom_range(0, 300_000);
+    gen_gap_pct = ($urandom_range(0, 1) == 0) ? 0 : $urandom_range(1, 30);
+    resp_delay = $urandom_range(0, 40);
+    resp_err = $urandom_range(0, 4) == 0;
+    set_flips($urandom_range(0, 1), first, 8'($urandom_range(1, 255)), first, 8'($urandom_range(
+              1, 255)));
+    clean_frame = first;
+    bad_en = $urandom_range(0, 2) == 0;
+    bad_frame = first;
+    bad_step = flip_en && $urandom_range(0, 1) == 0 ? flip_step[0] : 8'd0;
+    jump_to(first - 1'b1, 8'($urandom_range(200, 255)));
+
+    start_mon($urandom_range(0, NumSlots - MonSlots), frames, StOk, -1, -1);
+    want_any = 1'b1;
+    send_steps(StepsPerFrame - gen_step);
+    send_steps(sent);
+    if (plan == SoakDisable) begin
+      fork
+        soak_tail(SoakPlain, first, frames, sent);
+        begin
+          repeat (disable_after) @(negedge clk);
+          enable   = 1'b0;
+          gen_stop = 1'b1;
+        end
+      join
+      gen_stop = 1'b0;
+      repeat (4) @(negedge clk);
+      enable = 1'b1;
+    end else begin
+      soak_tail(plan, first, frames, sent);
+    end
+    wait_done();
+    want_any = 1'b0;
+    bad_en = 1'b0;
+    gen_gap_pct = 0;
+    resp_delay = 4;
+    resp_err = 1'b0;
+    set_flips(1'b0, '0, '0, '0, '0);
+    report($sformatf("random %0d, %s, N = %0d", round, plan.name(), frames));
+  endtask
 
   // ---------------------------------------------------------------------------
   // Full-scale window at the largest frame count
@@ -868,6 +957,8 @@ module tb_gdb_mon;
     send_steps(60);
     wait_done();
     report("frame preset inside the window");
+
+    for (int unsigned round = 0; round < SoakRounds; round++) soak_case(round);
 
     full_scale_case();
 
