@@ -301,8 +301,8 @@ result block over AXI4, and gdb_mon keeps the window, the sums and the outcome
 shown in MON_STATUS.
 
 An accepted mon arms the unit, and the window opens on beat 0 of step 0 of the
-next frame. For first slot ``s`` the three slots sit in beats ``s / 2`` and
-``s / 2 + 1`` (slot ``k`` in pipe ``k mod 2``), so ``S`` and, for an even
+next frame. For first slot ``s`` the three slots sit in beats ``floor(s / 2)``
+and the one after it (slot ``k`` in pipe ``k mod 2``), so ``S`` and, for an even
 ``s``, ``D_EW`` are held until the second beat arrives. A sample is complete
 when both beats of one step have arrived. Its ten real products are then
 issued one per cycle to a single 25 x 24-bit multiplier, with the operand of

@@ -948,6 +948,18 @@ module tb_gdb_mon;
     wait_done();
     report("accepted while disabled");
 
+    // Accepted in the cycle in which ENABLED clears
+    jump_to(16'd450, 8'd0);
+    clean_frame = 16'd450;
+    @(negedge clk);
+    enable = 1'b0;
+    start_mon(even_slot(), 1, StOk, 0, StepsPerFrame, 1'b1);
+    repeat (40) @(negedge clk);
+    enable = 1'b1;
+    send_steps(StepsPerFrame + 1);
+    wait_done();
+    report("accepted as ENABLED clears");
+
     // A frame preset back into the window stops at 256 N samples
     jump_to(16'd500, 8'd255);
     clean_frame = 16'd501;
