@@ -1250,6 +1250,26 @@ module tb_cmd;
     cnt_m[1] += hold_cycles;
     counters_expect("after stats bus error");
     irq_expect(9'h003, "stats bus error");
+
+    // The count added back saturates
+    u_drv.write_check(GDB_REG_CTRL, 32'h4);
+    @(negedge clk_i);
+    force u_dut.u_cnt.count_q[3] = 32'hFFFF_FFF0;
+    @(negedge clk_i);
+    release u_dut.u_cnt.count_q[3];
+    reg_expect(GDB_REG_COUNTER + 12'd12, 32'hFFFF_FFF0, '1, "counter 3 preset near the top");
+    hold_cycles = 0;
+    hold_event  = 1'b1;
+    ing_evt.clip[3] = 1'b1;
+    u_mem.set_error_range(ResultBase + 32'h300, ResultBase + 32'h3C0, 1'b0, 1'b1, 2'b10);
+    cmd_run(cmd_desc_stats(ResultBase + 32'h300, 1'b1), GDB_ST_BUS_ERROR, detail, 0,
+            "stats bus error near saturation");
+    u_mem.clear_errors();
+    @(negedge clk_i);
+    ing_evt.clip[3] = 1'b0;
+    hold_event = 1'b0;
+    check(hold_cycles > 16, "enough events to pass the top");
+    reg_expect(GDB_REG_COUNTER + 12'd12, 32'hFFFF_FFFF, '1, "restored count saturates");
     u_drv.write_check(GDB_REG_CTRL, 32'h4);
     refused_m = 0;
   endtask
