@@ -105,7 +105,7 @@ module gdb_cmd_ring
   // ---------------------------------------------------------------------------
   // Read requests
   // ---------------------------------------------------------------------------
-  logic [15:0] avail, to_end, to_page, room, burst;
+  logic [15:0] avail, to_end, to_page, room, burst, fetched_span, posted_span;
   logic [31:0] fetch_addr;
   logic request, ar_fire, last_fire, stale, flush;
   logic        ar_valid_q;
@@ -126,12 +126,10 @@ module gdb_cmd_ring
     if (room < burst) burst = room;
   end
 
-  // Prefetch stops when RING_PROD is moved back over fetched descriptors
-  assign stale = ring_dist(
-      fetch_index_q, exec_index_q, size_i
-  ) > ring_dist(
-      prod_i, exec_index_q, size_i
-  );
+  // Fetched descriptors that RING_PROD no longer covers are dropped and read again
+  assign fetched_span = ring_dist(fetch_index_q, exec_index_q, size_i);
+  assign posted_span = ring_dist(prod_i, exec_index_q, size_i);
+  assign stale = fetched_span > posted_span;
   assign flush = (stale_q || stale) && !ar_valid_q && reads_q == '0 && !exec_busy_q;
 
   assign request = ready_i && !cfg_wr_i && size_i != '0 && !ar_valid_q && !stale &&
@@ -315,14 +313,14 @@ module gdb_cmd_ring
   // ---------------------------------------------------------------------------
   // Events
   // ---------------------------------------------------------------------------
+  logic [31:0] head_addr, done_addr;
+
   assign cmd_done_o = st_resp_i && !st_err_i;
   assign cmd_error_o = st_resp_i && !st_err_i && (st_done.status != StOk);
   assign ring_error_o = (st_resp_i && st_err_i) || fetch_fail;
-  assign ring_error_addr_o = fetch_fail ? desc_addr(
-      base_i, exec_index_q
-  ) : desc_addr(
-      base_i, st_done.index
-  );
+  assign head_addr = desc_addr(base_i, exec_index_q);
+  assign done_addr = desc_addr(base_i, st_done.index);
+  assign ring_error_addr_o = fetch_fail ? head_addr : done_addr;
 
   assign cons_o = cons_q;
   assign busy_o = ar_valid_q || reads_q != '0 || alloc_q != '0 || exec_busy_q ||
