@@ -449,8 +449,7 @@ rewrite it before a later commit makes that bank active. In the active bank
 the beamformer reads every word at every step and usually finds the error
 first.
 
-The scrubber corrects a single-bit error only in memory, and the read paths
-still correct and count the error at every read until the scrubber has
-rewritten the word. A word that collects a second error before the scrubber
+Until the scrubber has rewritten a word with a single-bit error, the read
+paths correct the error and count it at every read. A word that collects a second error before the scrubber
 visits it is uncorrectable. SCRUB_ERR_LOG keeps one word of a cycle, while the
 counter counts every word.
