@@ -8,7 +8,7 @@ FORMAL_BUILD  := $(BUILD)/formal
 FORMAL_EXCLUDE ?=
 FORMAL_SBY    := $(filter-out $(addprefix $(GDB_ROOT)/formal/,$(FORMAL_EXCLUDE)), \
                    $(sort $(wildcard $(GDB_ROOT)/formal/*.sby)))
-FORMAL_SVA    := fifo secded ctrn sw csc
+FORMAL_SVA    := fifo secded ctrn sw csc csc_order
 
 # Checks that fail on the current RTL, each with a case for the designer.
 # They still fail the target.
@@ -52,11 +52,12 @@ formal:
 # -----------------------------------------------------------------------------
 # SVA twins: each harness under random drive for a few thousand cycles
 # -----------------------------------------------------------------------------
-FORMAL_SVA_SRC_fifo   := formal/gdb_fifo_formal.sv
-FORMAL_SVA_SRC_secded := formal/gdb_secded_formal.sv
-FORMAL_SVA_SRC_ctrn   := -f rtl/ctrn/ctrn.f formal/gdb_ctrn_formal.sv
-FORMAL_SVA_SRC_sw     := -f rtl/sw/sw.f formal/gdb_sw_formal.sv
-FORMAL_SVA_SRC_csc    := -f rtl/csc/csc.f formal/gdb_csc_formal.sv
+FORMAL_SVA_SRC_fifo      := formal/gdb_fifo_formal.sv
+FORMAL_SVA_SRC_secded    := formal/gdb_secded_formal.sv
+FORMAL_SVA_SRC_ctrn      := -f rtl/ctrn/ctrn.f formal/gdb_ctrn_formal.sv
+FORMAL_SVA_SRC_sw        := -f rtl/sw/sw.f formal/gdb_sw_formal.sv
+FORMAL_SVA_SRC_csc       := -f rtl/csc/csc.f formal/gdb_csc_formal.sv
+FORMAL_SVA_SRC_csc_order := -f rtl/csc/csc.f formal/gdb_csc_order_formal.sv
 
 formal-sva:
 	@mkdir -p $(FORMAL_BUILD)/sva
