@@ -30,9 +30,12 @@ import tempfile
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = pathlib.Path(os.environ.get("TABLE", ROOT / "dv/mutants/mutants.tsv"))
-UNITS = ["ingress", "pfb_a", "fft_a", "ctrn", "bfm", "csc", "sw", "fft_s", "pfb_s", "cmd"]
+UNITS = ["ingress", "pfb_a", "fft_a", "ctrn", "bfm", "csc", "sw", "fft_s", "pfb_s", "cmd", "mon"]
+# Files whose faults another unit testbench reaches
+FILE_TESTS = {"rtl/cmd/gdb_cmd_scrub.sv": "test-scrub"}
 SEED = 20261220
-TOTAL = 30
+# Thirty rows first, ten more from the command engine and monitor logic
+TOTAL = 40
 COLUMNS = ["id", "file", "line", "class", "old", "new", "test", "result", "note"]
 LEAVE = {"no-build", "gone"}
 HEADER = """\
@@ -167,7 +170,7 @@ def candidates(units):
                         "class": "control" if is_control(code) else "datapath",
                         "old": text.strip(),
                         "new": (mutated + text[len(code):]).strip(),
-                        "test": f"test-{unit}",
+                        "test": FILE_TESTS.get(str(path.relative_to(ROOT)), f"test-{unit}"),
                     }
 
 

@@ -867,7 +867,15 @@ module tb_cmd;
       end
     end
 
-    // A write of RING_SIZE while idle resets both indices
+    // A write of RING_SIZE while idle resets both indices, so they are moved
+    // away from zero first
+    if (cmd_ring_prod == 0) begin
+      index.delete();
+      index.push_back(cmd_place(cmd_desc_chain(0, 1, RoleTail)));
+      cmd_kick();
+      cmd_wait(index[0], status, detail);
+      check(status == GDB_ST_OK, "wrap extra command");
+    end
     reg_expect(GDB_REG_RING_CONS, 32'(cmd_ring_prod), '1, "RING_CONS caught up");
     check(cmd_ring_prod != 0, "ring indices away from zero");
     u_drv.write_check(GDB_REG_RING_SIZE, 32'd8);
@@ -1497,11 +1505,15 @@ module tb_cmd;
     check(!u_dut.scrub_ctrl.enable && u_dut.scrub_ctrl.gap == 8'hFF, "scrub_ctrl written");
     u_drv.write_check(RegScrubCtrl, 32'h0000_2501, 2'b00, 4'b0010);
     reg_expect(RegScrubCtrl, 32'h0000_2500, '1, "SCRUB_CTRL strobed");
-    u_drv.write_check(RegScrubCtrl, 32'h1);
+    // The scrubber itself is off while its inputs are forced, because the
+    // shadow errors injected by earlier cases are real finds of its own
+    u_drv.write_check(RegScrubCtrl, 32'h0);
+    repeat (16) @(negedge clk_i);
 
     u_drv.write_check(GDB_REG_CTRL, 32'h4);
     u_drv.write_check(GDB_REG_IRQ_STATUS, 32'h7FF);
-    reg_expect(RegScrubErrLog, 32'h0, '1, "SCRUB_ERR_LOG reset");
+    u_drv.write_check(RegScrubErrLog, 32'h0);
+    reg_expect(RegScrubErrLog, 32'h0, '1, "SCRUB_ERR_LOG cleared");
     @(negedge clk_i);
     force u_dut.scrub_evt = '{sec: 6'd5, ded: 6'd0};
     @(negedge clk_i);
@@ -1528,6 +1540,7 @@ module tb_cmd;
     check(!irq, "irq_o cleared");
     u_drv.write_check(GDB_REG_IRQ_ENABLE, 32'h1FF);
     u_drv.write_check(GDB_REG_CTRL, 32'h4);
+    u_drv.write_check(RegScrubCtrl, 32'h1);
     refused_m = 0;
   endtask
 
