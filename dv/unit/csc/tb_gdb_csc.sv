@@ -667,6 +667,19 @@ module tb_gdb_csc;
       $display("announcement kept into the next frame");
     end
 
+    // Only step 255 announces: latched from its first paired beat
+    steps.delete();
+    for (int i = 253; i < 256; i++) begin
+      s = plain_step(305, i);
+      s.up_swap = (i == 255);
+      s.up_swap_bank = 1'b1;
+      steps.push_back(s);
+    end
+    s = plain_step(306, 0);
+    steps.push_back(s);
+    run_phase("announce 255", steps, RoleMid, 3, 1);
+    finish_phase("announcement from step 255", steps.size(), 1, 0, 0, 0);
+
     // A swap flag on a step before 252 is neither latched nor forwarded
     steps.delete();
     for (int i = 100; i < 102; i++) begin
