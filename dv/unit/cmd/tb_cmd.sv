@@ -70,6 +70,8 @@ module tb_cmd;
   gdb_sched_t             sched;
   gdb_bfm_pos_t           bfm_pos = '0;
   gdb_sched_evt_t         sched_evt = '0;
+  gdb_scrub_req_t         scrub_req;
+  gdb_scrub_rsp_t         scrub_rsp = '0;
 
   logic                   mon_start, mon_wr_done, mon_wr_err;
   gdb_mon_cmd_t           mon_cmd;
@@ -131,6 +133,8 @@ module tb_cmd;
     .irq_o           (irq),
     .cfg_o           (cfg),
     .tbl_o           (tbl),
+    .scrub_req_o     (scrub_req),
+    .scrub_rsp_i     (scrub_rsp),
     .acquired_i      (acquired),
     .frame_i         (frame),
     .preset_done_i   (preset_done),
@@ -450,6 +454,10 @@ module tb_cmd;
       join
       reg_expect(GDB_REG_HOP_LATENCY, 32'd7, '1, "first-cycle write");
     end
+    // The scrubber has its own testbench. It is switched off before READY here, so
+    // every table write of this testbench is predicted.
+    reg_expect(RegScrubCtrl, 32'h1, '1, "SCRUB_CTRL reset");
+    u_drv.write_check(RegScrubCtrl, 32'h0);
     wait_ready();
   endtask
 
@@ -864,7 +872,10 @@ module tb_cmd;
       end
     end
 
-    // A write of RING_SIZE while idle resets both indices
+    // A write of RING_SIZE while idle resets both indices, seen from a nonzero index
+    if (cmd_ring_prod == 0) begin
+      cmd_run(cmd_desc_chain(0, 1, RoleTail), GDB_ST_OK, detail, 0, "index off zero");
+    end
     reg_expect(GDB_REG_RING_CONS, 32'(cmd_ring_prod), '1, "RING_CONS caught up");
     check(cmd_ring_prod != 0, "ring indices away from zero");
     u_drv.write_check(GDB_REG_RING_SIZE, 32'd8);
@@ -1185,6 +1196,13 @@ module tb_cmd;
     end
   end
 
+  always @(posedge clk_i) begin
+    if (rst_ni && scrub_req.valid) begin
+      errors++;
+      $error("scrubber request while SCRUB_CTRL is off");
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // gdb_mon stand-in: MON_BUSY from the cycle after a start
   // ---------------------------------------------------------------------------
@@ -1487,14 +1505,13 @@ module tb_cmd;
   // ---------------------------------------------------------------------------
   task automatic test_scrub_regs();
     logic [31:0] data;
-    reg_expect(RegScrubCtrl, 32'h1, '1, "SCRUB_CTRL reset");
-    check(u_dut.scrub_ctrl.enable && u_dut.scrub_ctrl.gap == 8'd0, "scrub_ctrl reset");
+    check(!u_dut.scrub_ctrl.enable && u_dut.scrub_ctrl.gap == 8'd0, "scrub_ctrl off");
     u_drv.write_check(RegScrubCtrl, 32'hFFFF_FFFE);
     reg_expect(RegScrubCtrl, 32'h0000_FF00, '1, "SCRUB_CTRL fields");
     check(!u_dut.scrub_ctrl.enable && u_dut.scrub_ctrl.gap == 8'hFF, "scrub_ctrl written");
     u_drv.write_check(RegScrubCtrl, 32'h0000_2501, 2'b00, 4'b0010);
     reg_expect(RegScrubCtrl, 32'h0000_2500, '1, "SCRUB_CTRL strobed");
-    u_drv.write_check(RegScrubCtrl, 32'h1);
+    u_drv.write_check(RegScrubCtrl, 32'h0);
 
     u_drv.write_check(GDB_REG_CTRL, 32'h4);
     u_drv.write_check(GDB_REG_IRQ_STATUS, 32'h7FF);
