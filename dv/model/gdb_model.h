@@ -220,6 +220,11 @@ void gdb_tile_cascade(void *t, const int *upstream, int out[1152 * 4]);
 void gdb_tile_cascade_tags(void *t, const int *upstream, const int *up_tags,
                            int out[1152 * 4], int out_tags[1152 * 2]);
 
+/* The upstream step of the next gdb_tile_cascade_tags call finds the skew
+ * FIFO full at this beat: one skew overflow (30), and that beat and the rest
+ * of the step are unpaired, unless a tag or beat break comes first. */
+void gdb_tile_up_overflow(void *t, int beat);
+
 /* ---------------------------------------------------------------------------
  * Commit scheduler (interface document 3.4, datasheet 5.3)
  *

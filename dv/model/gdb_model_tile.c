@@ -81,6 +81,7 @@ typedef struct {
   unsigned ann_frame;     /* 16-bit frame of the beats it was latched from */
   unsigned irq;           /* COMMIT_DONE and COMMIT_CANCEL, sticky */
   int out_tags[NBEAT * 2];
+  int ovf_beat;           /* upstream beat of the next step that overflows */
   /* counters */
   u64 cnt[GDB_NUM_COUNTERS];
 } tile_t;
@@ -123,6 +124,7 @@ void gdb_tile_start(void *vt, unsigned frame)
   t->pos_valid = 0;
   t->announce_step = 0;
   t->ann_valid = 0;
+  t->ovf_beat = -1;
   t->nsteps = 0;
   t->m = -1;
   memset(t->xi, 0, sizeof(t->xi));
@@ -544,8 +546,14 @@ static void run_cascade(tile_t *t, const int *up, const int *up_tags, int count)
         brk = i;
       }
     }
+    if (t->ovf_beat >= 0 && t->ovf_beat < brk) {
+      brk = t->ovf_beat;
+      tag_err = beat_err = 0;
+      cnt_add(t, 30, count ? 1 : 0);
+    }
     paired_to = (of == frame && os == step) ? brk : 0;
   }
+  if (count) t->ovf_beat = -1;
   if (t->position != 0 && t->ann_valid && t->ann_frame != frame) t->ann_valid = 0;
   for (int b = 0; b < NBEAT; b++) {
     int paired = b < paired_to;
@@ -740,6 +748,8 @@ void gdb_tile_local(void *vt, int beats[1152 * 4], int tags[1152 * 2])
   if (beats) memcpy(beats, t->beats, sizeof(t->beats));
   if (tags) memcpy(tags, t->tags, sizeof(t->tags));
 }
+
+void gdb_tile_up_overflow(void *vt, int beat) { ((tile_t *)vt)->ovf_beat = beat; }
 
 void gdb_tile_cascade(void *vt, const int *upstream, int out[1152 * 4])
 {

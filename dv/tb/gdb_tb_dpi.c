@@ -24,6 +24,8 @@ typedef unsigned long long u64;
 extern "C" {
 #endif
 
+void tb_pending_flush(void);
+
 /* ----------------------------------------------------------------------------
  * Stimulus kinds
  * ------------------------------------------------------------------------- */
@@ -54,6 +56,29 @@ typedef struct {
   int casc_seen, feed_seen;
   int casc_next, feed_next;
 } step_rec_t;
+
+/* ----------------------------------------------------------------------------
+ * Upstream faults and held observations
+ * ------------------------------------------------------------------------- */
+enum { FAULT_TAG = 0, FAULT_OVERFLOW = 1 };
+#define MAX_FAULTS 16
+#define PEND 16384
+
+typedef struct {
+  long long step;
+  int beat;
+  int kind;
+  unsigned xor_lo;
+} fault_t;
+
+typedef struct {
+  int v[7];
+  long long cycle;
+} casc_obs_t;
+
+typedef struct {
+  int tdata, tuser, last;
+} feed_obs_t;
 
 typedef struct {
   int count;
@@ -102,6 +127,17 @@ static struct {
   long long feed_count, casc_count;
   /* timing report */
   long long casc_first_cycle[RING];
+  /* chip model behind the upstream chain */
+  long long dut_steps, hold_from;
+  unsigned dut_frame[RING];
+  int up_ovf[RING];
+  fault_t faults[MAX_FAULTS];
+  int n_faults;
+  /* observations waiting for their step to be modelled */
+  casc_obs_t casc_q[PEND];
+  int casc_qh, casc_qn;
+  feed_obs_t feed_q[PEND];
+  int feed_qh, feed_qn;
 } tb;
 
 /* ----------------------------------------------------------------------------
@@ -403,6 +439,8 @@ void tb_init(int position, int length, int seed, int stim, int amp)
     if (!tb.up[u]) tb.up[u] = gdb_tile_new();
     gdb_tile_reset(tb.up[u]);
   }
+  tb.hold_from = 1LL << 62;
+  tb.n_faults = 0;
   if (!tb.rec) tb.rec = (step_rec_t *)calloc(RING, sizeof(step_rec_t));
   for (int r = 0; r < RING; r++) {
     tb.rec[r].step = -1;
@@ -491,6 +529,7 @@ long long tb_model_counter(int idx)
 int tb_model_bank_valid(void) { return gdb_tile_bank_valid(tb.dut); }
 int tb_model_chain(void) { return gdb_tile_chain(tb.dut); }
 int tb_model_active_bank(void) { return gdb_tile_active_bank(tb.dut); }
+int tb_model_next_frame(void) { return (int)gdb_tile_next_frame(tb.dut); }
 int tb_model_bin_owner(int bank, int bin) { return gdb_tile_bin_owner(tb.dut, bank, bin); }
 
 /* ----------------------------------------------------------------------------
@@ -498,7 +537,11 @@ int tb_model_bin_owner(int bank, int bin) { return gdb_tile_bin_owner(tb.dut, ba
  * ------------------------------------------------------------------------- */
 void tb_acq_arm(int frame0, int lane_mask)
 {
+  tb_pending_flush();
   tb.acq++;
+  tb.dut_steps = 0;
+  tb.hold_from = 1LL << 62;
+  tb.n_faults = 0;
   tb.frame0 = (unsigned)frame0;
   tb.lane_mask = (unsigned)lane_mask & 0xFFFF;
   tb.steps_done = 0;
@@ -524,12 +567,13 @@ static void dump_elem(int e, long long n, int i, int q)
   if (tb.f_elem) fprintf(tb.f_elem, "%d %lld %d %d\n", e, n, i, q);
 }
 
-static void run_step(long long m)
+/* Upstream tiles of step m; the last one's output is what the chip's
+ * cascade input receives, with any injected tag error */
+static void run_up_step(long long m)
 {
   int raw[NE * 128 * 2];
-  int up_out[NBEAT * 4];
+  static int up_out[NBEAT * 4], up_tags[NBEAT * 2];
   int have_up = 0;
-  /* upstream tiles */
   for (int u = 0; u < tb.nup; u++) {
     for (int e = 0; e < NE; e++)
       for (int s = 0; s < 128; s++) {
@@ -540,16 +584,38 @@ static void run_step(long long m)
         dump_elem(u * NE + e, 128 * m + s, i, q);
       }
     gdb_tile_step(tb.up[u], raw);
-    gdb_tile_cascade(tb.up[u], have_up ? up_out : NULL, up_out);
+    gdb_tile_cascade_tags(tb.up[u], have_up ? up_out : NULL, have_up ? up_tags : NULL,
+                          up_out, up_tags);
     have_up = 1;
-    if (u == tb.nup - 1) {
-      int r = (int)(m % RING);
-      memcpy(tb.up_beats[r], up_out, sizeof(up_out));
-      gdb_tile_local(tb.up[u], NULL, tb.up_tags[r]);
-      tb.up_step[r] = m;
+  }
+  if (tb.nup == 0) return;
+  int r = (int)(m % RING);
+  memcpy(tb.up_beats[r], up_out, sizeof(up_out));
+  memcpy(tb.up_tags[r], up_tags, sizeof(up_tags));
+  tb.up_step[r] = m;
+  tb.up_ovf[r] = -1;
+  for (int k = 0; k < tb.n_faults; k++) {
+    if (tb.faults[k].step != m) continue;
+    if (tb.faults[k].kind == FAULT_TAG) {
+      int b0 = tb.faults[k].beat < 0 ? 0 : tb.faults[k].beat;
+      int b1 = tb.faults[k].beat < 0 ? NBEAT - 1 : tb.faults[k].beat;
+      for (int b = b0; b <= b1; b++) tb.up_tags[r][2 * b] ^= tb.faults[k].xor_lo;
+    } else {
+      tb.up_ovf[r] = tb.faults[k].beat;
     }
   }
-  /* chip */
+}
+
+static void drain_pending(void);
+
+/* The chip's model of step m: beamformer, cascade, switch and synthesis */
+static void run_dut_step(long long m)
+{
+  int raw[NE * 128 * 2];
+  int r = (int)(m % RING);
+  int have_up = tb.nup > 0 && tb.up_step[r] == m;
+  if (tb.nup > 0 && !have_up)
+    error_msg("upstream of step %lld was not modelled before the chip's", m);
   for (int e = 0; e < NE; e++)
     for (int s = 0; s < 128; s++) {
       long long n = 128 * m + s;
@@ -564,15 +630,13 @@ static void run_step(long long m)
                 (tb.lane_mask >> e) & 1 ? sext(q, 14) : 0);
     }
   gdb_tile_step(tb.dut, raw);
-  step_rec_t *rec = &tb.rec[m % RING];
-  if (rec->step >= 0 && (rec->casc_seen < NBEAT || rec->feed_seen < 1024)) {
-    /* the slot is reused; whatever was not seen is accounted at the end */
-  }
+  step_rec_t *rec = &tb.rec[r];
   rec->step = m;
   rec->acq = tb.acq;
   rec->frame = gdb_tile_frame(tb.dut);
-  gdb_tile_local(tb.dut, NULL, rec->tags);
-  gdb_tile_cascade(tb.dut, have_up ? up_out : NULL, rec->casc);
+  if (have_up && tb.up_ovf[r] >= 0) gdb_tile_up_overflow(tb.dut, tb.up_ovf[r]);
+  gdb_tile_cascade_tags(tb.dut, have_up ? tb.up_beats[r] : NULL,
+                        have_up ? tb.up_tags[r] : NULL, rec->casc, rec->tags);
   int unknown[2048];
   gdb_tile_feeder(tb.dut, rec->feed, unknown);
   rec->feed_defined = gdb_tile_feeder_defined(tb.dut);
@@ -584,7 +648,41 @@ static void run_step(long long m)
   rec->feed_seen = 0;
   rec->casc_next = 0;
   rec->feed_next = 0;
+  tb.dut_steps = m + 1;
+  tb.dut_frame[r] = rec->frame;
+  drain_pending();
 }
+
+/* runs the chip's model up to the hold */
+static void run_dut_due(void)
+{
+  while (tb.dut_steps < tb.steps_done && tb.dut_steps < tb.hold_from)
+    run_dut_step(tb.dut_steps);
+}
+
+/* The chip's model stops before step m until tb_dut_release. Returns 0 when
+ * the model has already run step m. */
+int tb_dut_hold(long long m)
+{
+  if (tb.dut_steps > m) return 0;
+  tb.hold_from = m;
+  return 1;
+}
+
+void tb_dut_release(void)
+{
+  tb.hold_from = 1LL << 62;
+  run_dut_due();
+}
+
+long long tb_dut_steps(void) { return tb.dut_steps; }
+
+/* frame and step of the last step the chip's model ran */
+int tb_dut_frame(void) { return (int)gdb_tile_frame(tb.dut); }
+int tb_dut_step(void) { return gdb_tile_step_num(tb.dut); }
+
+/* frame of step m as modelled by the upstream chain or the chip */
+int tb_step_frame(long long m) { return (int)tb.dut_frame[m % RING]; }
 
 /* sample accepted on lane l; returns the absolute step completed by it, or
  * -1. tuser is the frame strobe. */
@@ -609,8 +707,9 @@ long long tb_accept(int lane, int tdata, int tuser)
     if (((tb.lane_mask >> l) & 1) && (!tb.armed[l] || tb.lane_n[l] < need))
       return -1;
   if (tb.lane_mask == 0) return -1;
-  run_step(m);
+  run_up_step(m);
   tb.steps_done++;
+  run_dut_due();
   return m;
 }
 
@@ -655,8 +754,8 @@ static step_rec_t *find_step(unsigned frame, unsigned step, unsigned frame_mask)
 }
 
 /* one cascade output beat; returns the number of new errors */
-int tb_casc_check(int i0, int q0, int i1, int q1, int tag_lo, int tag_hi,
-                  int last, long long cycle)
+static int casc_check(int i0, int q0, int i1, int q1, int tag_lo, int tag_hi,
+                      int last, long long cycle)
 {
   long long before = tb.errors;
   unsigned frame = (unsigned)tag_lo & 0xFFFF;
@@ -696,7 +795,7 @@ int tb_casc_check(int i0, int q0, int i1, int q1, int tag_lo, int tag_hi,
 long long tb_casc_first_cycle(long long m) { return tb.casc_first_cycle[m % RING]; }
 
 /* one feeder sample */
-int tb_feed_check(int tdata, int tuser, int last)
+static int feed_check(int tdata, int tuser, int last)
 {
   long long before = tb.errors;
   unsigned step = (unsigned)tuser & 0xFF;
@@ -728,6 +827,142 @@ int tb_feed_check(int tdata, int tuser, int last)
   }
   return (int)(tb.errors - before);
 }
+
+static step_rec_t *casc_rec(int tag_lo)
+{
+  return find_step((unsigned)tag_lo & 0xFFFF, ((unsigned)tag_lo >> 16) & 0xFF, 0xFFFF);
+}
+
+static step_rec_t *feed_rec(int tuser)
+{
+  return find_step(((unsigned)tuser >> 8) & 0xFF, (unsigned)tuser & 0xFF, 0xFF);
+}
+
+/* An observation whose step the chip's model has not run yet (it is held
+ * behind a commit) waits, in order, until it has. */
+int tb_casc_check(int i0, int q0, int i1, int q1, int tag_lo, int tag_hi,
+                  int last, long long cycle)
+{
+  if (tb.casc_qn == 0 && casc_rec(tag_lo))
+    return casc_check(i0, q0, i1, q1, tag_lo, tag_hi, last, cycle);
+  if (tb.casc_qn == PEND) {
+    error_msg("more than %d cascade beats wait for the model", PEND);
+    return 1;
+  }
+  casc_obs_t *o = &tb.casc_q[(tb.casc_qh + tb.casc_qn++) % PEND];
+  int v[7] = {i0, q0, i1, q1, tag_lo, tag_hi, last};
+  memcpy(o->v, v, sizeof(v));
+  o->cycle = cycle;
+  return 0;
+}
+
+int tb_feed_check(int tdata, int tuser, int last)
+{
+  if (tb.feed_qn == 0 && feed_rec(tuser)) return feed_check(tdata, tuser, last);
+  if (tb.feed_qn == PEND) {
+    error_msg("more than %d feeder samples wait for the model", PEND);
+    return 1;
+  }
+  feed_obs_t *o = &tb.feed_q[(tb.feed_qh + tb.feed_qn++) % PEND];
+  o->tdata = tdata;
+  o->tuser = tuser;
+  o->last = last;
+  return 0;
+}
+
+static void drain_pending(void)
+{
+  while (tb.casc_qn > 0) {
+    casc_obs_t *o = &tb.casc_q[tb.casc_qh];
+    if (!casc_rec(o->v[4])) break;
+    casc_check(o->v[0], o->v[1], o->v[2], o->v[3], o->v[4], o->v[5], o->v[6], o->cycle);
+    tb.casc_qh = (tb.casc_qh + 1) % PEND;
+    tb.casc_qn--;
+  }
+  while (tb.feed_qn > 0) {
+    feed_obs_t *o = &tb.feed_q[tb.feed_qh];
+    if (!feed_rec(o->tuser)) break;
+    feed_check(o->tdata, o->tuser, o->last);
+    tb.feed_qh = (tb.feed_qh + 1) % PEND;
+    tb.feed_qn--;
+  }
+}
+
+/* Every held observation is checked now; one whose step was never modelled
+ * is an error. */
+void tb_pending_flush(void)
+{
+  drain_pending();
+  while (tb.casc_qn > 0) {
+    casc_obs_t *o = &tb.casc_q[tb.casc_qh];
+    casc_check(o->v[0], o->v[1], o->v[2], o->v[3], o->v[4], o->v[5], o->v[6], o->cycle);
+    tb.casc_qh = (tb.casc_qh + 1) % PEND;
+    tb.casc_qn--;
+  }
+  while (tb.feed_qn > 0) {
+    feed_obs_t *o = &tb.feed_q[tb.feed_qh];
+    feed_check(o->tdata, o->tuser, o->last);
+    tb.feed_qh = (tb.feed_qh + 1) % PEND;
+    tb.feed_qn--;
+  }
+}
+
+int tb_pending(void) { return tb.casc_qn + tb.feed_qn; }
+
+/* ----------------------------------------------------------------------------
+ * Commit scheduler
+ * ------------------------------------------------------------------------- */
+/* commit while enabled on the chip's model, executed with the beamformer
+ * in step pos_step of frame pos_frame (pos_valid 0: no step started yet) */
+int tb_model_commit(int bank, int frame, int pos_valid, int pos_frame, int pos_step)
+{
+  unsigned d[8] = {5, (unsigned)bank & 1, (unsigned)frame, 0, 0, 0, 0, 0};
+  return gdb_tile_cmd_at(tb.dut, d, NULL, 0, 1, pos_valid, (unsigned)pos_frame, pos_step);
+}
+
+/* the same commit on the upstream tiles whose bit is set in mask, each at
+ * its own modelled position; returns the first status other than OK */
+int tb_up_commit(int bank, int frame, int mask)
+{
+  unsigned d[8] = {5, (unsigned)bank & 1, (unsigned)frame, 0, 0, 0, 0, 0};
+  int worst = GDB_ST_OK;
+  for (int u = 0; u < tb.nup; u++) {
+    if (!((mask >> u) & 1)) continue;
+    int st = gdb_tile_cmd(tb.up[u], d, NULL, 0, 1);
+    if (st != GDB_ST_OK && worst == GDB_ST_OK) worst = st;
+  }
+  return worst;
+}
+
+/* ENABLED clears on the chip and on the upstream tiles */
+void tb_model_disable(void)
+{
+  gdb_tile_disable(tb.dut);
+  for (int u = 0; u < tb.nup; u++) gdb_tile_disable(tb.up[u]);
+}
+
+/* upstream step m: beat with its frame tag XORed (kind 0, beat -1 for every
+ * beat of the step), or the beat that finds the skew FIFO full (kind 1, the
+ * chip's model only) */
+void tb_up_fault(long long m, int beat, int kind, int xor_lo)
+{
+  if (tb.n_faults == MAX_FAULTS) {
+    error_msg("more than %d upstream faults", MAX_FAULTS);
+    return;
+  }
+  fault_t *f = &tb.faults[tb.n_faults++];
+  f->step = m;
+  f->beat = beat;
+  f->kind = kind;
+  f->xor_lo = (unsigned)xor_lo;
+}
+
+int tb_model_commit_status(void) { return (int)gdb_tile_commit_status(tb.dut); }
+int tb_model_commit_frame(void) { return (int)gdb_tile_commit_frame(tb.dut); }
+int tb_model_irq(void) { return (int)gdb_tile_irq(tb.dut); }
+int tb_model_degraded(void) { return gdb_tile_degraded(tb.dut); }
+int tb_model_sealed(void) { return gdb_tile_sealed(tb.dut); }
+int tb_up_active_bank(int u) { return u < tb.nup ? gdb_tile_active_bank(tb.up[u]) : -1; }
 
 /* a check by the testbench itself */
 void tb_error(void) { tb.errors++; }

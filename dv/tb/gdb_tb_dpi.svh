@@ -27,6 +27,7 @@ import "DPI-C" function longint tb_model_counter(input int idx);
 import "DPI-C" function int tb_model_bank_valid();
 import "DPI-C" function int tb_model_chain();
 import "DPI-C" function int tb_model_active_bank();
+import "DPI-C" function int tb_model_next_frame();
 import "DPI-C" function int tb_model_bin_owner(input int bank, input int bin);
 
 // Element ports and acquisition
@@ -57,6 +58,26 @@ import "DPI-C" function longint tb_feed_steps();
 import "DPI-C" function longint tb_feed_skipped();
 import "DPI-C" function longint tb_casc_beats();
 import "DPI-C" function longint tb_feed_samples();
+
+// Commit scheduler
+import "DPI-C" function int tb_dut_hold(input longint m);
+import "DPI-C" function void tb_dut_release();
+import "DPI-C" function longint tb_dut_steps();
+import "DPI-C" function int tb_step_frame(input longint m);
+import "DPI-C" function int tb_model_commit(input int bank, input int frame, input int pos_valid,
+                                            input int pos_frame, input int pos_step);
+import "DPI-C" function int tb_up_commit(input int bank, input int frame, input int mask);
+import "DPI-C" function void tb_model_disable();
+import "DPI-C" function void tb_up_fault(input longint m, input int beat, input int kind,
+                                         input int xor_lo);
+import "DPI-C" function int tb_model_commit_status();
+import "DPI-C" function int tb_model_commit_frame();
+import "DPI-C" function int tb_model_irq();
+import "DPI-C" function int tb_model_degraded();
+import "DPI-C" function int tb_model_sealed();
+import "DPI-C" function int tb_up_active_bank(input int u);
+import "DPI-C" function void tb_pending_flush();
+import "DPI-C" function int tb_pending();
 
 // Dumps
 import "DPI-C" function void tb_dump_open(input string dir);

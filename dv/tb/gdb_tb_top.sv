@@ -402,7 +402,8 @@ module gdb_tb_top;
     if (position > 0) begin
       up_job_t job;
       job.m = m;
-      job.start = cycle + longint'(LatStepOut) + longint'(position * hop) + longint'(up_skew(m));
+      job.start = cycle + longint'(LatStepOut) + longint'(position * hop) + longint'(up_skew(m)) +
+          longint'(up_skew_step(m));
       up_jobs.push_back(job);
     end
   endfunction
@@ -838,6 +839,7 @@ module gdb_tb_top;
     lanes_halt();
     drv_wr(RegCtrl, 0);
     dp_enabled = 1'b0;
+    tb_model_disable();
     drv_wait_status(StatusEnabled, 1'b0, 10_000);
     report_timing();
   endtask
@@ -1189,6 +1191,8 @@ module gdb_tb_top;
     check_counters();
   endtask
 
+  `include "gdb_tests_commit.svh"
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -1229,8 +1233,13 @@ module gdb_tb_top;
       "commit":   test_commit();
       "lanes":    test_lanes();
       "mapecc":   test_mapecc();
-      default:    fail({"unknown test ", test_name});
+      default: begin
+        bit found;
+        run_commit_test(test_name, found);
+        if (!found) fail({"unknown test ", test_name});
+      end
     endcase
+    tb_pending_flush();
     if (u_mem.protocol_errors != 0) fail("memory port rules broken");
     if (up_stall_cycles != 0)
       $display("casc_in_tready was low for %0d cycles while enabled", up_stall_cycles);

@@ -21,6 +21,22 @@
 #             tile realigns at the next strobe, 26 steps
 #   mapecc    double-bit map error for 8 steps, re-map to the same and to a
 #             free bin, 28 steps
+#   sched-*   commits while enabled, each around one frame boundary from
+#             frame 41 to 42 (seven tiles, hop 40, 64 maps per bank):
+#     head, mid, tail      on time at positions 0, 3 and 6
+#     late                 head, commit during step 253 of frame 41
+#     tagerr-mid, -tail    wrong frame tag on upstream beat 0 of step 252
+#     unannounced          position 3 armed, chain silent
+#     missed               tail not armed, chain swaps, then returns (2 frames)
+#     stranded             disable, preset and a past frame, then a commit
+#     busy                 wload and map to sealed banks before and after
+#                          COMMIT_DONE
+#     driver               tail, full-bank wload, maps and commit in traffic
+#     edge-head            head, three attempts around the late limit
+#     edge-mid, -tail      commit in the last cycles before the decision point
+#     casc                 position 3, upstream steps of another frame and
+#                          past the skew FIFO, with and without an
+#                          announcement
 # +skew_mode=N, +casc_ready=N and +feed_ready=N in the run flags override the
 # upstream skew pattern (3: -32, 4: +32, 5: +64, 6: -64 beats) and the TREADY
 # patterns (0 always ready, 1 low 1 in 64, 2 high 4 in 5).
@@ -33,14 +49,19 @@ TOP_CASES  := $(GDB_ROOT)/dv/tests/cases
 TOP_SV     := $(TOP_TB)/gdb_tb_sva.sv $(TOP_TB)/gdb_tb_bind.sv \
               $(TOP_TB)/common/gdb_axi_mem.sv $(TOP_TB)/common/gdb_axil_drv.sv \
               $(TOP_TB)/gdb_tb_top.sv
+TOP_SVH    := $(TOP_TB)/gdb_tb_dpi.svh $(TOP_TB)/gdb_tests_commit.svh
 TOP_C      := $(TOP_TB)/gdb_tb_dpi.c \
               $(filter-out %/test_model.c,$(wildcard $(GDB_ROOT)/dv/model/*.c))
-TOP_NAMES  := single mid accuracy jitter onesub clip reset commit lanes mapecc
+TOP_NAMES  := single mid accuracy jitter onesub clip reset commit lanes mapecc \
+              sched-head sched-mid sched-tail sched-late sched-tagerr-mid \
+              sched-tagerr-tail sched-unannounced sched-missed sched-stranded \
+              sched-busy sched-driver sched-edge-head sched-edge-mid \
+              sched-edge-tail sched-casc
 
 # rebuild when any RTL file changes
 TOP_RTL    := $(wildcard $(GDB_ROOT)/rtl/*.sv $(GDB_ROOT)/rtl/*/*.sv $(GDB_ROOT)/rtl/*/*.svh)
 
-$(TOP_BIN): $(TOP_SV) $(TOP_C) $(TOP_TB)/gdb_tb_dpi.svh $(TOP_RTL_F) $(TOP_RTL) \
+$(TOP_BIN): $(TOP_SV) $(TOP_C) $(TOP_SVH) $(TOP_RTL_F) $(TOP_RTL) \
             $(wildcard $(GDB_ROOT)/dv/model/*.h)
 	@mkdir -p $(TOP_BLD)
 	$(VERILATOR) $(VSIM_FLAGS) $(TOP_BLD) --top-module gdb_tb_top -o Vgdb_tb_top \
