@@ -147,8 +147,8 @@ void gdb_tile_write_reg(void *t, int offset, unsigned value);
  *  - check order: BAD_OPCODE (opcode not 1..7), BAD_FIELD (word 0 [31:8],
  *    any unused bit of words 1..6, ranges, chain disagreement, offset > 320,
  *    misaligned table address), then the state checks (ENABLED, BANK_BUSY
- *    for the active or a sealed bank, COMMIT_BUSY, BANK_ACTIVE, BANK_INVALID,
- *    LATE, SHADOW_ECC before BIN_OWNED). mon and stats: BAD_FIELD on
+ *    for the active or a sealed bank, COMMIT_BUSY, BANK_ACTIVE, LATE,
+ *    BANK_INVALID, SHADOW_ECC before BIN_OWNED). mon and stats: BAD_FIELD on
  *    reserved bits, else UNSUPPORTED.
  *  - a wload or map refused with BANK_BUSY changes nothing.
  *  - map: BIN_OWNED whenever the requested bin is owned by another slot of
@@ -209,8 +209,10 @@ void gdb_tile_cascade(void *t, const int *upstream, int out[1152 * 4]);
  *     counter 31, is left to the caller because it depends on timing);
  *   - a paired beat adds, copies the upstream degraded flag, and an upstream
  *     bank other than the local one counts one bank mismatch (28) per step;
- *   - a paired upstream beat with swap set latches the announcement (bank,
- *     16-bit frame of the local step); the latch is applied to that beat and
+ *   - a paired upstream beat of steps 252 to 255 with swap set latches the
+ *     announcement (bank, 16-bit frame of the local step); the head ignores
+ *     its latch, so only tiles at other positions latch here. The latch is
+ *     applied to that beat and
  *     every later beat of the frame, and cleared when a step of another frame
  *     starts at the output;
  *   - on the tail every output step holding a degraded beat counts once (33).
@@ -237,7 +239,7 @@ void gdb_tile_up_overflow(void *t, int beat);
  *
  * Commit (opcode 5) through gdb_tile_cmd with enabled = 1:
  *   - checks in order COMMIT_BUSY (armed, or applied and not complete),
- *     BANK_ACTIVE, BANK_INVALID, LATE; LATE counts counter 39 and counter 38
+ *     BANK_ACTIVE, LATE, BANK_INVALID; LATE counts counter 39 and counter 38
  *     like every other refusal;
  *   - LATE is judged from the beamformer position, the step last started:
  *     at position 0 when it is step 252 of F - 1 or later, elsewhere when
@@ -252,6 +254,9 @@ void gdb_tile_up_overflow(void *t, int beat);
  * Commit with enabled = 0 takes effect at once, sets COMMIT_STATUS to OK,
  * COMMIT_FRAME to word 2 and raises COMMIT_DONE.
  *
+ * Where several rows of the decision table hold, each outcome applies: a
+ * commit armed for a past frame is cancelled, and a missed commit is counted
+ * as well when the announcement names a bank other than the active one.
  * Outcomes: a cancel sets the outcome CANCELLED, counts counter 40 and
  * raises COMMIT_CANCEL; a missed announcement counts counter 41 and degrades
  * the tile, which then sets degraded on its local beats until a decision

@@ -271,12 +271,14 @@ static void sched_decide(tile_t *t, unsigned g)
       t->degraded = 1;
       return;
     }
-  } else if (t->armed && frame_diff(t->arm_frame, g) < 0) {
-    sched_cancel(t);
-  } else if (ann && t->ann_bank != t->active_bank) {
-    cnt_add(t, 41, 1);
-    t->degraded = 1;
-    return;
+  } else {
+    /* not armed for g: every row that holds applies */
+    if (t->armed && frame_diff(t->arm_frame, g) < 0) sched_cancel(t);
+    if (ann && t->ann_bank != t->active_bank) {
+      cnt_add(t, 41, 1);
+      t->degraded = 1;
+      return;
+    }
   }
   /* the chain agrees again, at a decision point after the one that degraded */
   if (was_degraded && ann && t->ann_bank == t->active_bank) t->degraded = 0;
@@ -463,11 +465,11 @@ static int cmd_exec(tile_t *t, const unsigned d[8], const unsigned *tw, int tl,
     }
     if (t->armed || t->applied) return GDB_ST_COMMIT_BUSY;
     if (bank == t->active_bank) return GDB_ST_BANK_ACTIVE;
-    if (!t->bank_valid[bank]) return GDB_ST_BANK_INVALID;
     if (commit_late(t, frame)) {
       cnt_add(t, 39, 1);
       return GDB_ST_LATE;
     }
+    if (!t->bank_valid[bank]) return GDB_ST_BANK_INVALID;
     t->armed = 1;
     t->arm_bank = bank;
     t->arm_frame = frame;
@@ -569,7 +571,7 @@ static void run_cascade(tile_t *t, const int *up, const int *up_tags, int count)
         int uh = up_tags[2 * b + 1];
         degraded |= (int)TAG_DEGRADED(uh);
         if (TAG_BANK(uh) != TAG_BANK(hi)) bank_err = 1;
-        if (TAG_SWAP(uh)) {
+        if (TAG_SWAP(uh) && step >= GDB_ANNOUNCE_FIRST_STEP) {
           t->ann_valid = 1;
           t->ann_bank = (int)TAG_SWAP_BANK(uh);
           t->ann_frame = frame;

@@ -1272,8 +1272,60 @@ static void test_sched_stranded(void)
   chain_free(&c);
 }
 
+static void test_sched_rules(void)
+{
+  static int raw[16 * 128 * 2];
+  static int beats[1152 * 4], tags[1152 * 2], up[1152 * 4], out[1152 * 4], otags[1152 * 2];
+  unsigned w[16];
+  chain_t c;
+  memset(w, 0, sizeof(w));
+  memset(up, 0, sizeof(up));
+  chain_new(&c, 3);
+  chain_start(&c, 30);
+  /* LATE comes before BANK_INVALID */
+  CHECK_EQ(cmd(c.t[1], 3, 1, 0, 2, 0, 0, 0, w, 16, 1), GDB_ST_BUS_ERROR);
+  unsigned d[8] = {5, 1, 31, 0, 0, 0, 0, 0};
+  CHECK_EQ(gdb_tile_cmd_at(c.t[1], d, NULL, 0, 1, 1, 31, 0), GDB_ST_LATE);
+  CHECK_EQ(gdb_tile_cmd_at(c.t[1], d, NULL, 0, 1, 1, 30, 255), GDB_ST_BANK_INVALID);
+  chain_free(&c);
+  /* a swap flag outside steps 252 to 255 latches nothing */
+  void *t = gdb_tile_new();
+  CHECK_EQ(cmd(t, 1, 1, 3, 1, 0, 0, 0, NULL, 0, 0), GDB_ST_OK);
+  gdb_tile_start(t, 5);
+  for (int m = 0; m < 101; m++) gdb_tile_step(t, raw);
+  gdb_tile_local(t, beats, tags);
+  for (int b = 0; b < 1152; b++) tags[2 * b + 1] |= 3 << 4;
+  gdb_tile_cascade_tags(t, up, tags, out, otags);
+  CHECK_EQ(gdb_tile_announce(t, NULL, NULL), 0);
+  CHECK_EQ((otags[1] >> 4) & 3, 0);
+  gdb_tile_free(t);
+  /* armed for a past frame with the other bank announced: cancelled and
+   * missed */
+  t = gdb_tile_new();
+  CHECK_EQ(cmd(t, 1, 1, 3, 1, 0, 0, 0, NULL, 0, 0), GDB_ST_OK);
+  gdb_tile_start(t, 9);
+  d[2] = 9;
+  for (int m = 0; m < 256; m++) {
+    gdb_tile_step(t, raw);
+    if (m == 0) CHECK_EQ(gdb_tile_cmd_at(t, d, NULL, 0, 1, 0, 0, 0), GDB_ST_OK);
+    gdb_tile_local(t, beats, tags);
+    if (m >= 252)
+      for (int b = 0; b < 1152; b++) tags[2 * b + 1] |= 3 << 4;
+    gdb_tile_cascade_tags(t, up, tags, out, otags);
+  }
+  CHECK_EQ(gdb_tile_commit_status(t) & 0x1FF, 0x100);
+  CHECK_EQ(gdb_tile_counter(t, 40), 0);
+  gdb_tile_step(t, raw);
+  CHECK_EQ(gdb_tile_commit_status(t) & 0x1FF, GDB_ST_CANCELLED);
+  CHECK_EQ(gdb_tile_counter(t, 40), 1);
+  CHECK_EQ(gdb_tile_counter(t, 41), 1);
+  CHECK_EQ(gdb_tile_degraded(t), 1);
+  gdb_tile_free(t);
+}
+
 static void test_sched(void)
 {
+  test_sched_rules();
   test_sched_on_time();
   test_sched_late();
   test_sched_split();

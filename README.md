@@ -71,6 +71,17 @@ step is 1,280 cycles.
 | test-top-commit | 26 steps on each bank around a commit, then a wload ending in SLVERR with a commit queued behind it |
 | test-top-lanes | four enabled lanes, then a lane that stops, is disabled and realigns |
 | test-top-mapecc | a map word with a double-bit error, then re-maps to the same and to a free bin |
+| test-top-sched-head, -mid, -tail | commit while enabled at positions 0, 3 and 6 of seven, swap at frame 42, 264 steps |
+| test-top-sched-late | commit at the head during step 253 of frame 41, refused with LATE |
+| test-top-sched-tagerr-mid, -tail | wrong frame tag on upstream beat 0 of step 252, the tile still swaps |
+| test-top-sched-unannounced | position 3 armed with the chain silent, commit cancelled |
+| test-top-sched-missed | tail not armed while the chain swaps, degraded until the chain returns to its bank, 520 steps |
+| test-top-sched-stranded | disable, preset and a past frame end a commit, then a commit swaps |
+| test-top-sched-busy | wload and map to sealed banks refused with BANK_BUSY until COMMIT_DONE |
+| test-top-sched-driver | tail, full-bank wload, 64 maps and a commit while traffic runs |
+| test-top-sched-edge-head | three commits around the head's late limit, one per frame |
+| test-top-sched-edge-mid, -tail | commit in the last cycles before the decision point |
+| test-top-sched-casc | upstream steps of another frame and past the skew FIFO, with and without an announcement in flight |
 
 The unit tests are listed in `doc/test_plan.rst`. On a machine with eight
 cores, lint, test and elab take about ten minutes, and formal, formal-sva and
