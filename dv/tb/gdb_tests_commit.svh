@@ -318,7 +318,6 @@
     int unsigned frame = 42;
     int st;
     longint steps = StepsPerFrame + 8;
-    bit [NumCounters-1:0] skip = '0;
     commit_setup(pos, MaxTiles);
     commit_enable(steps, frame - 1);
     tb_up_fault(252, 0, FaultTag, 1);
@@ -327,11 +326,7 @@
     finish_run(steps);
     if (!is_tail) expect_casc_banks(frame - 1, 0, 1);
     expect_commit_regs("after the run");
-    // Whether local beat 0 waits for the wrong upstream beat before leaving
-    // alone depends on arrival order, so the local-alone count is not
-    // compared.
-    skip[CntCscAlone] = 1'b1;
-    check_counters(skip);
+    check_counters();
   endtask
 
   // The chip (position 3) armed and the chain silent: cancelled at frame 42
@@ -463,13 +458,14 @@
   // the status write, and the beamformer's step start to within BfmLead
   // cycles of the nominal output, so each attempt is aimed at an offset
   // from the nominal start of the limiting step: on time before the
-  // uncertain span, late after it, either inside it. Over the attempts the
-  // outcome may change once only, from on time to late.
+  // uncertain span, late after it, either inside it. Ordered by where they
+  // executed, the outcomes may change once only, from on time to late.
   task automatic test_sched_edge(input int pos);
     int unsigned frame = 42;
     longint steps;
-    int offsets[3] = '{-100, -40, 10};
+    int offsets[3] = '{-24, -6, 2};
     int results[3];
+    longint where[3];
     int attempts = (pos == 0) ? 3 : 1;
     int bank = 1;
     int latency;
@@ -498,10 +494,17 @@
       commit_exec(bank, frame + a, limit_step - 1,
                   StepCycles - latency + offsets[(pos == 0) ? a : 1], 1'b1, st);
       results[a] = st;
+      where[a] = exec_hi[0] - step_out(limit_step);
+      $display("attempt %0d executed up to %0d cycles from the nominal output of step %0d: status %h",
+               a, where[a], limit_step, st);
       if (st != StOk && st != StLate) fail($sformatf("edge commit answered %h", st));
       if (st == StOk) bank = 1 - bank;
-      if (a > 0 && results[a - 1] == StLate && st == StOk) begin
-        fail("edge commit on time after a late one");
+    end
+    for (int a = 0; a < attempts; a++) begin
+      for (int b = 0; b < attempts; b++) begin
+        if (where[a] < where[b] && results[a] == StLate && results[b] == StOk) begin
+          fail($sformatf("attempt %0d on time after attempt %0d was late", b, a));
+        end
       end
     end
     finish_run(steps);

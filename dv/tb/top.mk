@@ -32,8 +32,10 @@
 #     busy                 wload and map to sealed banks before and after
 #                          COMMIT_DONE
 #     driver               tail, full-bank wload, maps and commit in traffic
-#     edge-head            head, three attempts around the late limit
-#     edge-mid, -tail      commit in the last cycles before the decision point
+#     edge-head            head, commits 24, 6 and -2 cycles before the
+#                          nominal output of step 252, one per frame
+#     edge-mid, -tail      commit 6 cycles before the nominal output of
+#                          step 0 of frame 42
 #     casc                 position 3, upstream steps of another frame and
 #                          past the skew FIFO, with and without an
 #                          announcement
