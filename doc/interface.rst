@@ -141,7 +141,8 @@ counted, and the datapath never stalls.
    * - ``feed_tvalid_o``
      - out
      - 1
-     - sample valid
+     - sample valid, held with its sample until the transfer, also after the
+       enable is cleared
    * - ``feed_tready_i``
      - in
      - 1
@@ -157,7 +158,7 @@ counted, and the datapath never stalls.
    * - ``feed_tlast_o``
      - out
      - 1
-     - sample 1,023 of a step
+     - sample 1,023 of a step, missing from a step cut short by a disable
 
 1.5 Control port
 ----------------
@@ -218,8 +219,10 @@ ring.
 The memory port is an AXI4 manager with 32-bit addresses and 128-bit data. It
 issues INCR bursts of 16-byte beats (AxSIZE = 4) of at most 16 beats that never
 cross a 4 kB boundary. Reads use ARID 0 for the ring and ARID 1 for tables, and
-up to four read bursts may be outstanding. Writes use AWID 0 and one burst at a
-time. A response of SLVERR or DECERR is a bus error.
+up to four read bursts may be outstanding. Writes use AWID 0 for descriptor
+status words, AWID 1 for stats blocks and AWID 2 for mon blocks. Several writes
+may be outstanding, and the beats of one burst are sent without another
+burst's beats in between. A response of SLVERR or DECERR is a bus error.
 
 .. list-table:: Memory ports
    :header-rows: 1
@@ -605,6 +608,47 @@ Counters 0 to 15 are the clip counters of elements 0 to 15. The others follow.
    * - 44, 45
      - words corrected and uncorrectable words found by the scrubber
 
+2.4 Scrubber
+------------
+
+The scrubber reads every weight, map and slot shadow word of both banks in
+turn and rewrites the words that hold a single-bit error. A table visit reads
+one row, which is the 16 weight words and the map word of both pipes at one
+word address (34 code words). A shadow visit reads one word. The tables and the
+shadow are walked side by side, bank 0 before bank 1 and in address order.
+
+A row is read only in a cycle in which the beamformer reads neither table of
+that bank and no table write goes to that bank. In the active bank these are
+the idle cycles of each step, and the standby bank is free in nearly every
+cycle. A shadow word is read in a cycle without a command access to the
+shadow. After each visit, GAP free cycles (SCRUB_CTRL [15:8]) are left unused.
+Clearing the enable stops new visits, and at most four row reads already
+queued in the beamformer still complete.
+
+.. list-table:: Scrubber sweep time
+   :header-rows: 1
+
+   * - Condition
+     - Target
+     - Measured
+   * - GAP 0, beamformer reading one bank 1,152 of every 1,280 cycles, both
+       banks of tables and shadow
+     - one frame (327,680 cycles)
+     - 14,939 cycles
+
+A word with a single-bit error is corrected and written back. It is counted
+once in counter 44, when the write-back is done, and after it the beamformer
+no longer sees the error. A table write-back is dropped when a table write
+reaches the word after the scrubber read it or when it would meet a beamformer
+read of its bank, and a shadow write-back is dropped when a command write
+reaches the word first (section 7). The row or word is then visited again.
+An uncorrectable word is counted in counter 45, written to SCRUB_ERR_LOG and
+raises SCRUB_DED at every visit, and it is never rewritten. A row visited again
+after a dropped write-back does not report its uncorrectable words a second
+time. Where several uncorrectable words are found in one cycle, SCRUB_ERR_LOG
+takes the first in the order map words, weight words of pipe 0 and pipe 1 by
+element, shadow word.
+
 3. Command ring
 ===============
 
@@ -814,23 +858,22 @@ LATE and BANK_INVALID. In the commit rules the head is the tile at position 0,
 which for a chain of one is the tail. On the head a commit is late once the
 beamformer has started step 252 of frame ``F - 1``, and on any other tile once
 the beamformer has started step 0 of frame ``F``. A commit executed in the
-cycle of that step start is late. Frames compare as 32-bit
-serial numbers (``F`` is in the past when ``F - frame``, taken as a signed
-32-bit value, is negative). A LATE commit is counted and changes nothing.
-Before the beamformer has started a step after ENABLED, no commit is late. An
-accepted commit writes status OK at once, so the ring goes on, and arms the
-tile: COMMIT_STATUS shows it pending with outcome PENDING, COMMIT_FRAME holds
-``F``, and bank ``B`` is sealed. wload and map to a sealed bank are refused
-with BANK_BUSY.
+cycle of that step start is late. Frames compare as 32-bit serial numbers
+(``F`` is in the past when ``F - frame``, taken as a signed 32-bit value, is
+negative). A LATE commit is counted and changes nothing. Before the beamformer
+has started a step after ENABLED, no commit is late. An accepted commit writes
+status OK at once, so the ring goes on, and arms the tile: COMMIT_STATUS shows
+it pending with outcome PENDING, COMMIT_FRAME holds ``F``, and bank ``B`` is
+sealed. wload and map to a sealed bank are refused with BANK_BUSY.
 
 An armed head sets swap and swap_bank ``B`` in the tag of every beat of steps
 252 to 255 of frame ``F - 1`` that its beamformer sends. Every other tile
 takes the announcement latched by its cascade from the upstream beats of steps
 252 to 255 that pair with a local beat (section 4), and the head ignores its
-own latched announcement. At the decision
-point of frame ``G``, the cycle the beamformer starts reading step 0 of
-``G``, the tile decides as the table below gives. An announcement for ``G``
-is one latched from beats of frame ``G - 1`` (16-bit compare).
+own latched announcement. At the decision point of frame ``G``, the cycle the
+beamformer starts reading step 0 of ``G``, the tile decides as the table below
+gives. An announcement for ``G`` is one latched from beats of frame ``G - 1``
+(16-bit compare).
 
 .. list-table:: Decision point of frame G
    :header-rows: 1
@@ -874,9 +917,9 @@ ENABLED clears.
 mon names three consecutive slots, the sum beam ``S`` at the first slot and
 the east-west and north-south difference beams ``D_EW`` and ``D_NS`` at the
 next two, all on one user sub-channel, a number of frames ``N`` and a
-16-byte-aligned result address. A first slot above 2,301, ``N = 0`` or an
-unaligned address is BAD_FIELD, and a mon while MON_BUSY is set is refused
-with MON_BUSY. An accepted mon writes status OK at once and sets MON_BUSY.
+16-byte-aligned result address. A first slot above 2,301, ``N = 0``, an
+unaligned address or a result block that would cross a 4 kB boundary is
+BAD_FIELD, and a mon while MON_BUSY is set is refused with MON_BUSY. An accepted mon writes status OK at once and sets MON_BUSY.
 gdb_mon then watches the beats leaving this tile's cascade adder (the cascade
 output beats that are transferred, or on the tail the beats sent to the
 switch). The window opens at the first beat of step 0 of a frame ``f0``
@@ -903,8 +946,9 @@ response arrives, MON_STATUS takes the result status (BUS_ERROR on SLVERR or
 DECERR), MON_BUSY clears and MON_DONE is raised. Reset abandons a mon without
 a write.
 
-stats writes a snapshot of every counter to the result address (16-byte
-aligned, BAD_FIELD otherwise) with AWID 1. All counters are taken in one
+stats writes a snapshot of every counter to the result address with AWID 1.
+An unaligned address or a block that would cross a 4 kB boundary is
+BAD_FIELD. All counters are taken in one
 cycle. With the clear bit set, every counter takes in that same cycle only
 the events of that cycle, so no event is lost. The descriptor's status is
 written after the block's write response: OK, or BUS_ERROR on SLVERR or
@@ -913,7 +957,10 @@ DECERR, in which case each counter gets its snapshot value added back
 
 Descriptors are fetched ahead of execution and status words are posted, but
 execution, status write-back and RING_CONS keep ring order, and CMD_DONE and
-CMD_ERROR follow the status write-back as before.
+CMD_ERROR follow the status write-back as before. Only descriptors between
+RING_CONS and RING_PROD are fetched. When RING_PROD is moved back over
+descriptors already fetched, those not yet executed are discarded and fetched
+again once RING_PROD passes them.
 
 3.5 Result blocks
 -----------------
@@ -1083,11 +1130,22 @@ ready. The receiving unit takes every valid beat.
    * - gdb_cmd
      - gdb_mon
      - ``gdb_mon_cmd_t`` with a start pulse
-     - one start per accepted mon
+     - one start per accepted mon, MON_BUSY set from the next cycle
    * - gdb_mon
      - gdb_cmd
      - ``gdb_mon_block_t`` with a write request, ``gdb_mon_stat_t``
      - block held until the write response pulse
+   * - gdb_cmd
+     - gdb_bfm
+     - ``gdb_scrub_req_t``
+     - one row read request per cycle at most, never more than
+       ``ScrubQueueDepth`` unanswered, and the mark of a write-back on the
+       table port in the same cycle
+   * - gdb_bfm
+     - gdb_cmd
+     - ``gdb_scrub_rsp_t``
+     - row data one cycle after the read, in request order, and the outcome
+       of a write-back two cycles after it was on the table port
 
 6.1 Table port
 --------------
@@ -1124,6 +1182,10 @@ With ``sweep`` set the write goes to word address ``addr`` (slot / 2) of every
 weight RAM and every map RAM, in both banks and both pipes, with zero data.
 The bin tables are cleared by reset.
 
+The sources of the table port are served in the order sweep, fetch, exec and
+scrubber, and the scrubber writes only in a cycle that no other source uses.
+gdb_bfm drops a scrubber write-back that meets a beamformer read of its bank.
+
 7. Requests that meet
 =====================
 
@@ -1148,7 +1210,8 @@ The bin tables are cleared by reset.
    * - A commit in the cycle of its late limit
      - late
    * - A commit and a decision point, disable or preset in one cycle
-     - the decision point, disable or preset sees the commit not yet armed
+     - the decision point, disable or preset sees the commit not yet armed. A
+       commit armed in the cycle ENABLED clears is cancelled in the next cycle
    * - A wload or map and the scrubber on one word
      - the scrubber's write-back of a word that a table write reached after
        the scrubber read it is dropped, and the word is visited again
