@@ -7,7 +7,7 @@
 mon_pointing.py scenario RUN --tiles T writes RUN/mon_scenario.txt in the
 scenario format of the top-level testbench: a tone at the centre of user
 sub-channel 12 arriving on 16 T elements as a plane wave, and sum, east-west
-difference and north-south difference weights in slots 2300 to 2302.
+difference and north-south difference weights in slots 2300 to 2302, repeated in slots 2296 to 2298.
 
 mon_pointing.py check RUN --tiles T reads the mon result of the chip from
 RUN/mon_result.txt, forms the monopulse ratios and inverts the double-precision
@@ -31,6 +31,7 @@ SCRIPT = "dv/py/mon_pointing.py"
 # -----------------------------------------------------------------------------
 SUB = 12
 FIRST_SLOT = 2300
+SPARE_SLOT = 2296
 AMPLITUDE = 8191.0 * 10.0 ** (-12.0 / 20.0)
 WEIGHT = 16384
 COLUMNS = 4
@@ -78,9 +79,10 @@ def write_scenario(run, tiles):
         lines.append(f"phase 0 {e} {np.angle(np.exp(1j * phase)):.9f}")
     for role in range(3):
         lines.append(f"slot {FIRST_SLOT + role} {SUB} 0 0")
-    for role, w in enumerate(weights(tiles)):
-        for e, value in enumerate(w):
-            lines.append(f"weight {FIRST_SLOT + role} {e} {int(value)} 0")
+    for first in (FIRST_SLOT, SPARE_SLOT):
+        for role, w in enumerate(weights(tiles)):
+            for e, value in enumerate(w):
+                lines.append(f"weight {first + role} {e} {int(value)} 0")
     path = os.path.join(run, "mon_scenario.txt")
     with open(path, "w") as handle:
         handle.write("\n".join(lines) + "\n")

@@ -74,14 +74,6 @@ void tbm_init(int position)
   tm.beats_fed = 0;
 }
 
-void tbm_reset(void)
-{
-  gdb_tile_reset(tm.tile);
-  gdb_mon_free(tm.mon);
-  tm.mon = gdb_mon_new();
-  tm.pending = -1;
-}
-
 void tbm_reg(int offset, int value) { gdb_tile_write_reg(tm.tile, offset, (unsigned)value); }
 
 /* Same command on the mirror tile, table words taken from the main glue */
@@ -105,16 +97,6 @@ int tbm_cmd(int w0, int w1, int w2, int w3, int w4, int w5, int w6, int tbl_id,
   int st = gdb_tile_cmd(tm.tile, d, words, len, enabled);
   free(words);
   return st | (gdb_tile_cmd_detail(tm.tile) << 16);
-}
-
-long long tbm_counter(int idx) { return (long long)gdb_tile_counter(tm.tile, idx); }
-
-int tbm_active_bank(void) { return gdb_tile_active_bank(tm.tile); }
-
-/* Stored code words, to aim fault injection at a live word */
-long long tbm_wgt_code(int bank, int slot, int elem)
-{
-  return (long long)gdb_tile_wgt_code(tm.tile, bank, slot, elem);
 }
 
 /* ----------------------------------------------------------------------------
@@ -260,9 +242,28 @@ double tbm_mon_acc(int part) { return gdb_mon_acc(tm.mon, part); }
 int tbm_mon_samples(void) { return (int)gdb_mon_samples(tm.mon); }
 int tbm_mon_status(void) { return gdb_mon_status(tm.mon); }
 
-unsigned tbm_stats_restore(unsigned snapshot, unsigned after)
+/* Expected stats block: counters set one by one, words read back */
+static unsigned stats_counters[GDB_STATS_COUNTERS];
+static unsigned char stats_block[GDB_STATS_BLOCK_BYTES];
+
+void tbm_stats_set(int idx, int value)
 {
-  return gdb_stats_restore(snapshot, after);
+  if (idx >= 0 && idx < GDB_STATS_COUNTERS) stats_counters[idx] = (unsigned)value;
+}
+
+int tbm_stats_word(int idx)
+{
+  gdb_stats_block(stats_counters, stats_block);
+  if (idx < 0 || idx >= GDB_STATS_BLOCK_BYTES / 4) return 0;
+  unsigned w = 0;
+  for (int b = 0; b < 4; b++) w |= (unsigned)stats_block[4 * idx + b] << (8 * b);
+  return (int)w;
+}
+
+/* Counter after a stats with clear whose block write failed */
+int tbm_stats_restore(int snapshot, int after)
+{
+  return (int)gdb_stats_restore((unsigned)snapshot, (unsigned)after);
 }
 
 #ifdef __cplusplus

@@ -1189,6 +1189,8 @@ module gdb_tb_top;
     check_counters();
   endtask
 
+  `include "gdb_tests_mon.svh"
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -1229,6 +1231,12 @@ module gdb_tb_top;
       "commit":   test_commit();
       "lanes":    test_lanes();
       "mapecc":   test_mapecc();
+      "mon":      test_mon_beacon(1);
+      "mon7":     test_mon_beacon(7);
+      "monrules": test_mon_rules();
+      "stats":    test_stats();
+      "wgterr":   test_wgterr();
+      "ports":    test_ports();
       default:    fail({"unknown test ", test_name});
     endcase
     if (u_mem.protocol_errors != 0) fail("memory port rules broken");

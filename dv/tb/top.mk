@@ -33,14 +33,16 @@ TOP_CASES  := $(GDB_ROOT)/dv/tests/cases
 TOP_SV     := $(TOP_TB)/gdb_tb_sva.sv $(TOP_TB)/gdb_tb_bind.sv \
               $(TOP_TB)/common/gdb_axi_mem.sv $(TOP_TB)/common/gdb_axil_drv.sv \
               $(TOP_TB)/gdb_tb_top.sv
-TOP_C      := $(TOP_TB)/gdb_tb_dpi.c \
+TOP_C      := $(TOP_TB)/gdb_tb_dpi.c $(TOP_TB)/gdb_tb_dpi_mon.c \
               $(filter-out %/test_model.c,$(wildcard $(GDB_ROOT)/dv/model/*.c))
-TOP_NAMES  := single mid accuracy jitter onesub clip reset commit lanes mapecc
+TOP_NAMES  := single mid accuracy jitter onesub clip reset commit lanes mapecc \
+              mon mon7 monrules stats wgterr ports
+TOP_BEACON := mon mon7 monrules
 
 # rebuild when any RTL file changes
 TOP_RTL    := $(wildcard $(GDB_ROOT)/rtl/*.sv $(GDB_ROOT)/rtl/*/*.sv $(GDB_ROOT)/rtl/*/*.svh)
 
-$(TOP_BIN): $(TOP_SV) $(TOP_C) $(TOP_TB)/gdb_tb_dpi.svh $(TOP_RTL_F) $(TOP_RTL) \
+$(TOP_BIN): $(TOP_SV) $(TOP_C) $(TOP_TB)/gdb_tb_dpi.svh $(TOP_TB)/gdb_tests_mon.svh $(TOP_RTL_F) $(TOP_RTL) \
             $(wildcard $(GDB_ROOT)/dv/model/*.h)
 	@mkdir -p $(TOP_BLD)
 	$(VERILATOR) $(VSIM_FLAGS) $(TOP_BLD) --top-module gdb_tb_top -o Vgdb_tb_top \
@@ -55,7 +57,23 @@ test-top-$(1): $(TOP_BIN)
 	  +cases=$(TOP_CASES) +verilator+error+limit+100 $(VRUN_FLAGS)
 endef
 
-$(foreach t,$(filter-out accuracy,$(TOP_NAMES)),$(eval $(call TOP_TEST_RULE,$(t))))
+$(foreach t,$(filter-out accuracy $(TOP_BEACON),$(TOP_NAMES)),$(eval $(call TOP_TEST_RULE,$(t))))
+
+# beacon scenario from mon_pointing.py, and its pointing estimate after the run
+define TOP_BEACON_RULE
+.PHONY: test-top-$(1)
+test-top-$(1): $(TOP_BIN) $(PY_STAMP)
+	@mkdir -p $(TOP_BLD)/$(1)
+	$(PYTHON) $(GDB_ROOT)/dv/py/mon_pointing.py scenario $(TOP_BLD)/$(1) --tiles $(2)
+	cd $(TOP_BLD)/$(1) && $(TOP_BIN) +test=$(1) +outdir=$(TOP_BLD)/$(1) \
+	  +cases=$(TOP_CASES) +verilator+error+limit+100 $(VRUN_FLAGS); \
+	  status=$$$$?; $(if $(3),$(PYTHON) $(GDB_ROOT)/dv/py/mon_pointing.py check \
+	  $(TOP_BLD)/$(1) --tiles $(2) || status=1;) exit $$$$status
+endef
+
+$(eval $(call TOP_BEACON_RULE,mon,1,check))
+$(eval $(call TOP_BEACON_RULE,mon7,7,check))
+$(eval $(call TOP_BEACON_RULE,monrules,1,))
 
 .PHONY: test-top-accuracy
 test-top-accuracy: $(TOP_BIN) $(PY_STAMP)

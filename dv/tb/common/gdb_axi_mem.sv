@@ -6,10 +6,12 @@
 // write latencies, random ready and valid backpressure and error responses
 // are set at run time through the variables and functions below, and the
 // memory is preloaded and inspected directly (write32, read32, write_beat,
-// read_beat). Bursts are served in order of their addresses, which keeps every
-// ID in order, and up to MaxReads read bursts are taken before ARREADY drops.
-// A burst that crosses 4 kB or a size other than the bus width is reported
-// with $error and counted in protocol_errors.
+// read_beat). Bursts are served in order of arrival, and up to MaxReads read
+// and MaxWrites write bursts are taken before ARREADY or AWREADY drops. With
+// id_interleave set, read beats and write responses of different IDs are
+// returned in random order, beat by beat, while each ID keeps its own order.
+// A burst that crosses 4 kB, a size other than the bus width or a write ID
+// outside aw_id_mask is reported with $error and counted in protocol_errors.
 
 module gdb_axi_mem #(
     parameter int unsigned AddrW    = 32,
@@ -64,6 +66,7 @@ module gdb_axi_mem #(
     longint unsigned  due;
     int               err_beat;   // first erroring beat, -1 for none
     logic [1:0]       err_resp;
+    int unsigned      beat;
   } burst_t;
 
   typedef struct {
@@ -99,9 +102,22 @@ module gdb_axi_mem #(
   int unsigned wr_err_nth = 0;
   logic [1:0]  nth_resp = 2'b10;
 
+  // Error on the next write burst of one ID, -1 for none
+  int          wr_err_id = -1;
+  logic [1:0]  id_resp = 2'b10;
+
+  // Reordering between IDs and the write IDs allowed
+  bit          id_interleave = 1'b0;
+  logic [15:0] aw_id_mask = 16'h0007;
+
   // Statistics
   int unsigned rd_bursts = 0, wr_bursts = 0, rd_beats = 0, wr_beats = 0;
   int unsigned max_reads_seen = 0, protocol_errors = 0;
+  int unsigned max_writes_seen = 0, id_switches = 0;
+  int unsigned wr_bursts_id[16];
+  int unsigned b_count_id[16];
+  logic [1:0]  b_last_resp[16];
+  longint unsigned b_cycle[16];
 
   // ---------------------------------------------------------------------------
   // Backdoor access
@@ -148,8 +164,12 @@ module gdb_axi_mem #(
     wr_err_nth = wr_bursts + nth; nth_resp = resp;
   endfunction
 
+  function automatic void arm_write_error_id(input int id, input logic [1:0] resp = 2'b10);
+    wr_err_id = id; id_resp = resp;
+  endfunction
+
   function automatic void clear_errors();
-    err_rd = 1'b0; err_wr = 1'b0; rd_err_nth = 0; wr_err_nth = 0;
+    err_rd = 1'b0; err_wr = 1'b0; rd_err_nth = 0; wr_err_nth = 0; wr_err_id = -1;
   endfunction
 
   function automatic void set_backpressure(input int unsigned pct);
@@ -164,6 +184,38 @@ module gdb_axi_mem #(
     return $urandom_range(99, 0) < pct;
   endfunction
 
+  // Oldest burst of a random ID among those due, or the oldest of all when
+  // IDs stay in order; -1 when none is due
+  function automatic int pick_read();
+    int heads[$];
+    bit seen[16];
+    if (reads.size() == 0) return -1;
+    if (!id_interleave) return (reads[0].due <= cycle) ? 0 : -1;
+    for (int k = 0; k < reads.size(); k++) begin
+      if (!seen[reads[k].id]) begin
+        seen[reads[k].id] = 1'b1;
+        if (reads[k].due <= cycle) heads.push_back(k);
+      end
+    end
+    if (heads.size() == 0) return -1;
+    return heads[$urandom_range(heads.size() - 1, 0)];
+  endfunction
+
+  function automatic int pick_bresp();
+    int heads[$];
+    bit seen[16];
+    if (bresps.size() == 0) return -1;
+    if (!id_interleave) return (bresps[0].due <= cycle) ? 0 : -1;
+    for (int k = 0; k < bresps.size(); k++) begin
+      if (!seen[bresps[k].id]) begin
+        seen[bresps[k].id] = 1'b1;
+        if (bresps[k].due <= cycle) heads.push_back(k);
+      end
+    end
+    if (heads.size() == 0) return -1;
+    return heads[$urandom_range(heads.size() - 1, 0)];
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Channel state
   // ---------------------------------------------------------------------------
@@ -172,8 +224,10 @@ module gdb_axi_mem #(
   wbeat_t          wbeats[$];
   bresp_t          bresps[$];
   longint unsigned cycle;
-  int unsigned     r_beat, w_beat;
+  int unsigned     w_beat;
   logic [1:0]      w_resp;
+  int              r_cur, b_cur;
+  int              r_last_id;
 
   function automatic void check_burst(input logic [AddrW-1:0] addr, input logic [7:0] len,
                                       input logic [2:0] size, input logic [1:0] burst,
@@ -193,7 +247,9 @@ module gdb_axi_mem #(
       writes.delete();
       wbeats.delete();
       bresps.delete();
-      r_beat    <= 0;
+      r_cur     = -1;
+      b_cur     = -1;
+      r_last_id = -1;
       w_beat    = 0;
       w_resp    = 2'b00;
       cycle     <= 0;
@@ -209,7 +265,6 @@ module gdb_axi_mem #(
       rresp_o   <= '0;
       rlast_o   <= 1'b0;
     end else begin
-      automatic int unsigned beat_next = r_beat;
       cycle <= cycle + 1;
 
       // Read addresses
@@ -223,33 +278,37 @@ module gdb_axi_mem #(
         b.due      = cycle + rd_latency;
         b.err_beat = (rd_bursts == rd_err_nth) ? int'(rd_err_from_beat) : -1;
         b.err_resp = nth_resp;
+        b.beat     = 0;
         reads.push_back(b);
         if (reads.size() > max_reads_seen) max_reads_seen = reads.size();
       end
 
-      // Read data
+      // Read data, one beat of burst r_cur on the bus
       if (rvalid_o && rready_i) begin
         rd_beats++;
-        beat_next = r_beat + 1;
-        if (rlast_o) begin
-          void'(reads.pop_front());
-          beat_next = 0;
-        end
+        reads[r_cur].beat++;
+        if (rlast_o) reads.delete(r_cur);
+        r_cur = -1;
       end
-      r_beat <= beat_next;
       if (!(rvalid_o && !rready_i)) begin
         rvalid_o <= 1'b0;
         rlast_o  <= 1'b0;
-        if (reads.size() != 0 && reads[0].due <= cycle && chance(r_valid_pct)) begin
-          automatic logic [AddrW-1:0] addr = reads[0].addr + AddrW'(beat_next << BeatShift);
+        r_cur = pick_read();
+        if (r_cur >= 0 && chance(r_valid_pct)) begin
+          automatic burst_t rb = reads[r_cur];
+          automatic logic [AddrW-1:0] addr = rb.addr + AddrW'(rb.beat << BeatShift);
           automatic logic [1:0] resp = 2'b00;
           if (err_rd && in_error_range(addr)) resp = err_resp;
-          if (reads[0].err_beat >= 0 && int'(beat_next) >= reads[0].err_beat) resp = reads[0].err_resp;
+          if (rb.err_beat >= 0 && int'(rb.beat) >= rb.err_beat) resp = rb.err_resp;
+          if (r_last_id >= 0 && r_last_id != int'(rb.id)) id_switches++;
+          r_last_id = int'(rb.id);
           rvalid_o <= 1'b1;
-          rid_o    <= reads[0].id;
+          rid_o    <= rb.id;
           rdata_o  <= (resp == 2'b00) ? read_beat(addr) : {(DataW / 32){32'hDEAD_BEEF}};
           rresp_o  <= resp;
-          rlast_o  <= (beat_next == reads[0].len - 1);
+          rlast_o  <= (rb.beat == rb.len - 1);
+        end else begin
+          r_cur = -1;
         end
       end
       arready_o <= (reads.size() < MaxReads) &&
@@ -266,7 +325,19 @@ module gdb_axi_mem #(
         b.due      = 0;
         b.err_beat = (wr_bursts == wr_err_nth) ? 0 : -1;
         b.err_resp = nth_resp;
+        b.beat     = 0;
+        if (wr_err_id == int'(awid_i)) begin
+          b.err_beat = 0;
+          b.err_resp = id_resp;
+          wr_err_id  = -1;
+        end
+        if (!aw_id_mask[awid_i]) begin
+          protocol_errors++;
+          $error("%m: write burst with AWID %0d", awid_i);
+        end
+        wr_bursts_id[awid_i]++;
         writes.push_back(b);
+        if (writes.size() > max_writes_seen) max_writes_seen = writes.size();
       end
       if (wvalid_i && wready_o) begin
         automatic wbeat_t w;
@@ -313,14 +384,21 @@ module gdb_axi_mem #(
 
       // Write responses
       if (bvalid_o && bready_i) begin
-        void'(bresps.pop_front());
+        b_count_id[bid_o]++;
+        b_last_resp[bid_o] = bresp_o;
+        b_cycle[bid_o] = cycle;
+        bresps.delete(b_cur);
+        b_cur = -1;
       end
       if (!(bvalid_o && !bready_i)) begin
         bvalid_o <= 1'b0;
-        if (bresps.size() != 0 && bresps[0].due <= cycle && chance(b_valid_pct)) begin
+        b_cur = pick_bresp();
+        if (b_cur >= 0 && chance(b_valid_pct)) begin
           bvalid_o <= 1'b1;
-          bid_o    <= bresps[0].id;
-          bresp_o  <= bresps[0].resp;
+          bid_o    <= bresps[b_cur].id;
+          bresp_o  <= bresps[b_cur].resp;
+        end else begin
+          b_cur = -1;
         end
       end
     end
