@@ -87,6 +87,30 @@ path through the command ring.
      - four enabled lanes, a lane that stops in mid-run
    * - test-top-mapecc
      - map word double-bit error, repair through the slot shadow
+   * - test-top-mon
+     - beacon plane wave on a tail of one, sum and difference beams over
+       four frames, every result field against the C model, pointing
+       estimate within 0.02 degrees from the NumPy model
+   * - test-top-mon7
+     - the same on a tail of seven with the upstream chain model, four
+       upstream steps with the degraded flag
+   * - test-top-monrules
+     - BAD_FIELD cases of mon and stats, MON_BUSY for a second mon, ABORTED
+       by the disable, a commit right behind a mon on time, a window across
+       the swap with MAP_MISMATCH, frame numbers across 0xFFFF
+   * - test-top-stats
+     - snapshots with and without clear while counters run, no event lost
+       across the clear, block against the register reads, BUS_ERROR on the
+       block write with the counts kept
+   * - test-top-wgterr
+     - double-bit weight errors in a live and a standby slot (product zeroed,
+       counter, log, interrupt), then the scrubber: single-bit weight, map
+       and shadow errors corrected once, double-bit errors logged with
+       SCRUB_DED, traffic bit-exact throughout
+   * - test-top-ports
+     - AXI4-Lite reads with RREADY held low, memory read data interleaved
+       between IDs, feeder TVALID held until its transfer on disable,
+       element FIFO overflow on fifteen lanes in one cycle
 
 3. Formal proofs and mutants
 ============================
@@ -154,7 +178,3 @@ the stats command.
        is dropped
    * - Scrubber across a swap
      - a write-back that would meet a beamformer read of the bank is dropped
-   * - mon during a commit
-     - a commit queued behind a mon on the tail is on time
-   * - stats snapshot
-     - every counter in one cycle, with and without clear

@@ -112,10 +112,10 @@
   logic axil_rvalid_q = 1'b0;
   logic axil_rready_q = 1'b0;
   logic [AxilDataW-1:0] axil_rdata_q = '0;
-  bit rready_hold = 1'b0;
+  bit axil_watch_on = 1'b0;
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (rst_n && axil_watch_on) begin
       if (axil_arvalid && axil_arready) axil_ar_count++;
       if (axil_rvalid && axil_rready) axil_r_count++;
       if (axil_rvalid_q && !axil_rready_q && (!axil_rvalid || axil_rdata != axil_rdata_q)) begin
@@ -300,6 +300,7 @@
     steps = tb_scenario({out_dir, "/mon_scenario.txt"});
     if (steps <= 0) fail("beacon scenario holds no steps");
     chip_reset();
+    axil_watch_on = 1'b1;
     chip_ready();
     setup_chain();
     tbm_reg(RegHopLatency, hop);
@@ -462,6 +463,7 @@
     tbm_init(position);
     adjust_clear();
     chip_reset();
+    axil_watch_on = 1'b1;
     chip_ready();
     setup_chain();
     setup_pfb();
@@ -572,6 +574,7 @@
     tbm_init(position);
     adjust_clear();
     chip_reset();
+    axil_watch_on = 1'b1;
     chip_ready();
     setup_chain();
     setup_pfb();
@@ -679,6 +682,7 @@
     tbm_init(position);
     adjust_clear();
     chip_reset();
+    axil_watch_on = 1'b1;
     chip_ready();
     setup_chain();
     setup_pfb();
