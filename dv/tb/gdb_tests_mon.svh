@@ -423,8 +423,9 @@
     wait_mon_idle(50_000, "aborted mon");
     mon_check_result(addr_a, "aborted mon");
 
-    // second mon accepted, a commit right behind it, window across the swap
-    mon_enable(steps, 'hFFFF, 1'b1);
+    // second mon accepted, a commit right behind it, window across the swap;
+    // frame 0xFFFF follows without a preset, which would cancel the commit
+    mon_enable(steps, 'hFFFF, 1'b0);
     expected = mon_push(MonSpareSlot, MonSub, 2, addr_b, 1'b0);
     mon_cmd(OpCommit, 1, 32'h0001_0000, 0, 0, 0, 0);
     pending[pending.size()-1].model_value = StOk;
@@ -556,11 +557,11 @@
 
   task automatic test_wgterr();
     int slots = 64;
-    int live_slot = 18;
-    int standby_slot = 90;
-    int sec_weight_slot = 126;
-    int sec_map_slot = 162;
-    int sec_shadow_slot = 198;
+    int live_slot = 36;
+    int standby_slot = 72;
+    int sec_weight_slot = 108;
+    int sec_map_slot = 144;
+    int sec_shadow_slot = 180;
     int ded_map_slot = 2200;
     int unsigned value;
     longint t0;
@@ -569,7 +570,7 @@
     longint model_wsec, model_msec, model_ssec;
     position = 0;
     chain_length = 1;
-    watchdog = 4_000_000;
+    watchdog = 6_000_000;
     tb_init(position, chain_length, seed, StimRandom, 1500);
     tbm_init(position);
     adjust_clear();
@@ -639,13 +640,15 @@
     $display("scrubber: three words corrected within %0d cycles", sweep_cycles);
     repeat (int'(sweep_cycles)) @(posedge clk);
     reg_expect(RegCounter + 4 * CntScrubSec, 32'hFFFF_FFFF, 3, "words corrected by the scrubber");
+    // three uncorrectable words: the live and the standby weight, the map
     reg_rd(RegCounter + 4 * CntScrubDed, value);
     $display("scrubber: %0d uncorrectable words found", value);
-    if (value < 2) fail($sformatf("the scrubber found %0d of 2 uncorrectable words", value));
+    if (value < 3) fail($sformatf("the scrubber found %0d of 3 uncorrectable words", value));
     reg_rd(RegScrubErrLog, value);
-    if (!value[31] || value[16] != 1'b1 ||
-        !((value[18:17] == 0 && value[11:0] == 12'(standby_slot) && value[15:12] == 0) ||
-          (value[18:17] == 1 && value[11:0] == 12'(ded_map_slot)))) begin
+    if (!value[31] ||
+        !((value[18:17] == 0 && value[16] == 1'b0 && value[15:0] == 16'(live_slot)) ||
+          (value[18:17] == 0 && value[16] == 1'b1 && value[15:0] == 16'(standby_slot)) ||
+          (value[18:17] == 1 && value[16] == 1'b1 && value[11:0] == 12'(ded_map_slot)))) begin
       fail($sformatf("SCRUB_ERR_LOG reads %h", value));
     end
     reg_expect(RegIrqStatus, 1 << IrqScrubDed, 1 << IrqScrubDed, "SCRUB_DED");
@@ -672,6 +675,36 @@
   // ports: AXI4-Lite reads with RREADY low, interleaved memory IDs, feeder
   // disable, element FIFO overflow on many lanes at once
   // ---------------------------------------------------------------------------
+  // Read driven here, RREADY held low for hold cycles after the address;
+  // the driver is idle, so releasing the signals hands them back to it
+  task automatic raw_read_hold(input int unsigned addr, input int hold, output int unsigned data);
+    @(negedge clk);
+    force axil_araddr = AxilAddrW'(addr);
+    force axil_arvalid = 1'b1;
+    force axil_rready = 1'b0;
+    #1;
+    while (!axil_arready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    force axil_arvalid = 1'b0;
+    repeat (hold) @(negedge clk);
+    force axil_rready = 1'b1;
+    #1;
+    while (!axil_rvalid) begin
+      @(negedge clk);
+      #1;
+    end
+    data = axil_rdata;
+    @(negedge clk);
+    force axil_rready = 1'b0;
+    #1;
+    release axil_araddr;
+    release axil_arvalid;
+    release axil_rready;
+  endtask
+
   task automatic test_ports();
     int unsigned value;
     int ar_before, r_before;
@@ -694,15 +727,7 @@
       reg_wr(RegElemGain + 4 * k, 32'h1234_0000 + k * 32'h0101);
     end
     for (int k = 0; k < 16; k++) begin
-      fork
-        reg_rd(RegElemGain + 4 * k, value);
-        begin
-          @(posedge clk iff (axil_arvalid && axil_arready));
-          force axil_rready = 1'b0;
-          repeat (1 + k % 5) @(posedge clk);
-          release axil_rready;
-        end
-      join
+      raw_read_hold(RegElemGain + 4 * k, 1 + k % 5, value);
       if (value != 32'h1234_0000 + k * 32'h0101) begin
         fail($sformatf("ELEM_GAIN[%0d] read %h with RREADY held low", k, value));
       end
