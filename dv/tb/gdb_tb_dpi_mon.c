@@ -42,7 +42,6 @@ static struct {
   long long pending;          /* step whose cascade waits for upstream, or -1 */
   long long up_degraded_from; /* upstream steps forced degraded */
   long long up_degraded_to;
-  long long beats_fed;
   int up[NBEAT * 4];
   int up_tags[NBEAT * 2];
   int out[NBEAT * 4];
@@ -71,7 +70,6 @@ void tbm_init(int position)
   tm.pending = -1;
   tm.up_degraded_from = -1;
   tm.up_degraded_to = -1;
-  tm.beats_fed = 0;
 }
 
 void tbm_reg(int offset, int value) { gdb_tile_write_reg(tm.tile, offset, (unsigned)value); }
@@ -133,21 +131,19 @@ static unsigned long long beat_map(int bank, int slot)
 
 static void finish_step(long long m, const int *up)
 {
-  gdb_tile_local(tm.tile, NULL, tm.tags);
-  gdb_tile_cascade(tm.tile, up, tm.out);
-  int forced = m >= tm.up_degraded_from && m <= tm.up_degraded_to;
+  if (up && m >= tm.up_degraded_from && m <= tm.up_degraded_to) {
+    for (int b = 0; b < NBEAT; b++) tm.up_tags[2 * b + 1] |= 0x40;
+  }
+  gdb_tile_cascade_tags(tm.tile, up, up ? tm.up_tags : NULL, tm.out, tm.tags);
   for (int b = 0; b < NBEAT; b++) {
     unsigned lo = (unsigned)tm.tags[2 * b];
     unsigned hi = (unsigned)tm.tags[2 * b + 1] & 0x7F;
-    if (up) hi |= (unsigned)tm.up_tags[2 * b + 1] & 0x40u;
-    if (up && forced) hi |= 0x40u;
     int bank = (int)((hi >> 3) & 1);
     unsigned long long map0 = beat_map(bank, 2 * b);
     unsigned long long map1 = beat_map(bank, 2 * b + 1);
     gdb_mon_beat(tm.mon, lo, hi, map0, map1, tm.out[4 * b], tm.out[4 * b + 1],
                  tm.out[4 * b + 2], tm.out[4 * b + 3]);
   }
-  tm.beats_fed += NBEAT;
 }
 
 /* Resolves a step waiting for its upstream beats; called every cycle */
@@ -227,7 +223,12 @@ void tbm_mon_arm(int first_slot, int sub, int frames)
   gdb_mon_arm(tm.mon, first_slot, sub, frames);
 }
 
-void tbm_mon_disable(void) { gdb_mon_disable(tm.mon); }
+/* ENABLED clears: the window ends and the tile drops its scheduler state */
+void tbm_disable(void)
+{
+  gdb_mon_disable(tm.mon);
+  gdb_tile_disable(tm.tile);
+}
 
 int tbm_mon_state(void) { return gdb_mon_state(tm.mon); }
 

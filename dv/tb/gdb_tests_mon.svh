@@ -21,7 +21,7 @@
                                               input int w3, input int w4, input int w5,
                                               input int w6);
   import "DPI-C" function void tbm_mon_arm(input int first_slot, input int sub, input int frames);
-  import "DPI-C" function void tbm_mon_disable();
+  import "DPI-C" function void tbm_disable();
   import "DPI-C" function int tbm_mon_state();
   import "DPI-C" function int tbm_mon_byte(input int idx);
   import "DPI-C" function real tbm_mon_acc(input int part);
@@ -363,7 +363,7 @@
     mon_enable(steps, 0, 1'b0);
     mon_lanes(steps, 0);
     finish_run(steps);
-    tbm_mon_disable();
+    tbm_disable();
     wait_mon_idle(50_000, "beacon");
     mon_check_result(MonResultAddr, "beacon");
     mon_write_result(MonResultAddr);
@@ -419,7 +419,7 @@
     mon_enable(30, 'hFFFE, 1'b1);
     mon_lanes(30, 'hFFFE);
     finish_run(30);
-    tbm_mon_disable();
+    tbm_disable();
     wait_mon_idle(50_000, "aborted mon");
     mon_check_result(addr_a, "aborted mon");
 
@@ -428,12 +428,11 @@
     mon_enable(steps, 'hFFFF, 1'b0);
     expected = mon_push(MonSpareSlot, MonSub, 2, addr_b, 1'b0);
     mon_cmd(OpCommit, 1, 32'h0001_0000, 0, 0, 0, 0);
-    pending[pending.size()-1].model_value = StOk;
     cmd_run();
     if (expected == StOk) tbm_mon_arm(MonSpareSlot, MonSub, 2);
     mon_lanes(steps, 'hFFFF);
     finish_run(steps);
-    tbm_mon_disable();
+    tbm_disable();
     wait_mon_idle(50_000, "mon across a commit");
     mon_check_result(addr_b, "mon across a commit");
     reg_expect(RegStatus, 1 << StatusActiveBank, 1 << StatusActiveBank, "ACTIVE_BANK after the swap");
@@ -637,8 +636,10 @@
       repeat (2000) @(posedge clk);
     end
     sweep_cycles = cycle - t0;
-    $display("scrubber: three words corrected within %0d cycles", sweep_cycles);
-    repeat (int'(sweep_cycles)) @(posedge clk);
+    if (value >= 3) begin
+      $display("scrubber: three words corrected within %0d cycles", sweep_cycles);
+      repeat (int'(sweep_cycles)) @(posedge clk);
+    end
     reg_expect(RegCounter + 4 * CntScrubSec, 32'hFFFF_FFFF, 3, "words corrected by the scrubber");
     // three uncorrectable words: the live and the standby weight, the map
     reg_rd(RegCounter + 4 * CntScrubDed, value);
@@ -751,11 +752,12 @@
     if (u_mem.id_switches == 0) fail("no read response changed ID");
     u_mem.id_interleave = 1'b0;
 
-    // disable while the feeder stream stalls
+    // disable while the feeder stream stalls, after the last step has left
+    // the beamformer
     feed_ready_mode = 2;
     feed_rule_on = 1'b1;
     enable_and_run(20, 0);
-    while (tb_feed_samples() < 17 * 1024 + 300) @(posedge clk);
+    while (tb_feed_samples() < 19 * 1024 + 300) @(posedge clk);
     force feed_tready = 1'b0;
     repeat (20) @(posedge clk);
     reg_wr(RegCtrl, 0);
