@@ -179,11 +179,15 @@ void gdb_mon_beat(void *vm, unsigned tag_lo, unsigned tag_hi,
     m->seen |= 1 << role;
   }
 
+  /* a preset that moves the frames back inside the window still ends it
+   * after 256 N samples */
   if ((int)beat == last_beat) {
     if (m->seen == 7) add_sample(m);
     m->step_valid = 0;
     if (step == STEPS - 1 &&
         ((frame - m->first_frame) & 0xFFFF) == (unsigned)m->frames - 1)
+      close_window(m, GDB_ST_OK);
+    else if (m->samples == (unsigned)m->frames * STEPS)
       close_window(m, GDB_ST_OK);
   }
 }
