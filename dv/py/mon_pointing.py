@@ -10,7 +10,7 @@ sub-channel 12 arriving on 16 T elements as a plane wave, and sum, east-west
 difference and north-south difference weights in slots 2300 to 2302, repeated in slots 2296 to 2298.
 
 mon_pointing.py check RUN --tiles T reads the mon result of the chip from
-RUN/mon_result.txt, forms the monopulse ratios and inverts the double-precision
+RUN/mon_result.txt (or the file given with --result), forms the monopulse ratios and inverts the double-precision
 model of the same weights to estimate both angles, which must agree with the
 angles of the scenario within RESOLUTION_DEG.
 """
@@ -137,9 +137,9 @@ def read_result(path):
     return values
 
 
-def check(run, tiles):
+def check(run, tiles, name):
     ew_deg, ns_deg = ANGLES[tiles]
-    path = os.path.join(run, "mon_result.txt")
+    path = os.path.join(run, name)
     try:
         result = read_result(path)
     except (OSError, ValueError) as err:
@@ -174,12 +174,14 @@ def main():
     parser.add_argument("action", choices=("scenario", "check"))
     parser.add_argument("run")
     parser.add_argument("--tiles", type=int, default=1, choices=sorted(ANGLES))
+    parser.add_argument("--result", default="mon_result.txt",
+                        help="result file in RUN (mon_model.txt holds the C model's sums)")
     args = parser.parse_args()
     if args.action == "scenario":
         os.makedirs(args.run, exist_ok=True)
         write_scenario(args.run, args.tiles)
         return 0
-    return check(args.run, args.tiles)
+    return check(args.run, args.tiles, args.result)
 
 
 if __name__ == "__main__":

@@ -282,6 +282,16 @@
     $fdisplay(fd, "samples %0d", u_mem.read32(addr + 8));
     for (int k = 0; k < 5; k++) $fdisplay(fd, "%s %0d", names[k], acc[k]);
     $fclose(fd);
+    // the model's sums, rounded to doubles, for a check of the estimate alone
+    fd = $fopen({out_dir, "/mon_model.txt"}, "w");
+    if (fd == 0) begin
+      fail("cannot write mon_model.txt");
+      return;
+    end
+    $fdisplay(fd, "status %0d", tbm_mon_status());
+    $fdisplay(fd, "samples %0d", tbm_mon_samples());
+    for (int k = 0; k < 5; k++) $fdisplay(fd, "%s %0.0f", names[k], tbm_mon_acc(k));
+    $fclose(fd);
   endfunction
 
   // ---------------------------------------------------------------------------
