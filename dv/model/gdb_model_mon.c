@@ -11,6 +11,7 @@
 #define GDB_ST_BAD_FIELD 0x03
 
 #define MON_SLOTS     3
+#define PAGE_BYTES    0x1000u
 #define MAX_FIRST     2301
 #define STEPS         256
 #define LAST_BEAT     1151
@@ -58,6 +59,7 @@ int gdb_mon_check(const unsigned desc[8], int busy)
   if ((desc[2] >> 8) != 0) return GDB_ST_BAD_FIELD;
   if ((desc[3] >> 16) != 0 || desc[3] == 0) return GDB_ST_BAD_FIELD;
   if ((desc[4] & 0xF) != 0) return GDB_ST_BAD_FIELD;
+  if ((desc[4] & (PAGE_BYTES - 1)) + GDB_MON_BLOCK_BYTES > PAGE_BYTES) return GDB_ST_BAD_FIELD;
   if (desc[5] != 0 || desc[6] != 0) return GDB_ST_BAD_FIELD;
   if (busy) return GDB_ST_MON_BUSY;
   return GDB_ST_OK;
@@ -67,6 +69,7 @@ int gdb_stats_check(const unsigned desc[8])
 {
   if ((desc[0] >> 8) != 0) return GDB_ST_BAD_FIELD;
   if ((desc[1] & 0xF) != 0) return GDB_ST_BAD_FIELD;
+  if ((desc[1] & (PAGE_BYTES - 1)) + GDB_STATS_BLOCK_BYTES > PAGE_BYTES) return GDB_ST_BAD_FIELD;
   if ((desc[2] >> 1) != 0) return GDB_ST_BAD_FIELD;
   for (int w = 3; w < 7; w++)
     if (desc[w] != 0) return GDB_ST_BAD_FIELD;

@@ -24,8 +24,9 @@ enum { GDB_MON_IDLE = 0, GDB_MON_ARMED = 1, GDB_MON_OPEN = 2, GDB_MON_DONE = 3 }
 void *gdb_mon_new(void);
 void gdb_mon_free(void *m);
 
-/* Field checks of a mon descriptor in the order of interface section 3.4:
- * returns OK, BAD_FIELD or MON_BUSY (busy = MON_STATUS.MON_BUSY). */
+/* Field checks of a mon descriptor in the order of interface section 3.4,
+ * a block crossing 4 kB included: returns OK, BAD_FIELD or MON_BUSY (busy =
+ * MON_STATUS.MON_BUSY). */
 int gdb_mon_check(const unsigned desc[8], int busy);
 
 /* Accepted mon: first slot, user sub-channel, frames N. The window opens at
@@ -63,7 +64,8 @@ unsigned gdb_mon_first_frame(void *m);
 void gdb_stats_block(const unsigned counters[GDB_STATS_COUNTERS],
                      unsigned char block[GDB_STATS_BLOCK_BYTES]);
 
-/* Field check of a stats descriptor: OK or BAD_FIELD. */
+/* Field check of a stats descriptor, a block crossing 4 kB included: OK or
+ * BAD_FIELD. */
 int gdb_stats_check(const unsigned desc[8]);
 
 /* Counter after a stats with clear whose block write failed: the snapshot is

@@ -413,6 +413,8 @@
     void'(mon_push(MonFirstSlot, MonSub, 'h10000, addr_a, 1'b0));
     void'(mon_push(MonFirstSlot, MonSub, 1, addr_a, 1'b0, OpMon, 1));
     void'(mon_push(MonFirstSlot, MonSub, 1, addr_a, 1'b0, OpMon, 0, 1));
+    void'(mon_push(MonFirstSlot, MonSub, 1, addr_a + 'hFC0, 1'b0));
+    void'(stats_push(StatsResultAddr + 'hF80, 0));
     void'(stats_push(StatsResultAddr + 4, 0));
     void'(stats_push(StatsResultAddr, 2));
     cmd_run();
