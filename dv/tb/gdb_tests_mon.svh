@@ -466,7 +466,7 @@
     int unsigned addr_clear = StatsResultAddr + 'h100;
     int unsigned addr_idle = StatsResultAddr + 'h200;
     int unsigned addr_fail = StatsResultAddr + 'h300;
-    int live_slot = 40;
+    int live_slot = 36;
     int slots = 64;
     longint steps = 24;
     position = 0;

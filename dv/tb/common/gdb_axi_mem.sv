@@ -241,6 +241,21 @@ module gdb_axi_mem #(
     end
   endfunction
 
+  // Outputs are idle before the first reset as well
+  initial begin
+    awready_o = 1'b0;
+    wready_o  = 1'b0;
+    arready_o = 1'b0;
+    bvalid_o  = 1'b0;
+    bid_o     = '0;
+    bresp_o   = '0;
+    rvalid_o  = 1'b0;
+    rid_o     = '0;
+    rdata_o   = '0;
+    rresp_o   = '0;
+    rlast_o   = 1'b0;
+  end
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reads.delete();
