@@ -66,6 +66,10 @@ module gdb_cmd
     output gdb_cfg_t    cfg_o,
     output gdb_tbl_wr_t tbl_o,
 
+    // Scrubber rows in gdb_bfm
+    output gdb_scrub_req_t scrub_req_o,
+    input  gdb_scrub_rsp_t scrub_rsp_i,
+
     // Ingress state
     input logic        acquired_i,
     input logic [31:0] frame_i,
@@ -172,10 +176,7 @@ module gdb_cmd
   logic [NumCounters-1:0][CntW-1:0] stats_snapshot;
   logic [StatsBlockBeats*4-1:0][CntW-1:0] stats_words;
 
-  // SCRUB_CTRL is read by the scrubber
-  /* verilator lint_off UNUSEDSIGNAL */
   gdb_scrub_ctrl_t scrub_ctrl;
-  /* verilator lint_on UNUSEDSIGNAL */
   gdb_scrub_evt_t scrub_evt;
   gdb_scrub_log_t scrub_log;
   logic fetch_ar_valid, fetch_ar_ready, fetch_r_ready;
@@ -312,10 +313,6 @@ module gdb_cmd
       .data_o      (cnt_data)
   );
 
-  // Scrubber events and log, zero until the scrubber drives them
-  assign scrub_evt = '0;
-  assign scrub_log = '0;
-
   // ---------------------------------------------------------------------------
   // Code injection
   // ---------------------------------------------------------------------------
@@ -331,6 +328,37 @@ module gdb_cmd
     end
   end
   assign ecc_consume = {exec_inject_used, fetch_inject_used};
+
+  // ---------------------------------------------------------------------------
+  // Scrubber
+  // ---------------------------------------------------------------------------
+  gdb_tbl_wr_t cmd_tbl, scrub_tbl;
+  logic scrub_sh_req, scrub_sh_we, scrub_sh_bank;
+  logic [ShadowAddrW-1:0] scrub_sh_addr;
+  logic [ShadowCodeW-1:0] scrub_sh_wdata, scrub_sh_rdata;
+
+  gdb_cmd_scrub u_scrub (
+      .clk_i,
+      .rst_ni,
+      .ready_i       (ready),
+      .ctrl_i        (scrub_ctrl),
+      .req_o         (scrub_req_o),
+      .rsp_i         (scrub_rsp_i),
+      .tbl_i         (cmd_tbl),
+      .tbl_o         (scrub_tbl),
+      .cmd_req_i     (shadow_req),
+      .cmd_we_i      (shadow_we),
+      .cmd_bank_i    (shadow_bank),
+      .cmd_addr_i    (shadow_addr),
+      .shadow_req_o  (scrub_sh_req),
+      .shadow_we_o   (scrub_sh_we),
+      .shadow_bank_o (scrub_sh_bank),
+      .shadow_addr_o (scrub_sh_addr),
+      .shadow_wdata_o(scrub_sh_wdata),
+      .shadow_rdata_i(scrub_sh_rdata),
+      .evt_o         (scrub_evt),
+      .log_o         (scrub_log)
+  );
 
   // ---------------------------------------------------------------------------
   // Sweep and shadow
@@ -355,6 +383,12 @@ module gdb_cmd
       .addr_i       (shadow_addr),
       .wdata_i      (shadow_wdata),
       .rdata_o      (shadow_rdata),
+      .scrub_req_i  (scrub_sh_req),
+      .scrub_we_i   (scrub_sh_we),
+      .scrub_bank_i (scrub_sh_bank),
+      .scrub_addr_i (scrub_sh_addr),
+      .scrub_wdata_i(scrub_sh_wdata),
+      .scrub_rdata_o(scrub_sh_rdata),
       .own_bank_i   (shadow_bank),
       .own_bin_i    (own_bin),
       .owned_o      (owned),
@@ -451,19 +485,19 @@ module gdb_cmd
   gdb_cmd_exec u_exec (
       .clk_i,
       .rst_ni,
-      .desc_valid_i   (desc_valid),
-      .desc_i         (desc),
-      .done_o         (exec_done),
-      .status_o       (exec_status),
-      .detail_o       (exec_detail),
-      .enabled_i      (enabled),
-      .enable_block_o (enable_block),
-      .hop_latency_i  (hop_latency),
-      .position_o     (position),
-      .length_o       (length),
-      .role_o         (role),
-      .offset_o       (offset),
-      .bank_valid_o   (bank_valid),
+      .desc_valid_i    (desc_valid),
+      .desc_i          (desc),
+      .done_o          (exec_done),
+      .status_o        (exec_status),
+      .detail_o        (exec_detail),
+      .enabled_i       (enabled),
+      .enable_block_o  (enable_block),
+      .hop_latency_i   (hop_latency),
+      .position_o      (position),
+      .length_o        (length),
+      .role_o          (role),
+      .offset_o        (offset),
+      .bank_valid_o    (bank_valid),
       .active_bank_i   (active_bank),
       .commit_pending_i(commit_pending),
       .commit_late_i   (commit_too_late),
@@ -473,45 +507,45 @@ module gdb_cmd
       .commit_late_o   (commit_late),
       .commit_bank_o   (commit_bank),
       .commit_frame_o  (commit_desc_frame),
-      .refused_o      (refused),
-      .shadow_sec_o   (shadow_sec),
-      .shadow_ded_o   (shadow_ded),
-      .inject_map_i   (inject_map),
-      .inject_shadow_i(inject_shadow),
-      .inject_mask_i  (inject_mask),
-      .inject_used_o  (exec_inject_used),
-      .fetch_start_o  (fetch_start),
-      .fetch_wload_o  (fetch_wload),
-      .fetch_side_o   (fetch_side),
-      .fetch_bank_o   (fetch_bank),
-      .fetch_addr_o   (fetch_addr),
-      .fetch_beats_o  (fetch_beats),
-      .fetch_first_o  (fetch_first),
-      .fetch_done_i   (fetch_done),
-      .fetch_error_i  (fetch_error),
-      .fetch_slots_i  (fetch_slots),
-      .shadow_req_o   (shadow_req),
-      .shadow_we_o    (shadow_we),
-      .shadow_bank_o  (shadow_bank),
-      .shadow_addr_o  (shadow_addr),
-      .shadow_wdata_o (shadow_wdata),
-      .shadow_rdata_i (shadow_rdata),
-      .own_bin_o      (own_bin),
-      .owned_i        (owned),
-      .own_set_o      (own_set),
-      .own_clear_o    (own_clear),
-      .own_upd_bin_o  (own_upd_bin),
-      .tbl_o          (exec_tbl),
+      .refused_o       (refused),
+      .shadow_sec_o    (shadow_sec),
+      .shadow_ded_o    (shadow_ded),
+      .inject_map_i    (inject_map),
+      .inject_shadow_i (inject_shadow),
+      .inject_mask_i   (inject_mask),
+      .inject_used_o   (exec_inject_used),
+      .fetch_start_o   (fetch_start),
+      .fetch_wload_o   (fetch_wload),
+      .fetch_side_o    (fetch_side),
+      .fetch_bank_o    (fetch_bank),
+      .fetch_addr_o    (fetch_addr),
+      .fetch_beats_o   (fetch_beats),
+      .fetch_first_o   (fetch_first),
+      .fetch_done_i    (fetch_done),
+      .fetch_error_i   (fetch_error),
+      .fetch_slots_i   (fetch_slots),
+      .shadow_req_o    (shadow_req),
+      .shadow_we_o     (shadow_we),
+      .shadow_bank_o   (shadow_bank),
+      .shadow_addr_o   (shadow_addr),
+      .shadow_wdata_o  (shadow_wdata),
+      .shadow_rdata_i  (shadow_rdata),
+      .own_bin_o       (own_bin),
+      .owned_i         (owned),
+      .own_set_o       (own_set),
+      .own_clear_o     (own_clear),
+      .own_upd_bin_o   (own_upd_bin),
+      .tbl_o           (exec_tbl),
       .mon_start_o,
       .mon_cmd_o,
-      .mon_busy_i     (mon_stat_i.busy),
-      .stats_snap_o   (stats_snap),
-      .stats_clear_o  (stats_clear),
-      .stats_restore_o(stats_restore),
-      .stats_req_o    (stats_req),
-      .stats_addr_o   (stats_addr),
-      .stats_resp_i   (stats_resp),
-      .stats_err_i    (stats_err)
+      .mon_busy_i      (mon_stat_i.busy),
+      .stats_snap_o    (stats_snap),
+      .stats_clear_o   (stats_clear),
+      .stats_restore_o (stats_restore),
+      .stats_req_o     (stats_req),
+      .stats_addr_o    (stats_addr),
+      .stats_resp_i    (stats_resp),
+      .stats_err_i     (stats_err)
   );
 
   // ---------------------------------------------------------------------------
@@ -625,18 +659,20 @@ module gdb_cmd
   assign m_axi_rready_o  = fetch_r_ready;
 
   // ---------------------------------------------------------------------------
-  // Table port
+  // Table port: sweep, fetch, exec, then scrubber write-backs
   // ---------------------------------------------------------------------------
   always_comb begin
-    tbl_o = '0;
+    cmd_tbl = '0;
     if (sweep_tbl.valid) begin
-      tbl_o = sweep_tbl;
+      cmd_tbl = sweep_tbl;
     end else if (fetch_tbl.valid) begin
-      tbl_o = fetch_tbl;
+      cmd_tbl = fetch_tbl;
     end else if (exec_tbl.valid) begin
-      tbl_o = exec_tbl;
+      cmd_tbl = exec_tbl;
     end
   end
+
+  assign tbl_o = cmd_tbl.valid ? cmd_tbl : scrub_tbl;
 
   // ---------------------------------------------------------------------------
   // Assertions
