@@ -95,9 +95,10 @@ path through the command ring.
      - the same on a tail of seven with the upstream chain model, four
        upstream steps with the degraded flag
    * - test-top-monrules
-     - BAD_FIELD cases of mon and stats, MON_BUSY for a second mon, ABORTED
-       by the disable, a commit right behind a mon on time, a window across
-       the swap with MAP_MISMATCH, frame numbers across 0xFFFF
+     - BAD_FIELD cases of mon and stats, MON_BUSY while a mon is armed and
+       while it integrates, ABORTED by the disable, a window across a swap
+       with MAP_MISMATCH, frame numbers across 0xFFFF, a commit for the next
+       frame right behind a mon in mid-frame, on time
    * - test-top-stats
      - snapshots with and without clear while counters run, no event lost
        across the clear, block against the register reads, BUS_ERROR on the

@@ -388,8 +388,9 @@
     int expected;
     int unsigned addr_a = MonResultAddr;
     int unsigned addr_b = MonResultAddr + 'h100;
-    longint steps = 2 * 256 + 8;
-    watchdog = 1_800_000;
+    int unsigned addr_c = MonResultAddr + 'h200;
+    longint steps = 3 * 256 + 24;
+    watchdog = 2_000_000;
     mon_setup(1, 1'b1);
     reg_wr(RegIrqEnable, 32'h7FF);
 
@@ -443,11 +444,26 @@
     cmd_run();
     if (expected == StOk) tbm_mon_arm(MonSpareSlot, MonSub, 2);
     mon_lanes(steps, 'hFFFF);
-    finish_run(steps);
-    tbm_disable();
+
+    // a third mon while the window runs
+    while (tb_steps_done() < 300) @(posedge clk);
+    void'(mon_push(MonFirstSlot, MonSub, 1, addr_c, 1'b1));
+    cmd_run();
+    while (tb_steps_done() < 2 * 256 + 8) @(posedge clk);
     wait_mon_idle(50_000, "mon across a commit");
     mon_check_result(addr_b, "mon across a commit");
-    reg_expect(RegStatus, 1 << StatusActiveBank, 1 << StatusActiveBank, "ACTIVE_BANK after the swap");
+
+    // step 8 of frame 0x10001: a commit for the next frame right behind a
+    // mon is on time only if the mon does not hold the ring to the frame end
+    expected = mon_push(MonFirstSlot, MonSub, 1, addr_c, 1'b0);
+    mon_cmd(OpCommit, 0, 32'h0001_0002, 0, 0, 0, 0);
+    cmd_run();
+    if (expected == StOk) tbm_mon_arm(MonFirstSlot, MonSub, 1);
+    finish_run(steps);
+    tbm_disable();
+    wait_mon_idle(50_000, "mon ended by the disable after its commit");
+    mon_check_result(addr_c, "mon ended by the disable after its commit");
+    reg_expect(RegStatus, 1 << StatusActiveBank, 0, "ACTIVE_BANK after the second swap");
     mon_check_counters();
   endtask
 
