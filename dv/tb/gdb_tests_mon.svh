@@ -265,6 +265,15 @@
     reg_wr(RegIrqStatus, 1 << IrqMonDone);
   endtask
 
+  // Block writes of one AWID: count and beats of the last burst
+  function automatic void check_block_writes(input int id, input int bursts, input int beats,
+                                             input string what);
+    if (u_mem.wr_bursts_id[id] != bursts || u_mem.wr_len_id[id] != beats) begin
+      fail($sformatf("%s: %0d bursts with AWID %0d, last of %0d beats; expected %0d of %0d beats",
+                     what, u_mem.wr_bursts_id[id], id, u_mem.wr_len_id[id], bursts, beats));
+    end
+  endfunction
+
   // Chip result for the pointing estimate
   function automatic void mon_write_result(input int unsigned addr);
     int fd;
@@ -377,6 +386,7 @@
     wait_mon_idle(50_000, "beacon");
     mon_check_result(MonResultAddr, "beacon");
     mon_write_result(MonResultAddr);
+    check_block_writes(AwIdMon, 1, MonBlockBeats, "mon block");
     mon_check_counters();
   endtask
 
@@ -566,6 +576,7 @@
     cmd_run();
     u_mem.clear_errors();
     reg_expect(RegIrqStatus, 1 << IrqCmdError, 1 << IrqCmdError, "CMD_ERROR after the failed stats");
+    check_block_writes(AwIdStats, 4, StatsBlockBeats, "stats blocks");
     for (int i = 0; i < NumCounters; i++) begin
       reg_rd(RegCounter + 4 * i, value);
       if (value != int'(tbm_stats_restore(int'(reads[i]), 0)) && i != CntCmdRefused) begin

@@ -115,6 +115,7 @@ module gdb_axi_mem #(
   int unsigned max_reads_seen = 0, protocol_errors = 0;
   int unsigned max_writes_seen = 0, id_switches = 0;
   int unsigned wr_bursts_id[16];
+  int unsigned wr_len_id[16];
   int unsigned b_count_id[16];
   logic [1:0]  b_last_resp[16];
   longint unsigned b_cycle[16];
@@ -351,6 +352,7 @@ module gdb_axi_mem #(
           $error("%m: write burst with AWID %0d", awid_i);
         end
         wr_bursts_id[awid_i]++;
+        wr_len_id[awid_i] = int'(awlen_i) + 1;
         writes.push_back(b);
         if (writes.size() > max_writes_seen) max_writes_seen = writes.size();
       end
