@@ -301,8 +301,8 @@ result block over AXI4, and gdb_mon keeps the window, the sums and the outcome
 shown in MON_STATUS.
 
 An accepted mon arms the unit, and the window opens on beat 0 of step 0 of the
-next frame. For first slot ``s`` the three slots sit in beats ``s / 2`` and
-``s / 2 + 1`` (slot ``k`` in pipe ``k mod 2``), so ``S`` and, for an even
+next frame. For first slot ``s`` the three slots sit in beats ``floor(s / 2)``
+and the one after it (slot ``k`` in pipe ``k mod 2``), so ``S`` and, for an even
 ``s``, ``D_EW`` are held until the second beat arrives. A sample is complete
 when both beats of one step have arrived. Its ten real products are then
 issued one per cycle to a single 25 x 24-bit multiplier, with the operand of
@@ -459,25 +459,25 @@ released correctly.
 
 The frame-keyed commit scheduler lets a chain change bank at the same step on
 every tile while the datapath runs. The head decides every swap for the whole
-chain. A commit names the bank to activate
-and a frame ``F``. It is refused if a commit is pending, if the bank is already
-active or if the bank is invalid, and an accepted commit arms the tile and
-seals its standby bank. The head announces the swap by setting the swap flag
-and the new bank in the tag of every beat of the last four steps of frame
-``F - 1``. A commit reaching the head after its beamformer has started step 252
-of frame ``F - 1`` is late. A tile other than the head latches the
-announcement from any correctly tagged upstream beat of those steps and sets
-it on every beat it sends until the end of the frame, local-only beats
-included, so one faulty upstream step cannot split the chain. Every armed tile
-that holds the announcement swaps at its decision point of frame ``F``, the
-cycle its beamformer starts reading step 0. An armed tile without the
-announcement cancels its commit, and a tile with the announcement but no
-commit keeps its bank, counts a missed commit and sets the degraded flag until
-the chain agrees again. A pending commit is cancelled when the datapath is
-disabled, when the frame counter is preset, and at any decision point whose
-frame is past ``F``. An applied commit completes two steps after the swap, when
-the last step of the old bank has left the switch, and only then can the old
-bank be written.
+chain. A commit names the bank to activate and a frame ``F``. It is refused if a
+commit is pending, if the bank is already active or if the bank is invalid, and
+an accepted commit arms the tile and seals its standby bank. The head announces
+the swap by setting the swap flag and the new bank in the tag of every beat of
+the last four steps of frame ``F - 1``. A commit reaching the head after its
+beamformer has started step 252 of frame ``F - 1`` is late. A tile other than
+the head latches the announcement from any upstream beat of those steps that
+pairs with a local beat and sets it on every beat it sends until the end of the
+frame, local-only and filler beats included, so one faulty upstream step cannot
+split the chain. Every armed tile that holds the announcement swaps at its
+decision point of frame ``F``, the cycle its beamformer starts reading step 0.
+An armed tile without the announcement cancels its commit, and a tile with the
+announcement but no commit keeps its bank, counts a missed commit and sets the
+degraded flag until the chain agrees again. An armed commit is cancelled when
+the datapath is disabled, when the frame counter is preset, and at any decision
+point whose frame is past ``F``. An applied commit completes two steps after the
+swap, when the last step of the old bank has left the switch, and only then can
+the old bank be written. Disabling the datapath completes an applied commit at
+once.
 
 The scheduler is split between gdb_cmd and gdb_bfm. gdb_cmd checks a commit
 against the step the beamformer reads, arms it, seals the bank and keeps
@@ -546,8 +546,7 @@ rewrite it before a later commit makes that bank active. In the active bank
 the beamformer reads every word at every step and usually finds the error
 first.
 
-The scrubber corrects a single-bit error only in memory, and the read paths
-still correct and count the error at every read until the scrubber has
-rewritten the word. A word that collects a second error before the scrubber
+Until the scrubber has rewritten a word with a single-bit error, the read
+paths correct the error and count it at every read. A word that collects a second error before the scrubber
 visits it is uncorrectable. SCRUB_ERR_LOG keeps one word of a cycle, while the
 counter counts every word.

@@ -959,6 +959,7 @@ module tb_cmd;
     do @(negedge clk_i); while (!u_dut.u_exec.desc_valid_i);
     @(negedge clk_i);
     check(int'(u_dut.u_exec.state_q) == 1, {what, ": execution cycle found"});
+    check(!sched.armed, {what, ": not armed in its execution cycle"});
     repeat (lead) @(negedge clk_i);
     bfm_pos   = '{valid: 1'b1, frame: step_frame, step: StepW'(step)};
     sched_evt = '{step_start: 1'b1, swapped: 1'b0, cancelled: 1'b0, missed: 1'b0};
@@ -1105,6 +1106,15 @@ module tb_cmd;
     set_enable(1'b0);
     cancelled_m++;
     set_enable(1'b1);
+    // Frames compare as 32-bit serial numbers
+    bfm_step(32'h7FFF_FFF0, 5);
+    commit_at_step(b, 32'h0000_0010, 32'h7FFF_FFF0, 6, 1, GDB_ST_LATE, "serial frame past");
+    bfm_step(32'hFFFF_FFFF, 200);
+    commit_at_step(b, 32'h0000_0001, 32'hFFFF_FFFF, 201, 1, GDB_ST_OK, "across the 32-bit wrap");
+    check(sched.armed && sched.frame == 32'h0000_0001, "armed across the wrap");
+    bfm_step(32'h0000_0002, 0, 1'b0, 1'b1);
+    cancelled_m++;
+    reg_expect(GDB_REG_COMMIT_STATUS, 32'h0F, '1, "cancelled after the wrap");
     bfm_step(32'd799, 255);
     commit_at_step(b, 32'd800, 32'd800, 0, 0, GDB_ST_LATE, "tile at the limit");
     bfm_step(32'd899, 255);
@@ -1448,6 +1458,26 @@ module tb_cmd;
     cnt_m[1] += hold_cycles;
     counters_expect("after stats bus error");
     irq_expect(9'h003, "stats bus error");
+
+    // The count added back saturates
+    u_drv.write_check(GDB_REG_CTRL, 32'h4);
+    @(negedge clk_i);
+    force u_dut.u_cnt.count_q[3] = 32'hFFFF_FFF0;
+    @(negedge clk_i);
+    release u_dut.u_cnt.count_q[3];
+    reg_expect(GDB_REG_COUNTER + 12'd12, 32'hFFFF_FFF0, '1, "counter 3 preset near the top");
+    hold_cycles = 0;
+    hold_event  = 1'b1;
+    ing_evt.clip[3] = 1'b1;
+    u_mem.set_error_range(ResultBase + 32'h300, ResultBase + 32'h3C0, 1'b0, 1'b1, 2'b10);
+    cmd_run(cmd_desc_stats(ResultBase + 32'h300, 1'b1), GDB_ST_BUS_ERROR, detail, 0,
+            "stats bus error near saturation");
+    u_mem.clear_errors();
+    @(negedge clk_i);
+    ing_evt.clip[3] = 1'b0;
+    hold_event = 1'b0;
+    check(hold_cycles > 16, "enough events to pass the top");
+    reg_expect(GDB_REG_COUNTER + 12'd12, 32'hFFFF_FFFF, '1, "restored count saturates");
     u_drv.write_check(GDB_REG_CTRL, 32'h4);
     refused_m = 0;
   endtask
