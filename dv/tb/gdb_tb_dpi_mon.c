@@ -61,7 +61,6 @@ static void fail_msg(const char *what, long long m)
 void tbm_init(int position)
 {
   if (!tm.tile) tm.tile = gdb_tile_new();
-  if (!tm.mon) tm.mon = gdb_mon_new();
   gdb_tile_reset(tm.tile);
   gdb_mon_free(tm.mon);
   tm.mon = gdb_mon_new();
