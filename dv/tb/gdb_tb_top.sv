@@ -1192,6 +1192,7 @@ module gdb_tb_top;
   endtask
 
   `include "gdb_tests_commit.svh"
+  `include "gdb_tests_mon.svh"
 
   // ---------------------------------------------------------------------------
   // Main
@@ -1233,6 +1234,12 @@ module gdb_tb_top;
       "commit":   test_commit();
       "lanes":    test_lanes();
       "mapecc":   test_mapecc();
+      "mon":      test_mon_beacon(1);
+      "mon7":     test_mon_beacon(7);
+      "monrules": test_mon_rules();
+      "stats":    test_stats();
+      "wgterr":   test_wgterr();
+      "ports":    test_ports();
       default: begin
         bit found;
         run_commit_test(test_name, found);
