@@ -24,6 +24,7 @@ all: lint test elab
 
 -include dv/unit/*/unit.mk
 -include dv/tb/top.mk
+-include dv/tb/chain/chain.mk
 -include syn/synth.mk
 -include formal/formal.mk
 -include dv/mutants/mutants.mk

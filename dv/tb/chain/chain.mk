@@ -1,0 +1,47 @@
+# -----------------------------------------------------------------------------
+# dv/tb/chain/chain.mk : chains of real tiles around frame-keyed commits
+# -----------------------------------------------------------------------------
+# chain     head, mid and tail on one element feed, a commit that swaps all
+#           three at the same step, then a commit late at the head that the
+#           mid and tail cancel, 520 steps from a preset frame
+# hitless   tail of one at full load for 64 frames, a commit at every frame
+#           boundary after a full wload and 512 maps of the standby bank
+# hitless6  the same over six frames, for a quick look
+
+CHAIN_BLD   := $(BUILD)/chain
+CHAIN_TB    := $(GDB_ROOT)/dv/tb/chain
+CHAIN_SV    := $(GDB_ROOT)/dv/tb/gdb_tb_sva.sv $(GDB_ROOT)/dv/tb/gdb_tb_bind.sv \
+               $(GDB_ROOT)/dv/tb/common/gdb_axi_mem.sv $(GDB_ROOT)/dv/tb/common/gdb_axil_drv.sv \
+               $(CHAIN_TB)/gdb_tb_chain_tile.sv $(CHAIN_TB)/gdb_tb_chain.sv
+CHAIN_C     := $(CHAIN_TB)/gdb_chain_dpi.c \
+               $(filter-out %/test_model.c,$(wildcard $(GDB_ROOT)/dv/model/*.c))
+CHAIN_DEPS  := $(CHAIN_SV) $(CHAIN_C) $(CHAIN_TB)/gdb_chain_dpi.svh \
+               $(GDB_ROOT)/dv/tb/common/gdb_cmd_lib.svh $(GDB_ROOT)/rtl/gdb_top.f \
+               $(wildcard $(GDB_ROOT)/rtl/*.sv $(GDB_ROOT)/rtl/*/*.sv $(GDB_ROOT)/rtl/*/*.svh) \
+               $(wildcard $(GDB_ROOT)/dv/model/*.h)
+CHAIN_RUN   := +cases=$(GDB_ROOT)/dv/tests/cases +verilator+error+limit+100 $(VRUN_FLAGS)
+
+# $(1) binary name, $(2) number of tiles
+define CHAIN_BUILD_RULE
+$(CHAIN_BLD)/$(1)/V$(1): $(CHAIN_DEPS)
+	@mkdir -p $(CHAIN_BLD)/$(1)
+	$(VERILATOR) $(VSIM_FLAGS) $(CHAIN_BLD)/$(1) --top-module gdb_tb_chain -o V$(1) \
+	  -GNumTiles=$(2) -I$(CHAIN_TB) -I$(GDB_ROOT)/dv/tb/common -I$(GDB_ROOT)/rtl/common \
+	  -f $(GDB_ROOT)/rtl/gdb_top.f $(CHAIN_SV) $(CHAIN_C) \
+	  -CFLAGS "-I$(GDB_ROOT)/dv/model -D_DEFAULT_SOURCE" -LDFLAGS -lm
+endef
+
+$(eval $(call CHAIN_BUILD_RULE,chain3,3))
+$(eval $(call CHAIN_BUILD_RULE,chain1,1))
+
+.PHONY: test-top-chain test-top-hitless test-top-hitless6
+test-top-chain: $(CHAIN_BLD)/chain3/Vchain3
+	cd $(CHAIN_BLD)/chain3 && ./Vchain3 +test=chain $(CHAIN_RUN)
+
+test-top-hitless: $(CHAIN_BLD)/chain1/Vchain1
+	cd $(CHAIN_BLD)/chain1 && ./Vchain1 +test=hitless +frames=64 $(CHAIN_RUN)
+
+test-top-hitless6: $(CHAIN_BLD)/chain1/Vchain1
+	cd $(CHAIN_BLD)/chain1 && ./Vchain1 +test=hitless +frames=6 $(CHAIN_RUN)
+
+TOP_TESTS += test-top-chain test-top-hitless

@@ -1,0 +1,616 @@
+/* -----------------------------------------------------------------------------
+ * gdb_chain_dpi.c : chain model, commit scheduler and scoreboards
+ * -----------------------------------------------------------------------------
+ */
+#include "gdb_model.h"
+
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#define MAX_TILES 3
+#define NE 16
+#define NBEAT 1152
+#define NSLOT 2304
+#define STEPS_PER_FRAME 256
+#define FRAME_LEN 32768
+#define RING 64
+#define MAX_SHOWN 16
+
+typedef unsigned long long u64;
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* ----------------------------------------------------------------------------
+ * Commit scheduler of one tile, written from the command rules
+ * ------------------------------------------------------------------------- */
+enum { OUT_PENDING = 0x00, OUT_OK = 0x01, OUT_CANCELLED = 0x0F };
+
+typedef struct {
+  int armed;
+  int bank;
+  unsigned frame;
+  int outcome;
+  int applied;          /* swapped, not yet complete */
+  long long complete_m; /* step whose start completes the commit */
+  unsigned last_frame;  /* COMMIT_FRAME */
+  int degraded;
+  int irq_done, irq_cancel;
+  long long late, cancelled, missed, refused;
+} sched_t;
+
+/* ----------------------------------------------------------------------------
+ * Expected step, one record per step in a ring
+ * ------------------------------------------------------------------------- */
+typedef struct {
+  long long m;
+  unsigned frame;
+  int step;
+  int out[MAX_TILES][NBEAT * 4];
+  int tags[MAX_TILES][NBEAT * 2];
+  int feed[2048];
+  int feed_defined;
+  int seen[MAX_TILES + 1];
+  int next[MAX_TILES + 1];
+} rec_t;
+
+static struct {
+  int ntiles;
+  unsigned seed;
+  int amp;
+  void *tile[MAX_TILES];
+  sched_t sch[MAX_TILES];
+  /* tables */
+  unsigned *pfb[2];
+  int pfb_len[2];
+  unsigned wgt_buf[NSLOT * NE];
+  /* acquisition */
+  unsigned frame0;
+  int running;
+  long long lane_n[NE];
+  long long steps_done;
+  int head_ann_valid;   /* head announces for frame ann_frame */
+  unsigned head_ann_frame;
+  int head_ann_bank;
+  rec_t *rec;
+  /* scoreboard */
+  long long errors;
+  int shown;
+  long long beats[MAX_TILES];
+  long long steps_seen[MAX_TILES + 1];
+  long long feed_samples;
+  long long feed_skipped;
+  long long swaps[MAX_TILES];
+  long long announced_steps;
+} ch;
+
+/* ----------------------------------------------------------------------------
+ * Helpers
+ * ------------------------------------------------------------------------- */
+static u64 mix64(u64 x)
+{
+  x += 0x9E3779B97F4A7C15ULL;
+  x = (x ^ (x >> 30)) * 0xBF58476D1CE4E5B9ULL;
+  x = (x ^ (x >> 27)) * 0x94D049BB133111EBULL;
+  return x ^ (x >> 31);
+}
+
+static u64 hash3(u64 a, u64 b, u64 c)
+{
+  return mix64(a * 0x100000001B3ULL ^ mix64(b * 0x9E37ULL ^ mix64(c)));
+}
+
+static int sext(unsigned v, int w)
+{
+  unsigned m = 1u << (w - 1);
+  v &= (1u << w) - 1;
+  return (int)((v ^ m) - m);
+}
+
+static void error_msg(const char *fmt, ...)
+{
+  ch.errors++;
+  if (ch.shown < MAX_SHOWN) {
+    va_list ap;
+    ch.shown++;
+    printf("ERROR: ");
+    va_start(ap, fmt);
+    vprintf(fmt, ap);
+    va_end(ap);
+    printf("\n");
+  }
+}
+
+/* checks of the testbench itself and of the bound assertions */
+void tb_error(void) { ch.errors++; }
+long long ch_errors(void) { return ch.errors; }
+
+/* ----------------------------------------------------------------------------
+ * Element samples: the same sixteen streams reach every tile
+ * ------------------------------------------------------------------------- */
+static void elem_iq(int e, long long n, int *i, int *q)
+{
+  u64 h = hash3(ch.seed, (u64)e, (u64)n);
+  int span = 2 * ch.amp + 1;
+  *i = (int)(h % (u64)span) - ch.amp;
+  *q = (int)((h >> 24) % (u64)span) - ch.amp;
+}
+
+/* TDATA of lane l at sample n of the acquisition, junk in the ignored bits */
+int ch_elem_tdata(int lane, long long n)
+{
+  int i, q;
+  elem_iq(lane, n, &i, &q);
+  u64 h = hash3(ch.seed ^ 0x55, (u64)lane, (u64)n);
+  unsigned junk = ((unsigned)(h & 3) << 14) | ((unsigned)((h >> 2) & 3) << 30);
+  return (int)(((unsigned)i & 0x3FFFu) | (((unsigned)q & 0x3FFFu) << 16) | junk);
+}
+
+/* ----------------------------------------------------------------------------
+ * Setup and tables
+ * ------------------------------------------------------------------------- */
+void ch_init(int ntiles, int seed, int amp)
+{
+  ch.ntiles = ntiles < 1 ? 1 : (ntiles > MAX_TILES ? MAX_TILES : ntiles);
+  ch.seed = (unsigned)seed;
+  ch.amp = amp;
+  for (int t = 0; t < ch.ntiles; t++) {
+    if (!ch.tile[t]) ch.tile[t] = gdb_tile_new();
+    gdb_tile_reset(ch.tile[t]);
+    memset(&ch.sch[t], 0, sizeof(sched_t));
+  }
+  if (!ch.rec) ch.rec = (rec_t *)calloc(RING, sizeof(rec_t));
+  for (int r = 0; r < RING; r++) ch.rec[r].m = -1;
+  ch.running = 0;
+}
+
+static int read_coefs(const char *path, unsigned *out, int need)
+{
+  FILE *f = fopen(path, "r");
+  if (!f) {
+    error_msg("cannot open %s", path);
+    return 0;
+  }
+  char line[256];
+  int n = 0;
+  while (n < need && fgets(line, sizeof(line), f)) {
+    char *p = line;
+    while (*p == ' ' || *p == '\t') p++;
+    if (*p == '#' || *p == '\n' || *p == '\r' || *p == 0) continue;
+    out[n++] = (unsigned)strtol(p, NULL, 0) & 0x3FFFFu;
+  }
+  fclose(f);
+  if (n != need) error_msg("%s holds %d coefficients, %d needed", path, n, need);
+  return n;
+}
+
+int ch_load_pfb(const char *user_path, const char *feed_path)
+{
+  int ok = 1;
+  for (int s = 0; s < 2; s++) {
+    int need = s ? 24576 : 3072;
+    free(ch.pfb[s]);
+    ch.pfb[s] = (unsigned *)calloc(need, sizeof(unsigned));
+    ch.pfb_len[s] = need;
+    if (read_coefs(s ? feed_path : user_path, ch.pfb[s], need) != need) ok = 0;
+  }
+  return ok;
+}
+
+int ch_pfb_len(int side) { return ch.pfb_len[side & 1]; }
+int ch_pfb_word(int side, int idx) { return (int)ch.pfb[side & 1][idx]; }
+
+/* weight word idx = slot * 16 + element of table generation gen of a tile */
+int ch_wgt_word(int tile, int gen, int idx)
+{
+  return (int)hash3(ch.seed ^ 0xA5A5ULL, (u64)(tile * 4096 + gen), (u64)idx);
+}
+
+/* ----------------------------------------------------------------------------
+ * Commands on the tile models
+ * ------------------------------------------------------------------------- */
+void ch_reg(int tile, int offset, int value)
+{
+  gdb_tile_write_reg(ch.tile[tile], offset, (unsigned)value);
+}
+
+static unsigned commit_status_of(const sched_t *s)
+{
+  return (unsigned)s->outcome | ((unsigned)s->armed << 8) |
+         ((unsigned)(s->armed ? s->bank : 0) << 9) | ((unsigned)s->applied << 10);
+}
+
+/* Descriptor on a tile model; gen names the weight table of a wload. Commits
+ * while enabled go to the scheduler of this file (ch_commit). Returns the
+ * status code with the detail field in [31:16]. */
+int ch_cmd(int tile, int w0, int w1, int w2, int w3, int w4, int w5, int w6,
+           int gen, int enabled)
+{
+  unsigned d[8] = {(unsigned)w0, (unsigned)w1, (unsigned)w2, (unsigned)w3,
+                   (unsigned)w4, (unsigned)w5, (unsigned)w6, 0};
+  const unsigned *tw = NULL;
+  int tl = 0;
+  unsigned op = d[0] & 0xFF;
+  if (op == 2) {
+    tw = ch.pfb[d[1] & 1];
+    tl = ch.pfb_len[d[1] & 1];
+  } else if (op == 3) {
+    int first = (int)(d[2] & 0xFFF);
+    tl = 0;
+    for (int s = first; s < NSLOT; s++)
+      for (int e = 0; e < NE; e++)
+        ch.wgt_buf[tl++] = (unsigned)ch_wgt_word(tile, gen, s * NE + e);
+    tw = ch.wgt_buf;
+  }
+  sched_t *s = &ch.sch[tile];
+  /* a sealed bank takes no table writes while enabled */
+  if (enabled && (op == 3 || op == 4) && s->armed && (int)(d[1] & 1) == s->bank &&
+      d[0] == op) {
+    s->refused++;
+    return GDB_ST_BANK_BUSY;
+  }
+  int st = gdb_tile_cmd(ch.tile[tile], d, tw, tl, enabled);
+  if (op == 5 && !enabled && st == GDB_ST_OK) {
+    s->irq_done = 1;
+  }
+  return st | (gdb_tile_cmd_detail(ch.tile[tile]) << 16);
+}
+
+/* absolute step index of (frame, step) from the acquisition start */
+static long long abs_step(unsigned frame, int step)
+{
+  return (long long)(int)(frame - ch.frame0) * STEPS_PER_FRAME + step;
+}
+
+/* Commit while enabled. started is the last step whose beamformer start has
+ * passed on this tile when the command executes, -1 before the first. */
+int ch_commit(int tile, int bank, int frame, long long started)
+{
+  sched_t *s = &ch.sch[tile];
+  void *t = ch.tile[tile];
+  bank &= 1;
+  if (s->armed) {
+    s->refused++;
+    return GDB_ST_COMMIT_BUSY;
+  }
+  if (bank == gdb_tile_active_bank(t)) {
+    s->refused++;
+    return GDB_ST_BANK_ACTIVE;
+  }
+  if (!((gdb_tile_bank_valid(t) >> bank) & 1)) {
+    s->refused++;
+    return GDB_ST_BANK_INVALID;
+  }
+  long long limit = tile == 0 ? abs_step((unsigned)frame - 1u, 252)
+                              : abs_step((unsigned)frame, 0);
+  if (started >= 0 && started >= limit) {
+    s->refused++;
+    s->late++;
+    return GDB_ST_LATE;
+  }
+  s->armed = 1;
+  s->bank = bank;
+  s->frame = (unsigned)frame;
+  s->outcome = OUT_PENDING;
+  s->applied = 0;
+  s->last_frame = (unsigned)frame;
+  return GDB_ST_OK;
+}
+
+/* the limit step of a commit for frame on a tile, for the test timing */
+long long ch_late_step(int tile, int frame)
+{
+  return tile == 0 ? abs_step((unsigned)frame - 1u, 252) : abs_step((unsigned)frame, 0);
+}
+
+static void cancel(sched_t *s)
+{
+  s->armed = 0;
+  s->applied = 0;
+  s->outcome = OUT_CANCELLED;
+  s->cancelled++;
+  s->irq_cancel = 1;
+}
+
+/* ENABLED clears: pending commits are cancelled, degraded ends */
+void ch_disable(void)
+{
+  for (int t = 0; t < ch.ntiles; t++) {
+    sched_t *s = &ch.sch[t];
+    if (s->armed) cancel(s);
+    s->degraded = 0;
+  }
+  ch.running = 0;
+}
+
+int ch_commit_status(int tile) { return (int)commit_status_of(&ch.sch[tile]); }
+int ch_commit_frame(int tile) { return (int)ch.sch[tile].last_frame; }
+int ch_active_bank(int tile) { return gdb_tile_active_bank(ch.tile[tile]); }
+int ch_bank_valid(int tile) { return gdb_tile_bank_valid(ch.tile[tile]); }
+int ch_chain(int tile) { return gdb_tile_chain(ch.tile[tile]); }
+long long ch_swaps(int tile) { return ch.swaps[tile]; }
+long long ch_announced_steps(void) { return ch.announced_steps; }
+
+/* COMMIT_DONE and COMMIT_CANCEL raised since the last call */
+int ch_commit_irq(int tile)
+{
+  sched_t *s = &ch.sch[tile];
+  int v = (s->irq_done ? 1 : 0) | (s->irq_cancel ? 2 : 0);
+  s->irq_done = 0;
+  s->irq_cancel = 0;
+  return v;
+}
+
+long long ch_counter(int tile, int idx)
+{
+  sched_t *s = &ch.sch[tile];
+  long long v = (long long)gdb_tile_counter(ch.tile[tile], idx);
+  if (idx == 38) v += s->refused;
+  if (idx == 39) v += s->late;
+  if (idx == 40) v += s->cancelled;
+  if (idx == 41) v += s->missed;
+  return v > 0xFFFFFFFFLL ? 0xFFFFFFFFLL : v;
+}
+
+/* ----------------------------------------------------------------------------
+ * Decision point of frame g on every tile, before its step 0 is modelled
+ * ------------------------------------------------------------------------- */
+static void decide(unsigned g, long long m)
+{
+  int ann = ch.head_ann_valid && ((ch.head_ann_frame ^ g) & 0xFFFF) == 0;
+  int ann_bank = ch.head_ann_bank;
+  for (int t = 0; t < ch.ntiles; t++) {
+    sched_t *s = &ch.sch[t];
+    void *tm = ch.tile[t];
+    int active = gdb_tile_active_bank(tm);
+    int swap = 0;
+    if (s->armed && !s->applied && s->frame == g) {
+      if (t == 0) swap = 1;
+      else if (ann && ann_bank == s->bank) swap = 1;
+      else if (!ann) cancel(s);
+      else {
+        cancel(s);
+        s->missed++;
+        s->degraded = 1;
+      }
+    } else if (s->armed && !s->applied && (int)(s->frame - g) < 0) {
+      cancel(s);
+    } else if (t > 0 && ann && ann_bank != active) {
+      s->missed++;
+      s->degraded = 1;
+    } else if (t > 0 && ann && ann_bank == active) {
+      s->degraded = 0;
+    }
+    if (swap) {
+      unsigned d[8] = {5, (unsigned)s->bank, 0, 0, 0, 0, 0, 0};
+      int st = gdb_tile_cmd(tm, d, NULL, 0, 0);
+      if (st != GDB_ST_OK)
+        error_msg("model of tile %d refused the swap to bank %d (%d)", t, s->bank, st);
+      s->applied = 1;
+      s->complete_m = m + 2;
+      ch.swaps[t]++;
+    }
+  }
+  if (ann) ch.head_ann_valid = 0;
+}
+
+static void complete(long long m)
+{
+  for (int t = 0; t < ch.ntiles; t++) {
+    sched_t *s = &ch.sch[t];
+    if (s->armed && s->applied && m >= s->complete_m) {
+      s->armed = 0;
+      s->applied = 0;
+      s->outcome = OUT_OK;
+      s->irq_done = 1;
+    }
+  }
+}
+
+/* ----------------------------------------------------------------------------
+ * Acquisition and steps
+ * ------------------------------------------------------------------------- */
+static void check_rec_complete(const rec_t *r)
+{
+  if (r->m < 0) return;
+  for (int k = 0; k < ch.ntiles; k++)
+    if (r->seen[k] != NBEAT)
+      error_msg("step %lld (frame %u step %d): %d of %d beats seen from tile %d", r->m,
+                r->frame, r->step, r->seen[k], NBEAT, k);
+  if (r->seen[ch.ntiles] != 1024)
+    error_msg("step %lld (frame %u step %d): %d of 1024 feeder samples seen", r->m,
+              r->frame, r->step, r->seen[ch.ntiles]);
+}
+
+void ch_acq_start(int frame0)
+{
+  ch.frame0 = (unsigned)frame0;
+  ch.steps_done = 0;
+  ch.running = 1;
+  ch.head_ann_valid = 0;
+  for (int l = 0; l < NE; l++) ch.lane_n[l] = 0;
+  for (int t = 0; t < ch.ntiles; t++) gdb_tile_start(ch.tile[t], ch.frame0);
+  for (int r = 0; r < RING; r++) ch.rec[r].m = -1;
+}
+
+static void run_step(long long m)
+{
+  static int raw[NE * 128 * 2];
+  static int up[NBEAT * 4];
+  unsigned frame = ch.frame0 + (unsigned)(m / STEPS_PER_FRAME);
+  int step = (int)(m % STEPS_PER_FRAME);
+  rec_t *r = &ch.rec[m % RING];
+  check_rec_complete(r);
+  complete(m);
+  if (step == 0) decide(frame, m);
+  /* the head announces over the last steps of the frame before its commit */
+  sched_t *hs = &ch.sch[0];
+  int announce = step >= 252 && hs->armed && !hs->applied && hs->frame == frame + 1;
+  if (announce) {
+    ch.head_ann_valid = 1;
+    ch.head_ann_frame = frame + 1;
+    ch.head_ann_bank = hs->bank;
+    ch.announced_steps++;
+  }
+  for (int e = 0; e < NE; e++)
+    for (int s = 0; s < 128; s++) {
+      int i, q;
+      elem_iq(e, 128 * m + s, &i, &q);
+      raw[(e * 128 + s) * 2] = i;
+      raw[(e * 128 + s) * 2 + 1] = q;
+    }
+  memset(r, 0, sizeof(*r));
+  r->m = m;
+  r->frame = frame;
+  r->step = step;
+  int degraded = 0;
+  for (int t = 0; t < ch.ntiles; t++) {
+    void *tm = ch.tile[t];
+    gdb_tile_step(tm, raw);
+    gdb_tile_local(tm, NULL, r->tags[t]);
+    gdb_tile_cascade(tm, t > 0 ? up : NULL, r->out[t]);
+    memcpy(up, r->out[t], sizeof(up));
+    degraded |= ch.sch[t].degraded && t > 0;
+    for (int b = 0; b < NBEAT; b++) {
+      unsigned hi = (unsigned)r->tags[t][2 * b + 1] & ~0x70u;
+      if (announce) hi |= 0x10u | ((unsigned)hs->bank << 5);
+      if (degraded) hi |= 0x40u;
+      r->tags[t][2 * b + 1] = (int)hi;
+    }
+  }
+  void *tail = ch.tile[ch.ntiles - 1];
+  int unknown[2048];
+  gdb_tile_feeder(tail, r->feed, unknown);
+  r->feed_defined = gdb_tile_feeder_defined(tail);
+}
+
+/* Sample n of a lane accepted by every tile; returns the step it completes
+ * or -1 */
+long long ch_accept(int lane, int tdata, int tuser)
+{
+  if (!ch.running || lane < 0 || lane >= NE) return -1;
+  long long n = ch.lane_n[lane];
+  if (n == 0 && !tuser) return -1;
+  if (tdata != ch_elem_tdata(lane, n))
+    error_msg("lane %d sample %lld: tdata %08x driven, %08x expected", lane, n,
+              (unsigned)tdata, (unsigned)ch_elem_tdata(lane, n));
+  if (tuser && (n % FRAME_LEN) != 0) error_msg("lane %d strobe at sample %lld", lane, n);
+  ch.lane_n[lane] = n + 1;
+  long long need = 128 * (ch.steps_done + 1);
+  for (int l = 0; l < NE; l++)
+    if (ch.lane_n[l] < need) return -1;
+  long long m = ch.steps_done;
+  run_step(m);
+  ch.steps_done++;
+  return m;
+}
+
+long long ch_steps_done(void) { return ch.steps_done; }
+int ch_frame0(void) { return (int)ch.frame0; }
+
+/* ----------------------------------------------------------------------------
+ * Scoreboards
+ * ------------------------------------------------------------------------- */
+static rec_t *find_rec(unsigned frame, int step, unsigned mask)
+{
+  rec_t *best = NULL;
+  for (int r = 0; r < RING; r++) {
+    rec_t *x = &ch.rec[r];
+    if (x->m < 0) continue;
+    if (((x->frame ^ frame) & mask) == 0 && x->step == step)
+      if (!best || x->m > best->m) best = x;
+  }
+  return best;
+}
+
+/* Beat leaving tile k: its cascade output, or on the tail the beat sent to
+ * the switch. Returns the number of new errors. */
+int ch_check_beat(int k, int i0, int q0, int i1, int q1, int tag_lo, int tag_hi, int last)
+{
+  long long before = ch.errors;
+  unsigned frame = (unsigned)tag_lo & 0xFFFF;
+  int step = (int)(((unsigned)tag_lo >> 16) & 0xFF);
+  int beat = (int)((((unsigned)tag_lo >> 24) & 0xFF) | (((unsigned)tag_hi & 7) << 8));
+  rec_t *r = find_rec(frame, step, 0xFFFF);
+  ch.beats[k]++;
+  if (!r) {
+    error_msg("tile %d: beat of frame %u step %d beat %d matches no modelled step", k, frame,
+              step, beat);
+    return (int)(ch.errors - before);
+  }
+  if (beat != r->next[k])
+    error_msg("tile %d step %lld: beat %d where %d was due", k, r->m, beat, r->next[k]);
+  int b = beat < NBEAT ? beat : NBEAT - 1;
+  const int *e = &r->out[k][b * 4];
+  int got[4] = {sext((unsigned)i0, 24), sext((unsigned)q0, 24), sext((unsigned)i1, 24),
+                sext((unsigned)q1, 24)};
+  if (got[0] != e[0] || got[1] != e[1] || got[2] != e[2] || got[3] != e[3])
+    error_msg("tile %d step %lld (frame %u step %d) beat %d: data (%d,%d,%d,%d) expected "
+              "(%d,%d,%d,%d)",
+              k, r->m, r->frame, r->step, beat, got[0], got[1], got[2], got[3], e[0], e[1],
+              e[2], e[3]);
+  unsigned ehi = (unsigned)r->tags[k][b * 2 + 1] & 0x7F;
+  unsigned elo = (unsigned)r->tags[k][b * 2];
+  if ((unsigned)tag_lo != elo || ((unsigned)tag_hi & 0x7F) != ehi)
+    error_msg("tile %d step %lld (frame %u step %d) beat %d: tag %02x_%08x expected "
+              "%02x_%08x (bank [3], swap [4], swap_bank [5], degraded [6] of the high part)",
+              k, r->m, r->frame, r->step, beat, (unsigned)tag_hi & 0x7F, (unsigned)tag_lo,
+              ehi, elo);
+  if (last != (beat == NBEAT - 1))
+    error_msg("tile %d step %lld beat %d: TLAST %d", k, r->m, beat, last);
+  r->next[k] = beat + 1;
+  r->seen[k]++;
+  if (r->seen[k] == NBEAT) ch.steps_seen[k]++;
+  return (int)(ch.errors - before);
+}
+
+/* Feeder sample of the tail */
+int ch_check_feed(int tdata, int tuser, int last)
+{
+  long long before = ch.errors;
+  int step = (int)((unsigned)tuser & 0xFF);
+  unsigned frame = ((unsigned)tuser >> 8) & 0xFF;
+  int k = ch.ntiles;
+  rec_t *r = find_rec(frame, step, 0xFF);
+  ch.feed_samples++;
+  if (!r) {
+    error_msg("feeder sample of frame %u step %d matches no modelled step", frame, step);
+    return (int)(ch.errors - before);
+  }
+  int n = r->next[k];
+  int gi = sext((unsigned)tdata & 0xFFFF, 16), gq = sext((unsigned)tdata >> 16, 16);
+  if (n >= 1024) error_msg("feeder step %lld: sample %d past the end of the step", r->m, n);
+  else if (r->feed_defined && (gi != r->feed[2 * n] || gq != r->feed[2 * n + 1]))
+    error_msg("feeder step %lld (frame %u step %d) sample %d: (%d,%d) expected (%d,%d)", r->m,
+              r->frame, r->step, n, gi, gq, r->feed[2 * n], r->feed[2 * n + 1]);
+  if (last != (n == 1023)) error_msg("feeder step %lld sample %d: TLAST %d", r->m, n, last);
+  r->next[k] = n + 1;
+  r->seen[k]++;
+  if (r->seen[k] == 1024) {
+    ch.steps_seen[k]++;
+    if (!r->feed_defined) ch.feed_skipped++;
+  }
+  return (int)(ch.errors - before);
+}
+
+/* steps fully seen on output k (tiles 0..n-1, then the feeder) */
+long long ch_steps_seen(int k) { return ch.steps_seen[k]; }
+long long ch_beats(int k) { return ch.beats[k]; }
+long long ch_feed_samples(void) { return ch.feed_samples; }
+long long ch_feed_skipped(void) { return ch.feed_skipped; }
+
+/* every step still in the ring must be complete on every output */
+void ch_final_check(void)
+{
+  for (int r = 0; r < RING; r++) {
+    check_rec_complete(&ch.rec[r]);
+    ch.rec[r].m = -1;
+  }
+}
+
+#ifdef __cplusplus
+}
+#endif

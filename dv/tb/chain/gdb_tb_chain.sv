@@ -1,0 +1,273 @@
+// -----------------------------------------------------------------------------
+// gdb_tb_chain.sv : chain of real tiles around frame-keyed commits
+// -----------------------------------------------------------------------------
+
+module gdb_tb_chain;
+  import gdb_pkg::*;
+
+  parameter int NumTiles = 3;
+
+  `include "gdb_chain_dpi.svh"
+
+  localparam int PreStrobe = 5;
+  localparam longint FrameSamples = 32768;
+  localparam int Amplitude = 1500;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and cycle count
+  // ---------------------------------------------------------------------------
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b1;
+  longint cycle = 0;
+
+  always #5 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ---------------------------------------------------------------------------
+  // Test configuration
+  // ---------------------------------------------------------------------------
+  string  test_name = "chain";
+  string  cases_dir = "dv/tests/cases";
+  int     seed = 1;
+  int     hop = 16;
+  int     frames = 64;
+  int     nmaps = 192;
+  int     unsigned preset = 32'h0001_FFFE;
+  longint total_steps;
+  longint watchdog;
+  int     fails = 0;
+
+  function automatic void fail(input string msg);
+    fails++;
+    tb_error();
+    $display("ERROR: [%0d] %s", cycle, msg);
+  endfunction
+
+  always @(posedge clk) begin
+    if (cycle > watchdog) begin
+      $display("FAIL: %s watchdog at cycle %0d", test_name, cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Element streams, the same sixteen lanes into every tile
+  // ---------------------------------------------------------------------------
+  logic [NumElem-1:0] elem_tvalid = '0;
+  logic [NumElem-1:0][ElemTdataW-1:0] elem_tdata = '0;
+  logic [NumElem-1:0] elem_tuser = '0;
+  logic [NumTiles-1:0][NumElem-1:0] elem_tready;
+
+  bit lanes_on = 1'b0;
+  longint lane_n[NumElem];
+  longint lane_due[NumElem];
+  longint lane_stop;
+
+  function automatic void lanes_start(input longint steps);
+    lane_stop = 128 * steps - 1;
+    for (int l = 0; l < NumElem; l++) begin
+      lane_n[l]   = -longint'(PreStrobe);
+      lane_due[l] = cycle + 4 + l % 3;
+    end
+    lanes_on = 1'b1;
+  endfunction
+
+  always @(posedge clk) begin
+    for (int l = 0; l < NumElem; l++) begin
+      bit valid_now = elem_tvalid[l];
+      if (elem_tvalid[l] && rst_n) begin
+        for (int t = 0; t < NumTiles; t++) begin
+          if (!elem_tready[t][l]) fail($sformatf("tile %0d lane %0d not ready", t, l));
+        end
+        void'(ch_accept(l, elem_tdata[l], 32'(elem_tuser[l])));
+        valid_now = 1'b0;
+        lane_n[l]++;
+        lane_due[l] += CyclesPerSample;
+      end
+      if (!lanes_on || !rst_n) begin
+        valid_now = 1'b0;
+      end else if (!valid_now && cycle >= lane_due[l] && lane_n[l] <= lane_stop) begin
+        valid_now = 1'b1;
+        elem_tdata[l] <= ch_elem_tdata(l, lane_n[l]);
+        elem_tuser[l] <= (lane_n[l] >= 0) && (lane_n[l] % FrameSamples == 0);
+      end
+      elem_tvalid[l] <= valid_now;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cascade links: link t feeds tile t, link 0 is idle
+  // ---------------------------------------------------------------------------
+  logic [NumTiles:0] link_tvalid;
+  logic [NumTiles:0] link_tready;
+  logic [NumTiles:0][CascTdataW-1:0] link_tdata;
+  logic [NumTiles:0][CascTuserW-1:0] link_tuser;
+  logic [NumTiles:0] link_tlast;
+  logic [NumTiles-1:0] feed_tvalid;
+  logic [NumTiles-1:0][FeedTdataW-1:0] feed_tdata;
+  logic [NumTiles-1:0][FeedTuserW-1:0] feed_tuser;
+  logic [NumTiles-1:0] feed_tlast;
+  logic [NumTiles-1:0] irq;
+  logic feed_tready;
+
+  assign link_tvalid[0] = 1'b0;
+  assign link_tdata[0]  = '0;
+  assign link_tuser[0]  = '0;
+  assign link_tlast[0]  = 1'b0;
+  assign link_tready[NumTiles] = 1'b1;
+
+  always @(posedge clk) feed_tready <= rst_n;
+
+  // ---------------------------------------------------------------------------
+  // Progress shared by the tile scripts
+  // ---------------------------------------------------------------------------
+  localparam int PhaseSetup = 0;
+  localparam int PhaseEnable = 1;
+  localparam int PhaseRun = 2;
+  localparam int PhaseFinish = 3;
+
+  int phase = PhaseSetup;
+  bit [NumTiles-1:0] setup_done;
+  bit [NumTiles-1:0] enabled;
+  bit [NumTiles-1:0] script_done;
+  bit [NumTiles-1:0] finish_done;
+  bit [NumTiles-1:0] late_posted;
+  int commits[NumTiles];
+  longint started[NumTiles];
+  longint step4_cycle[NumTiles];
+
+  // ---------------------------------------------------------------------------
+  // Tiles
+  // ---------------------------------------------------------------------------
+  for (genvar t = 0; t < NumTiles; t++) begin : g_tile
+    gdb_tb_chain_tile #(
+        .Index   (t),
+        .NumTiles(NumTiles)
+    ) u_tile (
+        .clk_i            (clk),
+        .rst_ni           (rst_n),
+        .cycle_i          (cycle),
+        .chain_test_i     (test_name == "chain"),
+        .hop_i            (hop),
+        .frames_i         (frames),
+        .nmaps_i          (nmaps),
+        .preset_i         (preset),
+        .phase_i          (phase),
+        .head_late_i      (late_posted[0]),
+        .setup_done_o     (setup_done[t]),
+        .enabled_o        (enabled[t]),
+        .script_done_o    (script_done[t]),
+        .finish_done_o    (finish_done[t]),
+        .late_posted_o    (late_posted[t]),
+        .commits_o        (commits[t]),
+        .started_o        (started[t]),
+        .step4_cycle_o    (step4_cycle[t]),
+        .irq_o            (irq[t]),
+        .elem_tvalid_i    (elem_tvalid),
+        .elem_tready_o    (elem_tready[t]),
+        .elem_tdata_i     (elem_tdata),
+        .elem_tuser_i     (elem_tuser),
+        .casc_in_tvalid_i (link_tvalid[t]),
+        .casc_in_tready_o (link_tready[t]),
+        .casc_in_tdata_i  (link_tdata[t]),
+        .casc_in_tuser_i  (link_tuser[t]),
+        .casc_in_tlast_i  (link_tlast[t]),
+        .casc_out_tvalid_o(link_tvalid[t+1]),
+        .casc_out_tready_i(link_tready[t+1]),
+        .casc_out_tdata_o (link_tdata[t+1]),
+        .casc_out_tuser_o (link_tuser[t+1]),
+        .casc_out_tlast_o (link_tlast[t+1]),
+        .feed_tvalid_o    (feed_tvalid[t]),
+        .feed_tready_i    (feed_tready),
+        .feed_tdata_o     (feed_tdata[t]),
+        .feed_tuser_o     (feed_tuser[t]),
+        .feed_tlast_o     (feed_tlast[t])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+  initial begin
+    longint t0;
+    void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("cases=%s", cases_dir));
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("frames=%d", frames));
+    void'($value$plusargs("hop=%d", hop));
+    total_steps = (test_name == "chain") ? 2 * StepsPerFrame + 8
+                                         : longint'(frames) * StepsPerFrame + 6;
+    watchdog = 3_000_000 + total_steps * StepCycles * 11 / 10;
+    ch_init(NumTiles, seed, Amplitude);
+    if (ch_load_pfb({cases_dir, "/user_prototype.txt"}, {cases_dir, "/feeder_prototype.txt"}) == 0)
+      fail("prototype files unreadable");
+    // Reset falls after three edges, so every synchronizer sees an edge
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (20) @(posedge clk);
+    rst_n <= 1'b1;
+    t0 = cycle;
+
+    wait (&setup_done);
+    $display("[%0d] setup done on %0d tiles in %0d cycles", cycle, NumTiles, cycle - t0);
+    phase = PhaseEnable;
+    wait (&enabled);
+    ch_acq_start(int'(preset));
+    lanes_start(total_steps);
+    t0 = cycle;
+    phase = PhaseRun;
+
+    wait (&script_done);
+    while (ch_steps_done() < total_steps) @(posedge clk);
+    for (int k = 0; k <= NumTiles; k++) begin
+      longint waited = 0;
+      while (ch_steps_seen(k) < total_steps && waited < 20_000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (ch_steps_seen(k) != total_steps) begin
+        fail($sformatf("output %0d: %0d of %0d steps seen", k, ch_steps_seen(k), total_steps));
+      end
+    end
+    $display("[%0d] %0d steps in %0d cycles", cycle, total_steps, cycle - t0);
+    repeat (200) @(posedge clk);
+    lanes_on = 1'b0;
+    phase = PhaseFinish;
+    wait (&finish_done);
+    ch_disable();
+    ch_final_check();
+
+    for (int t = 0; t < NumTiles - 1; t++) begin
+      $display("tile %0d: step 4 leaves %0d cycles after tile %0d's", t + 1,
+               step4_cycle[t+1] - step4_cycle[t], t);
+    end
+    for (int t = 0; t < NumTiles; t++) begin
+      $display("tile %0d: %0d beats checked, %0d steps, %0d swaps", t, ch_beats(t),
+               ch_steps_seen(t), ch_swaps(t));
+    end
+    $display("feeder: %0d samples, %0d steps, %0d skipped as undefined", ch_feed_samples(),
+             ch_steps_seen(NumTiles), ch_feed_skipped());
+    $display("announcing steps modelled: %0d", ch_announced_steps());
+    if (test_name == "chain") begin
+      for (int t = 0; t < NumTiles; t++) begin
+        if (ch_swaps(t) != 1) fail($sformatf("tile %0d swapped %0d times, once planned", t,
+                                             ch_swaps(t)));
+      end
+    end else begin
+      if (commits[0] < 8) fail($sformatf("only %0d commits in the run", commits[0]));
+      for (int t = 0; t < NumTiles; t++) begin
+        if (ch_swaps(t) != commits[0]) begin
+          fail($sformatf("tile %0d swapped %0d times, %0d commits", t, ch_swaps(t), commits[0]));
+        end
+      end
+    end
+    if (ch_feed_skipped() != 0) fail("feeder steps left unchecked");
+    if (ch_errors() != 0) begin
+      $display("FAIL: %s with %0d errors", test_name, ch_errors());
+      $fatal(1, "test failed");
+    end
+    $display("PASS: %s, %0d cycles", test_name, cycle);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,701 @@
+// -----------------------------------------------------------------------------
+// gdb_tb_chain_tile.sv : one chip with its control driver and memory
+// -----------------------------------------------------------------------------
+
+module gdb_tb_chain_tile
+  import gdb_pkg::*;
+#(
+    parameter int Index    = 0,
+    parameter int NumTiles = 3
+) (
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  longint                             cycle_i,
+    input  bit                                 chain_test_i,
+    input  int                                 hop_i,
+    input  int                                 frames_i,
+    input  int                                 nmaps_i,
+    input  int unsigned                        preset_i,
+    input  int                                 phase_i,
+    input  bit                                 head_late_i,
+    output bit                                 setup_done_o,
+    output bit                                 enabled_o,
+    output bit                                 script_done_o,
+    output bit                                 finish_done_o,
+    output bit                                 late_posted_o,
+    output int                                 commits_o,
+    output longint                             started_o,
+    output longint                             step4_cycle_o,
+    output logic                               irq_o,
+    input  logic [NumElem-1:0]                 elem_tvalid_i,
+    output logic [NumElem-1:0]                 elem_tready_o,
+    input  logic [NumElem-1:0][ElemTdataW-1:0] elem_tdata_i,
+    input  logic [NumElem-1:0]                 elem_tuser_i,
+    input  logic                               casc_in_tvalid_i,
+    output logic                               casc_in_tready_o,
+    input  logic [CascTdataW-1:0]              casc_in_tdata_i,
+    input  logic [CascTuserW-1:0]              casc_in_tuser_i,
+    input  logic                               casc_in_tlast_i,
+    output logic                               casc_out_tvalid_o,
+    input  logic                               casc_out_tready_i,
+    output logic [CascTdataW-1:0]              casc_out_tdata_o,
+    output logic [CascTuserW-1:0]              casc_out_tuser_o,
+    output logic                               casc_out_tlast_o,
+    output logic                               feed_tvalid_o,
+    input  logic                               feed_tready_i,
+    output logic [FeedTdataW-1:0]              feed_tdata_o,
+    output logic [FeedTuserW-1:0]              feed_tuser_o,
+    output logic                               feed_tlast_o
+);
+
+  `include "gdb_chain_dpi.svh"
+
+  localparam bit IsTail = (Index == NumTiles - 1);
+  localparam int Role = (NumTiles == 1) ? 2 : (Index == 0 ? 0 : (IsTail ? 2 : 1));
+
+  // ---------------------------------------------------------------------------
+  // Registers and layout
+  // ---------------------------------------------------------------------------
+  localparam logic [11:0] RegCtrl = 12'h008;
+  localparam logic [11:0] RegStatus = 12'h00C;
+  localparam logic [11:0] RegIrqStatus = 12'h020;
+  localparam logic [11:0] RegIrqEnable = 12'h024;
+  localparam logic [11:0] RegFrameCount = 12'h028;
+  localparam logic [11:0] RegFramePreset = 12'h02C;
+  localparam logic [11:0] RegCommitStatus = 12'h030;
+  localparam logic [11:0] RegCommitFrame = 12'h034;
+  localparam logic [11:0] RegChain = 12'h038;
+  localparam logic [11:0] RegHopLatency = 12'h03C;
+  localparam logic [11:0] RegBankValid = 12'h050;
+  localparam logic [11:0] RegCounter = 12'h100;
+
+  localparam int StatusEnabled = 0;
+  localparam int StatusReady = 1;
+  localparam int StatusCommitPending = 3;
+  localparam int StatusActiveBank = 4;
+
+  localparam int IrqCommitDone = 2;
+  localparam int IrqCommitCancel = 3;
+
+  localparam int unsigned RingBase = 32'h0001_0000;
+  localparam int unsigned RingEntries = 4096;
+  localparam int unsigned PfbAddr[2] = '{32'h0010_0000, 32'h0020_0000};
+  localparam int unsigned WgtAddr[2] = '{32'h0040_0000, 32'h0050_0000};
+
+  localparam int unsigned MemLatency = 60;
+  localparam int PreStrobe = 5;
+  localparam longint FrameSamples = 32768;
+  localparam int Amplitude = 1500;
+  localparam int RemapSlots = 256;
+
+  typedef logic [7:0][31:0] desc_t;
+
+  // ---------------------------------------------------------------------------
+  // Descriptors (word 7, the status word, stays zero)
+  // ---------------------------------------------------------------------------
+  function automatic desc_t desc_of(input gdb_op_e op, input logic [31:0] w1 = '0,
+                                    input logic [31:0] w2 = '0, input logic [31:0] w3 = '0,
+                                    input logic [31:0] w4 = '0, input logic [31:0] w5 = '0,
+                                    input logic [31:0] w6 = '0);
+    desc_t d = '0;
+    d[0] = 32'(op);
+    d[1] = w1;
+    d[2] = w2;
+    d[3] = w3;
+    d[4] = w4;
+    d[5] = w5;
+    d[6] = w6;
+    return d;
+  endfunction
+
+  localparam int PhaseSetup = 0;
+  localparam int PhaseEnable = 1;
+  localparam int PhaseRun = 2;
+  localparam int PhaseFinish = 3;
+
+
+  // ---------------------------------------------------------------------------
+  // Chip, control driver and memory
+  // ---------------------------------------------------------------------------
+  logic axil_awvalid, axil_awready;
+  logic [AxilAddrW-1:0] axil_awaddr;
+  logic axil_wvalid, axil_wready;
+  logic [AxilDataW-1:0] axil_wdata;
+  logic [3:0] axil_wstrb;
+  logic axil_bvalid, axil_bready;
+  logic [1:0] axil_bresp;
+  logic axil_arvalid, axil_arready;
+  logic [AxilAddrW-1:0] axil_araddr;
+  logic axil_rvalid, axil_rready;
+  logic [AxilDataW-1:0] axil_rdata;
+  logic [1:0] axil_rresp;
+  logic axi_awvalid, axi_awready;
+  logic [AxiIdW-1:0] axi_awid;
+  logic [AxiAddrW-1:0] axi_awaddr;
+  logic [7:0] axi_awlen;
+  logic [2:0] axi_awsize;
+  logic [1:0] axi_awburst;
+  logic axi_wvalid, axi_wready;
+  logic [AxiDataW-1:0] axi_wdata;
+  logic [AxiStrbW-1:0] axi_wstrb;
+  logic axi_wlast;
+  logic axi_bvalid, axi_bready;
+  logic [AxiIdW-1:0] axi_bid;
+  logic [1:0] axi_bresp;
+  logic axi_arvalid, axi_arready;
+  logic [AxiIdW-1:0] axi_arid;
+  logic [AxiAddrW-1:0] axi_araddr;
+  logic [7:0] axi_arlen;
+  logic [2:0] axi_arsize;
+  logic [1:0] axi_arburst;
+  logic axi_rvalid, axi_rready;
+  logic [AxiIdW-1:0] axi_rid;
+  logic [AxiDataW-1:0] axi_rdata;
+  logic [1:0] axi_rresp;
+  logic axi_rlast;
+
+  gdb_top u_dut (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .irq_o            (irq_o),
+      .elem_tvalid_i    (elem_tvalid_i),
+      .elem_tready_o    (elem_tready_o),
+      .elem_tdata_i     (elem_tdata_i),
+      .elem_tuser_i     (elem_tuser_i),
+      .casc_in_tvalid_i (casc_in_tvalid_i),
+      .casc_in_tready_o (casc_in_tready_o),
+      .casc_in_tdata_i  (casc_in_tdata_i),
+      .casc_in_tuser_i  (casc_in_tuser_i),
+      .casc_in_tlast_i  (casc_in_tlast_i),
+      .casc_out_tvalid_o(casc_out_tvalid_o),
+      .casc_out_tready_i(casc_out_tready_i),
+      .casc_out_tdata_o (casc_out_tdata_o),
+      .casc_out_tuser_o (casc_out_tuser_o),
+      .casc_out_tlast_o (casc_out_tlast_o),
+      .feed_tvalid_o    (feed_tvalid_o),
+      .feed_tready_i    (feed_tready_i),
+      .feed_tdata_o     (feed_tdata_o),
+      .feed_tuser_o     (feed_tuser_o),
+      .feed_tlast_o     (feed_tlast_o),
+      .s_axil_awvalid_i (axil_awvalid),
+      .s_axil_awready_o (axil_awready),
+      .s_axil_awaddr_i  (axil_awaddr),
+      .s_axil_wvalid_i  (axil_wvalid),
+      .s_axil_wready_o  (axil_wready),
+      .s_axil_wdata_i   (axil_wdata),
+      .s_axil_wstrb_i   (axil_wstrb),
+      .s_axil_bvalid_o  (axil_bvalid),
+      .s_axil_bready_i  (axil_bready),
+      .s_axil_bresp_o   (axil_bresp),
+      .s_axil_arvalid_i (axil_arvalid),
+      .s_axil_arready_o (axil_arready),
+      .s_axil_araddr_i  (axil_araddr),
+      .s_axil_rvalid_o  (axil_rvalid),
+      .s_axil_rready_i  (axil_rready),
+      .s_axil_rdata_o   (axil_rdata),
+      .s_axil_rresp_o   (axil_rresp),
+      .m_axi_awvalid_o  (axi_awvalid),
+      .m_axi_awready_i  (axi_awready),
+      .m_axi_awid_o     (axi_awid),
+      .m_axi_awaddr_o   (axi_awaddr),
+      .m_axi_awlen_o    (axi_awlen),
+      .m_axi_awsize_o   (axi_awsize),
+      .m_axi_awburst_o  (axi_awburst),
+      .m_axi_wvalid_o   (axi_wvalid),
+      .m_axi_wready_i   (axi_wready),
+      .m_axi_wdata_o    (axi_wdata),
+      .m_axi_wstrb_o    (axi_wstrb),
+      .m_axi_wlast_o    (axi_wlast),
+      .m_axi_bvalid_i   (axi_bvalid),
+      .m_axi_bready_o   (axi_bready),
+      .m_axi_bid_i      (axi_bid),
+      .m_axi_bresp_i    (axi_bresp),
+      .m_axi_arvalid_o  (axi_arvalid),
+      .m_axi_arready_i  (axi_arready),
+      .m_axi_arid_o     (axi_arid),
+      .m_axi_araddr_o   (axi_araddr),
+      .m_axi_arlen_o    (axi_arlen),
+      .m_axi_arsize_o   (axi_arsize),
+      .m_axi_arburst_o  (axi_arburst),
+      .m_axi_rvalid_i   (axi_rvalid),
+      .m_axi_rready_o   (axi_rready),
+      .m_axi_rid_i      (axi_rid),
+      .m_axi_rdata_i    (axi_rdata),
+      .m_axi_rresp_i    (axi_rresp),
+      .m_axi_rlast_i    (axi_rlast)
+  );
+
+  gdb_axi_mem u_mem (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .awvalid_i(axi_awvalid),
+      .awready_o(axi_awready),
+      .awid_i   (axi_awid),
+      .awaddr_i (axi_awaddr),
+      .awlen_i  (axi_awlen),
+      .awsize_i (axi_awsize),
+      .awburst_i(axi_awburst),
+      .wvalid_i (axi_wvalid),
+      .wready_o (axi_wready),
+      .wdata_i  (axi_wdata),
+      .wstrb_i  (axi_wstrb),
+      .wlast_i  (axi_wlast),
+      .bvalid_o (axi_bvalid),
+      .bready_i (axi_bready),
+      .bid_o    (axi_bid),
+      .bresp_o  (axi_bresp),
+      .arvalid_i(axi_arvalid),
+      .arready_o(axi_arready),
+      .arid_i   (axi_arid),
+      .araddr_i (axi_araddr),
+      .arlen_i  (axi_arlen),
+      .arsize_i (axi_arsize),
+      .arburst_i(axi_arburst),
+      .rvalid_o (axi_rvalid),
+      .rready_i (axi_rready),
+      .rid_o    (axi_rid),
+      .rdata_o  (axi_rdata),
+      .rresp_o  (axi_rresp),
+      .rlast_o  (axi_rlast)
+  );
+
+  gdb_axil_drv u_drv (
+      .clk_i    (clk_i),
+      .awvalid_o(axil_awvalid),
+      .awready_i(axil_awready),
+      .awaddr_o (axil_awaddr),
+      .wvalid_o (axil_wvalid),
+      .wready_i (axil_wready),
+      .wdata_o  (axil_wdata),
+      .wstrb_o  (axil_wstrb),
+      .bvalid_i (axil_bvalid),
+      .bready_o (axil_bready),
+      .bresp_i  (axil_bresp),
+      .arvalid_o(axil_arvalid),
+      .arready_i(axil_arready),
+      .araddr_o (axil_araddr),
+      .rvalid_i (axil_rvalid),
+      .rready_o (axil_rready),
+      .rdata_i  (axil_rdata),
+      .rresp_i  (axil_rresp)
+  );
+
+  `include "gdb_cmd_lib.svh"
+
+  // ---------------------------------------------------------------------------
+  // Register access
+  // ---------------------------------------------------------------------------
+  int errors = 0;
+
+  function automatic void fail(input string msg);
+    errors++;
+    tb_error();
+    $display("ERROR: tile %0d: %s", Index, msg);
+  endfunction
+
+  task automatic reg_write(input logic [11:0] addr, input logic [31:0] data);
+    logic [1:0] resp;
+    u_drv.write(addr, data, resp);
+    if (resp != 2'b00) fail($sformatf("write of %h to %h answered %0d", data, addr, resp));
+  endtask
+
+  task automatic reg_read(input logic [11:0] addr, output logic [31:0] data);
+    logic [1:0] resp;
+    u_drv.read(addr, data, resp);
+    if (resp != 2'b00) fail($sformatf("read of %h answered %0d", addr, resp));
+  endtask
+
+  task automatic reg_expect(input logic [11:0] addr, input logic [31:0] mask,
+                            input logic [31:0] value, input string what);
+    logic [31:0] data;
+    reg_read(addr, data);
+    if (((data ^ value) & mask) != '0) begin
+      fail($sformatf("%s: register %h reads %h, expected %h under mask %h", what, addr, data,
+                     value, mask));
+    end
+  endtask
+
+  task automatic wait_status(input int bit_index, input bit value, input longint limit);
+    logic [31:0] data;
+    longint waited = 0;
+    forever begin
+      reg_read(GDB_REG_STATUS, data);
+      if (data[bit_index] == value) break;
+      if (waited > limit) begin
+        fail($sformatf("STATUS bit %0d did not reach %0d", bit_index, value));
+        break;
+      end
+      repeat (50) @(posedge clk_i);
+      waited += 50;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Command batches
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int unsigned index;
+    logic [7:0][31:0] desc;
+    int          model_word;
+  } queued_t;
+
+  queued_t queued[$];
+
+  // Place a descriptor; model_word holds the status in [7:0] and, for wload, the
+  // detail in [31:16]
+  function automatic void cmd_queue(input logic [7:0][31:0] desc, input int model_word);
+    queued_t q;
+    q.index  = cmd_place(desc);
+    q.desc   = desc;
+    q.model_word = model_word;
+    queued.push_back(q);
+  endfunction
+
+  // Hand the batch to the chip, wait for its last status and check them all
+  task automatic cmd_flush();
+    logic [7:0] status;
+    logic [15:0] detail;
+    if (queued.size() == 0) return;
+    cmd_kick();
+    cmd_wait(queued[$].index, status, detail);
+    foreach (queued[i]) begin
+      logic [31:0] word = cmd_status_word(queued[i].index);
+      bit with_detail = queued[i].desc[0][7:0] == GDB_OP_WLOAD;
+      if (word[7:0] != queued[i].model_word[7:0] ||
+          (with_detail && word[31:16] != queued[i].model_word[31:16])) begin
+        fail($sformatf("descriptor %0d opcode %h (%h %h %h %h %h %h): status %h, model %h",
+                       queued[i].index, queued[i].desc[0][7:0], queued[i].desc[1],
+                       queued[i].desc[2], queued[i].desc[3], queued[i].desc[4],
+                       queued[i].desc[5], queued[i].desc[6], word, queued[i].model_word));
+      end
+    end
+    queued.delete();
+  endtask
+
+
+  // ---------------------------------------------------------------------------
+  // Progress seen by the testbench
+  // ---------------------------------------------------------------------------
+  longint started = -1;
+  longint step4_cycle = 0;
+
+  assign started_o     = started;
+  assign step4_cycle_o = step4_cycle;
+
+  // Step a tile's output has begun, from the beats seen so far
+  function automatic longint abs_step(input logic [15:0] frame16, input logic [7:0] step);
+    logic [15:0] delta = frame16 - preset_i[15:0];
+    return longint'(delta) * StepsPerFrame + longint'(step);
+  endfunction
+
+  // Commit frame and bank of the hitless run, commit k for frame preset_i + k
+  function automatic int unsigned commit_frame(input int k);
+    return preset_i + k;
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Output checks
+  // -------------------------------------------------------------------------
+  if (IsTail) begin : g_tail
+    // The tail sends its sums to the switch instead of the cascade port
+    logic sw_valid;
+    gdb_beat_t sw_beat;
+    logic [CascTuserW-1:0] sw_tag;
+    assign sw_valid = u_dut.u_csc.sw_valid_o;
+    assign sw_beat  = u_dut.u_csc.sw_o;
+    assign sw_tag   = sw_beat.tag;
+
+    always @(posedge clk_i) begin
+      if (rst_ni && sw_valid) begin
+        void'(ch_check_beat(
+            Index,
+            32'(sw_beat.data[0].i),
+            32'(sw_beat.data[0].q),
+            32'(sw_beat.data[1].i),
+            32'(sw_beat.data[1].q),
+            sw_tag[31:0],
+            32'(sw_tag[38:32]),
+            32'(sw_beat.tag.beat == BeatW'(NumBeats - 1))
+        ));
+        if (sw_beat.tag.beat == '0) begin
+          started = abs_step(sw_beat.tag.frame, sw_beat.tag.step);
+          if (started == 4) step4_cycle = cycle_i;
+        end
+      end
+      if (rst_ni && feed_tvalid_o && feed_tready_i) begin
+        void'(ch_check_feed(feed_tdata_o, 32'(feed_tuser_o), 32'(feed_tlast_o)));
+      end
+      if (rst_ni && casc_out_tvalid_o) fail($sformatf("tail %0d drives its cascade output", Index));
+    end
+  end else begin : g_casc
+    gdb_ctag_t out_tag;
+    assign out_tag = casc_out_tuser_o;
+
+    always @(posedge clk_i) begin
+      if (rst_ni && casc_out_tvalid_o && casc_out_tready_i) begin
+        void'(ch_check_beat(
+            Index,
+            32'(signed'(casc_out_tdata_o[23:0])),
+            32'(signed'(casc_out_tdata_o[47:24])),
+            32'(signed'(casc_out_tdata_o[71:48])),
+            32'(signed'(casc_out_tdata_o[95:72])),
+            casc_out_tuser_o[31:0],
+            32'(casc_out_tuser_o[38:32]),
+            32'(casc_out_tlast_o)
+        ));
+        if (out_tag.beat == '0) begin
+          started = abs_step(out_tag.frame, out_tag.step);
+          if (started == 4) step4_cycle = cycle_i;
+        end
+      end
+      if (rst_ni && feed_tvalid_o) fail($sformatf("tile %0d drives the feeder output", Index));
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Maps as this tile's software wrote them
+  // -------------------------------------------------------------------------
+  int map_sub[2][NumSlots];
+  int map_bin[2][NumSlots];
+  int map_gain[2][NumSlots];
+  bit map_valid[2][NumSlots];
+
+  function automatic int gain_of(input int bank, input int slot, input int version);
+    int g = 8192 + ((bank * 4099 + slot * 7 + version * 131) * 7919) % 24000;
+    return ((slot + version) % 3 == 0) ? -g : g;
+  endfunction
+
+  // Traffic slots on distinct bins, monitor slots on any bin
+  function automatic void plan_maps(input int bank, input int count);
+    for (int s = 0; s < NumSlots; s++) map_valid[bank][s] = 1'b0;
+    for (int i = 0; i < count; i++) begin
+      int s = (i * NumSlots) / count;
+      map_valid[bank][s] = 1'b1;
+      map_sub[bank][s] = (s * 37 + bank * 101 + 11) % 256;
+      map_bin[bank][s] = (s < NumTraffic) ? (s * (bank ? 805 : 1213) + bank * 333) % NumTraffic
+                                          : (s * 5) % NumTraffic;
+      map_gain[bank][s] = gain_of(bank, s, 0);
+    end
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Commands, each checked against this tile's model
+  // -------------------------------------------------------------------------
+  bit running = 1'b0;
+
+  function automatic void cmd(input gdb_desc_t desc, input int gen = 0);
+    int model_word = ch_cmd(
+        Index,
+        int'(desc[0]),
+        int'(desc[1]),
+        int'(desc[2]),
+        int'(desc[3]),
+        int'(desc[4]),
+        int'(desc[5]),
+        int'(desc[6]),
+        gen,
+        int'(running)
+    );
+    cmd_queue(desc, model_word);
+  endfunction
+
+  function automatic void map_cmd(input int bank, input int s);
+    cmd(desc_of(OpMap, bank, s, map_sub[bank][s], map_bin[bank][s], map_gain[bank][s] & 'hFFFF,
+                32'(map_valid[bank][s])));
+  endfunction
+
+  task automatic load_weights(input int bank, input int gen);
+    for (int i = 0; i < NumSlots * NumElem; i++) begin
+      u_mem.write32(WgtAddr[gen%2] + 4 * i, ch_wgt_word(Index, gen, i));
+    end
+    cmd(desc_of(OpWload, bank, 0, NumSlots, WgtAddr[gen%2]), gen);
+  endtask
+
+  task automatic write_reg(input logic [11:0] addr, input logic [31:0] data);
+    reg_write(addr, data);
+    ch_reg(Index, int'(addr), int'(data));
+  endtask
+
+  // COMMIT_STATUS, COMMIT_FRAME, ACTIVE_BANK and the commit interrupts
+  task automatic check_commit_state(input string what);
+    int irq_model = ch_commit_irq(Index);
+    reg_expect(RegCommitStatus, 32'h7FF, ch_commit_status(Index),
+                      {what, ": COMMIT_STATUS"});
+    reg_expect(RegCommitFrame, 32'hFFFF_FFFF, ch_commit_frame(Index),
+                      {what, ": COMMIT_FRAME"});
+    reg_expect(RegStatus, 1 << StatusActiveBank, ch_active_bank(Index) << StatusActiveBank,
+                      {what, ": ACTIVE_BANK"});
+    reg_expect(RegIrqStatus, 32'hC, irq_model << IrqCommitDone,
+                      {what, ": COMMIT_DONE and COMMIT_CANCEL"});
+    reg_write(RegIrqStatus, 32'hC);
+  endtask
+
+  // Commit while enabled. The model judges lateness from the last step this
+  // tile has sent, taken before and after the command, and a commit whose
+  // two readings disagree was posted too close to its limit to be judged.
+  task automatic commit(input int bank, input int unsigned frame, input gdb_status_e planned);
+    logic [7:0] status;
+    logic [15:0] detail;
+    int unsigned index;
+    int model_status;
+    longint late_step = ch_late_step(Index, int'(frame));
+    bit late_before = started + 1 >= late_step;
+    bit late_after;
+    index = cmd_place(desc_of(OpCommit, bank, frame));
+    cmd_kick();
+    cmd_wait(index, status, detail);
+    // the beamformer can be at most one step ahead of the output seen
+    late_after = started + 1 >= late_step;
+    if (late_before != late_after) begin
+      fail($sformatf("tile %0d: commit for frame %h posted too close to its limit", Index, frame));
+    end
+    model_status = ch_commit(Index, bank, int'(frame), late_after ? late_step : started);
+    if (status != model_status[7:0] || status != planned) begin
+      fail($sformatf("tile %0d: commit of bank %0d for frame %h after step %0d: status %h, model %h, planned %h",
+                     Index, bank, frame, started, status, model_status[7:0], planned));
+    end
+    $display("[%0d] tile %0d: commit of bank %0d for frame %h after output step %0d: status %h",
+             cycle_i, Index, bank, frame, started, status);
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Script of this tile's software
+  // -------------------------------------------------------------------------
+  task automatic setup();
+    int maps = (chain_test_i) ? nmaps_i : NumSlots;
+    wait_status(StatusReady, 1'b1, 50_000);
+    cmd_ring_init(RingBase, RingEntries);
+    write_reg(RegIrqEnable, 32'hC);
+    write_reg(RegHopLatency, hop_i);
+    cmd(desc_of(OpChain, Index, NumTiles, Role));
+    for (int side = 0; side < 2; side++) begin
+      for (int i = 0; i < ch_pfb_len(side); i++) begin
+        u_mem.write32(PfbAddr[side] + 4 * i, ch_pfb_word(side, i));
+      end
+      cmd(desc_of(OpPfbLoad, side, PfbAddr[side]));
+    end
+    cmd_flush();
+    load_weights(0, 0);
+    cmd_flush();
+    load_weights(1, 1);
+    cmd_flush();
+    for (int bank = 0; bank < 2; bank++) begin
+      plan_maps(bank, maps);
+      for (int s = 0; s < NumSlots; s++) if (map_valid[bank][s]) map_cmd(bank, s);
+      cmd_flush();
+    end
+    reg_expect(RegChain, 32'h01FF_03FF, ch_chain(Index), "CHAIN");
+    reg_expect(RegBankValid, 32'h3, ch_bank_valid(Index), "BANK_VALID");
+  endtask
+
+  task automatic enable();
+    write_reg(RegFramePreset, preset_i);
+    reg_write(RegCtrl, 32'h3);
+    wait_status(StatusEnabled, 1'b1, 100_000);
+    running = 1'b1;
+  endtask
+
+  task automatic wait_model_step(input longint m);
+    while (ch_steps_done() < m) @(posedge clk_i);
+  endtask
+
+  task automatic wait_output_step(input longint m);
+    while (started < m) @(posedge clk_i);
+  endtask
+
+  // Same commit on every tile before its limit, then a commit late at the
+  // head that the other tiles accept and cancel
+  task automatic run_chain();
+    wait_model_step(20 + 6 * Index);
+    commit(1, preset_i + 1, StOk);
+    wait_model_step(StepsPerFrame + 12);
+    wait_output_step(StepsPerFrame + 6);
+    check_commit_state("after the swap");
+    if (Index == 0) begin
+      wait_output_step(2 * StepsPerFrame - 3);
+      commit(0, preset_i + 2, StLate);
+      late_posted_o = 1'b1;
+    end else begin
+      wait (head_late_i);
+      commit(0, preset_i + 2, StOk);
+    end
+    wait_model_step(2 * StepsPerFrame + 6);
+    wait_output_step(2 * StepsPerFrame + 4);
+    check_commit_state("after the late commit");
+  endtask
+
+  // Commit k for frame preset_i + k, each after a full wload of the standby
+  // bank and a remap of RemapSlots slots to other sub-channels and bins
+  task automatic run_hitless();
+    for (int k = 1; k < frames_i; k++) begin
+      int bank = k % 2;
+      int base = (k * 3 * RemapSlots) % NumTraffic;
+      int old_bin[RemapSlots];
+      longint t0 = cycle_i;
+      load_weights(bank, k + 1);
+      for (int i = 0; i < RemapSlots; i++) begin
+        int s = base + i;
+        old_bin[i] = map_bin[bank][s];
+        map_valid[bank][s] = 1'b0;
+        map_cmd(bank, s);
+      end
+      for (int i = 0; i < RemapSlots; i++) begin
+        int s = base + i;
+        map_valid[bank][s] = 1'b1;
+        map_bin[bank][s] = old_bin[(i+1)%RemapSlots];
+        map_sub[bank][s] = (map_sub[bank][s] + 1 + k) % 256;
+        map_gain[bank][s] = gain_of(bank, s, k);
+        map_cmd(bank, s);
+      end
+      cmd_flush();
+      if (Index == 0) begin
+        $display("[%0d] tile %0d: wload and %0d maps of bank %0d in %0d cycle_is", cycle_i, Index,
+                 2 * RemapSlots, bank, cycle_i - t0);
+      end
+      commit(bank, commit_frame(k), StOk);
+      if (Index == 0) commits_o++;
+      wait_model_step(longint'(k) * StepsPerFrame + 4);
+      wait_output_step(longint'(k) * StepsPerFrame + 2);
+      wait_status(StatusCommitPending, 1'b0, 10 * StepCycles);
+      check_commit_state($sformatf("commit %0d", k));
+    end
+  endtask
+
+  task automatic finish();
+    reg_write(RegCtrl, 32'h0);
+    running = 1'b0;
+    wait_status(StatusEnabled, 1'b0, 10_000);
+  endtask
+
+  task automatic check_counters();
+    logic [31:0] value;
+    for (int i = 0; i < NumCounters; i++) begin
+      longint model_value = ch_counter(Index, i);
+      reg_read(RegCounter + 12'(4 * i), value);
+      if (value != 0 || model_value != 0) begin
+        $display("tile %0d counter %2d: chip %0d model %0d", Index, i, value, model_value);
+      end
+      if (longint'(value) != model_value) begin
+        fail($sformatf("tile %0d counter %0d reads %0d, model %0d", Index, i, value, model_value));
+      end
+    end
+  endtask
+
+  initial begin : script
+    started = -1;
+    wait (phase_i == PhaseSetup && rst_ni && cycle_i > 40);
+    setup();
+    setup_done_o = 1'b1;
+    wait (phase_i == PhaseEnable);
+    enable();
+    enabled_o = 1'b1;
+    wait (phase_i == PhaseRun);
+    if (chain_test_i) run_chain();
+    else run_hitless();
+    script_done_o = 1'b1;
+    wait (phase_i == PhaseFinish);
+    finish();
+    check_counters();
+    finish_done_o = 1'b1;
+  end
+endmodule
