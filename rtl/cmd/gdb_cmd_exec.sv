@@ -29,11 +29,18 @@ module gdb_cmd_exec
     output logic      [        3:0] length_o,
     output gdb_role_e               role_o,
     output logic      [OffsetW-1:0] offset_o,
-    output logic                    active_bank_o,
     output logic      [        1:0] bank_valid_o,
-    output logic      [        7:0] commit_status_o,
+
+    // Commit scheduler
+    input  logic                    active_bank_i,
+    input  logic                    commit_pending_i,
+    input  logic                    commit_late_i,
+    input  logic      [        1:0] bank_sealed_i,
+    output logic                    commit_arm_o,
+    output logic                    commit_apply_o,
+    output logic                    commit_late_o,
+    output logic                    commit_bank_o,
     output logic      [ FrameW-1:0] commit_frame_o,
-    output logic                    commit_done_o,
 
     // Counter events
     output logic refused_o,
@@ -72,8 +79,27 @@ module gdb_cmd_exec
     output logic [       BinW-1:0] own_upd_bin_o,
 
     // Map and bin table writes
-    output gdb_tbl_wr_t tbl_o
+    output gdb_tbl_wr_t tbl_o,
+
+    // Monitor beams
+    output logic         mon_start_o,
+    output gdb_mon_cmd_t mon_cmd_o,
+    input  logic         mon_busy_i,
+
+    // Stats snapshot and block write
+    output logic                stats_snap_o,
+    output logic                stats_clear_o,
+    output logic                stats_restore_o,
+    output logic                stats_req_o,
+    output logic [AxiAddrW-1:0] stats_addr_o,
+    input  logic                stats_resp_i,
+    input  logic                stats_err_i
 );
+
+  localparam int unsigned MonLastFirst = NumSlots - MonSlots;
+  localparam int unsigned MonBytes = MonBlockBeats * AxiStrbW;
+  localparam int unsigned StatsBytes = StatsBlockBeats * AxiStrbW;
+  localparam int unsigned PageBytes = 4096;
 
   typedef enum logic [3:0] {
     Idle,
@@ -85,6 +111,7 @@ module gdb_cmd_exec
     MapRelease,
     MapClaim,
     MapWrite,
+    StatsWrite,
     Finish
   } state_e;
 
@@ -98,11 +125,8 @@ module gdb_cmd_exec
   logic      [        3:0]       length_q;
   gdb_role_e                     role_q;
   logic      [OffsetW-1:0]       offset_q;
-  logic                          active_bank_q;
   logic      [        1:0]       bank_valid_q;
   logic [1:0][13:0] fail_lo_q, fail_hi_q;
-  logic [       7:0] commit_status_q;
-  logic [FrameW-1:0] commit_frame_q;
 
   logic old_valid_q, sec_q, ded_q, owned_q;
   logic    [ BinW-1:0] old_bin_q;
@@ -126,22 +150,36 @@ module gdb_cmd_exec
   logic    [ BinW-1:0] map_bin;
   logic    [GainW-1:0] map_gain;
   logic                monitor;
+  logic    [SlotW-1:0] mon_first;
+  logic    [     31:0] mon_addr;
+  logic    [     31:0] stats_addr;
+  logic                stats_clear;
+  logic                mon_page_cross;
+  logic                stats_page_cross;
 
-  assign opcode      = gdb_op_e'(desc_q[0][7:0]);
-  assign rsv_op      = desc_q[0][31:8] != '0;
-  assign ch_position = desc_q[1][2:0];
-  assign ch_length   = desc_q[2][3:0];
-  assign ch_role     = desc_q[3][1:0];
-  assign ch_offset   = 12'(ch_position) * 12'(hop_latency_i);
-  assign bank        = desc_q[1][0];
-  assign slot        = desc_q[2][SlotW-1:0];
-  assign count       = desc_q[3][12:0];
-  assign wl_end      = 14'(slot) + 14'(count);
-  assign map_sub     = desc_q[3][SubW-1:0];
-  assign map_bin     = desc_q[4][BinW-1:0];
-  assign map_gain    = desc_q[5][GainW-1:0];
-  assign map_valid   = desc_q[6][0];
-  assign monitor     = (slot >= SlotW'(NumTraffic));
+  assign opcode           = gdb_op_e'(desc_q[0][7:0]);
+  assign rsv_op           = desc_q[0][31:8] != '0;
+  assign ch_position      = desc_q[1][2:0];
+  assign ch_length        = desc_q[2][3:0];
+  assign ch_role          = desc_q[3][1:0];
+  assign ch_offset        = 12'(ch_position) * 12'(hop_latency_i);
+  assign bank             = desc_q[1][0];
+  assign slot             = desc_q[2][SlotW-1:0];
+  assign count            = desc_q[3][12:0];
+  assign wl_end           = 14'(slot) + 14'(count);
+  assign map_sub          = desc_q[3][SubW-1:0];
+  assign map_bin          = desc_q[4][BinW-1:0];
+  assign map_gain         = desc_q[5][GainW-1:0];
+  assign map_valid        = desc_q[6][0];
+  assign monitor          = (slot >= SlotW'(NumTraffic));
+  assign mon_first        = desc_q[1][SlotW-1:0];
+  assign mon_addr         = desc_q[4];
+  assign stats_addr       = desc_q[1];
+  assign stats_clear      = desc_q[2][0];
+
+  // A result block is one burst, so it must not cross a 4 kB page
+  assign mon_page_cross   = (13'(mon_addr[11:0]) + 13'(MonBytes)) > 13'(PageBytes);
+  assign stats_page_cross = (13'(stats_addr[11:0]) + 13'(StatsBytes)) > 13'(PageBytes);
 
   always_comb begin
     if (ch_length == 4'd1) begin
@@ -164,11 +202,17 @@ module gdb_cmd_exec
     ActFetchPfb,
     ActFetchWgt,
     ActMap,
-    ActCommit
+    ActCommit,
+    ActMon,
+    ActStats
   } action_e;
 
-  logic [7:0] verdict;
-  action_e    action;
+  logic    [7:0] verdict;
+  action_e       action;
+  logic          mon_busy;
+
+  // The start pulse covers the cycle before gdb_mon shows MON_BUSY
+  assign mon_busy = mon_busy_i || mon_start_o;
 
   always_comb begin
     verdict = StOk;
@@ -205,7 +249,7 @@ module gdb_cmd_exec
             desc_q[5] != '0 || desc_q[6] != '0 ||
             count == '0 || wl_end > 14'(NumSlots)) begin
           verdict = StBadField;
-        end else if (cmd_enabled_q && bank == active_bank_q) begin
+        end else if (cmd_enabled_q && (bank == active_bank_i || bank_sealed_i[bank])) begin
           verdict = StBankBusy;
         end else begin
           action = ActFetchWgt;
@@ -218,7 +262,7 @@ module gdb_cmd_exec
             desc_q[4][31:BinW] != '0 || desc_q[5][31:GainW] != '0 ||
             desc_q[6][31:1] != '0) begin
           verdict = StBadField;
-        end else if (cmd_enabled_q && bank == active_bank_q) begin
+        end else if (cmd_enabled_q && (bank == active_bank_i || bank_sealed_i[bank])) begin
           verdict = StBankBusy;
         end else begin
           action = ActMap;
@@ -229,10 +273,12 @@ module gdb_cmd_exec
         if (rsv_op || desc_q[1][31:1] != '0 || desc_q[3] != '0 || desc_q[4] != '0 ||
             desc_q[5] != '0 || desc_q[6] != '0) begin
           verdict = StBadField;
-        end else if (cmd_enabled_q) begin
-          verdict = StUnsupported;
-        end else if (bank == active_bank_q) begin
+        end else if (commit_pending_i) begin
+          verdict = StCommitBusy;
+        end else if (bank == active_bank_i) begin
           verdict = StBankActive;
+        end else if (cmd_enabled_q && commit_late_i) begin
+          verdict = StLate;
         end else if (!bank_valid_q[bank]) begin
           verdict = StBankInvalid;
         end else begin
@@ -242,19 +288,24 @@ module gdb_cmd_exec
 
       OpMon: begin
         if (rsv_op || desc_q[1][31:SlotW] != '0 || desc_q[2][31:SubW] != '0 ||
-            desc_q[3][31:16] != '0 || desc_q[5] != '0 || desc_q[6] != '0) begin
+            desc_q[3][31:MonFramesW] != '0 || desc_q[5] != '0 || desc_q[6] != '0 ||
+            mon_first > SlotW'(MonLastFirst) || desc_q[3][MonFramesW-1:0] == '0 ||
+            mon_addr[3:0] != '0 || mon_page_cross) begin
           verdict = StBadField;
+        end else if (mon_busy) begin
+          verdict = StMonBusy;
         end else begin
-          verdict = StUnsupported;
+          action = ActMon;
         end
       end
 
       OpStats: begin
         if (rsv_op || desc_q[2][31:1] != '0 || desc_q[3] != '0 || desc_q[4] != '0 ||
-            desc_q[5] != '0 || desc_q[6] != '0) begin
+            desc_q[5] != '0 || desc_q[6] != '0 || stats_addr[3:0] != '0 ||
+            stats_page_cross) begin
           verdict = StBadField;
         end else begin
-          verdict = StUnsupported;
+          action = ActStats;
         end
       end
 
@@ -320,12 +371,9 @@ module gdb_cmd_exec
       length_q        <= 4'd1;
       role_q          <= RoleTail;
       offset_q        <= '0;
-      active_bank_q   <= 1'b0;
       bank_valid_q    <= 2'b11;
       fail_lo_q       <= '0;
       fail_hi_q       <= '0;
-      commit_status_q <= '0;
-      commit_frame_q  <= '0;
       old_valid_q     <= 1'b0;
       old_bin_q       <= '0;
       sec_q           <= 1'b0;
@@ -352,18 +400,11 @@ module gdb_cmd_exec
               role_q     <= gdb_role_e'(ch_role);
               offset_q   <= OffsetW'(ch_offset);
             end
-            ActCommit: begin
-              active_bank_q   <= bank;
-              commit_status_q <= StOk;
-              commit_frame_q  <= desc_q[2];
-            end
             ActFetchPfb, ActFetchWgt: state_q <= Fetch;
             ActMap: state_q <= monitor ? MapWrite : MapRead;
+            ActStats: state_q <= StatsWrite;
             default: ;
           endcase
-          if (opcode == OpCommit && (verdict == StBankActive || verdict == StBankInvalid)) begin
-            commit_status_q <= verdict;
-          end
         end
 
         Fetch: begin
@@ -414,6 +455,13 @@ module gdb_cmd_exec
             state_q <= MapClaim;
           end else begin
             state_q <= MapWrite;
+          end
+        end
+
+        StatsWrite: begin
+          if (stats_resp_i) begin
+            status_q <= stats_err_i ? StBusError : StOk;
+            state_q  <= Finish;
           end
         end
 
@@ -498,7 +546,13 @@ module gdb_cmd_exec
   assign refused_o       = done_o && refusal;
   assign shadow_sec_o    = (state_q == MapCheck) && sec_q;
   assign shadow_ded_o    = (state_q == MapCheck) && ded_q;
-  assign commit_done_o   = (state_q == Decode) && (action == ActCommit);
+
+  // An enabled commit arms the scheduler, a disabled one applies at once
+  assign commit_arm_o    = (state_q == Decode) && (action == ActCommit) && cmd_enabled_q;
+  assign commit_apply_o  = (state_q == Decode) && (action == ActCommit) && !cmd_enabled_q;
+  assign commit_late_o   = (state_q == Decode) && (opcode == OpCommit) && (verdict == StLate);
+  assign commit_bank_o   = bank;
+  assign commit_frame_o  = desc_q[2];
 
   // A command taken while disabled holds off ENABLED until it has finished
   assign enable_block_o  = desc_valid_i || (state_q != Idle && !cmd_enabled_q);
@@ -507,11 +561,36 @@ module gdb_cmd_exec
   assign length_o        = length_q;
   assign role_o          = role_q;
   assign offset_o        = offset_q;
-  assign active_bank_o   = active_bank_q;
   assign bank_valid_o    = bank_valid_q;
-  assign commit_status_o = commit_status_q;
-  assign commit_frame_o  = commit_frame_q;
+
+  // ---------------------------------------------------------------------------
+  // Mon start and stats block
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mon_start_o <= 1'b0;
+      mon_cmd_o   <= '0;
+    end else begin
+      mon_start_o <= (state_q == Decode) && (action == ActMon);
+      if ((state_q == Decode) && (action == ActMon)) begin
+        mon_cmd_o <= '{
+            first_slot: mon_first,
+            sub: desc_q[2][SubW-1:0],
+            frames: desc_q[3][MonFramesW-1:0],
+            addr: mon_addr
+        };
+      end
+    end
+  end
+
+  assign stats_snap_o    = (state_q == Decode) && (action == ActStats);
+  assign stats_clear_o   = stats_clear;
+  assign stats_req_o     = (state_q == StatsWrite);
+  assign stats_addr_o    = stats_addr;
+  assign stats_restore_o = (state_q == StatsWrite) && stats_resp_i && stats_err_i && stats_clear;
 
   `GDB_ASSERT(NoDescriptorWhileBusy, desc_valid_i |-> state_q == Idle, clk_i, rst_ni)
+  `GDB_ASSERT(StatsRespWhileWaiting, stats_resp_i |-> state_q == StatsWrite, clk_i, rst_ni)
+  `GDB_ASSERT(MonStartOnce, mon_start_o |=> !mon_start_o, clk_i, rst_ni)
 
 endmodule
