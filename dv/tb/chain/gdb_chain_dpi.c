@@ -1,5 +1,5 @@
 /* -----------------------------------------------------------------------------
- * gdb_chain_dpi.c : chain model, commit scheduler and scoreboards
+ * gdb_chain_dpi.c : chain model and scoreboards of the chain testbench
  * -----------------------------------------------------------------------------
  */
 #include "gdb_model.h"
@@ -25,24 +25,6 @@ extern "C" {
 #endif
 
 /* ----------------------------------------------------------------------------
- * Commit scheduler of one tile, written from the command rules
- * ------------------------------------------------------------------------- */
-enum { OUT_PENDING = 0x00, OUT_OK = 0x01, OUT_CANCELLED = 0x0F };
-
-typedef struct {
-  int armed;
-  int bank;
-  unsigned frame;
-  int outcome;
-  int applied;          /* swapped, not yet complete */
-  long long complete_m; /* step whose start completes the commit */
-  unsigned last_frame;  /* COMMIT_FRAME */
-  int degraded;
-  int irq_done, irq_cancel;
-  long long late, cancelled, missed, refused;
-} sched_t;
-
-/* ----------------------------------------------------------------------------
  * Expected step, one record per step in a ring
  * ------------------------------------------------------------------------- */
 typedef struct {
@@ -62,7 +44,7 @@ static struct {
   unsigned seed;
   int amp;
   void *tile[MAX_TILES];
-  sched_t sch[MAX_TILES];
+  int last_bank[MAX_TILES];
   /* tables */
   unsigned *pfb[2];
   int pfb_len[2];
@@ -72,9 +54,6 @@ static struct {
   int running;
   long long lane_n[NE];
   long long steps_done;
-  int head_ann_valid;   /* head announces for frame ann_frame */
-  unsigned head_ann_frame;
-  int head_ann_bank;
   rec_t *rec;
   /* scoreboard */
   long long errors;
@@ -160,7 +139,7 @@ void ch_init(int ntiles, int seed, int amp)
   for (int t = 0; t < ch.ntiles; t++) {
     if (!ch.tile[t]) ch.tile[t] = gdb_tile_new();
     gdb_tile_reset(ch.tile[t]);
-    memset(&ch.sch[t], 0, sizeof(sched_t));
+    ch.swaps[t] = 0;
   }
   if (!ch.rec) ch.rec = (rec_t *)calloc(RING, sizeof(rec_t));
   for (int r = 0; r < RING; r++) ch.rec[r].m = -1;
@@ -210,22 +189,15 @@ int ch_wgt_word(int tile, int gen, int idx)
 }
 
 /* ----------------------------------------------------------------------------
- * Commands on the tile models
+ * Commands on the tile models, whose commit scheduler judges every commit
  * ------------------------------------------------------------------------- */
 void ch_reg(int tile, int offset, int value)
 {
   gdb_tile_write_reg(ch.tile[tile], offset, (unsigned)value);
 }
 
-static unsigned commit_status_of(const sched_t *s)
-{
-  return (unsigned)s->outcome | ((unsigned)s->armed << 8) |
-         ((unsigned)(s->armed ? s->bank : 0) << 9) | ((unsigned)s->applied << 10);
-}
-
-/* Descriptor on a tile model; gen names the weight table of a wload. Commits
- * while enabled go to the scheduler of this file (ch_commit). Returns the
- * status code with the detail field in [31:16]. */
+/* Descriptor on a tile model; gen names the weight table of a wload.
+ * Returns the status code with the detail field in [31:16]. */
 int ch_cmd(int tile, int w0, int w1, int w2, int w3, int w4, int w5, int w6,
            int gen, int enabled)
 {
@@ -239,23 +211,12 @@ int ch_cmd(int tile, int w0, int w1, int w2, int w3, int w4, int w5, int w6,
     tl = ch.pfb_len[d[1] & 1];
   } else if (op == 3) {
     int first = (int)(d[2] & 0xFFF);
-    tl = 0;
     for (int s = first; s < NSLOT; s++)
       for (int e = 0; e < NE; e++)
         ch.wgt_buf[tl++] = (unsigned)ch_wgt_word(tile, gen, s * NE + e);
     tw = ch.wgt_buf;
   }
-  sched_t *s = &ch.sch[tile];
-  /* a sealed bank takes no table writes while enabled */
-  if (enabled && (op == 3 || op == 4) && s->armed && (int)(d[1] & 1) == s->bank &&
-      d[0] == op) {
-    s->refused++;
-    return GDB_ST_BANK_BUSY;
-  }
   int st = gdb_tile_cmd(ch.tile[tile], d, tw, tl, enabled);
-  if (op == 5 && !enabled && st == GDB_ST_OK) {
-    s->irq_done = 1;
-  }
   return st | (gdb_tile_cmd_detail(ch.tile[tile]) << 16);
 }
 
@@ -265,149 +226,41 @@ static long long abs_step(unsigned frame, int step)
   return (long long)(int)(frame - ch.frame0) * STEPS_PER_FRAME + step;
 }
 
-/* Commit while enabled. started is the last step whose beamformer start has
- * passed on this tile when the command executes, -1 before the first. */
+/* Commit while enabled. started is the step whose beamformer start has
+ * passed last on this tile when the command executes, -1 before the first. */
 int ch_commit(int tile, int bank, int frame, long long started)
 {
-  sched_t *s = &ch.sch[tile];
-  void *t = ch.tile[tile];
-  bank &= 1;
-  if (s->armed) {
-    s->refused++;
-    return GDB_ST_COMMIT_BUSY;
-  }
-  if (bank == gdb_tile_active_bank(t)) {
-    s->refused++;
-    return GDB_ST_BANK_ACTIVE;
-  }
-  if (!((gdb_tile_bank_valid(t) >> bank) & 1)) {
-    s->refused++;
-    return GDB_ST_BANK_INVALID;
-  }
-  long long limit = tile == 0 ? abs_step((unsigned)frame - 1u, 252)
-                              : abs_step((unsigned)frame, 0);
-  if (started >= 0 && started >= limit) {
-    s->refused++;
-    s->late++;
-    return GDB_ST_LATE;
-  }
-  s->armed = 1;
-  s->bank = bank;
-  s->frame = (unsigned)frame;
-  s->outcome = OUT_PENDING;
-  s->applied = 0;
-  s->last_frame = (unsigned)frame;
-  return GDB_ST_OK;
+  unsigned d[8] = {5, (unsigned)bank & 1u, (unsigned)frame, 0, 0, 0, 0, 0};
+  unsigned pos_frame = ch.frame0 + (unsigned)(started < 0 ? 0 : started / STEPS_PER_FRAME);
+  int pos_step = (int)(started < 0 ? 0 : started % STEPS_PER_FRAME);
+  return gdb_tile_cmd_at(ch.tile[tile], d, NULL, 0, 1, started >= 0, pos_frame, pos_step);
 }
 
-/* the limit step of a commit for frame on a tile, for the test timing */
+/* the step whose start makes a commit for frame late on a tile */
 long long ch_late_step(int tile, int frame)
 {
   return tile == 0 ? abs_step((unsigned)frame - 1u, 252) : abs_step((unsigned)frame, 0);
 }
 
-static void cancel(sched_t *s)
-{
-  s->armed = 0;
-  s->applied = 0;
-  s->outcome = OUT_CANCELLED;
-  s->cancelled++;
-  s->irq_cancel = 1;
-}
-
-/* ENABLED clears: pending commits are cancelled, degraded ends */
+/* ENABLED clears on every tile */
 void ch_disable(void)
 {
-  for (int t = 0; t < ch.ntiles; t++) {
-    sched_t *s = &ch.sch[t];
-    if (s->armed) cancel(s);
-    s->degraded = 0;
-  }
+  for (int t = 0; t < ch.ntiles; t++) gdb_tile_disable(ch.tile[t]);
   ch.running = 0;
 }
 
-int ch_commit_status(int tile) { return (int)commit_status_of(&ch.sch[tile]); }
-int ch_commit_frame(int tile) { return (int)ch.sch[tile].last_frame; }
+int ch_commit_status(int tile) { return (int)gdb_tile_commit_status(ch.tile[tile]); }
+int ch_commit_frame(int tile) { return (int)gdb_tile_commit_frame(ch.tile[tile]); }
+int ch_commit_irq(int tile) { return (int)gdb_tile_irq(ch.tile[tile]); }
 int ch_active_bank(int tile) { return gdb_tile_active_bank(ch.tile[tile]); }
 int ch_bank_valid(int tile) { return gdb_tile_bank_valid(ch.tile[tile]); }
 int ch_chain(int tile) { return gdb_tile_chain(ch.tile[tile]); }
 long long ch_swaps(int tile) { return ch.swaps[tile]; }
 long long ch_announced_steps(void) { return ch.announced_steps; }
 
-/* COMMIT_DONE and COMMIT_CANCEL raised since the last call */
-int ch_commit_irq(int tile)
-{
-  sched_t *s = &ch.sch[tile];
-  int v = (s->irq_done ? 1 : 0) | (s->irq_cancel ? 2 : 0);
-  s->irq_done = 0;
-  s->irq_cancel = 0;
-  return v;
-}
-
 long long ch_counter(int tile, int idx)
 {
-  sched_t *s = &ch.sch[tile];
-  long long v = (long long)gdb_tile_counter(ch.tile[tile], idx);
-  if (idx == 38) v += s->refused;
-  if (idx == 39) v += s->late;
-  if (idx == 40) v += s->cancelled;
-  if (idx == 41) v += s->missed;
-  return v > 0xFFFFFFFFLL ? 0xFFFFFFFFLL : v;
-}
-
-/* ----------------------------------------------------------------------------
- * Decision point of frame g on every tile, before its step 0 is modelled
- * ------------------------------------------------------------------------- */
-static void decide(unsigned g, long long m)
-{
-  int ann = ch.head_ann_valid && ((ch.head_ann_frame ^ g) & 0xFFFF) == 0;
-  int ann_bank = ch.head_ann_bank;
-  for (int t = 0; t < ch.ntiles; t++) {
-    sched_t *s = &ch.sch[t];
-    void *tm = ch.tile[t];
-    int active = gdb_tile_active_bank(tm);
-    int swap = 0;
-    if (s->armed && !s->applied && s->frame == g) {
-      if (t == 0) swap = 1;
-      else if (ann && ann_bank == s->bank) swap = 1;
-      else if (!ann) cancel(s);
-      else {
-        cancel(s);
-        s->missed++;
-        s->degraded = 1;
-      }
-    } else if (s->armed && !s->applied && (int)(s->frame - g) < 0) {
-      cancel(s);
-    } else if (t > 0 && ann && ann_bank != active) {
-      s->missed++;
-      s->degraded = 1;
-    } else if (t > 0 && ann && ann_bank == active) {
-      s->degraded = 0;
-    }
-    if (swap) {
-      unsigned d[8] = {5, (unsigned)s->bank, 0, 0, 0, 0, 0, 0};
-      int st = gdb_tile_cmd(tm, d, NULL, 0, 0);
-      if (st != GDB_ST_OK)
-        error_msg("model of tile %d refused the swap to bank %d (%d)", t, s->bank, st);
-      s->applied = 1;
-      s->complete_m = m + 2;
-      ch.swaps[t]++;
-    }
-  }
-  if (ann) ch.head_ann_valid = 0;
-}
-
-static void complete(long long m)
-{
-  for (int t = 0; t < ch.ntiles; t++) {
-    sched_t *s = &ch.sch[t];
-    if (s->armed && s->applied && m >= s->complete_m) {
-      s->armed = 0;
-      s->applied = 0;
-      s->outcome = OUT_OK;
-      s->irq_done = 1;
-    }
-  }
+  return (long long)gdb_tile_counter(ch.tile[tile], idx);
 }
 
 /* ----------------------------------------------------------------------------
@@ -430,9 +283,11 @@ void ch_acq_start(int frame0)
   ch.frame0 = (unsigned)frame0;
   ch.steps_done = 0;
   ch.running = 1;
-  ch.head_ann_valid = 0;
   for (int l = 0; l < NE; l++) ch.lane_n[l] = 0;
-  for (int t = 0; t < ch.ntiles; t++) gdb_tile_start(ch.tile[t], ch.frame0);
+  for (int t = 0; t < ch.ntiles; t++) {
+    gdb_tile_start(ch.tile[t], ch.frame0);
+    ch.last_bank[t] = gdb_tile_active_bank(ch.tile[t]);
+  }
   for (int r = 0; r < RING; r++) ch.rec[r].m = -1;
 }
 
@@ -440,21 +295,9 @@ static void run_step(long long m)
 {
   static int raw[NE * 128 * 2];
   static int up[NBEAT * 4];
-  unsigned frame = ch.frame0 + (unsigned)(m / STEPS_PER_FRAME);
-  int step = (int)(m % STEPS_PER_FRAME);
+  static int up_tags[NBEAT * 2];
   rec_t *r = &ch.rec[m % RING];
   check_rec_complete(r);
-  complete(m);
-  if (step == 0) decide(frame, m);
-  /* the head announces over the last steps of the frame before its commit */
-  sched_t *hs = &ch.sch[0];
-  int announce = step >= 252 && hs->armed && !hs->applied && hs->frame == frame + 1;
-  if (announce) {
-    ch.head_ann_valid = 1;
-    ch.head_ann_frame = frame + 1;
-    ch.head_ann_bank = hs->bank;
-    ch.announced_steps++;
-  }
   for (int e = 0; e < NE; e++)
     for (int s = 0; s < 128; s++) {
       int i, q;
@@ -464,22 +307,22 @@ static void run_step(long long m)
     }
   memset(r, 0, sizeof(*r));
   r->m = m;
-  r->frame = frame;
-  r->step = step;
-  int degraded = 0;
+  r->frame = ch.frame0 + (unsigned)(m / STEPS_PER_FRAME);
+  r->step = (int)(m % STEPS_PER_FRAME);
   for (int t = 0; t < ch.ntiles; t++) {
     void *tm = ch.tile[t];
     gdb_tile_step(tm, raw);
-    gdb_tile_local(tm, NULL, r->tags[t]);
-    gdb_tile_cascade(tm, t > 0 ? up : NULL, r->out[t]);
+    if (gdb_tile_frame(tm) != r->frame || gdb_tile_step_num(tm) != r->step)
+      error_msg("model of tile %d numbers step %lld as frame %u step %d", t, m,
+                gdb_tile_frame(tm), gdb_tile_step_num(tm));
+    int bank = gdb_tile_active_bank(tm);
+    if (bank != ch.last_bank[t]) ch.swaps[t]++;
+    ch.last_bank[t] = bank;
+    gdb_tile_cascade_tags(tm, t > 0 ? up : NULL, t > 0 ? up_tags : NULL, r->out[t],
+                          r->tags[t]);
     memcpy(up, r->out[t], sizeof(up));
-    degraded |= ch.sch[t].degraded && t > 0;
-    for (int b = 0; b < NBEAT; b++) {
-      unsigned hi = (unsigned)r->tags[t][2 * b + 1] & ~0x70u;
-      if (announce) hi |= 0x10u | ((unsigned)hs->bank << 5);
-      if (degraded) hi |= 0x40u;
-      r->tags[t][2 * b + 1] = (int)hi;
-    }
+    memcpy(up_tags, r->tags[t], sizeof(up_tags));
+    if (t == 0 && (r->tags[0][1] & 0x10)) ch.announced_steps++;
   }
   void *tail = ch.tile[ch.ntiles - 1];
   int unknown[2048];

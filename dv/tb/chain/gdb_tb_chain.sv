@@ -201,9 +201,9 @@ module gdb_tb_chain;
     ch_init(NumTiles, seed, Amplitude);
     if (ch_load_pfb({cases_dir, "/user_prototype.txt"}, {cases_dir, "/feeder_prototype.txt"}) == 0)
       fail("prototype files unreadable");
-    // Reset falls after three edges, so every synchronizer sees an edge
-    repeat (3) @(posedge clk);
-    rst_n <= 1'b0;
+    // Reset falls before the first edge, so no assertion sees the random
+    // state of a chip that has not yet been reset
+    #1 rst_n = 1'b0;
     repeat (20) @(posedge clk);
     rst_n <= 1'b1;
     t0 = cycle;

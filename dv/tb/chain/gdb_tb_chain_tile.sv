@@ -518,16 +518,12 @@ module gdb_tb_chain_tile
 
   // COMMIT_STATUS, COMMIT_FRAME, ACTIVE_BANK and the commit interrupts
   task automatic check_commit_state(input string what);
-    int irq_model = ch_commit_irq(Index);
-    reg_expect(RegCommitStatus, 32'h7FF, ch_commit_status(Index),
-                      {what, ": COMMIT_STATUS"});
-    reg_expect(RegCommitFrame, 32'hFFFF_FFFF, ch_commit_frame(Index),
-                      {what, ": COMMIT_FRAME"});
+    reg_expect(RegCommitStatus, 32'h7FF, ch_commit_status(Index), {what, ": COMMIT_STATUS"});
+    reg_expect(RegCommitFrame, 32'hFFFF_FFFF, ch_commit_frame(Index), {what, ": COMMIT_FRAME"});
     reg_expect(RegStatus, 1 << StatusActiveBank, ch_active_bank(Index) << StatusActiveBank,
-                      {what, ": ACTIVE_BANK"});
-    reg_expect(RegIrqStatus, 32'hC, irq_model << IrqCommitDone,
-                      {what, ": COMMIT_DONE and COMMIT_CANCEL"});
-    reg_write(RegIrqStatus, 32'hC);
+               {what, ": ACTIVE_BANK"});
+    reg_expect(RegIrqStatus, 32'hC, ch_commit_irq(Index), {what, ": COMMIT_DONE and COMMIT_CANCEL"});
+    write_reg(RegIrqStatus, 32'hC);
   endtask
 
   // Commit while enabled. The model judges lateness from the last step this
