@@ -34,14 +34,12 @@
   // ---------------------------------------------------------------------------
   // Registers, bits and addresses
   // ---------------------------------------------------------------------------
-  localparam int unsigned RegFramePreset = 'h02C;
   localparam int unsigned RegWgtErrLog = 'h054;
   localparam int unsigned RegMonStatus = 'h060;
   localparam int unsigned RegScrubCtrl = 'h064;
   localparam int unsigned RegScrubErrLog = 'h068;
 
-  localparam int unsigned CtrlEnable = 32'h1;
-  localparam int unsigned CtrlPresetArm = 32'h2;
+  // RegFramePreset, CtrlEnable and CtrlPresetArm come with the commit tests
   localparam int unsigned MonBusyBit = 8;
   localparam int unsigned IrqWgtDed = 4;
   localparam int unsigned IrqMonDone = 9;
