@@ -57,13 +57,13 @@ The findings and their fixes are listed below.
      - high
      - The head decides and announces the swap in the cascade tag. Rules in
        datasheet section 5.3.
-     - not built: the enabled-datapath commit scheduler is a known issue
+     - test-top-sched-head, -mid, -tail, test-top-chain
    * - 6
      - A mon waits for the next frame boundary, so a commit queued behind it
        on the tail alone arrives late.
      - high
      - mon completes on acceptance and gdb_mon arms itself.
-     - not built: mon is a known issue
+     - test-top-monrules (a commit right behind a mon, on time)
    * - 7
      - wload to bank 0 or pfb load accepted while disabled, then the enable is
        set, and the datapath reads a RAM being rewritten.
@@ -77,7 +77,7 @@ The findings and their fixes are listed below.
      - high
      - A pending commit is cancelled on disable, on preset and at any decision
        point past its frame.
-     - not built: scheduler
+     - test-cmd, test-top-sched-stranded
    * - 9
      - Upstream beat 400 is lost, positional pairing shifts every later beat,
        and about 750 wrong beats leave unflagged.
@@ -122,7 +122,7 @@ The findings and their fixes are listed below.
        before the decision point writes back after the swap.
      - medium
      - A write-back that would meet a beamformer read of that bank is dropped.
-     - not built: the scrubber is a known issue
+     - test-scrub
    * - 16
      - A double-bit error in a map word sends the beamlet to a corrupted bin.
      - medium
@@ -133,8 +133,8 @@ The findings and their fixes are listed below.
    * - 17
      - The 64-frame hitless run was outside make test.
      - medium
-     - make test measures it once the commit scheduler exists.
-     - not built: scheduler
+     - make test runs the 64 frames with a commit at every frame boundary.
+     - test-top-hitless
    * - 18
      - A tile with unused element inputs never sees a strobe on them, so
        alignment never completes and the tile produces no steps.
@@ -149,7 +149,7 @@ The findings and their fixes are listed below.
      - The head announces over the last four steps of the frame, and a tile
        latches the announcement from any good beat and forwards it on
        local-only beats too.
-     - test-csc (latching); the swap itself is not built
+     - test-csc (latching), test-top-sched-tagerr-mid, -tail
    * - 20
      - A queued commit activates a bank whose wload ended in a bus error after
        1,000 slots.

@@ -1168,6 +1168,9 @@ module gdb_tb_top;
     free_bin = bin + 1;
     while (tb_model_bin_owner(0, free_bin) >= 0) free_bin++;
     reg_wr(RegIrqEnable, 1 << IrqMapDed);
+    // The C model has no scrubber, which would find and count this word too
+    // (test-top-wgterr runs the scrubber)
+    reg_wr('h064, 0);
     // double-bit error in the map word of one slot
     reg_wr(RegEccInject, (1 << 21) | (1 << 17) | (1 << 16) | (17 << 8) | 3);
     map_slot(0, slot, 7, bin, 20000);

@@ -48,7 +48,9 @@ module tb_gdb_bfm;
       .pos_o       (pos),
       .sched_evt_o (sched_evt),
       .evt_o       (evt),
-      .ded_log_o   (ded_log)
+      .ded_log_o   (ded_log),
+      .scrub_req_i ('0),
+      .scrub_rsp_o ()
   );
 
   // ---------------------------------------------------------------------------
