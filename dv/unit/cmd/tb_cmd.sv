@@ -158,10 +158,7 @@ module tb_cmd;
     .mon_block_i     (mon_block),
     .mon_wr_done_o   (mon_wr_done),
     .mon_wr_err_o    (mon_wr_err),
-    .mon_done_i      (mon_done),
-    // No beamformer tables here, so scrubber row reads stay unanswered
-    .scrub_req_o     (),
-    .scrub_rsp_i     ('0)
+    .mon_done_i      (mon_done)
   );
 
   gdb_axi_mem u_mem (
