@@ -1543,7 +1543,6 @@ module tb_cmd;
     check(!irq, "irq_o cleared");
     u_drv.write_check(GDB_REG_IRQ_ENABLE, 32'h1FF);
     u_drv.write_check(GDB_REG_CTRL, 32'h4);
-    u_drv.write_check(RegScrubCtrl, 32'h1);
     refused_m = 0;
   endtask
 
