@@ -160,46 +160,173 @@ module gdb_csc_formal
     assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q < 8'(WaitBound));
 
 `ifdef FORMAL
-    // Local source: whole steps, beats in order
-    logic                  src_seen_q;
-    logic                  src_open_q;
-    logic [     BeatW-1:0] src_beat_q;
-    logic [CascFrameW-1:0] src_frame_q;
-    logic [     StepW-1:0] src_step_q;
+    localparam int unsigned CountW = $clog2(gdb_csc_pkg::CscFifoDepth + 1);
+    localparam int unsigned Depth = gdb_csc_pkg::CscFifoDepth;
+    localparam int unsigned Cols = 4;
+    localparam int unsigned CellW = 64;
+    localparam int unsigned PtrW = $clog2(Depth);
+    localparam int unsigned IdxW = CountW + 1;
+    localparam int unsigned KeyLsb = NumPipes * ($bits(cplx24_t) + $bits(gdb_map_t));
+    localparam int unsigned KeyW = CascFrameW + StepW + BeatW;
+
+    // Local source: the beat after the last one sent
+    logic             src_seen_q;
+    logic [BeatW-1:0] src_next_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        src_seen_q  <= 1'b0;
-        src_open_q  <= 1'b0;
-        src_beat_q  <= '0;
-        src_frame_q <= '0;
-        src_step_q  <= '0;
+        src_seen_q <= 1'b0;
+        src_next_q <= '0;
       end else if (local_valid_i) begin
-        src_seen_q  <= 1'b1;
-        src_open_q  <= local_i.tag.beat != BeatW'(NumBeats - 1);
-        src_beat_q  <= local_i.tag.beat + 1'b1;
-        src_frame_q <= local_i.tag.frame;
-        src_step_q  <= local_i.tag.step;
+        src_seen_q <= 1'b1;
+        src_next_q <= (local_i.tag.beat == BeatW'(NumBeats - 1)) ? '0 : local_i.tag.beat + 1'b1;
       end
     end
 
     // The beamformer delivers whole steps of beats 0 to 1,151 in order, with
     // gaps allowed between any two beats. The first beat after reset may be
-    // any beat of a step. The upstream block is cut at its outputs and left
-    // free, and the downstream is always ready.
+    // any beat of a step. Frame and step stay at zero, because only their
+    // equality with the open step is read. The upstream block is cut at its
+    // outputs and left free, and the downstream is always ready.
     always_comb begin
       assume (casc_out_tready_i);
       assume (!casc_in_tvalid_i);
       assume (local_i.map == '0 && local_i.data == '0);
+      assume (local_i.tag.frame == '0 && local_i.tag.step == '0);
       assume (local_i.tag.beat < BeatW'(NumBeats));
-      if (local_valid_i && src_open_q) begin
-        assume (local_i.tag.beat == src_beat_q);
-        assume (local_i.tag.frame == src_frame_q && local_i.tag.step == src_step_q);
-      end
-      if (local_valid_i && src_seen_q && !src_open_q) begin
-        assume (local_i.tag.beat == '0);
+      if (local_valid_i && src_seen_q) assume (local_i.tag.beat == src_next_q);
+    end
+
+    // -------------------------------------------------------------------------
+    // Invariants for the induction
+    // -------------------------------------------------------------------------
+    // The FIFO holds the last beats sent, in order, and an open output step
+    // expects the beat at the head. These look inside the local FIFO and its
+    // 128x64 register file model, whose words the packed model exposes.
+    logic [Depth-1:0][Cols*CellW-1:0] ram_word;
+    logic [CountW-1:0] count;
+    logic [CountW-1:0] stage_count;
+    logic [IdxW-1:0] write_sum;
+    logic [IdxW-1:0] write_index;
+    logic [1:0] out_count;
+    logic inflight;
+    logic [PtrW-1:0] rd_ptr;
+    logic [PtrW-1:0] wr_ptr;
+    logic [CountW-1:0] stored;
+
+    for (genvar r = 0; r < Depth; r++) begin : g_word
+      for (genvar c = 0; c < Cols; c++) begin : g_col
+        assign ram_word[r][c*CellW+:CellW] = u_dut.u_loc_fifo.g_ram.u_ram.g_macro.g_row[0].g_col[c].u_cell.g_128x64.u_macro.u_model.mem_q[r];
       end
     end
+
+    assign count       = u_dut.loc_count;
+    assign out_count   = u_dut.u_loc_fifo.g_ram.out_count_q;
+    assign inflight    = u_dut.u_loc_fifo.g_ram.inflight_q;
+    assign rd_ptr      = u_dut.u_loc_fifo.g_ram.rd_ptr_q;
+    assign wr_ptr      = u_dut.u_loc_fifo.g_ram.wr_ptr_q;
+    assign stored      = u_dut.u_loc_fifo.g_ram.stored_q;
+    assign stage_count = CountW'(out_count) + CountW'(inflight);
+    assign write_sum   = IdxW'(rd_ptr) + IdxW'(stored);
+    assign write_index = (write_sum >= IdxW'(Depth)) ? write_sum - IdxW'(Depth) : write_sum;
+
+    RamCountSplit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        IdxW'(count) == IdxW'(stored) + IdxW'(stage_count));
+
+    RamCountBelowFull :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) count < CountW'(Depth));
+
+    RamStageFull :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        stage_count <= CountW'(2) && (stored < CountW'(2) || stage_count == CountW'(2)));
+
+    RamPointerGap :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) IdxW'(wr_ptr) == write_index);
+
+    RamPointersInRange :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        IdxW'(rd_ptr) < IdxW'(Depth) && IdxW'(wr_ptr) < IdxW'(Depth));
+
+    RamReadRow :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !inflight || u_dut.u_loc_fifo.g_ram.u_ram.g_macro.rrow_q == '0);
+
+    SourceSeen :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (src_seen_q || (count == '0 && !u_dut.seq_active_q)) && src_next_q < BeatW'(NumBeats));
+
+    // Keys of the stage entries, the word in flight and the RAM words, in
+    // FIFO order
+    function automatic logic [BeatW-1:0] next_beat(input logic [BeatW-1:0] beat);
+      return (beat == BeatW'(NumBeats - 1)) ? '0 : beat + 1'b1;
+    endfunction
+
+    logic [KeyW-1:0] stage0_key, stage1_key, flight_key, first_key, last_key, head_key;
+    logic [KeyW-1:0] stage_last_key, stage_end_key;
+    logic [KeyW-1:0] stage1_expect, flight_expect, first_expect;
+    logic [BeatW-1:0] after_last;
+    logic [ PtrW-1:0] last_row;
+
+    assign stage0_key = u_dut.u_loc_fifo.u_stage0.word_i[KeyLsb+:KeyW];
+    assign stage1_key = u_dut.u_loc_fifo.u_stage1.word_i[KeyLsb+:KeyW];
+    assign flight_key = u_dut.u_loc_fifo.g_ram.ram_rdata[KeyLsb+:KeyW];
+    assign first_key = ram_word[rd_ptr][KeyLsb+:KeyW];
+    assign last_row = (wr_ptr == '0) ? PtrW'(Depth - 1) : wr_ptr - 1'b1;
+    assign stage_end_key = (out_count == 2'd2) ? stage1_key : stage0_key;
+    assign stage_last_key = inflight ? flight_key : (out_count == 2'd2) ? stage1_key : stage0_key;
+    assign last_key = (stored != '0) ? ram_word[last_row][KeyLsb+:KeyW] : stage_last_key;
+    assign head_key = (out_count != '0) ? stage0_key : inflight ? flight_key : first_key;
+    assign after_last = next_beat(last_key[KeyW-1-:BeatW]);
+
+    assign stage1_expect = {next_beat(stage0_key[KeyW-1-:BeatW]), StepW'(0), CascFrameW'(0)};
+    assign flight_expect = {next_beat(stage_end_key[KeyW-1-:BeatW]), StepW'(0), CascFrameW'(0)};
+    assign first_expect = {next_beat(stage_last_key[KeyW-1-:BeatW]), StepW'(0), CascFrameW'(0)};
+
+    StageChain :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (out_count < 2'd2 || stage1_key == stage1_expect) &&
+        (!inflight || out_count == '0 || flight_key == flight_expect) &&
+        (stored == '0 || stage_count == '0 || first_key == first_expect));
+
+    HeadZeroTag :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        count == '0 ||
+        (head_key[StepW+CascFrameW-1:0] == '0 && head_key[KeyW-1-:BeatW] < BeatW'(NumBeats)));
+
+    LastIsSent :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        count == '0 || after_last == src_next_q);
+
+    for (genvar r = 0; r < Depth; r++) begin : g_word_inv
+      localparam int unsigned Next = (r + 1) % Depth;
+      logic [IdxW-1:0] distance_sum;
+      logic [IdxW-1:0] distance;
+      logic [KeyW-1:0] next_expect;
+      assign distance_sum = IdxW'(r) + IdxW'(Depth) - IdxW'(rd_ptr);
+      assign distance = (distance_sum >= IdxW'(Depth)) ? distance_sum - IdxW'(Depth) : distance_sum;
+      assign next_expect = {
+        next_beat(ram_word[r][KeyLsb+StepW+CascFrameW+:BeatW]), StepW'(0), CascFrameW'(0)
+      };
+
+      RamWordChain :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          distance + 1'b1 >= IdxW'(stored) || ram_word[Next][KeyLsb+:KeyW] == next_expect);
+    end
+
+    OpenStepAtHead :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !u_dut.seq_active_q || (u_dut.seq_beat_q != '0 &&
+        u_dut.seq_beat_q < BeatW'(NumBeats) && u_dut.seq_frame_q == '0 &&
+        u_dut.seq_step_q == '0 &&
+        u_dut.seq_beat_q == ((count == '0) ? src_next_q : head_key[KeyW-1-:BeatW])));
+
+    NothingLost :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !u_dut.drop_q && !u_dut.lost_q.valid);
+
+    WaitsAgree :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        wait_q == 8'(u_dut.wait_q) && u_dut.wait_q <= CountW'(Depth - 1));
 `else
     LocalHeadLeavesSva :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

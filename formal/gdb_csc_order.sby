@@ -15,7 +15,7 @@
 [options]
 mode prove
 depth 3
-timeout 900
+timeout 1500
 
 [engines]
 smtbmc bitwuzla

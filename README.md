@@ -49,10 +49,9 @@ design into Yosys and fails on a latch, a combinational loop, or an undriven
 or multiply driven net. `make formal` runs the SymbiYosys proofs in `formal/`
 and `make formal-sva` their concurrent-assertion twins in Verilator, and
 `make mutants` runs the 30 rows of `dv/mutants/mutants.tsv` (deliberate test
-bugs applied to copies of the tree) against their tests. The bounded cascade
-progress check (`formal/gdb_csc_progress.sby`) searches 90 cycles deep and
-takes about a minute and a half. `bash .ci/run` does all of it from a clean
-clone.
+bugs applied to copies of the tree) against their tests. The cascade progress
+proof (`formal/gdb_csc_progress.sby`) closes by induction at depth 3 and takes
+about seven minutes. `bash .ci/run` does all of it from a clean clone.
 `make synth` and `make synth-<unit>` synthesize and time the design on ASAP7
 outside CI.
 
