@@ -37,17 +37,10 @@ module gdb_ingress
   // ---------------------------------------------------------------------------
   // Ready
   // ---------------------------------------------------------------------------
-  // One flop per lane, set in the first cycle out of reset and never cleared.
-  // A full lane drops the sample and counts it, so TREADY never falls.
+  // One flop per lane drives TREADY. It is set in the first cycle out of reset
+  // and never cleared, because a full lane drops the sample and counts it
+  // rather than stall the element stream.
   logic [NumElem-1:0] ready_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ready_q <= '0;
-    end else begin
-      ready_q <= '1;
-    end
-  end
 
   assign elem_tready_o = ready_q;
 
@@ -315,6 +308,17 @@ module gdb_ingress
 
   assign vec_valid_o = vec_valid_q;
   assign vec_o       = vec_q;
+
+  // ---------------------------------------------------------------------------
+  // Ready flops
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= '0;
+    end else begin
+      ready_q <= '1;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Status and events

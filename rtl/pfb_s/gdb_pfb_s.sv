@@ -315,23 +315,8 @@ module gdb_pfb_s
   gdb_feed_word_t fifo_out;
   logic [FifoCntW-1:0] fifo_count;
 
-  // A disable keeps the sample on the port until it is taken and only then
-  // empties the FIFO, so TVALID never falls without a transfer. stop_q holds
-  // the owed flush across an enable that returns before the sample is taken.
-  assign held       = feed_tvalid_o && !feed_tready_i;
-  assign stop_d     = (stop_q || !enable_i) && held;
-  assign fifo_flush = (stop_q || !enable_i) && !held;
-  assign push       = enable_i && !stop_q && sum_valid[0];
-  assign fifo_in    = '{last: side_last_q[SideLat-1], user: side_user_q[SideLat-1], data: sample};
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stop_q <= 1'b0;
-    end else begin
-      stop_q <= stop_d;
-    end
-  end
-
+  assign push    = enable_i && !stop_q && sum_valid[0];
+  assign fifo_in = '{last: side_last_q[SideLat-1], user: side_user_q[SideLat-1], data: sample};
   gdb_fifo #(
       .Depth(FeedFifoDepth),
       .Width(FeedWordW)
@@ -364,6 +349,26 @@ module gdb_pfb_s
   end
 
   assign evt_o = evt_q;
+
+  // ---------------------------------------------------------------------------
+  // Feeder stop
+  // ---------------------------------------------------------------------------
+  // A disable keeps the sample on the port until it is taken and only then
+  // empties the FIFO, so TVALID never falls without a transfer. stop_q holds
+  // the owed flush across an enable that returns before the sample is taken.
+  always_comb begin
+    held       = feed_tvalid_o && !feed_tready_i;
+    stop_d     = (stop_q || !enable_i) && held;
+    fifo_flush = (stop_q || !enable_i) && !held;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stop_q <= 1'b0;
+    end else begin
+      stop_q <= stop_d;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Assertions
