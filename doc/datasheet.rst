@@ -290,6 +290,84 @@ samples. If the enable is set again while the sample still waits, the FIFO is
 emptied after the transfer all the same, and no sample from before the
 disable follows it.
 
+3.7 Monitor beams
+-----------------
+
+gdb_mon integrates the sum beam and the two difference beams named by a mon
+command. It watches the beats that leave this tile's cascade adder, which are
+the transferred cascade output beats on the head and mid tiles and the beats
+sent to the switch on the tail. gdb_cmd decodes the command and writes the
+result block over AXI4, and gdb_mon keeps the window, the sums and the outcome
+shown in MON_STATUS.
+
+An accepted mon arms the unit, and the window opens on beat 0 of step 0 of the
+next frame. For first slot ``s`` the three slots sit in beats ``floor(s / 2)``
+and the one after it (slot ``k`` in pipe ``k mod 2``), so ``S`` and, for an even
+``s``, ``D_EW`` are held until the second beat arrives. A sample is complete
+when both beats of one step have arrived. Its ten real products are then
+issued one per cycle to a single 25 x 24-bit multiplier, with the operand of
+each subtracted product negated first, and one shared 72-bit adder adds each
+product into its sum. Operand, product and sum registers form a three-stage
+pipeline, and a sample is in the sums 13 cycles after its second beat.
+Consecutive samples are at least 1,152 beats apart, so one multiplier is
+enough even when steps follow each other with no gap.
+
+When the window ends, the unit waits for the product pipeline to drain and
+then requests the write of the block, which it holds unchanged until the write
+response. MON_STATUS, MON_BUSY and the pulse that raises MON_DONE change one
+cycle after the write response. Reset clears the unit at once, and no block is
+written.
+
+The states of the unit are listed below.
+
+.. list-table:: Monitor states
+   :header-rows: 1
+
+   * - State
+     - Held while
+     - Left
+   * - Idle
+     - no mon is active
+     - on an accepted mon
+   * - Armed
+     - the window has not opened
+     - on beat 0 of step 0 (Open), or when ENABLED clears (Drain)
+   * - Open
+     - the window integrates
+     - when the window closes or ENABLED clears (Drain)
+   * - Drain
+     - the last sample is in the product pipeline
+     - when the pipeline is empty (Write)
+   * - Write
+     - the block waits for its write response
+     - on the write response (Idle)
+
+A step is map-checked when it is the first step of the window with monitored
+beats, or when its bank differs from that of the previous such step. The check
+is decided on the first monitored beat of the step and applies to both beats.
+The table below gives the outcome of the cases that meet in the unit.
+
+.. list-table:: Monitor cases
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - A beat in the cycle in which ENABLED clears
+     - the beat is taken first, and the result is ABORTED unless that beat
+       closed the window
+   * - A mon accepted while the datapath is disabled
+     - armed until ENABLED is set and a frame starts, because only a falling
+       ENABLED aborts
+   * - A mon accepted in the cycle in which ENABLED clears
+     - armed after the disable, like a mon accepted while disabled
+   * - ENABLED clears after the window has ended
+     - no effect on the block or its status
+   * - A mon aborted before its window opened
+     - a block with status ABORTED and every other field zero
+   * - A frame preset moves the frame numbers back inside the window
+     - the steps count again, and the window closes when the sample count
+       reaches ``256 N``, which keeps the sums inside their widths
+
 4. Memories
 ===========
 
@@ -341,6 +419,12 @@ count, so no output depends on an unwritten word.
      - pfb_s
      - 512 x 32
 
+The weight, map and slot shadow words carry SECDED check bits and are
+scrubbed. Every weight and map RAM of a bank shares its word address, so the
+scrubber reads a whole row of 16 weights and a map word for both pipes in one
+cycle. Because the RAMs are single-port, a scrubber access takes only cycles
+that the beamformer, the table writes and the command engine leave free.
+
 5. Banks and commits
 ====================
 
@@ -373,27 +457,38 @@ released correctly.
 5.3 Commits while enabled
 -------------------------
 
-The rules below are fixed for the frame-keyed commit scheduler. The head
-decides every swap for the whole chain. A commit names the bank to activate
-and a frame ``F``. It is refused if a commit is pending, if the bank is already
-active or if the bank is invalid, and an accepted commit arms the tile and
-seals its standby bank. The head announces the swap by setting the swap flag
-and the new bank in the tag of every beat of the last four steps of frame
-``F - 1``. A commit reaching the head after its beamformer has started step 252
-of frame ``F - 1`` is late. A tile other than the head latches the
-announcement from any correctly tagged upstream beat of those steps and sets
-it on every beat it sends until the end of the frame, local-only beats
-included, so one faulty upstream step cannot split the chain. Every armed tile
-that holds the announcement swaps at its decision point of frame ``F``, the
-cycle its beamformer starts reading step 0. An armed tile without the
-announcement cancels its commit, and a tile with the announcement but no
-commit keeps its bank, counts a missed commit and sets the degraded flag until
-the chain agrees again. A pending commit is cancelled when the datapath is
-disabled, when the frame counter is preset, and at any decision point whose
-frame is past ``F``. An applied commit completes two steps after the swap, when
-the last step of the old bank has left the switch, and only then can the old
-bank be written. In this release the scheduler is not built, and a commit
-while the datapath is enabled is refused with UNSUPPORTED.
+The frame-keyed commit scheduler lets a chain change bank at the same step on
+every tile while the datapath runs. The head decides every swap for the whole
+chain. A commit names the bank to activate and a frame ``F``. It is refused if a
+commit is pending, if the bank is already active or if the bank is invalid, and
+an accepted commit arms the tile and seals its standby bank. The head announces
+the swap by setting the swap flag and the new bank in the tag of every beat of
+the last four steps of frame ``F - 1``. A commit reaching the head after its
+beamformer has started step 252 of frame ``F - 1`` is late. A tile other than
+the head latches the announcement from any upstream beat of those steps that
+pairs with a local beat and sets it on every beat it sends until the end of the
+frame, local-only and filler beats included, so one faulty upstream step cannot
+split the chain. Every armed tile that holds the announcement swaps at its
+decision point of frame ``F``, the cycle its beamformer starts reading step 0.
+An armed tile without the announcement cancels its commit, and a tile with the
+announcement but no commit keeps its bank, counts a missed commit and sets the
+degraded flag until the chain agrees again. An armed commit is cancelled when
+the datapath is disabled, when the frame counter is preset, and at any decision
+point whose frame is past ``F``. An applied commit completes two steps after the
+swap, when the last step of the old bank has left the switch, and only then can
+the old bank be written. Disabling the datapath completes an applied commit at
+once.
+
+The scheduler is split between gdb_cmd and gdb_bfm. gdb_cmd checks a commit
+against the step the beamformer reads, arms it, seals the bank and keeps
+COMMIT_STATUS, COMMIT_FRAME, ACTIVE_BANK and the late, cancelled and missed
+counters. gdb_bfm reports the step it starts and makes the decision in the
+cycle it starts reading step 0 of a frame, from the armed commit, the
+announcement latched by gdb_csc and the tile position. A swap selects the
+new bank for that first read, so the bank travels in the tag and the switch
+and the feeder change bank at the same step as the beamformer. The beamformer
+sets the swap and degraded flags of its own beats, and the cascade keeps the
+announcement on every beat it sends to the end of the frame.
 
 6. Control
 ==========
@@ -429,6 +524,12 @@ in the interface document.
      - that weight's product is zero for the slot, counted, logged, interrupt
    * - Map word with a double-bit error
      - the slot is inactive for the step, counted, logged, interrupt
+   * - Weight, map or slot shadow word with a single-bit error found by the
+       scrubber
+     - rewritten corrected, counted once
+   * - Weight, map or slot shadow word with a double-bit error found by the
+       scrubber
+     - counted, logged, interrupt, not rewritten
    * - Cascade tag, bank, beat-count and skew errors
      - counted, degraded beats as section 3.5
    * - Feeder FIFO full
@@ -439,5 +540,13 @@ in the interface document.
 
 A map word with a double-bit error makes its slot write nothing for the step.
 Its feeder bin then holds whatever the switch buffer held, until the map is
-rewritten. The SECDED scrubber that would find such words before the
-beamformer does is not in this release.
+rewritten. The scrubber reports such a word in the standby bank within one
+sweep, which is much shorter than a frame at the highest rate, so software can
+rewrite it before a later commit makes that bank active. In the active bank
+the beamformer reads every word at every step and usually finds the error
+first.
+
+Until the scrubber has rewritten a word with a single-bit error, the read
+paths correct the error and count it at every read. A word that collects a second error before the scrubber
+visits it is uncorrectable. SCRUB_ERR_LOG keeps one word of a cycle, while the
+counter counts every word.
