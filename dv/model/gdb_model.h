@@ -198,7 +198,7 @@ void gdb_tile_cascade(void *t, const int *upstream, int out[1152 * 4]);
 
 /* Same with the upstream tags of the step as they arrived, in arrival order
  * (up_tags[i*2+0/1] as for gdb_tile_local), and the output tags. The pairing
- * rules of datasheet 3.5 are applied to one upstream step that arrives
+ * rules of the datasheet, section 3.5, are applied to one upstream step that arrives
  * within the skew the FIFOs hold:
  *   - the step opens on beat 0 whatever its tag; the first later beat with
  *     another frame or step counts a tag error (27), a wrong beat number a
@@ -212,9 +212,8 @@ void gdb_tile_cascade(void *t, const int *upstream, int out[1152 * 4]);
  *   - a paired upstream beat of steps 252 to 255 with swap set latches the
  *     announcement (bank, 16-bit frame of the local step); the head ignores
  *     its latch, so only tiles at other positions latch here. The latch is
- *     applied to that beat and
- *     every later beat of the frame, and cleared when a step of another frame
- *     starts at the output;
+ *     applied to that beat and every later beat of the frame, and cleared
+ *     when a step of another frame starts at the output;
  *   - on the tail every output step holding a degraded beat counts once (33).
  * out_tags: swap and swap_bank from the latch (from the beamformer on the
  * head), degraded as above, the rest as the local tag. up_tags NULL gives the
@@ -232,8 +231,9 @@ void gdb_tile_up_overflow(void *t, int beat);
  *
  * The model runs the scheduler at the beamformer's step starts, which are
  * the gdb_tile_step calls. At the start of step 0 of frame G (the decision
- * point) it applies the decision table of the interface document, section 3.4, before the bank
- * of the step is chosen, so a swap makes the new bank that of step 0 of G.
+ * point) it applies the decision table of the interface document, section
+ * 3.4, before the bank of the step is chosen, so a swap makes the new bank
+ * that of step 0 of G.
  * The head is the tile at position 0; a single tile decides as a head and
  * never announces. An applied commit completes at the start of step 2 of G.
  *
