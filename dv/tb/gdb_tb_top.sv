@@ -1168,6 +1168,9 @@ module gdb_tb_top;
     free_bin = bin + 1;
     while (tb_model_bin_owner(0, free_bin) >= 0) free_bin++;
     reg_wr(RegIrqEnable, 1 << IrqMapDed);
+    // The C model has no scrubber, which would find and count this word too
+    // (test-top-wgterr runs the scrubber)
+    reg_wr('h064, 0);
     // double-bit error in the map word of one slot
     reg_wr(RegEccInject, (1 << 21) | (1 << 17) | (1 << 16) | (17 << 8) | 3);
     map_slot(0, slot, 7, bin, 20000);
@@ -1192,6 +1195,7 @@ module gdb_tb_top;
   endtask
 
   `include "gdb_tests_commit.svh"
+  `include "gdb_tests_mon.svh"
 
   // ---------------------------------------------------------------------------
   // Main
@@ -1233,6 +1237,12 @@ module gdb_tb_top;
       "commit":   test_commit();
       "lanes":    test_lanes();
       "mapecc":   test_mapecc();
+      "mon":      test_mon_beacon(1);
+      "mon7":     test_mon_beacon(7);
+      "monrules": test_mon_rules();
+      "stats":    test_stats();
+      "wgterr":   test_wgterr();
+      "ports":    test_ports();
       default: begin
         bit found;
         run_commit_test(test_name, found);
