@@ -522,6 +522,8 @@
     reg_wr(RegFftSScale, 0);
     for (int e = 0; e < NumElem / 2; e++) reg_wr(RegElemGain + 4 * e, 32'h7FFF_7FFF);
 
+    // status words and blocks answered out of ID order
+    u_mem.id_interleave = 1'b1;
     enable_and_run(steps, 0);
     while (tb_steps_done() < 8) @(posedge clk);
     void'(stats_push(addr_early, 0));
@@ -577,6 +579,9 @@
     u_mem.clear_errors();
     reg_expect(RegIrqStatus, 1 << IrqCmdError, 1 << IrqCmdError, "CMD_ERROR after the failed stats");
     check_block_writes(AwIdStats, 4, StatsBlockBeats, "stats blocks");
+    $display("memory: %0d writes outstanding at most, %0d read ID switches",
+             u_mem.max_writes_seen, u_mem.id_switches);
+    u_mem.id_interleave = 1'b0;
     for (int i = 0; i < NumCounters; i++) begin
       reg_rd(RegCounter + 4 * i, value);
       if (value != int'(tbm_stats_restore(int'(reads[i]), 0)) && i != CntCmdRefused) begin
