@@ -96,7 +96,8 @@ path through the command ring.
        upstream steps with the degraded flag
    * - test-top-monrules
      - BAD_FIELD cases of mon and stats, MON_BUSY while a mon is armed and
-       while it integrates, ABORTED by the disable, a window across a swap
+       while it integrates, ABORTED by the disable, BUS_ERROR in MON_STATUS
+       for a failed block write, a window across a swap
        with MAP_MISMATCH, frame numbers across 0xFFFF, a commit for the next
        frame right behind a mon in mid-frame, on time
    * - test-top-stats

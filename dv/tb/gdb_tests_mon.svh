@@ -238,12 +238,20 @@
     end
   endtask
 
-  // Result block in memory against the monitor model, MON_STATUS and MON_DONE
-  task automatic mon_check_result(input int unsigned addr, input string what);
+  // Result block in memory against the monitor model, MON_STATUS and MON_DONE;
+  // a block write that failed leaves memory alone and shows BUS_ERROR
+  task automatic mon_check_result(input int unsigned addr, input string what,
+                                  input bit bus_error = 1'b0);
     int unsigned value;
     int bad = 0;
     if (tbm_mon_state() != 3) begin
       fail($sformatf("%s: the model window has not ended", what));
+      return;
+    end
+    if (bus_error) begin
+      reg_expect(RegMonStatus, 32'h1FF, StBusError, {what, " MON_STATUS"});
+      reg_expect(RegIrqStatus, 1 << IrqMonDone, 1 << IrqMonDone, {what, " MON_DONE"});
+      reg_wr(RegIrqStatus, 1 << IrqMonDone);
       return;
     end
     for (int i = 0; i < 96; i++) begin
@@ -438,13 +446,17 @@
     if (expected == StOk) tbm_mon_arm(MonFirstSlot, MonSub, 1);
     reg_expect(RegMonStatus, 1 << MonBusyBit, 1 << MonBusyBit, "MON_BUSY while armed");
 
-    // the first ends ABORTED by the disable, 30 steps into its window
+    // the first ends by the disable, 30 steps into its window, and its
+    // block write fails
+    u_mem.set_error_range(addr_a, addr_a + 96, 1'b0, 1'b1);
     mon_enable(30, 'hFFFE, 1'b1);
     mon_lanes(30, 'hFFFE);
     finish_run(30);
     tbm_disable();
     wait_mon_idle(50_000, "aborted mon");
-    mon_check_result(addr_a, "aborted mon");
+    u_mem.clear_errors();
+    mon_check_result(addr_a, "aborted mon, block write failed", 1'b1);
+    if (u_mem.read32(addr_a) != 0) fail("the failed mon block reached memory");
 
     // second mon accepted, a commit right behind it, window across the swap;
     // frame 0xFFFF follows without a preset, which would cancel the commit

@@ -74,7 +74,7 @@ step is 1,280 cycles.
 | test-top-mapecc | a map word with a double-bit error, then re-maps to the same and to a free bin |
 | test-top-mon | beacon plane wave on a tail of one, sum and difference beams in slots 2,300 to 2,302 on sub-channel 12 over 4 frames, pointing estimate from `dv/py/mon_pointing.py` |
 | test-top-mon7 | the same beacon on a tail of seven, with four upstream steps flagged degraded |
-| test-top-monrules | mon field checks, mons refused while another is armed or integrating, a mon ended by the disable, a window across a swap with a slot on another sub-channel, frames 0xFFFE to 0x0002, and a commit right behind a mon in mid-frame, on time |
+| test-top-monrules | mon field checks, mons refused while another is armed or integrating, a mon ended by the disable whose block write fails, a window across a swap with a slot on another sub-channel, frames 0xFFFE to 0x0002, and a commit right behind a mon in mid-frame, on time |
 | test-top-stats | stats with and without clear while clip, saturation and weight error counters run, then a block write that fails |
 | test-top-wgterr | double-bit weight errors in a live and a standby slot, then the scrubber on single-bit weight, map and shadow errors and double-bit errors |
 | test-top-ports | AXI4-Lite reads with RREADY low, memory reads answered out of ID order, feeder disable under backpressure, element FIFO overflow on fifteen lanes at once |
