@@ -41,9 +41,10 @@ transfer.
 1.2 Element streams
 -------------------
 
-Sixteen AXI4-Stream lanes carry the element samples. TREADY is high whenever
-the chip is out of reset, so a lane is never stalled. A sample that finds its
-lane FIFO full is dropped and counted.
+Sixteen AXI4-Stream lanes carry the element samples. TREADY is high from the
+second cycle after the synchronized reset is released, so a lane is never
+stalled. A sample that finds its lane FIFO full is dropped and counted, once
+per lane.
 
 .. list-table:: Element ports (lane ``e`` is bit or row ``e``)
    :header-rows: 1

@@ -13,7 +13,10 @@ tile multiplexes 2,048 feeder bins into a 256 Msps feeder stream.
  gdb_ingress -> gdb_pfb_a -> gdb_fft_a -> gdb_ctrn -> gdb_bfm -> gdb_csc -> cascade out
                                                                    |
                                         gdb_sw -> gdb_fft_s -> gdb_pfb_s -> feeder out
- gdb_cmd: AXI4-Lite registers, command ring, AXI4 table fetch, counters
+                                                                   |
+                                                                gdb_mon -> result blocks
+ gdb_cmd: AXI4-Lite registers, command ring, AXI4 fetch and write-back,
+          commit scheduler, scrubber, counters
 ```
 
 The specification is in `doc/`: `datasheet.rst` (design), `arithmetic.rst`
@@ -109,10 +112,22 @@ against the C reference model, bit for bit.
 - Channel switch onto 2,048 feeder bins with gain and parity sign, 2,048-point
   inverse FFT at two samples per cycle, synthesis commutator with 24 products
   per sample and a 512-entry feeder FIFO.
-- Command ring with chain, pfb load, wload, map and commit (while disabled),
+- Command ring with chain, pfb load, wload, map, commit, mon and stats,
   every refusal code, bus-error recovery, bank validity after a failed load,
   and feeder-bin ownership kept in a SECDED-protected slot shadow.
-- Reset-time sweep of the weight and map banks, 44 saturating counters, ECC
+  Descriptors are prefetched in bursts and status words are posted.
+- Frame-keyed commit scheduler: the head decides every swap and announces it
+  in the cascade tag of the last four steps of the frame, every tile swaps at
+  the same step or cancels, and late, cancelled and missed commits are
+  counted.
+- gdb_mon integrates the sum power and the sum-difference cross products of
+  three monitor beamlets over up to 65,535 frames and writes a result block
+  over the AXI4 manager.
+- stats writes a one-cycle snapshot of every counter, with an optional clear
+  that loses no event.
+- SECDED scrubber over the weights, maps and slot shadow of both banks, in
+  cycles the beamformer and the command engine leave free.
+- Reset-time sweep of the weight and map banks, 46 saturating counters, ECC
   fault injection for test.
 
 ## Measured results
