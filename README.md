@@ -156,22 +156,16 @@ by tests or review.
 
 | Item | Kind | Detail |
 |---|---|---|
-| Commit scheduler for the enabled datapath | not built | A commit while the datapath is enabled is refused with UNSUPPORTED. The head never sets the swap flag, so the late, cancelled and missed commit counters stay zero. The rules are fixed in the datasheet, section 5.3. |
-| Hitless commit over 64 frames | target not measured | Needs the commit scheduler. |
-| gdb_mon and the mon command | not built | mon is refused with UNSUPPORTED. |
-| stats command | not built | stats is refused with UNSUPPORTED. Every counter is readable over AXI4-Lite. |
-| SECDED scrubber | not built | Weight, map and slot shadow words are corrected on read only, so a single-bit error is counted again at every read. |
 | coverage target | not built | Line, branch and cover-point figures are not measured. |
-| make pnr | not built | No layout has been run. Timing comes from synthesis before placement. With the synchronized reset left as one unbuffered net of 18,412 loads, gdb_top misses by 32.9 ns on paths from the reset synchronizer (make synth). Those paths are cut in the constraints until the reset tree is buffered in layout, and the synchronous use of the reset for element TREADY is then timed there. |
+| make pnr | not built | No layout has been run. Timing comes from synthesis before placement. With the synchronized reset left as one unbuffered net of 18,412 loads, gdb_top misses by 32.9 ns on paths from the reset synchronizer (make synth). Those paths are cut in the constraints until the reset tree is buffered in layout. |
 | Map word with a double-bit error | limitation | The slot writes nothing for the step, so its feeder bin holds an undefined value until the map is rewritten (datasheet 7.1). |
-| Command throughput | weakness | Descriptors run one at a time without prefetch. A map takes about 415 cycles at 200 cycles of memory latency, so remapping all 2,304 slots takes about three frames. |
-| Element FIFO overflow count | weakness | Overflows on several lanes in one cycle count once. Lane skew must stay within 15 samples of the 16-entry FIFOs. |
 | Lane enabled in mid-run | weakness | The lane joins alignment only at the next realignment. |
-| Element TREADY | weakness | elem_tready_o follows the synchronized reset directly, not through a register of the ingress. |
-| Combinational port paths in gdb_cmd | weakness | m_axi_rid_i reaches m_axi_rready_o and s_axil_rready_i reaches s_axil_arready_o without a register. Both meet timing before placement. |
 | Cascade stalls | weakness | Downstream TREADY stalls use the same FIFO room as the skew, so stalls and skew together must stay within about 64 cycles per step. |
-| Feeder disable | weakness | Clearing the enable flushes the feeder FIFO, and TVALID falls without a transfer. |
 | Weight error log | weakness | WGT_ERR_LOG and MAP_ERR_LOG keep the first error of a cycle only. Counters count every error. |
 | Memory macro use | weakness | The ingress delay RAMs use 28 of 64 bits of their register-file macros, and the 12 analysis coefficient RAMs take one macro each. |
-| Cascade progress check fails | failing check, outside CI | `formal/gdb_csc_progress.sby` (make formal) asks that a head beat leave within 88 cycles with the upstream silent. Its BMC ran 34 minutes and found a trace at depth 94 in which the beat waits longer. The 79-cycle wait limit of the cascade was added after an earlier run showed a head beat that never left. No run has yet shown the bound that the limit gives through the FIFO and the output pipeline. CI leaves the check out for its run time. The check that every local beat leaves exactly once and in order through the real FIFO is not written. |
+| Scrubber in the C model | weakness | The C model has no scrubber. Top-level tests that inject ECC faults turn the scrubber off, except test-top-wgterr, which checks the scrubber's own counters, log and interrupt against the fault list it injected. |
+| Cascade output on disable | weakness | Clearing the enable drops cascade TVALID without a transfer. The downstream tile treats it as a missing step. |
+| Cascade proofs | limitation | The progress proof assumes the downstream always ready and a local stream of whole steps in order, with frame and step fixed. Stalls are covered by simulation only. |
+| Port flops | weakness | No assertion can show that a port comes from a flop. The rule for elem_tready_o, m_axi_rready_o and s_axil_arready_o is kept by the direct connections, and the assertions compare each port with its flop. |
+| AXI4-Lite reads | weakness | A read address is taken only while no read data waits, so reads run at one per two cycles. |
 | Testbench lint | weakness | The top-level testbench is formatted with Verible but not linted with Verilator -Wall or slang. |
