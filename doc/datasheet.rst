@@ -241,9 +241,11 @@ every beat.
    * - Bank mismatch
      - Counted at most once per output step.
    * - Swap announcement
-     - Latched from a paired upstream beat with the swap flag set, applied to
+     - Latched from a paired upstream beat of steps 252 to 255 with the swap
+       flag set (on the head from its own beat of those steps), applied to
        every outgoing beat of that frame, local-only and filler beats
        included, and cleared when the output starts a step of another frame.
+       A swap flag on any other step is neither latched nor passed on.
 
 Downstream TREADY stalls use the same FIFO room as the skew. A step in which
 stall cycles and skew together exceed about 64 cycles overflows the upstream
