@@ -130,6 +130,9 @@ only places that hold data across a stall. The work of each unit per step of
    * - gdb_pfb_s
      - one feeder sample per cycle, 24 products each
      - 1,024
+   * - gdb_mon
+     - ten real products for one sample on one multiplier
+     - 13
 
 3.1 Ingress
 -----------

@@ -920,12 +920,13 @@ the east-west and north-south difference beams ``D_EW`` and ``D_NS`` at the
 next two, all on one user sub-channel, a number of frames ``N`` and a
 16-byte-aligned result address. A first slot above 2,301, ``N = 0``, an
 unaligned address or a result block that would cross a 4 kB boundary is
-BAD_FIELD, and a mon while MON_BUSY is set is refused with MON_BUSY. An accepted mon writes status OK at once and sets MON_BUSY.
-gdb_mon then watches the beats leaving this tile's cascade adder (the cascade
+BAD_FIELD, and a mon while MON_BUSY is set is refused with MON_BUSY. An
+accepted mon writes status OK at once and sets MON_BUSY. gdb_mon then watches the beats leaving this tile's cascade adder (the cascade
 output beats that are transferred, or on the tail the beats sent to the
 switch). The window opens at the first beat of step 0 of a frame ``f0``
 after acceptance and holds frames ``f0`` to ``f0 + N - 1`` (16-bit tag frame
-numbers). Every step of the window whose beats arrive adds one sample of each
+numbers). It opens on beat 0 of step 0, and it also closes when samples
+reaches ``256 N``, which matters only after a frame preset. Every step of the window whose beats arrive adds one sample of each
 slot:
 
 * power += ``S.i^2 + S.q^2``
@@ -1222,5 +1223,9 @@ gdb_bfm drops a scrubber write-back that meets a beamformer read of its bank.
      - the order between them is free, each burst is sent whole
    * - stats with clear and a counted event in one cycle
      - the event is counted after the clear
+   * - A beat leaving the adder in the cycle ENABLED clears
+     - gdb_mon takes it before the abort
+   * - A mon accepted in the cycle ENABLED clears, or while disabled
+     - it is armed and waits for the next enable, without an abort
    * - CNT_CLEAR in the cycle of a counted event
      - the event is lost
