@@ -4,6 +4,7 @@
 
 bind gdb_top gdb_tb_sva u_tb_sva (
     .*,
+    .enable_i   (cfg.enable),
     .bfm_valid_i(u_bfm.beat_valid_o),
     .bfm_beat_i (u_bfm.beat_o),
     .csc_valid_i(u_csc.sw_valid_o),

@@ -27,6 +27,7 @@ module gdb_tb_sva
     input logic      [        FeedTdataW-1:0] feed_tdata_o,
     input logic      [        FeedTuserW-1:0] feed_tuser_o,
     input logic                               feed_tlast_o,
+    input logic                               enable_i,
     input logic                               s_axil_awvalid_i,
     input logic                               s_axil_awready_o,
     input logic      [         AxilAddrW-1:0] s_axil_awaddr_i,
@@ -239,7 +240,7 @@ module gdb_tb_sva
   end
 
   // ---------------------------------------------------------------------------
-  // Feeder stream: TLAST every 1,024 samples
+  // Feeder stream: TLAST every 1,024 samples of an acquisition
   // ---------------------------------------------------------------------------
   logic [9:0] feed_count_q;
 
@@ -248,6 +249,9 @@ module gdb_tb_sva
       feed_count_q <= '0;
     end else if (feed_tvalid_o && feed_tready_i) begin
       feed_count_q <= feed_count_q + 1'b1;
+    end else if (!enable_i && !feed_tvalid_o) begin
+      // A disable ends the step without TLAST once the held sample is taken
+      feed_count_q <= '0;
     end
   end
 
