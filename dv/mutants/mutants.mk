@@ -4,7 +4,7 @@
 
 # Tests whose mutant rows run. A unit joins once its own tests pass.
 MUTANT_TESTS ?= test-ingress test-pfb_a test-fft_a test-ctrn test-bfm test-csc test-sw \
-                test-fft_s test-pfb_s test-cmd
+                test-fft_s test-pfb_s test-cmd test-scrub test-mon
 MUTANT_JOBS  ?= 4
 
 .PHONY: mutants mutants-draw
