@@ -7,11 +7,13 @@
 # hitless   tail of one at full load for 64 frames, a commit at every frame
 #           boundary after a full wload and 512 maps of the standby bank
 # hitless6  the same over six frames, for a quick look
+# The port assertions of the top testbench are not bound here. Reset falls
+# before the first clock edge, so that the chips' own assertions never see
+# the random state, and their reset check would sample that state once.
 
 CHAIN_BLD   := $(BUILD)/chain
 CHAIN_TB    := $(GDB_ROOT)/dv/tb/chain
-CHAIN_SV    := $(GDB_ROOT)/dv/tb/gdb_tb_sva.sv $(GDB_ROOT)/dv/tb/gdb_tb_bind.sv \
-               $(GDB_ROOT)/dv/tb/common/gdb_axi_mem.sv $(GDB_ROOT)/dv/tb/common/gdb_axil_drv.sv \
+CHAIN_SV    := $(GDB_ROOT)/dv/tb/common/gdb_axi_mem.sv $(GDB_ROOT)/dv/tb/common/gdb_axil_drv.sv \
                $(CHAIN_TB)/gdb_tb_chain_tile.sv $(CHAIN_TB)/gdb_tb_chain.sv
 CHAIN_C     := $(CHAIN_TB)/gdb_chain_dpi.c \
                $(filter-out %/test_model.c,$(wildcard $(GDB_ROOT)/dv/model/*.c))

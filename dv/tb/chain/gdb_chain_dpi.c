@@ -57,7 +57,8 @@ static struct {
   rec_t *rec;
   /* scoreboard */
   long long errors;
-  int shown;
+  long long kind_errors[4];
+  int kind_shown[4];
   long long beats[MAX_TILES];
   long long steps_seen[MAX_TILES + 1];
   long long feed_samples;
@@ -89,18 +90,34 @@ static int sext(unsigned v, int w)
   return (int)((v ^ m) - m);
 }
 
-static void error_msg(const char *fmt, ...)
+/* errors by kind: 0 data, 1 tag, 2 feeder, 3 other; the first few of each
+ * kind are printed */
+enum { ERR_DATA = 0, ERR_TAG = 1, ERR_FEED = 2, ERR_OTHER = 3 };
+static const char *const kind_name[4] = {"beat data", "beat tag", "feeder", "other"};
+
+static void error_kind(int kind, const char *fmt, ...)
 {
   ch.errors++;
-  if (ch.shown < MAX_SHOWN) {
+  ch.kind_errors[kind]++;
+  if (ch.kind_shown[kind] < MAX_SHOWN) {
     va_list ap;
-    ch.shown++;
+    ch.kind_shown[kind]++;
     printf("ERROR: ");
     va_start(ap, fmt);
     vprintf(fmt, ap);
     va_end(ap);
     printf("\n");
   }
+}
+
+#define error_msg(...) error_kind(ERR_OTHER, __VA_ARGS__)
+
+/* one line per kind of error seen */
+void ch_error_summary(void)
+{
+  for (int k = 0; k < 4; k++)
+    if (ch.kind_errors[k])
+      printf("errors of kind %s: %lld\n", kind_name[k], ch.kind_errors[k]);
 }
 
 /* checks of the testbench itself and of the bound assertions */
@@ -391,14 +408,14 @@ int ch_check_beat(int k, int i0, int q0, int i1, int q1, int tag_lo, int tag_hi,
   int got[4] = {sext((unsigned)i0, 24), sext((unsigned)q0, 24), sext((unsigned)i1, 24),
                 sext((unsigned)q1, 24)};
   if (got[0] != e[0] || got[1] != e[1] || got[2] != e[2] || got[3] != e[3])
-    error_msg("tile %d step %lld (frame %u step %d) beat %d: data (%d,%d,%d,%d) expected "
+    error_kind(ERR_DATA, "tile %d step %lld (frame %u step %d) beat %d: data (%d,%d,%d,%d) expected "
               "(%d,%d,%d,%d)",
               k, r->m, r->frame, r->step, beat, got[0], got[1], got[2], got[3], e[0], e[1],
               e[2], e[3]);
   unsigned ehi = (unsigned)r->tags[k][b * 2 + 1] & 0x7F;
   unsigned elo = (unsigned)r->tags[k][b * 2];
   if ((unsigned)tag_lo != elo || ((unsigned)tag_hi & 0x7F) != ehi)
-    error_msg("tile %d step %lld (frame %u step %d) beat %d: tag %02x_%08x expected "
+    error_kind(ERR_TAG, "tile %d step %lld (frame %u step %d) beat %d: tag %02x_%08x expected "
               "%02x_%08x (bank [3], swap [4], swap_bank [5], degraded [6] of the high part)",
               k, r->m, r->frame, r->step, beat, (unsigned)tag_hi & 0x7F, (unsigned)tag_lo,
               ehi, elo);
@@ -427,7 +444,7 @@ int ch_check_feed(int tdata, int tuser, int last)
   int gi = sext((unsigned)tdata & 0xFFFF, 16), gq = sext((unsigned)tdata >> 16, 16);
   if (n >= 1024) error_msg("feeder step %lld: sample %d past the end of the step", r->m, n);
   else if (r->feed_defined && (gi != r->feed[2 * n] || gq != r->feed[2 * n + 1]))
-    error_msg("feeder step %lld (frame %u step %d) sample %d: (%d,%d) expected (%d,%d)", r->m,
+    error_kind(ERR_FEED, "feeder step %lld (frame %u step %d) sample %d: (%d,%d) expected (%d,%d)", r->m,
               r->frame, r->step, n, gi, gq, r->feed[2 * n], r->feed[2 * n + 1]);
   if (last != (n == 1023)) error_msg("feeder step %lld sample %d: TLAST %d", r->m, n, last);
   r->next[k] = n + 1;

@@ -46,3 +46,4 @@ import "DPI-C" function longint ch_feed_skipped();
 import "DPI-C" function void ch_final_check();
 import "DPI-C" function void tb_error();
 import "DPI-C" function longint ch_errors();
+import "DPI-C" function void ch_error_summary();

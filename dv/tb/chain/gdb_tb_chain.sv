@@ -74,12 +74,18 @@ module gdb_tb_chain;
 
   always @(posedge clk) begin
     for (int l = 0; l < NumElem; l++) begin
-      bit valid_now = elem_tvalid[l];
+      bit valid_now;
+      valid_now = elem_tvalid[l];
       if (elem_tvalid[l] && rst_n) begin
+        longint m;
         for (int t = 0; t < NumTiles; t++) begin
           if (!elem_tready[t][l]) fail($sformatf("tile %0d lane %0d not ready", t, l));
         end
-        void'(ch_accept(l, elem_tdata[l], 32'(elem_tuser[l])));
+        m = ch_accept(l, elem_tdata[l], 32'(elem_tuser[l]));
+        if (m >= 0 && m % 32 == 0) begin
+          $display("[%0d] step %0d at the element ports, tail output at step %0d, %0d beats", cycle,
+                   m, started[NumTiles-1], ch_beats(NumTiles - 1));
+        end
         valid_now = 1'b0;
         lane_n[l]++;
         lane_due[l] += CyclesPerSample;
@@ -262,6 +268,7 @@ module gdb_tb_chain;
       end
     end
     if (ch_feed_skipped() != 0) fail("feeder steps left unchecked");
+    ch_error_summary();
     if (ch_errors() != 0) begin
       $display("FAIL: %s with %0d errors", test_name, ch_errors());
       $fatal(1, "test failed");

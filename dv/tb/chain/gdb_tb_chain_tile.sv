@@ -645,7 +645,7 @@ module gdb_tb_chain_tile
       end
       cmd_flush();
       if (Index == 0) begin
-        $display("[%0d] tile %0d: wload and %0d maps of bank %0d in %0d cycle_is", cycle_i, Index,
+        $display("[%0d] tile %0d: wload and %0d maps of bank %0d in %0d cycles", cycle_i, Index,
                  2 * RemapSlots, bank, cycle_i - t0);
       end
       commit(bank, commit_frame(k), StOk);
