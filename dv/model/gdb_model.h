@@ -147,8 +147,8 @@ void gdb_tile_write_reg(void *t, int offset, unsigned value);
  *  - check order: BAD_OPCODE (opcode not 1..7), BAD_FIELD (word 0 [31:8],
  *    any unused bit of words 1..6, ranges, chain disagreement, offset > 320,
  *    misaligned table address), then the state checks (ENABLED, BANK_BUSY
- *    for the active or a sealed bank, COMMIT_BUSY, BANK_ACTIVE, BANK_INVALID,
- *    LATE, SHADOW_ECC before BIN_OWNED). mon and stats: BAD_FIELD on
+ *    for the active or a sealed bank, COMMIT_BUSY, BANK_ACTIVE, LATE,
+ *    BANK_INVALID, SHADOW_ECC before BIN_OWNED). mon and stats: BAD_FIELD on
  *    reserved bits, else UNSUPPORTED.
  *  - a wload or map refused with BANK_BUSY changes nothing.
  *  - map: BIN_OWNED whenever the requested bin is owned by another slot of
@@ -198,7 +198,7 @@ void gdb_tile_cascade(void *t, const int *upstream, int out[1152 * 4]);
 
 /* Same with the upstream tags of the step as they arrived, in arrival order
  * (up_tags[i*2+0/1] as for gdb_tile_local), and the output tags. The pairing
- * rules of datasheet 3.5 are applied to one upstream step that arrives
+ * rules of the datasheet, section 3.5, are applied to one upstream step that arrives
  * within the skew the FIFOs hold:
  *   - the step opens on beat 0 whatever its tag; the first later beat with
  *     another frame or step counts a tag error (27), a wrong beat number a
@@ -209,10 +209,11 @@ void gdb_tile_cascade(void *t, const int *upstream, int out[1152 * 4]);
  *     counter 31, is left to the caller because it depends on timing);
  *   - a paired beat adds, copies the upstream degraded flag, and an upstream
  *     bank other than the local one counts one bank mismatch (28) per step;
- *   - a paired upstream beat with swap set latches the announcement (bank,
- *     16-bit frame of the local step); the latch is applied to that beat and
- *     every later beat of the frame, and cleared when a step of another frame
- *     starts at the output;
+ *   - a paired upstream beat of steps 252 to 255 with swap set latches the
+ *     announcement (bank, 16-bit frame of the local step); the head ignores
+ *     its latch, so only tiles at other positions latch here. The latch is
+ *     applied to that beat and every later beat of the frame, and cleared
+ *     when a step of another frame starts at the output;
  *   - on the tail every output step holding a degraded beat counts once (33).
  * out_tags: swap and swap_bank from the latch (from the beamformer on the
  * head), degraded as above, the rest as the local tag. up_tags NULL gives the
@@ -220,19 +221,25 @@ void gdb_tile_cascade(void *t, const int *upstream, int out[1152 * 4]);
 void gdb_tile_cascade_tags(void *t, const int *upstream, const int *up_tags,
                            int out[1152 * 4], int out_tags[1152 * 2]);
 
+/* The upstream step of the next gdb_tile_cascade_tags call finds the skew
+ * FIFO full at this beat: one skew overflow (30), and that beat and the rest
+ * of the step are unpaired, unless a tag or beat break comes first. */
+void gdb_tile_up_overflow(void *t, int beat);
+
 /* ---------------------------------------------------------------------------
  * Commit scheduler (interface document 3.4, datasheet 5.3)
  *
  * The model runs the scheduler at the beamformer's step starts, which are
  * the gdb_tile_step calls. At the start of step 0 of frame G (the decision
- * point) it applies the decision table of the interface document, section 3.4, before the bank
- * of the step is chosen, so a swap makes the new bank that of step 0 of G.
+ * point) it applies the decision table of the interface document, section
+ * 3.4, before the bank of the step is chosen, so a swap makes the new bank
+ * that of step 0 of G.
  * The head is the tile at position 0; a single tile decides as a head and
  * never announces. An applied commit completes at the start of step 2 of G.
  *
  * Commit (opcode 5) through gdb_tile_cmd with enabled = 1:
  *   - checks in order COMMIT_BUSY (armed, or applied and not complete),
- *     BANK_ACTIVE, BANK_INVALID, LATE; LATE counts counter 39 and counter 38
+ *     BANK_ACTIVE, LATE, BANK_INVALID; LATE counts counter 39 and counter 38
  *     like every other refusal;
  *   - LATE is judged from the beamformer position, the step last started:
  *     at position 0 when it is step 252 of F - 1 or later, elsewhere when
@@ -247,6 +254,9 @@ void gdb_tile_cascade_tags(void *t, const int *upstream, const int *up_tags,
  * Commit with enabled = 0 takes effect at once, sets COMMIT_STATUS to OK,
  * COMMIT_FRAME to word 2 and raises COMMIT_DONE.
  *
+ * Where several rows of the decision table hold, each outcome applies: a
+ * commit armed for a past frame is cancelled, and a missed commit is counted
+ * as well when the announcement names a bank other than the active one.
  * Outcomes: a cancel sets the outcome CANCELLED, counts counter 40 and
  * raises COMMIT_CANCEL; a missed announcement counts counter 41 and degrades
  * the tile, which then sets degraded on its local beats until a decision

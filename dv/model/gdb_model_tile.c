@@ -81,6 +81,7 @@ typedef struct {
   unsigned ann_frame;     /* 16-bit frame of the beats it was latched from */
   unsigned irq;           /* COMMIT_DONE and COMMIT_CANCEL, sticky */
   int out_tags[NBEAT * 2];
+  int ovf_beat;           /* upstream beat of the next step that overflows */
   /* counters */
   u64 cnt[GDB_NUM_COUNTERS];
 } tile_t;
@@ -123,6 +124,7 @@ void gdb_tile_start(void *vt, unsigned frame)
   t->pos_valid = 0;
   t->announce_step = 0;
   t->ann_valid = 0;
+  t->ovf_beat = -1;
   t->nsteps = 0;
   t->m = -1;
   memset(t->xi, 0, sizeof(t->xi));
@@ -269,12 +271,14 @@ static void sched_decide(tile_t *t, unsigned g)
       t->degraded = 1;
       return;
     }
-  } else if (t->armed && frame_diff(t->arm_frame, g) < 0) {
-    sched_cancel(t);
-  } else if (ann && t->ann_bank != t->active_bank) {
-    cnt_add(t, 41, 1);
-    t->degraded = 1;
-    return;
+  } else {
+    /* not armed for g: every row that holds applies */
+    if (t->armed && frame_diff(t->arm_frame, g) < 0) sched_cancel(t);
+    if (ann && t->ann_bank != t->active_bank) {
+      cnt_add(t, 41, 1);
+      t->degraded = 1;
+      return;
+    }
   }
   /* the chain agrees again, at a decision point after the one that degraded */
   if (was_degraded && ann && t->ann_bank == t->active_bank) t->degraded = 0;
@@ -461,11 +465,11 @@ static int cmd_exec(tile_t *t, const unsigned d[8], const unsigned *tw, int tl,
     }
     if (t->armed || t->applied) return GDB_ST_COMMIT_BUSY;
     if (bank == t->active_bank) return GDB_ST_BANK_ACTIVE;
-    if (!t->bank_valid[bank]) return GDB_ST_BANK_INVALID;
     if (commit_late(t, frame)) {
       cnt_add(t, 39, 1);
       return GDB_ST_LATE;
     }
+    if (!t->bank_valid[bank]) return GDB_ST_BANK_INVALID;
     t->armed = 1;
     t->arm_bank = bank;
     t->arm_frame = frame;
@@ -544,8 +548,14 @@ static void run_cascade(tile_t *t, const int *up, const int *up_tags, int count)
         brk = i;
       }
     }
+    if (t->ovf_beat >= 0 && t->ovf_beat < brk) {
+      brk = t->ovf_beat;
+      tag_err = beat_err = 0;
+      cnt_add(t, 30, count ? 1 : 0);
+    }
     paired_to = (of == frame && os == step) ? brk : 0;
   }
+  if (count) t->ovf_beat = -1;
   if (t->position != 0 && t->ann_valid && t->ann_frame != frame) t->ann_valid = 0;
   for (int b = 0; b < NBEAT; b++) {
     int paired = b < paired_to;
@@ -561,7 +571,7 @@ static void run_cascade(tile_t *t, const int *up, const int *up_tags, int count)
         int uh = up_tags[2 * b + 1];
         degraded |= (int)TAG_DEGRADED(uh);
         if (TAG_BANK(uh) != TAG_BANK(hi)) bank_err = 1;
-        if (TAG_SWAP(uh)) {
+        if (TAG_SWAP(uh) && step >= GDB_ANNOUNCE_FIRST_STEP) {
           t->ann_valid = 1;
           t->ann_bank = (int)TAG_SWAP_BANK(uh);
           t->ann_frame = frame;
@@ -740,6 +750,8 @@ void gdb_tile_local(void *vt, int beats[1152 * 4], int tags[1152 * 2])
   if (beats) memcpy(beats, t->beats, sizeof(t->beats));
   if (tags) memcpy(tags, t->tags, sizeof(t->tags));
 }
+
+void gdb_tile_up_overflow(void *vt, int beat) { ((tile_t *)vt)->ovf_beat = beat; }
 
 void gdb_tile_cascade(void *vt, const int *upstream, int out[1152 * 4])
 {

@@ -402,7 +402,8 @@ module gdb_tb_top;
     if (position > 0) begin
       up_job_t job;
       job.m = m;
-      job.start = cycle + longint'(LatStepOut) + longint'(position * hop) + longint'(up_skew(m));
+      job.start = cycle + longint'(LatStepOut) + longint'(position * hop) + longint'(up_skew(m)) +
+          longint'(up_skew_step(m));
       up_jobs.push_back(job);
     end
   endfunction
@@ -838,6 +839,7 @@ module gdb_tb_top;
     lanes_halt();
     drv_wr(RegCtrl, 0);
     dp_enabled = 1'b0;
+    tb_model_disable();
     drv_wait_status(StatusEnabled, 1'b0, 10_000);
     report_timing();
   endtask
@@ -1166,6 +1168,9 @@ module gdb_tb_top;
     free_bin = bin + 1;
     while (tb_model_bin_owner(0, free_bin) >= 0) free_bin++;
     reg_wr(RegIrqEnable, 1 << IrqMapDed);
+    // The C model has no scrubber, which would find and count this word too
+    // (test-top-wgterr runs the scrubber)
+    reg_wr('h064, 0);
     // double-bit error in the map word of one slot
     reg_wr(RegEccInject, (1 << 21) | (1 << 17) | (1 << 16) | (17 << 8) | 3);
     map_slot(0, slot, 7, bin, 20000);
@@ -1188,6 +1193,9 @@ module gdb_tb_top;
     if (value[IrqMapDed]) fail("uncorrectable map word reported after the re-map");
     check_counters();
   endtask
+
+  `include "gdb_tests_commit.svh"
+  `include "gdb_tests_mon.svh"
 
   // ---------------------------------------------------------------------------
   // Main
@@ -1229,8 +1237,19 @@ module gdb_tb_top;
       "commit":   test_commit();
       "lanes":    test_lanes();
       "mapecc":   test_mapecc();
-      default:    fail({"unknown test ", test_name});
+      "mon":      test_mon_beacon(1);
+      "mon7":     test_mon_beacon(7);
+      "monrules": test_mon_rules();
+      "stats":    test_stats();
+      "wgterr":   test_wgterr();
+      "ports":    test_ports();
+      default: begin
+        bit found;
+        run_commit_test(test_name, found);
+        if (!found) fail({"unknown test ", test_name});
+      end
     endcase
+    tb_pending_flush();
     if (u_mem.protocol_errors != 0) fail("memory port rules broken");
     if (up_stall_cycles != 0)
       $display("casc_in_tready was low for %0d cycles while enabled", up_stall_cycles);

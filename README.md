@@ -13,7 +13,10 @@ tile multiplexes 2,048 feeder bins into a 256 Msps feeder stream.
  gdb_ingress -> gdb_pfb_a -> gdb_fft_a -> gdb_ctrn -> gdb_bfm -> gdb_csc -> cascade out
                                                                    |
                                         gdb_sw -> gdb_fft_s -> gdb_pfb_s -> feeder out
- gdb_cmd: AXI4-Lite registers, command ring, AXI4 table fetch, counters
+                                                                   |
+                                                                gdb_mon -> result blocks
+ gdb_cmd: AXI4-Lite registers, command ring, AXI4 fetch and write-back,
+          commit scheduler, scrubber, counters
 ```
 
 The specification is in `doc/`: `datasheet.rst` (design), `arithmetic.rst`
@@ -49,10 +52,9 @@ design into Yosys and fails on a latch, a combinational loop, or an undriven
 or multiply driven net. `make formal` runs the SymbiYosys proofs in `formal/`
 and `make formal-sva` their concurrent-assertion twins in Verilator, and
 `make mutants` runs the 30 rows of `dv/mutants/mutants.tsv` (deliberate test
-bugs applied to copies of the tree) against their tests. The bounded cascade
-progress check (`formal/gdb_csc_progress.sby`) searches 90 cycles deep and
-takes about a minute and a half. `bash .ci/run` does all of it from a clean
-clone.
+bugs applied to copies of the tree) against their tests. The cascade progress
+proof (`formal/gdb_csc_progress.sby`) closes by induction at depth 3 and takes
+about seven minutes. `bash .ci/run` does all of it from a clean clone.
 `make synth` and `make synth-<unit>` synthesize and time the design on ASAP7
 outside CI.
 
@@ -72,6 +74,23 @@ step is 1,280 cycles.
 | test-top-commit | 26 steps on each bank around a commit, then a wload ending in SLVERR with a commit queued behind it |
 | test-top-lanes | four enabled lanes, then a lane that stops, is disabled and realigns |
 | test-top-mapecc | a map word with a double-bit error, then re-maps to the same and to a free bin |
+| test-top-sched-head, -mid, -tail | commit while enabled at positions 0, 3 and 6 of seven, swap at frame 42, 264 steps |
+| test-top-sched-late | commit at the head during step 253 of frame 41, refused with LATE |
+| test-top-sched-tagerr-mid, -tail | wrong frame tag on upstream beat 0 of step 252, the tile still swaps |
+| test-top-sched-unannounced | position 3 armed with the chain silent, commit cancelled |
+| test-top-sched-missed | tail not armed while the chain swaps, degraded until the chain returns to its bank, 520 steps |
+| test-top-sched-stranded | disable, preset and a past frame end a commit, then a commit swaps |
+| test-top-sched-busy | wload and map to sealed banks refused with BANK_BUSY until COMMIT_DONE |
+| test-top-sched-driver | tail, full-bank wload, 64 maps and a commit while traffic runs |
+| test-top-sched-edge-head | three commits around the head's late limit, one per frame |
+| test-top-sched-edge-mid, -tail | commit in the last cycles before the decision point |
+| test-top-sched-casc | upstream steps of another frame and past the skew FIFO, with and without an announcement in flight |
+| test-top-mon | beacon plane wave on a tail of one, sum and difference beams in slots 2,300 to 2,302 on sub-channel 12 over 4 frames, pointing estimate from `dv/py/mon_pointing.py` |
+| test-top-mon7 | the same beacon on a tail of seven, with four upstream steps flagged degraded |
+| test-top-monrules | mon field checks, mons refused while another is armed or integrating, a mon ended by the disable whose block write fails, a window across a swap with a slot on another sub-channel, frames 0xFFFE to 0x0002, and a commit right behind a mon in mid-frame, on time |
+| test-top-stats | stats with and without clear while clip, saturation and weight error counters run, then a block write that fails |
+| test-top-wgterr | double-bit weight errors in a live and a standby slot, then the scrubber on single-bit weight, map and shadow errors and double-bit errors |
+| test-top-ports | AXI4-Lite reads with RREADY low, memory reads answered out of ID order, feeder disable under backpressure, element FIFO overflow on fifteen lanes at once |
 
 The unit tests are listed in `doc/test_plan.rst`. On a machine with eight
 cores, lint, test and elab take about ten minutes, and formal, formal-sva and
@@ -93,10 +112,22 @@ against the C reference model, bit for bit.
 - Channel switch onto 2,048 feeder bins with gain and parity sign, 2,048-point
   inverse FFT at two samples per cycle, synthesis commutator with 24 products
   per sample and a 512-entry feeder FIFO.
-- Command ring with chain, pfb load, wload, map and commit (while disabled),
+- Command ring with chain, pfb load, wload, map, commit, mon and stats,
   every refusal code, bus-error recovery, bank validity after a failed load,
   and feeder-bin ownership kept in a SECDED-protected slot shadow.
-- Reset-time sweep of the weight and map banks, 44 saturating counters, ECC
+  Descriptors are prefetched in bursts and status words are posted.
+- Frame-keyed commit scheduler: the head decides every swap and announces it
+  in the cascade tag of the last four steps of the frame, every tile swaps at
+  the same step or cancels, and late, cancelled and missed commits are
+  counted.
+- gdb_mon integrates the sum power and the sum-difference cross products of
+  three monitor beamlets over up to 65,535 frames and writes a result block
+  over the AXI4 manager.
+- stats writes a one-cycle snapshot of every counter, with an optional clear
+  that loses no event.
+- SECDED scrubber over the weights, maps and slot shadow of both banks, in
+  cycles the beamformer and the command engine leave free.
+- Reset-time sweep of the weight and map banks, 46 saturating counters, ECC
   fault injection for test.
 
 ## Measured results
@@ -125,22 +156,16 @@ by tests or review.
 
 | Item | Kind | Detail |
 |---|---|---|
-| Commit scheduler for the enabled datapath | not built | A commit while the datapath is enabled is refused with UNSUPPORTED. The head never sets the swap flag, so the late, cancelled and missed commit counters stay zero. The rules are fixed in the datasheet, section 5.3. |
-| Hitless commit over 64 frames | target not measured | Needs the commit scheduler. |
-| gdb_mon and the mon command | not built | mon is refused with UNSUPPORTED. |
-| stats command | not built | stats is refused with UNSUPPORTED. Every counter is readable over AXI4-Lite. |
-| SECDED scrubber | not built | Weight, map and slot shadow words are corrected on read only, so a single-bit error is counted again at every read. |
 | coverage target | not built | Line, branch and cover-point figures are not measured. |
-| make pnr | not built | No layout has been run. Timing comes from synthesis before placement. With the synchronized reset left as one unbuffered net of 18,412 loads, gdb_top misses by 32.9 ns on paths from the reset synchronizer (make synth). Those paths are cut in the constraints until the reset tree is buffered in layout, and the synchronous use of the reset for element TREADY is then timed there. |
+| make pnr | not built | No layout has been run. Timing comes from synthesis before placement. With the synchronized reset left as one unbuffered net of 18,412 loads, gdb_top misses by 32.9 ns on paths from the reset synchronizer (make synth). Those paths are cut in the constraints until the reset tree is buffered in layout. |
 | Map word with a double-bit error | limitation | The slot writes nothing for the step, so its feeder bin holds an undefined value until the map is rewritten (datasheet 7.1). |
-| Command throughput | weakness | Descriptors run one at a time without prefetch. A map takes about 415 cycles at 200 cycles of memory latency, so remapping all 2,304 slots takes about three frames. |
-| Element FIFO overflow count | weakness | Overflows on several lanes in one cycle count once. Lane skew must stay within 15 samples of the 16-entry FIFOs. |
 | Lane enabled in mid-run | weakness | The lane joins alignment only at the next realignment. |
-| Element TREADY | weakness | elem_tready_o follows the synchronized reset directly, not through a register of the ingress. |
-| Combinational port paths in gdb_cmd | weakness | m_axi_rid_i reaches m_axi_rready_o and s_axil_rready_i reaches s_axil_arready_o without a register. Both meet timing before placement. |
 | Cascade stalls | weakness | Downstream TREADY stalls use the same FIFO room as the skew, so stalls and skew together must stay within about 64 cycles per step. |
-| Feeder disable | weakness | Clearing the enable flushes the feeder FIFO, and TVALID falls without a transfer. |
 | Weight error log | weakness | WGT_ERR_LOG and MAP_ERR_LOG keep the first error of a cycle only. Counters count every error. |
 | Memory macro use | weakness | The ingress delay RAMs use 28 of 64 bits of their register-file macros, and the 12 analysis coefficient RAMs take one macro each. |
-| Cascade progress check fails | failing check, outside CI | `formal/gdb_csc_progress.sby` (make formal) asks that a head beat leave within 88 cycles with the upstream silent. Its BMC ran 34 minutes and found a trace at depth 94 in which the beat waits longer. The 79-cycle wait limit of the cascade was added after an earlier run showed a head beat that never left. No run has yet shown the bound that the limit gives through the FIFO and the output pipeline. CI leaves the check out for its run time. The check that every local beat leaves exactly once and in order through the real FIFO is not written. |
+| Scrubber in the C model | weakness | The C model has no scrubber. Top-level tests that inject ECC faults turn the scrubber off, except test-top-wgterr, which checks the scrubber's own counters, log and interrupt against the fault list it injected. |
+| Cascade output on disable | weakness | Clearing the enable drops cascade TVALID without a transfer. The downstream tile treats it as a missing step. |
+| Cascade proofs | limitation | The progress proof assumes the downstream always ready and a local stream of whole steps in order, with frame and step fixed. Stalls are covered by simulation only. |
+| Port flops | weakness | No assertion can show that a port comes from a flop. The rule for elem_tready_o, m_axi_rready_o and s_axil_arready_o is kept by the direct connections, and the assertions compare each port with its flop. |
+| AXI4-Lite reads | weakness | A read address is taken only while no read data waits, so reads run at one per two cycles. |
 | Testbench lint | weakness | The top-level testbench is formatted with Verible but not linted with Verilator -Wall or slang. |
