@@ -383,7 +383,8 @@ Reset values are given in hexadecimal. RW1C bits clear where a one is written.
      - RO
      - 0
      - [7:0] outcome of the last accepted commit (PENDING, OK or CANCELLED),
-       [8] pending, [9] pending bank, [10] applied and not yet complete. A
+       [8] pending, [9] bank of the pending commit (0 when none is
+       pending), [10] applied and not yet complete. A
        refused commit changes nothing
    * - 0x034
      - COMMIT_FRAME
