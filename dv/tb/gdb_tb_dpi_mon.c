@@ -198,8 +198,6 @@ void tbm_accept(int lane, int tdata, int tuser)
   tm.steps_done++;
 }
 
-long long tbm_steps(void) { return tm.steps_done; }
-
 /* ----------------------------------------------------------------------------
  * mon and stats
  * ------------------------------------------------------------------------- */
