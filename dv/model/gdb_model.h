@@ -234,8 +234,9 @@ void gdb_tile_up_overflow(void *t, int beat);
  * point) it applies the decision table of the interface document, section
  * 3.4, before the bank of the step is chosen, so a swap makes the new bank
  * that of step 0 of G.
- * The head is the tile at position 0; a single tile decides as a head and
- * never announces. An applied commit completes at the start of step 2 of G.
+ * The head is the tile at position 0, a single tile included, and an armed
+ * head announces on its own beats. An applied commit completes at the start
+ * of step 2 of G.
  *
  * Commit (opcode 5) through gdb_tile_cmd with enabled = 1:
  *   - checks in order COMMIT_BUSY (armed, or applied and not complete),

@@ -293,7 +293,7 @@ static void sched_step_start(tile_t *t, unsigned frame, int sim)
   t->pos_valid = 1;
   t->pos_frame = frame;
   t->pos_step = sim;
-  t->announce_step = is_head(t) && t->length > 1 && t->armed &&
+  t->announce_step = is_head(t) && t->armed &&
                      t->arm_frame - 1u == frame &&
                      sim >= GDB_ANNOUNCE_FIRST_STEP;
 }
@@ -314,7 +314,7 @@ unsigned gdb_tile_commit_status(void *vt)
   tile_t *t = (tile_t *)vt;
   int pending = t->armed || t->applied;
   return (unsigned)t->outcome | ((unsigned)pending << 8) |
-         ((unsigned)t->last_bank << 9) | ((unsigned)t->applied << 10);
+         ((unsigned)(pending && t->last_bank) << 9) | ((unsigned)t->applied << 10);
 }
 
 unsigned gdb_tile_commit_frame(void *vt) { return ((tile_t *)vt)->commit_frame; }

@@ -1060,7 +1060,7 @@ static void test_sched_on_time(void)
   CHECK_EQ(gdb_tile_irq(c.t[1]) & GDB_IRQ_COMMIT_DONE, 0);
   chain_step(&c); /* step 2: complete */
   for (int i = 0; i < 3; i++) {
-    CHECK_EQ(gdb_tile_commit_status(c.t[i]), 0x201);
+    CHECK_EQ(gdb_tile_commit_status(c.t[i]), 0x001);
     CHECK_EQ(gdb_tile_irq(c.t[i]), GDB_IRQ_COMMIT_DONE);
     CHECK_EQ(gdb_tile_sealed(c.t[i]), 0);
     CHECK_EQ(gdb_tile_counter(c.t[i], 40), 0);
@@ -1159,7 +1159,7 @@ static void test_sched_cancel_missed(void)
   CHECK_EQ(commit(c.t[1], 1, 8), GDB_ST_OK);
   chain_run_to(&c, 8, 0);
   CHECK_EQ(gdb_tile_active_bank(c.t[1]), 0);
-  CHECK_EQ(gdb_tile_commit_status(c.t[1]), 0x200 | GDB_ST_CANCELLED);
+  CHECK_EQ(gdb_tile_commit_status(c.t[1]), GDB_ST_CANCELLED);
   CHECK_EQ(gdb_tile_irq(c.t[1]), GDB_IRQ_COMMIT_CANCEL);
   CHECK_EQ(gdb_tile_counter(c.t[1], 40), 1);
   CHECK_EQ(gdb_tile_counter(c.t[1], 41), 0);
@@ -1208,7 +1208,7 @@ static void test_sched_cancel_missed(void)
    * tail armed for another bank than announced cancels and misses */
   chain_new(&c, 3);
   CHECK_EQ(cmd(c.t[2], 5, 1, 0, 0, 0, 0, 0, NULL, 0, 0), GDB_ST_OK);
-  CHECK_EQ(gdb_tile_commit_status(c.t[2]), 0x201);
+  CHECK_EQ(gdb_tile_commit_status(c.t[2]), 0x001);
   CHECK_EQ(gdb_tile_irq(c.t[2]), GDB_IRQ_COMMIT_DONE);
   chain_start(&c, 2);
   CHECK_EQ(commit(c.t[0], 1, 3), GDB_ST_OK);
@@ -1235,7 +1235,7 @@ static void test_sched_stranded(void)
   chain_step(&c);
   CHECK_EQ(commit(c.t[0], 1, 6), GDB_ST_OK);
   gdb_tile_disable(c.t[0]);
-  CHECK_EQ(gdb_tile_commit_status(c.t[0]), 0x200 | GDB_ST_CANCELLED);
+  CHECK_EQ(gdb_tile_commit_status(c.t[0]), GDB_ST_CANCELLED);
   CHECK_EQ(gdb_tile_counter(c.t[0], 40), 1);
   CHECK_EQ(gdb_tile_sealed(c.t[0]), 0);
   /* the next commit works */
@@ -1251,7 +1251,7 @@ static void test_sched_stranded(void)
   chain_step(&c);
   CHECK_EQ(gdb_tile_frame(c.t[0]), 5000);
   CHECK_EQ(gdb_tile_preset_pending(c.t[0]), 0);
-  CHECK_EQ(gdb_tile_commit_status(c.t[0]), 0x200 | GDB_ST_CANCELLED);
+  CHECK_EQ(gdb_tile_commit_status(c.t[0]), GDB_ST_CANCELLED);
   CHECK_EQ(gdb_tile_active_bank(c.t[0]), 0);
   CHECK_EQ(gdb_tile_counter(c.t[0], 40), 2);
   /* a commit whose frame has passed is late */
@@ -1265,7 +1265,7 @@ static void test_sched_stranded(void)
   CHECK_EQ(gdb_tile_cmd(c.t[1], d, NULL, 0, 1), GDB_ST_OK);
   static int raw[16 * 128 * 2];
   gdb_tile_step(c.t[1], raw);
-  CHECK_EQ(gdb_tile_commit_status(c.t[1]), 0x200 | GDB_ST_CANCELLED);
+  CHECK_EQ(gdb_tile_commit_status(c.t[1]), GDB_ST_CANCELLED);
   CHECK_EQ(gdb_tile_counter(c.t[1], 40), 1);
   d[2] = 6001;
   CHECK_EQ(gdb_tile_cmd(c.t[1], d, NULL, 0, 1), GDB_ST_OK);
