@@ -37,13 +37,35 @@ The units with the hardest internal behaviour have testbenches of their own.
    * - test-csc
      - gdb_csc
      - skew up to 64 cycles either way, backpressure, head and tail roles,
-       tag, beat and overflow errors, announcement latching
+       tag, beat and overflow errors, announcement latching from steps 252
+       to 255 only, one bad upstream beat in step 252, local-only and filler
+       beats
    * - test-cmd
      - gdb_cmd
      - ring wrap, every command and refusal, bus errors on descriptor, status
        and table reads, bank validity, slot shadow and bin ownership, enable
-       request, reset in mid-command, full-bank wload time
-   * - test-ingress, test-pfb_a, test-bfm, test-sw, test-pfb_s
+       request, reset in mid-command, full-bank wload time, enabled commits
+       (late limit, arming, sealed banks, completion, cancel on disable,
+       preset and a past frame), mon and stats acceptance and refusals, stats
+       clear and add-back, prefetch with the producer index moved, full
+       remap time
+   * - test-bfm
+     - gdb_bfm
+     - every row of the decision-point table, head announcement on steps 252
+       to 255, degraded state until agreement, 16-bit frame wrap, SECDED on
+       the read path
+   * - test-mon
+     - gdb_mon
+     - even, odd, 0 and 2,301 first slots, back-to-back windows, bank
+       changes, map mismatch, disable at every stage, write error, reset,
+       dropped steps, random windows against a 128-bit reference, full scale
+       at N = 65,535 with the middle frames preloaded
+   * - test-scrub
+     - gdb_cmd_scrub with gdb_bfm_tables and gdb_cmd_shadow
+     - single and double errors in every table kind of both banks, each
+       corrected or logged once, write-back races with table writes at five
+       timings and with a swap, rate and off, sweep time at GAP 0
+   * - test-ingress, test-pfb_a, test-sw, test-pfb_s
      - the other units
      - smoke tests against an independent computation in the testbench
    * - test-py
@@ -113,6 +135,39 @@ path through the command ring.
      - AXI4-Lite reads with RREADY held low, memory read data interleaved
        between IDs, feeder TVALID held until its transfer on disable,
        element FIFO overflow on fifteen lanes in one cycle
+   * - test-top-sched-head, -mid, -tail
+     - commit while enabled at positions 0, 3 and 6 of seven, swap at the
+       first beat of step 0 of the named frame and at the first feeder sample
+       built from it
+   * - test-top-sched-late
+     - commit at the head during step 253 of ``F - 1``, LATE, no change
+   * - test-top-sched-tagerr-mid, -tail
+     - wrong frame tag on upstream beat 0 of step 252, the tile still swaps
+   * - test-top-sched-unannounced, -missed
+     - armed without announcement (cancelled), announced without arming
+       (missed, degraded for one frame until the chain agrees)
+   * - test-top-sched-stranded
+     - disable, preset and a past frame each end a commit, then a commit
+       swaps
+   * - test-top-sched-busy
+     - wload and map to sealed banks refused until COMMIT_DONE
+   * - test-top-sched-driver
+     - full-bank wload, maps and a commit while traffic runs
+   * - test-top-sched-edge-head, -mid, -tail
+     - commits around the late limit of the head and the decision point of
+       mid and tail, each outcome one of the two legal ones and changing
+       once with the execution cycle
+   * - test-top-sched-casc
+     - upstream steps of another frame and past the skew FIFO, with and
+       without an announcement in flight
+   * - test-top-chain
+     - three real tiles (head, mid, tail) on one element feed, one commit
+       swapping all three at the same step, a commit late at the head
+       cancelled on mid and tail
+   * - test-top-hitless
+     - tail of one at full load for 64 frames, a commit at every frame
+       boundary after a full wload and 512 maps, every switch beat and
+       feeder sample and every counter against the model
 
 3. Formal proofs and mutants
 ============================
@@ -145,38 +200,22 @@ concurrent-assertion twin that runs in Verilator (make formal-sva).
        step, payload held while stalled
      - unbounded (pdr)
    * - gdb_csc_progress
-     - with the upstream silent, a head beat leaves within 88 cycles
-     - bounded, depth 96, outside CI; fails at depth 94 (known issue)
+     - with the upstream silent and the downstream ready, a head beat leaves
+       within 80 cycles
+     - unbounded (induction at depth 3)
+   * - gdb_csc_order
+     - every local beat leaves exactly once and in order through the real
+       local FIFO
+     - unbounded (induction at depth 3)
 
 make mutants applies each row of the mutant table (deliberate test bugs,
 drawn with shuf across the units, half in control logic) to a copy of the tree
 and runs the test named in its row.
 
-4. Planned cases
-================
+4. Cases not simulated
+======================
 
-The cases below wait for the commit scheduler, the monitor, the scrubber and
-the stats command.
-
-.. list-table:: Planned cases
-   :header-rows: 1
-
-   * - Case
-     - Check
-   * - Hitless commit
-     - full load with a commit at every frame boundary for 64 frames, every
-       cascade beat and feeder sample against the model
-   * - Commit on the last cycle of a frame
-     - late exactly at the head's start of step 252 of frame ``F - 1``, on
-       time one cycle earlier
-   * - Upstream tag error in one announcing step
-     - tile 3 of seven sees a wrong frame tag in step 255 of frame ``F - 1``,
-       every armed tile still swaps at ``F``, one degraded step
-   * - Stranded commit
-     - preset, disable and a missed frame each cancel a pending commit with
-       status and interrupt
-   * - Scrubber against wload
-     - a write-back of a word that a wload rewrote after the scrubber read it
-       is dropped
-   * - Scrubber across a swap
-     - a write-back that would meet a beamformer read of the bank is dropped
+The edge tests place a commit's execution within a window of five cycles, so
+the exact cycle of the late limit is bracketed rather than hit. A wait for
+upstream beats lagging past the skew FIFO is not compared bit for bit,
+because its split between paired and local-only beats depends on timing.
