@@ -91,6 +91,8 @@ step is 1,280 cycles.
 | test-top-stats | stats with and without clear while clip, saturation and weight error counters run, then a block write that fails |
 | test-top-wgterr | double-bit weight errors in a live and a standby slot, then the scrubber on single-bit weight, map and shadow errors and double-bit errors |
 | test-top-ports | AXI4-Lite reads with RREADY low, memory reads answered out of ID order, feeder disable under backpressure, element FIFO overflow on fifteen lanes at once |
+| test-top-chain | three real tiles as head, mid and tail, a commit that swaps all three at one step, a commit late at the head that mid and tail cancel |
+| test-top-hitless | tail of one at full load for 64 frames, a commit at every frame boundary after a full wload and 512 maps while traffic runs |
 
 The unit tests are listed in `doc/test_plan.rst`. On a machine with eight
 cores, lint, test and elab take about ten minutes, and formal, formal-sva and
@@ -142,8 +144,11 @@ targets are those of the requirements.
 | Flatness of a 4 MHz channel over 3.906 MHz, double-precision model | 0.5 dB p-p | 0.001 dB p-p | `make test` (test-py) |
 | Isolation of sub-channel k in k +- 2 and beyond, double-precision model | at least 55 dB | 92.1 dB | `make test` (test-py) |
 | Flatness and isolation, shorter sweep of the C model | as above | 0.002 dB p-p, 83.4 dB | `make test` (test-py) |
-| Full-bank wload of 2,304 slots at 200 cycles of memory latency | within one frame (327,680 cycles) | 37,278 cycles | `make test` (test-cmd) |
+| Full-bank wload of 2,304 slots at 200 cycles of memory latency | within one frame (327,680 cycles) | 37,281 cycles | `make test` (test-cmd) |
+| Full remap of 2,304 slots and a commit at 200 cycles of memory latency | within one frame (327,680 cycles) | 98,045 cycles | `make test` (test-cmd) |
+| Scrubber sweep of both banks of weights, maps and slot shadow at its highest rate, beamformer reading 1,152 of every 1,280 cycles | within one frame (327,680 cycles) | 14,939 cycles | `make test` (test-scrub) |
 | Worst setup slack per unit at 3.125 ns, slow corner, before placement | 0 ps or more | +798 ps (gdb_csc) to +1,743 ps | `make synth-<unit>` (not in CI) |
+| Worst setup slack after the scheduler, scrubber and monitor, 3.125 ns, slow corner, before placement | 0 ps or more | gdb_bfm +405 ps, gdb_cmd +470 ps, gdb_csc +821 ps, gdb_mon +863 ps | `make synth-gdb_bfm`, `synth-gdb_cmd`, `synth-gdb_csc`, `synth-mon` (not in CI) |
 | Worst setup slack of the whole gdb_top (1,125,174 cells) at 3.125 ns, slow corner, before placement, reset tree cut | 0 ps or more | +171 ps, total negative slack 0 | `make synth` (not in CI, 57 minutes) |
 | Hitless commit over 64 frames at full load | sample-exact | not measured | not built |
 | Mutants killed of the 30 drawn | all, at most two waived | 30 of 30, none waived | `make mutants` |
