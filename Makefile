@@ -18,6 +18,7 @@ VRUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 UNIT_TESTS :=
 TOP_TESTS  :=
+LONG_TESTS :=
 
 .PHONY: all lint test elab venv clean
 all: lint test elab
@@ -53,7 +54,8 @@ elab:
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
-test: $(UNIT_TESTS) $(TOP_TESTS)
+# The 64-frame run is started first, because it is the longest
+test: $(LONG_TESTS) $(UNIT_TESTS) $(TOP_TESTS)
 
 clean:
 	rm -rf $(BUILD)

@@ -46,4 +46,5 @@ test-top-hitless: $(CHAIN_BLD)/chain1/Vchain1
 test-top-hitless6: $(CHAIN_BLD)/chain1/Vchain1
 	cd $(CHAIN_BLD)/chain1 && ./Vchain1 +test=hitless +frames=6 $(CHAIN_RUN)
 
-TOP_TESTS += test-top-chain test-top-hitless
+TOP_TESTS  += test-top-chain test-top-hitless
+LONG_TESTS += test-top-hitless
