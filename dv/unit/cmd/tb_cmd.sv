@@ -292,6 +292,32 @@ module tb_cmd;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Table writes into a watched address range
+  // ---------------------------------------------------------------------------
+  bit              watch_on = 1'b0;
+  gdb_tbl_target_e watch_target = TblWgt;
+  bit              watch_bank = 1'b0;
+  int unsigned     watch_lo = 0, watch_hi = 0, watch_hits = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && watch_on && tbl.valid && !tbl.sweep && tbl.target == watch_target &&
+        tbl.bank == watch_bank && int'(tbl.addr) >= int'(watch_lo) &&
+        int'(tbl.addr) < int'(watch_hi)) begin
+      watch_hits++;
+    end
+  end
+
+  function automatic void watch_start(input gdb_tbl_target_e target, input bit bank,
+                                      input int unsigned lo, input int unsigned hi);
+    watch_target = target;
+    watch_bank   = bank;
+    watch_lo     = lo;
+    watch_hi     = hi;
+    watch_hits   = 0;
+    watch_on     = 1'b1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Reference state kept by the testbench
   // ---------------------------------------------------------------------------
   int          owner_m[2][NumTraffic];      // bin -> slot, -1 free
@@ -760,6 +786,78 @@ module tb_cmd;
     check(exp_q.size() == 0, "cover loads written");
     cmd_run(cmd_desc_commit(1'b0, 32'd6), GDB_ST_OK, detail, 0, "commit bank 0");
     active_m = 1'b0;
+  endtask
+
+  // One SLVERR beat inside a table burst, the beats after it OKAY
+  task automatic test_bus_error_beat();
+    localparam logic [31:0] PfbAddr   = TableBase + 32'h4000;
+    localparam logic [31:0] LoadAddr  = WloadBase + 32'h2000;
+    localparam int unsigned PfbBad    = 37;
+    localparam int unsigned LoadFirst = 200;
+    localparam int unsigned LoadCount = 12;
+    localparam int unsigned LoadBad   = 5;
+    logic [31:0] table_q[$];
+    logic [7:0] status;
+    logic [15:0] detail;
+    int unsigned i_load, i_next, mark;
+
+    // pfb load: beat 37 is the sixth beat of the third burst
+    u_drv.write_check(GDB_REG_IRQ_STATUS, 32'h1FF);
+    fill_table(PfbAddr, UserCoefs, table_q);
+    table_q = table_q[0:4*PfbBad-1];
+    expect_pfb(1'b0, table_q);
+    mark = tbl_matched;
+    u_mem.set_error_range(PfbAddr + 32'(16 * PfbBad), PfbAddr + 32'(16 * PfbBad + 16), 1'b1,
+                          1'b0, 2'b10);
+    watch_start(TblPfbA, 1'b0, 4 * PfbBad, UserCoefs);
+    i_load = cmd_place(cmd_desc_pfb(1'b0, PfbAddr));
+    i_next = cmd_place(cmd_desc_chain(0, 1, RoleTail));
+    cmd_kick();
+    cmd_wait(i_load, status, detail);
+    check(status == GDB_ST_BUS_ERROR && detail == 16'd0,
+          $sformatf("pfb error beat: status %h detail %0d", status, detail));
+    cmd_wait(i_next, status, detail);
+    check(status == GDB_ST_OK, $sformatf("chain after the pfb error beat: %h", status));
+    watch_on = 1'b0;
+    check(watch_hits == 0, $sformatf("pfb error beat: %0d coefficients at or past beat %0d",
+                                     watch_hits, PfbBad));
+    expect_partial(mark, 4 * PfbBad, "pfb error beat");
+    u_mem.clear_errors();
+    irq_expect(9'b11, "pfb error beat");
+
+    // wload: beat 22 is the third beat of slot 5, so two beats of that slot are buffered
+    fill_table(LoadAddr, LoadCount * NumElem, table_q);
+    expect_wload(1'b1, LoadFirst, LoadBad, table_q);
+    fill_table(WloadBase, 3 * NumElem, table_q);
+    expect_wload(1'b1, 300, 3, table_q);
+    mark = tbl_matched;
+    u_mem.set_error_range(LoadAddr + 32'(64 * LoadBad + 32), LoadAddr + 32'(64 * LoadBad + 48),
+                          1'b1, 1'b0, 2'b10);
+    watch_start(TblWgt, 1'b1, LoadFirst + LoadBad, LoadFirst + LoadCount);
+    i_load = cmd_place(cmd_desc_wload(1'b1, LoadFirst, LoadCount, LoadAddr));
+    i_next = cmd_place(cmd_desc_wload(1'b1, 300, 3, WloadBase));
+    cmd_kick();
+    cmd_wait(i_load, status, detail);
+    check(status == GDB_ST_BUS_ERROR && detail == 16'(LoadBad),
+          $sformatf("wload error beat: status %h detail %0d", status, detail));
+    cmd_wait(i_next, status, detail);
+    check(status == GDB_ST_OK && detail == 16'd3,
+          $sformatf("wload after the error beat: status %h detail %0d", status, detail));
+    watch_on = 1'b0;
+    check(watch_hits == 0, $sformatf("wload error beat: %0d writes to slots %0d to %0d",
+                                     watch_hits, LoadFirst + LoadBad, LoadFirst + LoadCount - 1));
+    expect_partial(mark, (LoadBad + 3) * NumElem, "wload error beat");
+    u_mem.clear_errors();
+    irq_expect(9'b11, "wload error beat");
+    reg_expect(GDB_REG_BANK_VALID, 32'h1, '1, "bank 1 invalid after the error beat");
+
+    // A load over the failed range makes the bank valid again
+    fill_table(LoadAddr, LoadCount * NumElem, table_q);
+    expect_wload(1'b1, LoadFirst, LoadCount, table_q);
+    cmd_run(cmd_desc_wload(1'b1, LoadFirst, LoadCount, LoadAddr), GDB_ST_OK, detail, LoadCount,
+            "reload after the error beat");
+    check(exp_q.size() == 0, "reload after the error beat written");
+    reg_expect(GDB_REG_BANK_VALID, 32'h3, '1, "bank 1 valid again");
   endtask
 
   task automatic test_ring_errors();
@@ -1711,6 +1809,7 @@ module tb_cmd;
     test_map();
     test_commit();
     test_bus_error_wload();
+    test_bus_error_beat();
     test_ring_errors();
     test_misc_commands();
     test_mon();
