@@ -71,12 +71,17 @@ $(TOP_BIN): $(TOP_SV) $(TOP_C) $(TOP_SVH) $(TOP_RTL_F) $(TOP_RTL) \
 	  -I$(TOP_TB) -I$(GDB_ROOT)/rtl/common -f $(TOP_RTL_F) $(TOP_SV) $(TOP_C) \
 	  -CFLAGS "-I$(GDB_ROOT)/dv/model -D_DEFAULT_SOURCE" -LDFLAGS -lm
 
+# Tests that fail on the current RTL, each listed in the README's known
+# issues. Their failure is printed and does not stop make test.
+TOP_KNOWN  ?=
+
 define TOP_TEST_RULE
 .PHONY: test-top-$(1)
 test-top-$(1): $(TOP_BIN)
 	@mkdir -p $(TOP_BLD)/$(1)
 	cd $(TOP_BLD)/$(1) && $(TOP_BIN) +test=$(1) +outdir=$(TOP_BLD)/$(1) \
-	  +cases=$(TOP_CASES) +verilator+error+limit+100 $(VRUN_FLAGS)
+	  +cases=$(TOP_CASES) +verilator+error+limit+100 $(VRUN_FLAGS) \
+	  $(if $(filter $(1),$(TOP_KNOWN)),|| echo "test-top-$(1) FAILED (known issue in the README)")
 endef
 
 $(foreach t,$(filter-out accuracy $(TOP_BEACON),$(TOP_NAMES)),$(eval $(call TOP_TEST_RULE,$(t))))

@@ -772,6 +772,14 @@ module tb_gdb_scrub;
 
   int unsigned gaps[3] = '{0, 3, 17};
 
+  // Cycle watchdog, about fifteen times the length of a passing run
+  localparam int unsigned WatchdogCycles = 6_400_000;
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $fatal(1, "watchdog: no finish within %0d cycles", WatchdogCycles);
+  end
+
   initial begin
     repeat (5) @(posedge clk);
     @(negedge clk);

@@ -51,7 +51,7 @@ top-level test and prints the measured figures, and `make elab` reads the
 design into Yosys and fails on a latch, a combinational loop, or an undriven
 or multiply driven net. `make formal` runs the SymbiYosys proofs in `formal/`
 and `make formal-sva` their concurrent-assertion twins in Verilator, and
-`make mutants` runs the 30 rows of `dv/mutants/mutants.tsv` (deliberate test
+`make mutants` runs the 40 rows of `dv/mutants/mutants.tsv` (deliberate test
 bugs applied to copies of the tree) against their tests. The cascade progress
 proof (`formal/gdb_csc_progress.sby`) closes by induction at depth 3 and takes
 about seven minutes. `bash .ci/run` does all of it from a clean clone.
@@ -152,7 +152,7 @@ targets are those of the requirements.
 | Worst setup slack of the whole gdb_top (1,125,174 cells) at 3.125 ns, slow corner, before placement, reset tree cut | 0 ps or more | +171 ps, total negative slack 0 | `make synth` (not in CI, 57 minutes) |
 | Hitless commit over 64 frames at full load | sample-exact | not measured | not built |
 | Mutants killed of the 30 drawn | all, at most two waived | 30 of 30, none waived | `make mutants` |
-| SymbiYosys proofs (FIFO flop and RAM builds, SECDED, corner-turn halves, switch writes, cascade step integrity) | proved | 9 of 9 proved | `make formal` |
+| SymbiYosys proofs (FIFO flop and RAM builds, SECDED, corner-turn halves, switch writes, cascade step integrity, cascade head-wait bound of 80 cycles, cascade local beats once and in order) | proved | 11 of 11 proved, the last two by induction at depth 3 | `make formal` |
 
 ## Known issues
 
