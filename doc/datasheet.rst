@@ -503,8 +503,12 @@ producer index. gdb_cmd fetches them over the AXI4 manager, executes them in
 ring order, writes a status code back into each, advances the consumer index
 and raises an interrupt. Register reads and writes never wait on the ring. The
 table fetch keeps at least two read bursts outstanding, so a full-bank wload
-of 147 kB finishes well within one frame at 200 cycles of memory latency. A bus
-error ends the command with an error status and never hangs the ring.
+of 147 kB finishes well within one frame at 200 cycles of memory latency.
+Descriptors are fetched ahead in bursts and status words are posted, several
+at a time, so a map takes a few tens of cycles and a full remap of 2,304
+slots with its commit fits in one frame. A bus error ends the command with an
+error status and never hangs the ring. Status write-backs, stats blocks and
+mon result blocks share the AXI4 write channels, each burst sent whole.
 
 7. Errors and counters
 ======================
