@@ -151,7 +151,7 @@ targets are those of the requirements.
 | Worst setup slack after the scheduler, scrubber and monitor, 3.125 ns, slow corner, before placement | 0 ps or more | gdb_bfm +405 ps, gdb_cmd +470 ps, gdb_csc +821 ps, gdb_mon +863 ps | `make synth-gdb_bfm`, `synth-gdb_cmd`, `synth-gdb_csc`, `synth-mon` (not in CI) |
 | Worst setup slack of the whole gdb_top (1,125,174 cells) at 3.125 ns, slow corner, before placement, reset tree cut | 0 ps or more | +171 ps, total negative slack 0 | `make synth` (not in CI, 57 minutes) |
 | Hitless commit over 64 frames at full load | sample-exact | not measured | not built |
-| Mutants killed of the 30 drawn | all, at most two waived | 30 of 30, none waived | `make mutants` |
+| Mutants killed of the 40 drawn | all, at most two waived | 39 of 40, one waived as equivalent (argued in its row, not proved with eqy) | `make mutants` |
 | SymbiYosys proofs (FIFO flop and RAM builds, SECDED, corner-turn halves, switch writes, cascade step integrity, cascade head-wait bound of 80 cycles, cascade local beats once and in order) | proved | 11 of 11 proved, the last two by induction at depth 3 | `make formal` |
 
 ## Known issues
@@ -179,4 +179,5 @@ by tests or review.
 | mon coverage | weakness | mon is tested on a tail only. A mon on a head or mid tile and a mon under cascade TREADY stalls are not run. |
 | Chain testbench assertions | weakness | The three-tile testbench leaves out the bound port assertions of the top testbench. With random power-up state, the chip's own assertions can fire at the first clock edge, before the first reset has reached them. |
 | 64-frame run time | weakness | test-top-hitless simulates 21 M cycles of the full gdb_top and takes about 16 to 20 minutes on one core, so it sets the length of make test. |
+| Waived mutant | weakness | Row m38 of the mutant table survives and is waived as equivalent. The argument is in its row, and no eqy or mcy proof was run. |
 | Testbench lint | weakness | The top-level testbench is formatted with Verible but not linted with Verilator -Wall or slang. |
