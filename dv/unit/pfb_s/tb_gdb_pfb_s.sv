@@ -243,6 +243,21 @@ module tb_gdb_pfb_s;
     repeat (20) @(negedge clk);
   endtask
 
+  // Counts so far, checked with the pipeline drained before the first
+  // disable, because a disable leaves sums in flight that the expectations
+  // then skip
+  task automatic check_counts(input string where);
+    repeat (100) @(negedge clk);
+    if (got_sat != exp_sat) begin
+      $display("ERROR: saturation count %0d, expected %0d, %s", got_sat, exp_sat, where);
+      errors++;
+    end
+    if (got_drop != exp_drop) begin
+      $display("ERROR: drop count %0d, expected %0d, %s", got_drop, exp_drop, where);
+      errors++;
+    end
+  endtask
+
   // Expectations left behind by a disable are dropped once TVALID is low
   task automatic forget_after_disable();
     while (feed_tvalid) @(negedge clk);
@@ -366,6 +381,8 @@ module tb_gdb_pfb_s;
     step++;
     ready_pct = 90;
     wait_empty();
+
+    check_counts("before the first disable");
 
     $display("case: disable and new acquisition");
     drive_transform(frame, step, 1'b0, 11, Hop, 200);
