@@ -54,8 +54,9 @@ elab:
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
-# The 64-frame run is started first, because it is the longest
-test: $(LONG_TESTS) $(UNIT_TESTS) $(TOP_TESTS)
+# The 64-frame run is started first, because it is the longest, and the
+# top-level testbench build next
+test: $(LONG_TESTS) $(TOP_TESTS) $(UNIT_TESTS)
 
 clean:
 	rm -rf $(BUILD)

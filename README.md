@@ -94,9 +94,10 @@ step is 1,280 cycles.
 | test-top-chain | three real tiles as head, mid and tail, a commit that swaps all three at one step, a commit late at the head that mid and tail cancel |
 | test-top-hitless | tail of one at full load for 64 frames, a commit at every frame boundary after a full wload and 512 maps while traffic runs |
 
-The unit tests are listed in `doc/test_plan.rst`. On a machine with eight
-cores, lint, test and elab take about ten minutes, and formal, formal-sva and
-mutants about ten more.
+The unit tests are listed in `doc/test_plan.rst`. The 64-frame run alone
+takes about 23 minutes of one core on a loaded machine, after its own
+testbench build, so `bash .ci/run` takes well over half an hour on a machine
+with eight cores. No complete run of it was timed after the last changes.
 
 ## Features
 
@@ -149,7 +150,7 @@ targets are those of the requirements.
 | Scrubber sweep of both banks of weights, maps and slot shadow at its highest rate, beamformer reading 1,152 of every 1,280 cycles | within one frame (327,680 cycles) | 14,939 cycles | `make test` (test-scrub) |
 | Worst setup slack per unit at 3.125 ns, slow corner, before placement | 0 ps or more | +798 ps (gdb_csc) to +1,743 ps | `make synth-<unit>` (not in CI) |
 | Worst setup slack after the scheduler, scrubber and monitor, 3.125 ns, slow corner, before placement | 0 ps or more | gdb_bfm +405 ps, gdb_cmd +470 ps, gdb_csc +821 ps, gdb_mon +863 ps | `make synth-gdb_bfm`, `synth-gdb_cmd`, `synth-gdb_csc`, `synth-mon` (not in CI) |
-| Worst setup slack of the whole gdb_top (1,125,174 cells) at 3.125 ns, slow corner, before placement, reset tree cut | 0 ps or more | +171 ps, total negative slack 0 | `make synth` (not in CI, 57 minutes) |
+| Worst setup slack of the whole gdb_top (1,125,174 cells) at 3.125 ns, slow corner, before placement, reset tree cut, before the scheduler, scrubber and monitor | 0 ps or more | +171 ps, total negative slack 0 | `make synth` (not in CI, 57 minutes) |
 | Hitless commit over 64 frames at full load, 2,304 slots, 63 commits on alternating banks, each after a full wload and 512 maps | every commit sample-exact, no sample dropped | 18,881,280 switch beats and 16,783,360 feeder samples match the model, 63 swaps, no drop, every counter as modelled (21.3 M cycles, 23 minutes on a loaded machine) | `make test` (test-top-hitless) |
 | Mutants killed of the 40 drawn | all, at most two waived | 39 of 40, one waived as equivalent (argued in its row, not proved with eqy) | `make mutants` |
 | SymbiYosys proofs (FIFO flop and RAM builds, SECDED, corner-turn halves, switch writes, cascade step integrity, cascade head-wait bound of 80 cycles, cascade local beats once and in order) | proved | 11 of 11 proved, the last two by induction at depth 3 | `make formal` |
@@ -181,4 +182,5 @@ by tests or review.
 | 64-frame run time | weakness | test-top-hitless simulates 21 M cycles of the full gdb_top and takes about 16 to 20 minutes on one core, so it sets the length of make test. |
 | Waived mutant | weakness | Row m38 of the mutant table survives and is waived as equivalent. The argument is in its row, and no eqy or mcy proof was run. |
 | Scrubber races at the top level | weakness | The write-back races with a table write to the same word and with a swap at the frame boundary are run in the scrubber's unit testbench (test-scrub) only. At the top level, test-wgterr runs the scrubber on injected faults with traffic checked against the model. |
+| Whole-tile synthesis | not measured | make synth of the whole gdb_top with the scheduler, scrubber, monitor and new command engine was started and had not finished when this release was cut, so the whole-tile figure is the earlier one. The changed units close at 3.125 ns on their own (make synth-gdb_bfm, synth-gdb_cmd, synth-gdb_csc, synth-mon). |
 | Testbench lint | weakness | The top-level testbench is formatted with Verible but not linted with Verilator -Wall or slang. |
