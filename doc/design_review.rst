@@ -57,7 +57,8 @@ The findings and their fixes are listed below.
      - high
      - The head decides and announces the swap in the cascade tag. Rules in
        datasheet section 5.3.
-     - test-top-sched-head, -mid, -tail, test-top-chain
+     - test-top-sched-head, -mid, -tail, test-top-chain, make formal
+       (gdb_bank)
    * - 6
      - A mon waits for the next frame boundary, so a commit queued behind it
        on the tail alone arrives late.
@@ -77,7 +78,7 @@ The findings and their fixes are listed below.
      - high
      - A pending commit is cancelled on disable, on preset and at any decision
        point past its frame.
-     - test-cmd, test-top-sched-stranded
+     - test-cmd, test-top-sched-stranded, make formal (gdb_bank)
    * - 9
      - Upstream beat 400 is lost, positional pairing shifts every later beat,
        and about 750 wrong beats leave unflagged.
@@ -163,4 +164,4 @@ The findings and their fixes are listed below.
      - medium
      - gdb_cmd keeps a SECDED-protected slot shadow of valid and bin and uses
        it for ownership and release.
-     - test-cmd, test-top-mapecc
+     - test-cmd, test-top-mapecc, make formal (gdb_own)

@@ -207,6 +207,50 @@ concurrent-assertion twin that runs in Verilator (make formal-sva).
      - every local beat leaves exactly once and in order through the real
        local FIFO
      - unbounded (induction at depth 3)
+   * - gdb_own
+     - in either bank no two traffic slots own one feeder bin, in the map
+       words, the slot shadow and the bin table, through maps, re-maps to the
+       same and to a free bin, BIN_OWNED refusals, the reset sweep and loads
+       that end in a bus error, and the bin table agrees with the ownership
+       bitmap
+     - unbounded (induction at depth 3)
+   * - gdb_bank_prove
+     - a step reads one bank, the bank changes only at step 0 of the armed
+       frame and to the armed bank, the decision point gives the outcomes of
+       the decision-point table (interface section 3.4), every armed commit
+       has exactly one outcome, an accepted commit is not late, and no table
+       write reaches a sealed bank or the active bank
+     - unbounded (induction at depth 3)
+   * - gdb_bank_preset
+     - the same with a preset allowed in the cycle of a decision point
+     - fails at depth 5 (bounded search to depth 12), a known failure
+
+The three cascade proofs share one harness, gdb_csc_formal.sv, whose
+parameters select the step checks, the progress bound or the marked beat.
+
+The ownership and bank proofs run on the real units at full size, because
+gdb_cmd and the tables take their dimensions from the package. The ownership
+harness joins gdb_cmd_exec, gdb_cmd_shadow, gdb_cmd_sweep, gdb_cmd_fetch,
+gdb_bfm_tables and gdb_sw_tbl with the table port ordered as in gdb_cmd.
+Descriptors arrive one at a time after the sweep, and table reads are answered
+for the bursts issued with any data and any response, SLVERR included. The
+scrubber and ECC injection are off. The RAMs are replaced by a model that
+holds no words, and the harness keeps the shadow and map words of two traffic
+slots of one bank, all three chosen by the solver. A shadow read of any other
+slot of that bank returns any word whose bin neither watched slot holds, which
+is the property itself for that pair of slots. The bank harness joins
+gdb_cmd_exec, gdb_cmd_sched and gdb_bfm. Step tags, ready pulses, the latched
+announcement, presets and every response are free, ENABLE is modelled as the
+register that waits for a command taken while disabled, and a wload is checked
+while gdb_cmd_exec waits for its fetch.
+
+The twins of gdb_own and gdb_bank drive the same harnesses at random for
+about 8,000 and 100,000 cycles. Each twin failed on a planted fault in a copy
+of the RTL (BIN_OWNED never given, and a swap that leaves the active bank
+unchanged).
+
+make formal-eqy applies mutant m38 to a copy of gdb_cmd_fetch and proves the
+copy equal to the original with eqy. It is not part of make formal.
 
 make mutants applies each row of the mutant table (deliberate test bugs,
 drawn with shuf across the units, half in control logic) to a copy of the tree

@@ -21,9 +21,9 @@ timeout 1500
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL --ignore-initial --top gdb_csc_order_formal -f csc.f
+read_slang -D FORMAL --ignore-initial --top gdb_csc_formal -G Order=1 -f csc.f
 cutpoint w:u_dut.up_valid w:u_dut.up w:u_dut.up_discard w:u_dut.up_discard_alt
-prep -top gdb_csc_order_formal
+prep -top gdb_csc_formal
 
 [files]
 ../rtl/gdb_pkg.sv
@@ -37,7 +37,7 @@ prep -top gdb_csc_order_formal
 ../rtl/csc/gdb_csc.sv
 ../dv/macros/gdb_sim_macros.sv
 gdb_sim_sram_packed.sv
-gdb_csc_order_formal.sv
+gdb_csc_formal.sv
 gdb_formal_probe.sv
 gdb_csc_fifo_bind.sv
 
@@ -52,6 +52,6 @@ gdb_csc_up.sv
 gdb_csc.sv
 gdb_sim_macros.sv
 gdb_sim_sram_packed.sv
-gdb_csc_order_formal.sv
+gdb_csc_formal.sv
 gdb_formal_probe.sv
 gdb_csc_fifo_bind.sv

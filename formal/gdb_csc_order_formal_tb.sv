@@ -31,7 +31,9 @@ module gdb_csc_order_formal_tb
   // ---------------------------------------------------------------------------
   // Tail, and a mid tile with a stalling downstream
   // ---------------------------------------------------------------------------
-  gdb_csc_order_formal u_tail (
+  gdb_csc_formal #(
+      .Order(1'b1)
+  ) u_tail (
       .clk_i            (clk),
       .rst_ni           (rst_n),
       .cfg_i            (cfg_tail),
@@ -44,7 +46,9 @@ module gdb_csc_order_formal_tb
       .casc_out_tready_i(1'b1)
   );
 
-  gdb_csc_order_formal u_mid (
+  gdb_csc_formal #(
+      .Order(1'b1)
+  ) u_mid (
       .clk_i            (clk),
       .rst_ni           (rst_n),
       .cfg_i            (cfg_mid),

@@ -1,0 +1,63 @@
+# -----------------------------------------------------------------------------
+# gdb_own.sby : exclusive feeder bin ownership in gdb_cmd
+# -----------------------------------------------------------------------------
+
+[options]
+mode prove
+depth 3
+timeout 1500
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL --ignore-initial --top gdb_own_formal -f own.f
+setundef -undriven -anyseq
+prep -top gdb_own_formal
+
+[files]
+../rtl/gdb_pkg.sv
+../rtl/common/gdb_assert.svh
+../rtl/common/gdb_ram_pkg.sv
+../rtl/common/gdb_secded_pkg.sv
+../rtl/common/gdb_secded_enc.sv
+../rtl/common/gdb_secded_dec.sv
+../rtl/common/gdb_ram_sp.sv
+../rtl/common/gdb_ram_sp_cell.sv
+../rtl/common/gdb_ram_1r1w.sv
+../rtl/common/gdb_ram_rf_cell.sv
+../rtl/common/gdb_fifo.sv
+../rtl/bfm/gdb_bfm_pkg.sv
+../rtl/bfm/gdb_bfm_tables.sv
+../rtl/sw/gdb_sw_pkg.sv
+../rtl/sw/gdb_sw_tbl.sv
+../rtl/cmd/gdb_cmd_sweep.sv
+../rtl/cmd/gdb_cmd_shadow.sv
+../rtl/cmd/gdb_cmd_fetch.sv
+../rtl/cmd/gdb_cmd_exec.sv
+../dv/macros/gdb_sim_macros.sv
+gdb_sim_sram_free.sv
+gdb_own_formal.sv
+
+[file own.f]
+gdb_pkg.sv
+gdb_ram_pkg.sv
+gdb_secded_pkg.sv
+gdb_secded_enc.sv
+gdb_secded_dec.sv
+gdb_ram_sp.sv
+gdb_ram_sp_cell.sv
+gdb_ram_1r1w.sv
+gdb_ram_rf_cell.sv
+gdb_fifo.sv
+gdb_bfm_pkg.sv
+gdb_bfm_tables.sv
+gdb_sw_pkg.sv
+gdb_sw_tbl.sv
+gdb_cmd_sweep.sv
+gdb_cmd_shadow.sv
+gdb_cmd_fetch.sv
+gdb_cmd_exec.sv
+gdb_sim_macros.sv
+gdb_sim_sram_free.sv
+gdb_own_formal.sv
