@@ -2,6 +2,20 @@
 # gdb_bank.sby : bank changes and commit outcomes of gdb_cmd and gdb_bfm
 # -----------------------------------------------------------------------------
 
+# gdb_cmd_exec, gdb_cmd_sched and gdb_bfm run at full size, with the RAMs of
+# the beamformer tables holding no words. Step tags, ready pulses, the latched
+# announcement, presets and every response are free, and descriptors come one
+# at a time. The harness states that no commit is pending while a table write
+# runs, that the sealed and active banks agree with the armed or applied
+# commit, that the previous step read the active bank and that the
+# beamformer's neighbour frame numbers match its step, so the prove task
+# closes by induction at depth 3.
+#
+# The prove task leaves out a preset in the cycle of a decision point. The
+# preset task allows it and fails at depth 5: gdb_cmd_sched cancels the armed
+# commit while gdb_bfm has already swapped step 0 to the armed bank, so the
+# next step goes back to the old bank. It is listed in FORMAL_KNOWN.
+
 [tasks]
 prove
 preset

@@ -2,6 +2,20 @@
 # gdb_own.sby : exclusive feeder bin ownership in gdb_cmd
 # -----------------------------------------------------------------------------
 
+# The command engine, slot shadow, sweep, table fetch, beamformer tables and
+# switch bin table run at full size. Their RAMs hold no words here: the read
+# data is free, and the harness keeps the shadow and map words of two traffic
+# slots of one bank, chosen by the solver with one watched bin. A shadow read
+# of another slot of that bank may return any word whose bin no watched slot
+# holds. Descriptors come one at a time after the sweep, table reads are
+# answered with any data and any response, and the scrubber and ECC injection
+# are off.
+#
+# The harness states how the sweep reaches the watched words, that the words
+# are clean code words, that the map word agrees with the shadow, that a held
+# bin is set in the bitmap and the bin table, and what a map command holds
+# while it runs, so the proof closes by induction at depth 3.
+
 [options]
 mode prove
 depth 3

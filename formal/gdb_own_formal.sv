@@ -516,10 +516,10 @@ module gdb_own_formal
 
   SweepSeen :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (u_sweep.index_q <= (ShadowAddrW + 1)'(watch_slot_i[0]) || shadow_seen_q[0]) &&
-      (u_sweep.index_q <= (ShadowAddrW + 1)'(watch_slot_i[1]) || shadow_seen_q[1]) &&
-      (u_sweep.index_q <= (ShadowAddrW + 1)'(watch_slot_i[0] >> 1) + 1 || map_seen_q[0]) &&
-      (u_sweep.index_q <= (ShadowAddrW + 1)'(watch_slot_i[1] >> 1) + 1 || map_seen_q[1]));
+      shadow_seen_q[0] == (u_sweep.index_q > (ShadowAddrW + 1)'(watch_slot_i[0])) &&
+      shadow_seen_q[1] == (u_sweep.index_q > (ShadowAddrW + 1)'(watch_slot_i[1])) &&
+      map_seen_q[0] == (u_sweep.index_q > (ShadowAddrW + 1)'(watch_slot_i[0] >> 1) + 1) &&
+      map_seen_q[1] == (u_sweep.index_q > (ShadowAddrW + 1)'(watch_slot_i[1] >> 1) + 1));
 
   CleanCodes :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
