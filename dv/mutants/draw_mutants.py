@@ -18,6 +18,10 @@ replaced as OPERATORS says.
 
 Existing rows are kept. Rows whose result is no-build or gone leave the
 table and their places are drawn again, so a later draw only adds rows.
+
+With --follow nothing is drawn. Each row's line number moves to the line of
+its file that holds its old text, the nearest one where the text repeats, and
+a row whose text is no longer in its file is reported and left as it is.
 """
 
 import argparse
@@ -199,15 +203,45 @@ def read_table():
     return header, rows
 
 
+def follow(rows):
+    lost = 0
+    for row in rows:
+        lines = (ROOT / row["file"]).read_text().splitlines()
+        hits = [n + 1 for n, text in enumerate(lines) if text.strip() == row["old"].strip()]
+        if not hits:
+            print(f"{row['id']}: old text gone from {row['file']}")
+            lost += 1
+            continue
+        line = min(hits, key=lambda n: abs(n - int(row["line"])))
+        if line != int(row["line"]):
+            print(f"{row['id']}: {row['file']} line {row['line']} -> {line}")
+            row["line"] = str(line)
+    return lost
+
+
+def write_table(header, rows):
+    with TABLE.open("w") as out:
+        out.write("\n".join(header) + "\n" if header else HEADER)
+        out.write("\t".join(COLUMNS) + "\n")
+        for row in rows:
+            out.write("\t".join(row[c] for c in COLUMNS) + "\n")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--units", default=",".join(UNITS))
     parser.add_argument("--hold", default="", help="units whose places are kept empty")
+    parser.add_argument("--follow", action="store_true", help="move rows to their moved lines")
     args = parser.parse_args()
     units = [u for u in args.units.split(",") if u]
     hold = {u for u in args.hold.split(",") if u}
 
     header, rows = read_table()
+    if args.follow:
+        lost = follow(rows)
+        write_table(header, rows)
+        raise SystemExit(1 if lost else 0)
+
     next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
     rows = [row for row in rows if row["result"] not in LEAVE]
     taken = {(row["file"], row["line"]) for row in rows}
@@ -228,11 +262,7 @@ def main():
         next_id += 1
         rows.append(row)
 
-    with TABLE.open("w") as out:
-        out.write("\n".join(header) + "\n" if header else HEADER)
-        out.write("\t".join(COLUMNS) + "\n")
-        for row in rows:
-            out.write("\t".join(row[c] for c in COLUMNS) + "\n")
+    write_table(header, rows)
     print(f"{len(rows)} rows, {sum(r['class'] == 'control' for r in rows)} control")
 
 
