@@ -71,6 +71,12 @@ The units with the hardest internal behaviour have testbenches of their own.
    * - test-py
      - NumPy model
      - flatness and isolation sweeps, confirmed by a shorter C model sweep
+   * - test-regs
+     - register header
+     - offsets, reset values, CTRL and STATUS bits, interrupt causes, counter
+       count, opcodes and status codes of ``sw/include/gdb_regs.h`` compiled
+       against the tables of the interface document, and every register,
+       interrupt, opcode and status name of the header found there
 
 2. Top-level tests
 ==================
