@@ -521,6 +521,12 @@ module gdb_own_formal
       map_seen_q[0] == (u_sweep.index_q > (ShadowAddrW + 1)'(watch_slot_i[0] >> 1) + 1) &&
       map_seen_q[1] == (u_sweep.index_q > (ShadowAddrW + 1)'(watch_slot_i[1] >> 1) + 1));
 
+  SweptWordsZero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ready || ((!map_seen_q[0] || map_code[0] == '0) && (!map_seen_q[1] || map_code[1] == '0) &&
+      (!shadow_seen_q[0] || shadow_word_q[0] == '0) &&
+      (!shadow_seen_q[1] || shadow_word_q[1] == '0)));
+
   CleanCodes :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (!shadow_seen_q[0] || shadow_clean[0]) && (!shadow_seen_q[1] || shadow_clean[1]) &&
