@@ -105,8 +105,10 @@ module gdb_csc_formal
   logic pipe_ahead_d, pipe_ahead_q;
   logic chosen_q;
   logic watch_in;
+  logic watch_left;
 
-  assign watch_in = local_valid_i && in_mark;
+  assign watch_in   = local_valid_i && in_mark;
+  assign watch_left = watch_q == WatchLeft;
 
   always_comb begin
     watch_d      = watch_q;
@@ -541,6 +543,6 @@ module gdb_csc_formal
   // Outputs outside the checks
   logic unused_outputs;
   assign unused_outputs = ^{casc_in_tready, casc_out_tlast, casc_out_tdata, evt, announce, sw_beat,
-                            out_tag};
+                            out_tag, watch_left};
 
 endmodule

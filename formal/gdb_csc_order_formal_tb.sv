@@ -98,9 +98,9 @@ module gdb_csc_order_formal_tb
       repeat (Gap - 1) @(negedge clk);
     end
     repeat (6 * Skew) @(negedge clk);
-    if (u_tail.watch_q != u_tail.WatchLeft || u_mid.watch_q != u_mid.WatchLeft) begin
-      $fatal(1, "gdb_csc_order_formal_tb: watched beat %0d did not leave (tail %s, mid %s)",
-             watch_index, u_tail.watch_q.name(), u_mid.watch_q.name());
+    if (!u_tail.watch_left || !u_mid.watch_left) begin
+      $fatal(1, "gdb_csc_order_formal_tb: watched beat %0d did not leave (tail %0d, mid %0d)",
+             watch_index, u_tail.watch_q, u_mid.watch_q);
     end
     $display("gdb_csc_order_formal_tb: beat %0d watched, left once and in order on both tiles",
              watch_index);

@@ -511,8 +511,18 @@ module gdb_own_formal
   // The map word sweep is one cycle behind, in the table write register
   SweepMapPipe :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_sweep.index_q == '0 || u_sweep.index_q > (ShadowAddrW + 1)'(NumBeats) ||
-      (tw_sweep && tw.addr == TblAddrW'(u_sweep.index_q - 1'b1)));
+      tw_sweep == (u_sweep.index_q != '0 && u_sweep.index_q <= (ShadowAddrW + 1)'(NumBeats)) &&
+      (!tw_sweep || tw.addr == TblAddrW'(u_sweep.index_q - 1'b1)));
+
+  // Table writes of the command engine follow its map states
+  ExecTableWrite :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !exec_tbl.valid || (!exec_tbl.sweep && exec_tbl.bank == exec_bank &&
+      ((exec_tbl.target == TblBin && exec_state inside {MapClaim, MapWrite}) ||
+       (exec_tbl.target == TblMap && exec_state == Finish))));
+
+  LoadTableWrite :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !fetch_tbl.valid || !fetch_tbl.sweep);
 
   SweepSeen :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -551,6 +561,21 @@ module gdb_own_formal
         u_exec.old_valid_q == shadow[0].valid && u_exec.old_bin_q == shadow[0].bin)) &&
        (!exec_watch[1] || !shadow_seen_q[1] || (!u_exec.ded_q &&
         u_exec.old_valid_q == shadow[1].valid && u_exec.old_bin_q == shadow[1].bin))));
+
+  OtherOldWord :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(exec_state inside {MapCheck, MapRelease, MapClaim} &&
+        exec_bank == watch_bank_i && exec_watch == 2'b00 && !u_exec.ded_q &&
+        u_exec.old_valid_q) ||
+      ((!holds[0] || u_exec.old_bin_q != shadow[0].bin) &&
+       (!holds[1] || u_exec.old_bin_q != shadow[1].bin)));
+
+  ReadTracked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (exec_state != MapDecode || (read_watch_q == exec_watch &&
+        read_other_q == (exec_bank == watch_bank_i && exec_watch == 2'b00))) &&
+      (!(exec_state inside {MapRead, MapDecode, MapCheck, MapRelease, MapClaim}) ||
+       !u_exec.monitor));
 
   OwnedCaptured :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
