@@ -79,7 +79,8 @@ pfb load of both prototypes must precede the first enable.
 ----------
 
 The datapath runs only while STATUS.ENABLED is set. While it is clear the
-element ports accept and discard samples, the cascade ports are idle, and table
+element ports accept and discard samples, the cascade ports are idle apart
+from a beat held on the cascade output at the disable, and table
 commands may write either bank. Setting CTRL.ENABLE is a request that is
 applied once no command accepted under the disabled rules is still executing.
 The ingress then waits for the next frame strobe on every enabled lane and
@@ -254,6 +255,10 @@ Downstream TREADY stalls use the same FIFO room as the skew. A step in which
 stall cycles and skew together exceed about 64 cycles overflows the upstream
 FIFO.
 
+Clearing the enable never withdraws a beat from the cascade output. The beat
+on the port is held until it is taken, and the rest of the step is not sent,
+as the interface document describes for the cascade ports.
+
 3.6 Channel switch and synthesis
 --------------------------------
 
@@ -263,6 +268,14 @@ ping-pong buffer with one lane per pipe. Each lane is split into two RAMs on
 bin bit 10, because the inverse FFT reads bins ``b`` and ``b + 1024`` together.
 The bin table, written by the map command, tells the reader which lane holds
 each bin, and unused bins read as zero.
+
+Every word of the switch buffer has a written flag in flops beside its RAM.
+The flags of a half are cleared when a step opens in that half, and a write
+sets the flag of its word. The reader returns zero for a bin whose word was
+not written in the step it reads, so a feeder bin carries a sample of the
+current step or zero, never an older sample. This covers a slot made inactive
+by a map word with a double-bit error, a slot moved to another bin, and RAM
+content from before the reset or the enable.
 
 The switch buffer half alternates with every step received rather than
 following the step parity, so a dropped step or a restart at step 0 can never
@@ -532,7 +545,8 @@ in the interface document.
    * - Weight word with a double-bit error
      - that weight's product is zero for the slot, counted, logged, interrupt
    * - Map word with a double-bit error
-     - the slot is inactive for the step, counted, logged, interrupt
+     - the slot is inactive for the step and its feeder bin reads zero,
+       counted, logged, interrupt
    * - Weight, map or slot shadow word with a single-bit error found by the
        scrubber
      - rewritten corrected, counted once
@@ -547,9 +561,9 @@ in the interface document.
 7.1 Limitations
 ---------------
 
-A map word with a double-bit error makes its slot write nothing for the step.
-Its feeder bin then holds whatever the switch buffer held, until the map is
-rewritten. The scrubber reports such a word in the standby bank within one
+A map word with a double-bit error makes its slot write nothing for the step,
+so its feeder bin reads zero (section 3.6) at every step until the map is
+rewritten, and the beamlet's traffic is lost for that time. The scrubber reports such a word in the standby bank within one
 sweep, which is much shorter than a frame at the highest rate, so software can
 rewrite it before a later commit makes that bank active. In the active bank
 the beamformer reads every word at every step and usually finds the error

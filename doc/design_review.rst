@@ -126,10 +126,11 @@ The findings and their fixes are listed below.
    * - 16
      - A double-bit error in a map word sends the beamlet to a corrupted bin.
      - medium
-     - The slot is inactive for the step, logged, counted and interrupts. Its
-       own bin can hold stale data until the map is rewritten (datasheet
-       7.1).
-     - test-top-mapecc
+     - The slot is inactive for the step, logged, counted and interrupts.
+       Every switch buffer word carries a written flag that is cleared when
+       its half opens, so the slot's own bin reads zero, never an older
+       sample, until the map is rewritten.
+     - test-sw (bins left unwritten), test-top-mapecc
    * - 17
      - The 64-frame hitless run was outside make test.
      - medium

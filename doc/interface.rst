@@ -107,7 +107,8 @@ TLAST marks beat 1,151 of a step. TUSER carries the tag of section 4.
    * - ``casc_out_tvalid_o``
      - out
      - 1
-     - beat valid, never on the tail
+     - beat valid, never on the tail, held with its beat until the transfer,
+       also after the enable is cleared
    * - ``casc_out_tready_i``
      - in
      - 1
@@ -124,6 +125,29 @@ TLAST marks beat 1,151 of a step. TUSER carries the tag of section 4.
      - out
      - 1
      - last beat of a step
+
+When the enable is cleared, the beat shown on the cascade output in the first
+cycle in which ENABLED is low stays there unchanged until the downstream tile
+takes it. It is the last beat sent of the step in progress, and TVALID then
+stays low until a new acquisition produces beats. If no beat is shown in that
+cycle, the beat taken before it is the last one sent. The cut step therefore
+ends without TLAST unless its last beat sent was beat 1,151. If the enable is
+set again while the beat still waits, the beat is sent first and no other beat
+from before the disable follows it. A reset clears TVALID at once, held beat
+or not.
+
+A downstream tile that stays enabled sees a short upstream step. The beats
+that arrived pair as usual. Its own local beats of that step past the cut find
+no upstream beat, so each leaves alone with the degraded flag once the wait
+limit of the datasheet's cascade pairing rules has passed and counts as
+local_alone, and the tail counts the step as degraded. The next upstream beat
+0 counts one beat error for the short step and opens its own step normally. A
+cut that falls after beat 1,151 leaves a whole step, and nothing is counted.
+
+At the same disable the cascade input drops TREADY and empties its skew FIFO,
+so an upstream beat shown in the first disabled cycle is not taken. On the
+tail the adder output is always taken by the switch, so nothing is held, and
+the beat that leaves in the first disabled cycle is dropped by the switch.
 
 1.4 Feeder output
 -----------------
@@ -1100,7 +1124,8 @@ ready. The receiving unit takes every valid beat.
      - gdb_fft_s
      - ``gdb_pair_t``
      - 1,024 consecutive cycles per step, ``index`` ``c``, bins
-       ``bitrev10(c)`` and ``bitrev10(c) + 1024``
+       ``bitrev10(c)`` and ``bitrev10(c) + 1024``, each as the switch rule
+       below
    * - gdb_fft_s
      - gdb_pfb_s
      - ``gdb_pair_t``
@@ -1149,6 +1174,15 @@ ready. The receiving unit takes every valid beat.
      - ``gdb_scrub_rsp_t``
      - row data one cycle after the read, in request order, and the outcome
        of a write-back two cycles after it was on the table port
+
+The switch rule fixes the value of every feeder bin of a step. Bin ``b`` of
+a step carries the sample written to ``b`` in that step by a slot of the pipe
+that the bin table of the step's bank names for ``b``. It reads zero when the
+table entry is invalid, and also when no slot of that pipe wrote ``b`` in the
+step, whatever the cause: a slot made inactive by a map word with a
+double-bit error, a slot whose map no longer names ``b``, or a bin not written
+since the reset or the enable. A bin never carries a sample of an earlier
+step.
 
 6.1 Table port
 --------------
@@ -1226,6 +1260,8 @@ gdb_bfm drops a scrubber write-back that meets a beamformer read of its bank.
      - the event is counted after the clear
    * - A beat leaving the adder in the cycle ENABLED clears
      - gdb_mon takes it before the abort
+   * - A cascade output beat held across the disable and taken later
+     - gdb_mon does not take it, also if the enable is set again first
    * - A mon accepted in the cycle ENABLED clears, or while disabled
      - it is armed and waits for the next enable, without an abort
    * - CNT_CLEAR in the cycle of a counted event
