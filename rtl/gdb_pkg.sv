@@ -43,6 +43,7 @@ package gdb_pkg;
   localparam int unsigned SkewDepth = 64;
   localparam int unsigned MaxOffset = 320;
   localparam int unsigned AnnounceSteps = 4;
+  localparam int unsigned AnnounceFirstStep = StepsPerFrame - AnnounceSteps;
   localparam int unsigned CommitDoneSteps = 2;
   localparam int unsigned MonSlots = 3;
   localparam int unsigned MonBlockBeats = 6;

@@ -342,6 +342,7 @@ module gdb_top
       .casc_out_tlast_o (casc_out_tlast_o),
       .sw_valid_o       (sw_valid),
       .sw_o             (sw_beat),
+      .mon_valid_o      (mon_beat_valid),
       .announce_o       (announce),
       .evt_o            (csc_evt)
   );
@@ -350,7 +351,6 @@ module gdb_top
   // Monitor beams
   // ---------------------------------------------------------------------------
   // sw_beat is the cascade output register for every role
-  assign mon_beat_valid = sw_valid || (casc_out_tvalid_o && casc_out_tready_i);
 
   gdb_mon u_mon (
       .clk_i       (clk_i),
@@ -429,12 +429,10 @@ module gdb_top
   `GDB_ASSERT(FeedStopsOnDisable,
               !cfg.enable && (!feed_tvalid_o || feed_tready_i) |=> !feed_tvalid_o, clk_i, rst_n)
 
-  // Cascade output. A disable still ends a held beat without a transfer.
+  // Cascade output, also across a disable
   logic [CascTdataW+CascTuserW:0] casc_out_word;
   assign casc_out_word = {casc_out_tlast_o, casc_out_tuser_o, casc_out_tdata_o};
-  `GDB_ASSERT(
-      CascOutHeldUntilReady,
-      casc_out_tvalid_o && !casc_out_tready_i && cfg.enable |=> !cfg.enable || (casc_out_tvalid_o && $stable
-      (casc_out_word)), clk_i, rst_n)
+  `GDB_ASSERT_STABLE_UNTIL_READY(CascOutHeldUntilReady, casc_out_tvalid_o, casc_out_tready_i,
+                                 casc_out_word, clk_i, rst_n)
 
 endmodule

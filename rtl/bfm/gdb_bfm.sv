@@ -35,7 +35,6 @@ module gdb_bfm
   localparam int unsigned ElemW = unsigned'($clog2(NumElem));
   localparam int unsigned DotLat = 5;
   localparam int unsigned PipeDepth = 5 + DotLat;
-  localparam logic [StepW-1:0] AnnounceStep = StepW'(StepsPerFrame - AnnounceSteps);
 
   logic enable;
   assign enable = cfg_i.enable;
@@ -219,7 +218,7 @@ module gdb_bfm
   logic s0_swap;
   logic [PipeDepth-1:0] swap_pipe_q, swap_bank_pipe_q, degraded_pipe_q;
 
-  assign s0_swap = head && sched_i.armed && run_rdy_q.tag.step >= AnnounceStep &&
+  assign s0_swap = head && sched_i.armed && run_rdy_q.tag.step >= StepW'(AnnounceFirstStep) &&
                    run_next_frame_q == sched_i.frame;
 
   // Flags travel beside the context down to the beat output

@@ -38,7 +38,6 @@ module gdb_cmd_sched
     output logic              missed_o
 );
 
-  localparam logic [StepW-1:0] AnnounceStep = StepW'(StepsPerFrame - AnnounceSteps);
   localparam int unsigned DoneW = $clog2(CommitDoneSteps + 1);
 
   // ---------------------------------------------------------------------------
@@ -53,8 +52,8 @@ module gdb_cmd_sched
   assign frame_reached = frames_ahead[FrameW-1] || frames_ahead == '0;
   assign frame_last = frames_ahead == FrameW'(1);
 
-  assign late_o = pos_i.valid &&
-                  (frame_reached || (head_i && frame_last && pos_i.step >= AnnounceStep));
+  assign late_o = pos_i.valid && (frame_reached ||
+                                  (head_i && frame_last && pos_i.step >= StepW'(AnnounceFirstStep)));
 
   // ---------------------------------------------------------------------------
   // Armed and applied commit

@@ -28,6 +28,7 @@ module gdb_csc
     output logic                           casc_out_tlast_o,
     output logic                           sw_valid_o,
     output gdb_beat_t                      sw_o,
+    output logic                           mon_valid_o,
     output gdb_csc_evt_t                   evt_o,
     output gdb_announce_t                  announce_o
 );
@@ -39,7 +40,6 @@ module gdb_csc
   // skew budget. It is dropped like a stale one, so a bad tag on an upstream
   // first beat never blocks the FIFO head.
   localparam int unsigned FarSteps = 2;
-  localparam logic [StepW-1:0] AnnounceStep = StepW'(StepsPerFrame - AnnounceSteps);
 
   logic enable, head, tail;
 
@@ -151,13 +151,14 @@ module gdb_csc
   // ---------------------------------------------------------------------------
   logic out_valid_q;
   gdb_beat_t out_q;
+  logic out_stale_d, out_stale_q;
   logic out_ready;
   logic out_adv;
   logic pair_valid_q;
   gdb_csc_pair_t pair_q;
   logic pair_adv;
 
-  assign out_ready = tail || casc_out_tready_i;
+  assign out_ready = (tail && !out_stale_q) || casc_out_tready_i;
   assign out_adv   = !out_valid_q || out_ready;
   assign pair_adv  = !pair_valid_q || out_adv;
 
@@ -264,9 +265,10 @@ module gdb_csc
 
   // Announcement sources: a paired upstream beat of the last steps of a frame,
   // and on the head the beamformer's own beats
-  assign up_announce  = send_pair && up.tag.swap && !head && up.tag.step >= AnnounceStep;
+  assign up_announce  = send_pair && up.tag.swap && !head &&
+                        up.tag.step >= StepW'(AnnounceFirstStep);
   assign loc_announce = (send_pair || send_alone) && loc.tag.swap && head &&
-                        loc.tag.step >= AnnounceStep;
+                        loc.tag.step >= StepW'(AnnounceFirstStep);
 
   // Outgoing beat and its tag
   always_comb begin
@@ -424,13 +426,22 @@ module gdb_csc
     end
   end
 
+  // A beat on the cascade port stays there across a disable until it is
+  // taken, because AXI4-Stream never withdraws TVALID. It is marked stale, so
+  // it keeps to the cascade port and is not shown to the monitor.
+  assign out_stale_d = out_valid_q && !out_ready && (out_stale_q || !enable);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
-    end else if (!enable) begin
-      out_valid_q <= 1'b0;
-    end else if (out_adv) begin
-      out_valid_q <= pair_valid_q;
+      out_stale_q <= 1'b0;
+    end else begin
+      out_stale_q <= out_stale_d;
+      if (!enable) begin
+        out_valid_q <= out_valid_q && !out_ready;
+      end else if (out_adv) begin
+        out_valid_q <= pair_valid_q;
+      end
     end
   end
 
@@ -443,12 +454,13 @@ module gdb_csc
   // ---------------------------------------------------------------------------
   // Ports
   // ---------------------------------------------------------------------------
-  assign casc_out_tvalid_o = out_valid_q && !tail;
+  assign casc_out_tvalid_o = out_valid_q && (!tail || out_stale_q);
   assign casc_out_tdata_o  = CascTdataW'(out_q.data);
   assign casc_out_tuser_o  = out_q.tag;
   assign casc_out_tlast_o  = out_q.tag.beat == BeatW'(NumBeats - 1);
-  assign sw_valid_o        = out_valid_q && tail;
+  assign sw_valid_o        = out_valid_q && tail && !out_stale_q;
   assign sw_o              = out_q;
+  assign mon_valid_o       = out_valid_q && out_ready && !out_stale_q;
 
   // ---------------------------------------------------------------------------
   // Events
@@ -493,20 +505,25 @@ module gdb_csc
       order_beat_q <= '0;
     end else if (!enable) begin
       order_beat_q <= '0;
-    end else if (out_fire) begin
+    end else if (out_fire && !out_stale_q) begin
       order_beat_q <= (out_q.tag.beat == BeatW'(NumBeats - 1)) ? '0 : out_q.tag.beat + 1'b1;
     end
   end
 
-  `GDB_ASSERT(SlotOrder, out_fire |-> out_q.tag.beat == order_beat_q, clk_i, rst_ni)
+  `GDB_ASSERT(SlotOrder, out_fire && !out_stale_q |-> out_q.tag.beat == order_beat_q, clk_i, rst_ni)
   `GDB_ASSERT(LocalNoOverflowPush, loc_push |-> loc_ready, clk_i, rst_ni)
   `GDB_ASSERT(LocalPopValid, loc_pop |-> loc_valid, clk_i, rst_ni)
-  `GDB_ASSERT(
-      CascOutStable,
-      casc_out_tvalid_o && !casc_out_tready_i && enable |=> !enable || (casc_out_tvalid_o && $stable
-      (casc_out_tdata_o) && $stable(casc_out_tuser_o) && $stable(casc_out_tlast_o)), clk_i, rst_ni)
+  `GDB_ASSERT(CascOutStable,
+              casc_out_tvalid_o && !casc_out_tready_i |=> casc_out_tvalid_o && $stable
+              (casc_out_tdata_o) && $stable(casc_out_tuser_o) && $stable(casc_out_tlast_o), clk_i,
+              rst_ni)
+  `GDB_ASSERT(CascOutStopsOnDisable,
+              !enable && (!casc_out_tvalid_o || casc_out_tready_i) |=> !casc_out_tvalid_o, clk_i,
+              rst_ni)
+  `GDB_ASSERT(StaleOnlyOnCascPort, out_stale_q |-> out_valid_q && !sw_valid_o && !mon_valid_o,
+              clk_i, rst_ni)
   `GDB_ASSERT(HeadNotReady, head |-> !casc_in_tready_o, clk_i, rst_ni)
-  `GDB_ASSERT(TailNoCascOut, tail |-> !casc_out_tvalid_o, clk_i, rst_ni)
+  `GDB_ASSERT(TailNoCascOut, tail && !out_stale_q |-> !casc_out_tvalid_o, clk_i, rst_ni)
   `GDB_ASSERT(OneOutcome, $onehot0({send_pair, send_alone, send_filler, discard_loc}), clk_i,
               rst_ni)
   `GDB_ASSERT_KNOWN(OutValidKnown, out_valid_q, clk_i, rst_ni)

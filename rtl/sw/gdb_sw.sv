@@ -377,6 +377,46 @@ module gdb_sw
   end
 
   // ---------------------------------------------------------------------------
+  // Written flags, one per buffer word
+  // ---------------------------------------------------------------------------
+  // A bin must read zero unless its own lane wrote it in the step, so the
+  // flags of a half are cleared when a step opens there.
+  logic [NumHalves-1:0] flag_clear;
+  logic [NumHalves-1:0][NumLanes-1:0][NumParts-1:0][SwHalfBins-1:0] written_q;
+  logic [NumParts-1:0] lookup_written;
+  logic [NumParts-1:0] data_written_q;
+
+  for (genvar h = 0; h < NumHalves; h++) begin : g_flag_half
+    assign flag_clear[h] = new_step && (beat_half == h);
+
+    for (genvar l = 0; l < NumLanes; l++) begin : g_flag_lane
+      for (genvar p = 0; p < NumParts; p++) begin : g_flag_part
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            written_q[h][l][p] <= '0;
+          end else if (flag_clear[h]) begin
+            written_q[h][l][p] <= '0;
+          end else if (ram_wr[h][l][p]) begin
+            written_q[h][l][p][lane_wr[l].bin[SwAddrW-1:0]] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NumParts; p++) begin : g_flag_read
+    assign lookup_written[p] = written_q[lookup_half_q][lookup[p].lane][p][bitrev10(lookup_addr_q)];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_written_q <= '0;
+    end else if (lookup_valid_q) begin
+      data_written_q <= lookup_written;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Read data select and output
   // ---------------------------------------------------------------------------
   logic data_valid_q;
@@ -407,7 +447,7 @@ module gdb_sw
   always_comb begin
     for (int unsigned p = 0; p < NumParts; p++) begin
       bin_data[p] = '0;
-      if (data_entry_q[p].valid) begin
+      if (data_entry_q[p].valid && data_written_q[p]) begin
         bin_data[p] = ram_rdata[data_half_q][data_entry_q[p].lane][p];
       end
     end
@@ -455,6 +495,12 @@ module gdb_sw
     `GDB_ASSERT(ReadWriteHalves,
                 lookup_valid_q && lane_wr[l].valid |-> lane_wr[l].half != lookup_half_q, clk_i,
                 rst_ni)
+  end
+
+  // Flags of a half are never cleared under its reader or its writer
+  `GDB_ASSERT(NoClearUnderRead, lookup_valid_q |-> !flag_clear[lookup_half_q], clk_i, rst_ni)
+  for (genvar l = 0; l < NumLanes; l++) begin : g_clear_check
+    `GDB_ASSERT(NoClearUnderWrite, lane_wr[l].valid |-> !flag_clear[lane_wr[l].half], clk_i, rst_ni)
   end
 
   `GDB_ASSERT(CloseNotLost, close_in |-> !(pend_q && !rd_free), clk_i, rst_ni)
