@@ -107,8 +107,8 @@ TLAST marks beat 1,151 of a step. TUSER carries the tag of section 4.
    * - ``casc_out_tvalid_o``
      - out
      - 1
-     - beat valid, never on the tail, held with its beat until the transfer,
-       also after the enable is cleared
+     - beat valid, never raised on the tail, held with its beat until the
+       transfer, also after the enable is cleared
    * - ``casc_out_tready_i``
      - in
      - 1
@@ -138,11 +138,15 @@ or not.
 
 A downstream tile that stays enabled sees a short upstream step. The beats
 that arrived pair as usual. Its own local beats of that step past the cut find
-no upstream beat, so each leaves alone with the degraded flag once the wait
-limit of the datasheet's cascade pairing rules has passed and counts as
-local_alone, and the tail counts the step as degraded. The next upstream beat
-0 counts one beat error for the short step and opens its own step normally. A
-cut that falls after beat 1,151 leaves a whole step, and nothing is counted.
+no upstream beat and leave alone with the degraded flag, by the cascade
+pairing rules of the datasheet. Those that leave on the wait limit count as
+local_alone, and those still waiting when the next upstream step arrives leave
+uncounted. The tail counts the step as degraded. The next upstream beat 0
+counts one beat error for the short step and opens its own step normally. A
+cut after beat 1,151 leaves a whole step, and nothing is counted.
+
+A chain command that changes the role while a beat waits on the cascade output
+does not withdraw it, and the beat still goes to the cascade output only.
 
 At the same disable the cascade input drops TREADY and empties its skew FIFO,
 so an upstream beat shown in the first disabled cycle is not taken. On the
@@ -1154,7 +1158,8 @@ ready. The receiving unit takes every valid beat.
    * - gdb_csc
      - gdb_mon
      - ``gdb_beat_t``
-     - every beat that leaves the adder, in the cycle it leaves
+     - every beat that leaves the adder, in the cycle it leaves, except a
+       cascade beat held across a disable
    * - gdb_cmd
      - gdb_mon
      - ``gdb_mon_cmd_t`` with a start pulse

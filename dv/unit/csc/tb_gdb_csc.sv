@@ -17,7 +17,8 @@ module tb_gdb_csc;
     FaultWrongFrame,
     FaultMissing,
     FaultExtra,
-    FaultAbsent
+    FaultAbsent,
+    FaultCut
   } fault_e;
 
   // How an output beat may be formed
@@ -62,6 +63,7 @@ module tb_gdb_csc;
   logic out_tlast;
   logic sw_valid;
   gdb_beat_t sw_beat;
+  logic mon_valid;
   gdb_csc_evt_t evt;
   gdb_announce_t announce;
 
@@ -85,6 +87,7 @@ module tb_gdb_csc;
       .casc_out_tlast_o (out_tlast),
       .sw_valid_o       (sw_valid),
       .sw_o             (sw_beat),
+      .mon_valid_o      (mon_valid),
       .evt_o            (evt),
       .announce_o       (announce)
   );
@@ -99,6 +102,7 @@ module tb_gdb_csc;
   int unsigned stall_from = 0;
   int unsigned stall_to = 0;
   bit bursts = 0;
+  bit hold_low = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -110,7 +114,7 @@ module tb_gdb_csc;
     in_tuser = in_tvalid ? up_at[cycle].tag : 'x;
     in_tlast = in_tvalid ? up_last_at[cycle] : 1'bx;
     out_tready  = !(cycle >= stall_from && cycle < stall_to) &&
-                  !(bursts && (cycle % StepCycles) < 40);
+                  !(bursts && (cycle % StepCycles) < 40) && !hold_low;
   end
 
   // ---------------------------------------------------------------------------
@@ -130,7 +134,8 @@ module tb_gdb_csc;
   int unsigned alone_swaps = 0;
 
   // Expected and observed event totals
-  int unsigned exp_sat, exp_tag_err, exp_beat_err, exp_bank_err, exp_degraded_step;
+  int unsigned
+      exp_sat, exp_tag_err, exp_beat_err, exp_bank_err, exp_degraded_step, exp_alone, exp_alone_min;
   int unsigned got_sat, got_tag_err, got_beat_err, got_bank_err, got_skew_ovf;
   int unsigned got_alone, got_step_drop, got_degraded_step;
 
@@ -207,7 +212,7 @@ module tb_gdb_csc;
       for (int q = 0; q < NumPipes; q++) ub.data[q] = random_value();
 
       // Upstream stream with its fault
-      if (s.fault == FaultAbsent) begin
+      if (s.fault == FaultAbsent || (s.fault == FaultCut && j >= s.fault_beat)) begin
         broken = 1'b1;
       end else if (s.fault == FaultMissing && j == s.fault_beat) begin
         broken = 1'b1;
@@ -240,6 +245,14 @@ module tb_gdb_csc;
       if (s.fault == FaultWrongFrame) exp_tag_err++;
       if (s.fault == FaultMissing || s.fault == FaultExtra) exp_beat_err++;
       if (s.bank != s.up_bank) exp_bank_err++;
+      // A cut step counts its beat error at the next upstream beat 0. Its local
+      // beats past the cut leave alone, counted unless the next upstream step
+      // has arrived first, which leaves at most a FIFO of them uncounted.
+      if (s.fault == FaultCut) begin
+        exp_beat_err++;
+        exp_alone += NumBeats - s.fault_beat;
+        exp_alone_min += NumBeats - s.fault_beat - CscFifoDepth;
+      end
     end
   endtask
 
@@ -258,10 +271,36 @@ module tb_gdb_csc;
   logic ann_bank;
   logic [CascFrameW-1:0] ann_frame;
 
+  // A beat kept on the cascade port across a disable
+  bit stale = 1'b0;
+  bit held_prev = 1'b0;
+  logic [CascTdataW+CascTuserW:0] held_word;
+  int unsigned stale_beats = 0;
+
   always @(posedge clk) begin
     bit fired;
     gdb_beat_t ob;
     fired = tail_role ? sw_valid : (out_tvalid && out_tready);
+
+    // AXI4-Stream: a shown beat stays, unchanged, until it is taken
+    if (!rst_n) begin
+      stale = 1'b0;
+      held_prev = 1'b0;
+    end else begin
+      if (held_prev && (!out_tvalid || {out_tlast, out_tuser, out_tdata} !== held_word)) begin
+        errors++;
+        $display("CASCADE BEAT WITHDRAWN OR CHANGED before the transfer");
+      end
+      held_prev = out_tvalid && !out_tready;
+      held_word = {out_tlast, out_tuser, out_tdata};
+
+      // The monitor sees every beat that leaves, except one held across a disable
+      if (mon_valid !== (fired && !stale)) begin
+        errors++;
+        $display("MONITOR VALID %0d, expected %0d (stale %0d)", mon_valid, fired && !stale, stale);
+      end
+    end
+
     if (tail_role) begin
       ob = sw_beat;
       if (out_tvalid) begin
@@ -279,6 +318,14 @@ module tb_gdb_csc;
       end
     end
     if (fired) check_beat(ob);
+
+    // After a disable the next beat starts a step, once a held beat has gone
+    if (fired && stale) begin
+      stale_beats++;
+      order_beat = '0;
+    end
+    if (rst_n && !cfg.enable && !out_tvalid) order_beat = '0;
+    stale = rst_n && out_tvalid && !out_tready && (stale || !cfg.enable);
   end
 
   task automatic check_beat(input gdb_beat_t ob);
@@ -465,6 +512,8 @@ module tb_gdb_csc;
     exp_beat_err = 0;
     exp_bank_err = 0;
     exp_degraded_step = 0;
+    exp_alone = 0;
+    exp_alone_min = 0;
     got_sat = 0;
     got_tag_err = 0;
     got_beat_err = 0;
@@ -480,6 +529,8 @@ module tb_gdb_csc;
     stall_from = 0;
     stall_to = 0;
     bursts = 0;
+    hold_low = 0;
+    stale_beats = 0;
   endtask
 
   task automatic run_phase(input string name, input step_t steps[$], input gdb_role_e role,
@@ -524,14 +575,14 @@ module tb_gdb_csc;
     end
     if (exact) begin
       if (got_sat != exp_sat || got_tag_err != exp_tag_err || got_beat_err != exp_beat_err ||
-          got_bank_err != exp_bank_err || got_skew_ovf != 0 || got_alone != 0 ||
+          got_bank_err != exp_bank_err || got_skew_ovf != 0 || got_alone < exp_alone_min || got_alone > exp_alone ||
           got_step_drop != 0 || got_degraded_step != exp_degraded_step) begin
         errors++;
         $display(
-            "%s: counts sat %0d/%0d tag %0d/%0d beat %0d/%0d bank %0d/%0d ovf %0d alone %0d drop %0d degraded %0d/%0d",
+            "%s: counts sat %0d/%0d tag %0d/%0d beat %0d/%0d bank %0d/%0d ovf %0d alone %0d/%0d-%0d drop %0d degraded %0d/%0d",
             name, got_sat, exp_sat, got_tag_err, exp_tag_err, got_beat_err, exp_beat_err,
-            got_bank_err, exp_bank_err, got_skew_ovf, got_alone, got_step_drop, got_degraded_step,
-            exp_degraded_step);
+            got_bank_err, exp_bank_err, got_skew_ovf, got_alone, exp_alone_min, exp_alone,
+            got_step_drop, got_degraded_step, exp_degraded_step);
       end
     end else begin
       if (expect_ovf && got_skew_ovf == 0) begin
@@ -551,6 +602,126 @@ module tb_gdb_csc;
         "%-28s steps %0d whole %0d sat %0d tag %0d beat %0d bank %0d ovf %0d alone %0d drop %0d degraded %0d : %s",
         name, steps, whole, got_sat, got_tag_err, got_beat_err, got_bank_err, got_skew_ovf,
         got_alone, got_step_drop, got_degraded_step, (errors == errors_at_start) ? "ok" : "FAIL");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Disable with a beat held on the cascade output
+  // ---------------------------------------------------------------------------
+  typedef enum int {
+    CutHold,
+    CutEnableAgain,
+    CutReset
+  } cut_e;
+
+  localparam int unsigned CutFrame = 1000;
+  localparam int unsigned CutStep = 41;
+
+  // Steps 40 to 43 run on position 1. ENABLE clears in the cycle in which beat
+  // cut_beat of step 41 is shown with TREADY low, and TREADY stays low for
+  // hold cycles. The ENABLE is set again, or the reset applied, after
+  // action_after cycles.
+  task automatic cut_case(input string name, input int unsigned cut_beat, input int unsigned hold,
+                          input cut_e kind, input int unsigned action_after);
+    step_t steps[$];
+    step_t s;
+    int unsigned errors_at_start;
+    int unsigned waited;
+    int unsigned got[4];
+    int unsigned want[4];
+    logic [CascTdataW+CascTuserW:0] cut_word;
+    gdb_ctag_t tag;
+    bit after_transfer;
+    bit valid_after;
+    errors_at_start = errors;
+    steps.delete();
+    for (int i = 0; i < 4; i++) steps.push_back(plain_step(CutFrame, CutStep - 1 + i));
+    run_phase(name, steps, RoleMid, 1, 1);
+
+    // Wait for the beat on the port, then stall and disable in the same cycle
+    waited = 0;
+    forever begin
+      @(negedge clk);
+      #0.1;
+      tag = gdb_ctag_t'(out_tuser);
+      if (out_tvalid && tag.step == CutStep && tag.beat == cut_beat) break;
+      waited++;
+      if (waited > 4 * StepCycles) begin
+        errors++;
+        $display("%s: beat %0d of step %0d never shown", name, cut_beat, CutStep);
+        return;
+      end
+    end
+    hold_low = 1'b1;
+    out_tready = 1'b0;
+    cfg.enable = 1'b0;
+    cut_word = {out_tlast, out_tuser, out_tdata};
+
+    after_transfer = 1'b0;
+    valid_after = 1'b0;
+    for (int unsigned c = 1; c < hold + 2 * StepCycles; c++) begin
+      @(negedge clk);
+      #0.1;
+      if (c == action_after && kind == CutEnableAgain) cfg.enable = 1'b1;
+      if (c == action_after && kind == CutReset) begin
+        rst_n = 1'b0;
+        #0.1;
+        if (out_tvalid) begin
+          errors++;
+          $display("%s: TVALID still high under reset", name);
+        end
+        repeat (4) @(negedge clk);
+        rst_n = 1'b1;
+        hold_low = 1'b0;
+        break;
+      end
+      if (c == hold) begin
+        hold_low   = 1'b0;
+        out_tready = 1'b1;
+      end
+      if (c < hold && (!out_tvalid || {out_tlast, out_tuser, out_tdata} !== cut_word)) begin
+        errors++;
+        $display("%s: held beat lost %0d cycles after the disable", name, c);
+        break;
+      end
+      if (c > hold) after_transfer = 1'b1;
+      if (after_transfer && out_tvalid && !cfg.enable) valid_after = 1'b1;
+    end
+    if (valid_after) begin
+      errors++;
+      $display("%s: TVALID raised again while disabled", name);
+    end
+
+    // Beats of each step: whole before the cut, up to the cut beat in the cut
+    // step, none after it, and the step after a new enable whole again
+    want[0] = NumBeats;
+    want[1] = (kind == CutReset) ? cut_beat : cut_beat + 1;
+    want[2] = 0;
+    want[3] = (kind == CutEnableAgain) ? NumBeats : 0;
+    for (int i = 0; i < 4; i++) begin
+      key_t first;
+      first  = make_key(CutFrame, StepW'(CutStep - 1 + i), 0);
+      got[i] = 0;
+      for (int unsigned j = 0; j < NumBeats; j++) begin
+        int unsigned n;
+        n = seen.exists(first + j) ? seen[first+j] : 0;
+        if (n > 1 || (n == 1 && j >= want[i])) begin
+          errors++;
+          $display("%s: step %0d beat %0d seen %0d times", name, CutStep - 1 + i, j, n);
+        end
+        got[i] += n;
+      end
+      if (got[i] != want[i]) begin
+        errors++;
+        $display("%s: step %0d carried %0d beats, expected %0d", name, CutStep - 1 + i, got[i],
+                 want[i]);
+      end
+    end
+    if (stale_beats != ((kind == CutReset) ? 0 : 1)) begin
+      errors++;
+      $display("%s: %0d beats taken after the disable cycle", name, stale_beats);
+    end
+    $display("%-28s cut at beat %0d, held %0d cycles, steps %0d/%0d/%0d/%0d : %s", name, cut_beat,
+             hold, got[0], got[1], got[2], got[3], (errors == errors_at_start) ? "ok" : "FAIL");
   endtask
 
   initial begin
@@ -811,6 +982,33 @@ module tb_gdb_csc;
     stall_from = cycle + Base + 600;
     stall_to   = cycle + Base + 600 + 3 * StepCycles;
     finish_phase("downstream stall", steps.size(), 0, 0, 0, 1);
+
+    // An upstream step cut by a disable upstream, seen by a tail
+    steps.delete();
+    s = plain_step(950, 0);
+    steps.push_back(s);
+    s = plain_step(950, 1);
+    s.fault = FaultCut;
+    s.fault_beat = 700;
+    steps.push_back(s);
+    s = plain_step(950, 2);
+    steps.push_back(s);
+    s = plain_step(950, 3);
+    s.fault = FaultCut;
+    s.fault_beat = 1;
+    steps.push_back(s);
+    s = plain_step(950, 4);
+    steps.push_back(s);
+    run_phase("cut upstream", steps, RoleTail, 2, 1);
+    finish_phase("upstream step cut short", steps.size(), 1, 0, 0, 0);
+
+    // Disable with the downstream TREADY low
+    cut_case("disable mid-step", 600, 40, CutHold, 0);
+    cut_case("disable on the TLAST beat", NumBeats - 1, 40, CutHold, 0);
+    cut_case("disable on beat 0", 0, 3, CutHold, 0);
+    cut_case("disable, TREADY low long", 10, 5000, CutHold, 0);
+    cut_case("enable again while held", 600, 1500, CutEnableAgain, 1000);
+    cut_case("reset while held", 300, 100, CutReset, 20);
 
     $display("csc: %0d beats checked, %0d errors", beats_out, errors);
     if (errors == 0) $display("PASS");
