@@ -88,9 +88,14 @@ module tb_gdb_sw;
   // Slot assignment of each bank
   // ---------------------------------------------------------------------------
   bit slot_valid[2][Slots];
-  int slot_bin  [2][Slots];
-  int slot_gain [2][Slots];
-  int bin_owner [2][ Bins];
+  int slot_bin[2][Slots];
+  int slot_gain[2][Slots];
+  int bin_owner[2][Bins];
+
+  // A dead slot writes nothing, as after a map word with a double-bit error.
+  // An intruder slot writes a bin that the table gives to the other lane.
+  bit dead[Slots];
+  int intrude_bin[Slots];
 
   task automatic assign_bank(int bank, int seed_pct);
     int perm[Bins];
@@ -154,6 +159,7 @@ module tb_gdb_sw;
     int vi[Bins];
     int vq[Bins];
     bit known[Bins];
+    bit silent[Bins];
   } exp_step_t;
 
   exp_step_t exp_q[$];
@@ -164,6 +170,8 @@ module tb_gdb_sw;
   int checked_bins;
   int steps_seen;
   int latency;
+  int silent_checked;
+  exp_step_t last_exp;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -184,8 +192,10 @@ module tb_gdb_sw;
     e.step = step;
     e.bank = bank;
     e.beat_cycle = -1;
+    // A bin reads zero unless its owner wrote it in this step
     for (int b = 0; b < Bins; b++) begin
-      e.known[b] = (bin_owner[bank][b] < 0);
+      e.known[b] = 1'b1;
+      e.silent[b] = (bin_owner[bank][b] >= 0);
       e.vi[b] = 0;
       e.vq[b] = 0;
     end
@@ -226,11 +236,17 @@ module tb_gdb_sw;
         beat.data[q].i = CascW'(ci);
         beat.data[q].q = CascW'(cq);
         if (slot < Slots) begin
-          beat.map[q].valid = slot_valid[bank][slot];
+          beat.map[q].valid = slot_valid[bank][slot] && !dead[slot];
           beat.map[q].bin = BinW'(slot_bin[bank][slot]);
           beat.map[q].gain = GainW'(slot_gain[bank][slot]);
           beat.map[q].user_sub = SubW'($urandom);
-          if (slot_valid[bank][slot]) begin
+          if (intrude_bin[slot] >= 0 && !slot_valid[bank][slot]) begin
+            // Gain 1 keeps the intruder's own write clear of saturation
+            beat.map[q].valid = 1'b1;
+            beat.map[q].bin   = BinW'(intrude_bin[slot]);
+            beat.map[q].gain  = GainW'(1);
+          end
+          if (slot_valid[bank][slot] && !dead[slot]) begin
             int b;
             longint vi;
             longint vq;
@@ -246,7 +262,7 @@ module tb_gdb_sw;
             end
             e.vi[b] = int'(vi);
             e.vq[b] = int'(vq);
-            e.known[b] = 1'b1;
+            e.silent[b] = 1'b0;
           end
         end else begin
           // Monitor slots carry arbitrary bins and gains, which must be ignored
@@ -256,13 +272,17 @@ module tb_gdb_sw;
       if ((i == NumTrafficBeats - 1) && timed) e.beat_cycle = cycle;
       if ((i >= NumTrafficBeats - 1) && expect_out && !pushed) begin
         exp_q.push_back(e);
-        pushed = 1'b1;
+        last_exp = e;
+        pushed   = 1'b1;
       end
     end
     @(negedge clk);
     beat_valid = 1'b0;
     used++;
-    if (expect_out && !pushed) exp_q.push_back(e);
+    if (expect_out && !pushed) begin
+      exp_q.push_back(e);
+      last_exp = e;
+    end
     while (used < span) begin
       @(negedge clk);
       used++;
@@ -321,6 +341,7 @@ module tb_gdb_sw;
           b = bitrev(next_index, 10) + p * PairCycles;
           if (cur.known[b]) begin
             checked_bins++;
+            if (cur.silent[b]) silent_checked++;
             if (int'(out.data[p].i) != cur.vi[b] || int'(out.data[p].q) != cur.vq[b]) begin
               if (errors < 20) begin
                 $display("ERROR: step %0d bin %0d: got (%0d, %0d), expected (%0d, %0d)", cur.step,
@@ -359,6 +380,35 @@ module tb_gdb_sw;
     repeat (PairCycles + 64) @(negedge clk);
   endtask
 
+  // Valid slots of bank 0, one for each lane and bin half
+  int quiet[4];
+
+  task automatic pick_quiet();
+    for (int k = 0; k < 4; k++) begin
+      quiet[k] = -1;
+      for (int s = 0; s < Slots; s++) begin
+        if (slot_valid[0][s] && (s % 2 == k % 2) && (slot_bin[0][s] / PairCycles == k / 2) &&
+            (slot_bin[0][s] != 0) && (slot_bin[0][s] != Bins - 1)) begin
+          quiet[k] = s;
+          break;
+        end
+      end
+      if (quiet[k] < 0) $fatal(1, "no slot for lane %0d and bin half %0d", k % 2, k / 2);
+    end
+  endtask
+
+  // Bins of the quiet slots that carried a sample in the last expected step
+  function automatic int quiet_samples();
+    int n;
+    n = 0;
+    for (int k = 0; k < 4; k++) begin
+      int b;
+      b = slot_bin[0][quiet[k]];
+      if (last_exp.vi[b] != 0 || last_exp.vq[b] != 0) n++;
+    end
+    return n;
+  endfunction
+
   initial begin
     int frame;
     errors = 0;
@@ -366,6 +416,11 @@ module tb_gdb_sw;
     got_sat = 0;
     checked_bins = 0;
     steps_seen = 0;
+    silent_checked = 0;
+    for (int s = 0; s < Slots; s++) begin
+      dead[s] = 1'b0;
+      intrude_bin[s] = -1;
+    end
     latency = -1;
     cycle = 0;
     cur_active = 1'b0;
@@ -391,11 +446,15 @@ module tb_gdb_sw;
     $display("case: idle after enable");
     repeat (2 * StepCycles + 64) @(negedge clk);
 
-    // Full steps across a frame boundary, both banks, both parities
+    // Full steps across a frame boundary, both banks, both parities. The
+    // first step after the reset has silent slots over random buffer content.
     $display("case: full steps");
     frame = 32'h0001_fffe;
     keep_all();
+    pick_quiet();
+    for (int k = 0; k < 4; k++) dead[quiet[k]] = 1'b1;
     drive_step(frame, 254, 0, 1'b1, keep, 0, 1'b1);
+    for (int k = 0; k < 4; k++) dead[quiet[k]] = 1'b0;
     drive_step(frame, 255, 0, 1'b1, keep, 8, 1'b1);
     frame++;
     for (int s = 0; s < 4; s++) drive_step(frame, s, s / 2, 1'b0, keep, 10, 1'b1);
@@ -434,6 +493,43 @@ module tb_gdb_sw;
     keep_all();
     drive_step(frame, 12, 0, 1'b0, keep, 5, 1'b1);
     drive_step(frame, 14, 1, 1'b0, keep, 5, 1'b1);
+
+    // Slots that stop writing: their bins read zero from the next step on,
+    // across both halves twice and a bank change, then carry samples again
+    $display("case: slots stop writing");
+    drive_step(frame + 7, 100, 0, 1'b0, keep, 5, 1'b1);
+    if (quiet_samples() < 3) begin
+      $display("ERROR: only %0d quiet bins carried a sample before the stop", quiet_samples());
+      errors++;
+    end
+    begin
+      int silent_before;
+      int intruder;
+      silent_before = silent_checked;
+      // An unused slot of the other lane writes the bin of quiet slot 0
+      intruder = -1;
+      for (int s = 0; s < Slots; s++) begin
+        if (!slot_valid[0][s] && (s % 2 != quiet[0] % 2)) begin
+          intruder = s;
+          break;
+        end
+      end
+      if (intruder < 0) $fatal(1, "no unused slot in the other lane");
+      intrude_bin[intruder] = slot_bin[0][quiet[0]];
+      for (int k = 0; k < 4; k++) dead[quiet[k]] = 1'b1;
+      for (int i = 0; i < 5; i++) begin
+        drive_step(frame + 7, 101 + i, (i == 2) ? 1 : 0, 1'b0, keep, 5, 1'b1);
+      end
+      for (int k = 0; k < 4; k++) dead[quiet[k]] = 1'b0;
+      intrude_bin[intruder] = -1;
+      drive_step(frame + 7, 106, 0, 1'b0, keep, 5, 1'b1);
+      drive_step(frame + 7, 107, 0, 1'b0, keep, 5, 1'b1);
+      wait_drain();
+      if (silent_checked - silent_before < 16) begin
+        $display("ERROR: only %0d bins of quiet slots checked", silent_checked - silent_before);
+        errors++;
+      end
+    end
 
     // Rewrite the standby bank while bank 0 runs
     $display("case: standby bank rewrite");
@@ -506,8 +602,9 @@ module tb_gdb_sw;
       $display("ERROR: only %0d bins checked", checked_bins);
       errors++;
     end
-    $display("steps %0d, bins checked %0d, saturations %0d, latency %0d cycles", steps_seen,
-             checked_bins, got_sat, latency);
+    $display(
+        "steps %0d, bins checked %0d, of them unwritten %0d, saturations %0d, latency %0d cycles",
+        steps_seen, checked_bins, silent_checked, got_sat, latency);
     if (latency < 0) begin
       $display("ERROR: latency never measured");
       errors++;
