@@ -85,6 +85,7 @@ module gdb_csc_formal
   logic      [CascFrameW-1:0] step_frame_q;
   logic      [     StepW-1:0] step_step_q;
   logic                       hold_q;
+  logic                       cut_q;
   logic      [CascTuserW-1:0] held_tuser_q;
   logic      [CascTdataW-1:0] held_tdata_q;
 
@@ -99,19 +100,22 @@ module gdb_csc_formal
       step_frame_q  <= '0;
       step_step_q   <= '0;
       hold_q        <= 1'b0;
+      cut_q         <= 1'b0;
       held_tuser_q  <= '0;
       held_tdata_q  <= '0;
     end else begin
       if (!enable) begin
         expect_beat_q <= '0;
-      end else if (out_fire) begin
+      end else if (out_fire && !cut_q) begin
         expect_beat_q <= (out_tag.beat == BeatW'(NumBeats - 1)) ? '0 : out_tag.beat + 1'b1;
         if (out_tag.beat == '0) begin
           step_frame_q <= out_tag.frame;
           step_step_q  <= out_tag.step;
         end
       end
-      hold_q       <= enable && casc_out_tvalid && !casc_out_tready_i;
+      // A beat held across a disable leaves later, outside the step order
+      hold_q       <= casc_out_tvalid && !casc_out_tready_i;
+      cut_q        <= casc_out_tvalid && !casc_out_tready_i && (cut_q || !enable);
       held_tuser_q <= casc_out_tuser;
       held_tdata_q <= casc_out_tdata;
     end
@@ -124,16 +128,16 @@ module gdb_csc_formal
   if (WaitBound == 0) begin : g_integrity
     OutBeatInOrder :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !(enable && out_fire) || out_tag.beat == expect_beat_q);
+        !(enable && out_fire && !cut_q) || out_tag.beat == expect_beat_q);
 
     OutStepConstant :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !(enable && out_fire && out_tag.beat != '0) ||
+        !(enable && out_fire && !cut_q && out_tag.beat != '0) ||
         (out_tag.frame == step_frame_q && out_tag.step == step_step_q));
 
     OutHeld :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !(hold_q && enable) || (casc_out_tvalid && casc_out_tuser == held_tuser_q &&
+        !hold_q || (casc_out_tvalid && casc_out_tuser == held_tuser_q &&
         casc_out_tdata == held_tdata_q));
 
     OneOutputPort :
@@ -342,17 +346,17 @@ module gdb_csc_formal
   // ---------------------------------------------------------------------------
   OutBeatInOrderSva :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      enable && out_fire |-> out_tag.beat == expect_beat_q);
+      enable && out_fire && !cut_q |-> out_tag.beat == expect_beat_q);
 
   OutStepConstantSva :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      enable && out_fire && out_tag.beat != '0 |->
+      enable && out_fire && !cut_q && out_tag.beat != '0 |->
       out_tag.frame == step_frame_q && out_tag.step == step_step_q);
 
   OutHeldSva :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      enable && casc_out_tvalid && !casc_out_tready_i |=> !enable ||
-      (casc_out_tvalid && {casc_out_tuser, casc_out_tdata} == {held_tuser_q, held_tdata_q}));
+      casc_out_tvalid && !casc_out_tready_i |=>
+      casc_out_tvalid && {casc_out_tuser, casc_out_tdata} == {held_tuser_q, held_tdata_q});
 
   OneOutputPortSva :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sw_valid |-> !casc_out_tvalid);

@@ -106,7 +106,12 @@ module gdb_csc_order_formal
     ahead_d      = ahead_q;
     pipe_ahead_d = pipe_ahead_q;
     if (!enable) begin
-      if (watch_q == WatchFifo || watch_q == WatchPipe) watch_d = WatchGone;
+      // Only a beat held on the port outlasts the disable
+      if (watch_q == WatchPipe && out_watched && out_fire) begin
+        watch_d = WatchLeft;
+      end else if (watch_q == WatchFifo || (watch_q == WatchPipe && !out_watched)) begin
+        watch_d = WatchGone;
+      end
       if (watch_q == WatchNone && watch_in) watch_d = WatchGone;
     end else begin
       case (watch_q)
