@@ -434,14 +434,18 @@ module gdb_csc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
+    end else if (!enable) begin
+      out_valid_q <= out_valid_q && !out_ready;
+    end else if (out_adv) begin
+      out_valid_q <= pair_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       out_stale_q <= 1'b0;
     end else begin
       out_stale_q <= out_stale_d;
-      if (!enable) begin
-        out_valid_q <= out_valid_q && !out_ready;
-      end else if (out_adv) begin
-        out_valid_q <= pair_valid_q;
-      end
     end
   end
 
