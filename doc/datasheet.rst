@@ -563,9 +563,10 @@ in the interface document.
 
 A map word with a double-bit error makes its slot write nothing for the step,
 so its feeder bin reads zero (section 3.6) at every step until the map is
-rewritten, and the beamlet's traffic is lost for that time. The scrubber reports such a word in the standby bank within one
-sweep, which is much shorter than a frame at the highest rate, so software can
-rewrite it before a later commit makes that bank active. In the active bank
+rewritten, and the beamlet's traffic is lost for that time. The scrubber
+reports such a word in the standby bank within one sweep, which is much
+shorter than a frame at the highest rate, so software can rewrite it before a
+later commit makes that bank active. In the active bank
 the beamformer reads every word at every step and usually finds the error
 first.
 

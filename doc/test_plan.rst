@@ -39,7 +39,9 @@ The units with the hardest internal behaviour have testbenches of their own.
      - skew up to 64 cycles either way, backpressure, head and tail roles,
        tag, beat and overflow errors, announcement latching from steps 252
        to 255 only, one bad upstream beat in step 252, local-only and filler
-       beats
+       beats, upstream steps cut short, a disable with TREADY low mid-step,
+       on beat 0, on the TLAST beat and for 5,000 cycles, the enable set
+       again and a reset while the beat is held, the monitor valid
    * - test-cmd
      - gdb_cmd
      - ring wrap, every command and refusal, bus errors on descriptor, status
@@ -65,7 +67,14 @@ The units with the hardest internal behaviour have testbenches of their own.
      - single and double errors in every table kind of both banks, each
        corrected or logged once, write-back races with table writes at five
        timings and with a swap, rate and off, sweep time at GAP 0
-   * - test-ingress, test-pfb_a, test-sw, test-pfb_s
+   * - test-sw
+     - gdb_sw
+     - full, partial, back-to-back and skipped steps, every bin checked
+       against an independent computation, slots that stop writing for five
+       steps across both halves and a bank change, a slot of the other lane
+       writing an owned bin, silent slots over random buffer content after
+       reset
+   * - test-ingress, test-pfb_a, test-pfb_s
      - the other units
      - smoke tests against an independent computation in the testbench
    * - test-py
@@ -197,7 +206,7 @@ concurrent-assertion twin that runs in Verilator (make formal-sva).
      - unbounded (pdr)
    * - gdb_csc
      - output beats 0 to 1,151 in order within one step, never a partial
-       step, payload held while stalled
+       step, payload held while stalled, also across a disable
      - unbounded (pdr)
    * - gdb_csc_progress
      - with the upstream silent and the downstream ready, a head beat leaves

@@ -193,14 +193,15 @@ module gdb_csc_order_formal
       !(enable && u_dut.loc_valid) ||
       (head_mark == (watch_q == WatchFifo && ahead_q == '0)));
 
-  // Once sent, it sits in the pair or the output register, never in both
+  // Once sent, it sits in the pair or the output register, never in both,
+  // also while a disable holds it on the port
   PipeHoldsWatched :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(enable && watch_q == WatchPipe) || (pair_watched != out_watched));
+      watch_q != WatchPipe || (pair_watched != out_watched));
 
   PipeOnlyWatched :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(enable && (pair_watched || out_watched)) || watch_q == WatchPipe);
+      !(pair_watched || out_watched) || watch_q == WatchPipe);
 
   // It leaves in its place among the sent beats, and only once
   LeavesInPlace :
