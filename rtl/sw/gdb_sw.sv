@@ -387,7 +387,7 @@ module gdb_sw
   logic [NumParts-1:0] data_written_q;
 
   for (genvar h = 0; h < NumHalves; h++) begin : g_flag_half
-    assign flag_clear[h] = new_step && (beat_half == h);
+    assign flag_clear[h] = run && new_step && (beat_half == h);
 
     for (genvar l = 0; l < NumLanes; l++) begin : g_flag_lane
       for (genvar p = 0; p < NumParts; p++) begin : g_flag_part
