@@ -63,7 +63,6 @@ module gdb_csc_order_formal
   // Marks and handshakes
   // ---------------------------------------------------------------------------
   logic enable;
-  logic tail;
   logic out_fire;
   logic in_mark;
   logic head_mark;
@@ -73,8 +72,7 @@ module gdb_csc_order_formal
   logic out_watched;
 
   assign enable       = cfg_i.enable;
-  assign tail         = cfg_i.role == RoleTail;
-  assign out_fire     = tail ? sw_valid : (casc_out_tvalid && casc_out_tready_i);
+  assign out_fire     = sw_valid || (casc_out_tvalid && casc_out_tready_i);
   assign in_mark      = local_i[MarkBit];
   assign head_mark    = u_dut.loc[MarkBit];
   assign pair_mark    = u_dut.pair_q.beat[MarkBit];
