@@ -280,7 +280,8 @@ module tb_gdb_csc;
   always @(posedge clk) begin
     bit fired;
     gdb_beat_t ob;
-    fired = tail_role ? sw_valid : (out_tvalid && out_tready);
+    // Flops hold random values until the first clock edge in reset
+    fired = rst_n && (tail_role ? sw_valid : (out_tvalid && out_tready));
 
     // AXI4-Stream: a shown beat stays, unchanged, until it is taken
     if (!rst_n) begin
