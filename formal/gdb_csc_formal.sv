@@ -70,6 +70,7 @@ module gdb_csc_formal
   logic      enable;
   logic      tail;
   logic      out_fire;
+  logic      sent;
   gdb_ctag_t out_tag;
   logic      in_mark;
   logic      head_mark;
@@ -81,6 +82,7 @@ module gdb_csc_formal
   assign enable       = cfg_i.enable;
   assign tail         = cfg_i.role == RoleTail;
   assign out_fire     = tail ? sw_valid : (casc_out_tvalid && casc_out_tready_i);
+  assign sent         = sw_valid || (casc_out_tvalid && casc_out_tready_i);
   assign out_tag      = tail ? sw_beat.tag : gdb_ctag_t'(casc_out_tuser);
   assign in_mark      = local_i[MarkBit];
   assign head_mark    = u_dut.loc[MarkBit];
@@ -115,7 +117,12 @@ module gdb_csc_formal
     ahead_d      = ahead_q;
     pipe_ahead_d = pipe_ahead_q;
     if (!enable) begin
-      if (watch_q == WatchFifo || watch_q == WatchPipe) watch_d = WatchGone;
+      // Only a beat held on the port outlasts the disable
+      if (watch_q == WatchPipe && out_watched && sent) begin
+        watch_d = WatchLeft;
+      end else if (watch_q == WatchFifo || (watch_q == WatchPipe && !out_watched)) begin
+        watch_d = WatchGone;
+      end
       if (watch_q == WatchNone && watch_in) watch_d = WatchGone;
     end else begin
       case (watch_q)
@@ -137,9 +144,9 @@ module gdb_csc_formal
           end
         end
         WatchPipe: begin
-          if (out_fire && !pipe_ahead_q) begin
+          if (sent && !pipe_ahead_q) begin
             watch_d = WatchLeft;
-          end else if (out_fire) begin
+          end else if (sent) begin
             pipe_ahead_d = 1'b0;
           end
         end
@@ -189,6 +196,7 @@ module gdb_csc_formal
   logic [CascFrameW-1:0] step_frame_q;
   logic [     StepW-1:0] step_step_q;
   logic                  hold_q;
+  logic                  cut_q;
   logic [CascTuserW-1:0] held_tuser_q;
   logic [CascTdataW-1:0] held_tdata_q;
 
@@ -198,19 +206,22 @@ module gdb_csc_formal
       step_frame_q  <= '0;
       step_step_q   <= '0;
       hold_q        <= 1'b0;
+      cut_q         <= 1'b0;
       held_tuser_q  <= '0;
       held_tdata_q  <= '0;
     end else begin
       if (!enable) begin
         expect_beat_q <= '0;
-      end else if (out_fire) begin
+      end else if (out_fire && !cut_q) begin
         expect_beat_q <= (out_tag.beat == BeatW'(NumBeats - 1)) ? '0 : out_tag.beat + 1'b1;
         if (out_tag.beat == '0) begin
           step_frame_q <= out_tag.frame;
           step_step_q  <= out_tag.step;
         end
       end
-      hold_q       <= enable && casc_out_tvalid && !casc_out_tready_i;
+      // A beat held across a disable leaves later, outside the step order
+      hold_q       <= casc_out_tvalid && !casc_out_tready_i;
+      cut_q        <= casc_out_tvalid && !casc_out_tready_i && (cut_q || !enable);
       held_tuser_q <= casc_out_tuser;
       held_tdata_q <= casc_out_tdata;
     end
@@ -223,16 +234,16 @@ module gdb_csc_formal
   if (WaitBound == 0 && !Order) begin : g_integrity
     OutBeatInOrder :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !(enable && out_fire) || out_tag.beat == expect_beat_q);
+        !(enable && out_fire && !cut_q) || out_tag.beat == expect_beat_q);
 
     OutStepConstant :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !(enable && out_fire && out_tag.beat != '0) ||
+        !(enable && out_fire && !cut_q && out_tag.beat != '0) ||
         (out_tag.frame == step_frame_q && out_tag.step == step_step_q));
 
     OutHeld :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !(hold_q && enable) || (casc_out_tvalid && casc_out_tuser == held_tuser_q &&
+        !hold_q || (casc_out_tvalid && casc_out_tuser == held_tuser_q &&
         casc_out_tdata == held_tdata_q));
 
     OneOutputPort :
@@ -456,19 +467,20 @@ module gdb_csc_formal
         !(enable && u_dut.loc_valid) ||
         (head_mark == (watch_q == WatchFifo && ahead_q == '0)));
 
-    // Once sent, it sits in the pair or the output register, never in both
+    // Once sent, it sits in the pair or the output register, never in both,
+    // also while a disable holds it on the port
     PipeHoldsWatched :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !(enable && watch_q == WatchPipe) || (pair_watched != out_watched));
+        watch_q != WatchPipe || (pair_watched != out_watched));
 
     PipeOnlyWatched :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !(enable && (pair_watched || out_watched)) || watch_q == WatchPipe);
+        !(pair_watched || out_watched) || watch_q == WatchPipe);
 
     // It leaves in its place among the sent beats, and only once
     LeavesInPlace :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !(enable && out_fire) ||
+        !(enable && sent) ||
         (out_mark == (watch_q == WatchPipe && !pipe_ahead_q)));
 
 `ifdef FORMAL
@@ -522,17 +534,17 @@ module gdb_csc_formal
   if (!Order) begin : g_integrity_sva
     OutBeatInOrderSva :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        enable && out_fire |-> out_tag.beat == expect_beat_q);
+        enable && out_fire && !cut_q |-> out_tag.beat == expect_beat_q);
 
     OutStepConstantSva :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        enable && out_fire && out_tag.beat != '0 |->
+        enable && out_fire && !cut_q && out_tag.beat != '0 |->
         out_tag.frame == step_frame_q && out_tag.step == step_step_q);
 
     OutHeldSva :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        enable && casc_out_tvalid && !casc_out_tready_i |=> !enable ||
-        (casc_out_tvalid && {casc_out_tuser, casc_out_tdata} == {held_tuser_q, held_tdata_q}));
+        casc_out_tvalid && !casc_out_tready_i |=>
+        casc_out_tvalid && {casc_out_tuser, casc_out_tdata} == {held_tuser_q, held_tdata_q});
 
     OneOutputPortSva :
     assert property (@(posedge clk_i) disable iff (!rst_ni) sw_valid |-> !casc_out_tvalid);
