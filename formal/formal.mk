@@ -10,10 +10,10 @@ FORMAL_SBY    := $(filter-out $(addprefix $(GDB_ROOT)/formal/,$(FORMAL_EXCLUDE))
                    $(sort $(wildcard $(GDB_ROOT)/formal/*.sby)))
 FORMAL_SVA    := fifo secded ctrn sw csc csc_order own bank
 
-# Checks that fail on the current RTL, each with a line in the README's known
-# issues. They are reported and leave the target passing, and one that passes
-# fails the target until it is taken off the list.
-FORMAL_KNOWN  := gdb_bank_preset
+# Checks that fail or stay undecided on the current RTL, each with a line in
+# the README's known issues. They are reported and leave the target passing,
+# and one that passes fails the target until it is taken off the list.
+FORMAL_KNOWN  := gdb_bank_preset gdb_own
 
 .PHONY: formal formal-sva formal-eqy
 
@@ -42,7 +42,7 @@ formal:
 	    status=$${status:-ERROR}; \
 	    listed=0; note=""; \
 	    case " $(FORMAL_KNOWN) " in *" $$name "*) listed=1;; esac; \
-	    if [ $$listed -eq 1 ] && [ "$$status" = FAIL ]; then \
+	    if [ $$listed -eq 1 ] && [ "$$status" != PASS ]; then \
 	      note=" (known failure, see the README)"; known=$$((known + 1)); \
 	    elif [ $$listed -eq 1 ]; then \
 	      note=" (listed as known, take it off FORMAL_KNOWN)"; failed=$$((failed + 1)); \

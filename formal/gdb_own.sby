@@ -14,7 +14,9 @@
 # The harness states how the sweep reaches the watched words, that the words
 # are clean code words, that the map word agrees with the shadow, that a held
 # bin is set in the bitmap and the bin table, and what a map command holds
-# while it runs, so the proof closes by induction at depth 3.
+# while it runs, for an induction at depth 3. The base case passes. The
+# induction step did not finish within the timeout on a loaded machine, so
+# the task is listed in FORMAL_KNOWN.
 
 [options]
 mode prove

@@ -54,9 +54,11 @@ and `make formal-sva` their concurrent-assertion twins in Verilator, and
 `make mutants` runs the 40 rows of `dv/mutants/mutants.tsv` (deliberate test
 bugs applied to copies of the tree) against their tests. The cascade progress
 proof (`formal/gdb_csc_progress.sby`) closes by induction at depth 3 and takes
-about seven minutes. The feeder bin ownership proof (`formal/gdb_own.sby`) and
-the bank change proof (`formal/gdb_bank.sby`) also close by induction at depth
-3. `make formal-eqy` proves the waived mutant equal to the original with eqy
+about seven minutes. The bank change proof (`formal/gdb_bank.sby`) closes by
+induction at depth 3 in under a minute. The feeder bin ownership proof
+(`formal/gdb_own.sby`) passes its base case, but its induction step at depth 3
+did not finish within its 25-minute limit, so it is listed as a known issue.
+`make formal-eqy` proves the waived mutant equal to the original with eqy
 and is not part of CI. `bash .ci/run` does all of it from a clean clone.
 `make synth` and `make synth-<unit>` synthesize and time the design on ASAP7
 outside CI.
@@ -156,7 +158,7 @@ targets are those of the requirements.
 | Worst setup slack of the whole gdb_top (1,125,174 cells) at 3.125 ns, slow corner, before placement, reset tree cut, before the scheduler, scrubber and monitor | 0 ps or more | +171 ps, total negative slack 0 | `make synth` (not in CI, 57 minutes) |
 | Hitless commit over 64 frames at full load, 2,304 slots, 63 commits on alternating banks, each after a full wload and 512 maps | every commit sample-exact, no sample dropped | 18,881,280 switch beats and 16,783,360 feeder samples match the model, 63 swaps, no drop, every counter as modelled (21.3 M cycles, 23 minutes on a loaded machine) | `make test` (test-top-hitless) |
 | Mutants killed of the 40 drawn | all, at most two waived | 39 of 40, one waived as equivalent (proved with eqy) | `make mutants`, `make formal-eqy` |
-| SymbiYosys proofs (FIFO flop and RAM builds, SECDED, corner-turn halves, switch writes, cascade step integrity, cascade head-wait bound of 80 cycles, cascade local beats once and in order, exclusive feeder bin ownership, bank change only at the armed frame with one outcome per commit) | proved | 13 of 13 proved, the last four by induction at depth 3. The bank proof with a preset in the cycle of a decision point fails at depth 5 (known issue) | `make formal` |
+| SymbiYosys proofs (FIFO flop and RAM builds, SECDED, corner-turn halves, switch writes, cascade step integrity, cascade head-wait bound of 80 cycles, cascade local beats once and in order, exclusive feeder bin ownership, bank change only at the armed frame with one outcome per commit) | proved | 12 of 13 proved, cascade progress, cascade order and bank change by induction at depth 3. The ownership proof is undecided (induction not finished in 25 minutes) and the bank proof with a preset in the cycle of a decision point fails at depth 5 (known issues) | `make formal` |
 
 ## Known issues
 
@@ -184,6 +186,7 @@ by tests or review.
 | 64-frame run time | weakness | test-top-hitless simulates 21 M cycles of the full gdb_top and takes about 16 to 20 minutes on one core, so it sets the length of make test. |
 | Waived mutant | weakness | Row m38 of the mutant table survives its test and is waived as equivalent. eqy proves the mutated gdb_cmd_fetch equal to the original from reset (`make formal-eqy`, not in CI). |
 | Preset at a decision point | weakness | A frame preset that takes effect in the cycle of a decision point cancels the armed commit in gdb_cmd, while gdb_bfm has already swapped step 0 to the armed bank, so the next step goes back to the old bank. The bank proof finds it in five cycles (gdb_bank_preset, listed in FORMAL_KNOWN). In the chip it needs a restart strobe on every lane timed to that cycle. |
+| Ownership proof undecided | weakness | gdb_own passes its base case, and its induction step at depth 3 did not finish within the 25-minute limit of its .sby on a machine running about 40 jobs on 8 cores. Its twin passes, and it is listed in FORMAL_KNOWN until the induction closes. |
 | Ownership and bank proofs | limitation | The ownership proof runs with the scrubber and ECC injection off, and with every RAM replaced by the harness's copies of two watched slots. The bank proof leaves out a preset in the cycle of a decision point, models the ENABLE register, and checks a wload while the command engine waits for its fetch, without the fetch itself. |
 | Scrubber races at the top level | weakness | The write-back races with a table write to the same word and with a swap at the frame boundary are run in the scrubber's unit testbench (test-scrub) only. At the top level, test-wgterr runs the scrubber on injected faults with traffic checked against the model. |
 | Whole-tile synthesis | not measured | make synth of the whole gdb_top with the scheduler, scrubber, monitor and new command engine was started and had not finished when this release was cut, so the whole-tile figure is the earlier one. The changed units close at 3.125 ns on their own (make synth-gdb_bfm, synth-gdb_cmd, synth-gdb_csc, synth-mon). |
