@@ -518,7 +518,8 @@ module gdb_own_formal
   ExecTableWrite :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !exec_tbl.valid || (!exec_tbl.sweep && exec_tbl.bank == exec_bank &&
-      ((exec_tbl.target == TblBin && exec_state inside {MapClaim, MapWrite}) ||
+      ((exec_tbl.target == TblBin && exec_tbl.addr < TblAddrW'(FeedK) &&
+        exec_state inside {MapClaim, MapWrite}) ||
        (exec_tbl.target == TblMap && exec_state == Finish))));
 
   LoadTableWrite :
@@ -601,6 +602,10 @@ module gdb_own_formal
   FetchInLoad :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(fetch_busy || fetch_tbl.valid || fetch_done) || exec_state == Fetch);
+
+  FetchState :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!fetch_tbl.valid || u_fetch.active_q) && (!fetch_done || !u_fetch.active_q));
 
   SweepAlone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
