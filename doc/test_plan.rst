@@ -229,7 +229,8 @@ concurrent-assertion twin that runs in Verilator (make formal-sva).
        that end in a bus error, and the bin table agrees with the ownership
        bitmap
      - undecided: base case passes, the induction step at depth 3 did not
-       finish within 25 minutes (known issue)
+       finish within 25 minutes, and at depth 2 it fails on a supporting
+       invariant (known issue)
    * - gdb_bank_prove
      - a step reads one bank, the bank changes only at step 0 of the armed
        frame and to the armed bank, the decision point gives the outcomes of
