@@ -27,6 +27,7 @@ all: lint test elab
 -include dv/tb/top.mk
 -include dv/tb/chain/chain.mk
 -include syn/synth.mk
+-include syn/pnr.mk
 -include formal/formal.mk
 -include dv/mutants/mutants.mk
 

@@ -2,24 +2,98 @@
 # gdb_top.sdc : clock and port constraints at 320 MHz
 # -----------------------------------------------------------------------------
 
-# Times in ps, the unit of the ASAP7 cell libraries
-set period   3125
-set io_delay [expr {$period / 3.0}]
+# Times in ps, the unit of the ASAP7 cell libraries. The flow reads the period
+# from the clk_period line.
+set clk_period 3125
 
-create_clock -name clk -period $period [get_ports clk_i]
+create_clock -name clk -period $clk_period [get_ports clk_i]
 
-set data_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
-set_input_delay  $io_delay -clock clk $data_inputs
-set_output_delay $io_delay -clock clk [all_outputs]
+# -----------------------------------------------------------------------------
+# Port delays
+# -----------------------------------------------------------------------------
+# Every partner of a port is synchronous logic on the same clock, another
+# chip for the tile and a neighbouring unit when a unit is built alone. The
+# maximum delays give the partner a third of the period for its
+# clock-to-output, setup and wiring. The minimum input delay is its fastest
+# clock-to-output, and the negative minimum output delay is its hold time.
+set in_max  1040
+set in_min  60
+set out_max 1040
+set out_min -50
 
-# Reset is distributed unbuffered until placement, so its timing means nothing
-# here. It is cut at the port and the recovery checks are left to layout.
-set_false_path -from [get_ports rst_ni]
+# The tile by interface. A unit has one group of every port but the clock,
+# its reset included, because the tile's synchronizer drives that reset.
+if {[current_design] eq "gdb_top"} {
+  set port_groups {
+    element  {elem_*}
+    casc_in  {casc_in_*}
+    casc_out {casc_out_*}
+    feeder   {feed_*}
+    axil     {s_axil_*}
+    axi      {m_axi_*}
+    irq      {irq_o}
+  }
+  set free_ports {clk_i rst_ni}
+} else {
+  set port_groups {unit {*}}
+  set free_ports {clk_i}
+}
 
-# The synchronized reset fans out to every flop of the tile (about 18,000
-# loads) and is buffered only in layout. Before placement its one unbuffered
-# net dominates every path, so paths from the synchronizer are cut here too.
-set reset_sync [get_cells -quiet u_rst_sync/*]
-if {[llength $reset_sync] > 0} {
-  set_false_path -from $reset_sync
+array set constrained {}
+foreach {group pattern} $port_groups {
+  set inputs  {}
+  set outputs {}
+  foreach port [get_ports -quiet $pattern] {
+    set name [get_full_name $port]
+    if {[lsearch -exact $free_ports $name] >= 0} {
+      continue
+    }
+    if {[get_property $port direction] eq "input"} {
+      lappend inputs $port
+    } else {
+      lappend outputs $port
+    }
+    set constrained($name) $group
+  }
+  if {[llength $inputs] + [llength $outputs] == 0} {
+    error "gdb_top.sdc: no port matches $pattern ($group)"
+  }
+  if {[llength $inputs] > 0} {
+    set_input_delay -max $in_max -clock clk $inputs
+    set_input_delay -min $in_min -clock clk $inputs
+  }
+  if {[llength $outputs] > 0} {
+    set_output_delay -max $out_max -clock clk $outputs
+    set_output_delay -min $out_min -clock clk $outputs
+  }
+}
+
+# Every port but the clock and the tile's reset must sit in one group above
+foreach port [get_ports *] {
+  set name [get_full_name $port]
+  if {[lsearch -exact $free_ports $name] < 0 && ![info exists constrained($name)]} {
+    error "gdb_top.sdc: port $name has no input or output delay"
+  }
+}
+
+# -----------------------------------------------------------------------------
+# Reset
+# -----------------------------------------------------------------------------
+# The tile's rst_ni asserts asynchronously and its release is retimed by the
+# two flops of u_rst_sync, so that port has no timing relation to the clock.
+if {[current_design] eq "gdb_top"} {
+  set_false_path -from [get_ports rst_ni]
+}
+
+# The synchronized reset is timed in layout, where it is buffered after
+# placement and its recovery and removal checks hold. Synthesis before
+# placement leaves it one unbuffered net of several thousand loads that would
+# swamp every report, so that run alone sets gdb_pre_placement and cuts it, at
+# the synchronizer of the tile or at the reset port of a unit.
+if {[info exists ::gdb_pre_placement] && $::gdb_pre_placement} {
+  set reset_sync [get_cells -quiet u_rst_sync/*]
+  if {[llength $reset_sync] > 0} {
+    set_false_path -from $reset_sync
+  }
+  set_false_path -from [get_ports -quiet rst_ni]
 }

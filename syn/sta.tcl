@@ -22,6 +22,8 @@ foreach lib [glob $libdir/fakeram*.lib $libdir/fakeregfile*.lib] {
 
 read_verilog $out/$top.v
 link_design $top
+# Cut the unbuffered synchronized reset, see gdb_top.sdc
+set gdb_pre_placement 1
 read_sdc $root/syn/gdb_top.sdc
 
 # Recovery and removal on the unbuffered reset tree are checked after layout

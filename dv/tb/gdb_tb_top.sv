@@ -486,13 +486,16 @@ module gdb_tb_top;
     feed_tready <= rst_n && ready_pattern(feed_ready_mode, cycle + 1);
   end
 
-  // Timing of the first beats against the nominal step timing
+  // Timing of the first beats against the nominal step timing. A gate-level
+  // netlist has no beamformer port to probe, so the figure stays zero there.
   longint bfm_first_cycle[64];
+`ifndef GDB_NETLIST
   always @(posedge clk) begin
     if (u_dut.u_bfm.beat_valid_o && u_dut.u_bfm.beat_o.tag.beat == '0) begin
       bfm_first_cycle[u_dut.u_bfm.beat_o.tag.step%64] = cycle;
     end
   end
+`endif
 
   // ---------------------------------------------------------------------------
   // Control server
