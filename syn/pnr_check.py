@@ -90,8 +90,8 @@ def check_finish(text, misses):
             misses.append(f"{match.group(1)} {kind} violations in 6_finish.rpt")
 
 
+# Writable arrays over 4,096 bits belong in the macros
 def check_memories(path, misses):
-    """Writable arrays over 4,096 bits must have gone to the macros."""
     if not path.is_file():
         misses.append("missing mem.json")
         return

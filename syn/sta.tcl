@@ -22,7 +22,9 @@ foreach lib [glob $libdir/fakeram*.lib $libdir/fakeregfile*.lib] {
 
 read_verilog $out/$top.v
 link_design $top
-# Cut the unbuffered synchronized reset, see gdb_top.sdc
+
+# Before placement the synchronized reset is one unbuffered net, so the
+# constraints cut it (gdb_top.sdc)
 set gdb_pre_placement 1
 read_sdc $root/syn/gdb_top.sdc
 

@@ -35,7 +35,7 @@ register header is `sw/include/gdb_regs.h`.
 | `dv/unit/` | unit testbenches |
 | `dv/macros/` | simulation models of the ASAP7 memory macros |
 | `dv/tests/cases/` | generated prototypes and scenarios |
-| `syn/` | Yosys elaboration script |
+| `syn/` | Yosys elaboration, synthesis and timing scripts, layout flow configuration and constraints |
 
 ## Running
 
@@ -57,6 +57,32 @@ proof (`formal/gdb_csc_progress.sby`) closes by induction at depth 3 and takes
 about seven minutes. `bash .ci/run` does all of it from a clean clone.
 `make synth` and `make synth-<unit>` synthesize and time the design on ASAP7
 outside CI.
+
+`make pnr` lays out the reduced configuration (`GDB_REDUCED` in `gdb_pkg`)
+with the stock OpenROAD flow on ASAP7 at 3.125 ns, from `syn/config.mk` and
+`syn/gdb_top.sdc`, outside CI. Even reduced, gdb_top holds about a hundred
+real multipliers and is far past the 40,000 cells the flow can route here, so
+each unit is laid out whole as its own top, two at a time, in the order
+gdb_cmd, gdb_csc, gdb_sw, gdb_mon, gdb_ctrn, gdb_ingress, gdb_fft_a,
+gdb_pfb_a, gdb_pfb_s, gdb_bfm, gdb_fft_s. `make pnr-<unit>` runs one of them
+into `build/pnr/<unit>`. A unit over 40,000 cells is synthesized and timed
+before placement instead, and counts as a miss. The constraints give separate
+minimum and maximum delays to every port of the laid-out top. A unit's reset
+port is timed like its other inputs, buffered after placement and checked for
+recovery and removal at both corners. Only the pre-placement runs of
+`make synth` cut the synchronized reset, because there it is one unbuffered
+net. `syn/pnr_check.py` reads the flow reports of each unit and fails on an
+unrouted net, a router DRC violation, negative setup, hold, recovery or
+removal slack at the slow (WC) or the fast (BC) corner, a writable array left
+in flops past 4,096 bits, or a missing report or section.
+
+`make netlist-test` synthesizes the whole reduced gdb_top with the same flow
+and runs its netlist with the ASAP7 cell models and the macro models of
+`dv/macros`. `make netlist-single` runs test-top-single at the reduced
+configuration against the C model in Verilator. `make netlist-x` starts the
+netlist from X in Icarus, holds reset for 8 cycles and fails on an X or Z on
+any TVALID, TREADY, AXI4 or AXI4-Lite valid or ready output, or irq_o, from
+the last reset cycle through the 400 cycles after it.
 
 The top-level tests drive the chip through its control and memory ports and
 check every cascade beat, feeder sample and counter against the C model. A
