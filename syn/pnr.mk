@@ -24,8 +24,10 @@ IVERILOG ?= iverilog
 VVP      ?= vvp
 
 # The flow runs from its own read-only tree, with every output in the build
-# folder
-ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+# folder. Its makefile is run one job at a time and stops at the first error,
+# because under -j it runs a step twice or misses a file a step writes as a
+# side effect.
+ORFS = $(MAKE) -j1 -S --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(GDB_ROOT)/syn/config.mk GDB_DEFINES="$(PNR_DEFINES)"
 
 .PHONY: pnr netlist-test netlist-synth netlist-x netlist-single
