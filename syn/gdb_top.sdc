@@ -14,10 +14,13 @@ create_clock -name clk -period $clk_period [get_ports clk_i]
 # Every partner of a port is synchronous logic on the same clock, another
 # chip for the tile and a neighbouring unit when a unit is built alone. The
 # maximum delays give the partner a third of the period for its
-# clock-to-output, setup and wiring. The minimum input delay is its fastest
-# clock-to-output, and the negative minimum output delay is its hold time.
+# clock-to-output, setup and wiring. The partner's flop sits behind a clock
+# tree like this one, so its data leaves no earlier than that tree's insertion
+# delay (about 100 ps in these layouts) plus its fastest clock-to-output
+# (about 50 ps) after the edge at the clock port, which is the minimum input
+# delay. The negative minimum output delay is the partner's hold time.
 set in_max  1040
-set in_min  60
+set in_min  150
 set out_max 1040
 set out_min -50
 
