@@ -103,7 +103,7 @@ The findings and their fixes are listed below.
        split brings it under 40,000 cells for layout.
      - medium
      - Dimensions are package parameters for a reduced layout configuration.
-     - not run: make pnr is not in this release
+     - make pnr, unit by unit at the reduced configuration (not finished)
    * - 13
      - The offset bound of the bfm's 128 idle cycles refuses a seven-tile
        chain with a hop over 21 cycles.
