@@ -190,7 +190,7 @@ by tests or review.
 | Item | Kind | Detail |
 |---|---|---|
 | coverage target | not built | Line, branch and cover-point figures are not measured. |
-| make pnr | not finished | The flow, constraints and check are in place and run unit by unit on the reduced configuration, but no unit had finished its layout when this release was cut. gdb_csc (8,076 cells, 8 macros) reached clock-tree synthesis, where hold repair stopped at the flow's buffer limit after 1,932 hold buffers with hold WNS -82 ps on the write data of its FIFO macros, because the minimum input delay then left out the partner's clock tree. It is being rerun with the corrected delay. gdb_sw (26,908 cells, 8 macros) was started, and gdb_mon, gdb_ctrn, gdb_ingress, gdb_fft_a, gdb_pfb_a, gdb_pfb_s, gdb_bfm and gdb_fft_s were not run. |
+| make pnr | not finished | The flow, constraints and check are in place and run unit by unit on the reduced configuration, but no unit had finished its layout when this release was cut. gdb_csc (8,076 cells, 8 macros) reached clock-tree synthesis, where hold repair stopped at the flow's buffer limit after 1,932 hold buffers with hold WNS -82 ps on the write data of its FIFO macros, because the minimum input delay then left out the partner's clock tree. With the corrected delay it passed clock-tree synthesis with 852 hold buffers, worst setup slack +798 ps and worst hold slack +0.01 ps, and was in routing. gdb_sw (26,908 cells, 8 macros) was in placement, and gdb_mon, gdb_ctrn, gdb_ingress, gdb_fft_a, gdb_pfb_a, gdb_pfb_s, gdb_bfm and gdb_fft_s were not run. |
 | gdb_cmd layout size | missed target | At the reduced configuration gdb_cmd synthesizes to 78,950 cells (make pnr-gdb_cmd), over the 40,000-cell limit for layout, so it is not laid out. Before placement its worst setup slack at the slow corner is -294 ps (total -364 ns), from input port bfm_pos_i[11] to counter flop u_cnt.count_q[1026], through 11 logic levels and a chain of 34 buffers that spreads one decoded event to the counters. |
 | Unit boundary hold | weakness | The minimum input delay of a unit (150 ps) assumes the partner flop sits behind a clock tree of about 100 ps insertion delay, as in these layouts. Hold across unit boundaries is only as good as that assumption until the units are placed together. |
 | Macro timing views | weakness | The fakeram and fakeregfile macros have one timing view, which both the slow and the fast corner use. |
