@@ -22,6 +22,10 @@ foreach lib [glob $libdir/fakeram*.lib $libdir/fakeregfile*.lib] {
 
 read_verilog $out/$top.v
 link_design $top
+
+# Before placement the synchronized reset is one unbuffered net, so the
+# constraints cut it (gdb_top.sdc)
+set gdb_pre_placement 1
 read_sdc $root/syn/gdb_top.sdc
 
 # Recovery and removal on the unbuffered reset tree are checked after layout

@@ -35,7 +35,7 @@ register header is `sw/include/gdb_regs.h`.
 | `dv/unit/` | unit testbenches |
 | `dv/macros/` | simulation models of the ASAP7 memory macros |
 | `dv/tests/cases/` | generated prototypes and scenarios |
-| `syn/` | Yosys elaboration script |
+| `syn/` | Yosys elaboration, synthesis and timing scripts, layout flow configuration and constraints |
 
 ## Running
 
@@ -62,6 +62,32 @@ did not finish within its 25-minute limit, so it is listed as a known issue.
 and is not part of CI. `bash .ci/run` does all of it from a clean clone.
 `make synth` and `make synth-<unit>` synthesize and time the design on ASAP7
 outside CI.
+
+`make pnr` lays out the reduced configuration (`GDB_REDUCED` in `gdb_pkg`)
+with the stock OpenROAD flow on ASAP7 at 3.125 ns, from `syn/config.mk` and
+`syn/gdb_top.sdc`, outside CI. Even reduced, gdb_top holds about a hundred
+real multipliers and is far past the 40,000 cells the flow can route here, so
+each unit is laid out whole as its own top, two at a time, in the order
+gdb_cmd, gdb_csc, gdb_sw, gdb_mon, gdb_ctrn, gdb_ingress, gdb_fft_a,
+gdb_pfb_a, gdb_pfb_s, gdb_bfm, gdb_fft_s. `make pnr-<unit>` runs one of them
+into `build/pnr/<unit>`. A unit over 40,000 cells is synthesized and timed
+before placement instead, and counts as a miss. The constraints give separate
+minimum and maximum delays to every port of the laid-out top. A unit's reset
+port is timed like its other inputs, buffered after placement and checked for
+recovery and removal at both corners. Only the pre-placement runs of
+`make synth` cut the synchronized reset, because there it is one unbuffered
+net. `syn/pnr_check.py` reads the flow reports of each unit and fails on an
+unrouted net, a router DRC violation, negative setup, hold, recovery or
+removal slack at the slow (WC) or the fast (BC) corner, a writable array left
+in flops past 4,096 bits, or a missing report or section.
+
+`make netlist-test` synthesizes the whole reduced gdb_top with the same flow
+and runs its netlist with the ASAP7 cell models and the macro models of
+`dv/macros`. `make netlist-single` runs test-top-single at the reduced
+configuration against the C model in Verilator. `make netlist-x` starts the
+netlist from X in Icarus, holds reset for 8 cycles and fails on an X or Z on
+any TVALID, TREADY, AXI4 or AXI4-Lite valid or ready output, or irq_o, from
+the last reset cycle through the 400 cycles after it.
 
 The top-level tests drive the chip through its control and memory ports and
 check every cascade beat, feeder sample and counter against the C model. A
@@ -156,6 +182,7 @@ targets are those of the requirements.
 | Worst setup slack per unit at 3.125 ns, slow corner, before placement | 0 ps or more | +798 ps (gdb_csc) to +1,743 ps | `make synth-<unit>` (not in CI) |
 | Worst setup slack after the scheduler, scrubber and monitor, 3.125 ns, slow corner, before placement | 0 ps or more | gdb_bfm +405 ps, gdb_cmd +470 ps, gdb_csc +823 ps, gdb_mon +863 ps, gdb_sw +1,647 ps | `make synth-gdb_bfm`, `synth-gdb_cmd`, `synth-gdb_csc`, `synth-mon`, `synth-gdb_sw` (not in CI) |
 | Worst setup slack of the whole gdb_top (1,125,174 cells) at 3.125 ns, slow corner, before placement, reset tree cut, before the scheduler, scrubber and monitor | 0 ps or more | +171 ps, total negative slack 0 | `make synth` (not in CI, 57 minutes) |
+| Cells per unit at the reduced configuration, flow synthesis | at most 40,000 for a unit laid out whole | gdb_csc 8,076 with 8 macros, gdb_mon 9,508, gdb_sw 26,908 with 8 macros, gdb_cmd 78,950 (worst setup slack before placement -294 ps) | `make pnr-gdb_csc`, `pnr-gdb_mon`, `pnr-gdb_sw`, `pnr-gdb_cmd` (not in CI) |
 | Hitless commit over 64 frames at full load, 2,304 slots, 63 commits on alternating banks, each after a full wload and 512 maps | every commit sample-exact, no sample dropped | 18,881,280 switch beats and 16,783,360 feeder samples match the model, 63 swaps, no drop, every counter as modelled (21.3 M cycles, 23 minutes on a loaded machine) | `make test` (test-top-hitless) |
 | Mutants killed of the 40 drawn | all, at most two waived | 39 of 40, one waived as equivalent (proved with eqy) | `make mutants`, `make formal-eqy` |
 | SymbiYosys proofs (FIFO flop and RAM builds, SECDED, corner-turn halves, switch writes, cascade step integrity, cascade head-wait bound of 80 cycles, cascade local beats once and in order, exclusive feeder bin ownership, bank change only at the armed frame with one outcome per commit) | proved | 12 of 13 proved, cascade progress, cascade order and bank change by induction at depth 3. The ownership proof is undecided (induction not finished in 25 minutes) and the bank proof with a preset in the cycle of a decision point fails at depth 5 (known issues) | `make formal` |
@@ -168,7 +195,11 @@ by tests or review.
 | Item | Kind | Detail |
 |---|---|---|
 | coverage target | not built | Line, branch and cover-point figures are not measured. |
-| make pnr | not built | No layout has been run. Timing comes from synthesis before placement. With the synchronized reset left as one unbuffered net of 18,412 loads, gdb_top misses by 32.9 ns on paths from the reset synchronizer (make synth). Those paths are cut in the constraints until the reset tree is buffered in layout. |
+| make pnr | not finished | The flow, constraints and check are in place and run unit by unit on the reduced configuration, but no unit had finished its layout when this release was cut. gdb_csc (8,076 cells, 8 macros) reached clock-tree synthesis, where hold repair stopped at the flow's buffer limit after 1,932 hold buffers with hold WNS -82 ps on the write data of its FIFO macros, because the minimum input delay then left out the partner's clock tree. With the corrected delay it passed clock-tree synthesis with 852 hold buffers, worst setup slack +798 ps and worst hold slack +0.01 ps, and was in routing. gdb_sw (26,908 cells, 8 macros) was in macro placement, gdb_mon in placement, and gdb_ctrn, gdb_ingress, gdb_fft_a, gdb_pfb_a, gdb_pfb_s, gdb_bfm and gdb_fft_s were not run. |
+| gdb_cmd layout size | missed target | At the reduced configuration gdb_cmd synthesizes to 78,950 cells (make pnr-gdb_cmd), over the 40,000-cell limit for layout, so it is not laid out. Before placement its worst setup slack at the slow corner is -294 ps (total -364 ns), from input port bfm_pos_i[11] to counter flop u_cnt.count_q[1026], through 11 logic levels and a chain of 34 buffers that spreads one decoded event to the counters. |
+| Unit boundary hold | weakness | The minimum input delay of a unit (150 ps) assumes the partner flop sits behind a clock tree of about 100 ps insertion delay, as in these layouts. Hold across unit boundaries is only as good as that assumption until the units are placed together. |
+| Macro timing views | weakness | The fakeram and fakeregfile macros have one timing view, which both the slow and the fast corner use. |
+| make netlist-test | not finished | The flow's synthesis of the whole reduced gdb_top had not finished when this release was cut, so netlist-x and netlist-single have not run on it. |
 | Lane enabled in mid-run | weakness | The lane joins alignment only at the next realignment. |
 | Cascade stalls | weakness | Downstream TREADY stalls use the same FIFO room as the skew, so stalls and skew together must stay within about 64 cycles per step. |
 | Weight error log | weakness | WGT_ERR_LOG and MAP_ERR_LOG keep the first error of a cycle only. Counters count every error. |
