@@ -1254,6 +1254,10 @@ gdb_bfm drops a scrubber write-back that meets a beamformer read of its bank.
    * - A commit and a decision point, disable or preset in one cycle
      - the decision point, disable or preset sees the commit not yet armed. A
        commit armed in the cycle ENABLED clears is cancelled in the next cycle
+   * - A swap at a decision point and a frame start that takes FRAME_PRESET
+       in one cycle
+     - the swap stands and the commit completes as after any swap, because
+       step 0 already reads the new bank
    * - A wload or map and the scrubber on one word
      - the scrubber's write-back of a word that a table write reached after
        the scrubber read it is dropped, and the word is visited again

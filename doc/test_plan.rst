@@ -240,7 +240,7 @@ concurrent-assertion twin that runs in Verilator (make formal-sva).
      - unbounded (induction at depth 3)
    * - gdb_bank_preset
      - the same with a preset allowed in the cycle of a decision point
-     - fails at depth 5 (bounded search to depth 12), a known failure
+     - bounded, no failure to depth 12
 
 The three cascade proofs share one harness, gdb_csc_formal.sv, whose
 parameters select the step checks, the progress bound or the marked beat.

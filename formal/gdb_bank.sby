@@ -12,9 +12,9 @@
 # closes by induction at depth 3.
 #
 # The prove task leaves out a preset in the cycle of a decision point. The
-# preset task allows it and fails at depth 5: gdb_cmd_sched cancels the armed
-# commit while gdb_bfm has already swapped step 0 to the armed bank, so the
-# next step goes back to the old bank. It is listed in FORMAL_KNOWN.
+# preset task allows it and searches to depth 12. It found a swap of step 0
+# that gdb_cmd_sched cancelled in the cycle of a preset, so the swap now takes
+# priority over the preset there.
 
 [tasks]
 prove

@@ -78,9 +78,10 @@ module gdb_cmd_sched
     done      = 1'b0;
     cancel    = 1'b0;
 
-    // Outcome of an armed commit
+    // Outcome of an armed commit. A swap that the beamformer made in the
+    // cycle of a preset stands, because step 0 already reads the new bank.
     if (armed_q) begin
-      if (!enabled_i || preset_done_i || evt_i.cancelled) begin
+      if (!enabled_i || evt_i.cancelled) begin
         armed_d   = 1'b0;
         outcome_d = StCancelled;
         cancel    = 1'b1;
@@ -89,6 +90,10 @@ module gdb_cmd_sched
         applied_d = 1'b1;
         active_d  = bank_q;
         steps_d   = '0;
+      end else if (preset_done_i) begin
+        armed_d   = 1'b0;
+        outcome_d = StCancelled;
+        cancel    = 1'b1;
       end
     end
 

@@ -185,7 +185,7 @@ targets are those of the requirements.
 | Cells per unit at the reduced configuration, flow synthesis | at most 40,000 for a unit laid out whole | gdb_csc 8,076 with 8 macros, gdb_mon 9,508, gdb_sw 26,908 with 8 macros, gdb_cmd 78,950 (worst setup slack before placement -294 ps) | `make pnr-gdb_csc`, `pnr-gdb_mon`, `pnr-gdb_sw`, `pnr-gdb_cmd` (not in CI) |
 | Hitless commit over 64 frames at full load, 2,304 slots, 63 commits on alternating banks, each after a full wload and 512 maps | every commit sample-exact, no sample dropped | 18,881,280 switch beats and 16,783,360 feeder samples match the model, 63 swaps, no drop, every counter as modelled (21.3 M cycles, 23 minutes on a loaded machine) | `make test` (test-top-hitless) |
 | Mutants killed of the 40 drawn | all, at most two waived | 39 of 40, one waived as equivalent (proved with eqy) | `make mutants`, `make formal-eqy` |
-| SymbiYosys proofs (FIFO flop and RAM builds, SECDED, corner-turn halves, switch writes, cascade step integrity, cascade head-wait bound of 80 cycles, cascade local beats once and in order, exclusive feeder bin ownership, bank change only at the armed frame with one outcome per commit) | proved | 12 of 13 proved, cascade progress, cascade order and bank change by induction at depth 3. The ownership proof is undecided (induction not finished in 25 minutes) and the bank proof with a preset in the cycle of a decision point fails at depth 5 (known issues) | `make formal` |
+| SymbiYosys proofs (FIFO flop and RAM builds, SECDED, corner-turn halves, switch writes, cascade step integrity, cascade head-wait bound of 80 cycles, cascade local beats once and in order, exclusive feeder bin ownership, bank change only at the armed frame with one outcome per commit) | proved | 12 of 13 proved, cascade progress, cascade order and bank change by induction at depth 3. The ownership proof is undecided (induction not finished in 25 minutes) and the bank proof with a preset in the cycle of a decision point finds no failure to depth 12 | `make formal` |
 
 ## Known issues
 
@@ -216,9 +216,8 @@ by tests or review.
 | Chain testbench assertions | weakness | The three-tile testbench leaves out the bound port assertions of the top testbench. With random power-up state, the chip's own assertions can fire at the first clock edge, before the first reset has reached them. |
 | 64-frame run time | weakness | test-top-hitless simulates 21 M cycles of the full gdb_top and takes about 16 to 20 minutes on one core, so it sets the length of make test. |
 | Waived mutant | weakness | Row m38 of the mutant table survives its test and is waived as equivalent. eqy proves the mutated gdb_cmd_fetch equal to the original from reset (`make formal-eqy`, not in CI). |
-| Preset at a decision point | weakness | A frame preset that takes effect in the cycle of a decision point cancels the armed commit in gdb_cmd, while gdb_bfm has already swapped step 0 to the armed bank, so the next step goes back to the old bank. The bank proof finds it in five cycles (gdb_bank_preset, listed in FORMAL_KNOWN). In the chip it needs a restart strobe on every lane timed to that cycle. |
 | Ownership proof undecided | weakness | gdb_own passes its base case, and its induction step at depth 3 did not finish within the 25-minute limit of its .sby on a machine running about 40 jobs on 8 cores. At depth 2 the induction step fails on the supporting invariant SweepSeen, so the harness still lacks an invariant. Its twin passes, and it is listed in FORMAL_KNOWN until the induction closes. |
-| Ownership and bank proofs | limitation | The ownership proof runs with the scrubber and ECC injection off, and with every RAM replaced by the harness's copies of two watched slots. The bank proof leaves out a preset in the cycle of a decision point, models the ENABLE register, and checks a wload while the command engine waits for its fetch, without the fetch itself. |
+| Ownership and bank proofs | limitation | The ownership proof runs with the scrubber and ECC injection off, and with every RAM replaced by the harness's copies of two watched slots. The bank proof proves the preset in the cycle of a decision point to depth 12 only, models the ENABLE register, and checks a wload while the command engine waits for its fetch, without the fetch itself. |
 | Scrubber races at the top level | weakness | The write-back races with a table write to the same word and with a swap at the frame boundary are run in the scrubber's unit testbench (test-scrub) only. At the top level, test-wgterr runs the scrubber on injected faults with traffic checked against the model. |
 | Whole-tile synthesis | not measured | make synth of the whole gdb_top with the scheduler, scrubber, monitor and new command engine was started and had not finished when this release was cut, so the whole-tile figure is the earlier one. The changed units close at 3.125 ns on their own (make synth-gdb_bfm, synth-gdb_cmd, synth-gdb_csc, synth-mon). |
 | Testbench lint | weakness | The top-level testbench is formatted with Verible but not linted with Verilator -Wall or slang. |
