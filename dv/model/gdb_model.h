@@ -300,15 +300,11 @@ int gdb_tile_preset_pending(void *t);
 /* Feeder samples of the last step (tail only, zeros otherwise):
  * out[n*2+0/1] = I,Q of f[1024 m + n], n = 0..1023. Uses the cascade output
  * (computed with no upstream if gdb_tile_cascade was not called).
- * unknown_bins[b] = 1 marks feeder bin b of this step undefined (section 7.3:
- * its owner slot's map word had a double-bit error). The model fills such a
- * bin with the value last written to it in an earlier step since start (or
- * zero), which is only one of the allowed values. Because every feeder sample
- * depends on every bin of the last 24 inverse transforms, the feeder output
- * of a step is fully predictable only when no bin was undefined in this step
- * or the 23 before it; gdb_tile_feeder_defined tells. */
-void gdb_tile_feeder(void *t, int out[1024 * 2], int unknown_bins[2048]);
-int gdb_tile_feeder_defined(void *t);
+ * zeroed_bins[b] = 1 marks a feeder bin that a slot of the step's bank owns
+ * but that no slot wrote in this step, because the owner's map word had a
+ * double-bit error or names another bin. Such a bin is zero (section 7.3),
+ * like a bin that no slot owns. */
+void gdb_tile_feeder(void *t, int out[1024 * 2], int zeroed_bins[2048]);
 
 /* Counter value (interface document, section 2.3), 32-bit saturating. Counters modelled:
  * 0-15 clip, 16 ingress gain sat, 19 pfb_a sat, 20 fft_a sat, 21 bfm sat,

@@ -55,10 +55,8 @@ typedef struct {
   int casc[NBEAT * 4];
   int casc_done, feed_done;
   int V[NBIN * 2];
-  int unknown[NBIN];
-  int sw_buf[NBIN * 2]; /* value last written per bin (before parity sign) */
+  int zeroed[NBIN];     /* owned bins that no slot wrote in the step */
   int z[ZH][4096];      /* z[(m) % ZH] */
-  int z_unknown[ZH];
   int feed[1024 * 2];
   /* commit scheduler */
   unsigned frame_preset;
@@ -132,8 +130,6 @@ void gdb_tile_start(void *vt, unsigned frame)
   memset(t->yi, 0, sizeof(t->yi));
   memset(t->yq, 0, sizeof(t->yq));
   memset(t->z, 0, sizeof(t->z));
-  memset(t->z_unknown, 0, sizeof(t->z_unknown));
-  memset(t->sw_buf, 0, sizeof(t->sw_buf));
   memset(t->beats, 0, sizeof(t->beats));
   memset(t->casc, 0, sizeof(t->casc));
   t->casc_done = 1;
@@ -778,7 +774,7 @@ static void run_switch_synth(tile_t *t)
   int ssat = 0;
   int slot_v[NTRAF * 2];
   int slot_w[NTRAF];
-  memset(t->unknown, 0, sizeof(t->unknown));
+  memset(t->zeroed, 0, sizeof(t->zeroed));
   if (t->role != 2) {
     memset(t->feed, 0, sizeof(t->feed));
     memset(t->V, 0, sizeof(t->V));
@@ -796,7 +792,6 @@ static void run_switch_synth(tile_t *t)
     slot_v[2 * s + 1] = gdb_ref_rs(cq * G, 18, 18, &ssat);
   }
   cnt_add(t, 34, ssat);
-  int any_unknown = 0;
   for (int b = 0; b < NBIN; b++) {
     int owner = t->bin_owner[B][b];
     int vi = 0, vq = 0;
@@ -809,13 +804,10 @@ static void run_switch_synth(tile_t *t)
           vi = -vi;
           vq = -vq;
         }
-        t->sw_buf[2 * b] = vi;
-        t->sw_buf[2 * b + 1] = vq;
       } else {
-        t->unknown[b] = 1;
-        any_unknown = 1;
-        vi = t->sw_buf[2 * b];
-        vq = t->sw_buf[2 * b + 1];
+        /* owned, but its slot wrote nothing in this step (a double-bit map
+         * error, for example): the bin reads zero */
+        t->zeroed[b] = 1;
       }
     }
     t->V[2 * b] = vi;
@@ -823,7 +815,6 @@ static void run_switch_synth(tile_t *t)
   }
   int zs = (int)(m % ZH);
   int fsat = gdb_ref_fft_s(t->V, (int)t->fft_s_scale, t->z[zs]);
-  t->z_unknown[zs] = any_unknown;
   cnt_add(t, 35, fsat);
   int osat = 0;
   for (int n = 0; n < 1024; n++) {
@@ -842,7 +833,7 @@ static void run_switch_synth(tile_t *t)
   cnt_add(t, 36, osat);
 }
 
-void gdb_tile_feeder(void *vt, int out[1024 * 2], int unknown_bins[2048])
+void gdb_tile_feeder(void *vt, int out[1024 * 2], int zeroed_bins[2048])
 {
   tile_t *t = (tile_t *)vt;
   if (t->m >= 0 && !t->feed_done) {
@@ -854,15 +845,7 @@ void gdb_tile_feeder(void *vt, int out[1024 * 2], int unknown_bins[2048])
     t->feed_done = 1;
   }
   if (out) memcpy(out, t->feed, sizeof(t->feed));
-  if (unknown_bins) memcpy(unknown_bins, t->unknown, sizeof(t->unknown));
-}
-
-int gdb_tile_feeder_defined(void *vt)
-{
-  tile_t *t = (tile_t *)vt;
-  for (int j = 0; j < ZH; j++)
-    if (t->z_unknown[j]) return 0;
-  return 1;
+  if (zeroed_bins) memcpy(zeroed_bins, t->zeroed, sizeof(t->zeroed));
 }
 
 unsigned long long gdb_tile_counter(void *vt, int index)

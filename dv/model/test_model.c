@@ -530,7 +530,6 @@ static void test_tile_impulse(void)
           "feed step 0 n %d", n);
   /* z0[0] = (62, 62) -> 15.5 -> 16 (tie to even) */
   CHECK(feed[0] == 16 && feed[1] == 16, "feed[0] = %d %d", feed[0], feed[1]);
-  CHECK_EQ(gdb_tile_feeder_defined(t), 1);
 
   /* step 1: no input. Branch 128 sees the step-0 sample; after the odd-step
    * correction every sub-channel is again +2000 */
@@ -839,41 +838,43 @@ static void test_tile_cmd_ecc(void)
   for (int i = 0; i < 2048; i++) nz += feed[i] != 0;
   CHECK_EQ(nz, 0);
 
-  /* as a single tail: the DED slot's bin is undefined */
+  /* as a single tail: the bin of a slot whose map word has a double-bit
+   * error reads zero while the error stands */
   gdb_tile_reset(t);
   CHECK_EQ(cmd(t, 2, 0, 0, 0, 0, 0, 0, tbl_user, 3072, 0), GDB_ST_OK);
   CHECK_EQ(cmd(t, 3, 0, 0, 16, 0, 0, 0, w, 256, 0), GDB_ST_OK);
   CHECK_EQ(map_cmd(t, 0, 0, 0, 0, 16384, 1, 0), GDB_ST_OK);
   CHECK_EQ(map_cmd(t, 0, 1, 0, 3, 16384, 1, 0), GDB_ST_OK);
-  gdb_tile_write_reg(t, 0x04C, (1u << 21) | (3u << 16) | (1u << 8) | 0u);
-  CHECK_EQ(map_cmd(t, 0, 1, 0, 3, 16384, 1, 0), GDB_ST_OK);
   gdb_tile_write_reg(t, 0x040, 0);
   gdb_tile_start(t, 0);
   memset(raw, 0, sizeof(raw));
   raw[0] = 1000;
+  int vi, vq, vi3, vq3;
   gdb_tile_step(t, raw);
   gdb_tile_feeder(t, feed, unk);
-  CHECK_EQ(unk[3], 1);
-  CHECK_EQ(unk[0], 0);
-  nz = 0;
-  for (int b = 0; b < 2048; b++) nz += unk[b];
-  CHECK_EQ(nz, 1);
-  CHECK_EQ(gdb_tile_feeder_defined(t), 0);
-  int vi, vq;
-  gdb_tile_switch_bin(t, 0, &vi, &vq);
-  CHECK(vi == 62 && vq == 0, "V[0] %d", vi);
-  /* fix the map: the undefined transform stays in the synthesis history for
-   * 23 more steps, then the feeder is defined again */
+  gdb_tile_switch_bin(t, 3, &vi3, &vq3);
+  CHECK(vi3 != 0 || vq3 != 0, "V[3] before the error %d %d", vi3, vq3);
+  CHECK_EQ(unk[3], 0);
+  gdb_tile_write_reg(t, 0x04C, (1u << 21) | (3u << 16) | (1u << 8) | 0u);
   CHECK_EQ(map_cmd(t, 0, 1, 0, 3, 16384, 1, 0), GDB_ST_OK);
-  for (int s = 0; s < 23; s++) {
+  for (int s = 0; s < 3; s++) {
     gdb_tile_step(t, raw);
     gdb_tile_feeder(t, feed, unk);
-    CHECK_EQ(unk[3], 0);
-    CHECK_EQ(gdb_tile_feeder_defined(t), 0);
+    CHECK_EQ(unk[3], 1);
+    CHECK_EQ(unk[0], 0);
+    nz = 0;
+    for (int b = 0; b < 2048; b++) nz += unk[b];
+    CHECK_EQ(nz, 1);
+    gdb_tile_switch_bin(t, 3, &vi, &vq);
+    CHECK(vi == 0 && vq == 0, "V[3] with the error %d %d", vi, vq);
   }
+  /* rewrite the map: the bin is written again */
+  CHECK_EQ(map_cmd(t, 0, 1, 0, 3, 16384, 1, 0), GDB_ST_OK);
   gdb_tile_step(t, raw);
   gdb_tile_feeder(t, feed, unk);
-  CHECK_EQ(gdb_tile_feeder_defined(t), 1);
+  CHECK_EQ(unk[3], 0);
+  gdb_tile_switch_bin(t, 3, &vi, &vq);
+  CHECK(vi != 0 || vq != 0, "V[3] after the rewrite %d %d", vi, vq);
   gdb_tile_free(t);
 }
 

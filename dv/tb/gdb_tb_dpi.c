@@ -52,7 +52,6 @@ typedef struct {
   int casc[NBEAT * 4];
   int tags[NBEAT * 2];
   int feed[2048];
-  int feed_defined;
   int casc_seen, feed_seen;
   int casc_next, feed_next;
 } step_rec_t;
@@ -112,7 +111,8 @@ static struct {
   int tbl_len[NUM_TBL];
   unsigned *up_wgt[7];
   /* scoreboard */
-  long long casc_beats, feed_samples, casc_steps, feed_steps, feed_skipped;
+  long long casc_beats, feed_samples, casc_steps, feed_steps;
+  long long zeroed[2048]; /* steps in which an owned bin was not written */
   long long errors;
   int shown;
   /* scenario */
@@ -637,9 +637,9 @@ static void run_dut_step(long long m)
   if (have_up && tb.up_ovf[r] >= 0) gdb_tile_up_overflow(tb.dut, tb.up_ovf[r]);
   gdb_tile_cascade_tags(tb.dut, have_up ? tb.up_beats[r] : NULL,
                         have_up ? tb.up_tags[r] : NULL, rec->casc, rec->tags);
-  int unknown[2048];
-  gdb_tile_feeder(tb.dut, rec->feed, unknown);
-  rec->feed_defined = gdb_tile_feeder_defined(tb.dut);
+  int zeroed[2048];
+  gdb_tile_feeder(tb.dut, rec->feed, zeroed);
+  for (int b = 0; b < 2048; b++) tb.zeroed[b] += zeroed[b];
   for (int i = 0; i < 2048; i++) tb.feed_power += (double)rec->feed[i] * rec->feed[i];
   for (int i = 0; i < NBEAT * 4; i++) tb.casc_power += (double)rec->casc[i] * rec->casc[i];
   tb.feed_count += 2048;
@@ -809,7 +809,7 @@ static int feed_check(int tdata, int tuser, int last)
   }
   int n = s->feed_next;
   int gi = sext((unsigned)tdata & 0xFFFF, 16), gq = sext((unsigned)tdata >> 16, 16);
-  if (n < 1024 && s->feed_defined) {
+  if (n < 1024) {
     if (gi != s->feed[2 * n] || gq != s->feed[2 * n + 1])
       error_msg("feeder step %lld sample %d: (%d,%d) expected (%d,%d)", s->step, n,
                 gi, gq, s->feed[2 * n], s->feed[2 * n + 1]);
@@ -821,10 +821,7 @@ static int feed_check(int tdata, int tuser, int last)
   if (tb.f_feed) fprintf(tb.f_feed, "%lld %d %d %d\n", s->step, n, gi, gq);
   s->feed_next = n + 1;
   s->feed_seen++;
-  if (s->feed_seen == 1024) {
-    if (s->feed_defined) tb.feed_steps++;
-    else tb.feed_skipped++;
-  }
+  if (s->feed_seen == 1024) tb.feed_steps++;
   return (int)(tb.errors - before);
 }
 
@@ -974,7 +971,7 @@ double tb_feed_rms(void) { return tb.feed_count ? sqrt(tb.feed_power / tb.feed_c
 double tb_casc_rms(void) { return tb.casc_count ? sqrt(tb.casc_power / tb.casc_count) : 0; }
 long long tb_casc_steps(void) { return tb.casc_steps; }
 long long tb_feed_steps(void) { return tb.feed_steps; }
-long long tb_feed_skipped(void) { return tb.feed_skipped; }
+long long tb_zeroed_steps(int bin) { return tb.zeroed[bin & 2047]; }
 long long tb_casc_beats(void) { return tb.casc_beats; }
 long long tb_feed_samples(void) { return tb.feed_samples; }
 

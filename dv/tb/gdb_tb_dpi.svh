@@ -55,7 +55,7 @@ import "DPI-C" function real tb_feed_rms();
 import "DPI-C" function real tb_casc_rms();
 import "DPI-C" function longint tb_casc_steps();
 import "DPI-C" function longint tb_feed_steps();
-import "DPI-C" function longint tb_feed_skipped();
+import "DPI-C" function longint tb_zeroed_steps(input int bin);
 import "DPI-C" function longint tb_casc_beats();
 import "DPI-C" function longint tb_feed_samples();
 

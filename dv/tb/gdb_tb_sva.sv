@@ -196,17 +196,26 @@ module gdb_tb_sva
   assign casc_out_tag = casc_out_tuser_o;
 
   logic [BeatW-1:0] casc_in_count_q, casc_out_count_q;
+  logic casc_out_held_q;
 
+  // A beat held across the disable ends its step, also when the enable is
+  // set again before it is taken
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       casc_in_count_q  <= '0;
       casc_out_count_q <= '0;
+      casc_out_held_q  <= 1'b0;
     end else begin
       if (casc_in_tvalid_i && casc_in_tready_o) begin
         casc_in_count_q <= casc_in_tlast_i ? '0 : casc_in_count_q + 1'b1;
       end
       if (casc_out_tvalid_o && casc_out_tready_i) begin
-        casc_out_count_q <= casc_out_tlast_o ? '0 : casc_out_count_q + 1'b1;
+        casc_out_count_q <= (casc_out_tlast_o || !enable_i || casc_out_held_q) ? '0 :
+            casc_out_count_q + 1'b1;
+        casc_out_held_q <= 1'b0;
+      end else if (!enable_i) begin
+        casc_out_held_q <= casc_out_tvalid_o;
+        if (!casc_out_tvalid_o) casc_out_count_q <= '0;
       end
     end
   end

@@ -845,7 +845,7 @@ module gdb_tb_top;
   endtask
 
   function automatic longint out_steps_seen();
-    return is_tail ? tb_feed_steps() + tb_feed_skipped() : tb_casc_steps();
+    return is_tail ? tb_feed_steps() : tb_casc_steps();
   endfunction
 
   function automatic void report_timing();
@@ -1063,7 +1063,7 @@ module gdb_tb_top;
     reg_expect(RegFftAScale, 32'hFF, 32'h7F, "FFT_A_SCALE written at reset release");
     reg_expect(RegId, 32'hFFFF_FFFF, 32'h4744_4246, "ID after reset");
     // clean restart
-    out_steps_due = tb_feed_steps() + tb_feed_skipped();
+    out_steps_due = tb_feed_steps();
     chip_ready();
     setup_chain();
     setup_pfb();
@@ -1196,6 +1196,7 @@ module gdb_tb_top;
 
   `include "gdb_tests_commit.svh"
   `include "gdb_tests_mon.svh"
+  `include "gdb_tests_review.svh"
 
   // ---------------------------------------------------------------------------
   // Main
@@ -1246,6 +1247,7 @@ module gdb_tb_top;
       default: begin
         bit found;
         run_commit_test(test_name, found);
+        if (!found) run_review_test(test_name, found);
         if (!found) fail({"unknown test ", test_name});
       end
     endcase
@@ -1254,9 +1256,8 @@ module gdb_tb_top;
     if (up_stall_cycles != 0)
       $display("casc_in_tready was low for %0d cycles while enabled", up_stall_cycles);
     $display(
-        "%s: %0d cycles, cascade %0d steps (%0d beats), feeder %0d steps checked, %0d skipped as undefined, %0d samples",
-        test_name, cycle, tb_casc_steps(), tb_casc_beats(), tb_feed_steps(), tb_feed_skipped(),
-        tb_feed_samples());
+        "%s: %0d cycles, cascade %0d steps (%0d beats), feeder %0d steps checked, %0d samples",
+        test_name, cycle, tb_casc_steps(), tb_casc_beats(), tb_feed_steps(), tb_feed_samples());
     $display("expected RMS: feeder %0.1f, cascade %0.1f LSB", tb_feed_rms(), tb_casc_rms());
     $display("memory: %0d read bursts, %0d write bursts, %0d reads outstanding at most",
              u_mem.rd_bursts, u_mem.wr_bursts, u_mem.max_reads_seen);

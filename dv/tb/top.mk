@@ -21,6 +21,12 @@
 #             tile realigns at the next strobe, 26 steps
 #   mapecc    double-bit map error for 8 steps, re-map to the same and to a
 #             free bin, 28 steps
+#   mapzero   a bin written for 10 steps, then 8 steps with a double-bit error
+#             in its slot's map word, read as zero, then rewritten
+#   casc-disable  head of 2, disables in mid-step with cascade TREADY low,
+#             with TREADY high, and an enable set again while the beat waits
+#   mon-head, mon-mid, mon-stall  the beacon of seven tiles at positions 0, 3
+#             and 1, the last with cascade TREADY stalls on the monitored beats
 #   sched-*   commits while enabled, each around one frame boundary from
 #             frame 41 to 42 (seven tiles, hop 40, 64 maps per bank):
 #     head, mid, tail      on time at positions 0, 3 and 6
@@ -51,15 +57,17 @@ TOP_CASES  := $(GDB_ROOT)/dv/tests/cases
 TOP_SV     := $(TOP_TB)/gdb_tb_sva.sv $(TOP_TB)/gdb_tb_bind.sv \
               $(TOP_TB)/common/gdb_axi_mem.sv $(TOP_TB)/common/gdb_axil_drv.sv \
               $(TOP_TB)/gdb_tb_top.sv
-TOP_SVH    := $(TOP_TB)/gdb_tb_dpi.svh $(TOP_TB)/gdb_tests_commit.svh $(TOP_TB)/gdb_tests_mon.svh
+TOP_SVH    := $(TOP_TB)/gdb_tb_dpi.svh $(TOP_TB)/gdb_tests_commit.svh $(TOP_TB)/gdb_tests_mon.svh \
+              $(TOP_TB)/gdb_tests_review.svh
 TOP_C      := $(TOP_TB)/gdb_tb_dpi.c $(TOP_TB)/gdb_tb_dpi_mon.c \
               $(filter-out %/test_model.c,$(wildcard $(GDB_ROOT)/dv/model/*.c))
 TOP_NAMES  := single mid accuracy jitter onesub clip reset commit lanes mapecc \
               sched-head sched-mid sched-tail sched-late sched-tagerr-mid \
               sched-tagerr-tail sched-unannounced sched-missed sched-stranded \
               sched-busy sched-driver sched-edge-head sched-edge-mid \
-              sched-edge-tail sched-casc mon mon7 monrules stats wgterr ports
-TOP_BEACON := mon mon7 monrules
+              sched-edge-tail sched-casc mon mon7 monrules stats wgterr ports \
+              mon-head mon-mid mon-stall casc-disable mapzero
+TOP_BEACON := mon mon7 monrules mon-head mon-mid mon-stall
 
 # rebuild when any RTL file changes
 TOP_RTL    := $(wildcard $(GDB_ROOT)/rtl/*.sv $(GDB_ROOT)/rtl/*/*.sv $(GDB_ROOT)/rtl/*/*.svh)
@@ -101,6 +109,9 @@ endef
 $(eval $(call TOP_BEACON_RULE,mon,1,check))
 $(eval $(call TOP_BEACON_RULE,mon7,7,check))
 $(eval $(call TOP_BEACON_RULE,monrules,1,))
+$(eval $(call TOP_BEACON_RULE,mon-head,7,))
+$(eval $(call TOP_BEACON_RULE,mon-mid,7,))
+$(eval $(call TOP_BEACON_RULE,mon-stall,7,))
 
 .PHONY: test-top-accuracy
 test-top-accuracy: $(TOP_BIN) $(PY_STAMP)

@@ -34,7 +34,6 @@ typedef struct {
   int out[MAX_TILES][NBEAT * 4];
   int tags[MAX_TILES][NBEAT * 2];
   int feed[2048];
-  int feed_defined;
   int seen[MAX_TILES + 1];
   int next[MAX_TILES + 1];
 } rec_t;
@@ -62,7 +61,6 @@ static struct {
   long long beats[MAX_TILES];
   long long steps_seen[MAX_TILES + 1];
   long long feed_samples;
-  long long feed_skipped;
   long long swaps[MAX_TILES];
   long long announced_steps;
 } ch;
@@ -342,9 +340,7 @@ static void run_step(long long m)
     if (t == 0 && (r->tags[0][1] & 0x10)) ch.announced_steps++;
   }
   void *tail = ch.tile[ch.ntiles - 1];
-  int unknown[2048];
-  gdb_tile_feeder(tail, r->feed, unknown);
-  r->feed_defined = gdb_tile_feeder_defined(tail);
+  gdb_tile_feeder(tail, r->feed, NULL);
 }
 
 /* Sample n of a lane accepted by every tile; returns the step it completes
@@ -443,16 +439,13 @@ int ch_check_feed(int tdata, int tuser, int last)
   int n = r->next[k];
   int gi = sext((unsigned)tdata & 0xFFFF, 16), gq = sext((unsigned)tdata >> 16, 16);
   if (n >= 1024) error_msg("feeder step %lld: sample %d past the end of the step", r->m, n);
-  else if (r->feed_defined && (gi != r->feed[2 * n] || gq != r->feed[2 * n + 1]))
+  else if (gi != r->feed[2 * n] || gq != r->feed[2 * n + 1])
     error_kind(ERR_FEED, "feeder step %lld (frame %u step %d) sample %d: (%d,%d) expected (%d,%d)", r->m,
               r->frame, r->step, n, gi, gq, r->feed[2 * n], r->feed[2 * n + 1]);
   if (last != (n == 1023)) error_msg("feeder step %lld sample %d: TLAST %d", r->m, n, last);
   r->next[k] = n + 1;
   r->seen[k]++;
-  if (r->seen[k] == 1024) {
-    ch.steps_seen[k]++;
-    if (!r->feed_defined) ch.feed_skipped++;
-  }
+  if (r->seen[k] == 1024) ch.steps_seen[k]++;
   return (int)(ch.errors - before);
 }
 
@@ -460,7 +453,6 @@ int ch_check_feed(int tdata, int tuser, int last)
 long long ch_steps_seen(int k) { return ch.steps_seen[k]; }
 long long ch_beats(int k) { return ch.beats[k]; }
 long long ch_feed_samples(void) { return ch.feed_samples; }
-long long ch_feed_skipped(void) { return ch.feed_skipped; }
 
 /* every step still in the ring must be complete on every output */
 void ch_final_check(void)

@@ -42,7 +42,6 @@ import "DPI-C" function int ch_check_feed(input int tdata, input int tuser, inpu
 import "DPI-C" function longint ch_steps_seen(input int k);
 import "DPI-C" function longint ch_beats(input int k);
 import "DPI-C" function longint ch_feed_samples();
-import "DPI-C" function longint ch_feed_skipped();
 import "DPI-C" function void ch_final_check();
 import "DPI-C" function void tb_error();
 import "DPI-C" function longint ch_errors();
