@@ -457,6 +457,7 @@ module gdb_tb_top;
   // ---------------------------------------------------------------------------
   int casc_ready_mode = 0;
   int feed_ready_mode = 0;
+  bit casc_ready_low = 1'b0;
 
   function automatic bit ready_pattern(input int mode, input longint c);
     case (mode)
@@ -482,7 +483,7 @@ module gdb_tb_top;
     if (feed_tvalid && feed_tready && rst_n) begin
       void'(tb_feed_check(feed_tdata, 32'(feed_tuser), 32'(feed_tlast)));
     end
-    casc_out_tready <= rst_n && ready_pattern(casc_ready_mode, cycle + 1);
+    casc_out_tready <= rst_n && ready_pattern(casc_ready_mode, cycle + 1) && !casc_ready_low;
     feed_tready <= rst_n && ready_pattern(feed_ready_mode, cycle + 1);
   end
 

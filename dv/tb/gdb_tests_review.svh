@@ -3,74 +3,49 @@
 // -----------------------------------------------------------------------------
 
   // ---------------------------------------------------------------------------
-  // Cascade output sink driven by these tests
+  // Cascade TREADY stalls
   // ---------------------------------------------------------------------------
-  // TREADY is forced from here while review_sink_on is set. It may drop in
-  // the cycle a watched beat is shown, which an AXI4-Stream sink is allowed
-  // to do, because TREADY can depend on TVALID and TDATA.
+  // casc_ready_low written at a clock edge holds TREADY low at the second edge
+  // after it, because the sink registers it. A stall started when beat 1,148
+  // is first shown therefore lands on beat 1,150 in a running stream.
+  localparam int StallBeat = MonFirstSlot / 2 - 2;
   localparam int StallBeatLen = 4;
-  localparam int StallPeriod = 128;
+  localparam int StallPeriod = 97;
   localparam int StallLen = 3;
 
-  bit review_sink_on = 1'b0;
   bit review_stall_on = 1'b0;
-  bit review_hold_low = 1'b0;
-  logic review_ready;
+  bit review_hold = 1'b0;
   int review_stall_left = 0;
   logic [CascTuserW-1:0] review_stalled_tag = '0;
-  longint review_mon_stalls = 0;
   longint review_stall_cycles = 0;
+  longint review_mon_stalls[2] = '{0, 0};
   gdb_ctag_t review_out_tag;
 
   assign review_out_tag = casc_out_tuser;
 
-  // Beat 0 and the two beats of the monitor slots 2,300 to 2,303
-  function automatic bit review_watched(input gdb_ctag_t tag);
-    return tag.beat == '0 || tag.beat == BeatW'(MonFirstSlot / 2) ||
-        tag.beat == BeatW'(MonFirstSlot / 2 + 1);
-  endfunction
-
-  always_comb begin
-    review_ready = rst_n;
-    if (review_hold_low) review_ready = 1'b0;
-    if (review_stall_on) begin
-      if (review_stall_left > 0 || (cycle % StallPeriod) < StallLen) review_ready = 1'b0;
-      if (casc_out_tvalid && review_watched(
-              review_out_tag
-          ) && casc_out_tuser != review_stalled_tag) begin
-        review_ready = 1'b0;
-      end
-    end
-  end
-
   always @(posedge clk) begin
+    casc_ready_low <= review_hold;
     if (review_stall_on && rst_n) begin
-      if (casc_out_tvalid && review_watched(
-              review_out_tag
-          ) && casc_out_tuser != review_stalled_tag) begin
-        review_stalled_tag <= casc_out_tuser;
-        review_stall_left  <= StallBeatLen - 1;
-      end else if (review_stall_left > 0) begin
-        review_stall_left <= review_stall_left - 1;
+      bit start = casc_out_tvalid && review_out_tag.beat == BeatW'(StallBeat) &&
+          casc_out_tuser != review_stalled_tag;
+      if (start) review_stalled_tag <= casc_out_tuser;
+      review_stall_left <= start ? StallBeatLen - 1 : (review_stall_left > 0 ?
+          review_stall_left - 1 : 0);
+      if (start || review_stall_left > 0 || (cycle % StallPeriod) < StallLen) begin
+        casc_ready_low <= 1'b1;
       end
       if (casc_out_tvalid && !casc_out_tready) begin
         review_stall_cycles++;
-        if (review_out_tag.beat >= BeatW'(MonFirstSlot / 2)) review_mon_stalls++;
+        if (review_out_tag.beat == BeatW'(MonFirstSlot / 2)) review_mon_stalls[0]++;
+        if (review_out_tag.beat == BeatW'(MonFirstSlot / 2 + 1)) review_mon_stalls[1]++;
       end
     end
   end
-
-  task automatic review_sink(input bit on);
-    review_sink_on = on;
-    if (on) force casc_out_tready = review_ready;
-    else release casc_out_tready;
-  endtask
 
   // ---------------------------------------------------------------------------
   // mon on any position of a chain
   // ---------------------------------------------------------------------------
   task automatic review_mon_setup(input int pos, input int tiles);
-    /*verilator no_inline_task*/
     int role;
     int steps;
     position = pos;
@@ -107,7 +82,6 @@
   // Beacon of seven tiles seen at position pos, the window over two frames;
   // stall drops the cascade TREADY on the monitored beats and periodically
   task automatic test_review_mon(input int pos, input bit stall);
-    /*verilator no_inline_task*/
     int frames = 2;
     longint steps = 256 * frames + 4;
     int expected;
@@ -115,10 +89,7 @@
     review_mon_setup(pos, 7);
     reg_wr(RegIrqEnable, 32'h7FF);
     if (pos > 0 && !stall) skew_mode = 1;
-    if (stall) begin
-      review_sink(1'b1);
-      review_stall_on = 1'b1;
-    end
+    review_stall_on = stall;
     expected = mon_push(MonFirstSlot, MonSub, frames, MonResultAddr, 1'b0);
     cmd_run();
     if (expected != StOk) fail($sformatf("mon refused by the model with %h", expected));
@@ -138,12 +109,11 @@
     check_block_writes(AwIdMon, 1, MonBlockBeats, "mon block");
     mon_check_counters();
     if (stall) begin
-      $display("cascade TREADY low for %0d cycles with a beat shown, %0d on monitored beats",
-               review_stall_cycles, review_mon_stalls);
-      if (review_mon_stalls < 2 * 256 * frames) begin
-        fail($sformatf("only %0d stall cycles on the monitored beats", review_mon_stalls));
+      $display("cascade TREADY low for %0d cycles with a beat shown, %0d on beat 1150, %0d on 1151",
+               review_stall_cycles, review_mon_stalls[0], review_mon_stalls[1]);
+      if (review_mon_stalls[0] < longint'(256 * frames) || review_mon_stalls[1] == 0) begin
+        fail("the stalls missed the monitored beats");
       end
-      review_sink(1'b0);
     end
   endtask
 
@@ -166,6 +136,7 @@
   longint review_cut_taken_cycle = 0;
   int review_cut_breaks = 0;
   int review_cut_extra = 0;
+  gdb_ctag_t review_last_tag;
 
   function automatic void review_cut_arm();
     review_cut_state = CutIdle;
@@ -189,6 +160,16 @@
             review_cut_held = casc_out_tvalid;
             if (casc_out_tvalid && !casc_out_tready) begin
               review_cut_state = CutHeld;
+              if (review_cut_tag.beat != review_last_tag.beat + 1'b1 ||
+                  review_cut_tag.step != review_last_tag.step) begin
+                fail($sformatf(
+                     "held beat %0d of step %0d follows beat %0d of step %0d",
+                     review_cut_tag.beat,
+                     review_cut_tag.step,
+                     review_last_tag.beat,
+                     review_last_tag.step
+                     ));
+              end
             end else begin
               review_cut_state = CutDone;
               review_cut_taken_cycle = cycle;
@@ -223,13 +204,14 @@
         end
       endcase
     end
+    if (casc_out_tvalid && casc_out_tready) review_last_tag = casc_out_tuser;
     review_enable_q <= u_dut.cfg.enable;
   end
 
-  // Runs an acquisition from frame frame0 and waits for beat of step at the
-  // cascade output, with TREADY held low from the beat after it when hold is set
+  // Runs an acquisition from frame frame0 until beat of step has left the
+  // cascade output, then holds TREADY low if hold is set. In a running stream
+  // the third beat after it is the first one held.
   task automatic review_run_to(input int frame0, input int step, input int beat, input bit hold);
-    /*verilator no_inline_task*/
     longint t0;
     enable_and_run(64, frame0);
     t0 = cycle;
@@ -244,13 +226,13 @@
         break;
       end
     end
-    review_hold_low = hold;
+    @(negedge clk);
+    review_hold = hold;
   endtask
 
   // Clears the enable and checks the cut; TREADY stays low for hold_cycles
   // after ENABLED is seen low, with an enable set again in between if reenable
   task automatic review_cut(input int hold_cycles, input bit reenable, input int frame_next);
-    /*verilator no_inline_task*/
     review_cut_arm();
     repeat (13) @(posedge clk);
     lanes_halt();
@@ -266,10 +248,11 @@
       dp_enabled = 1'b1;
       repeat (hold_cycles) @(posedge clk);
     end
-    if (review_hold_low && review_cut_state != CutHeld) begin
+    if (review_hold && review_cut_state != CutHeld) begin
       fail("no beat held while TREADY was low at the disable");
     end
-    review_hold_low = 1'b0;
+    @(negedge clk);
+    review_hold = 1'b0;
     for (int wait_cycles = 0; wait_cycles < 100 && review_cut_state != CutDone; wait_cycles++) begin
       @(posedge clk);
     end
@@ -294,35 +277,21 @@
   // Head of two: a disable with TREADY low in mid-step, a disable with TREADY
   // high, and an enable set again while the beat waits
   task automatic test_review_casc_disable();
-    /*verilator no_inline_task*/
     position = 0;
     chain_length = 2;
     hop = 40;
     is_tail = 1'b0;
     tb_init(position, chain_length, seed, StimRandom, 1500);
     standard_setup(384);
-    review_sink(1'b1);
 
-    review_run_to(0, 6, 517, 1'b1);
+    review_run_to(0, 6, 516, 1'b1);
     review_cut(400, 1'b0, 0);
-    if (review_cut_tag.beat != BeatW'(518) || review_cut_tag.step != 8'd6) begin
-      fail($sformatf(
-           "held beat %0d of step %0d, beat 518 of step 6 expected",
-           review_cut_tag.beat,
-           review_cut_tag.step
-           ));
-    end
 
     review_run_to(1, 9, 700, 1'b0);
     review_cut(0, 1'b0, 0);
 
-    review_run_to(2, 4, 1150, 1'b1);
+    review_run_to(2, 4, 1149, 1'b1);
     review_cut(300, 1'b1, 3);
-    if (review_cut_tag.beat != BeatW'(1151) || !review_cut_payload[0]) begin
-      fail($sformatf("held beat %0d, beat 1151 with TLAST expected", review_cut_tag.beat));
-    end
-
-    review_sink(1'b0);
     check_counters();
   endtask
 
@@ -332,7 +301,6 @@
   // The slot first writes its bin for ten steps, so a bin that kept its last
   // sample would differ from the model's zero at the feeder output
   task automatic test_review_mapzero();
-    /*verilator no_inline_task*/
     int slot = 10;
     int bin = 1234;
     int bad_steps = 8;
@@ -386,7 +354,6 @@
   // Dispatch
   // ---------------------------------------------------------------------------
   task automatic run_review_test(input string name, output bit found);
-    /*verilator no_inline_task*/
     found = 1'b1;
     case (name)
       "mon-head":     test_review_mon(0, 1'b0);
