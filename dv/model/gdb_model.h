@@ -226,6 +226,13 @@ void gdb_tile_cascade_tags(void *t, const int *upstream, const int *up_tags,
  * of the step are unpaired, unless a tag or beat break comes first. */
 void gdb_tile_up_overflow(void *t, int beat);
 
+/* The upstream step of the next gdb_tile_cascade_tags call stops after beats
+ * beats, because the upstream tile was disabled (0 for a step it never sent).
+ * The local beats past the cut leave alone and degraded, each counted as
+ * local_alone (31), and a cut inside the step counts one beat error (29) at
+ * the next step whose upstream is whole (interface section 1.3). */
+void gdb_tile_up_short(void *t, int beats);
+
 /* ---------------------------------------------------------------------------
  * Commit scheduler (interface document 3.4, datasheet 5.3)
  *

@@ -80,6 +80,8 @@ typedef struct {
   unsigned irq;           /* COMMIT_DONE and COMMIT_CANCEL, sticky */
   int out_tags[NBEAT * 2];
   int ovf_beat;           /* upstream beat of the next step that overflows */
+  int up_short;           /* upstream beats of the next step, -1 for all */
+  int short_pending;      /* a short upstream step waits for the next beat 0 */
   /* counters */
   u64 cnt[GDB_NUM_COUNTERS];
 } tile_t;
@@ -123,6 +125,8 @@ void gdb_tile_start(void *vt, unsigned frame)
   t->announce_step = 0;
   t->ann_valid = 0;
   t->ovf_beat = -1;
+  t->up_short = -1;
+  t->short_pending = 0;
   t->nsteps = 0;
   t->m = -1;
   memset(t->xi, 0, sizeof(t->xi));
@@ -140,6 +144,8 @@ void gdb_tile_reset(void *vt)
 {
   tile_t *t = (tile_t *)vt;
   memset(t, 0, sizeof(*t));
+  t->ovf_beat = -1;
+  t->up_short = -1;
   for (int e = 0; e < NE; e++) {
     t->reg_gain_i[e] = 0x4000;
     t->reg_gain_q[e] = 0;
@@ -529,12 +535,13 @@ static void run_cascade(tile_t *t, const int *up, const int *up_tags, int count)
   unsigned frame = TAG_FRAME(t->tags[0]), step = TAG_STEP(t->tags[0]);
   if (use_up && up_tags) {
     unsigned of = TAG_FRAME(up_tags[0]), os = TAG_STEP(up_tags[0]);
-    int brk = NBEAT;
-    if (TAG_BEAT(up_tags[0], up_tags[1]) != 0) {
+    int have = t->up_short >= 0 ? t->up_short : NBEAT;
+    int brk = have;
+    if (have > 0 && TAG_BEAT(up_tags[0], up_tags[1]) != 0) {
       beat_err = 1;
       brk = 0;
     }
-    for (int i = 1; i < NBEAT && brk == NBEAT; i++) {
+    for (int i = 1; i < have && brk == have; i++) {
       const int *g = &up_tags[2 * i];
       if (TAG_FRAME(g[0]) != of || TAG_STEP(g[0]) != os) {
         tag_err = 1;
@@ -549,9 +556,21 @@ static void run_cascade(tile_t *t, const int *up, const int *up_tags, int count)
       tag_err = beat_err = 0;
       cnt_add(t, 30, count ? 1 : 0);
     }
-    paired_to = (of == frame && os == step) ? brk : 0;
+    paired_to = (have > 0 && of == frame && os == step) ? brk : 0;
+    if (count && t->up_short >= 0) {
+      /* every local beat past the cut waits out the limit and leaves alone */
+      cnt_add(t, 31, NBEAT - paired_to);
+      if (have > 0 && have < NBEAT) t->short_pending = 1;
+    } else if (count && t->short_pending) {
+      /* the next upstream beat 0 ends the short step with one beat error */
+      cnt_add(t, 29, 1);
+      t->short_pending = 0;
+    }
   }
-  if (count) t->ovf_beat = -1;
+  if (count) {
+    t->ovf_beat = -1;
+    t->up_short = -1;
+  }
   if (t->position != 0 && t->ann_valid && t->ann_frame != frame) t->ann_valid = 0;
   for (int b = 0; b < NBEAT; b++) {
     int paired = b < paired_to;
@@ -748,6 +767,7 @@ void gdb_tile_local(void *vt, int beats[1152 * 4], int tags[1152 * 2])
 }
 
 void gdb_tile_up_overflow(void *vt, int beat) { ((tile_t *)vt)->ovf_beat = beat; }
+void gdb_tile_up_short(void *vt, int beats) { ((tile_t *)vt)->up_short = beats; }
 
 void gdb_tile_cascade(void *vt, const int *upstream, int out[1152 * 4])
 {

@@ -7,6 +7,8 @@
 # hitless   tail of one at full load for 64 frames, a commit at every frame
 #           boundary after a full wload and 512 maps of the standby bank
 # hitless6  the same over six frames, for a quick look
+# cut       head disabled in step 252 while the link to the mid is held, the
+#           mid's short and silent steps, the head back at the next frame
 # The port assertions of the top testbench are not bound here. Reset falls
 # before the first clock edge, so that the chips' own assertions never see
 # the random state, and their reset check would sample that state once.
@@ -36,10 +38,16 @@ endef
 $(eval $(call CHAIN_BUILD_RULE,chain3,3))
 $(eval $(call CHAIN_BUILD_RULE,chain1,1))
 
-.PHONY: test-top-chain test-top-hitless test-top-hitless6
+.PHONY: test-top-chain test-top-hitless test-top-hitless6 test-top-chain-cut
 test-top-chain: $(CHAIN_BLD)/chain3/Vchain3
 	cd $(CHAIN_BLD)/chain3 && ./Vchain3 +test=chain $(CHAIN_RUN) \
 	  $(if $(filter chain,$(TOP_KNOWN)),|| echo "test-top-chain FAILED (known issue in the README)")
+
+# hop latency 48: the mid's output, late by the wait limit of 79 cycles
+# after the cut, still pairs at the tail
+test-top-chain-cut: $(CHAIN_BLD)/chain3/Vchain3
+	cd $(CHAIN_BLD)/chain3 && ./Vchain3 +test=cut +hop=48 $(CHAIN_RUN) \
+	  $(if $(filter chain-cut,$(TOP_KNOWN)),|| echo "test-top-chain-cut FAILED (known issue in the README)")
 
 test-top-hitless: $(CHAIN_BLD)/chain1/Vchain1
 	cd $(CHAIN_BLD)/chain1 && ./Vchain1 +test=hitless +frames=64 $(CHAIN_RUN) \
@@ -48,5 +56,5 @@ test-top-hitless: $(CHAIN_BLD)/chain1/Vchain1
 test-top-hitless6: $(CHAIN_BLD)/chain1/Vchain1
 	cd $(CHAIN_BLD)/chain1 && ./Vchain1 +test=hitless +frames=6 $(CHAIN_RUN)
 
-TOP_TESTS  += test-top-chain test-top-hitless
+TOP_TESTS  += test-top-chain test-top-chain-cut test-top-hitless
 LONG_TESTS += test-top-hitless

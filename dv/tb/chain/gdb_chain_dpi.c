@@ -36,6 +36,7 @@ typedef struct {
   int feed[2048];
   int seen[MAX_TILES + 1];
   int next[MAX_TILES + 1];
+  int due[MAX_TILES + 1]; /* beats or samples expected on each output */
 } rec_t;
 
 static struct {
@@ -63,6 +64,11 @@ static struct {
   long long feed_samples;
   long long swaps[MAX_TILES];
   long long announced_steps;
+  long long steps_due[MAX_TILES + 1];
+  /* cut of one tile's cascade output by its disable */
+  int cut_tile;
+  long long cut_step, rejoin_step;
+  int cut_sent;
 } ch;
 
 /* ----------------------------------------------------------------------------
@@ -159,6 +165,18 @@ void ch_init(int ntiles, int seed, int amp)
   if (!ch.rec) ch.rec = (rec_t *)calloc(RING, sizeof(rec_t));
   for (int r = 0; r < RING; r++) ch.rec[r].m = -1;
   ch.running = 0;
+  ch.cut_tile = -1;
+}
+
+/* Tile t is disabled in step cut_step after sent beats of it have left, and
+ * acquires again at step rejoin_step, the first step of a later frame. Its
+ * downstream tile sees a short step and then silent steps. */
+void ch_cut(int tile, long long cut_step, int sent, long long rejoin_step)
+{
+  ch.cut_tile = tile;
+  ch.cut_step = cut_step;
+  ch.cut_sent = sent;
+  ch.rejoin_step = rejoin_step;
 }
 
 static int read_coefs(const char *path, unsigned *out, int need)
@@ -285,9 +303,9 @@ static void check_rec_complete(const rec_t *r)
 {
   if (r->m < 0) return;
   for (int k = 0; k < ch.ntiles; k++)
-    if (r->seen[k] != NBEAT)
+    if (r->seen[k] != r->due[k])
       error_msg("step %lld (frame %u step %d): %d of %d beats seen from tile %d", r->m,
-                r->frame, r->step, r->seen[k], NBEAT, k);
+                r->frame, r->step, r->seen[k], r->due[k], k);
   if (r->seen[ch.ntiles] != 1024)
     error_msg("step %lld (frame %u step %d): %d of 1024 feeder samples seen", r->m,
               r->frame, r->step, r->seen[ch.ntiles]);
@@ -326,6 +344,19 @@ static void run_step(long long m)
   r->step = (int)(m % STEPS_PER_FRAME);
   for (int t = 0; t < ch.ntiles; t++) {
     void *tm = ch.tile[t];
+    int cut = ch.cut_tile >= 0 && m >= ch.cut_step && m < ch.rejoin_step;
+    r->due[t] = NBEAT;
+    if (t == ch.cut_tile && cut && m > ch.cut_step) {
+      /* disabled: no output, and the upstream of the next tile is silent */
+      if (m == ch.cut_step + 1) gdb_tile_disable(tm);
+      r->due[t] = 0;
+      memset(up, 0, sizeof(up));
+      memset(up_tags, 0, sizeof(up_tags));
+      continue;
+    }
+    if (t == ch.cut_tile && m == ch.rejoin_step) gdb_tile_start(tm, r->frame);
+    if (t == ch.cut_tile && m == ch.cut_step) r->due[t] = ch.cut_sent;
+    if (t == ch.cut_tile + 1 && cut) gdb_tile_up_short(tm, m == ch.cut_step ? ch.cut_sent : 0);
     gdb_tile_step(tm, raw);
     if (gdb_tile_frame(tm) != r->frame || gdb_tile_step_num(tm) != r->step)
       error_msg("model of tile %d numbers step %lld as frame %u step %d", t, m,
@@ -341,6 +372,9 @@ static void run_step(long long m)
   }
   void *tail = ch.tile[ch.ntiles - 1];
   gdb_tile_feeder(tail, r->feed, NULL);
+  r->due[ch.ntiles] = 1024;
+  for (int k = 0; k <= ch.ntiles; k++)
+    if (r->due[k] > 0) ch.steps_due[k]++;
 }
 
 /* Sample n of a lane accepted by every tile; returns the step it completes
@@ -417,9 +451,11 @@ int ch_check_beat(int k, int i0, int q0, int i1, int q1, int tag_lo, int tag_hi,
               ehi, elo);
   if (last != (beat == NBEAT - 1))
     error_msg("tile %d step %lld beat %d: TLAST %d", k, r->m, beat, last);
+  if (r->seen[k] >= r->due[k])
+    error_msg("tile %d step %lld beat %d: beyond the %d beats due", k, r->m, beat, r->due[k]);
   r->next[k] = beat + 1;
   r->seen[k]++;
-  if (r->seen[k] == NBEAT) ch.steps_seen[k]++;
+  if (r->seen[k] == r->due[k]) ch.steps_seen[k]++;
   return (int)(ch.errors - before);
 }
 
@@ -451,6 +487,7 @@ int ch_check_feed(int tdata, int tuser, int last)
 
 /* steps fully seen on output k (tiles 0..n-1, then the feeder) */
 long long ch_steps_seen(int k) { return ch.steps_seen[k]; }
+long long ch_steps_due(int k) { return ch.steps_due[k]; }
 long long ch_beats(int k) { return ch.beats[k]; }
 long long ch_feed_samples(void) { return ch.feed_samples; }
 

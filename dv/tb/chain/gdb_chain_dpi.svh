@@ -33,6 +33,8 @@ import "DPI-C" function void ch_acq_start(input int frame0);
 import "DPI-C" function int ch_elem_tdata(input int lane, input longint n);
 import "DPI-C" function longint ch_accept(input int lane, input int tdata, input int tuser);
 import "DPI-C" function longint ch_steps_done();
+import "DPI-C" function void ch_cut(input int tile, input longint cut_step, input int sent,
+                                   input longint rejoin_step);
 
 // Scoreboards
 import "DPI-C" function int ch_check_beat(input int k, input int i0, input int q0, input int i1,
@@ -40,6 +42,7 @@ import "DPI-C" function int ch_check_beat(input int k, input int i0, input int q
                                           input int last);
 import "DPI-C" function int ch_check_feed(input int tdata, input int tuser, input int last);
 import "DPI-C" function longint ch_steps_seen(input int k);
+import "DPI-C" function longint ch_steps_due(input int k);
 import "DPI-C" function longint ch_beats(input int k);
 import "DPI-C" function longint ch_feed_samples();
 import "DPI-C" function void ch_final_check();

@@ -154,6 +154,7 @@ module gdb_tb_chain;
         .rst_ni           (rst_n),
         .cycle_i          (cycle),
         .chain_test_i     (test_name == "chain"),
+        .cut_test_i       (test_name == "cut"),
         .hop_i            (hop),
         .frames_i         (frames),
         .nmaps_i          (nmaps),
@@ -192,6 +193,58 @@ module gdb_tb_chain;
   end
 
   // ---------------------------------------------------------------------------
+  // Head disabled in mid-step while the link to the mid is held
+  // ---------------------------------------------------------------------------
+  // The link hold stands for a downstream TREADY held low. The mid sees no
+  // beat while it lasts, which must stay within the skew the FIFOs absorb.
+  localparam longint CutStep = 252;
+  localparam int CutBeat = 600;
+  localparam int CutHoldLimit = 48;
+
+  gdb_ctag_t head_tag;
+  assign head_tag = link_tuser[1];
+
+  task automatic run_cut();
+    logic [CascTdataW+CascTuserW:0] held;
+    longint t0;
+    longint step_seen;
+    forever begin
+      @(posedge clk);
+      step_seen = longint'(16'(head_tag.frame - preset[15:0])) * StepsPerFrame +
+          longint'(head_tag.step);
+      if (link_tvalid[1] && link_tready[1] && step_seen == CutStep &&
+          head_tag.beat == BeatW'(CutBeat - 1)) begin
+        break;
+      end
+    end
+    @(negedge clk);
+    t0 = cycle;
+    force g_tile[0].u_tile.casc_out_tready_i = 1'b0;
+    force g_tile[1].u_tile.u_dut.casc_in_tvalid_i = 1'b0;
+    g_tile[0].u_tile.reg_write(12'h008, 32'h0);
+    while (g_tile[0].u_tile.u_dut.cfg.enable) @(posedge clk);
+    repeat (2) @(posedge clk);
+    held = {link_tdata[1], link_tuser[1], link_tlast[1]};
+    if (!link_tvalid[1] || head_tag.beat != BeatW'(CutBeat)) begin
+      fail($sformatf("head shows beat %0d (TVALID %0d) at its disable, beat %0d held expected",
+                     head_tag.beat, link_tvalid[1], CutBeat));
+    end
+    @(negedge clk);
+    if (cycle - t0 > CutHoldLimit) fail($sformatf("link held for %0d cycles", cycle - t0));
+    release g_tile[0].u_tile.casc_out_tready_i;
+    release g_tile[1].u_tile.u_dut.casc_in_tvalid_i;
+    #1;
+    if (!link_tvalid[1] || {link_tdata[1], link_tuser[1], link_tlast[1]} != held) begin
+      fail("the held beat changed before it was taken");
+    end
+    $display("[%0d] head disabled in step %0d, beat %0d held for %0d cycles", cycle, CutStep,
+             CutBeat, cycle - t0);
+    g_tile[0].u_tile.reg_write(12'h008, 32'h1);
+    g_tile[0].u_tile.wait_status(0, 1'b1, 10_000);
+    if (ch_steps_done() >= StepsPerFrame) fail("head enabled again after the next frame start");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
   initial begin
@@ -202,11 +255,13 @@ module gdb_tb_chain;
     void'($value$plusargs("frames=%d", frames));
     void'($value$plusargs("hop=%d", hop));
     total_steps = (test_name == "chain") ? 2 * StepsPerFrame + 8
-                                         : longint'(frames) * StepsPerFrame + 6;
+                : (test_name == "cut") ? StepsPerFrame + 24
+                : longint'(frames) * StepsPerFrame + 6;
     watchdog = 3_000_000 + total_steps * StepCycles * 11 / 10;
     ch_init(NumTiles, seed, Amplitude);
     if (ch_load_pfb({cases_dir, "/user_prototype.txt"}, {cases_dir, "/feeder_prototype.txt"}) == 0)
       fail("prototype files unreadable");
+    if (test_name == "cut") ch_cut(0, CutStep, CutBeat + 1, StepsPerFrame);
     // Reset falls before the first edge, so no assertion sees the random
     // state of a chip that has not yet been reset
     #1 rst_n = 1'b0;
@@ -222,17 +277,18 @@ module gdb_tb_chain;
     lanes_start(total_steps);
     t0 = cycle;
     phase = PhaseRun;
+    if (test_name == "cut") run_cut();
 
     wait (&script_done);
     while (ch_steps_done() < total_steps) @(posedge clk);
     for (int k = 0; k <= NumTiles; k++) begin
       longint waited = 0;
-      while (ch_steps_seen(k) < total_steps && waited < 20_000) begin
+      while (ch_steps_seen(k) < ch_steps_due(k) && waited < 20_000) begin
         @(posedge clk);
         waited++;
       end
-      if (ch_steps_seen(k) != total_steps) begin
-        fail($sformatf("output %0d: %0d of %0d steps seen", k, ch_steps_seen(k), total_steps));
+      if (ch_steps_seen(k) != ch_steps_due(k)) begin
+        fail($sformatf("output %0d: %0d of %0d steps seen", k, ch_steps_seen(k), ch_steps_due(k)));
       end
     end
     $display("[%0d] %0d steps in %0d cycles", cycle, total_steps, cycle - t0);
@@ -257,6 +313,10 @@ module gdb_tb_chain;
       for (int t = 0; t < NumTiles; t++) begin
         if (ch_swaps(t) != 1) fail($sformatf("tile %0d swapped %0d times, once planned", t,
                                              ch_swaps(t)));
+      end
+    end else if (test_name == "cut") begin
+      if (ch_steps_due(0) != total_steps - (StepsPerFrame - CutStep - 1)) begin
+        fail($sformatf("head due in %0d steps", ch_steps_due(0)));
       end
     end else begin
       if (commits[0] < 8) fail($sformatf("only %0d commits in the run", commits[0]));

@@ -12,6 +12,7 @@ module gdb_tb_chain_tile
     input  logic                               rst_ni,
     input  longint                             cycle_i,
     input  bit                                 chain_test_i,
+    input  bit                                 cut_test_i,
     input  int                                 hop_i,
     input  int                                 frames_i,
     input  int                                 nmaps_i,
@@ -558,7 +559,7 @@ module gdb_tb_chain_tile
   // Script of this tile's software
   // -------------------------------------------------------------------------
   task automatic setup();
-    int maps = (chain_test_i) ? nmaps_i : NumSlots;
+    int maps = (chain_test_i || cut_test_i) ? nmaps_i : NumSlots;
     wait_status(StatusReady, 1'b1, 50_000);
     cmd_ring_init(RingBase, RingEntries);
     write_reg(RegIrqEnable, 32'hC);
@@ -687,7 +688,7 @@ module gdb_tb_chain_tile
     enabled_o = 1'b1;
     wait (phase_i == PhaseRun);
     if (chain_test_i) run_chain();
-    else run_hitless();
+    else if (!cut_test_i) run_hitless();
     script_done_o = 1'b1;
     wait (phase_i == PhaseFinish);
     finish();
