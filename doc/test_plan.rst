@@ -108,7 +108,18 @@ path through the command ring.
    * - test-top-lanes
      - four enabled lanes, a lane that stops in mid-run
    * - test-top-mapecc
-     - map word double-bit error, repair through the slot shadow
+     - map word double-bit error, repair through the slot shadow, every
+       feeder sample against the model with the slot's bin at zero
+   * - test-top-mapzero
+     - a bin written for ten steps, then eight steps with a double-bit error
+       in its slot's active map word, in which the bin reads zero (the model
+       zeroes it in every one of them and every feeder sample matches), then
+       the map rewritten
+   * - test-top-casc-disable
+     - head of two, disable with cascade TREADY low in mid-step (beat held
+       with TVALID and data stable for 400 cycles, taken, nothing after it),
+       disable with TREADY high, and an enable set again while beat 1,151
+       waits (that beat first, then beat 0 of the new acquisition)
    * - test-top-mon
      - beacon plane wave on a tail of one, sum and difference beams over
        four frames, every result field against the C model, pointing
@@ -116,6 +127,13 @@ path through the command ring.
    * - test-top-mon7
      - the same on a tail of seven with the upstream chain model, four
        upstream steps with the degraded flag
+   * - test-top-mon-head, -mon-mid
+     - the beacon of seven tiles watched on the head and on position 3 with
+       upstream skew up to 32 beats both ways, two frames, every result field
+       against the C model
+   * - test-top-mon-stall
+     - the same on position 1 with cascade TREADY low on beat 1,150 of every
+       step and three cycles in 97, beats counted once when taken
    * - test-top-monrules
      - BAD_FIELD cases of mon and stats, MON_BUSY while a mon is armed and
        while it integrates, ABORTED by the disable, BUS_ERROR in MON_STATUS
@@ -164,6 +182,12 @@ path through the command ring.
      - three real tiles (head, mid, tail) on one element feed, one commit
        swapping all three at the same step, a commit late at the head
        cancelled on mid and tail
+   * - test-top-chain-cut
+     - head of three disabled in step 252 while its link to the mid is held,
+       beat 600 held and taken, the mid's short step and silent steps sent
+       alone and degraded with local_alone and one beat error counted, the
+       tail's degraded steps, the head back at the next frame, every beat,
+       feeder sample and counter of the three tiles against the model
    * - test-top-hitless
      - tail of one at full load for 64 frames, a commit at every frame
        boundary after a full wload and 512 maps, every switch beat and

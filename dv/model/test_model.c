@@ -1324,6 +1324,40 @@ static void test_sched_rules(void)
   gdb_tile_free(t);
 }
 
+/* a cut upstream step on a mid: beats past the cut alone and degraded, each
+ * counted local_alone, silent steps likewise, one beat error at the next
+ * whole upstream step */
+static void test_cut_upstream(void)
+{
+  chain_t c;
+  chain_new(&c, 3);
+  chain_start(&c, 4);
+  chain_step(&c);
+  gdb_tile_up_short(c.t[1], 601);
+  chain_step(&c);
+  for (int b = 0; b < 1152; b++) CHECK_EQ(TAG_DEG(&c, 1, b), b >= 601);
+  CHECK_EQ(gdb_tile_counter(c.t[1], 31), 1152 - 601);
+  CHECK_EQ(gdb_tile_counter(c.t[1], 29), 0);
+  CHECK_EQ(gdb_tile_counter(c.t[2], 33), 1);
+  gdb_tile_up_short(c.t[1], 0);
+  chain_step(&c);
+  for (int b = 0; b < 1152; b++) CHECK_EQ(TAG_DEG(&c, 1, b), 1);
+  CHECK_EQ(gdb_tile_counter(c.t[1], 31), 2 * 1152 - 601);
+  chain_step(&c);
+  for (int b = 0; b < 1152; b++) CHECK_EQ(TAG_DEG(&c, 1, b), 0);
+  CHECK_EQ(gdb_tile_counter(c.t[1], 29), 1);
+  CHECK_EQ(gdb_tile_counter(c.t[2], 33), 2);
+  chain_step(&c);
+  CHECK_EQ(gdb_tile_counter(c.t[1], 29), 1);
+  /* a cut after beat 1,151 leaves a whole step */
+  gdb_tile_up_short(c.t[1], 1152);
+  chain_step(&c);
+  chain_step(&c);
+  CHECK_EQ(gdb_tile_counter(c.t[1], 29), 1);
+  CHECK_EQ(gdb_tile_counter(c.t[1], 31), 2 * 1152 - 601);
+  chain_free(&c);
+}
+
 static void test_sched(void)
 {
   test_sched_rules();
@@ -1347,6 +1381,7 @@ int main(void)
   test_tile_cmd_ecc();
   test_tile_sat();
   test_sched();
+  test_cut_upstream();
   free(tbl_user);
   free(tbl_feed);
   if (fails) {

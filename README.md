@@ -74,6 +74,8 @@ step is 1,280 cycles.
 | test-top-commit | 26 steps on each bank around a commit, then a wload ending in SLVERR with a commit queued behind it |
 | test-top-lanes | four enabled lanes, then a lane that stops, is disabled and realigns |
 | test-top-mapecc | a map word with a double-bit error, then re-maps to the same and to a free bin |
+| test-top-mapzero | a bin written for 10 steps, its slot's active map word with a double-bit error for 8 steps (bin zero), then rewritten |
+| test-top-casc-disable | head of two disabled in mid-step with cascade TREADY low and with it high, and enabled again while the held beat waits |
 | test-top-sched-head, -mid, -tail | commit while enabled at positions 0, 3 and 6 of seven, swap at frame 42, 264 steps |
 | test-top-sched-late | commit at the head during step 253 of frame 41, refused with LATE |
 | test-top-sched-tagerr-mid, -tail | wrong frame tag on upstream beat 0 of step 252, the tile still swaps |
@@ -87,11 +89,14 @@ step is 1,280 cycles.
 | test-top-sched-casc | upstream steps of another frame and past the skew FIFO, with and without an announcement in flight |
 | test-top-mon | beacon plane wave on a tail of one, sum and difference beams in slots 2,300 to 2,302 on sub-channel 12 over 4 frames, pointing estimate from `dv/py/mon_pointing.py` |
 | test-top-mon7 | the same beacon on a tail of seven, with four upstream steps flagged degraded |
+| test-top-mon-head, -mon-mid | the beacon of seven tiles at positions 0 and 3, mon result against the C model, 2 frames |
+| test-top-mon-stall | the same at position 1 with cascade TREADY low on a monitored beat of every step and 3 cycles in 97 |
 | test-top-monrules | mon field checks, mons refused while another is armed or integrating, a mon ended by the disable whose block write fails, a window across a swap with a slot on another sub-channel, frames 0xFFFE to 0x0002, and a commit right behind a mon in mid-frame, on time |
 | test-top-stats | stats with and without clear while clip, saturation and weight error counters run, then a block write that fails |
 | test-top-wgterr | double-bit weight errors in a live and a standby slot, then the scrubber on single-bit weight, map and shadow errors and double-bit errors |
 | test-top-ports | AXI4-Lite reads with RREADY low, memory reads answered out of ID order, feeder disable under backpressure, element FIFO overflow on fifteen lanes at once |
 | test-top-chain | three real tiles as head, mid and tail, a commit that swaps all three at one step, a commit late at the head that mid and tail cancel |
+| test-top-chain-cut | the head of three disabled in step 252 while its link to the mid is held, the mid's cut and silent steps, the head back at the next frame |
 | test-top-hitless | tail of one at full load for 64 frames, a commit at every frame boundary after a full wload and 512 maps while traffic runs |
 
 The unit tests are listed in `doc/test_plan.rst`. The 64-frame run alone
