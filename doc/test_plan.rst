@@ -246,6 +246,12 @@ and runs the test named in its row.
 ======================
 
 The edge tests place a commit's execution within a window of five cycles, so
-the exact cycle of the late limit is bracketed rather than hit. A wait for
+the exact cycle of the late limit is bracketed rather than hit.
+
+Two cases of the cascade disable are not run at the top level: a monitored
+beat held across the disable (gdb_mon must not take it), and a held beat taken
+by a downstream tile that was itself disabled and is enabled again before the
+upstream tile. The interface document does not say how a tile treats an
+upstream beat other than beat 0 that arrives with no step open. A wait for
 upstream beats lagging past the skew FIFO is not compared bit for bit,
 because its split between paired and local-only beats depends on timing.
