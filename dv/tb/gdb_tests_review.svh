@@ -26,7 +26,8 @@
   always @(posedge clk) begin
     casc_ready_low <= review_hold;
     if (review_stall_on && rst_n) begin
-      bit start = casc_out_tvalid && review_out_tag.beat == BeatW'(StallBeat) &&
+      bit start;
+      start = casc_out_tvalid && review_out_tag.beat == BeatW'(StallBeat) &&
           casc_out_tuser != review_stalled_tag;
       if (start) review_stalled_tag <= casc_out_tuser;
       review_stall_left <= start ? StallBeatLen - 1 : (review_stall_left > 0 ?

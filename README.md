@@ -169,20 +169,22 @@ by tests or review.
 |---|---|---|
 | coverage target | not built | Line, branch and cover-point figures are not measured. |
 | make pnr | not built | No layout has been run. Timing comes from synthesis before placement. With the synchronized reset left as one unbuffered net of 18,412 loads, gdb_top misses by 32.9 ns on paths from the reset synchronizer (make synth). Those paths are cut in the constraints until the reset tree is buffered in layout. |
-| Map word with a double-bit error | limitation | The slot writes nothing for the step, so its feeder bin holds an undefined value until the map is rewritten (datasheet 7.1). |
+| test-top-mapzero signal | weakness | The zeroed bin passes bit for bit, but the run carries little signal (cascade RMS 5.8 LSB, feeder RMS below 0.1 LSB, against 102 and 13.6 LSB in test-top-mapecc), so a bin that kept its last sample would mostly round to the same feeder values. The model's count of zeroed bin steps (8 of 8) and the map error counter are what the test shows. |
 | Lane enabled in mid-run | weakness | The lane joins alignment only at the next realignment. |
 | Cascade stalls | weakness | Downstream TREADY stalls use the same FIFO room as the skew, so stalls and skew together must stay within about 64 cycles per step. |
 | Weight error log | weakness | WGT_ERR_LOG and MAP_ERR_LOG keep the first error of a cycle only. Counters count every error. |
 | Memory macro use | weakness | The ingress delay RAMs use 28 of 64 bits of their register-file macros, and the 12 analysis coefficient RAMs take one macro each. |
 | Scrubber in the C model | weakness | The C model has no scrubber. Top-level tests that inject ECC faults turn the scrubber off, except test-top-wgterr, which checks the scrubber's own counters, log and interrupt against the fault list it injected. |
-| Cascade output on disable | weakness | Clearing the enable drops cascade TVALID without a transfer. The downstream tile treats it as a missing step. |
+| Disable in mid-step | failing test | test-top-casc-disable (in TOP_KNOWN): clearing the enable while traffic runs stops the run at the first disable, because the testbench's beamformer stream assertion (bfm step broken off after beat 536) and the chip's gdb_fft_a assertions InContiguous and IdleAtBoundary fire when the flush cuts a step. No earlier test disables while a step is in the beamformer. The held cascade beat rule is therefore not yet checked at the top level. |
+| Cascade cut in the chain | not run | test-top-chain-cut (in TOP_KNOWN) and the changed three-tile testbench were not built: the chain build holds 133 MB of C++ and did not finish on the loaded machine. test-top-chain was not rerun either. The C model's side of the cut (counters 29, 31 and 33, steps due) was checked in a standalone run of the glue. |
+| Steps after a cascade cut | weakness | After a cut the downstream tile's local beats wait the 79-cycle limit in every step until the upstream tile returns, so its output runs about 79 cycles late, beyond the 64-beat skew budget of the next tile. test-top-chain-cut uses a hop latency of 48 to keep the tail's pairing exact. The interface document covers the cut step only. |
 | Cascade proofs | limitation | The progress proof assumes the downstream always ready and a local stream of whole steps in order, with frame and step fixed. Stalls are covered by simulation only. |
 | Port flops | weakness | No assertion can show that a port comes from a flop. The rule for elem_tready_o, m_axi_rready_o and s_axil_arready_o is kept by the direct connections, and the assertions compare each port with its flop. |
 | AXI4-Lite reads | weakness | A read address is taken only while no read data waits, so reads run at one per two cycles. |
 | Scrubber uncorrectable count | weakness | Counter 45 counts an uncorrectable word at every sweep that visits it, so one word left in place is counted about once per sweep. SCRUB_ERR_LOG keeps the first word logged. |
 | Late limit cycle | weakness | The edge tests place a commit's execution within a window of five cycles, so the cycle of the head's late limit and of the decision point is bracketed (between 24 and 6 cycles before the nominal output of step 252 at the head), not hit exactly. |
 | Cascade cases not compared | weakness | Upstream steps lagging past the skew FIFO are not checked bit for bit, and counter 31 (local beats sent alone) is not compared in test-top-sched-casc, because both depend on cycle timing the model does not follow. Counter 18 is not predicted in test-top-lanes for the same reason. |
-| mon coverage | weakness | mon is tested on a tail only. A mon on a head or mid tile and a mon under cascade TREADY stalls are not run. |
+| mon under cascade stalls | failing test | test-top-mon-stall (in TOP_KNOWN): the mon result matched the model bit for bit, but the stall on beat 1,150 of every step never started (a static initializer in the testbench), so only 36 stall cycles fell on the monitored beats, and the test's own coverage check failed. The testbench is fixed and the test not yet rerun. |
 | Chain testbench assertions | weakness | The three-tile testbench leaves out the bound port assertions of the top testbench. With random power-up state, the chip's own assertions can fire at the first clock edge, before the first reset has reached them. |
 | 64-frame run time | weakness | test-top-hitless simulates 21 M cycles of the full gdb_top and takes about 16 to 20 minutes on one core, so it sets the length of make test. |
 | Waived mutant | weakness | Row m38 of the mutant table survives and is waived as equivalent. The argument is in its row, and no eqy or mcy proof was run. |
