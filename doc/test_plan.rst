@@ -117,10 +117,10 @@ path through the command ring.
      - map word double-bit error, repair through the slot shadow, every
        feeder sample against the model with the slot's bin at zero
    * - test-top-mapzero
-     - a bin written for ten steps, then eight steps with a double-bit error
-       in its slot's active map word, in which the bin reads zero (the model
+     - a bin written for 30 steps, then 30 steps with a double-bit error in
+       its slot's active map word, in which the bin reads zero (the model
        zeroes it in every one of them and every feeder sample matches), then
-       the map rewritten
+       the map rewritten, with a feeder RMS of at least 2 LSB
    * - test-top-casc-disable
      - head of two, disable with cascade TREADY low in mid-step (beat held
        with TVALID and data stable for 400 cycles, taken, nothing after it),

@@ -299,12 +299,15 @@
   // ---------------------------------------------------------------------------
   // Map word with a double-bit error in the active bank
   // ---------------------------------------------------------------------------
-  // The slot first writes its bin for ten steps, so a bin that kept its last
-  // sample would differ from the model's zero at the feeder output
+  // The slot first writes its bin for 30 steps, so a bin that kept its last
+  // sample would differ from the model's zero at the feeder output. Runs are
+  // long enough for the filter banks to fill, because the synthesis output
+  // of a step weighs the last 24 transforms.
   task automatic test_review_mapzero();
     int slot = 10;
     int bin = 1234;
-    int bad_steps = 8;
+    int steps = 30;
+    int bad_steps = 30;
     int unsigned value;
     position = 0;
     chain_length = 1;
@@ -316,8 +319,8 @@
     reg_wr(RegIrqEnable, 1 << IrqMapDed);
     map_slot(0, slot, 7, bin, 20000);
     cmd_run();
-    enable_and_run(10, 0);
-    finish_run(10);
+    enable_and_run(steps, 0);
+    finish_run(steps);
     if (tb_zeroed_steps(bin) != 0) fail("the model zeroed the bin before the error");
 
     // the same map word again, with two bits flipped
@@ -341,13 +344,16 @@
     // rewritten: the bin carries the slot again
     map_slot(0, slot, 7, bin, 20000);
     cmd_run();
-    enable_and_run(10, 2);
-    finish_run(10);
+    enable_and_run(steps, 2);
+    finish_run(steps);
     if (tb_zeroed_steps(bin) != longint'(bad_steps)) fail("bin zeroed after the rewrite");
     reg_rd(RegIrqStatus, value);
     if (value[IrqMapDed]) fail("uncorrectable map word reported after the rewrite");
     $display("bin %0d: zero in %0d steps, every feeder sample against the model", bin,
              tb_zeroed_steps(bin));
+    if (tb_feed_rms() < 2.0) begin
+      fail($sformatf("feeder RMS %0.2f LSB is too low to show a zeroed bin", tb_feed_rms()));
+    end
     check_counters();
   endtask
 

@@ -21,7 +21,7 @@
 #             tile realigns at the next strobe, 26 steps
 #   mapecc    double-bit map error for 8 steps, re-map to the same and to a
 #             free bin, 28 steps
-#   mapzero   a bin written for 10 steps, then 8 steps with a double-bit error
+#   mapzero   a bin written for 30 steps, then 30 steps with a double-bit error
 #             in its slot's map word, read as zero, then rewritten
 #   casc-disable  head of 2, disables in mid-step with cascade TREADY low,
 #             with TREADY high, and an enable set again while the beat waits

@@ -74,7 +74,7 @@ step is 1,280 cycles.
 | test-top-commit | 26 steps on each bank around a commit, then a wload ending in SLVERR with a commit queued behind it |
 | test-top-lanes | four enabled lanes, then a lane that stops, is disabled and realigns |
 | test-top-mapecc | a map word with a double-bit error, then re-maps to the same and to a free bin |
-| test-top-mapzero | a bin written for 10 steps, its slot's active map word with a double-bit error for 8 steps (bin zero), then rewritten |
+| test-top-mapzero | a bin written for 30 steps, its slot's active map word with a double-bit error for 30 steps (bin zero), then rewritten |
 | test-top-casc-disable | head of two disabled in mid-step with cascade TREADY low and with it high, and enabled again while the held beat waits |
 | test-top-sched-head, -mid, -tail | commit while enabled at positions 0, 3 and 6 of seven, swap at frame 42, 264 steps |
 | test-top-sched-late | commit at the head during step 253 of frame 41, refused with LATE |
@@ -169,7 +169,7 @@ by tests or review.
 |---|---|---|
 | coverage target | not built | Line, branch and cover-point figures are not measured. |
 | make pnr | not built | No layout has been run. Timing comes from synthesis before placement. With the synchronized reset left as one unbuffered net of 18,412 loads, gdb_top misses by 32.9 ns on paths from the reset synchronizer (make synth). Those paths are cut in the constraints until the reset tree is buffered in layout. |
-| test-top-mapzero signal | weakness | The zeroed bin passes bit for bit, but the run carries little signal (cascade RMS 5.8 LSB, feeder RMS below 0.1 LSB, against 102 and 13.6 LSB in test-top-mapecc), so a bin that kept its last sample would mostly round to the same feeder values. The model's count of zeroed bin steps (8 of 8) and the map error counter are what the test shows. |
+| test-top-mapzero runs | not rerun | test-top-mapzero passed with runs of 10, 8 and 10 steps, but those runs left the feeder RMS below 0.1 LSB (filter banks still filling), so a bin that kept its last sample would have rounded to the same feeder values. The runs are now 30 steps each, with a check that the feeder RMS reaches 2 LSB, and that version has not been run. |
 | Lane enabled in mid-run | weakness | The lane joins alignment only at the next realignment. |
 | Cascade stalls | weakness | Downstream TREADY stalls use the same FIFO room as the skew, so stalls and skew together must stay within about 64 cycles per step. |
 | Weight error log | weakness | WGT_ERR_LOG and MAP_ERR_LOG keep the first error of a cycle only. Counters count every error. |
