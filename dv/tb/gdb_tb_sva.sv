@@ -288,17 +288,24 @@ module gdb_tb_sva
       csc_step_q  <= '0;
       sw_step_q   <= '0;
     end else begin
+      // A disable flushes the streams in mid-step
       if (bfm_valid_i) begin
         bfm_count_q <= (bfm_count_q == BeatW'(NumBeats - 1)) ? '0 : bfm_count_q + 1'b1;
         bfm_step_q  <= bfm_beat_i.tag.step;
+      end else if (!enable_i) begin
+        bfm_count_q <= '0;
       end
       if (csc_valid_i) begin
         csc_count_q <= (csc_count_q == BeatW'(NumBeats - 1)) ? '0 : csc_count_q + 1'b1;
         csc_step_q  <= csc_beat_i.tag.step;
+      end else if (!enable_i) begin
+        csc_count_q <= '0;
       end
       if (sw_valid_i) begin
         sw_count_q <= sw_count_q + 1'b1;
         sw_step_q  <= sw_pair_i.tag.step;
+      end else if (!enable_i) begin
+        sw_count_q <= '0;
       end
     end
   end
@@ -319,7 +326,7 @@ module gdb_tb_sva
 
   BfmBurst :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_applied)
-      bfm_valid_i && bfm_count_q != BeatW'(NumBeats - 1) |=> bfm_valid_i)
+      bfm_valid_i && bfm_count_q != BeatW'(NumBeats - 1) && enable_i |=> bfm_valid_i || !enable_i)
   else begin
     report($sformatf("bfm step broken off after beat %0d", bfm_count_q - 1'b1));
   end
@@ -354,7 +361,7 @@ module gdb_tb_sva
 
   SwBurst :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_applied)
-      sw_valid_i && sw_count_q != 10'd1023 |=> sw_valid_i)
+      sw_valid_i && sw_count_q != 10'd1023 && enable_i |=> sw_valid_i || !enable_i)
   else begin
     report($sformatf("switch step broken off after index %0d", sw_count_q - 1'b1));
   end

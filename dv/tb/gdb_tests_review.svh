@@ -236,11 +236,11 @@
   task automatic review_cut(input int hold_cycles, input bit reenable, input int frame_next);
     review_cut_arm();
     repeat (13) @(posedge clk);
-    lanes_halt();
     reg_wr(RegCtrl, 0);
     dp_enabled = 1'b0;
     tb_model_disable();
     wait_status(StatusEnabled, 1'b0, 10_000);
+    lanes_halt();
     if (review_cut_state == CutIdle) fail("ENABLED low on the port, not inside the chip");
     repeat (hold_cycles) @(posedge clk);
     if (reenable) begin
