@@ -169,7 +169,6 @@ by tests or review.
 |---|---|---|
 | coverage target | not built | Line, branch and cover-point figures are not measured. |
 | make pnr | not built | No layout has been run. Timing comes from synthesis before placement. With the synchronized reset left as one unbuffered net of 18,412 loads, gdb_top misses by 32.9 ns on paths from the reset synchronizer (make synth). Those paths are cut in the constraints until the reset tree is buffered in layout. |
-| test-top-mapzero runs | not rerun | test-top-mapzero passed with runs of 10, 8 and 10 steps, but those runs left the feeder RMS below 0.1 LSB (filter banks still filling), so a bin that kept its last sample would have rounded to the same feeder values. The runs are now 30 steps each, with a check that the feeder RMS reaches 2 LSB, and that version has not been run. |
 | Lane enabled in mid-run | weakness | The lane joins alignment only at the next realignment. |
 | Cascade stalls | weakness | Downstream TREADY stalls use the same FIFO room as the skew, so stalls and skew together must stay within about 64 cycles per step. |
 | Weight error log | weakness | WGT_ERR_LOG and MAP_ERR_LOG keep the first error of a cycle only. Counters count every error. |
