@@ -123,7 +123,18 @@ path through the command ring.
    * - test-top-lanes
      - four enabled lanes, a lane that stops in mid-run
    * - test-top-mapecc
-     - map word double-bit error, repair through the slot shadow
+     - map word double-bit error, repair through the slot shadow, every
+       feeder sample against the model with the slot's bin at zero
+   * - test-top-mapzero
+     - a bin written for 30 steps, then 30 steps with a double-bit error in
+       its slot's active map word, in which the bin reads zero (the model
+       zeroes it in every one of them and every feeder sample matches), then
+       the map rewritten, with a feeder RMS of at least 2 LSB
+   * - test-top-casc-disable
+     - head of two, disable with cascade TREADY low in mid-step (beat held
+       with TVALID and data stable for 400 cycles, taken, nothing after it),
+       disable with TREADY high, and an enable set again while beat 1,151
+       waits (that beat first, then beat 0 of the new acquisition)
    * - test-top-mon
      - beacon plane wave on a tail of one, sum and difference beams over
        four frames, every result field against the C model, pointing
@@ -131,6 +142,13 @@ path through the command ring.
    * - test-top-mon7
      - the same on a tail of seven with the upstream chain model, four
        upstream steps with the degraded flag
+   * - test-top-mon-head, -mon-mid
+     - the beacon of seven tiles watched on the head and on position 3 with
+       upstream skew up to 32 beats both ways, two frames, every result field
+       against the C model
+   * - test-top-mon-stall
+     - the same on position 1 with cascade TREADY low on beat 1,150 of every
+       step and three cycles in 97, beats counted once when taken
    * - test-top-monrules
      - BAD_FIELD cases of mon and stats, MON_BUSY while a mon is armed and
        while it integrates, ABORTED by the disable, BUS_ERROR in MON_STATUS
@@ -179,6 +197,12 @@ path through the command ring.
      - three real tiles (head, mid, tail) on one element feed, one commit
        swapping all three at the same step, a commit late at the head
        cancelled on mid and tail
+   * - test-top-chain-cut
+     - head of three disabled in step 252 while its link to the mid is held,
+       beat 600 held and taken, the mid's short step and silent steps sent
+       alone and degraded with local_alone and one beat error counted, the
+       tail's degraded steps, the head back at the next frame, every beat,
+       feeder sample and counter of the three tiles against the model
    * - test-top-hitless
      - tail of one at full load for 64 frames, a commit at every frame
        boundary after a full wload and 512 maps, every switch beat and
@@ -277,6 +301,12 @@ and runs the test named in its row.
 ======================
 
 The edge tests place a commit's execution within a window of five cycles, so
-the exact cycle of the late limit is bracketed rather than hit. A wait for
+the exact cycle of the late limit is bracketed rather than hit.
+
+Two cases of the cascade disable are not run at the top level: a monitored
+beat held across the disable (gdb_mon must not take it), and a held beat taken
+by a downstream tile that was itself disabled and is enabled again before the
+upstream tile. The interface document does not say how a tile treats an
+upstream beat other than beat 0 that arrives with no step open. A wait for
 upstream beats lagging past the skew FIFO is not compared bit for bit,
 because its split between paired and local-only beats depends on timing.
