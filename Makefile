@@ -9,12 +9,28 @@ SLANG     ?= slang
 YOSYS     ?= yosys
 SEED      ?= 1
 
-# Simulation builds add the models of the memory macros to the RTL lists
-VSIM_FLAGS := -f $(GDB_ROOT)/dv/macros/macros.f --binary --timing --assert -Wno-lint -Wno-style -Wno-fatal \
-              --x-assign unique --x-initial unique -j 0 -O2 \
-              --output-split 20000 --output-split-cfuncs 2000 \
-              -CFLAGS "-O1" --Mdir
-VRUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+# Simulation builds add the models of the memory macros to the RTL lists.
+# VSIM_FLAGS ends in --Mdir, so every build rule names its folder next.
+VSIM_JOBS    ?= 0
+VSIM_COMMON  := -f $(GDB_ROOT)/dv/macros/macros.f --binary --timing --assert \
+                -Wno-lint -Wno-style -Wno-fatal --x-assign unique --x-initial unique
+VSIM_BUILD   := -j $(VSIM_JOBS) -O2 --output-split 20000 --output-split-cfuncs 2000 \
+                -CFLAGS "-O1"
+# Extra flags for every simulation build (coverage, tracing)
+VSIM_EXTRA   ?=
+VSIM_FLAGS    = $(VSIM_COMMON) $(VSIM_BUILD) $(VSIM_EXTRA) --Mdir
+VRUN_FLAGS   := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+# A generated C++ file over this size compiles for minutes on one core and
+# sets the length of the build. The top testbench stays far below it because
+# every test runs in a fork of its own (see the dispatch in gdb_tb_top.sv).
+VSIM_CPP_LIMIT := 4000000
+define VSIM_SIZE_CHECK
+largest=$$(ls -S $(1)/*.cpp | head -n 1); size=$$(stat -c %s $$largest); \
+echo "largest generated file: $$largest, $$size bytes"; \
+if [ $$size -gt $(VSIM_CPP_LIMIT) ]; then \
+  echo "FAIL: $$largest exceeds $(VSIM_CPP_LIMIT) bytes"; exit 1; fi
+endef
 
 UNIT_TESTS :=
 TOP_TESTS  :=
@@ -29,6 +45,7 @@ all: lint test elab
 -include syn/synth.mk
 -include formal/formal.mk
 -include dv/mutants/mutants.mk
+-include dv/lint/lint.mk
 
 # -----------------------------------------------------------------------------
 # Python environment for the models (rule in dv/unit/py/unit.mk)
@@ -36,9 +53,10 @@ all: lint test elab
 venv: $(BUILD)/venv/.installed
 
 # -----------------------------------------------------------------------------
-# Lint: Verilator -Wall and slang on the shipped build
+# Lint: Verilator -Wall and slang on the shipped build, and on every
+# testbench (dv/lint/lint.mk)
 # -----------------------------------------------------------------------------
-lint:
+lint: lint-tb
 	$(VERILATOR) --lint-only -Wall rtl/lint/gdb_lint.vlt -f rtl/gdb_top.f \
 	  -f dv/macros/macros.f --top-module gdb_top
 	$(SLANG) -f rtl/gdb_top.f -f dv/macros/macros.f --top gdb_top -Werror \

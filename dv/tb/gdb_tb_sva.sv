@@ -7,7 +7,6 @@ module gdb_tb_sva
 (
     input logic                               clk_i,
     input logic                               rst_ni,
-    input logic                               irq_o,
     input logic      [           NumElem-1:0] elem_tvalid_i,
     input logic      [           NumElem-1:0] elem_tready_o,
     input logic      [NumElem*ElemTdataW-1:0] elem_tdata_i,
@@ -112,8 +111,11 @@ module gdb_tb_sva
     end
   end
 
+  // Checks start one edge after the first clock edge that finds rst_ni low.
+  // A flop reset through a synchronizer that powered up low sees no reset
+  // edge, so it keeps its power-up value until that clock edge.
   bit reset_applied = 1'b0;
-  always @(negedge rst_ni) reset_applied = 1'b1;
+  always @(posedge clk_i) if (!rst_ni) reset_applied <= 1'b1;
 
   logic in_reset;
   assign in_reset = reset_applied && (!rst_ni || !rst_seen_q || !rst_done_q);

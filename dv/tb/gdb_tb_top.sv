@@ -11,7 +11,6 @@ module gdb_tb_top;
   // Register map
   // ---------------------------------------------------------------------------
   localparam int unsigned RegId = 'h000;
-  localparam int unsigned RegVersion = 'h004;
   localparam int unsigned RegCtrl = 'h008;
   localparam int unsigned RegStatus = 'h00C;
   localparam int unsigned RegRingBase = 'h010;
@@ -20,7 +19,6 @@ module gdb_tb_top;
   localparam int unsigned RegRingCons = 'h01C;
   localparam int unsigned RegIrqStatus = 'h020;
   localparam int unsigned RegIrqEnable = 'h024;
-  localparam int unsigned RegFrameCount = 'h028;
   localparam int unsigned RegCommitStatus = 'h030;
   localparam int unsigned RegChain = 'h038;
   localparam int unsigned RegHopLatency = 'h03C;
@@ -75,10 +73,10 @@ module gdb_tb_top;
   // Chip ports
   // ---------------------------------------------------------------------------
   logic irq;
-  logic [NumElem-1:0] elem_tvalid = '0;
+  logic [NumElem-1:0] elem_tvalid;
   logic [NumElem-1:0] elem_tready;
-  logic [NumElem-1:0][ElemTdataW-1:0] elem_tdata = '0;
-  logic [NumElem-1:0] elem_tuser = '0;
+  logic [NumElem-1:0][ElemTdataW-1:0] elem_tdata;
+  logic [NumElem-1:0] elem_tuser;
   logic casc_in_tvalid = 1'b0;
   logic casc_in_tready;
   logic [CascTdataW-1:0] casc_in_tdata = '0;
@@ -94,49 +92,8 @@ module gdb_tb_top;
   logic [FeedTdataW-1:0] feed_tdata;
   logic [FeedTuserW-1:0] feed_tuser;
   logic feed_tlast;
-  logic axil_awvalid;
-  logic axil_awready;
-  logic [AxilAddrW-1:0] axil_awaddr;
-  logic axil_wvalid;
-  logic axil_wready;
-  logic [AxilDataW-1:0] axil_wdata;
-  logic [3:0] axil_wstrb;
-  logic axil_bvalid;
-  logic axil_bready;
-  logic [1:0] axil_bresp;
-  logic axil_arvalid;
-  logic axil_arready;
-  logic [AxilAddrW-1:0] axil_araddr;
-  logic axil_rvalid;
-  logic axil_rready;
-  logic [AxilDataW-1:0] axil_rdata;
-  logic [1:0] axil_rresp;
-  logic axi_awvalid, axi_awready;
-  logic [AxiIdW-1:0] axi_awid;
-  logic [AxiAddrW-1:0] axi_awaddr;
-  logic [7:0] axi_awlen;
-  logic [2:0] axi_awsize;
-  logic [1:0] axi_awburst;
-  logic axi_wvalid, axi_wready;
-  logic [AxiDataW-1:0] axi_wdata;
-  logic [AxiStrbW-1:0] axi_wstrb;
-  logic axi_wlast;
-  logic axi_bvalid, axi_bready;
-  logic [AxiIdW-1:0] axi_bid;
-  logic [1:0] axi_bresp;
-  logic axi_arvalid, axi_arready;
-  logic [AxiIdW-1:0] axi_arid;
-  logic [AxiAddrW-1:0] axi_araddr;
-  logic [7:0] axi_arlen;
-  logic [2:0] axi_arsize;
-  logic [1:0] axi_arburst;
-  logic axi_rvalid, axi_rready;
-  logic [AxiIdW-1:0] axi_rid;
-  logic [AxiDataW-1:0] axi_rdata;
-  logic [1:0] axi_rresp;
-  logic axi_rlast;
 
-  gdb_top u_dut (
+  gdb_tb_tile u_tile (
       .clk_i            (clk),
       .rst_ni           (rst_n),
       .irq_o            (irq),
@@ -158,114 +115,26 @@ module gdb_tb_top;
       .feed_tready_i    (feed_tready),
       .feed_tdata_o     (feed_tdata),
       .feed_tuser_o     (feed_tuser),
-      .feed_tlast_o     (feed_tlast),
-      .s_axil_awvalid_i (axil_awvalid),
-      .s_axil_awready_o (axil_awready),
-      .s_axil_awaddr_i  (axil_awaddr),
-      .s_axil_wvalid_i  (axil_wvalid),
-      .s_axil_wready_o  (axil_wready),
-      .s_axil_wdata_i   (axil_wdata),
-      .s_axil_wstrb_i   (axil_wstrb),
-      .s_axil_bvalid_o  (axil_bvalid),
-      .s_axil_bready_i  (axil_bready),
-      .s_axil_bresp_o   (axil_bresp),
-      .s_axil_arvalid_i (axil_arvalid),
-      .s_axil_arready_o (axil_arready),
-      .s_axil_araddr_i  (axil_araddr),
-      .s_axil_rvalid_o  (axil_rvalid),
-      .s_axil_rready_i  (axil_rready),
-      .s_axil_rdata_o   (axil_rdata),
-      .s_axil_rresp_o   (axil_rresp),
-      .m_axi_awvalid_o  (axi_awvalid),
-      .m_axi_awready_i  (axi_awready),
-      .m_axi_awid_o     (axi_awid),
-      .m_axi_awaddr_o   (axi_awaddr),
-      .m_axi_awlen_o    (axi_awlen),
-      .m_axi_awsize_o   (axi_awsize),
-      .m_axi_awburst_o  (axi_awburst),
-      .m_axi_wvalid_o   (axi_wvalid),
-      .m_axi_wready_i   (axi_wready),
-      .m_axi_wdata_o    (axi_wdata),
-      .m_axi_wstrb_o    (axi_wstrb),
-      .m_axi_wlast_o    (axi_wlast),
-      .m_axi_bvalid_i   (axi_bvalid),
-      .m_axi_bready_o   (axi_bready),
-      .m_axi_bid_i      (axi_bid),
-      .m_axi_bresp_i    (axi_bresp),
-      .m_axi_arvalid_o  (axi_arvalid),
-      .m_axi_arready_i  (axi_arready),
-      .m_axi_arid_o     (axi_arid),
-      .m_axi_araddr_o   (axi_araddr),
-      .m_axi_arlen_o    (axi_arlen),
-      .m_axi_arsize_o   (axi_arsize),
-      .m_axi_arburst_o  (axi_arburst),
-      .m_axi_rvalid_i   (axi_rvalid),
-      .m_axi_rready_o   (axi_rready),
-      .m_axi_rid_i      (axi_rid),
-      .m_axi_rdata_i    (axi_rdata),
-      .m_axi_rresp_i    (axi_rresp),
-      .m_axi_rlast_i    (axi_rlast)
+      .feed_tlast_o     (feed_tlast)
   );
 
-  gdb_axi_mem u_mem (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
-      .awvalid_i(axi_awvalid),
-      .awready_o(axi_awready),
-      .awid_i   (axi_awid),
-      .awaddr_i (axi_awaddr),
-      .awlen_i  (axi_awlen),
-      .awsize_i (axi_awsize),
-      .awburst_i(axi_awburst),
-      .wvalid_i (axi_wvalid),
-      .wready_o (axi_wready),
-      .wdata_i  (axi_wdata),
-      .wstrb_i  (axi_wstrb),
-      .wlast_i  (axi_wlast),
-      .bvalid_o (axi_bvalid),
-      .bready_i (axi_bready),
-      .bid_o    (axi_bid),
-      .bresp_o  (axi_bresp),
-      .arvalid_i(axi_arvalid),
-      .arready_o(axi_arready),
-      .arid_i   (axi_arid),
-      .araddr_i (axi_araddr),
-      .arlen_i  (axi_arlen),
-      .arsize_i (axi_arsize),
-      .arburst_i(axi_arburst),
-      .rvalid_o (axi_rvalid),
-      .rready_i (axi_rready),
-      .rid_o    (axi_rid),
-      .rdata_o  (axi_rdata),
-      .rresp_o  (axi_rresp),
-      .rlast_o  (axi_rlast)
-  );
-
-  gdb_axil_drv u_axil (
-      .clk_i    (clk),
-      .awvalid_o(axil_awvalid),
-      .awready_i(axil_awready),
-      .awaddr_o (axil_awaddr),
-      .wvalid_o (axil_wvalid),
-      .wready_i (axil_wready),
-      .wdata_o  (axil_wdata),
-      .wstrb_o  (axil_wstrb),
-      .bvalid_i (axil_bvalid),
-      .bready_o (axil_bready),
-      .bresp_i  (axil_bresp),
-      .arvalid_o(axil_arvalid),
-      .arready_i(axil_arready),
-      .araddr_o (axil_araddr),
-      .rvalid_i (axil_rvalid),
-      .rready_o (axil_rready),
-      .rdata_i  (axil_rdata),
-      .rresp_i  (axil_rresp)
+  gdb_tb_lanes #(
+      .PreStrobe   (PreStrobe),
+      .FrameSamples(FrameSamples)
+  ) u_lanes (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .cycle_i (cycle),
+      .tvalid_o(elem_tvalid),
+      .tready_i(elem_tready),
+      .tdata_o (elem_tdata),
+      .tuser_o (elem_tuser)
   );
 
   initial begin
-    u_mem.rd_latency = MemLatency;
-    u_mem.wr_latency = MemLatency;
-    u_mem.set_backpressure(80);
+    u_tile.u_mem.rd_latency = MemLatency;
+    u_tile.u_mem.wr_latency = MemLatency;
+    u_tile.u_mem.set_backpressure(80);
   end
 
   // ---------------------------------------------------------------------------
@@ -303,67 +172,15 @@ module gdb_tb_top;
   // ---------------------------------------------------------------------------
   // Converter links
   // ---------------------------------------------------------------------------
-  bit lane_run[NumElem];
-  longint lane_n[NumElem];
-  longint lane_stop[NumElem];
-  longint lane_base[NumElem];
-  longint lane_k[NumElem];
-  longint lane_due[NumElem];
-  int lane_skew[NumElem];
-  int jitter_max = 2;
   longint step_last_cycle[64];
-
-  function automatic longint lane_next_due(input int l);
-    return lane_base[l] + CyclesPerSample * lane_k[l] + lane_skew[l] +
-        longint'($urandom_range(jitter_max, 0));
-  endfunction
-
-  function automatic void lanes_start(input int drive_mask, input longint stop_after);
-    for (int l = 0; l < NumElem; l++) begin
-      lane_run[l] = drive_mask[l];
-      lane_n[l] = -longint'(PreStrobe);
-      lane_stop[l] = stop_after;
-      lane_base[l] = cycle + 4;
-      lane_k[l] = 0;
-      lane_due[l] = lane_next_due(l);
-    end
-  endfunction
-
-  // Running lanes continue at sample n, as after a gap in the link
-  function automatic void lanes_jump(input longint n);
-    for (int l = 0; l < NumElem; l++) begin
-      lane_n[l] = n;
-      lane_base[l] = cycle + 4;
-      lane_k[l] = 0;
-      lane_due[l] = lane_next_due(l);
-    end
-  endfunction
-
-  function automatic void lanes_halt();
-    for (int l = 0; l < NumElem; l++) lane_run[l] = 1'b0;
-  endfunction
 
   always @(posedge clk) begin
     for (int l = 0; l < NumElem; l++) begin
-      bit valid_now;
-      longint m;
-      valid_now = elem_tvalid[l];
       if (elem_tvalid[l] && elem_tready[l] && rst_n) begin
+        longint m;
         m = tb_accept(l, elem_tdata[l], 32'(elem_tuser[l]));
         if (m >= 0) step_done(m);
-        valid_now = 1'b0;
-        lane_n[l]++;
-        lane_k[l]++;
-        lane_due[l] = lane_next_due(l);
       end
-      if (!lane_run[l] || !rst_n) begin
-        valid_now = 1'b0;
-      end else if (!valid_now && cycle >= lane_due[l] && lane_n[l] <= lane_stop[l]) begin
-        valid_now = 1'b1;
-        elem_tdata[l] <= tb_elem_tdata(l, lane_n[l]);
-        elem_tuser[l] <= (lane_n[l] >= 0) && (lane_n[l] % FrameSamples == 0);
-      end
-      elem_tvalid[l] <= valid_now;
     end
   end
 
@@ -387,7 +204,7 @@ module gdb_tb_top;
   function automatic int up_skew(input longint m);
     int sweep[8] = '{0, 32, -32, 16, -16, 24, -24, 0};
     case (skew_mode)
-      1: return sweep[m%8];
+      1: return sweep[3'(m%8)];
       2: return (m % 2 == 0) ? 64 : -64;
       3: return -32;
       4: return 32;
@@ -398,7 +215,7 @@ module gdb_tb_top;
   endfunction
 
   function automatic void step_done(input longint m);
-    step_last_cycle[m%64] = cycle;
+    step_last_cycle[6'(m%64)] = cycle;
     if (position > 0) begin
       up_job_t job;
       job.m = m;
@@ -435,7 +252,7 @@ module gdb_tb_top;
           up_m = job.m;
           up_beat = 0;
           up_busy = 1'b1;
-          up_start_cycle[job.m%64] = cycle;
+          up_start_cycle[6'(job.m%64)] = cycle;
         end
       end
       if (up_busy) begin
@@ -489,8 +306,8 @@ module gdb_tb_top;
   // Timing of the first beats against the nominal step timing
   longint bfm_first_cycle[64];
   always @(posedge clk) begin
-    if (u_dut.u_bfm.beat_valid_o && u_dut.u_bfm.beat_o.tag.beat == '0) begin
-      bfm_first_cycle[u_dut.u_bfm.beat_o.tag.step%64] = cycle;
+    if (u_tile.u_dut.u_bfm.beat_valid_o && u_tile.u_dut.u_bfm.beat_o.tag.beat == '0) begin
+      bfm_first_cycle[u_tile.u_dut.u_bfm.beat_o.tag.step%64] = cycle;
     end
   end
 
@@ -588,7 +405,7 @@ module gdb_tb_top;
 
   function automatic void table_to_mem(input int id, input int unsigned base);
     int len = tb_tbl_len(id);
-    for (int i = 0; i < len; i++) u_mem.write32(base + 4 * i, tb_tbl_word(id, i));
+    for (int i = 0; i < len; i++) u_tile.u_mem.write32(base + 4 * i, tb_tbl_word(id, i));
   endfunction
 
   function automatic void cmd_push(
@@ -598,7 +415,7 @@ module gdb_tb_top;
     pending_t p;
     int unsigned addr = RingBase + 32 * ring_prod;
     p.w = '{w0, w1, w2, w3, w4, w5, w6, 0};
-    for (int i = 0; i < 8; i++) u_mem.write32(addr + 4 * i, p.w[i]);
+    for (int i = 0; i < 8; i++) u_tile.u_mem.write32(addr + 4 * i, p.w[i]);
     p.model_value = tb_model_cmd(
         int'(w0),
         int'(w1),
@@ -623,7 +440,7 @@ module gdb_tb_top;
     longint t0 = cycle;
     logic [1:0] resp;
     if (pending.size() == 0) return;
-    u_axil.write(RegRingProd, ring_prod, resp);
+    u_tile.u_drv.write(12'(RegRingProd), ring_prod, resp);
     if (resp != 2'b00) fail("RING_PROD write refused");
     forever begin
       repeat (100) @(posedge clk);
@@ -635,7 +452,7 @@ module gdb_tb_top;
       end
     end
     foreach (pending[i]) begin
-      int unsigned st = u_mem.read32(RingBase + 32 * pending[i].index + 28);
+      int unsigned st = u_tile.u_mem.read32(RingBase + 32 * pending[i].index + 28);
       int unsigned op = pending[i].w[0] & 8'hFF;
       bit detail_checked = (op == OpWload);
       if (st[7:0] != pending[i].model_value[7:0] ||
@@ -661,13 +478,13 @@ module gdb_tb_top;
 
   task automatic srv_read(input int unsigned addr, output int unsigned data);
     logic [1:0] resp;
-    u_axil.read(addr, data, resp);
+    u_tile.u_drv.read(12'(addr), data, resp);
     if (resp != 2'b00) fail($sformatf("read of %h answered %0d", addr, resp));
   endtask
 
   task automatic drv_wr(input int unsigned addr, input int unsigned data);
     logic [1:0] resp;
-    u_axil.write(addr, data, resp);
+    u_tile.u_drv.write(12'(addr), data, resp);
     if (resp != 2'b00) fail($sformatf("write of %h to %h answered %0d", data, addr, resp));
     tb_model_reg(int'(addr), int'(data));
   endtask
@@ -707,12 +524,12 @@ module gdb_tb_top;
       req = srv_queue.pop_front();
       case (req.kind)
         SrvWrite: begin
-          u_axil.write(req.addr, req.data, srv_resp);
+          u_tile.u_drv.write(12'(req.addr), req.data, srv_resp);
           if (srv_resp != 2'b00) begin
             fail($sformatf("write of %h to %h answered %0d", req.data, req.addr, srv_resp));
           end
         end
-        SrvRawWrite: u_axil.write(req.addr, req.data, srv_resp);
+        SrvRawWrite: u_tile.u_drv.write(12'(req.addr), req.data, srv_resp);
         SrvRead: srv_read(req.addr, srv_rdata);
         SrvWaitStatus: drv_wait_status(req.addr, req.data[0], req.limit);
         SrvCmdRun: srv_cmd_run(req.limit);
@@ -819,7 +636,7 @@ module gdb_tb_top;
     drv_wait_status(StatusEnabled, 1'b1, 100_000);
     dp_enabled = 1'b1;
     tb_acq_arm(frame0, lane_mask);
-    lanes_start(drive_mask, 128 * steps - 1);
+    u_lanes.lanes_start(drive_mask, 128 * steps - 1);
   endtask
 
   // Waits for every modelled step at the output, then disables
@@ -836,7 +653,7 @@ module gdb_tb_top;
       fail($sformatf("%0d of %0d steps seen at the output", out_steps_seen(), out_steps_due));
     end
     repeat (200) @(posedge clk);
-    lanes_halt();
+    u_lanes.lanes_halt();
     drv_wr(RegCtrl, 0);
     dp_enabled = 1'b0;
     tb_model_disable();
@@ -924,6 +741,15 @@ module gdb_tb_top;
   // ---------------------------------------------------------------------------
   // Tests
   // ---------------------------------------------------------------------------
+  // Every test is started through GDB_TB_TEST, which runs it in a fork of its
+  // own. Verilator emits each fork branch as a coroutine of its own, where a
+  // task called directly is inlined into the caller. With every test inlined
+  // into the main block, that one function took half an hour to compile.
+  `define GDB_TB_TEST(call) \
+    fork \
+      call; \
+    join
+
   task automatic test_single();
     position = 0;
     chain_length = 1;
@@ -979,8 +805,8 @@ module gdb_tb_top;
     hop = 60;
     skew_mode = 2;
     feed_ready_mode = 2;
-    jitter_max = 6;
-    for (int l = 0; l < NumElem; l++) lane_skew[l] = (l * 7) % 10;
+    u_lanes.jitter_max = 6;
+    for (int l = 0; l < NumElem; l++) u_lanes.lane_skew[l] = (l * 7) % 10;
     tb_init(position, chain_length, seed, StimRandom, 1500);
     standard_setup(256);
     enable_and_run(30, 0);
@@ -1041,8 +867,6 @@ module gdb_tb_top;
   endtask
 
   task automatic test_reset();
-    int unsigned data;
-    logic [1:0] resp;
     position = 0;
     chain_length = 1;
     tb_init(position, chain_length, seed, StimRandom, 1500);
@@ -1051,7 +875,7 @@ module gdb_tb_top;
     while (tb_steps_done() < 9) @(posedge clk);
     repeat (617) @(posedge clk);
     // reset in mid-step, then an access in the first cycle after the release
-    lanes_halt();
+    u_lanes.lanes_halt();
     rst_n <= 1'b0;
     dp_enabled = 1'b0;
     repeat (7) @(posedge clk);
@@ -1099,11 +923,11 @@ module gdb_tb_top;
     finish_run(26);
     // wload that fails with the commit to its bank queued behind it
     err_lo = WgtAddr[0] + 64 * 512;
-    u_mem.set_error_range(err_lo, err_lo + 256, 1'b1, 1'b0, 2'b10);
+    u_tile.u_mem.set_error_range(err_lo, err_lo + 256, 1'b1, 1'b0, 2'b10);
     cmd_push(OpWload, 0, 0, 1024, WgtAddr[0], 0, 0, TblWgtA, 512 * NumElem);
     cmd_push(OpCommit, 0, 2, 0, 0, 0, 0);
     cmd_run();
-    u_mem.clear_errors();
+    u_tile.u_mem.clear_errors();
     reg_expect(RegBankValid, 32'h3, tb_model_bank_valid(), "BANK_VALID");
     reg_expect(RegIrqStatus, 1 << IrqCmdError, 1 << IrqCmdError, "CMD_ERROR");
     reg_expect(RegStatus, 1 << StatusActiveBank, 1 << StatusActiveBank, "ACTIVE_BANK kept");
@@ -1125,7 +949,7 @@ module gdb_tb_top;
     reg_wr(RegLaneEnable, 32'hFFFF);
     enable_and_run(400, 1);
     while (tb_steps_done() < 12) @(posedge clk);
-    lane_stop[6] = lane_n[6] + 37;
+    u_lanes.lane_stop[6] = u_lanes.lane_n[6] + 37;
     // steps complete before the stop must still come out
     repeat (1000) @(posedge clk);
     out_steps_due += tb_steps_done();
@@ -1141,9 +965,9 @@ module gdb_tb_top;
     // software drops the lane, the link reaches the next frame strobe
     reg_wr(RegLaneEnable, 32'hFFFF & ~(32'h1 << 6));
     tb_acq_arm(2, 'hFFFF & ~('h1 << 6));
-    lanes_jump(FrameSamples - PreStrobe);
-    for (int l = 0; l < NumElem; l++) lane_stop[l] = FrameSamples + 128 * 26 - 1;
-    lane_run[6] = 1'b0;
+    u_lanes.lanes_jump(FrameSamples - PreStrobe);
+    for (int l = 0; l < NumElem; l++) u_lanes.lane_stop[l] = FrameSamples + 128 * 26 - 1;
+    u_lanes.lane_run[6] = 1'b0;
     finish_run(26);
     skip[CntIngMisalign] = 1'b1;
     skip[CntIngOverflow] = 1'b1;
@@ -1205,7 +1029,8 @@ module gdb_tb_top;
     void'($value$plusargs("outdir=%s", out_dir));
     void'($value$plusargs("cases=%s", cases_dir));
     void'($value$plusargs("seed=%d", seed));
-    for (int l = 0; l < NumElem; l++) lane_skew[l] = l % 3;
+    u_lanes.jitter_max = 2;
+    for (int l = 0; l < NumElem; l++) u_lanes.lane_skew[l] = l % 3;
     case (test_name)
       "single":   watchdog = 3_000_000;
       "onesub":   watchdog = 4_000_000;
@@ -1223,26 +1048,29 @@ module gdb_tb_top;
         if ($value$plusargs("feed_ready=%d", value)) feed_ready_mode = value;
       end
     join_none
+    // A new test is a task in a gdb_tests_*.svh file included above, started
+    // here or in that file's own dispatch as `GDB_TB_TEST(test_name()), and
+    // named in TOP_NAMES of top.mk.
     case (test_name)
-      "single":   test_single();
+      "single":   `GDB_TB_TEST(test_single())
       "mid": begin
         is_tail = 1'b0;
-        test_mid();
+        `GDB_TB_TEST(test_mid())
       end
-      "accuracy": test_accuracy();
-      "jitter":   test_jitter();
-      "onesub":   test_onesub();
-      "clip":     test_clip();
-      "reset":    test_reset();
-      "commit":   test_commit();
-      "lanes":    test_lanes();
-      "mapecc":   test_mapecc();
-      "mon":      test_mon_beacon(1);
-      "mon7":     test_mon_beacon(7);
-      "monrules": test_mon_rules();
-      "stats":    test_stats();
-      "wgterr":   test_wgterr();
-      "ports":    test_ports();
+      "accuracy": `GDB_TB_TEST(test_accuracy())
+      "jitter":   `GDB_TB_TEST(test_jitter())
+      "onesub":   `GDB_TB_TEST(test_onesub())
+      "clip":     `GDB_TB_TEST(test_clip())
+      "reset":    `GDB_TB_TEST(test_reset())
+      "commit":   `GDB_TB_TEST(test_commit())
+      "lanes":    `GDB_TB_TEST(test_lanes())
+      "mapecc":   `GDB_TB_TEST(test_mapecc())
+      "mon":      `GDB_TB_TEST(test_mon_beacon(1))
+      "mon7":     `GDB_TB_TEST(test_mon_beacon(7))
+      "monrules": `GDB_TB_TEST(test_mon_rules())
+      "stats":    `GDB_TB_TEST(test_stats())
+      "wgterr":   `GDB_TB_TEST(test_wgterr())
+      "ports":    `GDB_TB_TEST(test_ports())
       default: begin
         bit found;
         run_commit_test(test_name, found);
@@ -1250,7 +1078,7 @@ module gdb_tb_top;
       end
     endcase
     tb_pending_flush();
-    if (u_mem.protocol_errors != 0) fail("memory port rules broken");
+    if (u_tile.u_mem.protocol_errors != 0) fail("memory port rules broken");
     if (up_stall_cycles != 0)
       $display("casc_in_tready was low for %0d cycles while enabled", up_stall_cycles);
     $display(
@@ -1259,7 +1087,7 @@ module gdb_tb_top;
         tb_feed_samples());
     $display("expected RMS: feeder %0.1f, cascade %0.1f LSB", tb_feed_rms(), tb_casc_rms());
     $display("memory: %0d read bursts, %0d write bursts, %0d reads outstanding at most",
-             u_mem.rd_bursts, u_mem.wr_bursts, u_mem.max_reads_seen);
+             u_tile.u_mem.rd_bursts, u_tile.u_mem.wr_bursts, u_tile.u_mem.max_reads_seen);
     if (tb_errors() != 0) begin
       $display("FAIL: %s with %0d errors", test_name, tb_errors());
       $fatal(1, "test failed");

@@ -13,9 +13,6 @@
   localparam int unsigned CtrlEnable = 1;
   localparam int unsigned CtrlPresetArm = 2;
 
-  localparam int StLate = 'h0A;
-  localparam int StOk = 'h01;
-
   localparam int FaultTag = 0;
   localparam int FaultOverflow = 1;
 
@@ -46,10 +43,10 @@
   longint exec_hi[$];
 
   always @(posedge clk) begin
-    if (rst_n && axi_rvalid && axi_rready && axi_rid == '0 && axi_rlast) begin
+    if (rst_n && u_tile.axi_rvalid && u_tile.axi_rready && u_tile.axi_rid == '0 && u_tile.axi_rlast) begin
       ring_fetch_cycle <= cycle;
     end
-    if (rst_n && axi_awvalid && axi_awready && axi_awid == '0) begin
+    if (rst_n && u_tile.axi_awvalid && u_tile.axi_awready && u_tile.axi_awid == '0) begin
       exec_lo.push_back(ring_fetch_cycle);
       exec_hi.push_back(cycle);
     end
@@ -104,7 +101,7 @@
   // ---------------------------------------------------------------------------
   // Nominal cycle of the first beat of step m at this tile's cascade output
   function automatic longint step_out(input longint m);
-    return step_last_cycle[m%64] + longint'(LatStepOut) + longint'(position * hop);
+    return step_last_cycle[6'(m % 64)] + longint'(LatStepOut) + longint'(position * hop);
   endfunction
 
   // Holds the chip's model after step m, then waits for the cycle offset
@@ -154,7 +151,7 @@
 
   task automatic commit_lanes(input longint steps, input int unsigned first_frame);
     tb_acq_arm(first_frame, 'hFFFF);
-    lanes_start('hFFFF, 128 * steps - 1);
+    u_lanes.lanes_start('hFFFF, 128 * steps - 1);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -166,10 +163,10 @@
     int unsigned addr = RingBase + 32 * ring_prod;
     int unsigned cons;
     longint t0 = cycle;
-    u_mem.write32(addr, OpCommit);
-    u_mem.write32(addr + 4, bank);
-    u_mem.write32(addr + 8, frame);
-    for (int w = 3; w < 8; w++) u_mem.write32(addr + 4 * w, 0);
+    u_tile.u_mem.write32(addr, OpCommit);
+    u_tile.u_mem.write32(addr + 4, bank);
+    u_tile.u_mem.write32(addr + 8, frame);
+    for (int w = 3; w < 8; w++) u_tile.u_mem.write32(addr + 4 * w, 0);
     ring_prod = (ring_prod + 1) % RingEntries;
     exec_lo.delete();
     exec_hi.delete();
@@ -183,7 +180,7 @@
       end
       repeat (20) @(posedge clk);
     end
-    status = u_mem.read32(addr + 28);
+    status = u_tile.u_mem.read32(addr + 28);
     lo = exec_lo.size() > 0 ? exec_lo[0] : 0;
     hi = exec_hi.size() > 0 ? exec_hi[0] : 0;
     if (exec_hi.size() != 1) fail($sformatf("%0d status writes seen for one commit", exec_hi.size()));
@@ -471,7 +468,7 @@
     int latency;
     int st;
     commit_setup(pos, MaxTiles);
-    u_mem.set_backpressure(100);
+    u_tile.u_mem.set_backpressure(100);
     steps = longint'(attempts) * StepsPerFrame + 8;
     watchdog = 3_500_000;
     commit_enable(steps, frame - 1);
@@ -543,21 +540,21 @@
     watchdog = 2_000_000;
     found = 1'b1;
     case (name)
-      "sched-head": test_sched_ontime(0);
-      "sched-mid": test_sched_ontime(3);
-      "sched-tail": test_sched_ontime(6);
-      "sched-late": test_sched_late();
-      "sched-tagerr-mid": test_sched_tagerr(3);
-      "sched-tagerr-tail": test_sched_tagerr(6);
-      "sched-unannounced": test_sched_unannounced();
-      "sched-missed": test_sched_missed();
-      "sched-stranded": test_sched_stranded();
-      "sched-busy": test_sched_busy();
-      "sched-driver": test_sched_driver();
-      "sched-edge-head": test_sched_edge(0);
-      "sched-edge-mid": test_sched_edge(3);
-      "sched-edge-tail": test_sched_edge(6);
-      "sched-casc": test_sched_casc();
+      "sched-head": `GDB_TB_TEST(test_sched_ontime(0))
+      "sched-mid": `GDB_TB_TEST(test_sched_ontime(3))
+      "sched-tail": `GDB_TB_TEST(test_sched_ontime(6))
+      "sched-late": `GDB_TB_TEST(test_sched_late())
+      "sched-tagerr-mid": `GDB_TB_TEST(test_sched_tagerr(3))
+      "sched-tagerr-tail": `GDB_TB_TEST(test_sched_tagerr(6))
+      "sched-unannounced": `GDB_TB_TEST(test_sched_unannounced())
+      "sched-missed": `GDB_TB_TEST(test_sched_missed())
+      "sched-stranded": `GDB_TB_TEST(test_sched_stranded())
+      "sched-busy": `GDB_TB_TEST(test_sched_busy())
+      "sched-driver": `GDB_TB_TEST(test_sched_driver())
+      "sched-edge-head": `GDB_TB_TEST(test_sched_edge(0))
+      "sched-edge-mid": `GDB_TB_TEST(test_sched_edge(3))
+      "sched-edge-tail": `GDB_TB_TEST(test_sched_edge(6))
+      "sched-casc": `GDB_TB_TEST(test_sched_casc())
       default: found = 1'b0;
     endcase
   endtask

@@ -114,16 +114,16 @@
 
   always @(posedge clk) begin
     if (rst_n && axil_watch_on) begin
-      if (axil_arvalid && axil_arready) axil_ar_count++;
-      if (axil_rvalid && axil_rready) axil_r_count++;
-      if (axil_rvalid_q && !axil_rready_q && (!axil_rvalid || axil_rdata != axil_rdata_q)) begin
+      if (u_tile.axil_arvalid && u_tile.axil_arready) axil_ar_count++;
+      if (u_tile.axil_rvalid && u_tile.axil_rready) axil_r_count++;
+      if (axil_rvalid_q && !axil_rready_q && (!u_tile.axil_rvalid || u_tile.axil_rdata != axil_rdata_q)) begin
         if (axil_r_breaks == 0) fail("AXI4-Lite RVALID or RDATA changed while RREADY was low");
         axil_r_breaks++;
       end
     end
-    axil_rvalid_q <= axil_rvalid && rst_n;
-    axil_rready_q <= axil_rready;
-    axil_rdata_q  <= axil_rdata;
+    axil_rvalid_q <= u_tile.axil_rvalid && rst_n;
+    axil_rready_q <= u_tile.axil_rready;
+    axil_rdata_q  <= u_tile.axil_rdata;
   end
 
   // ---------------------------------------------------------------------------
@@ -177,7 +177,7 @@
     pending_t p;
     int unsigned addr = RingBase + 32 * ring_prod;
     p.w = '{w0, w1, w2, w3, w4, w5, w6, 0};
-    for (int i = 0; i < 8; i++) u_mem.write32(addr + 4 * i, p.w[i]);
+    for (int i = 0; i < 8; i++) u_tile.u_mem.write32(addr + 4 * i, p.w[i]);
     p.model_value = expected;
     p.index = ring_prod;
     pending.push_back(p);
@@ -240,7 +240,6 @@
   // a block write that failed leaves memory alone and shows BUS_ERROR
   task automatic mon_check_result(input int unsigned addr, input string what,
                                   input bit bus_error = 1'b0);
-    int unsigned value;
     int bad = 0;
     if (tbm_mon_state() != 3) begin
       fail($sformatf("%s: the model window has not ended", what));
@@ -253,7 +252,7 @@
       return;
     end
     for (int i = 0; i < 96; i++) begin
-      int unsigned word = u_mem.read32(addr + 4 * (i / 4));
+      int unsigned word = u_tile.u_mem.read32(addr + 4 * (i / 4));
       int chip_byte = int'(word[8*(i%4)+:8]);
       int model_byte = tbm_mon_byte(i);
       if (chip_byte != model_byte) begin
@@ -274,9 +273,9 @@
   // Block writes of one AWID: count and beats of the last burst
   function automatic void check_block_writes(input int id, input int bursts, input int beats,
                                              input string what);
-    if (u_mem.wr_bursts_id[id] != bursts || u_mem.wr_len_id[id] != beats) begin
+    if (u_tile.u_mem.wr_bursts_id[id] != bursts || u_tile.u_mem.wr_len_id[id] != beats) begin
       fail($sformatf("%s: %0d bursts with AWID %0d, last of %0d beats; expected %0d of %0d beats",
-                     what, u_mem.wr_bursts_id[id], id, u_mem.wr_len_id[id], bursts, beats));
+                     what, u_tile.u_mem.wr_bursts_id[id], id, u_tile.u_mem.wr_len_id[id], bursts, beats));
     end
   endfunction
 
@@ -291,10 +290,10 @@
       return;
     end
     for (int k = 0; k < 5; k++) begin
-      for (int w = 0; w < 4; w++) acc[k][32*w+:32] = u_mem.read32(addr + 16 + 16 * k + 4 * w);
+      for (int w = 0; w < 4; w++) acc[k][32*w+:32] = u_tile.u_mem.read32(addr + 16 + 16 * k + 4 * w);
     end
-    $fdisplay(fd, "status %0d", u_mem.read32(addr) & 32'hFF);
-    $fdisplay(fd, "samples %0d", u_mem.read32(addr + 8));
+    $fdisplay(fd, "status %0d", u_tile.u_mem.read32(addr) & 32'hFF);
+    $fdisplay(fd, "samples %0d", u_tile.u_mem.read32(addr + 8));
     for (int k = 0; k < 5; k++) $fdisplay(fd, "%s %0d", names[k], acc[k]);
     $fclose(fd);
     // the model's sums, rounded to doubles, for a check of the estimate alone
@@ -350,7 +349,7 @@
   endtask
 
   // Enable with an optional frame preset, lanes started for steps
-  task automatic mon_enable(input longint steps, input int frame0, input bit preset);
+  task automatic mon_enable(input int frame0, input bit preset);
     if (preset) reg_wr(RegFramePreset, frame0);
     reg_wr(RegCtrl, preset ? (CtrlEnable | CtrlPresetArm) : CtrlEnable);
     wait_status(StatusEnabled, 1'b1, 100_000);
@@ -360,7 +359,7 @@
   task automatic mon_lanes(input longint steps, input int frame0);
     tb_acq_arm(frame0, 'hFFFF);
     tbm_start(frame0, 'hFFFF);
-    lanes_start('hFFFF, 128 * steps - 1);
+    u_lanes.lanes_start('hFFFF, 128 * steps - 1);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -375,7 +374,7 @@
     reg_wr(RegIrqEnable, 32'h7FF);
     if (tiles > 1) begin
       // four upstream steps of frame 1 arrive with the degraded flag
-      force u_dut.casc_in_tuser_i = up_tuser_forced;
+      force u_tile.u_dut.casc_in_tuser_i = up_tuser_forced;
       up_degrade_on = 1'b1;
       tbm_up_degraded(256 * up_degrade_frame + up_degrade_first,
                       256 * up_degrade_frame + up_degrade_last);
@@ -385,7 +384,7 @@
     cmd_run();
     if (expected == StOk) tbm_mon_arm(MonFirstSlot, MonSub, frames);
     reg_expect(RegMonStatus, 1 << MonBusyBit, 1 << MonBusyBit, "MON_BUSY after acceptance");
-    mon_enable(steps, 0, 1'b0);
+    mon_enable(0, 1'b0);
     mon_lanes(steps, 0);
     finish_run(steps);
     tbm_disable();
@@ -446,19 +445,19 @@
 
     // the first ends by the disable, 30 steps into its window, and its
     // block write fails
-    u_mem.set_error_range(addr_a, addr_a + 96, 1'b0, 1'b1);
-    mon_enable(30, 'hFFFE, 1'b1);
+    u_tile.u_mem.set_error_range(addr_a, addr_a + 96, 1'b0, 1'b1);
+    mon_enable('hFFFE, 1'b1);
     mon_lanes(30, 'hFFFE);
     finish_run(30);
     tbm_disable();
     wait_mon_idle(50_000, "aborted mon");
-    u_mem.clear_errors();
+    u_tile.u_mem.clear_errors();
     mon_check_result(addr_a, "aborted mon, block write failed", 1'b1);
-    if (u_mem.read32(addr_a) != 0) fail("the failed mon block reached memory");
+    if (u_tile.u_mem.read32(addr_a) != 0) fail("the failed mon block reached memory");
 
     // second mon accepted, a commit right behind it, window across the swap;
     // frame 0xFFFF follows without a preset, which would cancel the commit
-    mon_enable(steps, 'hFFFF, 1'b0);
+    mon_enable('hFFFF, 1'b0);
     expected = mon_push(MonSpareSlot, MonSub, 2, addr_b, 1'b0);
     mon_cmd(OpCommit, 1, 32'h0001_0000, 0, 0, 0, 0);
     cmd_run();
@@ -491,7 +490,7 @@
   // stats: snapshots with and without clear while counters run, bus error
   // ---------------------------------------------------------------------------
   task automatic stats_read_block(input int unsigned addr, output int unsigned block[48]);
-    for (int i = 0; i < 48; i++) block[i] = u_mem.read32(addr + 4 * i);
+    for (int i = 0; i < 48; i++) block[i] = u_tile.u_mem.read32(addr + 4 * i);
   endtask
 
   task automatic test_stats();
@@ -533,7 +532,7 @@
     for (int e = 0; e < NumElem / 2; e++) reg_wr(RegElemGain + 4 * e, 32'h7FFF_7FFF);
 
     // status words and blocks answered out of ID order
-    u_mem.id_interleave = 1'b1;
+    u_tile.u_mem.id_interleave = 1'b1;
     enable_and_run(steps, 0);
     while (tb_steps_done() < 8) @(posedge clk);
     void'(stats_push(addr_early, 0));
@@ -583,15 +582,15 @@
     end
 
     // a failed block write restores the counts
-    u_mem.set_error_range(addr_fail, addr_fail + 192, 1'b0, 1'b1);
+    u_tile.u_mem.set_error_range(addr_fail, addr_fail + 192, 1'b0, 1'b1);
     void'(stats_push(addr_fail, 1, 0, StBusError));
     cmd_run();
-    u_mem.clear_errors();
+    u_tile.u_mem.clear_errors();
     reg_expect(RegIrqStatus, 1 << IrqCmdError, 1 << IrqCmdError, "CMD_ERROR after the failed stats");
     check_block_writes(AwIdStats, 4, StatsBlockBeats, "stats blocks");
     $display("memory: %0d writes outstanding at most, %0d read ID switches",
-             u_mem.max_writes_seen, u_mem.id_switches);
-    u_mem.id_interleave = 1'b0;
+             u_tile.u_mem.max_writes_seen, u_tile.u_mem.id_switches);
+    u_tile.u_mem.id_interleave = 1'b0;
     for (int i = 0; i < NumCounters; i++) begin
       reg_rd(RegCounter + 4 * i, value);
       if (value != int'(tbm_stats_restore(int'(reads[i]), 0)) && i != CntCmdRefused) begin
@@ -732,32 +731,36 @@
   // ---------------------------------------------------------------------------
   // Read driven here, RREADY held low for hold cycles after the address;
   // the driver is idle, so releasing the signals hands them back to it
+  logic [AxilAddrW-1:0] raw_araddr;
+
   task automatic raw_read_hold(input int unsigned addr, input int hold, output int unsigned data);
     @(negedge clk);
-    force axil_araddr = AxilAddrW'(addr);
-    force axil_arvalid = 1'b1;
-    force axil_rready = 1'b0;
+    // a force takes a static variable only
+    raw_araddr = AxilAddrW'(addr);
+    force u_tile.axil_araddr = raw_araddr;
+    force u_tile.axil_arvalid = 1'b1;
+    force u_tile.axil_rready = 1'b0;
     #1;
-    while (!axil_arready) begin
+    while (!u_tile.axil_arready) begin
       @(negedge clk);
       #1;
     end
     @(negedge clk);
-    force axil_arvalid = 1'b0;
+    force u_tile.axil_arvalid = 1'b0;
     repeat (hold) @(negedge clk);
-    force axil_rready = 1'b1;
+    force u_tile.axil_rready = 1'b1;
     #1;
-    while (!axil_rvalid) begin
+    while (!u_tile.axil_rvalid) begin
       @(negedge clk);
       #1;
     end
-    data = axil_rdata;
+    data = u_tile.axil_rdata;
     @(negedge clk);
-    force axil_rready = 1'b0;
+    force u_tile.axil_rready = 1'b0;
     #1;
-    release axil_araddr;
-    release axil_arvalid;
-    release axil_rready;
+    release u_tile.axil_araddr;
+    release u_tile.axil_arvalid;
+    release u_tile.axil_rready;
   endtask
 
   task automatic test_ports();
@@ -795,16 +798,16 @@
     for (int k = 0; k < 16; k++) reg_wr(RegElemGain + 4 * k, 32'h0000_4000);
 
     // table and ring reads answered out of ID order
-    u_mem.id_interleave = 1'b1;
+    u_tile.u_mem.id_interleave = 1'b1;
     tb_make_weights(0, 0);
     table_to_mem(TblWgtA, WgtAddr[0]);
     cmd_push(OpWload, 0, 0, NumSlots, WgtAddr[0], 0, 0, TblWgtA);
     for (int i = 0; i < 48; i++) map_slot(0, i * 48, (i * 29) % 256, (i * 48 * 3) % NumTraffic, 9000 + i);
     cmd_run();
-    $display("memory: %0d read ID switches, %0d writes outstanding at most", u_mem.id_switches,
-             u_mem.max_writes_seen);
-    if (u_mem.id_switches == 0) fail("no read response changed ID");
-    u_mem.id_interleave = 1'b0;
+    $display("memory: %0d read ID switches, %0d writes outstanding at most", u_tile.u_mem.id_switches,
+             u_tile.u_mem.max_writes_seen);
+    if (u_tile.u_mem.id_switches == 0) fail("no read response changed ID");
+    u_tile.u_mem.id_interleave = 1'b0;
 
     // disable while the feeder stream stalls, after the last step has left
     // the beamformer
@@ -816,7 +819,7 @@
     repeat (20) @(posedge clk);
     reg_wr(RegCtrl, 0);
     dp_enabled = 1'b0;
-    lanes_halt();
+    u_lanes.lanes_halt();
     wait_status(StatusEnabled, 1'b0, 10_000);
     repeat (200) @(posedge clk);
     release feed_tready;
@@ -825,17 +828,17 @@
     $display("feeder: %0d stream rule breaks", feed_rule_breaks);
 
     // lane 0 stops, the other fifteen fill their FIFOs in the same cycles
-    jitter_max = 0;
-    for (int l = 0; l < NumElem; l++) lane_skew[l] = 0;
+    u_lanes.jitter_max = 0;
+    for (int l = 0; l < NumElem; l++) u_lanes.lane_skew[l] = 0;
     reg_wr(RegCtrl, CtrlEnable);
     wait_status(StatusEnabled, 1'b1, 100_000);
     dp_enabled = 1'b1;
     tb_acq_arm(1, 'hFFFF);
-    lanes_start('hFFFF, 128 * 6 - 1);
+    u_lanes.lanes_start('hFFFF, 128 * 6 - 1);
     while (tb_steps_done() < 2) @(posedge clk);
-    lane_stop[0] = lane_n[0] + 3;
+    u_lanes.lane_stop[0] = u_lanes.lane_n[0] + 3;
     repeat (128 * 10 * 4) @(posedge clk);
-    lanes_halt();
+    u_lanes.lanes_halt();
     reg_wr(RegCtrl, 0);
     dp_enabled = 1'b0;
     wait_status(StatusEnabled, 1'b0, 10_000);

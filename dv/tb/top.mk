@@ -48,10 +48,11 @@ TOP_TB     := $(GDB_ROOT)/dv/tb
 TOP_RTL_F  ?= $(GDB_ROOT)/rtl/gdb_top.f
 TOP_BIN    := $(TOP_BLD)/Vgdb_tb_top
 TOP_CASES  := $(GDB_ROOT)/dv/tests/cases
-TOP_SV     := $(TOP_TB)/gdb_tb_sva.sv $(TOP_TB)/gdb_tb_bind.sv \
+TOP_COMMON := $(TOP_TB)/gdb_tb_sva.sv $(TOP_TB)/gdb_tb_bind.sv \
               $(TOP_TB)/common/gdb_axi_mem.sv $(TOP_TB)/common/gdb_axil_drv.sv \
-              $(TOP_TB)/gdb_tb_top.sv
-TOP_SVH    := $(TOP_TB)/gdb_tb_dpi.svh $(TOP_TB)/gdb_tests_commit.svh $(TOP_TB)/gdb_tests_mon.svh
+              $(TOP_TB)/common/gdb_tb_tile.sv $(TOP_TB)/common/gdb_tb_lanes.sv
+TOP_SV     := $(TOP_COMMON) $(TOP_TB)/gdb_tb_top.sv
+TOP_SVH    := $(TOP_TB)/gdb_tb_dpi.svh $(wildcard $(TOP_TB)/gdb_tests_*.svh)
 TOP_C      := $(TOP_TB)/gdb_tb_dpi.c $(TOP_TB)/gdb_tb_dpi_mon.c \
               $(filter-out %/test_model.c,$(wildcard $(GDB_ROOT)/dv/model/*.c))
 TOP_NAMES  := single mid accuracy jitter onesub clip reset commit lanes mapecc \
@@ -70,6 +71,7 @@ $(TOP_BIN): $(TOP_SV) $(TOP_C) $(TOP_SVH) $(TOP_RTL_F) $(TOP_RTL) \
 	$(VERILATOR) $(VSIM_FLAGS) $(TOP_BLD) --top-module gdb_tb_top -o Vgdb_tb_top \
 	  -I$(TOP_TB) -I$(GDB_ROOT)/rtl/common -f $(TOP_RTL_F) $(TOP_SV) $(TOP_C) \
 	  -CFLAGS "-I$(GDB_ROOT)/dv/model -D_DEFAULT_SOURCE" -LDFLAGS -lm
+	@$(call VSIM_SIZE_CHECK,$(TOP_BLD))
 
 # Tests that fail on the current RTL, each listed in the README's known
 # issues. Their failure is printed and does not stop make test.

@@ -7,13 +7,16 @@
 # hitless   tail of one at full load for 64 frames, a commit at every frame
 #           boundary after a full wload and 512 maps of the standby bank
 # hitless6  the same over six frames, for a quick look
-# The port assertions of the top testbench are not bound here. Reset falls
-# before the first clock edge, so that the chips' own assertions never see
-# the random state, and their reset check would sample that state once.
+# The port assertions of the top testbench are bound into every tile. Reset
+# falls before the first clock edge, so that the chips' own assertions never
+# see the random power-up state, and the bound checks start one edge after the
+# first edge that samples reset low.
 
 CHAIN_BLD   := $(BUILD)/chain
 CHAIN_TB    := $(GDB_ROOT)/dv/tb/chain
-CHAIN_SV    := $(GDB_ROOT)/dv/tb/common/gdb_axi_mem.sv $(GDB_ROOT)/dv/tb/common/gdb_axil_drv.sv \
+CHAIN_SV    := $(GDB_ROOT)/dv/tb/gdb_tb_sva.sv $(GDB_ROOT)/dv/tb/gdb_tb_bind.sv \
+               $(GDB_ROOT)/dv/tb/common/gdb_axi_mem.sv $(GDB_ROOT)/dv/tb/common/gdb_axil_drv.sv \
+               $(GDB_ROOT)/dv/tb/common/gdb_tb_tile.sv $(GDB_ROOT)/dv/tb/common/gdb_tb_lanes.sv \
                $(CHAIN_TB)/gdb_tb_chain_tile.sv $(CHAIN_TB)/gdb_tb_chain.sv
 CHAIN_C     := $(CHAIN_TB)/gdb_chain_dpi.c \
                $(filter-out %/test_model.c,$(wildcard $(GDB_ROOT)/dv/model/*.c))
@@ -23,18 +26,24 @@ CHAIN_DEPS  := $(CHAIN_SV) $(CHAIN_C) $(CHAIN_TB)/gdb_chain_dpi.svh \
                $(wildcard $(GDB_ROOT)/dv/model/*.h)
 CHAIN_RUN   := +cases=$(GDB_ROOT)/dv/tests/cases +verilator+error+limit+100 $(VRUN_FLAGS)
 
-# $(1) binary name, $(2) number of tiles
+# Model threads of each build, measured with test-top-hitless6 and test-top-chain
+CHAIN3_THREADS ?= 1
+CHAIN1_THREADS ?= 1
+
+# $(1) binary name, $(2) number of tiles, $(3) model threads
 define CHAIN_BUILD_RULE
 $(CHAIN_BLD)/$(1)/V$(1): $(CHAIN_DEPS)
 	@mkdir -p $(CHAIN_BLD)/$(1)
 	$(VERILATOR) $(VSIM_FLAGS) $(CHAIN_BLD)/$(1) --top-module gdb_tb_chain -o V$(1) \
+	  $(if $(filter-out 1,$(3)),--threads $(3)) \
 	  -GNumTiles=$(2) -I$(CHAIN_TB) -I$(GDB_ROOT)/dv/tb/common -I$(GDB_ROOT)/rtl/common \
 	  -f $(GDB_ROOT)/rtl/gdb_top.f $(CHAIN_SV) $(CHAIN_C) \
 	  -CFLAGS "-I$(GDB_ROOT)/dv/model -D_DEFAULT_SOURCE" -LDFLAGS -lm
+	@$$(call VSIM_SIZE_CHECK,$(CHAIN_BLD)/$(1))
 endef
 
-$(eval $(call CHAIN_BUILD_RULE,chain3,3))
-$(eval $(call CHAIN_BUILD_RULE,chain1,1))
+$(eval $(call CHAIN_BUILD_RULE,chain3,3,$(CHAIN3_THREADS)))
+$(eval $(call CHAIN_BUILD_RULE,chain1,1,$(CHAIN1_THREADS)))
 
 .PHONY: test-top-chain test-top-hitless test-top-hitless6
 test-top-chain: $(CHAIN_BLD)/chain3/Vchain3

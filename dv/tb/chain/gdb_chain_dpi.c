@@ -145,6 +145,12 @@ int ch_elem_tdata(int lane, long long n)
   return (int)(((unsigned)i & 0x3FFFu) | (((unsigned)q & 0x3FFFu) << 16) | junk);
 }
 
+/* The same for the shared lane driver */
+int tb_elem_tdata(int lane, long long n)
+{
+  return ch_elem_tdata(lane, n);
+}
+
 /* ----------------------------------------------------------------------------
  * Setup and tables
  * ------------------------------------------------------------------------- */

@@ -30,7 +30,6 @@ import "DPI-C" function longint ch_counter(input int tile, input int idx);
 
 // Element streams and steps
 import "DPI-C" function void ch_acq_start(input int frame0);
-import "DPI-C" function int ch_elem_tdata(input int lane, input longint n);
 import "DPI-C" function longint ch_accept(input int lane, input int tdata, input int tuser);
 import "DPI-C" function longint ch_steps_done();
 

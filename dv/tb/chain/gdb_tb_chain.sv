@@ -26,16 +26,16 @@ module gdb_tb_chain;
   // ---------------------------------------------------------------------------
   // Test configuration
   // ---------------------------------------------------------------------------
-  string  test_name = "chain";
-  string  cases_dir = "dv/tests/cases";
-  int     seed = 1;
-  int     hop = 16;
-  int     frames = 64;
-  int     nmaps = 192;
-  int     unsigned preset = 32'h0001_FFFE;
-  longint total_steps;
-  longint watchdog;
-  int     fails = 0;
+  string       test_name = "chain";
+  string       cases_dir = "dv/tests/cases";
+  int          seed = 1;
+  int          hop = 16;
+  int          frames = 64;
+  int          nmaps = 192;
+  int unsigned preset = 32'h0001_FFFE;
+  longint      total_steps;
+  longint      watchdog;
+  int          fails = 0;
 
   function automatic void fail(input string msg);
     fails++;
@@ -53,51 +53,46 @@ module gdb_tb_chain;
   // ---------------------------------------------------------------------------
   // Element streams, the same sixteen lanes into every tile
   // ---------------------------------------------------------------------------
-  logic [NumElem-1:0] elem_tvalid = '0;
-  logic [NumElem-1:0][ElemTdataW-1:0] elem_tdata = '0;
-  logic [NumElem-1:0] elem_tuser = '0;
+  logic [NumElem-1:0] elem_tvalid;
+  logic [NumElem-1:0][ElemTdataW-1:0] elem_tdata;
+  logic [NumElem-1:0] elem_tuser;
   logic [NumTiles-1:0][NumElem-1:0] elem_tready;
+  logic [NumElem-1:0] elem_tready_all;
 
-  bit lanes_on = 1'b0;
-  longint lane_n[NumElem];
-  longint lane_due[NumElem];
-  longint lane_stop;
+  always_comb begin
+    elem_tready_all = '1;
+    for (int t = 0; t < NumTiles; t++) elem_tready_all &= elem_tready[t];
+  end
 
-  function automatic void lanes_start(input longint steps);
-    lane_stop = 128 * steps - 1;
-    for (int l = 0; l < NumElem; l++) begin
-      lane_n[l]   = -longint'(PreStrobe);
-      lane_due[l] = cycle + 4 + l % 3;
-    end
-    lanes_on = 1'b1;
-  endfunction
+  gdb_tb_lanes #(
+      .PreStrobe   (PreStrobe),
+      .FrameSamples(FrameSamples)
+  ) u_lanes (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .cycle_i (cycle),
+      .tvalid_o(elem_tvalid),
+      .tready_i(elem_tready_all),
+      .tdata_o (elem_tdata),
+      .tuser_o (elem_tuser)
+  );
 
+  // Every tile takes each sample in the cycle it is offered
   always @(posedge clk) begin
     for (int l = 0; l < NumElem; l++) begin
-      bit valid_now;
-      valid_now = elem_tvalid[l];
       if (elem_tvalid[l] && rst_n) begin
         longint m;
         for (int t = 0; t < NumTiles; t++) begin
           if (!elem_tready[t][l]) fail($sformatf("tile %0d lane %0d not ready", t, l));
         end
-        m = ch_accept(l, elem_tdata[l], 32'(elem_tuser[l]));
-        if (m >= 0 && m % 32 == 0) begin
-          $display("[%0d] step %0d at the element ports, tail output at step %0d, %0d beats", cycle,
-                   m, started[NumTiles-1], ch_beats(NumTiles - 1));
+        if (elem_tready_all[l]) begin
+          m = ch_accept(l, elem_tdata[l], 32'(elem_tuser[l]));
+          if (m >= 0 && m % 32 == 0) begin
+            $display("[%0d] step %0d at the element ports, tail output at step %0d, %0d beats",
+                     cycle, m, started[NumTiles-1], ch_beats(NumTiles - 1));
+          end
         end
-        valid_now = 1'b0;
-        lane_n[l]++;
-        lane_due[l] += CyclesPerSample;
       end
-      if (!lanes_on || !rst_n) begin
-        valid_now = 1'b0;
-      end else if (!valid_now && cycle >= lane_due[l] && lane_n[l] <= lane_stop) begin
-        valid_now = 1'b1;
-        elem_tdata[l] <= ch_elem_tdata(l, lane_n[l]);
-        elem_tuser[l] <= (lane_n[l] >= 0) && (lane_n[l] % FrameSamples == 0);
-      end
-      elem_tvalid[l] <= valid_now;
     end
   end
 
@@ -117,9 +112,9 @@ module gdb_tb_chain;
   logic feed_tready;
 
   assign link_tvalid[0] = 1'b0;
-  assign link_tdata[0]  = '0;
-  assign link_tuser[0]  = '0;
-  assign link_tlast[0]  = 1'b0;
+  assign link_tdata[0] = '0;
+  assign link_tuser[0] = '0;
+  assign link_tlast[0] = 1'b0;
   assign link_tready[NumTiles] = 1'b1;
 
   always @(posedge clk) feed_tready <= rst_n;
@@ -201,6 +196,7 @@ module gdb_tb_chain;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("frames=%d", frames));
     void'($value$plusargs("hop=%d", hop));
+    for (int l = 0; l < NumElem; l++) u_lanes.lane_skew[l] = l % 3;
     total_steps = (test_name == "chain") ? 2 * StepsPerFrame + 8
                                          : longint'(frames) * StepsPerFrame + 6;
     watchdog = 3_000_000 + total_steps * StepCycles * 11 / 10;
@@ -219,15 +215,17 @@ module gdb_tb_chain;
     phase = PhaseEnable;
     wait (&enabled);
     ch_acq_start(int'(preset));
-    lanes_start(total_steps);
+    u_lanes.lanes_start('hFFFF, 128 * total_steps - 1);
     t0 = cycle;
     phase = PhaseRun;
 
     wait (&script_done);
     while (ch_steps_done() < total_steps) @(posedge clk);
     for (int k = 0; k <= NumTiles; k++) begin
-      longint waited = 0;
-      while (ch_steps_seen(k) < total_steps && waited < 20_000) begin
+      longint waited;
+      waited = 0;
+      while (waited < 20_000) begin
+        if (ch_steps_seen(k) >= total_steps) break;
         @(posedge clk);
         waited++;
       end
@@ -237,7 +235,7 @@ module gdb_tb_chain;
     end
     $display("[%0d] %0d steps in %0d cycles", cycle, total_steps, cycle - t0);
     repeat (200) @(posedge clk);
-    lanes_on = 1'b0;
+    u_lanes.lanes_halt();
     phase = PhaseFinish;
     wait (&finish_done);
     ch_disable();
@@ -248,16 +246,16 @@ module gdb_tb_chain;
                step4_cycle[t+1] - step4_cycle[t], t);
     end
     for (int t = 0; t < NumTiles; t++) begin
-      $display("tile %0d: %0d beats checked, %0d steps, %0d swaps", t, ch_beats(t),
-               ch_steps_seen(t), ch_swaps(t));
+      $display("tile %0d: %0d beats checked, %0d steps, %0d swaps", t, ch_beats(t), ch_steps_seen(t
+               ), ch_swaps(t));
     end
     $display("feeder: %0d samples, %0d steps, %0d skipped as undefined", ch_feed_samples(),
              ch_steps_seen(NumTiles), ch_feed_skipped());
     $display("announcing steps modelled: %0d", ch_announced_steps());
     if (test_name == "chain") begin
       for (int t = 0; t < NumTiles; t++) begin
-        if (ch_swaps(t) != 1) fail($sformatf("tile %0d swapped %0d times, once planned", t,
-                                             ch_swaps(t)));
+        if (ch_swaps(t) != 1)
+          fail($sformatf("tile %0d swapped %0d times, once planned", t, ch_swaps(t)));
       end
     end else begin
       if (commits[0] < 8) fail($sformatf("only %0d commits in the run", commits[0]));

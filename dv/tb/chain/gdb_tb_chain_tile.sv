@@ -8,44 +8,44 @@ module gdb_tb_chain_tile
     parameter int Index    = 0,
     parameter int NumTiles = 3
 ) (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  longint                             cycle_i,
-    input  bit                                 chain_test_i,
-    input  int                                 hop_i,
-    input  int                                 frames_i,
-    input  int                                 nmaps_i,
-    input  int unsigned                        preset_i,
-    input  int                                 phase_i,
-    input  bit                                 head_late_i,
-    output bit                                 setup_done_o,
-    output bit                                 enabled_o,
-    output bit                                 script_done_o,
-    output bit                                 finish_done_o,
-    output bit                                 late_posted_o,
-    output int                                 commits_o,
-    output longint                             started_o,
-    output longint                             step4_cycle_o,
-    output logic                               irq_o,
-    input  logic [NumElem-1:0]                 elem_tvalid_i,
-    output logic [NumElem-1:0]                 elem_tready_o,
-    input  logic [NumElem-1:0][ElemTdataW-1:0] elem_tdata_i,
-    input  logic [NumElem-1:0]                 elem_tuser_i,
-    input  logic                               casc_in_tvalid_i,
-    output logic                               casc_in_tready_o,
-    input  logic [CascTdataW-1:0]              casc_in_tdata_i,
-    input  logic [CascTuserW-1:0]              casc_in_tuser_i,
-    input  logic                               casc_in_tlast_i,
-    output logic                               casc_out_tvalid_o,
-    input  logic                               casc_out_tready_i,
-    output logic [CascTdataW-1:0]              casc_out_tdata_o,
-    output logic [CascTuserW-1:0]              casc_out_tuser_o,
-    output logic                               casc_out_tlast_o,
-    output logic                               feed_tvalid_o,
-    input  logic                               feed_tready_i,
-    output logic [FeedTdataW-1:0]              feed_tdata_o,
-    output logic [FeedTuserW-1:0]              feed_tuser_o,
-    output logic                               feed_tlast_o
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  longint                                       cycle_i,
+    input  bit                                           chain_test_i,
+    input  int                                           hop_i,
+    input  int                                           frames_i,
+    input  int                                           nmaps_i,
+    input  int unsigned                                  preset_i,
+    input  int                                           phase_i,
+    input  bit                                           head_late_i,
+    output bit                                           setup_done_o,
+    output bit                                           enabled_o,
+    output bit                                           script_done_o,
+    output bit                                           finish_done_o,
+    output bit                                           late_posted_o,
+    output int                                           commits_o,
+    output longint                                       started_o,
+    output longint                                       step4_cycle_o,
+    output logic                                         irq_o,
+    input  logic        [   NumElem-1:0]                 elem_tvalid_i,
+    output logic        [   NumElem-1:0]                 elem_tready_o,
+    input  logic        [   NumElem-1:0][ElemTdataW-1:0] elem_tdata_i,
+    input  logic        [   NumElem-1:0]                 elem_tuser_i,
+    input  logic                                         casc_in_tvalid_i,
+    output logic                                         casc_in_tready_o,
+    input  logic        [CascTdataW-1:0]                 casc_in_tdata_i,
+    input  logic        [CascTuserW-1:0]                 casc_in_tuser_i,
+    input  logic                                         casc_in_tlast_i,
+    output logic                                         casc_out_tvalid_o,
+    input  logic                                         casc_out_tready_i,
+    output logic        [CascTdataW-1:0]                 casc_out_tdata_o,
+    output logic        [CascTuserW-1:0]                 casc_out_tuser_o,
+    output logic                                         casc_out_tlast_o,
+    output logic                                         feed_tvalid_o,
+    input  logic                                         feed_tready_i,
+    output logic        [FeedTdataW-1:0]                 feed_tdata_o,
+    output logic        [FeedTuserW-1:0]                 feed_tuser_o,
+    output logic                                         feed_tlast_o
 );
 
   `include "gdb_chain_dpi.svh"
@@ -60,7 +60,6 @@ module gdb_tb_chain_tile
   localparam logic [11:0] RegStatus = 12'h00C;
   localparam logic [11:0] RegIrqStatus = 12'h020;
   localparam logic [11:0] RegIrqEnable = 12'h024;
-  localparam logic [11:0] RegFrameCount = 12'h028;
   localparam logic [11:0] RegFramePreset = 12'h02C;
   localparam logic [11:0] RegCommitStatus = 12'h030;
   localparam logic [11:0] RegCommitFrame = 12'h034;
@@ -74,18 +73,11 @@ module gdb_tb_chain_tile
   localparam int StatusCommitPending = 3;
   localparam int StatusActiveBank = 4;
 
-  localparam int IrqCommitDone = 2;
-  localparam int IrqCommitCancel = 3;
-
   localparam int unsigned RingBase = 32'h0001_0000;
   localparam int unsigned RingEntries = 4096;
   localparam int unsigned PfbAddr[2] = '{32'h0010_0000, 32'h0020_0000};
   localparam int unsigned WgtAddr[2] = '{32'h0040_0000, 32'h0050_0000};
 
-  localparam int unsigned MemLatency = 60;
-  localparam int PreStrobe = 5;
-  localparam longint FrameSamples = 32768;
-  localparam int Amplitude = 1500;
   localparam int RemapSlots = 256;
 
   typedef logic [7:0][31:0] desc_t;
@@ -117,44 +109,7 @@ module gdb_tb_chain_tile
   // ---------------------------------------------------------------------------
   // Chip, control driver and memory
   // ---------------------------------------------------------------------------
-  logic axil_awvalid, axil_awready;
-  logic [AxilAddrW-1:0] axil_awaddr;
-  logic axil_wvalid, axil_wready;
-  logic [AxilDataW-1:0] axil_wdata;
-  logic [3:0] axil_wstrb;
-  logic axil_bvalid, axil_bready;
-  logic [1:0] axil_bresp;
-  logic axil_arvalid, axil_arready;
-  logic [AxilAddrW-1:0] axil_araddr;
-  logic axil_rvalid, axil_rready;
-  logic [AxilDataW-1:0] axil_rdata;
-  logic [1:0] axil_rresp;
-  logic axi_awvalid, axi_awready;
-  logic [AxiIdW-1:0] axi_awid;
-  logic [AxiAddrW-1:0] axi_awaddr;
-  logic [7:0] axi_awlen;
-  logic [2:0] axi_awsize;
-  logic [1:0] axi_awburst;
-  logic axi_wvalid, axi_wready;
-  logic [AxiDataW-1:0] axi_wdata;
-  logic [AxiStrbW-1:0] axi_wstrb;
-  logic axi_wlast;
-  logic axi_bvalid, axi_bready;
-  logic [AxiIdW-1:0] axi_bid;
-  logic [1:0] axi_bresp;
-  logic axi_arvalid, axi_arready;
-  logic [AxiIdW-1:0] axi_arid;
-  logic [AxiAddrW-1:0] axi_araddr;
-  logic [7:0] axi_arlen;
-  logic [2:0] axi_arsize;
-  logic [1:0] axi_arburst;
-  logic axi_rvalid, axi_rready;
-  logic [AxiIdW-1:0] axi_rid;
-  logic [AxiDataW-1:0] axi_rdata;
-  logic [1:0] axi_rresp;
-  logic axi_rlast;
-
-  gdb_top u_dut (
+  gdb_tb_tile u_tile (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .irq_o            (irq_o),
@@ -176,110 +131,11 @@ module gdb_tb_chain_tile
       .feed_tready_i    (feed_tready_i),
       .feed_tdata_o     (feed_tdata_o),
       .feed_tuser_o     (feed_tuser_o),
-      .feed_tlast_o     (feed_tlast_o),
-      .s_axil_awvalid_i (axil_awvalid),
-      .s_axil_awready_o (axil_awready),
-      .s_axil_awaddr_i  (axil_awaddr),
-      .s_axil_wvalid_i  (axil_wvalid),
-      .s_axil_wready_o  (axil_wready),
-      .s_axil_wdata_i   (axil_wdata),
-      .s_axil_wstrb_i   (axil_wstrb),
-      .s_axil_bvalid_o  (axil_bvalid),
-      .s_axil_bready_i  (axil_bready),
-      .s_axil_bresp_o   (axil_bresp),
-      .s_axil_arvalid_i (axil_arvalid),
-      .s_axil_arready_o (axil_arready),
-      .s_axil_araddr_i  (axil_araddr),
-      .s_axil_rvalid_o  (axil_rvalid),
-      .s_axil_rready_i  (axil_rready),
-      .s_axil_rdata_o   (axil_rdata),
-      .s_axil_rresp_o   (axil_rresp),
-      .m_axi_awvalid_o  (axi_awvalid),
-      .m_axi_awready_i  (axi_awready),
-      .m_axi_awid_o     (axi_awid),
-      .m_axi_awaddr_o   (axi_awaddr),
-      .m_axi_awlen_o    (axi_awlen),
-      .m_axi_awsize_o   (axi_awsize),
-      .m_axi_awburst_o  (axi_awburst),
-      .m_axi_wvalid_o   (axi_wvalid),
-      .m_axi_wready_i   (axi_wready),
-      .m_axi_wdata_o    (axi_wdata),
-      .m_axi_wstrb_o    (axi_wstrb),
-      .m_axi_wlast_o    (axi_wlast),
-      .m_axi_bvalid_i   (axi_bvalid),
-      .m_axi_bready_o   (axi_bready),
-      .m_axi_bid_i      (axi_bid),
-      .m_axi_bresp_i    (axi_bresp),
-      .m_axi_arvalid_o  (axi_arvalid),
-      .m_axi_arready_i  (axi_arready),
-      .m_axi_arid_o     (axi_arid),
-      .m_axi_araddr_o   (axi_araddr),
-      .m_axi_arlen_o    (axi_arlen),
-      .m_axi_arsize_o   (axi_arsize),
-      .m_axi_arburst_o  (axi_arburst),
-      .m_axi_rvalid_i   (axi_rvalid),
-      .m_axi_rready_o   (axi_rready),
-      .m_axi_rid_i      (axi_rid),
-      .m_axi_rdata_i    (axi_rdata),
-      .m_axi_rresp_i    (axi_rresp),
-      .m_axi_rlast_i    (axi_rlast)
+      .feed_tlast_o     (feed_tlast_o)
   );
 
-  gdb_axi_mem u_mem (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .awvalid_i(axi_awvalid),
-      .awready_o(axi_awready),
-      .awid_i   (axi_awid),
-      .awaddr_i (axi_awaddr),
-      .awlen_i  (axi_awlen),
-      .awsize_i (axi_awsize),
-      .awburst_i(axi_awburst),
-      .wvalid_i (axi_wvalid),
-      .wready_o (axi_wready),
-      .wdata_i  (axi_wdata),
-      .wstrb_i  (axi_wstrb),
-      .wlast_i  (axi_wlast),
-      .bvalid_o (axi_bvalid),
-      .bready_i (axi_bready),
-      .bid_o    (axi_bid),
-      .bresp_o  (axi_bresp),
-      .arvalid_i(axi_arvalid),
-      .arready_o(axi_arready),
-      .arid_i   (axi_arid),
-      .araddr_i (axi_araddr),
-      .arlen_i  (axi_arlen),
-      .arsize_i (axi_arsize),
-      .arburst_i(axi_arburst),
-      .rvalid_o (axi_rvalid),
-      .rready_i (axi_rready),
-      .rid_o    (axi_rid),
-      .rdata_o  (axi_rdata),
-      .rresp_o  (axi_rresp),
-      .rlast_o  (axi_rlast)
-  );
-
-  gdb_axil_drv u_drv (
-      .clk_i    (clk_i),
-      .awvalid_o(axil_awvalid),
-      .awready_i(axil_awready),
-      .awaddr_o (axil_awaddr),
-      .wvalid_o (axil_wvalid),
-      .wready_i (axil_wready),
-      .wdata_o  (axil_wdata),
-      .wstrb_o  (axil_wstrb),
-      .bvalid_i (axil_bvalid),
-      .bready_o (axil_bready),
-      .bresp_i  (axil_bresp),
-      .arvalid_o(axil_arvalid),
-      .arready_i(axil_arready),
-      .araddr_o (axil_araddr),
-      .rvalid_i (axil_rvalid),
-      .rready_o (axil_rready),
-      .rdata_i  (axil_rdata),
-      .rresp_i  (axil_rresp)
-  );
-
+  `define GDB_LIB_MEM u_tile.u_mem
+  `define GDB_LIB_DRV u_tile.u_drv
   `include "gdb_cmd_lib.svh"
 
   // ---------------------------------------------------------------------------
@@ -295,13 +151,13 @@ module gdb_tb_chain_tile
 
   task automatic reg_write(input logic [11:0] addr, input logic [31:0] data);
     logic [1:0] resp;
-    u_drv.write(addr, data, resp);
+    u_tile.u_drv.write(addr, data, resp);
     if (resp != 2'b00) fail($sformatf("write of %h to %h answered %0d", data, addr, resp));
   endtask
 
   task automatic reg_read(input logic [11:0] addr, output logic [31:0] data);
     logic [1:0] resp;
-    u_drv.read(addr, data, resp);
+    u_tile.u_drv.read(addr, data, resp);
     if (resp != 2'b00) fail($sformatf("read of %h answered %0d", addr, resp));
   endtask
 
@@ -310,8 +166,8 @@ module gdb_tb_chain_tile
     logic [31:0] data;
     reg_read(addr, data);
     if (((data ^ value) & mask) != '0) begin
-      fail($sformatf("%s: register %h reads %h, expected %h under mask %h", what, addr, data,
-                     value, mask));
+      fail($sformatf(
+           "%s: register %h reads %h, expected %h under mask %h", what, addr, data, value, mask));
     end
   endtask
 
@@ -334,9 +190,9 @@ module gdb_tb_chain_tile
   // Command batches
   // ---------------------------------------------------------------------------
   typedef struct {
-    int unsigned index;
+    int unsigned      index;
     logic [7:0][31:0] desc;
-    int          model_word;
+    int               model_word;
   } queued_t;
 
   queued_t queued[$];
@@ -345,15 +201,15 @@ module gdb_tb_chain_tile
   // detail in [31:16]
   function automatic void cmd_queue(input logic [7:0][31:0] desc, input int model_word);
     queued_t q;
-    q.index  = cmd_place(desc);
-    q.desc   = desc;
+    q.index = cmd_place(desc);
+    q.desc = desc;
     q.model_word = model_word;
     queued.push_back(q);
   endfunction
 
   // Hand the batch to the chip, wait for its last status and check them all
   task automatic cmd_flush();
-    logic [7:0] status;
+    logic [ 7:0] status;
     logic [15:0] detail;
     if (queued.size() == 0) return;
     cmd_kick();
@@ -363,10 +219,19 @@ module gdb_tb_chain_tile
       bit with_detail = queued[i].desc[0][7:0] == GDB_OP_WLOAD;
       if (word[7:0] != queued[i].model_word[7:0] ||
           (with_detail && word[31:16] != queued[i].model_word[31:16])) begin
-        fail($sformatf("descriptor %0d opcode %h (%h %h %h %h %h %h): status %h, model %h",
-                       queued[i].index, queued[i].desc[0][7:0], queued[i].desc[1],
-                       queued[i].desc[2], queued[i].desc[3], queued[i].desc[4],
-                       queued[i].desc[5], queued[i].desc[6], word, queued[i].model_word));
+        fail($sformatf(
+             "descriptor %0d opcode %h (%h %h %h %h %h %h): status %h, model %h",
+             queued[i].index,
+             queued[i].desc[0][7:0],
+             queued[i].desc[1],
+             queued[i].desc[2],
+             queued[i].desc[3],
+             queued[i].desc[4],
+             queued[i].desc[5],
+             queued[i].desc[6],
+             word,
+             queued[i].model_word
+             ));
       end
     end
     queued.delete();
@@ -401,8 +266,8 @@ module gdb_tb_chain_tile
     logic sw_valid;
     gdb_beat_t sw_beat;
     logic [CascTuserW-1:0] sw_tag;
-    assign sw_valid = u_dut.u_csc.sw_valid_o;
-    assign sw_beat  = u_dut.u_csc.sw_o;
+    assign sw_valid = u_tile.u_dut.u_csc.sw_valid_o;
+    assign sw_beat  = u_tile.u_dut.u_csc.sw_o;
     assign sw_tag   = sw_beat.tag;
 
     always @(posedge clk_i) begin
@@ -455,9 +320,9 @@ module gdb_tb_chain_tile
   // -------------------------------------------------------------------------
   // Maps as this tile's software wrote them
   // -------------------------------------------------------------------------
-  int map_sub[2][NumSlots];
-  int map_bin[2][NumSlots];
-  int map_gain[2][NumSlots];
+  int map_sub  [2][NumSlots];
+  int map_bin  [2][NumSlots];
+  int map_gain [2][NumSlots];
   bit map_valid[2][NumSlots];
 
   function automatic int gain_of(input int bank, input int slot, input int version);
@@ -472,7 +337,7 @@ module gdb_tb_chain_tile
       int s = (i * NumSlots) / count;
       map_valid[bank][s] = 1'b1;
       map_sub[bank][s] = (s * 37 + bank * 101 + 11) % 256;
-      map_bin[bank][s] = (s < NumTraffic) ? (s * (bank ? 805 : 1213) + bank * 333) % NumTraffic
+      map_bin[bank][s] = (s < NumTraffic) ? (s * ((bank != 0) ? 805 : 1213) + bank * 333) % NumTraffic
                                           : (s * 5) % NumTraffic;
       map_gain[bank][s] = gain_of(bank, s, 0);
     end
@@ -500,13 +365,20 @@ module gdb_tb_chain_tile
   endfunction
 
   function automatic void map_cmd(input int bank, input int s);
-    cmd(desc_of(OpMap, bank, s, map_sub[bank][s], map_bin[bank][s], map_gain[bank][s] & 'hFFFF,
-                32'(map_valid[bank][s])));
+    cmd(desc_of(
+        OpMap,
+        bank,
+        s,
+        map_sub[bank][s],
+        map_bin[bank][s],
+        map_gain[bank][s] & 'hFFFF,
+        32'(map_valid[bank][s])
+        ));
   endfunction
 
   task automatic load_weights(input int bank, input int gen);
     for (int i = 0; i < NumSlots * NumElem; i++) begin
-      u_mem.write32(WgtAddr[gen%2] + 4 * i, ch_wgt_word(Index, gen, i));
+      u_tile.u_mem.write32(WgtAddr[gen%2] + 4 * i, ch_wgt_word(Index, gen, i));
     end
     cmd(desc_of(OpWload, bank, 0, NumSlots, WgtAddr[gen%2]), gen);
   endtask
@@ -520,9 +392,10 @@ module gdb_tb_chain_tile
   task automatic check_commit_state(input string what);
     reg_expect(RegCommitStatus, 32'h7FF, ch_commit_status(Index), {what, ": COMMIT_STATUS"});
     reg_expect(RegCommitFrame, 32'hFFFF_FFFF, ch_commit_frame(Index), {what, ": COMMIT_FRAME"});
-    reg_expect(RegStatus, 1 << StatusActiveBank, ch_active_bank(Index) << StatusActiveBank,
-               {what, ": ACTIVE_BANK"});
-    reg_expect(RegIrqStatus, 32'hC, ch_commit_irq(Index), {what, ": COMMIT_DONE and COMMIT_CANCEL"});
+    reg_expect(RegStatus, 1 << StatusActiveBank, ch_active_bank(Index) << StatusActiveBank, {
+               what, ": ACTIVE_BANK"});
+    reg_expect(RegIrqStatus, 32'hC, ch_commit_irq(Index), {what, ": COMMIT_DONE and COMMIT_CANCEL"
+               });
     write_reg(RegIrqStatus, 32'hC);
   endtask
 
@@ -547,8 +420,16 @@ module gdb_tb_chain_tile
     end
     model_status = ch_commit(Index, bank, int'(frame), late_after ? late_step : started);
     if (status != model_status[7:0] || status != planned) begin
-      fail($sformatf("tile %0d: commit of bank %0d for frame %h after step %0d: status %h, model %h, planned %h",
-                     Index, bank, frame, started, status, model_status[7:0], planned));
+      fail($sformatf(
+           "tile %0d: commit of bank %0d for frame %h after step %0d: status %h, model %h, planned %h",
+           Index,
+           bank,
+           frame,
+           started,
+           status,
+           model_status[7:0],
+           planned
+           ));
     end
     $display("[%0d] tile %0d: commit of bank %0d for frame %h after output step %0d: status %h",
              cycle_i, Index, bank, frame, started, status);
@@ -566,7 +447,7 @@ module gdb_tb_chain_tile
     cmd(desc_of(OpChain, Index, NumTiles, Role));
     for (int side = 0; side < 2; side++) begin
       for (int i = 0; i < ch_pfb_len(side); i++) begin
-        u_mem.write32(PfbAddr[side] + 4 * i, ch_pfb_word(side, i));
+        u_tile.u_mem.write32(PfbAddr[side] + 4 * i, ch_pfb_word(side, i));
       end
       cmd(desc_of(OpPfbLoad, side, PfbAddr[side]));
     end
@@ -638,9 +519,9 @@ module gdb_tb_chain_tile
       for (int i = 0; i < RemapSlots; i++) begin
         int s = base + i;
         map_valid[bank][s] = 1'b1;
-        map_bin[bank][s] = old_bin[(i+1)%RemapSlots];
-        map_sub[bank][s] = (map_sub[bank][s] + 1 + k) % 256;
-        map_gain[bank][s] = gain_of(bank, s, k);
+        map_bin[bank][s]   = old_bin[(i+1)%RemapSlots];
+        map_sub[bank][s]   = (map_sub[bank][s] + 1 + k) % 256;
+        map_gain[bank][s]  = gain_of(bank, s, k);
         map_cmd(bank, s);
       end
       cmd_flush();

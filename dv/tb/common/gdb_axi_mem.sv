@@ -14,43 +14,43 @@
 // outside aw_id_mask is reported with $error and counted in protocol_errors.
 
 module gdb_axi_mem #(
-    parameter int unsigned AddrW    = 32,
-    parameter int unsigned DataW    = 128,
-    parameter int unsigned IdW      = 4,
-    parameter int unsigned MaxReads = 8,
+    parameter int unsigned AddrW     = 32,
+    parameter int unsigned DataW     = 128,
+    parameter int unsigned IdW       = 4,
+    parameter int unsigned MaxReads  = 8,
     parameter int unsigned MaxWrites = 4
 ) (
-    input  logic               clk_i,
-    input  logic               rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
     input  logic               awvalid_i,
     output logic               awready_o,
-    input  logic [IdW-1:0]     awid_i,
-    input  logic [AddrW-1:0]   awaddr_i,
-    input  logic [7:0]         awlen_i,
-    input  logic [2:0]         awsize_i,
-    input  logic [1:0]         awburst_i,
+    input  logic [    IdW-1:0] awid_i,
+    input  logic [  AddrW-1:0] awaddr_i,
+    input  logic [        7:0] awlen_i,
+    input  logic [        2:0] awsize_i,
+    input  logic [        1:0] awburst_i,
     input  logic               wvalid_i,
     output logic               wready_o,
-    input  logic [DataW-1:0]   wdata_i,
+    input  logic [  DataW-1:0] wdata_i,
     input  logic [DataW/8-1:0] wstrb_i,
     input  logic               wlast_i,
     output logic               bvalid_o,
     input  logic               bready_i,
-    output logic [IdW-1:0]     bid_o,
-    output logic [1:0]         bresp_o,
+    output logic [    IdW-1:0] bid_o,
+    output logic [        1:0] bresp_o,
     input  logic               arvalid_i,
     output logic               arready_o,
-    input  logic [IdW-1:0]     arid_i,
-    input  logic [AddrW-1:0]   araddr_i,
-    input  logic [7:0]         arlen_i,
-    input  logic [2:0]         arsize_i,
-    input  logic [1:0]         arburst_i,
+    input  logic [    IdW-1:0] arid_i,
+    input  logic [  AddrW-1:0] araddr_i,
+    input  logic [        7:0] arlen_i,
+    input  logic [        2:0] arsize_i,
+    input  logic [        1:0] arburst_i,
     output logic               rvalid_o,
     input  logic               rready_i,
-    output logic [IdW-1:0]     rid_o,
-    output logic [DataW-1:0]   rdata_o,
-    output logic [1:0]         rresp_o,
+    output logic [    IdW-1:0] rid_o,
+    output logic [  DataW-1:0] rdata_o,
+    output logic [        1:0] rresp_o,
     output logic               rlast_o
 );
 
@@ -64,7 +64,7 @@ module gdb_axi_mem #(
     logic [AddrW-1:0] addr;
     int unsigned      len;
     longint unsigned  due;
-    int               err_beat;   // first erroring beat, -1 for none
+    int               err_beat;  // first erroring beat, -1 for none
     logic [1:0]       err_resp;
     int unsigned      beat;
   } burst_t;
@@ -84,31 +84,31 @@ module gdb_axi_mem #(
   // ---------------------------------------------------------------------------
   // Run-time settings
   // ---------------------------------------------------------------------------
-  int unsigned rd_latency   = 200;  // cycles from AR to the first R beat
-  int unsigned wr_latency   = 20;   // cycles from the last W beat to B
+  int unsigned rd_latency = 200;  // cycles from AR to the first R beat
+  int unsigned wr_latency = 20;  // cycles from the last W beat to B
   int unsigned ar_ready_pct = 100;  // chance that a ready or valid is offered
   int unsigned aw_ready_pct = 100;
-  int unsigned w_ready_pct  = 100;
-  int unsigned r_valid_pct  = 100;
-  int unsigned b_valid_pct  = 100;
+  int unsigned w_ready_pct = 100;
+  int unsigned r_valid_pct = 100;
+  int unsigned b_valid_pct = 100;
 
   // Address range errors: beats in [err_lo, err_hi) answer err_resp
   logic [AddrW-1:0] err_lo = '0, err_hi = '0;
-  bit               err_rd = 1'b0, err_wr = 1'b0;
-  logic [1:0]       err_resp = 2'b10;
+  bit err_rd = 1'b0, err_wr = 1'b0;
+  logic [1:0] err_resp = 2'b10;
 
   // Nth-burst errors, counted from the arming call (1 = next burst)
   int unsigned rd_err_nth = 0, rd_err_from_beat = 0;
-  int unsigned wr_err_nth = 0;
-  logic [1:0]  nth_resp = 2'b10;
+  int unsigned        wr_err_nth = 0;
+  logic        [ 1:0] nth_resp = 2'b10;
 
   // Error on the next write burst of one ID, -1 for none
-  int          wr_err_id = -1;
-  logic [1:0]  id_resp = 2'b10;
+  int                 wr_err_id = -1;
+  logic        [ 1:0] id_resp = 2'b10;
 
   // Reordering between IDs and the write IDs allowed
-  bit          id_interleave = 1'b0;
-  logic [15:0] aw_id_mask = 16'h0007;
+  bit                 id_interleave = 1'b0;
+  logic        [15:0] aw_id_mask = 16'h0007;
 
   // Statistics
   int unsigned rd_bursts = 0, wr_bursts = 0, rd_beats = 0, wr_beats = 0;
@@ -117,8 +117,6 @@ module gdb_axi_mem #(
   int unsigned wr_bursts_id[16];
   int unsigned wr_len_id[16];
   int unsigned b_count_id[16];
-  logic [1:0]  b_last_resp[16];
-  longint unsigned b_cycle[16];
 
   // ---------------------------------------------------------------------------
   // Backdoor access
@@ -131,17 +129,17 @@ module gdb_axi_mem #(
   endfunction
 
   function automatic void write_beat(input logic [AddrW-1:0] addr, input beat_t data);
-    mem[longint'(addr >> BeatShift)] = data;
+    mem[longint'(addr>>BeatShift)] = data;
   endfunction
 
   function automatic logic [31:0] read32(input logic [AddrW-1:0] addr);
     beat_t b = read_beat(addr);
-    return b[32*addr[BeatShift-1:2] +: 32];
+    return b[32*addr[BeatShift-1:2]+:32];
   endfunction
 
   function automatic void write32(input logic [AddrW-1:0] addr, input logic [31:0] data);
     beat_t b = read_beat(addr);
-    b[32*addr[BeatShift-1:2] +: 32] = data;
+    b[32*addr[BeatShift-1:2]+:32] = data;
     write_beat(addr, b);
   endfunction
 
@@ -153,28 +151,44 @@ module gdb_axi_mem #(
   function automatic void set_error_range(input logic [AddrW-1:0] lo, input logic [AddrW-1:0] hi,
                                           input bit on_reads, input bit on_writes,
                                           input logic [1:0] resp = 2'b10);
-    err_lo = lo; err_hi = hi; err_rd = on_reads; err_wr = on_writes; err_resp = resp;
+    err_lo   = lo;
+    err_hi   = hi;
+    err_rd   = on_reads;
+    err_wr   = on_writes;
+    err_resp = resp;
   endfunction
 
   function automatic void arm_read_error(input int unsigned nth, input int unsigned from_beat = 0,
                                          input logic [1:0] resp = 2'b10);
-    rd_err_nth = rd_bursts + nth; rd_err_from_beat = from_beat; nth_resp = resp;
+    rd_err_nth = rd_bursts + nth;
+    rd_err_from_beat = from_beat;
+    nth_resp = resp;
   endfunction
 
   function automatic void arm_write_error(input int unsigned nth, input logic [1:0] resp = 2'b10);
-    wr_err_nth = wr_bursts + nth; nth_resp = resp;
+    wr_err_nth = wr_bursts + nth;
+    nth_resp   = resp;
   endfunction
 
   function automatic void arm_write_error_id(input int id, input logic [1:0] resp = 2'b10);
-    wr_err_id = id; id_resp = resp;
+    wr_err_id = id;
+    id_resp   = resp;
   endfunction
 
   function automatic void clear_errors();
-    err_rd = 1'b0; err_wr = 1'b0; rd_err_nth = 0; wr_err_nth = 0; wr_err_id = -1;
+    err_rd = 1'b0;
+    err_wr = 1'b0;
+    rd_err_nth = 0;
+    wr_err_nth = 0;
+    wr_err_id = -1;
   endfunction
 
   function automatic void set_backpressure(input int unsigned pct);
-    ar_ready_pct = pct; aw_ready_pct = pct; w_ready_pct = pct; r_valid_pct = pct; b_valid_pct = pct;
+    ar_ready_pct = pct;
+    aw_ready_pct = pct;
+    w_ready_pct  = pct;
+    r_valid_pct  = pct;
+    b_valid_pct  = pct;
   endfunction
 
   function automatic bit in_error_range(input logic [AddrW-1:0] addr);
@@ -185,11 +199,24 @@ module gdb_axi_mem #(
     return $urandom_range(99, 0) < pct;
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Channel state
+  // ---------------------------------------------------------------------------
+  burst_t                reads  [$];
+  burst_t                writes [$];
+  wbeat_t                wbeats [$];
+  bresp_t                bresps [$];
+  longint unsigned       cycle;
+  int unsigned           w_beat;
+  logic            [1:0] w_resp;
+  int r_cur, b_cur;
+  int r_last_id;
+
   // Oldest burst of a random ID among those due, or the oldest of all when
   // IDs stay in order; -1 when none is due
   function automatic int pick_read();
-    int heads[$];
-    bit seen[16];
+    int heads[ $];
+    bit seen [16];
     if (reads.size() == 0) return -1;
     if (!id_interleave) return (reads[0].due <= cycle) ? 0 : -1;
     for (int k = 0; k < reads.size(); k++) begin
@@ -199,12 +226,12 @@ module gdb_axi_mem #(
       end
     end
     if (heads.size() == 0) return -1;
-    return heads[$urandom_range(heads.size() - 1, 0)];
+    return heads[$urandom_range(heads.size()-1, 0)];
   endfunction
 
   function automatic int pick_bresp();
-    int heads[$];
-    bit seen[16];
+    int heads[ $];
+    bit seen [16];
     if (bresps.size() == 0) return -1;
     if (!id_interleave) return (bresps[0].due <= cycle) ? 0 : -1;
     for (int k = 0; k < bresps.size(); k++) begin
@@ -214,21 +241,8 @@ module gdb_axi_mem #(
       end
     end
     if (heads.size() == 0) return -1;
-    return heads[$urandom_range(heads.size() - 1, 0)];
+    return heads[$urandom_range(heads.size()-1, 0)];
   endfunction
-
-  // ---------------------------------------------------------------------------
-  // Channel state
-  // ---------------------------------------------------------------------------
-  burst_t          reads[$];
-  burst_t          writes[$];
-  wbeat_t          wbeats[$];
-  bresp_t          bresps[$];
-  longint unsigned cycle;
-  int unsigned     w_beat;
-  logic [1:0]      w_resp;
-  int              r_cur, b_cur;
-  int              r_last_id;
 
   function automatic void check_burst(input logic [AddrW-1:0] addr, input logic [7:0] len,
                                       input logic [2:0] size, input logic [1:0] burst,
@@ -237,8 +251,8 @@ module gdb_axi_mem #(
         (addr & 32'hFFF) + ((32'(len) + 1) << BeatShift) > 32'h1000 ||
         addr[BeatShift-1:0] != '0) begin
       protocol_errors++;
-      $error("%m: %s burst addr %h len %0d size %0d burst %0d breaks the port rules",
-             kind, addr, len, size, burst);
+      $error("%m: %s burst addr %h len %0d size %0d burst %0d breaks the port rules", kind, addr,
+             len, size, burst);
     end
   endfunction
 
@@ -327,8 +341,7 @@ module gdb_axi_mem #(
           r_cur = -1;
         end
       end
-      arready_o <= (reads.size() < MaxReads) &&
-                   chance(ar_ready_pct);
+      arready_o <= (reads.size() < MaxReads) && chance(ar_ready_pct);
 
       // Write addresses and data
       if (awvalid_i && awready_o) begin
@@ -372,7 +385,7 @@ module gdb_axi_mem #(
         if (resp == 2'b00) begin
           automatic beat_t old = read_beat(addr);
           for (int b = 0; b < DataW / 8; b++) begin
-            if (w.strb[b]) old[8*b +: 8] = w.data[8*b +: 8];
+            if (w.strb[b]) old[8*b+:8] = w.data[8*b+:8];
           end
           write_beat(addr, old);
         end else if (w_resp == 2'b00) begin
@@ -402,8 +415,6 @@ module gdb_axi_mem #(
       // Write responses
       if (bvalid_o && bready_i) begin
         b_count_id[bid_o]++;
-        b_last_resp[bid_o] = bresp_o;
-        b_cycle[bid_o] = cycle;
         bresps.delete(b_cur);
         b_cur = -1;
       end

@@ -16,30 +16,29 @@ module gdb_axil_drv #(
     input  logic               clk_i,
     output logic               awvalid_o,
     input  logic               awready_i,
-    output logic [AddrW-1:0]   awaddr_o,
+    output logic [  AddrW-1:0] awaddr_o,
     output logic               wvalid_o,
     input  logic               wready_i,
-    output logic [DataW-1:0]   wdata_o,
+    output logic [  DataW-1:0] wdata_o,
     output logic [DataW/8-1:0] wstrb_o,
     input  logic               bvalid_i,
     output logic               bready_o,
-    input  logic [1:0]         bresp_i,
+    input  logic [        1:0] bresp_i,
     output logic               arvalid_o,
     input  logic               arready_i,
-    output logic [AddrW-1:0]   araddr_o,
+    output logic [  AddrW-1:0] araddr_o,
     input  logic               rvalid_i,
     output logic               rready_o,
-    input  logic [DataW-1:0]   rdata_i,
-    input  logic [1:0]         rresp_i
+    input  logic [  DataW-1:0] rdata_i,
+    input  logic [        1:0] rresp_i
 );
 
-  localparam logic [1:0] Okay   = 2'b00;
-  localparam logic [1:0] SlvErr = 2'b10;
+  localparam logic [1:0] Okay = 2'b00;
 
-  int unsigned errors   = 0;
+  int unsigned errors = 0;
   int          aw_w_gap = 0;
-  bit          wr_busy  = 1'b0;
-  bit          rd_busy  = 1'b0;
+  bit          wr_busy = 1'b0;
+  bit          rd_busy = 1'b0;
 
   initial begin
     awvalid_o = 1'b0;
@@ -66,10 +65,10 @@ module gdb_axil_drv #(
     while (wr_busy) @(negedge clk_i);
     wr_busy = 1'b1;
     to_negedge();
-    aw_wait = (aw_w_gap < 0) ? -aw_w_gap : 0;
-    w_wait  = (aw_w_gap > 0) ? aw_w_gap : 0;
-    aw_done = 1'b0;
-    w_done  = 1'b0;
+    aw_wait  = (aw_w_gap < 0) ? -aw_w_gap : 0;
+    w_wait   = (aw_w_gap > 0) ? aw_w_gap : 0;
+    aw_done  = 1'b0;
+    w_done   = 1'b0;
     awaddr_o = addr;
     wdata_o  = data;
     wstrb_o  = strb;
@@ -140,15 +139,14 @@ module gdb_axil_drv #(
   endtask
 
   task automatic read_check(input logic [AddrW-1:0] addr, input logic [DataW-1:0] exp_data,
-                            input logic [DataW-1:0] mask = '1,
-                            input logic [1:0] exp_resp = Okay);
+                            input logic [DataW-1:0] mask = '1, input logic [1:0] exp_resp = Okay);
     logic [DataW-1:0] data;
     logic [1:0] resp;
     read(addr, data, resp);
     if (resp !== exp_resp || ((data ^ exp_data) & mask) != '0) begin
       errors++;
-      $error("%m: read %h gave %h resp %0d, expected %h resp %0d", addr, data, resp,
-             exp_data, exp_resp);
+      $error("%m: read %h gave %h resp %0d, expected %h resp %0d", addr, data, resp, exp_data,
+             exp_resp);
     end
   endtask
 

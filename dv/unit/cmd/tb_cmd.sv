@@ -21,7 +21,6 @@ module tb_cmd;
   localparam logic [11:0] RegScrubErrLog = 12'h068;
   localparam int unsigned IrqMonDone     = 9;
   localparam int unsigned IrqScrubDed    = 10;
-  localparam logic [7:0]  StMonBusy      = 8'h10;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -325,7 +324,6 @@ module tb_cmd;
   int unsigned sh_bin_m[2][NumTraffic];
   int unsigned sh_err_m[2][NumTraffic];     // bits flipped in the stored shadow
   bit          active_m;
-  bit [1:0]    bank_valid_m;
   int unsigned refused_m, sh_sec_m, sh_ded_m;
   logic [31:0] inject_m;                    // ECC_INJECT as last written
 
@@ -337,7 +335,6 @@ module tb_cmd;
       sh_err_m[b][s]   = 0;
     end
     active_m     = 1'b0;
-    bank_valid_m = 2'b11;
     refused_m    = 0;
     sh_sec_m     = 0;
     sh_ded_m     = 0;
@@ -894,7 +891,6 @@ module tb_cmd;
 
   task automatic test_enable();
     logic [31:0] table_q[$];
-    logic [31:0] data;
     logic [7:0] status;
     logic [15:0] detail;
     int unsigned index;
@@ -1288,8 +1284,8 @@ module tb_cmd;
         ring_ar_log.push_back('{id: m_axi_arid, addr: m_axi_araddr, beats: int'(m_axi_arlen) + 1});
       end
       if (m_axi_bvalid && m_axi_bready && m_axi_bid < 4) begin
-        b_count[m_axi_bid]++;
-        if (m_axi_bresp[1]) b_errors[m_axi_bid]++;
+        b_count[2'(m_axi_bid)]++;
+        if (m_axi_bresp[1]) b_errors[2'(m_axi_bid)]++;
       end
     end
   end

@@ -250,7 +250,6 @@ module tb_gdb_csc;
   bit head_role_now;
   bit filler_ok;
   logic [BeatW-1:0] order_beat = '0;
-  key_t cur_step;
   bit step_degraded;
 
   // Announcement reference
@@ -485,8 +484,7 @@ module tb_gdb_csc;
   task automatic run_phase(input string name, input step_t steps[$], input gdb_role_e role,
                            input logic [2:0] position, input bit exact);
     int unsigned start;
-    int unsigned errors_at_start;
-    errors_at_start = errors;
+    $display("phase: %s", name);
     // Disable flushes the unit between phases
     @(negedge clk);
     cfg.enable = 1'b0;
@@ -566,7 +564,8 @@ module tb_gdb_csc;
     // Skew both ways up to 64 cycles, short backpressure bursts
     steps.delete();
     begin
-      int skews[6] = '{-64, -40, 0, 17, 64, -1};
+      int skews[6];
+      skews = '{-64, -40, 0, 17, 64, -1};
       for (int i = 0; i < 6; i++) begin
         s = plain_step(100, 10 + i);
         s.skew = skews[i];

@@ -68,9 +68,6 @@ module tb_gdb_ctrn;
   // ---------------------------------------------------------------------------
   // Writer: the analysis FFT order, position order shuffled per element index
   // ---------------------------------------------------------------------------
-  int unsigned write_step = 0;
-  logic write_active = 1'b0;
-
   task automatic write_step_data(input int unsigned step);
     int unsigned order[Bins];
     for (int p = 0; p < Bins; p++) order[p] = p;

@@ -339,9 +339,12 @@ module tb_gdb_fft_a;
 
     if (pending.size() != 0) fail($sformatf("%0d steps without complete output", pending.size()));
     begin
-      int seen = 0;
-      int model = 0;
-      string names = "";
+      int seen;
+      int model;
+      string names;
+      seen = 0;
+      model = 0;
+      names = "";
       foreach (steps[j]) begin
         seen += steps[j].seen_sat;
         model += steps[j].expect_sat;
@@ -359,7 +362,8 @@ module tb_gdb_fft_a;
       end
     end
     begin
-      int total = 0;
+      int total;
+      total = 0;
       foreach (steps[j]) total += steps[j].expect_sat;
       $display("fft_a: %0d steps, %0d output beats checked, %0d model saturations, latency %0d",
                steps.size(), checked, total, FftALatency);

@@ -306,10 +306,14 @@ module tb_gdb_fft_s;
 
     if (pending.size() != 0) fail($sformatf("%0d steps without complete output", pending.size()));
     begin
-      int seen = 0;
-      int model = 0;
-      int total = 0;
-      string names = "";
+      int seen;
+      int model;
+      int total;
+      string names;
+      seen = 0;
+      model = 0;
+      total = 0;
+      names = "";
       foreach (steps[j]) begin
         seen += steps[j].seen_sat;
         model += steps[j].expect_sat;

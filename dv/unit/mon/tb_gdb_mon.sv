@@ -620,7 +620,7 @@ module tb_gdb_mon;
     gen_gap_pct = ($urandom_range(0, 1) == 0) ? 0 : $urandom_range(1, 30);
     resp_delay = $urandom_range(0, 40);
     resp_err = $urandom_range(0, 4) == 0;
-    set_flips($urandom_range(0, 1), first, 8'($urandom_range(1, 255)), first, 8'($urandom_range(
+    set_flips(1'($urandom_range(0, 1)), first, 8'($urandom_range(1, 255)), first, 8'($urandom_range(
               1, 255)));
     clean_frame = first;
     bad_en = $urandom_range(0, 2) == 0;

@@ -72,7 +72,6 @@ module tb_gdb_pfb_a;
   int coef  [UserCoefs];
   int y_i   [  NumElem] [MaxSamples];
   int y_q   [  NumElem] [MaxSamples];
-  int n_acq;
 
   typedef struct {
     gdb_stag_t tag;
@@ -275,8 +274,7 @@ module tb_gdb_pfb_a;
   // ---------------------------------------------------------------------------
   step_t cur;
   bit    cur_valid = 1'b0;
-  int exp_elem, exp_index, sat_acc;
-  longint first_cycle;
+  int sat_acc;
 
   always @(posedge clk) begin
     if (rst_n && out_valid) begin

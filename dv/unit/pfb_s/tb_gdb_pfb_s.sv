@@ -169,7 +169,7 @@ module tb_gdb_pfb_s;
     for (int k = 0; k < Points; k++) begin
       zi[m][k] = $urandom_range(2 * lim, 0) - lim;
       zq[m][k] = $urandom_range(2 * lim, 0) - lim;
-      if ($urandom_range(49, 0) == 0) zi[m][k] = (k % 2) ? 131071 : -131071;
+      if ($urandom_range(49, 0) == 0) zi[m][k] = (k % 2 != 0) ? 131071 : -131071;
     end
     for (int n = 0; n < Hop; n++) begin
       @(negedge clk);
