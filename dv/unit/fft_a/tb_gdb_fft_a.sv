@@ -342,7 +342,7 @@ module tb_gdb_fft_a;
       int seen;
       int model;
       string names;
-      seen = 0;
+      seen  = 0;
       model = 0;
       names = "";
       foreach (steps[j]) begin

@@ -310,7 +310,7 @@ module tb_gdb_fft_s;
       int model;
       int total;
       string names;
-      seen = 0;
+      seen  = 0;
       model = 0;
       total = 0;
       names = "";

@@ -69,9 +69,9 @@ module tb_gdb_pfb_a;
   // ---------------------------------------------------------------------------
   // Reference data
   // ---------------------------------------------------------------------------
-  int coef  [UserCoefs];
-  int y_i   [  NumElem] [MaxSamples];
-  int y_q   [  NumElem] [MaxSamples];
+  int coef[UserCoefs];
+  int y_i [  NumElem] [MaxSamples];
+  int y_q [  NumElem] [MaxSamples];
 
   typedef struct {
     gdb_stag_t tag;
