@@ -78,7 +78,12 @@ The units with the hardest internal behaviour have testbenches of their own.
 The top-level testbench drives sixteen converter-link lanes, an upstream chain
 model built from the C model, downstream sinks with TREADY patterns, an AXI4
 memory model with latency, backpressure and error injection, and the control
-path through the command ring.
+path through the command ring. The lane driver and the tile harness (the chip
+with its memory model and control driver) are shared with the three-tile
+testbench, and both testbenches bind the port and stream assertions of
+gdb_tb_sva into every chip. Those checks start one clock edge after the first
+edge that samples reset low, because a flop reset through a synchronizer that
+powered up low keeps its random value until that edge.
 
 .. list-table:: Top-level tests
    :header-rows: 1

@@ -66,10 +66,10 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/unit/csc/tb_gdb_csc.sv" -match "*not used
 // The beamformer unit testbench has no scrubber on the scrub port
 lint_off -rule PINCONNECTEMPTY -file "*dv/unit/bfm/tb_gdb_bfm.sv" -match "*'scrub_rsp_o'"
 
-// Verilator does not follow class members read through handles held in
-// queues, and the step records are classes local to their testbench
-lint_off -rule UNUSEDSIGNAL -file "*dv/unit/fft_[as]/tb_gdb_fft_[as].sv" -match "*not driven, nor used: *"
-lint_off -rule DECLFILENAME -file "*dv/unit/fft_[as]/tb_gdb_fft_[as].sv" -match "*'step_rec'"
+// Class members read through handles held in queues are not followed by the
+// lint, and the step records are classes local to their testbench
+lint_off -rule UNUSEDSIGNAL -file "*dv/unit/fft_?/tb_gdb_fft_?.sv" -match "*not driven, nor used: *"
+lint_off -rule DECLFILENAME -file "*dv/unit/fft_?/tb_gdb_fft_?.sv" -match "*'step_rec'"
 lint_off -rule VARHIDDEN -file "*dv/unit/fft_a/tb_gdb_fft_a.sv" -match "*'scale'"
 
 // The monitor unit testbench preloads the accumulators by hierarchical
@@ -83,6 +83,11 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/unit/scrub/tb_gdb_scrub.sv" -match "*not 
 // ingress at unit gain, where no sample saturates
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/pfb_a/tb_gdb_pfb_a.sv" -match "*not used: 'ingress_sat'"
 
-// Verilator does not see the keep mask read through the ref argument of
-// drive_step
+// The keep mask is read through the ref argument of drive_step, which the
+// lint does not follow
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/sw/tb_gdb_sw.sv" -match "*not used: 'keep'"
+
+// cmd_flush checks every status word in memory, and commit needs no detail,
+// so they drop the copies cmd_wait returns
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/chain/gdb_tb_chain_tile.sv" -match "*not used: 'status'"
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/chain/gdb_tb_chain_tile.sv" -match "*not used: 'detail'"

@@ -711,6 +711,8 @@ module tb_gdb_scrub;
   // ---------------------------------------------------------------------------
   // Case 4: GAP and enable
   // ---------------------------------------------------------------------------
+  int unsigned gaps[3] = '{0, 3, 17};
+
   task automatic case_rate();
     longint unsigned last_row, last_word;
     int unsigned rows, words, bad_row, bad_word;
@@ -769,8 +771,6 @@ module tb_gdb_scrub;
     wait_cycles(100);
     if (row_visits == rows || word_visits == words) fail("scrubber did not resume");
   endtask
-
-  int unsigned gaps[3] = '{0, 3, 17};
 
   // Cycle watchdog, about fifteen times the length of a passing run
   localparam int unsigned WatchdogCycles = 6_400_000;

@@ -46,7 +46,8 @@ make venv && make -j4 lint test elab formal formal-sva mutants
 ```
 
 `make venv` puts NumPy and SciPy into `build/venv`. `make lint` runs Verilator
-`-Wall` and slang on the shipped build, `make test` runs every unit and
+`-Wall` and slang on the shipped build and on every testbench, with the
+testbench waivers and their reasons in `dv/lint/`, `make test` runs every unit and
 top-level test and prints the measured figures, and `make elab` reads the
 design into Yosys and fails on a latch, a combinational loop, or an undriven
 or multiply driven net. `make formal` runs the SymbiYosys proofs in `formal/`
@@ -178,9 +179,8 @@ by tests or review.
 | Late limit cycle | weakness | The edge tests place a commit's execution within a window of five cycles, so the cycle of the head's late limit and of the decision point is bracketed (between 24 and 6 cycles before the nominal output of step 252 at the head), not hit exactly. |
 | Cascade cases not compared | weakness | Upstream steps lagging past the skew FIFO are not checked bit for bit, and counter 31 (local beats sent alone) is not compared in test-top-sched-casc, because both depend on cycle timing the model does not follow. Counter 18 is not predicted in test-top-lanes for the same reason. |
 | mon coverage | weakness | mon is tested on a tail only. A mon on a head or mid tile and a mon under cascade TREADY stalls are not run. |
-| Chain testbench assertions | weakness | The three-tile testbench leaves out the bound port assertions of the top testbench. With random power-up state, the chip's own assertions can fire at the first clock edge, before the first reset has reached them. |
 | 64-frame run time | weakness | test-top-hitless simulates 21 M cycles of the full gdb_top and takes about 16 to 20 minutes on one core, so it sets the length of make test. |
 | Waived mutant | weakness | Row m38 of the mutant table survives and is waived as equivalent. The argument is in its row, and no eqy or mcy proof was run. |
 | Scrubber races at the top level | weakness | The write-back races with a table write to the same word and with a swap at the frame boundary are run in the scrubber's unit testbench (test-scrub) only. At the top level, test-wgterr runs the scrubber on injected faults with traffic checked against the model. |
+| Unit testbench checks | weakness | The testbench lint found outputs that no check reads: the cascade unit testbench never checks its upstream TREADY, and the scrubber unit testbench never checks the owned flag. Both are waived with that reason in `dv/lint/gdb_tb_lint.vlt`. |
 | Whole-tile synthesis | not measured | make synth of the whole gdb_top with the scheduler, scrubber, monitor and new command engine was started and had not finished when this release was cut, so the whole-tile figure is the earlier one. The changed units close at 3.125 ns on their own (make synth-gdb_bfm, synth-gdb_cmd, synth-gdb_csc, synth-mon). |
-| Testbench lint | weakness | The top-level testbench is formatted with Verible but not linted with Verilator -Wall or slang. |
