@@ -69,6 +69,12 @@ module gdb_tb_top;
   always #5 clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
 
+  // Reset falls before the first clock edge and is released by the test's
+  // first chip_reset. The chip's own assertions would otherwise check its
+  // random power-up state at the first edges whenever its reset synchronizer
+  // powers up high.
+  initial #1 rst_n = 1'b0;
+
   // ---------------------------------------------------------------------------
   // Chip ports
   // ---------------------------------------------------------------------------
@@ -551,8 +557,8 @@ module gdb_tb_top;
   // ---------------------------------------------------------------------------
   // Setup steps
   // ---------------------------------------------------------------------------
-  // Reset falls after three clock edges. A synchronizer that starts at a
-  // random low level would otherwise give its loads no reset edge at all.
+  // Reset falls after three clock edges, so that the synchronizer has risen
+  // and its loads see a reset edge. The first call finds reset already low.
   task automatic chip_reset();
     repeat (3) @(posedge clk);
     rst_n <= 1'b0;
