@@ -25,11 +25,12 @@ VRUN_FLAGS   := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 # sets the length of the build. The top testbench stays far below it because
 # every test runs in a fork of its own (see the dispatch in gdb_tb_top.sv).
 VSIM_CPP_LIMIT := 4000000
+# $(1) build folder, $(2) binary, removed when the check fails
 define VSIM_SIZE_CHECK
 largest=$$(ls -S $(1)/*.cpp | head -n 1); size=$$(stat -c %s $$largest); \
 echo "largest generated file: $$largest, $$size bytes"; \
 if [ $$size -gt $(VSIM_CPP_LIMIT) ]; then \
-  echo "FAIL: $$largest exceeds $(VSIM_CPP_LIMIT) bytes"; exit 1; fi
+  echo "FAIL: $$largest exceeds $(VSIM_CPP_LIMIT) bytes"; rm -f $(2); exit 1; fi
 endef
 
 UNIT_TESTS :=

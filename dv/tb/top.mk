@@ -71,7 +71,7 @@ $(TOP_BIN): $(TOP_SV) $(TOP_C) $(TOP_SVH) $(TOP_RTL_F) $(TOP_RTL) \
 	$(VERILATOR) $(VSIM_FLAGS) $(TOP_BLD) --top-module gdb_tb_top -o Vgdb_tb_top \
 	  -I$(TOP_TB) -I$(GDB_ROOT)/rtl/common -f $(TOP_RTL_F) $(TOP_SV) $(TOP_C) \
 	  -CFLAGS "-I$(GDB_ROOT)/dv/model -D_DEFAULT_SOURCE" -LDFLAGS -lm
-	@$(call VSIM_SIZE_CHECK,$(TOP_BLD))
+	@$(call VSIM_SIZE_CHECK,$(TOP_BLD),$(TOP_BIN))
 
 # Tests that fail on the current RTL, each listed in the README's known
 # issues. Their failure is printed and does not stop make test.

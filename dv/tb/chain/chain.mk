@@ -39,7 +39,7 @@ $(CHAIN_BLD)/$(1)/V$(1): $(CHAIN_DEPS)
 	  -GNumTiles=$(2) -I$(CHAIN_TB) -I$(GDB_ROOT)/dv/tb/common -I$(GDB_ROOT)/rtl/common \
 	  -f $(GDB_ROOT)/rtl/gdb_top.f $(CHAIN_SV) $(CHAIN_C) \
 	  -CFLAGS "-I$(GDB_ROOT)/dv/model -D_DEFAULT_SOURCE" -LDFLAGS -lm
-	@$$(call VSIM_SIZE_CHECK,$(CHAIN_BLD)/$(1))
+	@$$(call VSIM_SIZE_CHECK,$(CHAIN_BLD)/$(1),$(CHAIN_BLD)/$(1)/V$(1))
 endef
 
 $(eval $(call CHAIN_BUILD_RULE,chain3,3,$(CHAIN3_THREADS)))

@@ -95,10 +95,20 @@ step is 1,280 cycles.
 | test-top-chain | three real tiles as head, mid and tail, a commit that swaps all three at one step, a commit late at the head that mid and tail cancel |
 | test-top-hitless | tail of one at full load for 64 frames, a commit at every frame boundary after a full wload and 512 maps while traffic runs |
 
-The unit tests are listed in `doc/test_plan.rst`. The 64-frame run alone
-takes about 23 minutes of one core on a loaded machine, after its own
-testbench build, so `bash .ci/run` takes well over half an hour on a machine
-with eight cores. No complete run of it was timed after the last changes.
+The unit tests are listed in `doc/test_plan.rst`. The top-level testbench
+starts every test through `GDB_TB_TEST`, which runs it in a fork of its own,
+because Verilator emits a fork branch as a function of its own and then
+splits the generated C++ into files that compile in parallel. A test called
+directly is inlined into the main block, and with every test inlined there
+one 11 MB file compiled on one core for about 30 minutes. A new test is a
+task in a `dv/tb/gdb_tests_*.svh` file, started through `GDB_TB_TEST` in the
+dispatch of `dv/tb/gdb_tb_top.sv` and named in `TOP_NAMES` of `dv/tb/top.mk`.
+The top-level and chain builds fail when a generated C++ file is larger than
+`VSIM_CPP_LIMIT` (4 MB).
+
+The 64-frame run alone takes about 23 minutes of one core on a loaded
+machine, after its own testbench build, and sets the length of `make test`.
+No complete run of `bash .ci/run` was timed after the last changes.
 
 ## Features
 
