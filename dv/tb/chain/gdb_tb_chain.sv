@@ -77,25 +77,6 @@ module gdb_tb_chain;
       .tuser_o (elem_tuser)
   );
 
-  // Every tile takes each sample in the cycle it is offered
-  always @(posedge clk) begin
-    for (int l = 0; l < NumElem; l++) begin
-      if (elem_tvalid[l] && rst_n) begin
-        longint m;
-        for (int t = 0; t < NumTiles; t++) begin
-          if (!elem_tready[t][l]) fail($sformatf("tile %0d lane %0d not ready", t, l));
-        end
-        if (elem_tready_all[l]) begin
-          m = ch_accept(l, elem_tdata[l], 32'(elem_tuser[l]));
-          if (m >= 0 && m % 32 == 0) begin
-            $display("[%0d] step %0d at the element ports, tail output at step %0d, %0d beats",
-                     cycle, m, started[NumTiles-1], ch_beats(NumTiles - 1));
-          end
-        end
-      end
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Cascade links: link t feeds tile t, link 0 is idle
   // ---------------------------------------------------------------------------
@@ -136,6 +117,25 @@ module gdb_tb_chain;
   int commits[NumTiles];
   longint started[NumTiles];
   longint step4_cycle[NumTiles];
+
+  // Every tile takes each sample in the cycle it is offered
+  always @(posedge clk) begin
+    for (int l = 0; l < NumElem; l++) begin
+      if (elem_tvalid[l] && rst_n) begin
+        longint m;
+        for (int t = 0; t < NumTiles; t++) begin
+          if (!elem_tready[t][l]) fail($sformatf("tile %0d lane %0d not ready", t, l));
+        end
+        if (elem_tready_all[l]) begin
+          m = ch_accept(l, elem_tdata[l], 32'(elem_tuser[l]));
+          if (m >= 0 && m % 32 == 0) begin
+            $display("[%0d] step %0d at the element ports, tail output at step %0d, %0d beats",
+                     cycle, m, started[NumTiles-1], ch_beats(NumTiles - 1));
+          end
+        end
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Tiles
@@ -258,7 +258,9 @@ module gdb_tb_chain;
           fail($sformatf("tile %0d swapped %0d times, once planned", t, ch_swaps(t)));
       end
     end else begin
-      if (commits[0] < 8) fail($sformatf("only %0d commits in the run", commits[0]));
+      if (commits[0] != frames - 1) begin
+        fail($sformatf("%0d commits in the run, one per frame boundary planned", commits[0]));
+      end
       for (int t = 0; t < NumTiles; t++) begin
         if (ch_swaps(t) != commits[0]) begin
           fail($sformatf("tile %0d swapped %0d times, %0d commits", t, ch_swaps(t), commits[0]));
