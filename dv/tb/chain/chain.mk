@@ -26,7 +26,8 @@ CHAIN_DEPS  := $(CHAIN_SV) $(CHAIN_C) $(CHAIN_TB)/gdb_chain_dpi.svh \
                $(wildcard $(GDB_ROOT)/dv/model/*.h)
 CHAIN_RUN   := +cases=$(GDB_ROOT)/dv/tests/cases +verilator+error+limit+100 $(VRUN_FLAGS)
 
-# Model threads of each build, measured with test-top-hitless6 and test-top-chain
+# Model threads of the chain builds. Two threads did not shorten
+# test-top-hitless6 on a loaded machine (README, known issues).
 CHAIN3_THREADS ?= 1
 CHAIN1_THREADS ?= 1
 

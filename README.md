@@ -189,7 +189,7 @@ by tests or review.
 | Late limit cycle | weakness | The edge tests place a commit's execution within a window of five cycles, so the cycle of the head's late limit and of the decision point is bracketed (between 24 and 6 cycles before the nominal output of step 252 at the head), not hit exactly. |
 | Cascade cases not compared | weakness | Upstream steps lagging past the skew FIFO are not checked bit for bit, and counter 31 (local beats sent alone) is not compared in test-top-sched-casc, because both depend on cycle timing the model does not follow. Counter 18 is not predicted in test-top-lanes for the same reason. |
 | mon coverage | weakness | mon is tested on a tail only. A mon on a head or mid tile and a mon under cascade TREADY stalls are not run. |
-| 64-frame run time | weakness | test-top-hitless simulates 21 M cycles of the full gdb_top and takes about 16 to 20 minutes on one core, so it sets the length of make test. |
+| 64-frame run time | weakness | test-top-hitless simulates 21 M cycles of the full gdb_top and takes about 16 to 20 minutes on one core, so it sets the length of make test. A build with two Verilator threads (CHAIN1_THREADS=2) did not shorten test-top-hitless6 on a loaded machine: it had not finished after 30 minutes, where the one-thread build took 12.4 minutes, and it had used four times the CPU time. No run on an idle machine was made. |
 | Waived mutant | weakness | Row m38 of the mutant table survives and is waived as equivalent. The argument is in its row, and no eqy or mcy proof was run. |
 | Scrubber races at the top level | weakness | The write-back races with a table write to the same word and with a swap at the frame boundary are run in the scrubber's unit testbench (test-scrub) only. At the top level, test-wgterr runs the scrubber on injected faults with traffic checked against the model. |
 | Unit testbench checks | weakness | The testbench lint found outputs that no check reads: the cascade unit testbench never checks its upstream TREADY, and the scrubber unit testbench never checks the owned flag. Both are waived with that reason in `dv/lint/gdb_tb_lint.vlt`. |
