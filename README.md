@@ -100,7 +100,11 @@ starts every test through `GDB_TB_TEST`, which runs it in a fork of its own,
 because Verilator emits a fork branch as a function of its own and then
 splits the generated C++ into files that compile in parallel. A test called
 directly is inlined into the main block, and with every test inlined there
-one 11 MB file compiled on one core for about 30 minutes. A new test is a
+one 11 MB file compiled on one core for about 30 minutes. Now the largest
+generated file holds 1.5 MB, and the whole build of `build/top/Vgdb_tb_top`
+(the prerequisite of every `test-top-*` target, built with `VSIM_JOBS=2`)
+takes about 7 minutes of CPU time, of which the longest compile job takes
+3 minutes. A new test is a
 task in a `dv/tb/gdb_tests_*.svh` file, started through `GDB_TB_TEST` in the
 dispatch of `dv/tb/gdb_tb_top.sv` and named in `TOP_NAMES` of `dv/tb/top.mk`.
 The top-level and chain builds fail when a generated C++ file is larger than
