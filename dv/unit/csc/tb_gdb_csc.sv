@@ -622,7 +622,6 @@ module tb_gdb_csc;
   task automatic cut_case(input string name, input int unsigned cut_beat, input int unsigned hold,
                           input cut_e kind, input int unsigned action_after);
     step_t steps[$];
-    step_t s;
     int unsigned errors_at_start;
     int unsigned waited;
     int unsigned got[4];
@@ -698,7 +697,7 @@ module tb_gdb_csc;
     want[3] = (kind == CutEnableAgain) ? NumBeats : 0;
     for (int i = 0; i < 4; i++) begin
       key_t first;
-      first  = make_key(CutFrame, StepW'(CutStep - 1 + i), 0);
+      first  = make_key(CascFrameW'(CutFrame), StepW'(CutStep - 1 + i), 0);
       got[i] = 0;
       for (int unsigned j = 0; j < NumBeats; j++) begin
         int unsigned n;
