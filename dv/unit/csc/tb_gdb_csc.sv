@@ -263,7 +263,6 @@ module tb_gdb_csc;
   bit head_role_now;
   bit filler_ok;
   logic [BeatW-1:0] order_beat = '0;
-  key_t cur_step;
   bit step_degraded;
 
   // Announcement reference
@@ -537,8 +536,7 @@ module tb_gdb_csc;
   task automatic run_phase(input string name, input step_t steps[$], input gdb_role_e role,
                            input logic [2:0] position, input bit exact);
     int unsigned start;
-    int unsigned errors_at_start;
-    errors_at_start = errors;
+    $display("phase: %s", name);
     // Disable flushes the unit between phases
     @(negedge clk);
     cfg.enable = 1'b0;
@@ -624,7 +622,6 @@ module tb_gdb_csc;
   task automatic cut_case(input string name, input int unsigned cut_beat, input int unsigned hold,
                           input cut_e kind, input int unsigned action_after);
     step_t steps[$];
-    step_t s;
     int unsigned errors_at_start;
     int unsigned waited;
     int unsigned got[4];
@@ -700,7 +697,7 @@ module tb_gdb_csc;
     want[3] = (kind == CutEnableAgain) ? NumBeats : 0;
     for (int i = 0; i < 4; i++) begin
       key_t first;
-      first  = make_key(CutFrame, StepW'(CutStep - 1 + i), 0);
+      first  = make_key(CascFrameW'(CutFrame), StepW'(CutStep - 1 + i), 0);
       got[i] = 0;
       for (int unsigned j = 0; j < NumBeats; j++) begin
         int unsigned n;
@@ -738,7 +735,8 @@ module tb_gdb_csc;
     // Skew both ways up to 64 cycles, short backpressure bursts
     steps.delete();
     begin
-      int skews[6] = '{-64, -40, 0, 17, 64, -1};
+      int skews[6];
+      skews = '{-64, -40, 0, 17, 64, -1};
       for (int i = 0; i < 6; i++) begin
         s = plain_step(100, 10 + i);
         s.skew = skews[i];

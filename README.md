@@ -46,7 +46,8 @@ make venv && make -j4 lint test elab formal formal-sva mutants
 ```
 
 `make venv` puts NumPy and SciPy into `build/venv`. `make lint` runs Verilator
-`-Wall` and slang on the shipped build, `make test` runs every unit and
+`-Wall` and slang on the shipped build and on every testbench, with the
+testbench waivers and their reasons in `dv/lint/`, `make test` runs every unit and
 top-level test and prints the measured figures, and `make elab` reads the
 design into Yosys and fails on a latch, a combinational loop, or an undriven
 or multiply driven net. `make formal` runs the SymbiYosys proofs in `formal/`
@@ -130,10 +131,24 @@ step is 1,280 cycles.
 | test-top-chain-cut | the head of three disabled in step 252 while its link to the mid is held, the mid's cut and silent steps, the head back at the next frame |
 | test-top-hitless | tail of one at full load for 64 frames, a commit at every frame boundary after a full wload and 512 maps while traffic runs |
 
-The unit tests are listed in `doc/test_plan.rst`. The 64-frame run alone
-takes about 23 minutes of one core on a loaded machine, after its own
-testbench build, so `bash .ci/run` takes well over half an hour on a machine
-with eight cores. No complete run of it was timed after the last changes.
+The unit tests are listed in `doc/test_plan.rst`. The top-level testbench
+starts every test through `GDB_TB_TEST`, which runs it in a fork of its own,
+because Verilator emits a fork branch as a function of its own and then
+splits the generated C++ into files that compile in parallel. A test called
+directly is inlined into the main block, and with every test inlined there
+one 11 MB file compiled on one core for about 30 minutes. Now the largest
+generated file holds 1.5 MB, and the whole build of `build/top/Vgdb_tb_top`
+(the prerequisite of every `test-top-*` target, built with `VSIM_JOBS=2`)
+takes about 7 minutes of CPU time, of which the longest compile job takes
+3 minutes. A new test is a
+task in a `dv/tb/gdb_tests_*.svh` file, started through `GDB_TB_TEST` in the
+dispatch of `dv/tb/gdb_tb_top.sv` and named in `TOP_NAMES` of `dv/tb/top.mk`.
+The top-level and chain builds fail when a generated C++ file is larger than
+`VSIM_CPP_LIMIT` (4 MB).
+
+The 64-frame run alone takes about 23 minutes of one core on a loaded
+machine, after its own testbench build, and sets the length of `make test`.
+No complete run of `bash .ci/run` was timed after the last changes.
 
 ## Features
 
@@ -221,11 +236,10 @@ by tests or review.
 | Late limit cycle | weakness | The edge tests place a commit's execution within a window of five cycles, so the cycle of the head's late limit and of the decision point is bracketed (between 24 and 6 cycles before the nominal output of step 252 at the head), not hit exactly. |
 | Cascade cases not compared | weakness | Upstream steps lagging past the skew FIFO are not checked bit for bit, and counter 31 (local beats sent alone) is not compared in test-top-sched-casc, because both depend on cycle timing the model does not follow. Counter 18 is not predicted in test-top-lanes for the same reason. |
 | mon under cascade stalls | failing test | test-top-mon-stall (in TOP_KNOWN): the mon result matched the model bit for bit, but the stall on beat 1,150 of every step never started (a static initializer in the testbench), so only 36 stall cycles fell on the monitored beats, and the test's own coverage check failed. The testbench is fixed and the test not yet rerun. |
-| Chain testbench assertions | weakness | The three-tile testbench leaves out the bound port assertions of the top testbench. With random power-up state, the chip's own assertions can fire at the first clock edge, before the first reset has reached them. |
-| 64-frame run time | weakness | test-top-hitless simulates 21 M cycles of the full gdb_top and takes about 16 to 20 minutes on one core, so it sets the length of make test. |
+| 64-frame run time | weakness | test-top-hitless simulates 21 M cycles of the full gdb_top and takes about 16 to 20 minutes on one core, so it sets the length of make test. A build with two Verilator threads (CHAIN1_THREADS=2) did not shorten test-top-hitless6 on a loaded machine: it had not finished after 30 minutes, where the one-thread build took 12.4 minutes, and it had used four times the CPU time. No run on an idle machine was made. |
 | Waived mutant | weakness | Row m38 of the mutant table survives its test and is waived as equivalent. eqy proves the mutated gdb_cmd_fetch equal to the original from reset (`make formal-eqy`, not in CI). |
 | Ownership proof undecided | weakness | gdb_own passes its base case, and its induction step at depth 3 did not finish within the 25-minute limit of its .sby on a machine running about 40 jobs on 8 cores. At depth 2 the induction step fails on the supporting invariant SweepSeen, so the harness still lacks an invariant. Its twin passes, and it is listed in FORMAL_KNOWN until the induction closes. |
 | Ownership and bank proofs | limitation | The ownership proof runs with the scrubber and ECC injection off, and with every RAM replaced by the harness's copies of two watched slots. The bank proof proves the preset in the cycle of a decision point to depth 12 only, models the ENABLE register, and checks a wload while the command engine waits for its fetch, without the fetch itself. |
 | Scrubber races at the top level | weakness | The write-back races with a table write to the same word and with a swap at the frame boundary are run in the scrubber's unit testbench (test-scrub) only. At the top level, test-wgterr runs the scrubber on injected faults with traffic checked against the model. |
+| Unit testbench checks | weakness | The testbench lint found outputs that no check reads: the cascade unit testbench never checks its upstream TREADY, and the scrubber unit testbench never checks the owned flag. Both are waived with that reason in `dv/lint/gdb_tb_lint.vlt`. |
 | Whole-tile synthesis | not measured | make synth of the whole gdb_top with the scheduler, scrubber, monitor and new command engine was started and had not finished when this release was cut, so the whole-tile figure is the earlier one. The changed units close at 3.125 ns on their own (make synth-gdb_bfm, synth-gdb_cmd, synth-gdb_csc, synth-mon). |
-| Testbench lint | weakness | The top-level testbench is formatted with Verible but not linted with Verilator -Wall or slang. |
