@@ -96,7 +96,7 @@
     if (expected != StOk) fail($sformatf("mon refused by the model with %h", expected));
     tbm_mon_arm(MonFirstSlot, MonSub, frames);
     reg_expect(RegMonStatus, 1 << MonBusyBit, 1 << MonBusyBit, "MON_BUSY after acceptance");
-    mon_enable(steps, 0, 1'b0);
+    mon_enable(0, 1'b0);
     mon_lanes(steps, 0);
     finish_run(steps);
     tbm_disable();
@@ -154,7 +154,7 @@
     if (review_cut_watch && rst_n) begin
       case (review_cut_state)
         CutIdle: begin
-          if (review_enable_q && !u_dut.cfg.enable) begin
+          if (review_enable_q && !u_tile.u_dut.cfg.enable) begin
             review_cut_disable_cycle = cycle;
             review_cut_payload = shown;
             review_cut_tag = casc_out_tuser;
@@ -206,7 +206,7 @@
       endcase
     end
     if (casc_out_tvalid && casc_out_tready) review_last_tag = casc_out_tuser;
-    review_enable_q <= u_dut.cfg.enable;
+    review_enable_q <= u_tile.u_dut.cfg.enable;
   end
 
   // Runs an acquisition from frame frame0 until beat of step has left the
@@ -240,7 +240,7 @@
     dp_enabled = 1'b0;
     tb_model_disable();
     wait_status(StatusEnabled, 1'b0, 10_000);
-    lanes_halt();
+    u_lanes.lanes_halt();
     if (review_cut_state == CutIdle) fail("ENABLED low on the port, not inside the chip");
     repeat (hold_cycles) @(posedge clk);
     if (reenable) begin
@@ -266,7 +266,7 @@
       review_cut_watch = 1'b0;
       out_steps_due = tb_casc_steps();
       tb_acq_arm(frame_next, 'hFFFF);
-      lanes_start('hFFFF, 128 * 12 - 1);
+      u_lanes.lanes_start('hFFFF, 128 * 12 - 1);
       finish_run(12);
     end else begin
       repeat (4 * StepCycles) @(posedge clk);
@@ -363,11 +363,11 @@
   task automatic run_review_test(input string name, output bit found);
     found = 1'b1;
     case (name)
-      "mon-head":     test_review_mon(0, 1'b0);
-      "mon-mid":      test_review_mon(3, 1'b0);
-      "mon-stall":    test_review_mon(1, 1'b1);
-      "casc-disable": test_review_casc_disable();
-      "mapzero":      test_review_mapzero();
+      "mon-head":     `GDB_TB_TEST(test_review_mon(0, 1'b0))
+      "mon-mid":      `GDB_TB_TEST(test_review_mon(3, 1'b0))
+      "mon-stall":    `GDB_TB_TEST(test_review_mon(1, 1'b1))
+      "casc-disable": `GDB_TB_TEST(test_review_casc_disable())
+      "mapzero":      `GDB_TB_TEST(test_review_mapzero())
       default:        found = 1'b0;
     endcase
   endtask
