@@ -146,6 +146,25 @@ path through the command ring.
        counter, log, interrupt), then the scrubber: single-bit weight, map
        and shadow errors corrected once, double-bit errors logged with
        SCRUB_DED, traffic bit-exact throughout
+   * - test-top-scrub-table
+     - while bank 0 carries traffic, three attempts on 32 rows of standby
+       bank 1 with one single-bit weight error in each and map errors in
+       their mapped slots: the scrubber is stopped before the rows, a wload
+       from other data and maps with other gains rewrite them, and the
+       scrubber is released behind the wload's first data read. After a
+       commit bank 1 carries the new data bit-exact, counter 44 is at most
+       the number of injected words, counter 45, SCRUB_ERR_LOG and SCRUB_DED
+       stay clear. Fails unless a write-back of one of those rows was
+       dropped.
+   * - test-top-scrub-swap
+     - 96 rows of bank 1 with one single-bit weight error each and map
+       errors in their mapped slots, a commit of bank 1 for frame 42, the
+       scrubber stopped before the rows and released so that it works on
+       them when the beamformer starts step 0 of frame 42. Traffic bit-exact
+       across the swap, every injected word counted once in counter 44,
+       counter 45, SCRUB_ERR_LOG and SCRUB_DED clear, the corrected-read
+       counters no higher than the model's. Fails unless a write-back of one
+       of those rows of bank 1 was dropped.
    * - test-top-ports
      - AXI4-Lite reads with RREADY held low, memory read data interleaved
        between IDs, feeder TVALID held until its transfer on disable,
@@ -175,6 +194,14 @@ path through the command ring.
    * - test-top-sched-casc
      - upstream steps of another frame and past the skew FIFO, with and
        without an announcement in flight
+
+The scrubber race tests time their stimulus and count the races from probes
+of gdb_cmd_scrub (``u_dut.u_cmd.u_scrub``): ``row_valid_q``, ``row_bank_q``
+and ``row_addr_q`` give the row being read, ``wb_valid_q`` a pending
+write-back and ``wb_drop`` a dropped one. A drop is counted for the row read
+last before ``wb_valid_q`` rose. The probes never give an expected value.
+SCRUB_CTRL GAP 255 slows the sweep, and the enable stops it before the rows
+under test.
    * - test-top-chain
      - three real tiles (head, mid, tail) on one element feed, one commit
        swapping all three at the same step, a commit late at the head

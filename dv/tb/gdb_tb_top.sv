@@ -1196,6 +1196,7 @@ module gdb_tb_top;
 
   `include "gdb_tests_commit.svh"
   `include "gdb_tests_mon.svh"
+  `include "gdb_tests_scrub.svh"
 
   // ---------------------------------------------------------------------------
   // Main
@@ -1246,6 +1247,7 @@ module gdb_tb_top;
       default: begin
         bit found;
         run_commit_test(test_name, found);
+        if (!found) run_scrub_test(test_name, found);
         if (!found) fail({"unknown test ", test_name});
       end
     endcase

@@ -90,6 +90,8 @@ step is 1,280 cycles.
 | test-top-monrules | mon field checks, mons refused while another is armed or integrating, a mon ended by the disable whose block write fails, a window across a swap with a slot on another sub-channel, frames 0xFFFE to 0x0002, and a commit right behind a mon in mid-frame, on time |
 | test-top-stats | stats with and without clear while clip, saturation and weight error counters run, then a block write that fails |
 | test-top-wgterr | double-bit weight errors in a live and a standby slot, then the scrubber on single-bit weight, map and shadow errors and double-bit errors |
+| test-top-scrub-table | tail of one with traffic on bank 0, three attempts at a wload and maps rewriting standby rows with single-bit errors behind the scrubber, then bank 1 committed and checked against the new data |
+| test-top-scrub-swap | tail of one, 96 rows of bank 1 with single-bit errors, a commit for frame 42 with the scrubber working on those rows at the swap, every word corrected once, 268 steps |
 | test-top-ports | AXI4-Lite reads with RREADY low, memory reads answered out of ID order, feeder disable under backpressure, element FIFO overflow on fifteen lanes at once |
 | test-top-chain | three real tiles as head, mid and tail, a commit that swaps all three at one step, a commit late at the head that mid and tail cancel |
 | test-top-hitless | tail of one at full load for 64 frames, a commit at every frame boundary after a full wload and 512 maps while traffic runs |
@@ -180,6 +182,6 @@ by tests or review.
 | Chain testbench assertions | weakness | The three-tile testbench leaves out the bound port assertions of the top testbench. With random power-up state, the chip's own assertions can fire at the first clock edge, before the first reset has reached them. |
 | 64-frame run time | weakness | test-top-hitless simulates 21 M cycles of the full gdb_top and takes about 16 to 20 minutes on one core, so it sets the length of make test. |
 | Waived mutant | weakness | Row m38 of the mutant table survives and is waived as equivalent. The argument is in its row, and no eqy or mcy proof was run. |
-| Scrubber races at the top level | weakness | The write-back races with a table write to the same word and with a swap at the frame boundary are run in the scrubber's unit testbench (test-scrub) only. At the top level, test-wgterr runs the scrubber on injected faults with traffic checked against the model. |
+| Scrubber races at the top level | weakness | test-top-scrub-table and test-top-scrub-swap run both write-back races on gdb_top with traffic against the model, timed from probes of the scrubber's row. Each race is aimed at a window that the probes only observe, so a change of the scrubber's or the command engine's timing can make a test miss its race, and the test then fails rather than passing unexercised. The C model has no scrubber, so counter 44 is bounded, not exact, in test-top-scrub-table. |
 | Whole-tile synthesis | not measured | make synth of the whole gdb_top with the scheduler, scrubber, monitor and new command engine was started and had not finished when this release was cut, so the whole-tile figure is the earlier one. The changed units close at 3.125 ns on their own (make synth-gdb_bfm, synth-gdb_cmd, synth-gdb_csc, synth-mon). |
 | Testbench lint | weakness | The top-level testbench is formatted with Verible but not linted with Verilator -Wall or slang. |
