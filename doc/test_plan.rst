@@ -147,7 +147,8 @@ path through the command ring.
        and shadow errors corrected once, double-bit errors logged with
        SCRUB_DED, traffic bit-exact throughout
    * - test-top-scrub-table
-     - while bank 0 carries traffic, three attempts on 32 rows of standby
+     - while bank 0 carries traffic, up to three attempts (until one drops a
+       write-back) on 32 rows of standby
        bank 1 with one single-bit weight error in each and map errors in
        their mapped slots: the scrubber is stopped before the rows, a wload
        from other data and maps with other gains rewrite them, and the

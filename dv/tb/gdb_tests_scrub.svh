@@ -177,13 +177,14 @@
     int injected = 0;
     int words, parked, rate;
     int unsigned value;
-    longint run_steps = 160;
+    longint t0;
+    longint run_steps = 200;
     longint check_steps = 12;
     bit [NumCounters-1:0] skip = '0;
     watchdog = 5_000_000;
     scrub_setup();
     enable_and_run(run_steps, 0);
-    for (int a = 0; a < 3; a++) begin
+    for (int a = 0; a < 3 && race_drops == 0; a++) begin
       int first = 320 + 80 * a;
       int unsigned data_addr = WgtAddr[0] + 64 * 2 * first;
       scrub_faults(first, first + rows - 1, words);
@@ -200,9 +201,12 @@
         if (slot % 36 == 0 && slot / 36 < 64) scrub_map(1, slot, 1000);
       end
       srv(SrvRawWrite, RegRingProd, ring_prod);
-      while (!(axi_arvalid && axi_arready && int'(axi_araddr) == int'(data_addr))) begin
-        @(posedge clk);
-      end
+      t0 = cycle;
+      do begin
+        @(negedge clk);
+      end while (!(axi_arvalid && axi_arready && int'(axi_araddr) == int'(data_addr)) &&
+                 cycle - t0 < 100_000);
+      if (cycle - t0 >= 100_000) fail("no read of the wload's data");
       repeat (delays[a]) @(posedge clk);
       reg_wr(RegScrubCtrl, ScrubOn);
       cmd_run();
@@ -240,6 +244,7 @@
     int first = 300;
     int rows = 96;
     int injected, parked, rate, st;
+    int swap_drops = 0;
     longint steps = StepsPerFrame + 12;
     longint swap_at, release_at, t0;
     int unsigned value;
@@ -263,12 +268,26 @@
     release_at = swap_at - 20 - longint'((first + rows / 4 - parked) * rate);
     $display("[%0d] swap expected at %0d, scrubber released at %0d", cycle, swap_at, release_at);
     if (cycle > release_at) fail("too late to release the scrubber before the swap");
+    fork
+      begin
+        while (cycle < swap_at - BfmLead) @(posedge clk);
+        swap_drops = race_drops;
+        while (cycle < swap_at + StepCycles) @(posedge clk);
+        swap_drops = race_drops - swap_drops;
+      end
+    join_none
     while (cycle < release_at) @(posedge clk);
     reg_wr(RegScrubCtrl, ScrubOn);
     finish_run(steps);
     expect_commit_regs("after the run");
     if (race_drops == 0) fail("no write-back of bank 1 was dropped across the swap");
-    else $display("write-backs dropped: %0d, first at cycle %0d", race_drops, race_first);
+    else
+      $display(
+          "write-backs dropped: %0d, %0d in the first step of bank 1, first at cycle %0d",
+          race_drops,
+          swap_drops,
+          race_first
+      );
 
     // every injected word corrected once, on the next pass for the dropped
     t0 = cycle;

@@ -40,7 +40,8 @@
 #                          past the skew FIFO, with and without an
 #                          announcement
 #   scrub-table tail, traffic on bank 0, wload and maps to standby rows
-#               with single-bit errors behind the scrubber, three attempts
+#               with single-bit errors behind the scrubber, up to three
+#               attempts
 #   scrub-swap  tail, rows of bank 1 with single-bit errors, scrubber on
 #               them at the swap to bank 1 at frame 42
 # +skew_mode=N, +casc_ready=N and +feed_ready=N in the run flags override the
