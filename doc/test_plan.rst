@@ -148,11 +148,11 @@ path through the command ring.
        SCRUB_DED, traffic bit-exact throughout
    * - test-top-scrub-table
      - while bank 0 carries traffic, up to three attempts (until one drops a
-       write-back) on 32 rows of standby
-       bank 1 with one single-bit weight error in each and map errors in
-       their mapped slots: the scrubber is stopped before the rows, a wload
-       from other data and maps with other gains rewrite them, and the
-       scrubber is released behind the wload's first data read. After a
+       write-back) on 32 rows of standby bank 1 with one single-bit weight
+       error in each and map errors in their mapped slots. The scrubber is
+       stopped before the rows, a wload from other data and maps with other
+       gains rewrite them, and the scrubber is released to be eight rows
+       into them when the wload's first data returns. After a
        commit bank 1 carries the new data bit-exact, counter 44 is at most
        the number of injected words, counter 45, SCRUB_ERR_LOG and SCRUB_DED
        stay clear. Fails unless a write-back of one of those rows was
@@ -199,8 +199,8 @@ path through the command ring.
 The scrubber race tests time their stimulus and count the races from probes
 of gdb_cmd_scrub (``u_dut.u_cmd.u_scrub``): ``row_valid_q``, ``row_bank_q``
 and ``row_addr_q`` give the row being read, ``wb_valid_q`` a pending
-write-back and ``wb_drop`` a dropped one. A drop is counted for the row read
-last before ``wb_valid_q`` rose. The probes never give an expected value.
+write-back and ``wb_drop`` a dropped one. A drop is counted for the race
+when one of the last four rows read lies in the rows under test. The probes never give an expected value.
 SCRUB_CTRL GAP 255 slows the sweep, and the enable stops it before the rows
 under test.
    * - test-top-chain

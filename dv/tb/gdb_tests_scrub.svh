@@ -11,27 +11,36 @@
   int scrub_row = -1;
   longint scrub_visit_cycle = 0;
   longint scrub_visits = 0;
-  bit scrub_wb_prev = 1'b0;
-  int scrub_wb_bank = -1;
-  int scrub_wb_row = -1;
+  int scrub_recent_bank[4] = '{-1, -1, -1, -1};
+  int scrub_recent_row[4] = '{-1, -1, -1, -1};
   int race_bank = -1;
   int race_lo = 0;
   int race_hi = -1;
   int race_drops = 0;
+  int scrub_drops = 0;
   longint race_first = -1;
+
+  // A write-back may still be pending when the next rows are read, so a
+  // drop is counted for the race when one of the last four rows read lies
+  // in the rows under test.
+  function automatic bit scrub_recent_in_race();
+    for (int k = 0; k < 4; k++) begin
+      if (scrub_recent_bank[k] == race_bank && scrub_recent_row[k] >= race_lo &&
+          scrub_recent_row[k] <= race_hi)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   always @(negedge clk) begin
     if (rst_n) begin
-      if (u_dut.u_cmd.u_scrub.wb_drop && scrub_wb_bank == race_bank &&
-          scrub_wb_row >= race_lo && scrub_wb_row <= race_hi) begin
-        if (race_drops == 0) race_first = cycle;
-        race_drops++;
+      if (u_dut.u_cmd.u_scrub.wb_drop) begin
+        scrub_drops++;
+        if (scrub_recent_in_race()) begin
+          if (race_drops == 0) race_first = cycle;
+          race_drops++;
+        end
       end
-      if (u_dut.u_cmd.u_scrub.wb_valid_q && !scrub_wb_prev) begin
-        scrub_wb_bank = scrub_bank;
-        scrub_wb_row  = scrub_row;
-      end
-      scrub_wb_prev = u_dut.u_cmd.u_scrub.wb_valid_q;
       if (u_dut.u_cmd.u_scrub.row_valid_q &&
           (int'(u_dut.u_cmd.u_scrub.row_bank_q) != scrub_bank ||
            int'(u_dut.u_cmd.u_scrub.row_addr_q) != scrub_row)) begin
@@ -39,6 +48,12 @@
         scrub_row = int'(u_dut.u_cmd.u_scrub.row_addr_q);
         scrub_visit_cycle = cycle;
         scrub_visits++;
+        for (int k = 3; k > 0; k--) begin
+          scrub_recent_bank[k] = scrub_recent_bank[k-1];
+          scrub_recent_row[k]  = scrub_recent_row[k-1];
+        end
+        scrub_recent_bank[0] = scrub_bank;
+        scrub_recent_row[0]  = scrub_row;
       end
     end
   end
@@ -55,9 +70,11 @@
     longint t_first = -1;
     longint n_first = 0;
     longint seen;
+    longint n_start = scrub_visits;
     reg_wr(RegScrubCtrl, ScrubOn);
-    while (!(scrub_bank == bank && scrub_row >= first - ScrubLead && scrub_row < first)) begin
-      if (scrub_bank == bank && t_first < 0) begin
+    while (!(scrub_bank == bank && scrub_row >= first - ScrubLead && scrub_row < first &&
+             scrub_visits > n_start)) begin
+      if (scrub_bank == bank && scrub_visits > n_start && t_first < 0) begin
         t_first = scrub_visit_cycle;
         n_first = scrub_visits;
       end
@@ -173,11 +190,11 @@
   // commit bank 1 must carry the new data exactly.
   task automatic test_scrub_table();
     int rows = 32;
-    int delays[3] = '{300, 120, 600};
+    int offsets[3] = '{0, 40, -40};
     int injected = 0;
     int words, parked, rate;
     int unsigned value;
-    longint t0;
+    longint t0, release_at;
     longint run_steps = 200;
     longint check_steps = 12;
     bit [NumCounters-1:0] skip = '0;
@@ -194,8 +211,8 @@
       race_hi   = first + rows - 1;
       scrub_park(1, first, parked, rate);
 
-      // new data for the rows, the scrubber released once the wload's
-      // data read is under way
+      // new data for the rows, the scrubber released to be eight rows into
+      // them when the wload's first data returns
       cmd_push(OpWload, 1, 2 * first, 2 * rows, data_addr, 0, 0, TblWgtA);
       for (int slot = 2 * first; slot < 2 * (first + rows); slot++) begin
         if (slot % 36 == 0 && slot / 36 < 64) scrub_map(1, slot, 1000);
@@ -207,11 +224,14 @@
       end while (!(axi_arvalid && axi_arready && int'(axi_araddr) == int'(data_addr)) &&
                  cycle - t0 < 100_000);
       if (cycle - t0 >= 100_000) fail("no read of the wload's data");
-      repeat (delays[a]) @(posedge clk);
+      release_at = cycle + longint'(MemLatency + offsets[a]) - 20 -
+          longint'((first + 8 - parked) * rate);
+      while (cycle < release_at) @(posedge clk);
       reg_wr(RegScrubCtrl, ScrubOn);
       cmd_run();
-      $display("[%0d] attempt %0d: %0d dropped write-backs in rows %0d to %0d of bank 1", cycle, a,
-               race_drops, race_lo, race_hi);
+      $display(
+          "[%0d] attempt %0d: %0d dropped write-backs in rows %0d to %0d of bank 1, %0d in all",
+          cycle, a, race_drops, race_lo, race_hi, scrub_drops);
     end
     if (tb_steps_done() >= run_steps) fail("the races ran after the traffic had ended");
     finish_run(run_steps);
