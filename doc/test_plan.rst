@@ -93,7 +93,12 @@ The units with the hardest internal behaviour have testbenches of their own.
 The top-level testbench drives sixteen converter-link lanes, an upstream chain
 model built from the C model, downstream sinks with TREADY patterns, an AXI4
 memory model with latency, backpressure and error injection, and the control
-path through the command ring.
+path through the command ring. The lane driver and the tile harness (the chip
+with its memory model and control driver) are shared with the three-tile
+testbench, and both testbenches bind the port and stream assertions of
+gdb_tb_sva into every chip. Those checks start one clock edge after the first
+edge that samples reset low, because a flop reset through a synchronizer that
+powered up low keeps its random value until that edge.
 
 .. list-table:: Top-level tests
    :header-rows: 1
@@ -123,7 +128,18 @@ path through the command ring.
    * - test-top-lanes
      - four enabled lanes, a lane that stops in mid-run
    * - test-top-mapecc
-     - map word double-bit error, repair through the slot shadow
+     - map word double-bit error, repair through the slot shadow, every
+       feeder sample against the model with the slot's bin at zero
+   * - test-top-mapzero
+     - a bin written for 30 steps, then 30 steps with a double-bit error in
+       its slot's active map word, in which the bin reads zero (the model
+       zeroes it in every one of them and every feeder sample matches), then
+       the map rewritten, with a feeder RMS of at least 2 LSB
+   * - test-top-casc-disable
+     - head of two, disable with cascade TREADY low in mid-step (beat held
+       with TVALID and data stable for 400 cycles, taken, nothing after it),
+       disable with TREADY high, and an enable set again while beat 1,151
+       waits (that beat first, then beat 0 of the new acquisition)
    * - test-top-mon
      - beacon plane wave on a tail of one, sum and difference beams over
        four frames, every result field against the C model, pointing
@@ -131,6 +147,13 @@ path through the command ring.
    * - test-top-mon7
      - the same on a tail of seven with the upstream chain model, four
        upstream steps with the degraded flag
+   * - test-top-mon-head, -mon-mid
+     - the beacon of seven tiles watched on the head and on position 3 with
+       upstream skew up to 32 beats both ways, two frames, every result field
+       against the C model
+   * - test-top-mon-stall
+     - the same on position 1 with cascade TREADY low on beat 1,150 of every
+       step and three cycles in 97, beats counted once when taken
    * - test-top-monrules
      - BAD_FIELD cases of mon and stats, MON_BUSY while a mon is armed and
        while it integrates, ABORTED by the disable, BUS_ERROR in MON_STATUS
@@ -207,6 +230,12 @@ under test.
      - three real tiles (head, mid, tail) on one element feed, one commit
        swapping all three at the same step, a commit late at the head
        cancelled on mid and tail
+   * - test-top-chain-cut
+     - head of three disabled in step 252 while its link to the mid is held,
+       beat 600 held and taken, the mid's short step and silent steps sent
+       alone and degraded with local_alone and one beat error counted, the
+       tail's degraded steps, the head back at the next frame, every beat,
+       feeder sample and counter of the three tiles against the model
    * - test-top-hitless
      - tail of one at full load for 64 frames, a commit at every frame
        boundary after a full wload and 512 maps, every switch beat and
@@ -250,6 +279,52 @@ concurrent-assertion twin that runs in Verilator (make formal-sva).
      - every local beat leaves exactly once and in order through the real
        local FIFO
      - unbounded (induction at depth 3)
+   * - gdb_own
+     - in either bank no two traffic slots own one feeder bin, in the map
+       words, the slot shadow and the bin table, through maps, re-maps to the
+       same and to a free bin, BIN_OWNED refusals, the reset sweep and loads
+       that end in a bus error, and the bin table agrees with the ownership
+       bitmap
+     - undecided: base case passes, the induction step at depth 3 did not
+       finish within 25 minutes, and at depth 2 it fails on a supporting
+       invariant (known issue)
+   * - gdb_bank_prove
+     - a step reads one bank, the bank changes only at step 0 of the armed
+       frame and to the armed bank, the decision point gives the outcomes of
+       the decision-point table (interface section 3.4), every armed commit
+       has exactly one outcome, an accepted commit is not late, and no table
+       write reaches a sealed bank or the active bank
+     - unbounded (induction at depth 3)
+   * - gdb_bank_preset
+     - the same with a preset allowed in the cycle of a decision point
+     - bounded, no failure to depth 12
+
+The three cascade proofs share one harness, gdb_csc_formal.sv, whose
+parameters select the step checks, the progress bound or the marked beat.
+
+The ownership and bank proofs run on the real units at full size, because
+gdb_cmd and the tables take their dimensions from the package. The ownership
+harness joins gdb_cmd_exec, gdb_cmd_shadow, gdb_cmd_sweep, gdb_cmd_fetch,
+gdb_bfm_tables and gdb_sw_tbl with the table port ordered as in gdb_cmd.
+Descriptors arrive one at a time after the sweep, and table reads are answered
+for the bursts issued with any data and any response, SLVERR included. The
+scrubber and ECC injection are off. The RAMs are replaced by a model that
+holds no words, and the harness keeps the shadow and map words of two traffic
+slots of one bank, all three chosen by the solver. A shadow read of any other
+slot of that bank returns any word whose bin neither watched slot holds, which
+is the property itself for that pair of slots. The bank harness joins
+gdb_cmd_exec, gdb_cmd_sched and gdb_bfm. Step tags, ready pulses, the latched
+announcement, presets and every response are free, ENABLE is modelled as the
+register that waits for a command taken while disabled, and a wload is checked
+while gdb_cmd_exec waits for its fetch.
+
+The twins of gdb_own and gdb_bank drive the same harnesses at random for
+about 8,000 and 100,000 cycles. Each twin failed on a planted fault in a copy
+of the RTL (BIN_OWNED never given, and a swap that leaves the active bank
+unchanged).
+
+make formal-eqy applies mutant m38 to a copy of gdb_cmd_fetch and proves the
+copy equal to the original with eqy. It is not part of make formal.
 
 make mutants applies each row of the mutant table (deliberate test bugs,
 drawn with shuf across the units, half in control logic) to a copy of the tree
@@ -259,6 +334,12 @@ and runs the test named in its row.
 ======================
 
 The edge tests place a commit's execution within a window of five cycles, so
-the exact cycle of the late limit is bracketed rather than hit. A wait for
+the exact cycle of the late limit is bracketed rather than hit.
+
+Two cases of the cascade disable are not run at the top level: a monitored
+beat held across the disable (gdb_mon must not take it), and a held beat taken
+by a downstream tile that was itself disabled and is enabled again before the
+upstream tile. The interface document does not say how a tile treats an
+upstream beat other than beat 0 that arrives with no step open. A wait for
 upstream beats lagging past the skew FIFO is not compared bit for bit,
 because its split between paired and local-only beats depends on timing.

@@ -55,10 +55,8 @@ typedef struct {
   int casc[NBEAT * 4];
   int casc_done, feed_done;
   int V[NBIN * 2];
-  int unknown[NBIN];
-  int sw_buf[NBIN * 2]; /* value last written per bin (before parity sign) */
+  int zeroed[NBIN];     /* owned bins that no slot wrote in the step */
   int z[ZH][4096];      /* z[(m) % ZH] */
-  int z_unknown[ZH];
   int feed[1024 * 2];
   /* commit scheduler */
   unsigned frame_preset;
@@ -82,6 +80,8 @@ typedef struct {
   unsigned irq;           /* COMMIT_DONE and COMMIT_CANCEL, sticky */
   int out_tags[NBEAT * 2];
   int ovf_beat;           /* upstream beat of the next step that overflows */
+  int up_short;           /* upstream beats of the next step, -1 for all */
+  int short_pending;      /* a short upstream step waits for the next beat 0 */
   /* counters */
   u64 cnt[GDB_NUM_COUNTERS];
 } tile_t;
@@ -125,6 +125,8 @@ void gdb_tile_start(void *vt, unsigned frame)
   t->announce_step = 0;
   t->ann_valid = 0;
   t->ovf_beat = -1;
+  t->up_short = -1;
+  t->short_pending = 0;
   t->nsteps = 0;
   t->m = -1;
   memset(t->xi, 0, sizeof(t->xi));
@@ -132,8 +134,6 @@ void gdb_tile_start(void *vt, unsigned frame)
   memset(t->yi, 0, sizeof(t->yi));
   memset(t->yq, 0, sizeof(t->yq));
   memset(t->z, 0, sizeof(t->z));
-  memset(t->z_unknown, 0, sizeof(t->z_unknown));
-  memset(t->sw_buf, 0, sizeof(t->sw_buf));
   memset(t->beats, 0, sizeof(t->beats));
   memset(t->casc, 0, sizeof(t->casc));
   t->casc_done = 1;
@@ -144,6 +144,8 @@ void gdb_tile_reset(void *vt)
 {
   tile_t *t = (tile_t *)vt;
   memset(t, 0, sizeof(*t));
+  t->ovf_beat = -1;
+  t->up_short = -1;
   for (int e = 0; e < NE; e++) {
     t->reg_gain_i[e] = 0x4000;
     t->reg_gain_q[e] = 0;
@@ -533,12 +535,13 @@ static void run_cascade(tile_t *t, const int *up, const int *up_tags, int count)
   unsigned frame = TAG_FRAME(t->tags[0]), step = TAG_STEP(t->tags[0]);
   if (use_up && up_tags) {
     unsigned of = TAG_FRAME(up_tags[0]), os = TAG_STEP(up_tags[0]);
-    int brk = NBEAT;
-    if (TAG_BEAT(up_tags[0], up_tags[1]) != 0) {
+    int have = t->up_short >= 0 ? t->up_short : NBEAT;
+    int brk = have;
+    if (have > 0 && TAG_BEAT(up_tags[0], up_tags[1]) != 0) {
       beat_err = 1;
       brk = 0;
     }
-    for (int i = 1; i < NBEAT && brk == NBEAT; i++) {
+    for (int i = 1; i < have && brk == have; i++) {
       const int *g = &up_tags[2 * i];
       if (TAG_FRAME(g[0]) != of || TAG_STEP(g[0]) != os) {
         tag_err = 1;
@@ -553,9 +556,21 @@ static void run_cascade(tile_t *t, const int *up, const int *up_tags, int count)
       tag_err = beat_err = 0;
       cnt_add(t, 30, count ? 1 : 0);
     }
-    paired_to = (of == frame && os == step) ? brk : 0;
+    paired_to = (have > 0 && of == frame && os == step) ? brk : 0;
+    if (count && t->up_short >= 0) {
+      /* every local beat past the cut waits out the limit and leaves alone */
+      cnt_add(t, 31, NBEAT - paired_to);
+      if (have > 0 && have < NBEAT) t->short_pending = 1;
+    } else if (count && t->short_pending) {
+      /* the next upstream beat 0 ends the short step with one beat error */
+      cnt_add(t, 29, 1);
+      t->short_pending = 0;
+    }
   }
-  if (count) t->ovf_beat = -1;
+  if (count) {
+    t->ovf_beat = -1;
+    t->up_short = -1;
+  }
   if (t->position != 0 && t->ann_valid && t->ann_frame != frame) t->ann_valid = 0;
   for (int b = 0; b < NBEAT; b++) {
     int paired = b < paired_to;
@@ -752,6 +767,7 @@ void gdb_tile_local(void *vt, int beats[1152 * 4], int tags[1152 * 2])
 }
 
 void gdb_tile_up_overflow(void *vt, int beat) { ((tile_t *)vt)->ovf_beat = beat; }
+void gdb_tile_up_short(void *vt, int beats) { ((tile_t *)vt)->up_short = beats; }
 
 void gdb_tile_cascade(void *vt, const int *upstream, int out[1152 * 4])
 {
@@ -778,7 +794,7 @@ static void run_switch_synth(tile_t *t)
   int ssat = 0;
   int slot_v[NTRAF * 2];
   int slot_w[NTRAF];
-  memset(t->unknown, 0, sizeof(t->unknown));
+  memset(t->zeroed, 0, sizeof(t->zeroed));
   if (t->role != 2) {
     memset(t->feed, 0, sizeof(t->feed));
     memset(t->V, 0, sizeof(t->V));
@@ -796,7 +812,6 @@ static void run_switch_synth(tile_t *t)
     slot_v[2 * s + 1] = gdb_ref_rs(cq * G, 18, 18, &ssat);
   }
   cnt_add(t, 34, ssat);
-  int any_unknown = 0;
   for (int b = 0; b < NBIN; b++) {
     int owner = t->bin_owner[B][b];
     int vi = 0, vq = 0;
@@ -809,13 +824,10 @@ static void run_switch_synth(tile_t *t)
           vi = -vi;
           vq = -vq;
         }
-        t->sw_buf[2 * b] = vi;
-        t->sw_buf[2 * b + 1] = vq;
       } else {
-        t->unknown[b] = 1;
-        any_unknown = 1;
-        vi = t->sw_buf[2 * b];
-        vq = t->sw_buf[2 * b + 1];
+        /* owned, but its slot wrote nothing in this step (a double-bit map
+         * error, for example): the bin reads zero */
+        t->zeroed[b] = 1;
       }
     }
     t->V[2 * b] = vi;
@@ -823,7 +835,6 @@ static void run_switch_synth(tile_t *t)
   }
   int zs = (int)(m % ZH);
   int fsat = gdb_ref_fft_s(t->V, (int)t->fft_s_scale, t->z[zs]);
-  t->z_unknown[zs] = any_unknown;
   cnt_add(t, 35, fsat);
   int osat = 0;
   for (int n = 0; n < 1024; n++) {
@@ -842,7 +853,7 @@ static void run_switch_synth(tile_t *t)
   cnt_add(t, 36, osat);
 }
 
-void gdb_tile_feeder(void *vt, int out[1024 * 2], int unknown_bins[2048])
+void gdb_tile_feeder(void *vt, int out[1024 * 2], int zeroed_bins[2048])
 {
   tile_t *t = (tile_t *)vt;
   if (t->m >= 0 && !t->feed_done) {
@@ -854,15 +865,7 @@ void gdb_tile_feeder(void *vt, int out[1024 * 2], int unknown_bins[2048])
     t->feed_done = 1;
   }
   if (out) memcpy(out, t->feed, sizeof(t->feed));
-  if (unknown_bins) memcpy(unknown_bins, t->unknown, sizeof(t->unknown));
-}
-
-int gdb_tile_feeder_defined(void *vt)
-{
-  tile_t *t = (tile_t *)vt;
-  for (int j = 0; j < ZH; j++)
-    if (t->z_unknown[j]) return 0;
-  return 1;
+  if (zeroed_bins) memcpy(zeroed_bins, t->zeroed, sizeof(t->zeroed));
 }
 
 unsigned long long gdb_tile_counter(void *vt, int index)

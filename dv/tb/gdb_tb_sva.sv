@@ -7,7 +7,6 @@ module gdb_tb_sva
 (
     input logic                               clk_i,
     input logic                               rst_ni,
-    input logic                               irq_o,
     input logic      [           NumElem-1:0] elem_tvalid_i,
     input logic      [           NumElem-1:0] elem_tready_o,
     input logic      [NumElem*ElemTdataW-1:0] elem_tdata_i,
@@ -112,8 +111,11 @@ module gdb_tb_sva
     end
   end
 
+  // Checks start one edge after the first clock edge that finds rst_ni low.
+  // A flop reset through a synchronizer that powered up low sees no reset
+  // edge, so it keeps its power-up value until that clock edge.
   bit reset_applied = 1'b0;
-  always @(negedge rst_ni) reset_applied = 1'b1;
+  always @(posedge clk_i) if (!rst_ni) reset_applied <= 1'b1;
 
   logic in_reset;
   assign in_reset = reset_applied && (!rst_ni || !rst_seen_q || !rst_done_q);
@@ -196,17 +198,26 @@ module gdb_tb_sva
   assign casc_out_tag = casc_out_tuser_o;
 
   logic [BeatW-1:0] casc_in_count_q, casc_out_count_q;
+  logic casc_out_held_q;
 
+  // A beat held across the disable ends its step, also when the enable is
+  // set again before it is taken
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       casc_in_count_q  <= '0;
       casc_out_count_q <= '0;
+      casc_out_held_q  <= 1'b0;
     end else begin
       if (casc_in_tvalid_i && casc_in_tready_o) begin
         casc_in_count_q <= casc_in_tlast_i ? '0 : casc_in_count_q + 1'b1;
       end
       if (casc_out_tvalid_o && casc_out_tready_i) begin
-        casc_out_count_q <= casc_out_tlast_o ? '0 : casc_out_count_q + 1'b1;
+        casc_out_count_q <= (casc_out_tlast_o || !enable_i || casc_out_held_q) ? '0 :
+            casc_out_count_q + 1'b1;
+        casc_out_held_q <= 1'b0;
+      end else if (!enable_i) begin
+        casc_out_held_q <= casc_out_tvalid_o;
+        if (!casc_out_tvalid_o) casc_out_count_q <= '0;
       end
     end
   end
@@ -279,17 +290,24 @@ module gdb_tb_sva
       csc_step_q  <= '0;
       sw_step_q   <= '0;
     end else begin
+      // A disable flushes the streams in mid-step
       if (bfm_valid_i) begin
         bfm_count_q <= (bfm_count_q == BeatW'(NumBeats - 1)) ? '0 : bfm_count_q + 1'b1;
         bfm_step_q  <= bfm_beat_i.tag.step;
+      end else if (!enable_i) begin
+        bfm_count_q <= '0;
       end
       if (csc_valid_i) begin
         csc_count_q <= (csc_count_q == BeatW'(NumBeats - 1)) ? '0 : csc_count_q + 1'b1;
         csc_step_q  <= csc_beat_i.tag.step;
+      end else if (!enable_i) begin
+        csc_count_q <= '0;
       end
       if (sw_valid_i) begin
         sw_count_q <= sw_count_q + 1'b1;
         sw_step_q  <= sw_pair_i.tag.step;
+      end else if (!enable_i) begin
+        sw_count_q <= '0;
       end
     end
   end
@@ -310,7 +328,7 @@ module gdb_tb_sva
 
   BfmBurst :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_applied)
-      bfm_valid_i && bfm_count_q != BeatW'(NumBeats - 1) |=> bfm_valid_i)
+      bfm_valid_i && bfm_count_q != BeatW'(NumBeats - 1) && enable_i |=> bfm_valid_i || !enable_i)
   else begin
     report($sformatf("bfm step broken off after beat %0d", bfm_count_q - 1'b1));
   end
@@ -345,7 +363,7 @@ module gdb_tb_sva
 
   SwBurst :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_applied)
-      sw_valid_i && sw_count_q != 10'd1023 |=> sw_valid_i)
+      sw_valid_i && sw_count_q != 10'd1023 && enable_i |=> sw_valid_i || !enable_i)
   else begin
     report($sformatf("switch step broken off after index %0d", sw_count_q - 1'b1));
   end

@@ -34,18 +34,18 @@
 
   always @(negedge clk) begin
     if (rst_n) begin
-      if (u_dut.u_cmd.u_scrub.wb_drop) begin
+      if (u_tile.u_dut.u_cmd.u_scrub.wb_drop) begin
         scrub_drops++;
         if (scrub_recent_in_race()) begin
           if (race_drops == 0) race_first = cycle;
           race_drops++;
         end
       end
-      if (u_dut.u_cmd.u_scrub.row_valid_q &&
-          (int'(u_dut.u_cmd.u_scrub.row_bank_q) != scrub_bank ||
-           int'(u_dut.u_cmd.u_scrub.row_addr_q) != scrub_row)) begin
-        scrub_bank = int'(u_dut.u_cmd.u_scrub.row_bank_q);
-        scrub_row = int'(u_dut.u_cmd.u_scrub.row_addr_q);
+      if (u_tile.u_dut.u_cmd.u_scrub.row_valid_q &&
+          (int'(u_tile.u_dut.u_cmd.u_scrub.row_bank_q) != scrub_bank ||
+           int'(u_tile.u_dut.u_cmd.u_scrub.row_addr_q) != scrub_row)) begin
+        scrub_bank = int'(u_tile.u_dut.u_cmd.u_scrub.row_bank_q);
+        scrub_row = int'(u_tile.u_dut.u_cmd.u_scrub.row_addr_q);
         scrub_visit_cycle = cycle;
         scrub_visits++;
         for (int k = 3; k > 0; k--) begin
@@ -221,8 +221,8 @@
       t0 = cycle;
       do begin
         @(negedge clk);
-      end while (!(axi_arvalid && axi_arready && int'(axi_araddr) == int'(data_addr)) &&
-                 cycle - t0 < 100_000);
+      end while (!(u_tile.axi_arvalid && u_tile.axi_arready &&
+                   int'(u_tile.axi_araddr) == int'(data_addr)) && cycle - t0 < 100_000);
       if (cycle - t0 >= 100_000) fail("no read of the wload's data");
       release_at = cycle + longint'(MemLatency + offsets[a]) - 20 -
           longint'((first + 8 - parked) * rate);
@@ -346,8 +346,8 @@
   task automatic run_scrub_test(input string name, output bit found);
     found = 1'b1;
     case (name)
-      "scrub-table": test_scrub_table();
-      "scrub-swap": test_scrub_swap();
+      "scrub-table": `GDB_TB_TEST(test_scrub_table())
+      "scrub-swap": `GDB_TB_TEST(test_scrub_swap())
       default: found = 1'b0;
     endcase
   endtask
