@@ -1031,6 +1031,7 @@ module gdb_tb_top;
   `include "gdb_tests_commit.svh"
   `include "gdb_tests_mon.svh"
   `include "gdb_tests_review.svh"
+  `include "gdb_tests_scrub.svh"
 
   // ---------------------------------------------------------------------------
   // Main
@@ -1086,6 +1087,7 @@ module gdb_tb_top;
         bit found;
         run_commit_test(test_name, found);
         if (!found) run_review_test(test_name, found);
+        if (!found) run_scrub_test(test_name, found);
         if (!found) fail({"unknown test ", test_name});
       end
     endcase

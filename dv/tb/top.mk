@@ -45,6 +45,11 @@
 #     casc                 position 3, upstream steps of another frame and
 #                          past the skew FIFO, with and without an
 #                          announcement
+#   scrub-table tail, traffic on bank 0, wload and maps to standby rows
+#               with single-bit errors behind the scrubber, up to three
+#               attempts
+#   scrub-swap  tail, rows of bank 1 with single-bit errors, scrubber on
+#               them at the swap to bank 1 at frame 42
 # +skew_mode=N, +casc_ready=N and +feed_ready=N in the run flags override the
 # upstream skew pattern (3: -32, 4: +32, 5: +64, 6: -64 beats) and the TREADY
 # patterns (0 always ready, 1 low 1 in 64, 2 high 4 in 5).
@@ -66,7 +71,8 @@ TOP_NAMES  := single mid accuracy jitter onesub clip reset commit lanes mapecc \
               sched-tagerr-tail sched-unannounced sched-missed sched-stranded \
               sched-busy sched-driver sched-edge-head sched-edge-mid \
               sched-edge-tail sched-casc mon mon7 monrules stats wgterr ports \
-              mon-head mon-mid mon-stall casc-disable mapzero
+              mon-head mon-mid mon-stall casc-disable mapzero \
+              scrub-table scrub-swap
 TOP_BEACON := mon mon7 monrules mon-head mon-mid mon-stall
 
 # rebuild when any RTL file changes
@@ -82,7 +88,7 @@ $(TOP_BIN): $(TOP_SV) $(TOP_C) $(TOP_SVH) $(TOP_RTL_F) $(TOP_RTL) \
 
 # Tests that fail on the current RTL, each listed in the README's known
 # issues. Their failure is printed and does not stop make test.
-TOP_KNOWN  ?= casc-disable mon-stall chain-cut
+TOP_KNOWN  ?= casc-disable mon-stall chain-cut scrub-table scrub-swap
 
 define TOP_TEST_RULE
 .PHONY: test-top-$(1)

@@ -126,6 +126,8 @@ step is 1,280 cycles.
 | test-top-monrules | mon field checks, mons refused while another is armed or integrating, a mon ended by the disable whose block write fails, a window across a swap with a slot on another sub-channel, frames 0xFFFE to 0x0002, and a commit right behind a mon in mid-frame, on time |
 | test-top-stats | stats with and without clear while clip, saturation and weight error counters run, then a block write that fails |
 | test-top-wgterr | double-bit weight errors in a live and a standby slot, then the scrubber on single-bit weight, map and shadow errors and double-bit errors |
+| test-top-scrub-table | tail of one with traffic on bank 0, up to three attempts at a wload and maps rewriting standby rows with single-bit errors behind the scrubber, then bank 1 committed and checked against the new data |
+| test-top-scrub-swap | tail of one, 96 rows of bank 1 with single-bit errors, a commit for frame 42 with the scrubber working on those rows at the swap, every word corrected once, 268 steps |
 | test-top-ports | AXI4-Lite reads with RREADY low, memory reads answered out of ID order, feeder disable under backpressure, element FIFO overflow on fifteen lanes at once |
 | test-top-chain | three real tiles as head, mid and tail, a commit that swaps all three at one step, a commit late at the head that mid and tail cancel |
 | test-top-chain-cut | the head of three disabled in step 252 while its link to the mid is held, the mid's cut and silent steps, the head back at the next frame |
@@ -240,6 +242,6 @@ by tests or review.
 | Waived mutant | weakness | Row m38 of the mutant table survives its test and is waived as equivalent. eqy proves the mutated gdb_cmd_fetch equal to the original from reset (`make formal-eqy`, not in CI). |
 | Ownership proof undecided | weakness | gdb_own passes its base case, and its induction step at depth 3 did not finish within the 25-minute limit of its .sby on a machine running about 40 jobs on 8 cores. At depth 2 the induction step fails on the supporting invariant SweepSeen, so the harness still lacks an invariant. Its twin passes, and it is listed in FORMAL_KNOWN until the induction closes. |
 | Ownership and bank proofs | limitation | The ownership proof runs with the scrubber and ECC injection off, and with every RAM replaced by the harness's copies of two watched slots. The bank proof proves the preset in the cycle of a decision point to depth 12 only, models the ENABLE register, and checks a wload while the command engine waits for its fetch, without the fetch itself. |
-| Scrubber races at the top level | weakness | The write-back races with a table write to the same word and with a swap at the frame boundary are run in the scrubber's unit testbench (test-scrub) only. At the top level, test-wgterr runs the scrubber on injected faults with traffic checked against the model. |
+| Scrubber races at the top level | weakness | test-top-scrub-table and test-top-scrub-swap run both write-back races on gdb_top with traffic against the model, timed from probes of the scrubber's row. In their last run, before the changes to the drop attribution, the scrubber's release time and its rate measurement, traffic matched the model bit for bit and the scrubber counters, SCRUB_ERR_LOG and SCRUB_DED agreed with the injected words, but neither test saw a dropped write-back in its rows, so both fail and are listed in TOP_KNOWN. The changed tests have not been run. In test-top-scrub-table counter 44 stayed at 0, which suggests that a wload leaves the scrubber no read cycle in its bank. The C model has no scrubber, so counter 44 is bounded, not exact, in test-top-scrub-table. |
 | Unit testbench checks | weakness | The testbench lint found outputs that no check reads: the cascade unit testbench never checks its upstream TREADY, and the scrubber unit testbench never checks the owned flag. Both are waived with that reason in `dv/lint/gdb_tb_lint.vlt`. |
 | Whole-tile synthesis | not measured | make synth of the whole gdb_top with the scheduler, scrubber, monitor and new command engine was started and had not finished when this release was cut, so the whole-tile figure is the earlier one. The changed units close at 3.125 ns on their own (make synth-gdb_bfm, synth-gdb_cmd, synth-gdb_csc, synth-mon). |
