@@ -140,6 +140,9 @@ module gdb_tb_chain;
   // ---------------------------------------------------------------------------
   // Tiles
   // ---------------------------------------------------------------------------
+  // link_hold stalls the link from the head to the mid, as a held TREADY
+  bit link_hold = 1'b0;
+
   for (genvar t = 0; t < NumTiles; t++) begin : g_tile
     gdb_tb_chain_tile #(
         .Index   (t),
@@ -169,13 +172,13 @@ module gdb_tb_chain;
         .elem_tready_o    (elem_tready[t]),
         .elem_tdata_i     (elem_tdata),
         .elem_tuser_i     (elem_tuser),
-        .casc_in_tvalid_i (link_tvalid[t]),
+        .casc_in_tvalid_i (link_tvalid[t] && !(t == 1 && link_hold)),
         .casc_in_tready_o (link_tready[t]),
         .casc_in_tdata_i  (link_tdata[t]),
         .casc_in_tuser_i  (link_tuser[t]),
         .casc_in_tlast_i  (link_tlast[t]),
         .casc_out_tvalid_o(link_tvalid[t+1]),
-        .casc_out_tready_i(link_tready[t+1]),
+        .casc_out_tready_i(link_tready[t+1] && !(t == 0 && link_hold)),
         .casc_out_tdata_o (link_tdata[t+1]),
         .casc_out_tuser_o (link_tuser[t+1]),
         .casc_out_tlast_o (link_tlast[t+1]),
@@ -214,8 +217,7 @@ module gdb_tb_chain;
     end
     @(negedge clk);
     t0 = cycle;
-    force g_tile[0].u_tile.casc_out_tready_i = 1'b0;
-    force g_tile[1].u_tile.u_tile.u_dut.casc_in_tvalid_i = 1'b0;
+    link_hold = 1'b1;
     g_tile[0].u_tile.reg_write(12'h008, 32'h0);
     while (g_tile[0].u_tile.u_tile.u_dut.cfg.enable) @(posedge clk);
     repeat (2) @(posedge clk);
@@ -226,8 +228,7 @@ module gdb_tb_chain;
     end
     @(negedge clk);
     if (cycle - t0 > CutHoldLimit) fail($sformatf("link held for %0d cycles", cycle - t0));
-    release g_tile[0].u_tile.casc_out_tready_i;
-    release g_tile[1].u_tile.u_tile.u_dut.casc_in_tvalid_i;
+    link_hold = 1'b0;
     #1;
     if (!link_tvalid[1] || {link_tdata[1], link_tuser[1], link_tlast[1]} != held) begin
       fail("the held beat changed before it was taken");
