@@ -7,41 +7,57 @@ package gdb_pkg;
   // ---------------------------------------------------------------------------
   // Dimensions
   // ---------------------------------------------------------------------------
+`ifdef GDB_REDUCED
+  // Layout configuration, a quarter of the step and of the feeder grid
+  localparam int unsigned NumElem = 4;
+  localparam int unsigned NumGroups = 1;
+  localparam int unsigned NumSlots = 576;
+  localparam int unsigned NumTraffic = 512;
+  localparam int unsigned UserK = 64;
+  localparam int unsigned UserTaps = 4;
+  localparam int unsigned FeedK = 512;
+  localparam int unsigned FeedTaps = 4;
+  localparam int unsigned FeedFifoDepth = 128;
+  localparam int unsigned SkewDepth = 16;
+  localparam int unsigned MaxOffset = 80;
+`else
   localparam int unsigned NumElem = 16;
   localparam int unsigned NumGroups = 4;
-  localparam int unsigned ElemPerGroup = NumElem / NumGroups;
-  localparam int unsigned NumPipes = 2;
   localparam int unsigned NumSlots = 2304;
   localparam int unsigned NumTraffic = 2048;
+  localparam int unsigned UserK = 256;
+  localparam int unsigned UserTaps = 12;
+  localparam int unsigned FeedK = 2048;
+  localparam int unsigned FeedTaps = 12;
+  localparam int unsigned FeedFifoDepth = 512;
+  localparam int unsigned SkewDepth = 64;
+  localparam int unsigned MaxOffset = 320;
+`endif
+
+  localparam int unsigned ElemPerGroup = NumElem / NumGroups;
+  localparam int unsigned NumPipes = 2;
   localparam int unsigned NumBeats = NumSlots / NumPipes;
   localparam int unsigned NumTrafficBeats = NumTraffic / NumPipes;
 
+  localparam int unsigned UserM = UserK / 2;
+  localparam int unsigned UserCoefs = UserK * UserTaps;
+  localparam int unsigned PfbABanks = 2 * UserTaps + 2;
+
   localparam int unsigned CyclesPerSample = 10;
-  localparam int unsigned SamplesPerStep = 128;
+  localparam int unsigned SamplesPerStep = UserM;
   localparam int unsigned StepCycles = CyclesPerSample * SamplesPerStep;
   localparam int unsigned StepsPerFrame = 256;
 
-  localparam int unsigned UserK = 256;
-  localparam int unsigned UserM = 128;
-  localparam int unsigned UserTaps = 12;
-  localparam int unsigned UserCoefs = UserK * UserTaps;
-  localparam int unsigned PfbABanks = 26;
-
-  localparam int unsigned FeedK = 2048;
-  localparam int unsigned FeedHop = 1024;
-  localparam int unsigned FeedTaps = 12;
+  localparam int unsigned FeedHop = FeedK / 2;
   localparam int unsigned FeedProducts = FeedTaps * FeedK / FeedHop;
   localparam int unsigned FeedCoefs = FeedK * FeedTaps;
-  localparam int unsigned PfbSTransforms = 26;
-  localparam int unsigned FeedFifoDepth = 512;
+  localparam int unsigned PfbSTransforms = 2 * FeedTaps + 2;
 
-  localparam int unsigned FftAStages = 8;
-  localparam int unsigned FftSStages = 11;
+  localparam int unsigned FftAStages = $clog2(UserK);
+  localparam int unsigned FftSStages = $clog2(FeedK);
 
   localparam int unsigned MaxDelay = 64;
   localparam int unsigned MaxTiles = 7;
-  localparam int unsigned SkewDepth = 64;
-  localparam int unsigned MaxOffset = 320;
   localparam int unsigned AnnounceSteps = 4;
   localparam int unsigned CommitDoneSteps = 2;
   localparam int unsigned MonSlots = 3;
@@ -61,7 +77,9 @@ package gdb_pkg;
   localparam int unsigned WgtW = 16;
   localparam int unsigned WgtDataW = 2 * WgtW;
   localparam int unsigned WgtCodeW = 39;
-  localparam int unsigned MapDataW = 36;
+  localparam int unsigned MapSubFieldW = 8;
+  localparam int unsigned MapBinFieldW = 11;
+  localparam int unsigned MapDataW = 1 + MapSubFieldW + MapBinFieldW + GainW;
   localparam int unsigned MapCodeW = 43;
   localparam int unsigned ShadowDataW = 32;
   localparam int unsigned ShadowCodeW = 39;
@@ -71,13 +89,19 @@ package gdb_pkg;
   localparam int unsigned FrameW = 32;
   localparam int unsigned CascFrameW = 16;
   localparam int unsigned StepW = 8;
-  localparam int unsigned SampleW = 7;
-  localparam int unsigned BeatW = 11;
-  localparam int unsigned SlotW = 12;
-  localparam int unsigned SubW = 8;
-  localparam int unsigned BinW = 11;
-  localparam int unsigned OffsetW = 9;
+  localparam int unsigned SampleW = $clog2(SamplesPerStep);
+  localparam int unsigned BeatW = $clog2(NumBeats);
+  localparam int unsigned SlotW = $clog2(NumSlots);
+  localparam int unsigned SubW = $clog2(UserK);
+  localparam int unsigned ElemW = $clog2(ElemPerGroup);
+  localparam int unsigned BinW = $clog2(FeedK);
+  localparam int unsigned OffsetW = $clog2(MaxOffset + 1);
   localparam int unsigned CntW = 32;
+
+  // Field widths of the register map, the same in every configuration
+  localparam int unsigned SlotFieldW = 12;
+  localparam int unsigned ElemFieldW = 4;
+  localparam int unsigned OffsetFieldW = 9;
   localparam int unsigned MonFramesW = 16;
   localparam int unsigned MonAccW = 72;
 
@@ -96,8 +120,12 @@ package gdb_pkg;
   // ---------------------------------------------------------------------------
   localparam int unsigned CtrnRdLat = 2;
 
-  // Last sample 127 of a step at the element port to the head's first beat
+  // Last sample of a step at the element port to the head's first beat
+`ifdef GDB_REDUCED
+  localparam int unsigned LatStepOut = 381;
+`else
   localparam int unsigned LatStepOut = 1343;
+`endif
 
   // ---------------------------------------------------------------------------
   // Bus widths
@@ -224,11 +252,37 @@ package gdb_pkg;
     logic [GainW-1:0] gain;
   } gdb_map_t;
 
+  // Stored map word, with the fields of the full configuration in every one
+  typedef struct packed {
+    logic                    valid;
+    logic [MapSubFieldW-1:0] user_sub;
+    logic [MapBinFieldW-1:0] bin;
+    logic [GainW-1:0]        gain;
+  } gdb_map_word_t;
+
+  function automatic gdb_map_word_t map_pack(input gdb_map_t map);
+    gdb_map_word_t word;
+    word.valid    = map.valid;
+    word.user_sub = MapSubFieldW'(map.user_sub);
+    word.bin      = MapBinFieldW'(map.bin);
+    word.gain     = map.gain;
+    return word;
+  endfunction
+
+  function automatic gdb_map_t map_unpack(input gdb_map_word_t word);
+    gdb_map_t map;
+    map.valid    = word.valid;
+    map.user_sub = SubW'(word.user_sub);
+    map.bin      = BinW'(word.bin);
+    map.gain     = word.gain;
+    return map;
+  endfunction
+
   // Slot-bin shadow word held by gdb_cmd, padded to the weight code's data width
   typedef struct packed {
-    logic [ShadowDataW-BinW-2:0] pad;
-    logic                        valid;
-    logic [BinW-1:0]             bin;
+    logic [ShadowDataW-MapBinFieldW-2:0] pad;
+    logic                                valid;
+    logic [MapBinFieldW-1:0]             bin;
   } gdb_shadow_t;
 
   // One cascade beat: index 0 is the even slot, index 1 the odd slot
@@ -258,8 +312,8 @@ package gdb_pkg;
 
   typedef struct packed {
     gdb_stag_t               tag;
-    logic [1:0]              elem;
-    logic [StepW-1:0]        index;
+    logic [ElemW-1:0]        elem;
+    logic [SubW-1:0]         index;
     cplx18_t [NumGroups-1:0] data;
   } gdb_lane4_t;
 
@@ -276,9 +330,9 @@ package gdb_pkg;
   typedef cplx18_t [NumPipes-1:0][NumElem-1:0] gdb_ctrn_data_t;
 
   typedef struct packed {
-    gdb_stag_t     tag;
-    logic [9:0]    index;
-    cplx18_t [1:0] data;
+    gdb_stag_t       tag;
+    logic [BinW-2:0] index;
+    cplx18_t [1:0]   data;
   } gdb_pair_t;
 
   // ---------------------------------------------------------------------------
@@ -341,11 +395,11 @@ package gdb_pkg;
 
   // First uncorrectable error of a cycle, for the location logs
   typedef struct packed {
-    logic             valid;
-    logic             is_map;
-    logic             bank;
-    logic [SlotW-1:0] slot;
-    logic [3:0]       elem;
+    logic                  valid;
+    logic                  is_map;
+    logic                  bank;
+    logic [SlotW-1:0]      slot;
+    logic [ElemFieldW-1:0] elem;
   } gdb_ded_log_t;
 
   typedef struct packed {
@@ -492,11 +546,11 @@ package gdb_pkg;
 
   // First uncorrectable word of a cycle, for SCRUB_ERR_LOG
   typedef struct packed {
-    logic             valid;
-    gdb_scrub_kind_e  kind;
-    logic             bank;
-    logic [SlotW-1:0] slot;
-    logic [3:0]       elem;
+    logic                  valid;
+    gdb_scrub_kind_e       kind;
+    logic                  bank;
+    logic [SlotW-1:0]      slot;
+    logic [ElemFieldW-1:0] elem;
   } gdb_scrub_log_t;
 
   // ---------------------------------------------------------------------------
@@ -530,12 +584,12 @@ package gdb_pkg;
   // ---------------------------------------------------------------------------
   // Arithmetic helpers for constants
   // ---------------------------------------------------------------------------
-  function automatic logic [7:0] bitrev8(input logic [7:0] value);
-    for (int b = 0; b < 8; b++) bitrev8[b] = value[7-b];
+  function automatic logic [SubW-1:0] bitrev_sub(input logic [SubW-1:0] value);
+    for (int b = 0; b < SubW; b++) bitrev_sub[b] = value[SubW-1-b];
   endfunction
 
-  function automatic logic [9:0] bitrev10(input logic [9:0] value);
-    for (int b = 0; b < 10; b++) bitrev10[b] = value[9-b];
+  function automatic logic [BinW-2:0] bitrev_half_bin(input logic [BinW-2:0] value);
+    for (int b = 0; b < BinW - 1; b++) bitrev_half_bin[b] = value[BinW-2-b];
   endfunction
 
 endpackage

@@ -6,6 +6,9 @@ STA       ?= sta
 SYNTH_DIR := $(BUILD)/synth
 SYNTH_FLAT = 1
 
+# Defines for read_slang, for example GDB_REDUCED for the layout configuration
+SYNTH_DEFINES ?=
+
 .PHONY: synth synth-%
 
 synth: synth-gdb_top
@@ -17,6 +20,7 @@ synth-gdb_top: SYNTH_FLAT = 0
 synth-%:
 	mkdir -p $(SYNTH_DIR)/$*
 	cd $(SYNTH_DIR)/$* && SYNTH_TOP=$* SYNTH_OUT=$(SYNTH_DIR)/$* SYNTH_FLAT=$(SYNTH_FLAT) \
+	  SYNTH_DEFINES="$(SYNTH_DEFINES)" \
 	  TMPDIR=/tmp \
 	  /usr/bin/time -f "$* synthesis %e s" -o time.txt \
 	  $(YOSYS) -q -l synth.log -c $(GDB_ROOT)/syn/synth.tcl

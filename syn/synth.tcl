@@ -70,7 +70,14 @@ set flat [expr {[info exists ::env(SYNTH_FLAT)] ? $::env(SYNTH_FLAT) : 1}]
 set hier_args [expr {$flat ? {} : {--keep-hierarchy}}]
 set flat_args [expr {$flat ? {-flatten} : {}}]
 
-read_slang -D SYNTHESIS --ignore-assertions --compat=vcs --top $top {*}$hier_args \
+set define_args {}
+if {[info exists ::env(SYNTH_DEFINES)]} {
+  foreach define $::env(SYNTH_DEFINES) {
+    lappend define_args -D $define
+  }
+}
+
+read_slang -D SYNTHESIS {*}$define_args --ignore-assertions --compat=vcs --top $top {*}$hier_args \
   {*}[expand_list $root/rtl/gdb_top.f]
 setattr -unset init
 hierarchy -check -top $top

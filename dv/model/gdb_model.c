@@ -55,20 +55,20 @@ int gdb_ref_bitrev(int v, int bits)
  * Twiddles (1.4). R() rounds halves away from zero (C round()).
  * ------------------------------------------------------------------------- */
 static int tw_init = 0;
-static int tw_a_i[256], tw_a_q[256];
-static int tw_s_i[1024], tw_s_q[1024];
+static int tw_a_i[GDB_USER_K], tw_a_q[GDB_USER_K];
+static int tw_s_i[GDB_FEED_K / 2], tw_s_q[GDB_FEED_K / 2];
 
 static void tw_build(void)
 {
   if (tw_init) return;
   const double pi = 3.14159265358979323846;
-  for (int e = 0; e < 256; e++) {
-    tw_a_i[e] = (int)round(65536.0 * cos(2.0 * pi * e / 256.0));
-    tw_a_q[e] = (int)round(-65536.0 * sin(2.0 * pi * e / 256.0));
+  for (int e = 0; e < GDB_USER_K; e++) {
+    tw_a_i[e] = (int)round(65536.0 * cos(2.0 * pi * e / (double)GDB_USER_K));
+    tw_a_q[e] = (int)round(-65536.0 * sin(2.0 * pi * e / (double)GDB_USER_K));
   }
-  for (int e = 0; e < 1024; e++) {
-    tw_s_i[e] = (int)round(65536.0 * cos(2.0 * pi * e / 2048.0));
-    tw_s_q[e] = (int)round(65536.0 * sin(2.0 * pi * e / 2048.0));
+  for (int e = 0; e < GDB_FEED_K / 2; e++) {
+    tw_s_i[e] = (int)round(65536.0 * cos(2.0 * pi * e / (double)GDB_FEED_K));
+    tw_s_q[e] = (int)round(65536.0 * sin(2.0 * pi * e / (double)GDB_FEED_K));
   }
   tw_init = 1;
 }
@@ -76,15 +76,15 @@ static void tw_build(void)
 void gdb_ref_tw_a(int e, int *wi, int *wq)
 {
   tw_build();
-  *wi = tw_a_i[e & 255];
-  *wq = tw_a_q[e & 255];
+  *wi = tw_a_i[e & (GDB_USER_K - 1)];
+  *wq = tw_a_q[e & (GDB_USER_K - 1)];
 }
 
 void gdb_ref_tw_s(int e, int *wi, int *wq)
 {
   tw_build();
-  *wi = tw_s_i[e & 1023];
-  *wq = tw_s_q[e & 1023];
+  *wi = tw_s_i[e & (GDB_FEED_K / 2 - 1)];
+  *wq = tw_s_q[e & (GDB_FEED_K / 2 - 1)];
 }
 
 /* T(a, W): exact complex product then S(., 16, 18) on I and Q */
@@ -99,23 +99,23 @@ static void twiddle(int *ai, int *aq, int wi, int wq, int *cnt)
 /* ---------------------------------------------------------------------------
  * Analysis FFT (4.2) and correction (4.3)
  * ------------------------------------------------------------------------- */
-int gdb_ref_fft_a_raw(const int in_iq[512], int scale, int out_iq[512])
+int gdb_ref_fft_a_raw(const int in_iq[2 * GDB_USER_K], int scale, int out_iq[2 * GDB_USER_K])
 {
-  int ai[256], aq[256];
+  int ai[GDB_USER_K], aq[GDB_USER_K];
   int cnt = 0;
   tw_build();
-  for (int r = 0; r < 256; r++) {
+  for (int r = 0; r < GDB_USER_K; r++) {
     ai[r] = in_iq[2 * r];
     aq[r] = in_iq[2 * r + 1];
   }
-  for (int P = 0; P < 4; P++) {
-    int N = 256 >> (2 * P);
+  for (int P = 0; P < GDB_FFT_A_STAGES / 2; P++) {
+    int N = GDB_USER_K >> (2 * P);
     int Q = N / 4;
     int h = N / 2;
     int sh0 = (scale >> (2 * P)) & 1;
     int sh1 = (scale >> (2 * P + 1)) & 1;
     int mul = 1 << (2 * P);
-    for (int b = 0; b < 256; b += N) {
+    for (int b = 0; b < GDB_USER_K; b += N) {
       /* stage 2P */
       for (int n = 0; n < h; n++) {
         int i0 = b + n, i1 = b + n + h;
@@ -153,19 +153,20 @@ int gdb_ref_fft_a_raw(const int in_iq[512], int scale, int out_iq[512])
           }
     }
   }
-  for (int i = 0; i < 256; i++) {
+  for (int i = 0; i < GDB_USER_K; i++) {
     out_iq[2 * i] = ai[i];
     out_iq[2 * i + 1] = aq[i];
   }
   return cnt;
 }
 
-int gdb_ref_fft_a(const int in_iq[512], int scale, int step, int out_iq[512])
+int gdb_ref_fft_a(const int in_iq[2 * GDB_USER_K], int scale, int step,
+                  int out_iq[2 * GDB_USER_K])
 {
   int cnt = gdb_ref_fft_a_raw(in_iq, scale, out_iq);
   if (step & 1) {
-    for (int i = 0; i < 256; i++) {
-      int k = gdb_ref_bitrev(i, 8);
+    for (int i = 0; i < GDB_USER_K; i++) {
+      int k = gdb_ref_bitrev(i, GDB_FFT_A_STAGES);
       if (k & 1) {
         out_iq[2 * i] = -out_iq[2 * i];
         out_iq[2 * i + 1] = -out_iq[2 * i + 1];
@@ -178,22 +179,22 @@ int gdb_ref_fft_a(const int in_iq[512], int scale, int step, int out_iq[512])
 /* ---------------------------------------------------------------------------
  * Inverse FFT (8.1)
  * ------------------------------------------------------------------------- */
-int gdb_ref_fft_s(const int in_iq[4096], int scale, int out_iq[4096])
+int gdb_ref_fft_s(const int in_iq[2 * GDB_FEED_K], int scale, int out_iq[2 * GDB_FEED_K])
 {
-  static int ai[2048], aq[2048];
+  static int ai[GDB_FEED_K], aq[GDB_FEED_K];
   int cnt = 0;
   tw_build();
-  for (int i = 0; i < 2048; i++) {
-    int b = gdb_ref_bitrev(i, 11);
+  for (int i = 0; i < GDB_FEED_K; i++) {
+    int b = gdb_ref_bitrev(i, GDB_FFT_S_STAGES);
     ai[i] = in_iq[2 * b];
     aq[i] = in_iq[2 * b + 1];
   }
-  for (int s = 0; s < 11; s++) {
+  for (int s = 0; s < GDB_FFT_S_STAGES; s++) {
     int D = 1 << s;
     int sh = (scale >> s) & 1;
-    for (int b = 0; b < 2048; b += 2 * D) {
+    for (int b = 0; b < GDB_FEED_K; b += 2 * D) {
       for (int j = 0; j < D; j++) {
-        int e = j * 1024 / D;
+        int e = j * (GDB_FEED_K / 2) / D;
         int ti = ai[b + j + D], tq = aq[b + j + D];
         twiddle(&ti, &tq, tw_s_i[e], tw_s_q[e], &cnt);
         long long xi = ai[b + j], xq = aq[b + j];
@@ -204,7 +205,7 @@ int gdb_ref_fft_s(const int in_iq[4096], int scale, int out_iq[4096])
       }
     }
   }
-  for (int n = 0; n < 2048; n++) {
+  for (int n = 0; n < GDB_FEED_K; n++) {
     out_iq[2 * n] = ai[n];
     out_iq[2 * n + 1] = aq[n];
   }

@@ -14,6 +14,8 @@
 #ifndef GDB_MODEL_H
 #define GDB_MODEL_H
 
+#include "gdb_dims.h"
+
 #ifdef __cplusplus
 extern "C" {
 #endif
@@ -51,10 +53,11 @@ int gdb_ref_bitrev(int v, int bits);
  * Inputs are used as given (the unit normally sees 18-bit values; -131072
  * is accepted and saturates wherever an S() meets it).
  * ------------------------------------------------------------------------- */
-int gdb_ref_fft_a(const int in_iq[512], int scale, int step, int out_iq[512]);
+int gdb_ref_fft_a(const int in_iq[2 * GDB_USER_K], int scale, int step,
+                  int out_iq[2 * GDB_USER_K]);
 
 /* Same transform without the correction, output in position order. */
-int gdb_ref_fft_a_raw(const int in_iq[512], int scale, int out_iq[512]);
+int gdb_ref_fft_a_raw(const int in_iq[2 * GDB_USER_K], int scale, int out_iq[2 * GDB_USER_K]);
 
 /* ---------------------------------------------------------------------------
  * Inverse FFT unit (section 8.1)
@@ -65,7 +68,7 @@ int gdb_ref_fft_a_raw(const int in_iq[512], int scale, int out_iq[512]);
  * Twiddle W(0) = 1.0 is applied as the spec writes it (T = product then
  * S(.,16,18)), so an input of -131072 reaching a twiddle saturates there.
  * ------------------------------------------------------------------------- */
-int gdb_ref_fft_s(const int in_iq[4096], int scale, int out_iq[4096]);
+int gdb_ref_fft_s(const int in_iq[2 * GDB_FEED_K], int scale, int out_iq[2 * GDB_FEED_K]);
 
 /* ---------------------------------------------------------------------------
  * SECDED Hsiao codes (section 9). data_w = 32 (weight, shadow) or 36 (map).
@@ -180,21 +183,21 @@ void gdb_tile_start(void *t, unsigned frame);
  * keeps the 1,152 local beats. If the previous step's cascade / switch /
  * synthesis was not run by the caller, it is run here first (cascade with no
  * upstream) so that the synthesis history chains. */
-void gdb_tile_step(void *t, const int raw_iq[16 * 128 * 2]);
+void gdb_tile_step(void *t, const int raw_iq[GDB_NE * GDB_USER_M * 2]);
 
 /* Local beats of the last step: beats[i*4 + 0..3] = I0,Q0,I1,Q1 (slot 2i,
  * slot 2i+1), 24-bit signed. tags[i*2+0] = cascade TUSER [31:0],
  * tags[i*2+1] = TUSER [38:32], as the beamformer sends them: the head sets
  * swap and swap_bank in steps 252 to 255 of the frame before an armed
  * commit's frame, and a degraded tile sets degraded. */
-void gdb_tile_local(void *t, int beats[1152 * 4], int tags[1152 * 2]);
+void gdb_tile_local(void *t, int beats[GDB_NBEAT * 4], int tags[GDB_NBEAT * 2]);
 
 /* Cascade output of the last step: sat(local + upstream, 24). upstream is
  * ignored (taken as zero) at position 0 (head, or single tile) and when NULL.
  * Call at most once per step (saturations are counted on the first call; a
  * second call recomputes the output without counting). Every upstream beat
  * pairs with its local beat. */
-void gdb_tile_cascade(void *t, const int *upstream, int out[1152 * 4]);
+void gdb_tile_cascade(void *t, const int *upstream, int out[GDB_NBEAT * 4]);
 
 /* Same with the upstream tags of the step as they arrived, in arrival order
  * (up_tags[i*2+0/1] as for gdb_tile_local), and the output tags. The pairing
@@ -219,7 +222,7 @@ void gdb_tile_cascade(void *t, const int *upstream, int out[1152 * 4]);
  * head), degraded as above, the rest as the local tag. up_tags NULL gives the
  * behaviour of gdb_tile_cascade. */
 void gdb_tile_cascade_tags(void *t, const int *upstream, const int *up_tags,
-                           int out[1152 * 4], int out_tags[1152 * 2]);
+                           int out[GDB_NBEAT * 4], int out_tags[GDB_NBEAT * 2]);
 
 /* The upstream step of the next gdb_tile_cascade_tags call finds the skew
  * FIFO full at this beat: one skew overflow (30), and that beat and the rest
@@ -307,7 +310,7 @@ int gdb_tile_preset_pending(void *t);
  * depends on every bin of the last 24 inverse transforms, the feeder output
  * of a step is fully predictable only when no bin was undefined in this step
  * or the 23 before it; gdb_tile_feeder_defined tells. */
-void gdb_tile_feeder(void *t, int out[1024 * 2], int unknown_bins[2048]);
+void gdb_tile_feeder(void *t, int out[GDB_FEED_HOP * 2], int unknown_bins[GDB_FEED_K]);
 int gdb_tile_feeder_defined(void *t);
 
 /* Counter value (interface document, section 2.3), 32-bit saturating. Counters modelled:

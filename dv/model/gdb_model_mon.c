@@ -3,6 +3,7 @@
  * -----------------------------------------------------------------------------
  */
 #include "gdb_model_mon.h"
+#include "gdb_dims.h"
 
 #include <stdlib.h>
 #include <string.h>
@@ -12,9 +13,9 @@
 
 #define MON_SLOTS     3
 #define PAGE_BYTES    0x1000u
-#define MAX_FIRST     2301
+#define MAX_FIRST     (GDB_NSLOT - MON_SLOTS)
 #define STEPS         256
-#define LAST_BEAT     1151
+#define LAST_BEAT     (GDB_NBEAT - 1)
 
 typedef __int128 acc_t;
 
@@ -55,8 +56,8 @@ void gdb_mon_free(void *m) { free(m); }
 int gdb_mon_check(const unsigned desc[8], int busy)
 {
   if ((desc[0] >> 8) != 0) return GDB_ST_BAD_FIELD;
-  if ((desc[1] >> 12) != 0 || (desc[1] & 0xFFF) > MAX_FIRST) return GDB_ST_BAD_FIELD;
-  if ((desc[2] >> 8) != 0) return GDB_ST_BAD_FIELD;
+  if ((desc[1] >> GDB_SLOT_W) != 0 || desc[1] > MAX_FIRST) return GDB_ST_BAD_FIELD;
+  if ((desc[2] >> GDB_SUB_W) != 0) return GDB_ST_BAD_FIELD;
   if ((desc[3] >> 16) != 0 || desc[3] == 0) return GDB_ST_BAD_FIELD;
   if ((desc[4] & 0xF) != 0) return GDB_ST_BAD_FIELD;
   if ((desc[4] & (PAGE_BYTES - 1)) + GDB_MON_BLOCK_BYTES > PAGE_BYTES) return GDB_ST_BAD_FIELD;
@@ -85,7 +86,7 @@ void gdb_mon_arm(void *vm, int first_slot, int sub, int frames)
   memset(m, 0, sizeof(*m));
   m->state = GDB_MON_ARMED;
   m->first_slot = first_slot;
-  m->sub = sub & 0xFF;
+  m->sub = sub & (GDB_USER_K - 1);
   m->frames = frames & 0xFFFF;
   m->status = GDB_ST_OK;
 }
@@ -124,9 +125,9 @@ void gdb_mon_beat(void *vm, unsigned tag_lo, unsigned tag_hi,
   mon_t *m = (mon_t *)vm;
   unsigned frame = tag_lo & 0xFFFF;
   unsigned step = (tag_lo >> 16) & 0xFF;
-  unsigned beat = ((tag_lo >> 24) & 0xFF) | ((tag_hi & 7) << 8);
-  int bank = (int)((tag_hi >> 3) & 1);
-  int degraded = (int)((tag_hi >> 6) & 1);
+  unsigned beat = ((tag_lo >> 24) & 0xFF) | ((tag_hi & ((1u << GDB_TAG_HI_BANK) - 1u)) << 8);
+  int bank = (int)((tag_hi >> GDB_TAG_HI_BANK) & 1);
+  int degraded = (int)((tag_hi >> (GDB_TAG_HI_BANK + 3)) & 1);
 
   if (m->state == GDB_MON_ARMED) {
     if (step != 0 || beat != 0) return;

@@ -7,14 +7,19 @@
 #include <stdlib.h>
 #include <string.h>
 
-#define NE 16
-#define NSLOT 2304
-#define NTRAF 2048
-#define NBEAT 1152
-#define NBIN 2048
+#define NE GDB_NE
+#define NSLOT GDB_NSLOT
+#define NTRAF GDB_NTRAF
+#define NBEAT GDB_NBEAT
+#define NBIN GDB_FEED_K
+#define UK GDB_USER_K
+#define UM GDB_USER_M
+#define HOP GDB_FEED_HOP
 #define XH 256   /* raw input history (delay <= 64) */
-#define YH 4096  /* ingress output history (filter spans 3,072 samples) */
+#define YH 4096  /* ingress output history (the full filter spans 3,072 samples) */
 #define ZH 24    /* inverse FFT outputs kept for the commutator */
+#define SLOT_MASK ((1u << GDB_SLOT_W) - 1u)
+#define TAG_HI_BANK GDB_TAG_HI_BANK
 
 typedef unsigned long long u64;
 
@@ -25,8 +30,8 @@ typedef struct {
   /* chain */
   int position, length, role, offset;
   /* tables */
-  int h[3072];
-  int g[24576];
+  int h[GDB_USER_COEFS];
+  int g[GDB_FEED_COEFS];
   u64 wgt[2][NSLOT][NE];
   u64 map[2][NSLOT];
   u64 shadow[2][NTRAF];
@@ -45,8 +50,8 @@ typedef struct {
   int xi[NE][XH], xq[NE][XH];
   int yi[NE][YH], yq[NE][YH];
   /* last step */
-  int u[NE][512];
-  int X[NE][512];       /* X_e[k], natural k, I,Q */
+  int u[NE][2 * UK];
+  int X[NE][2 * UK];       /* X_e[k], natural k, I,Q */
   int beats[NBEAT * 4];
   int tags[NBEAT * 2];
   int slot_st[NSLOT];   /* map decode status of the step: 0,1,2 */
@@ -57,9 +62,9 @@ typedef struct {
   int V[NBIN * 2];
   int unknown[NBIN];
   int sw_buf[NBIN * 2]; /* value last written per bin (before parity sign) */
-  int z[ZH][4096];      /* z[(m) % ZH] */
+  int z[ZH][2 * NBIN];      /* z[(m) % ZH] */
   int z_unknown[ZH];
-  int feed[1024 * 2];
+  int feed[HOP * 2];
   /* commit scheduler */
   unsigned frame_preset;
   int preset_armed;
@@ -149,8 +154,8 @@ void gdb_tile_reset(void *vt)
     t->reg_gain_q[e] = 0;
     t->reg_delay[e] = 0;
   }
-  t->lane_en = 0xFFFF;
-  t->fft_a_scale = 0xFF;
+  t->lane_en = (1u << NE) - 1u;
+  t->fft_a_scale = (1u << GDB_FFT_A_STAGES) - 1u;
   t->fft_s_scale = 0x007;
   t->hop_latency = 0;
   t->ecc_inject = 0;
@@ -176,21 +181,23 @@ void gdb_tile_write_reg(void *vt, int offset, unsigned value)
   } else if (offset == 0x020) {
     t->irq &= ~value;
   } else if (offset == 0x03C) {
-    t->hop_latency = value & 0x1FF;
+    t->hop_latency = value & ((1u << GDB_OFFSET_W) - 1u);
   } else if (offset == 0x040) {
-    t->fft_a_scale = value & 0xFF;
+    t->fft_a_scale = value & ((1u << GDB_FFT_A_STAGES) - 1u);
   } else if (offset == 0x044) {
-    t->fft_s_scale = value & 0x7FF;
+    t->fft_s_scale = value & ((1u << GDB_FFT_S_STAGES) - 1u);
   } else if (offset == 0x048) {
-    t->lane_en = value & 0xFFFF;
+    t->lane_en = value & ((1u << NE) - 1u);
   } else if (offset == 0x04C) {
     t->ecc_inject = value & 0x733F3Fu;
   } else if (offset >= 0x080 && offset < 0x0C0 && (offset & 3) == 0) {
     int e = (offset - 0x080) >> 2;
+    if (e >= NE) return;
     t->reg_gain_i[e] = sext(value & 0xFFFF, 16);
     t->reg_gain_q[e] = sext(value >> 16, 16);
   } else if (offset >= 0x0C0 && offset < 0x100 && (offset & 3) == 0) {
     int e = (offset - 0x0C0) >> 2;
+    if (e >= NE) return;
     unsigned d = value & 0x7F;
     if (d <= 64) t->reg_delay[e] = (int)d;
   }
@@ -354,10 +361,10 @@ static int cmd_exec(tile_t *t, const unsigned d[8], const unsigned *tw, int tl,
       {0},
       /* chain */ {0x7, 0xF, 0x3, 0, 0, 0, 0},
       /* pfb   */ {0x1, 0xFFFFFFF0u, 0, 0, 0, 0, 0},
-      /* wload */ {0x1, 0xFFF, 0x1FFF, 0xFFFFFFF0u, 0, 0, 0},
-      /* map   */ {0x1, 0xFFF, 0xFF, 0x7FF, 0xFFFF, 0x1, 0},
+      /* wload */ {0x1, SLOT_MASK, 0x1FFF, 0xFFFFFFF0u, 0, 0, 0},
+      /* map   */ {0x1, SLOT_MASK, UK - 1, NBIN - 1, 0xFFFF, 0x1, 0},
       /* commit*/ {0x1, 0xFFFFFFFFu, 0, 0, 0, 0, 0},
-      /* mon   */ {0xFFF, 0xFF, 0xFFFF, 0xFFFFFFFFu, 0, 0, 0},
+      /* mon   */ {SLOT_MASK, UK - 1, 0xFFFF, 0xFFFFFFFFu, 0, 0, 0},
       /* stats */ {0xFFFFFFFFu, 0x1, 0, 0, 0, 0, 0},
   };
   for (int w = 1; w <= 6; w++)
@@ -370,7 +377,7 @@ static int cmd_exec(tile_t *t, const unsigned d[8], const unsigned *tw, int tl,
     int want = (len == 1) ? 2 : (pos == 0 ? 0 : (pos == len - 1 ? 2 : 1));
     if (role != want) return GDB_ST_BAD_FIELD;
     int off = pos * (int)t->hop_latency;
-    if (off > 320) return GDB_ST_BAD_FIELD;
+    if (off > GDB_MAX_OFFSET) return GDB_ST_BAD_FIELD;
     if (enabled) return GDB_ST_ENABLED;
     t->position = pos;
     t->length = len;
@@ -381,7 +388,7 @@ static int cmd_exec(tile_t *t, const unsigned d[8], const unsigned *tw, int tl,
   case 2: { /* pfb load */
     if (enabled) return GDB_ST_ENABLED;
     int side = (int)(d[1] & 1);
-    int need = side ? 24576 : 3072;
+    int need = side ? GDB_FEED_COEFS : GDB_USER_COEFS;
     int n = tl < need ? (tl < 0 ? 0 : tl) : need;
     for (int i = 0; i < n; i++) {
       int c = sext(tw[i] & 0x3FFFF, 18);
@@ -516,11 +523,12 @@ static void run_switch_synth(tile_t *t);
 
 #define TAG_FRAME(lo) ((unsigned)(lo) & 0xFFFFu)
 #define TAG_STEP(lo) (((unsigned)(lo) >> 16) & 0xFFu)
-#define TAG_BEAT(lo, hi) ((((unsigned)(lo) >> 24) & 0xFFu) | (((unsigned)(hi) & 7u) << 8))
-#define TAG_BANK(hi) (((unsigned)(hi) >> 3) & 1u)
-#define TAG_SWAP(hi) (((unsigned)(hi) >> 4) & 1u)
-#define TAG_SWAP_BANK(hi) (((unsigned)(hi) >> 5) & 1u)
-#define TAG_DEGRADED(hi) (((unsigned)(hi) >> 6) & 1u)
+#define TAG_BEAT(lo, hi) \
+  ((((unsigned)(lo) >> 24) & 0xFFu) | (((unsigned)(hi) & ((1u << TAG_HI_BANK) - 1u)) << 8))
+#define TAG_BANK(hi) (((unsigned)(hi) >> TAG_HI_BANK) & 1u)
+#define TAG_SWAP(hi) (((unsigned)(hi) >> (TAG_HI_BANK + 1)) & 1u)
+#define TAG_SWAP_BANK(hi) (((unsigned)(hi) >> (TAG_HI_BANK + 2)) & 1u)
+#define TAG_DEGRADED(hi) (((unsigned)(hi) >> (TAG_HI_BANK + 3)) & 1u)
 
 /* Pairs one upstream step with the local step (datasheet 3.5). Without tags
  * every upstream beat pairs. */
@@ -579,11 +587,11 @@ static void run_cascade(tile_t *t, const int *up, const int *up_tags, int count)
       } else if (use_up && !paired) {
         degraded = 1;
       }
-      hi &= ~0x70;
+      hi &= ~(3 << (TAG_HI_BANK + 1));
       if (t->ann_valid)
-        hi |= (1 << 4) | (t->ann_bank << 5);
+        hi |= (1 << (TAG_HI_BANK + 1)) | (t->ann_bank << (TAG_HI_BANK + 2));
     }
-    hi |= degraded << 6;
+    hi |= degraded << (TAG_HI_BANK + 3);
     any_degraded |= degraded;
     t->out_tags[2 * b] = lo;
     t->out_tags[2 * b + 1] = hi;
@@ -610,7 +618,7 @@ static void finish_step(tile_t *t)
   }
 }
 
-void gdb_tile_step(void *vt, const int raw_iq[16 * 128 * 2])
+void gdb_tile_step(void *vt, const int raw_iq[NE * UM * 2])
 {
   tile_t *t = (tile_t *)vt;
   finish_step(t);
@@ -639,12 +647,12 @@ void gdb_tile_step(void *vt, const int raw_iq[16 * 128 * 2])
   int gsat = 0;
   for (int e = 0; e < NE; e++) {
     int en = (t->lane_en >> e) & 1;
-    for (int s = 0; s < 128; s++) {
-      long long n = 128 * m + s;
+    for (int s = 0; s < UM; s++) {
+      long long n = (long long)UM * m + s;
       int xi = 0, xq = 0;
       if (en) {
-        xi = sext((unsigned)raw_iq[(e * 128 + s) * 2], 14);
-        xq = sext((unsigned)raw_iq[(e * 128 + s) * 2 + 1], 14);
+        xi = sext((unsigned)raw_iq[(e * UM + s) * 2], 14);
+        xq = sext((unsigned)raw_iq[(e * UM + s) * 2 + 1], 14);
         if (xi == -8192 || xi == 8191 || xq == -8192 || xq == 8191)
           cnt_add(t, e, 1);
       }
@@ -665,24 +673,24 @@ void gdb_tile_step(void *vt, const int raw_iq[16 * 128 * 2])
   /* analysis filter and FFT */
   int psat = 0, fsat = 0;
   for (int e = 0; e < NE; e++) {
-    for (int r = 0; r < 256; r++) {
-      int p = (127 - r) & 255;
-      long long j = (r < 128) ? 128 * m + r : 128 * m + r - 256;
+    for (int r = 0; r < UK; r++) {
+      int p = (UM - 1 - r) & (UK - 1);
+      long long j = (r < UM) ? (long long)UM * m + r : (long long)UM * m + r - UK;
       long long si = 0, sq = 0;
-      for (int tp = 0; tp < 12; tp++) {
-        long long n = j - 256 * tp;
+      for (int tp = 0; tp < GDB_USER_TAPS; tp++) {
+        long long n = j - (long long)UK * tp;
         if (n < 0) break;
-        long long c = t->h[256 * tp + p];
+        long long c = t->h[UK * tp + p];
         si += c * t->yi[e][n % YH];
         sq += c * t->yq[e][n % YH];
       }
       t->u[e][2 * r] = gdb_ref_rs(si, 17, 18, &psat);
       t->u[e][2 * r + 1] = gdb_ref_rs(sq, 17, 18, &psat);
     }
-    int out[512];
+    int out[2 * UK];
     fsat += gdb_ref_fft_a(t->u[e], (int)t->fft_a_scale, sim, out);
-    for (int i = 0; i < 256; i++) {
-      int k = gdb_ref_bitrev(i, 8);
+    for (int i = 0; i < UK; i++) {
+      int k = gdb_ref_bitrev(i, GDB_FFT_A_STAGES);
       t->X[e][2 * k] = out[2 * i];
       t->X[e][2 * k + 1] = out[2 * i + 1];
     }
@@ -730,10 +738,10 @@ void gdb_tile_step(void *vt, const int raw_iq[16 * 128 * 2])
   for (int i = 0; i < NBEAT; i++) {
     t->tags[2 * i] = (int)((frame & 0xFFFF) | ((unsigned)sim << 16) |
                            (((unsigned)i & 0xFF) << 24));
-    t->tags[2 * i + 1] = (int)(((unsigned)i >> 8) | ((unsigned)B << 3) |
-                               ((unsigned)t->announce_step << 4) |
-                               ((unsigned)(t->announce_step & t->arm_bank) << 5) |
-                               ((unsigned)t->degraded << 6));
+    t->tags[2 * i + 1] = (int)(((unsigned)i >> 8) | ((unsigned)B << TAG_HI_BANK) |
+                               ((unsigned)t->announce_step << (TAG_HI_BANK + 1)) |
+                               ((unsigned)(t->announce_step & t->arm_bank) << (TAG_HI_BANK + 2)) |
+                               ((unsigned)t->degraded << (TAG_HI_BANK + 3)));
   }
   cnt_add(t, 21, bsat);
   cnt_add(t, 22, wsec);
@@ -744,7 +752,7 @@ void gdb_tile_step(void *vt, const int raw_iq[16 * 128 * 2])
   t->feed_done = 0;
 }
 
-void gdb_tile_local(void *vt, int beats[1152 * 4], int tags[1152 * 2])
+void gdb_tile_local(void *vt, int beats[NBEAT * 4], int tags[NBEAT * 2])
 {
   tile_t *t = (tile_t *)vt;
   if (beats) memcpy(beats, t->beats, sizeof(t->beats));
@@ -753,13 +761,13 @@ void gdb_tile_local(void *vt, int beats[1152 * 4], int tags[1152 * 2])
 
 void gdb_tile_up_overflow(void *vt, int beat) { ((tile_t *)vt)->ovf_beat = beat; }
 
-void gdb_tile_cascade(void *vt, const int *upstream, int out[1152 * 4])
+void gdb_tile_cascade(void *vt, const int *upstream, int out[NBEAT * 4])
 {
   gdb_tile_cascade_tags(vt, upstream, NULL, out, NULL);
 }
 
 void gdb_tile_cascade_tags(void *vt, const int *upstream, const int *up_tags,
-                           int out[1152 * 4], int out_tags[1152 * 2])
+                           int out[NBEAT * 4], int out_tags[NBEAT * 2])
 {
   tile_t *t = (tile_t *)vt;
   if (t->m >= 0 && !t->feed_done) {
@@ -826,13 +834,13 @@ static void run_switch_synth(tile_t *t)
   t->z_unknown[zs] = any_unknown;
   cnt_add(t, 35, fsat);
   int osat = 0;
-  for (int n = 0; n < 1024; n++) {
+  for (int n = 0; n < HOP; n++) {
     long long si = 0, sq = 0;
-    for (int j = 0; j < 24; j++) {
+    for (int j = 0; j < GDB_FEED_PRODS; j++) {
       if (m - j < 0) break;
       const int *z = t->z[(m - j) % ZH];
-      int idx = n + 1024 * (j & 1);
-      long long c = t->g[n + 1024 * j];
+      int idx = n + HOP * (j & 1);
+      long long c = t->g[n + HOP * j];
       si += c * z[2 * idx];
       sq += c * z[2 * idx + 1];
     }
@@ -842,7 +850,7 @@ static void run_switch_synth(tile_t *t)
   cnt_add(t, 36, osat);
 }
 
-void gdb_tile_feeder(void *vt, int out[1024 * 2], int unknown_bins[2048])
+void gdb_tile_feeder(void *vt, int out[HOP * 2], int unknown_bins[NBIN])
 {
   tile_t *t = (tile_t *)vt;
   if (t->m >= 0 && !t->feed_done) {
@@ -878,38 +886,38 @@ unsigned long long gdb_tile_counter(void *vt, int index)
 void gdb_tile_user_sub_sample(void *vt, int elem, int sub, int *i, int *q)
 {
   tile_t *t = (tile_t *)vt;
-  *i = t->X[elem & 15][2 * (sub & 255)];
-  *q = t->X[elem & 15][2 * (sub & 255) + 1];
+  *i = t->X[elem % NE][2 * (sub & (UK - 1))];
+  *q = t->X[elem % NE][2 * (sub & (UK - 1)) + 1];
 }
 
 void gdb_tile_pfb_sample(void *vt, int elem, int r, int *i, int *q)
 {
   tile_t *t = (tile_t *)vt;
-  *i = t->u[elem & 15][2 * (r & 255)];
-  *q = t->u[elem & 15][2 * (r & 255) + 1];
+  *i = t->u[elem % NE][2 * (r & (UK - 1))];
+  *q = t->u[elem % NE][2 * (r & (UK - 1)) + 1];
 }
 
 void gdb_tile_ingress_sample(void *vt, int elem, int s, int *i, int *q)
 {
   tile_t *t = (tile_t *)vt;
-  long long n = 128 * (t->m < 0 ? 0 : t->m) + (s & 127);
-  *i = t->yi[elem & 15][n % YH];
-  *q = t->yq[elem & 15][n % YH];
+  long long n = (long long)UM * (t->m < 0 ? 0 : t->m) + (s & (UM - 1));
+  *i = t->yi[elem % NE][n % YH];
+  *q = t->yq[elem % NE][n % YH];
 }
 
 void gdb_tile_switch_bin(void *vt, int bin, int *i, int *q)
 {
   tile_t *t = (tile_t *)vt;
-  *i = t->V[2 * (bin & 2047)];
-  *q = t->V[2 * (bin & 2047) + 1];
+  *i = t->V[2 * (bin & (NBIN - 1))];
+  *q = t->V[2 * (bin & (NBIN - 1)) + 1];
 }
 
 void gdb_tile_ifft_sample(void *vt, int n, int *i, int *q)
 {
   tile_t *t = (tile_t *)vt;
   const int *z = t->z[(t->m < 0 ? 0 : t->m) % ZH];
-  *i = z[2 * (n & 2047)];
-  *q = z[2 * (n & 2047) + 1];
+  *i = z[2 * (n & (NBIN - 1))];
+  *q = z[2 * (n & (NBIN - 1)) + 1];
 }
 
 int gdb_tile_map_word(void *vt, int bank, int slot, unsigned long long *word)
@@ -925,7 +933,7 @@ unsigned long long gdb_tile_map_code(void *vt, int bank, int slot)
 
 unsigned long long gdb_tile_wgt_code(void *vt, int bank, int slot, int elem)
 {
-  return ((tile_t *)vt)->wgt[bank & 1][slot % NSLOT][elem & 15];
+  return ((tile_t *)vt)->wgt[bank & 1][slot % NSLOT][elem % NE];
 }
 
 unsigned long long gdb_tile_shadow_code(void *vt, int bank, int slot)
@@ -935,7 +943,7 @@ unsigned long long gdb_tile_shadow_code(void *vt, int bank, int slot)
 
 int gdb_tile_bin_owner(void *vt, int bank, int bin)
 {
-  return ((tile_t *)vt)->bin_owner[bank & 1][bin & 2047];
+  return ((tile_t *)vt)->bin_owner[bank & 1][bin & (NBIN - 1)];
 }
 
 int gdb_tile_bank_valid(void *vt)
@@ -968,9 +976,9 @@ int gdb_tile_step_num(void *vt)
   return (int)((t->m < 0 ? 0 : t->m) & 255);
 }
 
-int gdb_tile_coef_user(void *vt, int idx) { return ((tile_t *)vt)->h[idx % 3072]; }
+int gdb_tile_coef_user(void *vt, int idx) { return ((tile_t *)vt)->h[idx % GDB_USER_COEFS]; }
 
 int gdb_tile_coef_feeder(void *vt, int idx)
 {
-  return ((tile_t *)vt)->g[idx % 24576];
+  return ((tile_t *)vt)->g[idx % GDB_FEED_COEFS];
 }

@@ -34,24 +34,38 @@ import gdb_float as gf  # noqa: E402
 # -----------------------------------------------------------------------------
 # Design parameters
 # -----------------------------------------------------------------------------
-SYMBOL_T = 1.0 / gf.SUB_SPACING
 ROLL_OFF = 0.5
-USER_SUPPORT = 2945
 USER_KAISER = 6.0
-FEED_SUPPORT = 23537
-FEED_CUTOFF = 125.0e3
 FEED_KAISER = 8.0
 COEF_MAX = (1 << 17) - 1
-ANALYSIS_SAMPLE = 127
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-USER_FILE = os.path.join(ROOT, "dv", "tests", "cases", "user_prototype.txt")
-FEED_FILE = os.path.join(ROOT, "dv", "tests", "cases", "feeder_prototype.txt")
+CASES = os.path.join(ROOT, "dv", "tests", "cases")
 SCRIPT = "dv/py/design_prototypes.py"
+
+# Supports of the full configuration and of the reduced one (--reduced, four
+# taps per branch, K = 64). The reduced centres 112 and 111 give
+# 112 + 111 - 31 = 192 = 3 x 64 input samples.
+FULL = {"user_support": 2945, "feed_support": 23537, "folder": CASES}
+REDUCED = {"user_support": 225, "feed_support": 1777,
+           "folder": os.path.join(CASES, "reduced")}
+
+USER_SUPPORT = FULL["user_support"]
+FEED_SUPPORT = FULL["feed_support"]
+USER_FILE = os.path.join(FULL["folder"], "user_prototype.txt")
+FEED_FILE = os.path.join(FULL["folder"], "feeder_prototype.txt")
+
+
+def configure(config):
+    global USER_SUPPORT, FEED_SUPPORT, USER_FILE, FEED_FILE
+    USER_SUPPORT = config["user_support"]
+    FEED_SUPPORT = config["feed_support"]
+    USER_FILE = os.path.join(config["folder"], "user_prototype.txt")
+    FEED_FILE = os.path.join(config["folder"], "feeder_prototype.txt")
 
 
 def raised_cosine(taps, fs, centre):
-    x = (np.arange(taps) - centre) / (fs * SYMBOL_T)
+    x = (np.arange(taps) - centre) / (fs * (1.0 / gf.SUB_SPACING))
     den = 1.0 - (2.0 * ROLL_OFF * x) ** 2
     singular = np.abs(den) < 1e-9
     safe = np.where(singular, 1.0, den)
@@ -71,7 +85,7 @@ def design():
                            * np.kaiser(USER_SUPPORT, USER_KAISER))
 
     feed = np.zeros(gf.FEED_COEFS)
-    feed[:FEED_SUPPORT] = signal.firwin(FEED_SUPPORT, FEED_CUTOFF,
+    feed[:FEED_SUPPORT] = signal.firwin(FEED_SUPPORT, gf.SUB_SPACING,
                                         window=("kaiser", FEED_KAISER),
                                         fs=gf.FS_OUT)
     return quantize(user), quantize(feed)
@@ -81,7 +95,7 @@ def composite_delay():
     """Analysis sample instant to feeder output, in input samples."""
     user_delay = (USER_SUPPORT - 1) / 2
     feed_delay = (FEED_SUPPORT - 1) / 2 / (gf.FS_OUT / gf.FS_IN)
-    return user_delay + feed_delay - ANALYSIS_SAMPLE
+    return user_delay + feed_delay - (gf.USER_M - 1)
 
 
 # -----------------------------------------------------------------------------
@@ -96,8 +110,9 @@ def response(taps, fs, freq):
 
 
 def report(user, feed):
-    step = 500.0
-    freq = np.arange(-500e3, 500e3, step)
+    spacing = gf.SUB_SPACING
+    step = spacing / 250
+    freq = np.arange(-4 * spacing, 4 * spacing, step)
     mid = len(freq) // 2
     user_mag = response(user, gf.FS_IN, freq)
     feed_mag = response(feed, gf.FS_OUT, freq)
@@ -114,22 +129,36 @@ def report(user, feed):
     def db(v):
         return 20.0 * np.log10(v)
 
-    print(f"analysis gain at sub-channel centre  {user_gain:.5f} (FFT_A_SCALE = 0xFF)")
+    stop = 1.25 * spacing
+    far = 1.5 * spacing
+    edge = 0.75 * spacing
+    print(f"analysis gain at sub-channel centre  {user_gain:.5f} (every FFT_A_SCALE bit set)")
     print(f"synthesis gain at bin centre         {feed_gain:.5f}")
     print(f"adjacent-sum ripple                  {db(total.max() / total.min()):.4f} dB p-p")
-    print(f"composite at 187.5 kHz and beyond    {db(composite[np.abs(freq) >= 187.5e3].max()):.1f} dB")
-    print(f"analysis at 156.25 kHz and beyond    {db(user_mag[np.abs(freq) >= 156.25e3].max()):.1f} dB")
-    print(f"synthesis at 156.25 kHz and beyond   {db(feed_mag[np.abs(freq) >= 156.25e3].max()):.1f} dB")
-    print(f"synthesis droop to 93.75 kHz         {db(feed_mag[np.abs(freq) <= 93.75e3].min()):.4f} dB")
+    print(f"composite at {far / 1e3:g} kHz and beyond    "
+          f"{db(composite[np.abs(freq) >= far].max()):.1f} dB")
+    print(f"analysis at {stop / 1e3:g} kHz and beyond    "
+          f"{db(user_mag[np.abs(freq) >= stop].max()):.1f} dB")
+    print(f"synthesis at {stop / 1e3:g} kHz and beyond   "
+          f"{db(feed_mag[np.abs(freq) >= stop].max()):.1f} dB")
+    print(f"synthesis droop to {edge / 1e3:g} kHz         "
+          f"{db(feed_mag[np.abs(freq) <= edge].min()):.4f} dB")
     delay = composite_delay()
-    print(f"composite delay                      {delay:.4f} samples = {delay / 256:.4f} x 8 us")
+    print(f"composite delay                      {delay:.4f} samples = "
+          f"{delay / gf.USER_K:.4f} x {gf.USER_K} samples")
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--check", action="store_true",
                         help="compare with the committed tables instead of writing")
+    parser.add_argument("--reduced", action="store_true",
+                        help="the reduced layout configuration (GDB_REDUCED)")
     args = parser.parse_args()
+    if args.reduced:
+        gf.use_reduced()
+        configure(REDUCED)
+        os.makedirs(REDUCED["folder"], exist_ok=True)
 
     user, feed = design()
     report(user, feed)

@@ -42,6 +42,23 @@ FFT_A_STAGES = 8
 FFT_S_STAGES = 11
 
 
+def use_reduced():
+    """Switches the module to the reduced layout configuration (GDB_REDUCED)."""
+    global SUB_SPACING, USER_K, USER_M, USER_TAPS, USER_COEFS, FEED_K, FEED_HOP
+    global FEED_TAPS, FEED_PRODUCTS, FEED_COEFS, ELEM_PER_TILE, NUM_SLOTS
+    global NUM_TRAFFIC, FFT_A_STAGES, FFT_S_STAGES
+    USER_K, USER_TAPS = 64, 4
+    FEED_K, FEED_TAPS = 512, 4
+    ELEM_PER_TILE, NUM_SLOTS, NUM_TRAFFIC = 4, 576, 512
+    USER_M = USER_K // 2
+    USER_COEFS = USER_K * USER_TAPS
+    FEED_HOP = FEED_K // 2
+    FEED_PRODUCTS = FEED_TAPS * FEED_K // FEED_HOP
+    FEED_COEFS = FEED_K * FEED_TAPS
+    SUB_SPACING = FS_IN / USER_K
+    FFT_A_STAGES, FFT_S_STAGES = 6, 9
+
+
 def shift_count(scale, stages):
     """Total right shift of an FFT schedule register."""
     return bin(scale & ((1 << stages) - 1)).count("1")

@@ -10,10 +10,13 @@
 #include <stdlib.h>
 #include <string.h>
 
-#define NE 16
-#define NBEAT 1152
-#define NSLOT 2304
-#define FRAME_LEN 32768
+#define NE GDB_NE
+#define NBEAT GDB_NBEAT
+#define NSLOT GDB_NSLOT
+#define UM GDB_USER_M
+#define HOP GDB_FEED_HOP
+#define WPS GDB_WLOAD_WORDS
+#define FRAME_LEN (GDB_STEPS * UM)
 #define RING 32
 #define LANE_BUF 8192
 #define MAX_ERRORS_SHOWN 12
@@ -51,7 +54,7 @@ typedef struct {
   unsigned frame;
   int casc[NBEAT * 4];
   int tags[NBEAT * 2];
-  int feed[2048];
+  int feed[HOP * 2];
   int feed_defined;
   int casc_seen, feed_seen;
   int casc_next, feed_next;
@@ -275,7 +278,7 @@ static int read_coefs(const char *path, unsigned *out, int need)
 int tb_load_pfb(const char *user_path, const char *feed_path)
 {
   for (int s = 0; s < 2; s++) {
-    int need = s ? 24576 : 3072;
+    int need = s ? GDB_FEED_COEFS : GDB_USER_COEFS;
     free(tb.tbl[s]);
     tb.tbl[s] = (unsigned *)calloc(need, sizeof(unsigned));
     tb.tbl_len[s] = need;
@@ -303,17 +306,17 @@ void tb_make_weights(int table, int kind)
 {
   int t = TBL_WGT_A + (table & 1);
   free(tb.tbl[t]);
-  tb.tbl[t] = (unsigned *)calloc(NSLOT * NE, sizeof(unsigned));
-  tb.tbl_len[t] = NSLOT * NE;
+  tb.tbl[t] = (unsigned *)calloc(NSLOT * WPS, sizeof(unsigned));
+  tb.tbl_len[t] = NSLOT * WPS;
   for (int s = 0; s < NSLOT; s++)
-    for (int e = 0; e < NE; e++)
-      tb.tbl[t][s * NE + e] = weight_word(kind, tb.position, t, s, e);
+    for (int e = 0; e < WPS; e++)
+      tb.tbl[t][s * WPS + e] = weight_word(kind, tb.position, t, s, e);
   for (int u = 0; u < tb.nup; u++) {
     free(tb.up_wgt[u]);
-    tb.up_wgt[u] = (unsigned *)calloc(NSLOT * NE, sizeof(unsigned));
+    tb.up_wgt[u] = (unsigned *)calloc(NSLOT * WPS, sizeof(unsigned));
     for (int s = 0; s < NSLOT; s++)
-      for (int e = 0; e < NE; e++)
-        tb.up_wgt[u][s * NE + e] = weight_word(kind, u, t, s, e);
+      for (int e = 0; e < WPS; e++)
+        tb.up_wgt[u][s * WPS + e] = weight_word(kind, u, t, s, e);
   }
 }
 
@@ -344,12 +347,12 @@ int tb_scenario(const char *path)
   /* weights of every tile start at zero */
   for (int t = TBL_WGT_A; t <= TBL_WGT_B; t++) {
     free(tb.tbl[t]);
-    tb.tbl[t] = (unsigned *)calloc(NSLOT * NE, sizeof(unsigned));
-    tb.tbl_len[t] = NSLOT * NE;
+    tb.tbl[t] = (unsigned *)calloc(NSLOT * WPS, sizeof(unsigned));
+    tb.tbl_len[t] = NSLOT * WPS;
   }
   for (int u = 0; u < tb.nup; u++) {
     free(tb.up_wgt[u]);
-    tb.up_wgt[u] = (unsigned *)calloc(NSLOT * NE, sizeof(unsigned));
+    tb.up_wgt[u] = (unsigned *)calloc(NSLOT * WPS, sizeof(unsigned));
   }
   char line[512];
   int bad = 0;
@@ -395,8 +398,8 @@ int tb_scenario(const char *path)
           s < NSLOT && e >= 0 && e < 112) {
         unsigned w = ((unsigned)wi & 0xFFFFu) | (((unsigned)wq & 0xFFFFu) << 16);
         int tile = e / NE;
-        if (tile == tb.position) tb.tbl[TBL_WGT_A][s * NE + e % NE] = w;
-        else if (tile < tb.nup) tb.up_wgt[tile][s * NE + e % NE] = w;
+        if (tile == tb.position) tb.tbl[TBL_WGT_A][s * WPS + e % NE] = w;
+        else if (tile < tb.nup) tb.up_wgt[tile][s * WPS + e % NE] = w;
       } else bad++;
     } else bad++;
   }
@@ -496,8 +499,8 @@ int tb_model_cmd(int w0, int w1, int w2, int w3, int w4, int w5, int w6,
     if (op == 3) {
       /* wload tables start at slot 0 of the table image */
       int first = w2 & 0xFFF;
-      tw = tb.tbl[tbl_id] + first * NE;
-      tl = (NSLOT - first) * NE;
+      tw = tb.tbl[tbl_id] + first * WPS;
+      tl = (NSLOT - first) * WPS;
     }
     if (tbl_avail >= 0 && tbl_avail < tl) tl = tbl_avail;
   }
@@ -510,8 +513,8 @@ int tb_model_cmd(int w0, int w1, int w2, int w3, int w4, int w5, int w6,
       const unsigned *uw = tw;
       int ul = tl;
       if (op == 3) {
-        uw = tb.up_wgt[u] + (w2 & 0xFFF) * NE;
-        ul = (NSLOT - (w2 & 0xFFF)) * NE;
+        uw = tb.up_wgt[u] + (w2 & 0xFFF) * WPS;
+        ul = (NSLOT - (w2 & 0xFFF)) * WPS;
       }
       cmd_tile(tb.up[u], (unsigned)w0, (unsigned)w1, (unsigned)w2,
                (unsigned)w3, (unsigned)w4, (unsigned)w5, (unsigned)w6, uw, ul,
@@ -543,7 +546,7 @@ void tb_acq_arm(int frame0, int lane_mask)
   tb.hold_from = 1LL << 62;
   tb.n_faults = 0;
   tb.frame0 = (unsigned)frame0;
-  tb.lane_mask = (unsigned)lane_mask & 0xFFFF;
+  tb.lane_mask = (unsigned)lane_mask & ((1u << NE) - 1u);
   tb.steps_done = 0;
   for (int l = 0; l < NE; l++) {
     tb.armed[l] = 0;
@@ -560,7 +563,7 @@ void tb_acq_arm(int frame0, int lane_mask)
 int tb_acq_id(void) { return tb.acq; }
 
 /* lane mask of the acquisition changes (a lane is dropped by software) */
-void tb_acq_lanes(int lane_mask) { tb.lane_mask = (unsigned)lane_mask & 0xFFFF; }
+void tb_acq_lanes(int lane_mask) { tb.lane_mask = (unsigned)lane_mask & ((1u << NE) - 1u); }
 
 static void dump_elem(int e, long long n, int i, int q)
 {
@@ -571,17 +574,17 @@ static void dump_elem(int e, long long n, int i, int q)
  * cascade input receives, with any injected tag error */
 static void run_up_step(long long m)
 {
-  int raw[NE * 128 * 2];
+  int raw[NE * UM * 2];
   static int up_out[NBEAT * 4], up_tags[NBEAT * 2];
   int have_up = 0;
   for (int u = 0; u < tb.nup; u++) {
     for (int e = 0; e < NE; e++)
-      for (int s = 0; s < 128; s++) {
+      for (int s = 0; s < UM; s++) {
         int i, q;
-        elem_iq(u * NE + e, 128 * m + s, &i, &q);
-        raw[(e * 128 + s) * 2] = i;
-        raw[(e * 128 + s) * 2 + 1] = q;
-        dump_elem(u * NE + e, 128 * m + s, i, q);
+        elem_iq(u * NE + e, UM * m + s, &i, &q);
+        raw[(e * UM + s) * 2] = i;
+        raw[(e * UM + s) * 2 + 1] = q;
+        dump_elem(u * NE + e, UM * m + s, i, q);
       }
     gdb_tile_step(tb.up[u], raw);
     gdb_tile_cascade_tags(tb.up[u], have_up ? up_out : NULL, have_up ? up_tags : NULL,
@@ -611,21 +614,21 @@ static void drain_pending(void);
 /* The chip's model of step m: beamformer, cascade, switch and synthesis */
 static void run_dut_step(long long m)
 {
-  int raw[NE * 128 * 2];
+  int raw[NE * UM * 2];
   int r = (int)(m % RING);
   int have_up = tb.nup > 0 && tb.up_step[r] == m;
   if (tb.nup > 0 && !have_up)
     error_msg("upstream of step %lld was not modelled before the chip's", m);
   for (int e = 0; e < NE; e++)
-    for (int s = 0; s < 128; s++) {
-      long long n = 128 * m + s;
+    for (int s = 0; s < UM; s++) {
+      long long n = UM * m + s;
       int i = 0, q = 0;
       if ((tb.lane_mask >> e) & 1) {
         i = tb.lane_iq[e][n % LANE_BUF][0];
         q = tb.lane_iq[e][n % LANE_BUF][1];
       }
-      raw[(e * 128 + s) * 2] = i;
-      raw[(e * 128 + s) * 2 + 1] = q;
+      raw[(e * UM + s) * 2] = i;
+      raw[(e * UM + s) * 2 + 1] = q;
       dump_elem(tb.position * NE + e, n, (tb.lane_mask >> e) & 1 ? sext(i, 14) : 0,
                 (tb.lane_mask >> e) & 1 ? sext(q, 14) : 0);
     }
@@ -637,12 +640,12 @@ static void run_dut_step(long long m)
   if (have_up && tb.up_ovf[r] >= 0) gdb_tile_up_overflow(tb.dut, tb.up_ovf[r]);
   gdb_tile_cascade_tags(tb.dut, have_up ? tb.up_beats[r] : NULL,
                         have_up ? tb.up_tags[r] : NULL, rec->casc, rec->tags);
-  int unknown[2048];
+  int unknown[GDB_FEED_K];
   gdb_tile_feeder(tb.dut, rec->feed, unknown);
   rec->feed_defined = gdb_tile_feeder_defined(tb.dut);
-  for (int i = 0; i < 2048; i++) tb.feed_power += (double)rec->feed[i] * rec->feed[i];
+  for (int i = 0; i < HOP * 2; i++) tb.feed_power += (double)rec->feed[i] * rec->feed[i];
   for (int i = 0; i < NBEAT * 4; i++) tb.casc_power += (double)rec->casc[i] * rec->casc[i];
-  tb.feed_count += 2048;
+  tb.feed_count += HOP * 2;
   tb.casc_count += NBEAT * 4;
   rec->casc_seen = 0;
   rec->feed_seen = 0;
@@ -700,9 +703,9 @@ long long tb_accept(int lane, int tdata, int tuser)
   if (tuser && n != 0 && (n % FRAME_LEN) != 0) {
     error_msg("lane %d strobe at sample %lld of the acquisition", lane, n);
   }
-  /* a step is complete when every enabled lane holds its sample 127 */
+  /* a step is complete when every enabled lane holds the last sample of it */
   long long m = tb.steps_done;
-  long long need = 128 * (m + 1);
+  long long need = UM * (m + 1);
   for (int l = 0; l < NE; l++)
     if (((tb.lane_mask >> l) & 1) && (!tb.armed[l] || tb.lane_n[l] < need))
       return -1;
@@ -760,7 +763,8 @@ static int casc_check(int i0, int q0, int i1, int q1, int tag_lo, int tag_hi,
   long long before = tb.errors;
   unsigned frame = (unsigned)tag_lo & 0xFFFF;
   unsigned step = ((unsigned)tag_lo >> 16) & 0xFF;
-  int beat = (int)((((unsigned)tag_lo >> 24) & 0xFF) | (((unsigned)tag_hi & 7) << 8));
+  int beat = (int)((((unsigned)tag_lo >> 24) & 0xFF) |
+                   (((unsigned)tag_hi & ((1u << GDB_TAG_HI_BANK) - 1u)) << 8));
   step_rec_t *s = find_step(frame, step, 0xFFFF);
   tb.casc_beats++;
   if (!s) {
@@ -780,10 +784,10 @@ static int casc_check(int i0, int q0, int i1, int q1, int tag_lo, int tag_hi,
     error_msg("cascade step %lld beat %d: data (%d,%d,%d,%d) expected (%d,%d,%d,%d)",
               s->step, beat, got[0], got[1], got[2], got[3], e[0], e[1], e[2], e[3]);
   if ((unsigned)tag_lo != (unsigned)s->tags[b * 2] ||
-      ((unsigned)tag_hi & 0x7F) != ((unsigned)s->tags[b * 2 + 1] & 0x7F))
+      ((unsigned)tag_hi & GDB_TAG_HI_MASK) != ((unsigned)s->tags[b * 2 + 1] & GDB_TAG_HI_MASK))
     error_msg("cascade step %lld beat %d: tag %02x_%08x expected %02x_%08x",
-              s->step, beat, (unsigned)tag_hi & 0x7F, (unsigned)tag_lo,
-              (unsigned)s->tags[b * 2 + 1] & 0x7F, (unsigned)s->tags[b * 2]);
+              s->step, beat, (unsigned)tag_hi & GDB_TAG_HI_MASK, (unsigned)tag_lo,
+              (unsigned)s->tags[b * 2 + 1] & GDB_TAG_HI_MASK, (unsigned)s->tags[b * 2]);
   if (last != (beat == NBEAT - 1))
     error_msg("cascade step %lld beat %d: TLAST %d", s->step, beat, last);
   s->casc_next = beat + 1;
@@ -809,19 +813,19 @@ static int feed_check(int tdata, int tuser, int last)
   }
   int n = s->feed_next;
   int gi = sext((unsigned)tdata & 0xFFFF, 16), gq = sext((unsigned)tdata >> 16, 16);
-  if (n < 1024 && s->feed_defined) {
+  if (n < HOP && s->feed_defined) {
     if (gi != s->feed[2 * n] || gq != s->feed[2 * n + 1])
       error_msg("feeder step %lld sample %d: (%d,%d) expected (%d,%d)", s->step, n,
                 gi, gq, s->feed[2 * n], s->feed[2 * n + 1]);
   }
-  if (n >= 1024)
+  if (n >= HOP)
     error_msg("feeder step %lld: sample %d past the end of the step", s->step, n);
-  if (last != (n == 1023))
+  if (last != (n == HOP - 1))
     error_msg("feeder step %lld sample %d: TLAST %d", s->step, n, last);
   if (tb.f_feed) fprintf(tb.f_feed, "%lld %d %d %d\n", s->step, n, gi, gq);
   s->feed_next = n + 1;
   s->feed_seen++;
-  if (s->feed_seen == 1024) {
+  if (s->feed_seen == HOP) {
     if (s->feed_defined) tb.feed_steps++;
     else tb.feed_skipped++;
   }

@@ -9,9 +9,10 @@
 #include <stdlib.h>
 #include <string.h>
 
-#define NE 16
-#define NBEAT 1152
-#define NSLOT 2304
+#define NE GDB_NE
+#define NBEAT GDB_NBEAT
+#define NSLOT GDB_NSLOT
+#define UM GDB_USER_M
 #define LANE_BUF 8192
 
 #ifdef __cplusplus
@@ -84,7 +85,7 @@ int tbm_cmd(int w0, int w1, int w2, int w3, int w4, int w5, int w6, int tbl_id,
   if (tbl_id >= 0) {
     int first = ((unsigned)w0 & 0xFF) == 3 ? (w2 & 0xFFF) : 0;
     int total = tb_tbl_len(tbl_id);
-    int start = ((unsigned)w0 & 0xFF) == 3 ? first * NE : 0;
+    int start = ((unsigned)w0 & 0xFF) == 3 ? first * GDB_WLOAD_WORDS : 0;
     len = total - start;
     if (len < 0) len = 0;
     if (tbl_avail >= 0 && tbl_avail < len) len = tbl_avail;
@@ -101,7 +102,7 @@ int tbm_cmd(int w0, int w1, int w2, int w3, int w4, int w5, int w6, int tbl_id,
  * ------------------------------------------------------------------------- */
 void tbm_start(int frame0, int lane_mask)
 {
-  tm.lane_mask = (unsigned)lane_mask & 0xFFFF;
+  tm.lane_mask = (unsigned)lane_mask & ((1u << NE) - 1u);
   tm.steps_done = 0;
   tm.pending = -1;
   for (int l = 0; l < NE; l++) {
@@ -131,13 +132,13 @@ static unsigned long long beat_map(int bank, int slot)
 static void finish_step(long long m, const int *up)
 {
   if (up && m >= tm.up_degraded_from && m <= tm.up_degraded_to) {
-    for (int b = 0; b < NBEAT; b++) tm.up_tags[2 * b + 1] |= 0x40;
+    for (int b = 0; b < NBEAT; b++) tm.up_tags[2 * b + 1] |= 1 << (GDB_TAG_HI_BANK + 3);
   }
   gdb_tile_cascade_tags(tm.tile, up, up ? tm.up_tags : NULL, tm.out, tm.tags);
   for (int b = 0; b < NBEAT; b++) {
     unsigned lo = (unsigned)tm.tags[2 * b];
-    unsigned hi = (unsigned)tm.tags[2 * b + 1] & 0x7F;
-    int bank = (int)((hi >> 3) & 1);
+    unsigned hi = (unsigned)tm.tags[2 * b + 1] & GDB_TAG_HI_MASK;
+    int bank = (int)((hi >> GDB_TAG_HI_BANK) & 1);
     unsigned long long map0 = beat_map(bank, 2 * b);
     unsigned long long map1 = beat_map(bank, 2 * b + 1);
     gdb_mon_beat(tm.mon, lo, hi, map0, map1, tm.out[4 * b], tm.out[4 * b + 1],
@@ -160,13 +161,13 @@ void tbm_tick(void)
 
 static void run_step(long long m)
 {
-  static int raw[NE * 128 * 2];
+  static int raw[NE * UM * 2];
   for (int e = 0; e < NE; e++)
-    for (int s = 0; s < 128; s++) {
-      long long n = 128 * m + s;
+    for (int s = 0; s < UM; s++) {
+      long long n = UM * m + s;
       int on = (int)((tm.lane_mask >> e) & 1);
-      raw[(e * 128 + s) * 2] = on ? tm.lane_iq[e][n % LANE_BUF][0] : 0;
-      raw[(e * 128 + s) * 2 + 1] = on ? tm.lane_iq[e][n % LANE_BUF][1] : 0;
+      raw[(e * UM + s) * 2] = on ? tm.lane_iq[e][n % LANE_BUF][0] : 0;
+      raw[(e * UM + s) * 2 + 1] = on ? tm.lane_iq[e][n % LANE_BUF][1] : 0;
     }
   if (tm.pending >= 0) fail_msg("upstream beats of the previous step never came", tm.pending);
   gdb_tile_step(tm.tile, raw);
@@ -190,7 +191,7 @@ void tbm_accept(int lane, int tdata, int tuser)
   long long n = tm.lane_n[lane]++;
   tm.lane_iq[lane][n % LANE_BUF][0] = tdata & 0x3FFF;
   tm.lane_iq[lane][n % LANE_BUF][1] = (tdata >> 16) & 0x3FFF;
-  long long need = 128 * (tm.steps_done + 1);
+  long long need = UM * (tm.steps_done + 1);
   if (tm.lane_mask == 0) return;
   for (int l = 0; l < NE; l++)
     if (((tm.lane_mask >> l) & 1) && (!tm.armed[l] || tm.lane_n[l] < need)) return;

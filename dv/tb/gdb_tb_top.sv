@@ -50,9 +50,10 @@ module gdb_tb_top;
   localparam int unsigned PfbFeedAddr = 32'h0020_0000;
   localparam int unsigned WgtAddr[2] = '{32'h0040_0000, 32'h0050_0000};
 
-  localparam int unsigned MemLatency = 200;
+  localparam int unsigned MemLatency = StepCycles * 5 / 32;
   localparam int unsigned PreStrobe = 5;
-  localparam int unsigned FrameSamples = 32768;
+  localparam int unsigned FrameSamples = StepsPerFrame * SamplesPerStep;
+  localparam int unsigned WloadWords = 16;
 
   // Stimulus kinds and table ids of the DPI side
   localparam int StimRandom = 0;
@@ -443,7 +444,7 @@ module gdb_tb_top;
         tb_up_beat(up_m, up_beat, i0, q0, i1, q1, tag_lo, tag_hi);
         casc_in_tvalid <= 1'b1;
         casc_in_tdata  <= {q1[23:0], i1[23:0], q0[23:0], i0[23:0]};
-        casc_in_tuser  <= {tag_hi[6:0], tag_lo};
+        casc_in_tuser  <= {tag_hi[CascTuserW-33:0], tag_lo};
         casc_in_tlast  <= (up_beat == NumBeats - 1);
       end else begin
         casc_in_tvalid <= 1'b0;
@@ -474,7 +475,7 @@ module gdb_tb_top;
           32'(signed'(casc_out_tdata[71:48])),
           32'(signed'(casc_out_tdata[95:72])),
           casc_out_tuser[31:0],
-          32'(casc_out_tuser[38:32]),
+          32'(casc_out_tuser[CascTuserW-1:32]),
           32'(casc_out_tlast),
           cycle
       ));
@@ -797,7 +798,7 @@ module gdb_tb_top;
     end
     for (int i = 0; i < count; i++) begin
       int slot = (i * NumSlots) / count;
-      int sub = int'($urandom_range(255, 0));
+      int sub = int'($urandom_range(UserK - 1, 0));
       int gain = int'($urandom_range(32767, 8192));
       if ($urandom_range(1, 0) == 1) gain = -gain;
       cmd_push(OpMap, bank, slot % NumSlots, sub, bin_list[slot%NumTraffic], gain & 'hFFFF, 1);
@@ -819,14 +820,15 @@ module gdb_tb_top;
     drv_wait_status(StatusEnabled, 1'b1, 100_000);
     dp_enabled = 1'b1;
     tb_acq_arm(frame0, lane_mask);
-    lanes_start(drive_mask, 128 * steps - 1);
+    lanes_start(drive_mask, SamplesPerStep * steps - 1);
   endtask
 
   // Waits for every modelled step at the output, then disables
   task automatic body_finish(input longint steps);
     longint t0 = cycle;
     out_steps_due += steps;
-    while (tb_steps_done() < steps && cycle - t0 < 128 * steps * 12 + 10_000) @(posedge clk);
+    while (tb_steps_done() < steps && cycle - t0 < SamplesPerStep * steps * 12 + 10_000)
+      @(posedge clk);
     if (tb_steps_done() < steps) begin
       fail($sformatf("only %0d of %0d steps reached the element ports", tb_steps_done(), steps));
     end
@@ -1098,9 +1100,10 @@ module gdb_tb_top;
     enable_and_run(26, 1);
     finish_run(26);
     // wload that fails with the commit to its bank queued behind it
-    err_lo = WgtAddr[0] + 64 * 512;
+    err_lo = WgtAddr[0] + 4 * WloadWords * (NumTraffic / 4);
     u_mem.set_error_range(err_lo, err_lo + 256, 1'b1, 1'b0, 2'b10);
-    cmd_push(OpWload, 0, 0, 1024, WgtAddr[0], 0, 0, TblWgtA, 512 * NumElem);
+    cmd_push(OpWload, 0, 0, NumTraffic / 2, WgtAddr[0], 0, 0, TblWgtA,
+             (NumTraffic / 4) * WloadWords);
     cmd_push(OpCommit, 0, 2, 0, 0, 0, 0);
     cmd_run();
     u_mem.clear_errors();

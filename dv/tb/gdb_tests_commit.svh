@@ -19,9 +19,12 @@
   localparam int FaultTag = 0;
   localparam int FaultOverflow = 1;
 
-  localparam int CommitHop = 40;
+  localparam int CommitHop = StepCycles / 32;
   localparam int CommitMaps = 64;
   localparam int AllUpstream = 'h7F;
+
+  // Cycles into a step at which a commit is written to the ring
+  localparam int CommitOffset = StepCycles * 15 / 64;
 
   // The beamformer starts a step at most this many cycles before the step's
   // first beat leaves the cascade output at its nominal time.
@@ -154,7 +157,7 @@
 
   task automatic commit_lanes(input longint steps, input int unsigned first_frame);
     tb_acq_arm(first_frame, 'hFFFF);
-    lanes_start('hFFFF, 128 * steps - 1);
+    lanes_start('hFFFF, SamplesPerStep * steps - 1);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -290,7 +293,7 @@
     commit_setup(pos, MaxTiles);
     commit_enable(steps, frame - 1);
     if (pos > 0 && tb_up_commit(1, int'(frame), AllUpstream) != StOk) fail("upstream refused");
-    commit_exec(1, frame, 100, 300, 1'b0, st);
+    commit_exec(1, frame, 100, CommitOffset, 1'b0, st);
     if (st != StOk) fail($sformatf("on-time commit answered %h", st));
     finish_run(steps);
     if (!is_tail) expect_casc_banks(frame - 1, 0, 1);
@@ -305,7 +308,7 @@
     longint steps = StepsPerFrame + 8;
     commit_setup(0, MaxTiles);
     commit_enable(steps, frame - 1);
-    commit_exec(1, frame, 253, 300, 1'b0, st);
+    commit_exec(1, frame, 253, CommitOffset, 1'b0, st);
     if (st != StLate) fail($sformatf("late commit answered %h", st));
     finish_run(steps);
     expect_casc_banks(frame - 1, 0, 0);
@@ -322,7 +325,7 @@
     commit_enable(steps, frame - 1);
     tb_up_fault(252, 0, FaultTag, 1);
     if (tb_up_commit(1, int'(frame), AllUpstream) != StOk) fail("upstream refused");
-    commit_exec(1, frame, 100, 300, 1'b0, st);
+    commit_exec(1, frame, 100, CommitOffset, 1'b0, st);
     finish_run(steps);
     if (!is_tail) expect_casc_banks(frame - 1, 0, 1);
     expect_commit_regs("after the run");
@@ -336,7 +339,7 @@
     longint steps = StepsPerFrame + 8;
     commit_setup(3, MaxTiles);
     commit_enable(steps, frame - 1);
-    commit_exec(1, frame, 100, 300, 1'b0, st);
+    commit_exec(1, frame, 100, CommitOffset, 1'b0, st);
     finish_run(steps);
     expect_casc_banks(frame - 1, 0, 0);
     expect_commit_regs("after the run");
@@ -354,7 +357,7 @@
     if (tb_up_commit(1, int'(frame), AllUpstream) != StOk) fail("upstream refused");
     while (tb_steps_done() < StepsPerFrame + 20) @(posedge clk);
     if (tb_up_commit(0, int'(frame + 1), AllUpstream) != StOk) fail("upstream refused the return");
-    at_step(StepsPerFrame + 40, 300);
+    at_step(StepsPerFrame + 40, CommitOffset);
     expect_commit_regs("degraded");
     if (tb_model_degraded() != 1) fail("model not degraded after the missed announcement");
     tb_dut_release();
@@ -370,7 +373,7 @@
     commit_setup(0, MaxTiles);
     // disable while pending
     commit_enable(20, 100);
-    commit_exec(1, 102, 5, 300, 1'b0, st);
+    commit_exec(1, 102, 5, CommitOffset, 1'b0, st);
     finish_run(20);
     expect_commit_regs("disabled while pending");
     // preset while pending: the acquisition's first strobe takes the preset
@@ -380,23 +383,23 @@
     drv_wr(RegCtrl, CtrlEnable | CtrlPresetArm);
     expect_commit_regs("armed before the preset");
     commit_lanes(20, 500);
-    at_step(2, 300);
+    at_step(2, CommitOffset);
     expect_commit_regs("preset while pending");
     tb_dut_release();
     // frames already past
-    commit_exec(1, 500, 5, 300, 1'b0, st);
-    commit_exec(1, 499, 8, 300, 1'b0, st);
+    commit_exec(1, 500, 5, CommitOffset, 1'b0, st);
+    commit_exec(1, 499, 8, CommitOffset, 1'b0, st);
     finish_run(20);
     // armed for frame 500 when the first decision point is frame 501
     first = tb_model_next_frame();
     commit_enable(StepsPerFrame + 8, first, 1'b0, 1'b1);
     commit_unstarted(1, first - 1);
     commit_lanes(StepsPerFrame + 8, first);
-    at_step(1, 300);
+    at_step(1, CommitOffset);
     expect_commit_regs("decision point past the frame");
     tb_dut_release();
     // the next commit works
-    commit_exec(1, first + 1, 100, 300, 1'b0, st);
+    commit_exec(1, first + 1, 100, CommitOffset, 1'b0, st);
     if (st != StOk) fail($sformatf("commit after the cancels answered %h", st));
     finish_run(StepsPerFrame + 8);
     expect_casc_banks(first, 0, 1);
@@ -411,9 +414,9 @@
     longint steps = StepsPerFrame + 12;
     commit_setup(0, MaxTiles);
     commit_enable(steps, frame - 1);
-    commit_exec(1, frame, 100, 300, 1'b0, st);
+    commit_exec(1, frame, 100, CommitOffset, 1'b0, st);
     // armed: bank 1 sealed
-    at_step(110, 300);
+    at_step(110, CommitOffset);
     wload_few(1);
     map_slot(1, 7, 3, 2047, 1000);
     cmd_push(OpCommit, 1, frame, 0, 0, 0, 0);
@@ -425,7 +428,7 @@
     wload_few(1);
     cmds_run("swapped");
     // complete
-    at_step(StepsPerFrame + 4, 300);
+    at_step(StepsPerFrame + 4, CommitOffset);
     wload_few(0);
     map_slot(0, 7, 3, 2047, 1000);
     cmds_run("complete");
@@ -446,7 +449,7 @@
     setup_weights(1, 1, 0);
     setup_maps(1, CommitMaps);
     if (tb_up_commit(1, int'(frame), AllUpstream) != StOk) fail("upstream refused");
-    commit_exec(1, frame, 120, 300, 1'b0, st);
+    commit_exec(1, frame, 120, CommitOffset, 1'b0, st);
     if (st != StOk) fail($sformatf("commit after the loads answered %h", st));
     finish_run(steps);
     expect_commit_regs("after the run");
@@ -480,7 +483,7 @@
     begin
       int unsigned status;
       longint lo, hi, t0;
-      at_step(3, 300);
+      at_step(3, CommitOffset);
       t0 = cycle;
       ring_commit(0, frame, status, lo, hi);
       latency = int'(hi - t0);
@@ -528,7 +531,7 @@
     up_lead[20] = 400;
     up_lead[254] = 400;
     if (tb_up_commit(1, int'(frame), AllUpstream) != StOk) fail("upstream refused");
-    commit_exec(1, frame, 100, 300, 1'b0, st);
+    commit_exec(1, frame, 100, CommitOffset, 1'b0, st);
     finish_run(steps);
     expect_casc_banks(frame - 1, 0, 1);
     expect_commit_regs("after the run");

@@ -111,3 +111,32 @@ test-top-accuracy: $(TOP_BIN) $(PY_STAMP)
 	  exit $$status
 
 TOP_TESTS += $(addprefix test-top-,$(TOP_NAMES))
+
+# -----------------------------------------------------------------------------
+# Reduced layout configuration (GDB_REDUCED): the same testbench, RTL and
+# model at the smaller dimensions of gdb_pkg, with their own prototypes
+# -----------------------------------------------------------------------------
+TOPR_BLD   := $(BUILD)/top-reduced
+TOPR_BIN   := $(TOPR_BLD)/Vgdb_tb_top
+TOPR_CASES := $(TOP_CASES)/reduced
+TOPR_NAMES := single commit sched-driver
+
+$(TOPR_BIN): $(TOP_SV) $(TOP_C) $(TOP_SVH) $(TOP_RTL_F) $(TOP_RTL) \
+             $(wildcard $(GDB_ROOT)/dv/model/*.h)
+	@mkdir -p $(TOPR_BLD)
+	$(VERILATOR) $(VSIM_FLAGS) $(TOPR_BLD) --top-module gdb_tb_top -o Vgdb_tb_top \
+	  +define+GDB_REDUCED -I$(TOP_TB) -I$(GDB_ROOT)/rtl/common -f $(TOP_RTL_F) \
+	  $(TOP_SV) $(TOP_C) \
+	  -CFLAGS "-I$(GDB_ROOT)/dv/model -D_DEFAULT_SOURCE -DGDB_REDUCED" -LDFLAGS -lm
+
+define TOPR_TEST_RULE
+.PHONY: test-top-reduced-$(1)
+test-top-reduced-$(1): $(TOPR_BIN)
+	@mkdir -p $(TOPR_BLD)/$(1)
+	cd $(TOPR_BLD)/$(1) && $(TOPR_BIN) +test=$(1) +outdir=$(TOPR_BLD)/$(1) \
+	  +cases=$(TOPR_CASES) +verilator+error+limit+100 $(VRUN_FLAGS)
+endef
+
+$(foreach t,$(TOPR_NAMES),$(eval $(call TOPR_TEST_RULE,$(t))))
+
+TOP_TESTS += $(addprefix test-top-reduced-,$(TOPR_NAMES))

@@ -32,7 +32,6 @@ module gdb_bfm
     output gdb_scrub_rsp_t scrub_rsp_o
 );
 
-  localparam int unsigned ElemW = unsigned'($clog2(NumElem));
   localparam int unsigned DotLat = 5;
   localparam int unsigned PipeDepth = 5 + DotLat;
   localparam logic [StepW-1:0] AnnounceStep = StepW'(StepsPerFrame - AnnounceSteps);
@@ -259,6 +258,7 @@ module gdb_bfm
   // ---------------------------------------------------------------------------
   logic s1_valid_q;
   gdb_bfm_ctx_t s1_ctx_q;
+  gdb_map_word_t [NumPipes-1:0] map_dec_word;
   gdb_map_t [NumPipes-1:0] map_dec;
   logic [NumPipes-1:0] map_sec, map_ded;
 
@@ -279,10 +279,14 @@ module gdb_bfm
         .DataW(MapDataW)
     ) u_dec (
         .code_i(map_code[q]),
-        .data_o(map_dec[q]),
+        .data_o(map_dec_word[q]),
         .sec_o (map_sec[q]),
         .ded_o (map_ded[q])
     );
+  end
+
+  for (genvar q = 0; q < NumPipes; q++) begin : g_map_unpack
+    assign map_dec[q] = map_unpack(map_dec_word[q]);
   end
 
   // ---------------------------------------------------------------------------
@@ -516,7 +520,7 @@ module gdb_bfm
           log_d.is_map = 1'b0;
           log_d.bank   = s3_ctx_q.bank;
           log_d.slot   = {s3_ctx_q.beat, 1'(q)};
-          log_d.elem   = ElemW'(e);
+          log_d.elem   = ElemFieldW'(e);
         end
       end
     end

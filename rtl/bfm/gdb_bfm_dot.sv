@@ -79,9 +79,15 @@ module gdb_bfm_dot
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    sum_q.i <= (quad_q[0].i + quad_q[1].i) + (quad_q[2].i + quad_q[3].i);
-    sum_q.q <= (quad_q[0].q + quad_q[1].q) + (quad_q[2].q + quad_q[3].q);
+  if (Quads == 4) begin : g_four
+    always_ff @(posedge clk_i) begin
+      sum_q.i <= (quad_q[0].i + quad_q[1].i) + (quad_q[2].i + quad_q[3].i);
+      sum_q.q <= (quad_q[0].q + quad_q[1].q) + (quad_q[2].q + quad_q[3].q);
+    end
+  end else begin : g_one
+    always_ff @(posedge clk_i) begin
+      sum_q <= quad_q[0];
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -128,6 +134,7 @@ module gdb_bfm_dot
     sat_o <= 2'(sat_i) + 2'(sat_q);
   end
 
+  `GDB_ASSERT_INIT(QuadsSupported, NumElem % 4 == 0 && (Quads == 4 || Quads == 1))
   `GDB_ASSERT_KNOWN(ValidKnown, valid_o, clk_i, rst_ni)
   `GDB_ASSERT(ResultKnown, valid_o |-> !$isunknown(z_o), clk_i, rst_ni)
 

@@ -250,7 +250,7 @@ module gdb_cmd
       .preset_done_i,
       .commit_status_i(commit_status),
       .commit_frame_i (commit_frame),
-      .chain_i        ({7'b0, offset, 6'b0, role, length, 1'b0, position}),
+      .chain_i        ({7'b0, OffsetFieldW'(offset), 6'b0, role, length, 1'b0, position}),
       .bank_valid_i   (bank_valid),
       .ded_log_i,
       .mon_stat_i,

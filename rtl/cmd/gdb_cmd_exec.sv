@@ -325,10 +325,10 @@ module gdb_cmd_exec
   gdb_shadow_t shadow_old;
   /* verilator lint_on UNUSEDSIGNAL */
   gdb_shadow_t shadow_new;
-  gdb_map_t    map_word;
+  gdb_map_word_t map_word;
 
-  assign map_word   = '{valid: map_valid, user_sub: map_sub, bin: map_bin, gain: map_gain};
-  assign shadow_new = '{pad: '0, valid: map_valid, bin: map_bin};
+  assign map_word   = map_pack('{valid: map_valid, user_sub: map_sub, bin: map_bin, gain: map_gain});
+  assign shadow_new = '{pad: '0, valid: map_valid, bin: MapBinFieldW'(map_bin)};
   assign shadow_old = gdb_shadow_t'(shadow_data);
 
   gdb_secded_enc #(
@@ -435,7 +435,7 @@ module gdb_cmd_exec
 
         MapDecode: begin
           old_valid_q <= shadow_old.valid;
-          old_bin_q   <= shadow_old.bin;
+          old_bin_q   <= BinW'(shadow_old.bin);
           sec_q       <= shadow_sec;
           ded_q       <= shadow_ded;
           owned_q     <= owned_i;

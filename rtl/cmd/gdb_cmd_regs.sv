@@ -320,14 +320,19 @@ module gdb_cmd_regs
         end
       end
       if (ded_log_i.valid && !ded_log_i.is_map && !wgt_err_log_q[31]) begin
-        wgt_err_log_q <= {1'b1, 14'b0, ded_log_i.bank, ded_log_i.elem, ded_log_i.slot};
+        wgt_err_log_q <= {1'b1, 14'b0, ded_log_i.bank, ded_log_i.elem, SlotFieldW'(ded_log_i.slot)};
       end
       if (ded_log_i.valid && ded_log_i.is_map && !map_err_log_q[31]) begin
-        map_err_log_q <= {1'b1, 14'b0, ded_log_i.bank, 4'b0, ded_log_i.slot};
+        map_err_log_q <= {1'b1, 14'b0, ded_log_i.bank, 4'b0, SlotFieldW'(ded_log_i.slot)};
       end
       if (scrub_log_i.valid && !scrub_err_log_q[31]) begin
         scrub_err_log_q <= {
-          1'b1, 12'b0, scrub_log_i.kind, scrub_log_i.bank, scrub_log_i.elem, scrub_log_i.slot
+          1'b1,
+          12'b0,
+          scrub_log_i.kind,
+          scrub_log_i.bank,
+          scrub_log_i.elem,
+          SlotFieldW'(scrub_log_i.slot)
         };
       end
       if (ring_err_i) begin

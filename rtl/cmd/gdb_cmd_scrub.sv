@@ -38,7 +38,7 @@ module gdb_cmd_scrub
     output gdb_scrub_log_t log_o
 );
 
-  localparam int unsigned ElemW = $clog2(NumElem);
+  localparam int unsigned ElemIndexW = $clog2(NumElem);
   localparam int unsigned NumWords = NumPipes + NumPipes * NumElem;
   localparam int unsigned WordW = $clog2(NumWords);
   localparam int unsigned CreditW = $clog2(ScrubQueueDepth + 1);
@@ -49,14 +49,14 @@ module gdb_cmd_scrub
   endfunction
 
   function automatic logic word_pipe(input logic [WordW-1:0] word);
-    logic [ElemW:0] index;
-    index = (ElemW + 1)'(word - WordW'(NumPipes));
-    return word_is_map(word) ? word[0] : index[ElemW];
+    logic [ElemIndexW:0] index;
+    index = (ElemIndexW + 1)'(word - WordW'(NumPipes));
+    return word_is_map(word) ? word[0] : index[ElemIndexW];
   endfunction
 
-  function automatic logic [ElemW-1:0] word_elem(input logic [WordW-1:0] word);
-    logic [ElemW-1:0] index;
-    index = ElemW'(word - WordW'(NumPipes));
+  function automatic logic [ElemIndexW-1:0] word_elem(input logic [WordW-1:0] word);
+    logic [ElemIndexW-1:0] index;
+    index = ElemIndexW'(word - WordW'(NumPipes));
     return word_is_map(word) ? '0 : index;
   endfunction
 
@@ -70,8 +70,8 @@ module gdb_cmd_scrub
     end else if (write.valid && write.bank == bank && write.addr[SlotW-1:1] == addr) begin
       if (write.target == TblMap) begin
         row_hits[WordW'(write.addr[0])] = 1'b1;
-      end else if (write.target == TblWgt) begin
-        row_hits[WordW'(NumPipes)+WordW'({write.addr[0], write.sel[ElemW-1:0]})] = 1'b1;
+      end else if (write.target == TblWgt && write.sel < TblSelW'(NumElem)) begin
+        row_hits[WordW'(NumPipes)+WordW'({write.addr[0], write.sel[ElemIndexW-1:0]})] = 1'b1;
       end
     end
   endfunction
@@ -471,7 +471,7 @@ module gdb_cmd_scrub
         log_d.kind  = word_is_map(WordW'(w)) ? ScrubMap : ScrubWgt;
         log_d.bank  = row_bank_q;
         log_d.slot  = {row_addr_q, word_pipe(WordW'(w))};
-        log_d.elem  = word_elem(WordW'(w));
+        log_d.elem  = ElemFieldW'(word_elem(WordW'(w)));
       end
     end
     if (!log_d.valid && sh_ded_live) begin

@@ -41,7 +41,7 @@ module gdb_ctrn
   gdb_stag_t wr_tag_d, wr_tag_q;
   logic wr_en_d, wr_en_q;
   logic wr_last;
-  logic [1:0] wr_elem_d, wr_elem_q;
+  logic [ElemW-1:0] wr_elem_d, wr_elem_q;
   logic [SubW-1:0] wr_addr_d, wr_addr_q;
   word_t wr_data_d, wr_data_q;
   logic wr_ram_half_d, wr_ram_half_q;
@@ -51,7 +51,7 @@ module gdb_ctrn
   assign wr_en_d = enable_i && in_valid_i;
   assign wr_last = wr_en_d && (wr_cnt_q == WrCntW'(StepWrites - 1));
   assign wr_elem_d = in_i.elem;
-  assign wr_addr_d = bitrev8(in_i.index);
+  assign wr_addr_d = bitrev_sub(in_i.index);
   assign wr_data_d = word_t'(in_i.data);
   assign wr_ram_half_d = wr_half_q;
 
@@ -144,7 +144,7 @@ module gdb_ctrn
         logic ram_we;
         logic ram_re;
 
-        assign ram_we = wr_en_q && (wr_ram_half_q == 1'(unsigned'(h))) && (wr_elem_q == 2'(unsigned'(i)));
+        assign ram_we = wr_en_q && (wr_ram_half_q == 1'(unsigned'(h))) && (wr_elem_q == ElemW'(unsigned'(i)));
         assign ram_re = rd_en_q && (rd_half_q == 1'(unsigned'(h)));
 
         gdb_ram_sp #(
@@ -165,7 +165,7 @@ module gdb_ctrn
   end
 
   // ---------------------------------------------------------------------------
-  // Read data: element 4g + i sits in group g of RAM i
+  // Read data: element ElemPerGroup g + i sits in group g of RAM i
   // ---------------------------------------------------------------------------
   always_comb begin
     for (int unsigned q = 0; q < NumCopies; q++) begin
@@ -227,7 +227,7 @@ module gdb_ctrn
   `GDB_ASSERT(ReadNotWriteHalf, enable_i && rd_valid_i && writing |-> rd_i.half != wr_half_q,
               clk_i, rst_ni)
   `GDB_ASSERT(NoRewriteBeforeRelease, wr_en_d |-> !owned_q[wr_half_q], clk_i, rst_ni)
-  `GDB_ASSERT(WriteOrder, wr_en_d |-> in_i.elem == wr_cnt_q[WrCntW-1-:2], clk_i, rst_ni)
+  `GDB_ASSERT(WriteOrder, wr_en_d |-> in_i.elem == wr_cnt_q[WrCntW-1-:ElemW], clk_i, rst_ni)
   `GDB_ASSERT(RdyPulse, rdy_valid_o |=> !rdy_valid_o, clk_i, rst_ni)
   `GDB_ASSERT_KNOWN(RdyKnown, rdy_valid_o, clk_i, rst_ni)
 

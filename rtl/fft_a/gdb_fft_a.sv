@@ -164,15 +164,15 @@ module gdb_fft_a
   assign last_valid = bf_valid[FftAStages];
   assign last_pos   = out_pos_q;
 
-  // Bin bitrev8(i) is odd exactly when position i lies in the upper half
+  // Bin bitrev_sub(i) is odd exactly when position i lies in the upper half
   assign negate     = tag_head.step[0] && last_pos[$clog2(FftAPoints)-1];
   assign tag_pop    = last_valid && last_pos == LastPos;
 
   always_comb begin
     out_d       = '0;
     out_d.tag   = tag_head;
-    out_d.elem  = last_pos[PosW-1-:2];
-    out_d.index = last_pos[StepW-1:0];
+    out_d.elem  = last_pos[PosW-1-:ElemW];
+    out_d.index = last_pos[SubW-1:0];
     for (int unsigned g = 0; g < NumGroups; g++) begin
       out_d.data[g] = bf_data[FftAStages][g];
       if (negate) begin

@@ -13,7 +13,7 @@ package gdb_fft_a_pkg;
   localparam int unsigned FftALog2 = $clog2(FftAPoints);
   localparam int unsigned PosW = $clog2(ElemPerGroup * FftAPoints);
   localparam int unsigned StageSatW = 4;
-  localparam int unsigned TwAddrW = 8;
+  localparam int unsigned TwAddrW = FftALog2;
 
   // Input register, eight butterflies, three twiddle stages and the output register
   localparam int unsigned BfLatency = (FftAPoints - 1) + FftAStages;

@@ -6,15 +6,87 @@
 
 module gdb_fft_a_twiddle
   import gdb_fft_pkg::*;
+  import gdb_fft_a_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
-    input logic [7:0] addr_i,
+    input logic [TwAddrW-1:0] addr_i,
     output tw_t tw_o
 );
 
   tw_t tw_d, tw_q;
 
+`ifdef GDB_REDUCED
+  always_comb begin
+    case (addr_i)
+      6'd0:    tw_d = '{q: 18'sd0, i: 18'sd65536};
+      6'd1:    tw_d = '{q: -18'sd6424, i: 18'sd65220};
+      6'd2:    tw_d = '{q: -18'sd12785, i: 18'sd64277};
+      6'd3:    tw_d = '{q: -18'sd19024, i: 18'sd62714};
+      6'd4:    tw_d = '{q: -18'sd25080, i: 18'sd60547};
+      6'd5:    tw_d = '{q: -18'sd30893, i: 18'sd57798};
+      6'd6:    tw_d = '{q: -18'sd36410, i: 18'sd54491};
+      6'd7:    tw_d = '{q: -18'sd41576, i: 18'sd50660};
+      6'd8:    tw_d = '{q: -18'sd46341, i: 18'sd46341};
+      6'd9:    tw_d = '{q: -18'sd50660, i: 18'sd41576};
+      6'd10:   tw_d = '{q: -18'sd54491, i: 18'sd36410};
+      6'd11:   tw_d = '{q: -18'sd57798, i: 18'sd30893};
+      6'd12:   tw_d = '{q: -18'sd60547, i: 18'sd25080};
+      6'd13:   tw_d = '{q: -18'sd62714, i: 18'sd19024};
+      6'd14:   tw_d = '{q: -18'sd64277, i: 18'sd12785};
+      6'd15:   tw_d = '{q: -18'sd65220, i: 18'sd6424};
+      6'd16:   tw_d = '{q: -18'sd65536, i: 18'sd0};
+      6'd17:   tw_d = '{q: -18'sd65220, i: -18'sd6424};
+      6'd18:   tw_d = '{q: -18'sd64277, i: -18'sd12785};
+      6'd19:   tw_d = '{q: -18'sd62714, i: -18'sd19024};
+      6'd20:   tw_d = '{q: -18'sd60547, i: -18'sd25080};
+      6'd21:   tw_d = '{q: -18'sd57798, i: -18'sd30893};
+      6'd22:   tw_d = '{q: -18'sd54491, i: -18'sd36410};
+      6'd23:   tw_d = '{q: -18'sd50660, i: -18'sd41576};
+      6'd24:   tw_d = '{q: -18'sd46341, i: -18'sd46341};
+      6'd25:   tw_d = '{q: -18'sd41576, i: -18'sd50660};
+      6'd26:   tw_d = '{q: -18'sd36410, i: -18'sd54491};
+      6'd27:   tw_d = '{q: -18'sd30893, i: -18'sd57798};
+      6'd28:   tw_d = '{q: -18'sd25080, i: -18'sd60547};
+      6'd29:   tw_d = '{q: -18'sd19024, i: -18'sd62714};
+      6'd30:   tw_d = '{q: -18'sd12785, i: -18'sd64277};
+      6'd31:   tw_d = '{q: -18'sd6424, i: -18'sd65220};
+      6'd32:   tw_d = '{q: 18'sd0, i: -18'sd65536};
+      6'd33:   tw_d = '{q: 18'sd6424, i: -18'sd65220};
+      6'd34:   tw_d = '{q: 18'sd12785, i: -18'sd64277};
+      6'd35:   tw_d = '{q: 18'sd19024, i: -18'sd62714};
+      6'd36:   tw_d = '{q: 18'sd25080, i: -18'sd60547};
+      6'd37:   tw_d = '{q: 18'sd30893, i: -18'sd57798};
+      6'd38:   tw_d = '{q: 18'sd36410, i: -18'sd54491};
+      6'd39:   tw_d = '{q: 18'sd41576, i: -18'sd50660};
+      6'd40:   tw_d = '{q: 18'sd46341, i: -18'sd46341};
+      6'd41:   tw_d = '{q: 18'sd50660, i: -18'sd41576};
+      6'd42:   tw_d = '{q: 18'sd54491, i: -18'sd36410};
+      6'd43:   tw_d = '{q: 18'sd57798, i: -18'sd30893};
+      6'd44:   tw_d = '{q: 18'sd60547, i: -18'sd25080};
+      6'd45:   tw_d = '{q: 18'sd62714, i: -18'sd19024};
+      6'd46:   tw_d = '{q: 18'sd64277, i: -18'sd12785};
+      6'd47:   tw_d = '{q: 18'sd65220, i: -18'sd6424};
+      6'd48:   tw_d = '{q: 18'sd65536, i: 18'sd0};
+      6'd49:   tw_d = '{q: 18'sd65220, i: 18'sd6424};
+      6'd50:   tw_d = '{q: 18'sd64277, i: 18'sd12785};
+      6'd51:   tw_d = '{q: 18'sd62714, i: 18'sd19024};
+      6'd52:   tw_d = '{q: 18'sd60547, i: 18'sd25080};
+      6'd53:   tw_d = '{q: 18'sd57798, i: 18'sd30893};
+      6'd54:   tw_d = '{q: 18'sd54491, i: 18'sd36410};
+      6'd55:   tw_d = '{q: 18'sd50660, i: 18'sd41576};
+      6'd56:   tw_d = '{q: 18'sd46341, i: 18'sd46341};
+      6'd57:   tw_d = '{q: 18'sd41576, i: 18'sd50660};
+      6'd58:   tw_d = '{q: 18'sd36410, i: 18'sd54491};
+      6'd59:   tw_d = '{q: 18'sd30893, i: 18'sd57798};
+      6'd60:   tw_d = '{q: 18'sd25080, i: 18'sd60547};
+      6'd61:   tw_d = '{q: 18'sd19024, i: 18'sd62714};
+      6'd62:   tw_d = '{q: 18'sd12785, i: 18'sd64277};
+      6'd63:   tw_d = '{q: 18'sd6424, i: 18'sd65220};
+      default: tw_d = '0;
+    endcase
+  end
+`else
   always_comb begin
     case (addr_i)
       8'd0:    tw_d = '{q: 18'sd0, i: 18'sd65536};
@@ -276,6 +348,7 @@ module gdb_fft_a_twiddle
       default: tw_d = '0;
     endcase
   end
+`endif
 
   always_ff @(posedge clk_i) begin
     tw_q <= tw_d;

@@ -23,14 +23,18 @@ def round_half_away(value, what):
     return -rounded if value < 0 else rounded
 
 
-def analysis(e):
-    angle = 2.0 * math.pi * e / 256
+# Transform lengths of the full and the reduced (GDB_REDUCED) configuration
+CONFIGS = (("full", 256, 2048), ("reduced", 64, 512))
+
+
+def analysis(e, points):
+    angle = 2.0 * math.pi * e / points
     return (round_half_away(ONE * math.cos(angle), f"analysis cos e={e}"),
             round_half_away(-ONE * math.sin(angle), f"analysis sin e={e}"))
 
 
-def inverse(e):
-    angle = 2.0 * math.pi * e / 2048
+def inverse(e, points):
+    angle = 2.0 * math.pi * e / points
     return (round_half_away(ONE * math.cos(angle), f"inverse cos e={e}"),
             round_half_away(ONE * math.sin(angle), f"inverse sin e={e}"))
 
@@ -41,7 +45,25 @@ def literal(value, width):
     return f"{width}'sd{value}"
 
 
-def write_rom(path, module, entries, addr_width):
+def case_block(entries, addr_width):
+    labels = [f"{addr_width}'d{e}:" for e in range(len(entries))] + ["default:"]
+    column = max(len(label) for label in labels) + 1
+    lines = [
+        "  always_comb begin",
+        "    case (addr_i)",
+    ]
+    for label, (wi, wq) in zip(labels, entries):
+        lines.append(f"      {label:<{column}}tw_d = '{{q: {literal(wq, 18)}, i: {literal(wi, 18)}}};")
+    lines += [
+        f"      {labels[-1]:<{column}}tw_d = '0;",
+        "    endcase",
+        "  end",
+    ]
+    return lines
+
+
+def write_rom(path, module, package, tables):
+    """tables maps a configuration name to (entries, address width)."""
     name = os.path.basename(path)
     rule = "// " + "-" * 77
     lines = [
@@ -53,26 +75,23 @@ def write_rom(path, module, entries, addr_width):
         "",
         f"module {module}",
         "  import gdb_fft_pkg::*;",
+        f"  import {package}::*;",
         "(",
         "    input logic clk_i,",
         "    input logic rst_ni,",
-        f"    input logic [{addr_width - 1}:0] addr_i,",
+        "    input logic [TwAddrW-1:0] addr_i,",
         "    output tw_t tw_o",
         ");",
         "",
         "  tw_t tw_d, tw_q;",
         "",
-        "  always_comb begin",
-        "    case (addr_i)",
+        "`ifdef GDB_REDUCED",
     ]
-    labels = [f"{addr_width}'d{e}:" for e in range(len(entries))] + ["default:"]
-    column = max(len(label) for label in labels) + 1
-    for label, (wi, wq) in zip(labels, entries):
-        lines.append(f"      {label:<{column}}tw_d = '{{q: {literal(wq, 18)}, i: {literal(wi, 18)}}};")
+    lines += case_block(*tables["reduced"])
+    lines.append("`else")
+    lines += case_block(*tables["full"])
     lines += [
-        f"      {labels[-1]:<{column}}tw_d = '0;",
-        "    endcase",
-        "  end",
+        "`endif",
         "",
         "  always_ff @(posedge clk_i) begin",
         "    tw_q <= tw_d;",
@@ -91,14 +110,22 @@ def write_rom(path, module, entries, addr_width):
 
 def main():
     limit = 1 << 17
-    for entries in ([analysis(e) for e in range(256)], [inverse(e) for e in range(1024)]):
-        for wi, wq in entries:
-            if not (-limit < wi < limit and -limit < wq < limit):
-                sys.exit(f"twiddle ({wi}, {wq}) does not fit 18 bits")
+    analysis_tables = {}
+    inverse_tables = {}
+    for config, user_k, feed_k in CONFIGS:
+        analysis_tables[config] = ([analysis(e, user_k) for e in range(user_k)],
+                                   int(math.log2(user_k)))
+        inverse_tables[config] = ([inverse(e, feed_k) for e in range(feed_k // 2)],
+                                  int(math.log2(feed_k)) - 1)
+    for tables in (analysis_tables, inverse_tables):
+        for entries, _ in tables.values():
+            for wi, wq in entries:
+                if not (-limit < wi < limit and -limit < wq < limit):
+                    sys.exit(f"twiddle ({wi}, {wq}) does not fit 18 bits")
     write_rom(os.path.join(ROOT, "rtl/fft_a/gdb_fft_a_twiddle.sv"), "gdb_fft_a_twiddle",
-              [analysis(e) for e in range(256)], 8)
+              "gdb_fft_a_pkg", analysis_tables)
     write_rom(os.path.join(ROOT, "rtl/fft_s/gdb_fft_s_twiddle.sv"), "gdb_fft_s_twiddle",
-              [inverse(e) for e in range(1024)], 10)
+              "gdb_fft_s_pkg", inverse_tables)
 
 
 if __name__ == "__main__":

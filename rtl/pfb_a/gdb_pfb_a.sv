@@ -22,8 +22,7 @@ module gdb_pfb_a
 );
 
   localparam int unsigned BankW = $clog2(PfbABanks);
-  localparam int unsigned BlockW = 5;
-  localparam int unsigned ElemW = $clog2(ElemPerGroup);
+  localparam int unsigned BlockW = $clog2(PfbABanks / 2) + 1;
   localparam int unsigned BranchW = $clog2(UserK);
   localparam int unsigned CountW = ElemW + BranchW;
   localparam int unsigned HistAddrW = ElemW + SampleW;
@@ -61,7 +60,7 @@ module gdb_pfb_a
   assign block_done = wr_busy_q && (wr_word_q == '1) && (wr_off_q == LastSample);
 
   for (genvar g = 0; g < NumGroups; g++) begin : g_wr_word
-    assign wr_word_data[g] = wr_data_q[{2'(g), wr_word_q}];
+    assign wr_word_data[g] = wr_data_q[ElemPerGroup*g+int'(wr_word_q)];
   end
 
   always_ff @(posedge clk_i) begin
@@ -136,8 +135,8 @@ module gdb_pfb_a
   // ---------------------------------------------------------------------------
   // Bank rotation of the step
   // ---------------------------------------------------------------------------
-  // Tap t of half h reads bank (B - 2t - h) mod 26. With B' = B - h, that is
-  // pair (J - t) mod 13 with J = B' / 2, on the bank of parity B'[0]. The one
+  // Tap t of half h reads bank (B - 2t - h) mod PfbABanks. With B' = B - h, that
+  // is pair (J - t) mod NumPairs with J = B' / 2, on the bank of parity B'[0]. The one
   // pair with no tap is packed out, so slot k takes pair k or k + 1.
   logic [1:0] par_d, par_q;
   logic [1:0][PfbABanks-1:0] rd_en_d, rd_en_q;

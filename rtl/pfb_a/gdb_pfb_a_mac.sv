@@ -49,17 +49,22 @@ module gdb_pfb_a_mac
   end
 
   // ---------------------------------------------------------------------------
-  // Partial sums of three taps
+  // Partial sums of PartTaps taps
   // ---------------------------------------------------------------------------
   logic signed [AccW-1:0] part_i_q[NumPart];
   logic signed [AccW-1:0] part_q_q[NumPart];
 
   always_ff @(posedge clk_i) begin
     for (int unsigned p = 0; p < NumPart; p++) begin
-      part_i_q[p] <= AccW'(prod_i_q[PartTaps*p]) + AccW'(prod_i_q[PartTaps*p+1]) +
-          AccW'(prod_i_q[PartTaps*p+2]);
-      part_q_q[p] <= AccW'(prod_q_q[PartTaps*p]) + AccW'(prod_q_q[PartTaps*p+1]) +
-          AccW'(prod_q_q[PartTaps*p+2]);
+      logic signed [AccW-1:0] sum_i, sum_q;
+      sum_i = '0;
+      sum_q = '0;
+      for (int unsigned t = 0; t < PartTaps; t++) begin
+        sum_i = sum_i + AccW'(prod_i_q[PartTaps*p+t]);
+        sum_q = sum_q + AccW'(prod_q_q[PartTaps*p+t]);
+      end
+      part_i_q[p] <= sum_i;
+      part_q_q[p] <= sum_q;
     end
   end
 

@@ -26,7 +26,7 @@ module gdb_pfb_s_sum
   localparam logic signed [RndW-1:0] SatMin = -SatMax;
   localparam logic signed [PfbSSumW-1:0] Half = PfbSSumW'((1 << (PfbSShift - 1)) - 1);
 
-  `GDB_ASSERT_INIT(TapsGroupOfFour, PfbSTaps % 4 == 0 && Level1 == 6)
+  `GDB_ASSERT_INIT(TapsGroupOfFour, PfbSTaps % 4 == 0 && (Level1 == 6 || Level1 == 2))
 
   // ---------------------------------------------------------------------------
   // Stage 1: products
@@ -69,10 +69,18 @@ module gdb_pfb_s_sum
   // ---------------------------------------------------------------------------
   gdb_pfbs_sum_t [1:0] pair_q;
 
-  always_ff @(posedge clk_i) begin
-    if (valid_q[1]) begin
-      pair_q[0] <= (quad_q[0] + quad_q[1]) + (quad_q[2] + quad_q[3]);
-      pair_q[1] <= quad_q[4] + quad_q[5];
+  if (Level1 == 6) begin : g_six
+    always_ff @(posedge clk_i) begin
+      if (valid_q[1]) begin
+        pair_q[0] <= (quad_q[0] + quad_q[1]) + (quad_q[2] + quad_q[3]);
+        pair_q[1] <= quad_q[4] + quad_q[5];
+      end
+    end
+  end else begin : g_two
+    always_ff @(posedge clk_i) begin
+      if (valid_q[1]) begin
+        pair_q <= quad_q;
+      end
     end
   end
 

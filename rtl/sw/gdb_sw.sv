@@ -325,7 +325,7 @@ module gdb_sw
       .tbl_i     (tbl_i),
       .rd_en_i   (rd_busy_q),
       .rd_bank_i (rd_step_q.bank),
-      .rd_addr_i (bitrev10(rd_count_q)),
+      .rd_addr_i (bitrev_half_bin(rd_count_q)),
       .rd_entry_o(lookup)
   );
 
@@ -364,11 +364,10 @@ module gdb_sw
             .Depth(SwHalfBins),
             .Width(RamW)
         ) u_ram (
-            .clk_i  (clk_i),
-            .req_i  (ram_wr[h][l][p] || ram_rd[h][l][p]),
-            .we_i   (ram_wr[h][l][p]),
-            .addr_i (ram_wr[h][l][p] ? lane_wr[l].bin[SwAddrW-1:0] :
-                                       bitrev10(lookup_addr_q)),
+            .clk_i(clk_i),
+            .req_i(ram_wr[h][l][p] || ram_rd[h][l][p]),
+            .we_i(ram_wr[h][l][p]),
+            .addr_i(ram_wr[h][l][p] ? lane_wr[l].bin[SwAddrW-1:0] : bitrev_half_bin(lookup_addr_q)),
             .wdata_i(lane_wr[l].data),
             .rdata_o(ram_rdata[h][l][p])
         );

@@ -86,7 +86,7 @@ module tb_gdb_ctrn;
         in_lane.index     = StepW'(order[p]);
         for (int g = 0; g < NumGroups; g++) begin
           in_lane.data[g] = random_sample();
-          expected[step][ElemPerGroup*g+elem][bitrev8(StepW'(order[p]))] = in_lane.data[g];
+          expected[step][ElemPerGroup*g+elem][bitrev_sub(SubW'(order[p]))] = in_lane.data[g];
         end
       end
     end
