@@ -559,3 +559,76 @@ Until the scrubber has rewritten a word with a single-bit error, the read
 paths correct the error and count it at every read. A word that collects a second error before the scrubber
 visits it is uncorrectable. SCRUB_ERR_LOG keeps one word of a cycle, while the
 counter counts every word.
+
+8. Layout configuration
+=======================
+
+The whole tile synthesizes to about 1.1 million cells, so it is laid out at a
+reduced configuration of the same RTL. The define ``GDB_REDUCED`` selects it
+in gdb_pkg, in the C model and in the testbench, and no unit is copied or
+changed for it. Every rule of this datasheet holds with the reduced values in
+place of the full ones. The time base keeps its proportions: ten cycles per
+element sample, 1.25 cycles per feeder sample, 256 steps per frame, and the
+beamformer busy for nine tenths of a step.
+
+The two configurations are compared below.
+
+.. list-table:: Configurations
+   :header-rows: 1
+
+   * - Dimension
+     - Full
+     - Reduced
+   * - Elements per tile, element groups
+     - 16, 4
+     - 4, 1
+   * - User channels K, decimation M
+     - 256, 128
+     - 64, 32
+   * - Step
+     - 1,280 cycles
+     - 320 cycles
+   * - Frame (256 steps)
+     - 327,680 cycles
+     - 81,920 cycles
+   * - Feeder bins, samples per step
+     - 2,048, 1,024
+     - 512, 256
+   * - Slots (traffic and monitor), beats per step
+     - 2,304 (2,048 and 256), 1,152
+     - 576 (512 and 64), 288
+   * - Taps per branch, analysis and synthesis
+     - 12, 12
+     - 4, 4
+   * - Analysis history banks, synthesis transforms kept
+     - 26, 26
+     - 10, 10
+   * - FFT stages, analysis and inverse
+     - 8, 11
+     - 6, 9
+   * - Cascade skew, skew FIFO
+     - 64, 80 beats
+     - 16, 32 beats
+   * - Cascade offset bound
+     - 320 cycles
+     - 80 cycles
+   * - Feeder FIFO
+     - 512 samples
+     - 128 samples
+   * - Cascade TUSER
+     - 39 bits
+     - 37 bits (9-bit beat number)
+   * - Arrays on macros
+     - more than 4,096 bits
+     - more than 3,072 bits
+
+The analysis FFT pairs its stages as radix-2^2, so K must be an even power of
+two, and 64 is the smallest that leaves the corner turn and the cascade their
+slack. Commands, tables and registers keep their formats. A wload table still
+holds 16 weight words per slot, of which the tile uses the first four. The
+stored map and shadow words and the error logs keep their full-size field
+positions. Because the sub-channel, bin and slot fields are narrower, a
+command naming a value past the reduced range is refused with BAD_FIELD, as
+a value past the full range is. The reduced prototypes have four taps per
+branch, so the flatness, isolation and accuracy targets apply to the full
+configuration only.

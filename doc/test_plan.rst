@@ -168,6 +168,10 @@ path through the command ring.
      - tail of one at full load for 64 frames, a commit at every frame
        boundary after a full wload and 512 maps, every switch beat and
        feeder sample and every counter against the model
+   * - test-top-reduced-single, -commit, -sched-driver
+     - the same tests of single, commit and sched-driver at the reduced
+       layout configuration (datasheet section 8), built with GDB_REDUCED
+       against the C model built with it
 
 3. Formal proofs and mutants
 ============================

@@ -4,8 +4,14 @@
 
 package gdb_ram_pkg;
 
-  // Arrays up to this size stay in flops
+  // Arrays up to this size stay in flops. The layout configuration puts its
+  // analysis history banks (4,096 bits each) and ingress delay lines on
+  // macros, because as flops they would hold about 47,000 cells.
+`ifdef GDB_REDUCED
+  localparam int unsigned FlopMaxBits = 3072;
+`else
   localparam int unsigned FlopMaxBits = 4096;
+`endif
 
   // Area proxy for macro periphery, in bit cells
   localparam int unsigned MacroOverhead = 4096;

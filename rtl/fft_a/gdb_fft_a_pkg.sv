@@ -15,10 +15,11 @@ package gdb_fft_a_pkg;
   localparam int unsigned StageSatW = 4;
   localparam int unsigned TwAddrW = FftALog2;
 
-  // Input register, eight butterflies, three twiddle stages and the output register
+  // Input register, the butterflies, a twiddle stage between stage pairs and
+  // the output register
   localparam int unsigned BfLatency = (FftAPoints - 1) + FftAStages;
   localparam int unsigned RotLatency = 4;
-  localparam int unsigned FftALatency = 1 + BfLatency + 3 * RotLatency + 1;
+  localparam int unsigned FftALatency = 1 + BfLatency + (FftAStages / 2 - 1) * RotLatency + 1;
 
   // Steps without a gap keep up to two tags in flight
   localparam int unsigned TagDepth = (FftALatency + ElemPerGroup * FftAPoints) /

@@ -133,6 +133,30 @@ against the C reference model, bit for bit.
 - Reset-time sweep of the weight and map banks, 46 saturating counters, ECC
   fault injection for test.
 
+## Layout configuration
+
+The whole tile synthesizes to about 1.1 million cells, far past the 40,000
+cells of one layout, so `+define+GDB_REDUCED` selects a reduced configuration
+of the same RTL for layout: four elements in one group, K = 64 and M = 32 (a
+step of 320 cycles), a 512-bin feeder grid with 256 feeder samples per step,
+576 slots of which 512 carry traffic, and four taps per branch in both filter
+banks. Datasheet section 8 lists every dimension. The define selects the
+dimensions in `rtl/gdb_pkg.sv`, the twiddle tables, the C model
+(`dv/model/gdb_dims.h`, compiled with `-DGDB_REDUCED`) and the testbench, and
+`make synth-gdb_top SYNTH_DEFINES=GDB_REDUCED` passes it to synthesis. The
+prototypes of this configuration are in `dv/tests/cases/reduced`, written by
+`dv/py/design_prototypes.py --reduced`.
+
+The configuration keeps the time base in proportion: ten cycles per element
+sample, 1.25 cycles per feeder sample, 256 steps per frame, the beamformer busy
+for nine tenths of a step, traffic slots equal to feeder bins and one monitor
+slot in nine. K is 64 rather than 32 because the analysis FFT is built from
+radix-2^2 stage pairs and needs an even number of stages. Four taps per branch
+is the smallest count the tap adder trees take, and every tap costs two real
+multipliers in gdb_pfb_a and four in gdb_pfb_s. Arrays of more than 3,072
+bits are put on macros in this configuration, so the ten analysis history
+banks and the two ingress delay lines do not become 47,000 flops.
+
 ## Measured results
 
 Every figure below was measured by the make target named beside it. The
