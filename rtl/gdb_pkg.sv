@@ -122,7 +122,7 @@ package gdb_pkg;
 
   // Last sample of a step at the element port to the head's first beat
 `ifdef GDB_REDUCED
-  localparam int unsigned LatStepOut = 381;
+  localparam int unsigned LatStepOut = 371;
 `else
   localparam int unsigned LatStepOut = 1343;
 `endif
