@@ -102,8 +102,12 @@ The findings and their fixes are listed below.
      - About 360 real multipliers put gdb_bfm past 60,000 cells, so no unit
        split brings it under 40,000 cells for layout.
      - medium
-     - Dimensions are package parameters for a reduced layout configuration.
-     - not run: make pnr is not in this release
+     - Dimensions are package parameters, and GDB_REDUCED selects a reduced
+       layout configuration (datasheet section 8). Its whole tile is still
+       past 40,000 cells (README known issues).
+     - test-top-reduced-single, test-top-reduced-commit,
+       test-top-reduced-sched-driver, make synth-gdb_top
+       SYNTH_DEFINES=GDB_REDUCED
    * - 13
      - The offset bound of the bfm's 128 idle cycles refuses a seven-tile
        chain with a hop over 21 cycles.
