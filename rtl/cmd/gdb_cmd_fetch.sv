@@ -209,7 +209,8 @@ module gdb_cmd_fetch
         if (unit_end && wload_q) slots_q <= slots_q + 13'd1;
         coef_q <= coef_q + 15'd1;
 
-        tbl_o.valid <= 1'b1;
+        // A wload table holds 16 weight words per slot, of which the tile uses NumElem
+        tbl_o.valid <= !wload_q || ({1'b0, beat_q, word_q} < 5'(NumElem));
         tbl_o.bank <= wload_q && bank_q;
         tbl_o.sweep <= 1'b0;
         if (wload_q) begin
