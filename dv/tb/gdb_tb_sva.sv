@@ -267,7 +267,7 @@ module gdb_tb_sva
   // ---------------------------------------------------------------------------
   logic [BeatW-1:0] bfm_count_q, csc_count_q;
   logic [StepW-1:0] bfm_step_q, csc_step_q;
-  logic [9:0] sw_count_q;
+  logic [BinW-2:0] sw_count_q;
   logic [StepW-1:0] sw_step_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -345,7 +345,7 @@ module gdb_tb_sva
 
   SwBurst :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_applied)
-      sw_valid_i && sw_count_q != 10'd1023 |=> sw_valid_i)
+      sw_valid_i && sw_count_q != '1 |=> sw_valid_i)
   else begin
     report($sformatf("switch step broken off after index %0d", sw_count_q - 1'b1));
   end

@@ -9,7 +9,11 @@ package gdb_bfm_pkg;
   localparam int unsigned WordAddrW = $clog2(NumBeats);
   localparam int unsigned ProdW = AnaW + WgtW;
   localparam int unsigned CplxProdW = ProdW + 1;
-  localparam int unsigned DotW = CplxProdW + unsigned'($clog2(NumElem));
+  localparam int unsigned SumW = CplxProdW + unsigned'($clog2(NumElem));
+
+  // At least CascW + BfmShift bits, so the rounded sum still holds the
+  // saturation limit when few elements make the sum narrow
+  localparam int unsigned DotW = (SumW > CascW + BfmShift) ? SumW : CascW + BfmShift;
 
   // Step context carried down the pipeline with every beat
   typedef struct packed {
