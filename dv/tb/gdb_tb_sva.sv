@@ -242,7 +242,7 @@ module gdb_tb_sva
   // ---------------------------------------------------------------------------
   // Feeder stream: TLAST every 1,024 samples of an acquisition
   // ---------------------------------------------------------------------------
-  logic [9:0] feed_count_q;
+  logic [$clog2(FeedHop)-1:0] feed_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -257,7 +257,7 @@ module gdb_tb_sva
 
   FeedLast :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_applied)
-      feed_tvalid_o && feed_tready_i |-> feed_tlast_o == (feed_count_q == 10'd1023))
+      feed_tvalid_o && feed_tready_i |-> feed_tlast_o == (feed_count_q == '1))
   else begin
     report($sformatf("feeder TLAST %0b on sample %0d of a step", feed_tlast_o, feed_count_q));
   end
