@@ -57,7 +57,8 @@ The findings and their fixes are listed below.
      - high
      - The head decides and announces the swap in the cascade tag. Rules in
        datasheet section 5.3.
-     - test-top-sched-head, -mid, -tail, test-top-chain
+     - test-top-sched-head, -mid, -tail, test-top-chain, make formal
+       (gdb_bank)
    * - 6
      - A mon waits for the next frame boundary, so a commit queued behind it
        on the tail alone arrives late.
@@ -77,7 +78,7 @@ The findings and their fixes are listed below.
      - high
      - A pending commit is cancelled on disable, on preset and at any decision
        point past its frame.
-     - test-cmd, test-top-sched-stranded
+     - test-cmd, test-top-sched-stranded, make formal (gdb_bank)
    * - 9
      - Upstream beat 400 is lost, positional pairing shifts every later beat,
        and about 750 wrong beats leave unflagged.
@@ -107,7 +108,8 @@ The findings and their fixes are listed below.
        past 40,000 cells (README known issues).
      - test-top-reduced-single, test-top-reduced-commit,
        test-top-reduced-sched-driver, make synth-gdb_top
-       SYNTH_DEFINES=GDB_REDUCED
+       SYNTH_DEFINES=GDB_REDUCED, and make pnr unit by unit at the
+       reduced configuration (not finished)
    * - 13
      - The offset bound of the bfm's 128 idle cycles refuses a seven-tile
        chain with a hop over 21 cycles.
@@ -130,10 +132,11 @@ The findings and their fixes are listed below.
    * - 16
      - A double-bit error in a map word sends the beamlet to a corrupted bin.
      - medium
-     - The slot is inactive for the step, logged, counted and interrupts. Its
-       own bin can hold stale data until the map is rewritten (datasheet
-       7.1).
-     - test-top-mapecc
+     - The slot is inactive for the step, logged, counted and interrupts.
+       Every switch buffer word carries a written flag that is cleared when
+       its half opens, so the slot's own bin reads zero, never an older
+       sample, until the map is rewritten.
+     - test-sw (bins left unwritten), test-top-mapecc
    * - 17
      - The 64-frame hitless run was outside make test.
      - medium
@@ -167,4 +170,5 @@ The findings and their fixes are listed below.
      - medium
      - gdb_cmd keeps a SECDED-protected slot shadow of valid and bin and uses
        it for ownership and release.
-     - test-cmd, test-top-mapecc
+     - test-cmd, test-top-mapecc, make formal-sva (gdb_own, whose proof is
+       undecided)
