@@ -404,7 +404,9 @@ module gdb_sw
   end
 
   for (genvar p = 0; p < NumParts; p++) begin : g_flag_read
-    assign lookup_written[p] = written_q[lookup_half_q][lookup[p].lane][p][bitrev10(lookup_addr_q)];
+    assign lookup_written[p] = written_q[lookup_half_q][lookup[p].lane][p][bitrev_half_bin(
+        lookup_addr_q
+    )];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
