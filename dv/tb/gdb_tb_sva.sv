@@ -253,7 +253,7 @@ module gdb_tb_sva
   // ---------------------------------------------------------------------------
   // Feeder stream: TLAST every 1,024 samples of an acquisition
   // ---------------------------------------------------------------------------
-  logic [9:0] feed_count_q;
+  logic [$clog2(FeedHop)-1:0] feed_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -268,7 +268,7 @@ module gdb_tb_sva
 
   FeedLast :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_applied)
-      feed_tvalid_o && feed_tready_i |-> feed_tlast_o == (feed_count_q == 10'd1023))
+      feed_tvalid_o && feed_tready_i |-> feed_tlast_o == (feed_count_q == '1))
   else begin
     report($sformatf("feeder TLAST %0b on sample %0d of a step", feed_tlast_o, feed_count_q));
   end
@@ -278,7 +278,7 @@ module gdb_tb_sva
   // ---------------------------------------------------------------------------
   logic [BeatW-1:0] bfm_count_q, csc_count_q;
   logic [StepW-1:0] bfm_step_q, csc_step_q;
-  logic [9:0] sw_count_q;
+  logic [BinW-2:0] sw_count_q;
   logic [StepW-1:0] sw_step_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -363,7 +363,7 @@ module gdb_tb_sva
 
   SwBurst :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_applied)
-      sw_valid_i && sw_count_q != 10'd1023 && enable_i |=> sw_valid_i || !enable_i)
+      sw_valid_i && sw_count_q != '1 && enable_i |=> sw_valid_i || !enable_i)
   else begin
     report($sformatf("switch step broken off after index %0d", sw_count_q - 1'b1));
   end

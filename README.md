@@ -132,6 +132,7 @@ step is 1,280 cycles.
 | test-top-chain | three real tiles as head, mid and tail, a commit that swaps all three at one step, a commit late at the head that mid and tail cancel |
 | test-top-chain-cut | the head of three disabled in step 252 while its link to the mid is held, the mid's cut and silent steps, the head back at the next frame |
 | test-top-hitless | tail of one at full load for 64 frames, a commit at every frame boundary after a full wload and 512 maps while traffic runs |
+| test-top-reduced-single, -commit, -sched-driver | single, commit and sched-driver at the reduced layout configuration, with their own build in `build/top-reduced` |
 
 The unit tests are listed in `doc/test_plan.rst`. The top-level testbench
 starts every test through `GDB_TB_TEST`, which runs it in a fork of its own,
@@ -186,6 +187,30 @@ against the C reference model, bit for bit.
 - Reset-time sweep of the weight and map banks, 46 saturating counters, ECC
   fault injection for test.
 
+## Layout configuration
+
+The whole tile synthesizes to about 1.1 million cells, far past the 40,000
+cells of one layout, so `+define+GDB_REDUCED` selects a reduced configuration
+of the same RTL for layout: four elements in one group, K = 64 and M = 32 (a
+step of 320 cycles), a 512-bin feeder grid with 256 feeder samples per step,
+576 slots of which 512 carry traffic, and four taps per branch in both filter
+banks. Datasheet section 8 lists every dimension. The define selects the
+dimensions in `rtl/gdb_pkg.sv`, the twiddle tables, the C model
+(`dv/model/gdb_dims.h`, compiled with `-DGDB_REDUCED`) and the testbench, and
+`make synth-gdb_top SYNTH_DEFINES=GDB_REDUCED` passes it to synthesis. The
+prototypes of this configuration are in `dv/tests/cases/reduced`, written by
+`dv/py/design_prototypes.py --reduced`.
+
+The configuration keeps the time base in proportion: ten cycles per element
+sample, 1.25 cycles per feeder sample, 256 steps per frame, the beamformer busy
+for nine tenths of a step, traffic slots equal to feeder bins and one monitor
+slot in nine. K is 64 rather than 32 because the analysis FFT is built from
+radix-2^2 stage pairs and needs an even number of stages. Four taps per branch
+is the smallest count the tap adder trees take, and every tap costs two real
+multipliers in gdb_pfb_a and four in gdb_pfb_s. Arrays of more than 3,072
+bits are put on macros in this configuration, so the ten analysis history
+banks and the two ingress delay lines do not become 47,000 flops.
+
 ## Measured results
 
 Every figure below was measured by the make target named beside it. The
@@ -226,7 +251,7 @@ by tests or review.
 | Cascade stalls | weakness | Downstream TREADY stalls use the same FIFO room as the skew, so stalls and skew together must stay within about 64 cycles per step. |
 | Weight error log | weakness | WGT_ERR_LOG and MAP_ERR_LOG keep the first error of a cycle only. Counters count every error. |
 | Switch written flags | weakness | The flags that make an unwritten feeder bin read zero are 8,192 flops with their decoders and read multiplexers. They take gdb_sw from 65,224 to 105,572 cells and from 30,612 to 36,617 um2 (make synth-gdb_sw), and add 8,192 loads to the reset net. |
-| Memory macro use | weakness | The ingress delay RAMs use 28 of 64 bits of their register-file macros, and the 12 analysis coefficient RAMs take one macro each. |
+| Memory macro use | weakness | The ingress delay RAMs use 28 of 64 bits of their register-file macros, and the 12 analysis coefficient RAMs take one macro each. Neither is packed. The two ingress multipliers read their delay lines at independent delays, so a shared macro would need a second read port, and the coefficients arrive one word per cycle on a table port without backpressure, while a packed row on a macro without write masks would need a read-modify-write per word. |
 | Scrubber in the C model | weakness | The C model has no scrubber. Top-level tests that inject ECC faults turn the scrubber off, except test-top-wgterr, which checks the scrubber's own counters, log and interrupt against the fault list it injected. |
 | Disable in mid-step | failing test | test-top-casc-disable (in TOP_KNOWN) stops at its first disable, made while the lanes still run: the chip's gdb_fft_a assertions InContiguous and IdleAtBoundary fail as the flush cuts a transform, on the review branch's RTL and on the merged RTL alike. The testbench's stream assertions, which also failed at first, now restart after a disable flush. No earlier test disables while a step is in the datapath, so the held cascade beat rule is not yet checked at the top level. |
 | Cascade cut in the chain | not run | test-top-chain-cut (in TOP_KNOWN) and the changed three-tile testbench were not built: the chain build holds 133 MB of C++ and did not finish on the loaded machine. test-top-chain was not rerun either. The C model's side of the cut (counters 29, 31 and 33, steps due) was checked in a standalone run of the glue. |
@@ -245,3 +270,5 @@ by tests or review.
 | Scrubber races at the top level | weakness | test-top-scrub-table and test-top-scrub-swap run both write-back races on gdb_top with traffic against the model, timed from probes of the scrubber's row. In their last run, before the changes to the drop attribution, the scrubber's release time and its rate measurement, traffic matched the model bit for bit and the scrubber counters, SCRUB_ERR_LOG and SCRUB_DED agreed with the injected words, but neither test saw a dropped write-back in its rows, so both fail and are listed in TOP_KNOWN. The changed tests have not been run. In test-top-scrub-table counter 44 stayed at 0, which suggests that a wload leaves the scrubber no read cycle in its bank. The C model has no scrubber, so counter 44 is bounded, not exact, in test-top-scrub-table. |
 | Unit testbench checks | weakness | The testbench lint found outputs that no check reads: the cascade unit testbench never checks its upstream TREADY, and the scrubber unit testbench never checks the owned flag. Both are waived with that reason in `dv/lint/gdb_tb_lint.vlt`. |
 | Whole-tile synthesis | not measured | make synth of the whole gdb_top with the scheduler, scrubber, monitor and new command engine was started and had not finished when this release was cut, so the whole-tile figure is the earlier one. The changed units close at 3.125 ns on their own (make synth-gdb_bfm, synth-gdb_cmd, synth-gdb_csc, synth-mon). |
+| Reduced layout size | missed target | The reduced gdb_top is not under the 40,000 cells of one layout. Before technology mapping it holds 524,155 generic gates (make synth-gdb_top SYNTH_DEFINES=GDB_REDUCED, design hierarchy in synth.log), because 109 real multipliers remain: 32 in gdb_bfm, 32 in gdb_fft_s, 16 in gdb_pfb_s, 8 each in gdb_pfb_a, gdb_fft_a and gdb_ingress, 4 in gdb_sw and 1 in gdb_mon. The inverse FFT alone needs four per stage after the first, so no set of dimensions that keeps every unit gets there, and the layout has to go unit by unit. Mapped onto ASAP7 it is 634,076 cells and 138,596 um2 (same target, stat.txt). Its slack was not measured, because the timing run had not finished when this release was cut. |
+| Mutant rows without their text | weakness | The old text of rows m01 (gdb_ctrn, element index width) and m16 (gdb_pfb_a_mac, three-tap partial sum) is gone from its file after the dimensions moved into gdb_pkg. The rows are kept for the mutant table's owner to resolve. |
