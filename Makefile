@@ -9,8 +9,13 @@ SLANG     ?= slang
 YOSYS     ?= yosys
 SEED      ?= 1
 
+# Coverage instrumentation and cover points of every simulation build. Each
+# test run writes its own coverage.dat, which make coverage merges.
+COV_FLAGS  ?= --coverage-line --coverage-user $(GDB_ROOT)/dv/cov/gdb_cov.vlt \
+              $(wildcard $(GDB_ROOT)/dv/cov/gdb_cov_*.sv)
+
 # Simulation builds add the models of the memory macros to the RTL lists
-VSIM_FLAGS := -f $(GDB_ROOT)/dv/macros/macros.f --binary --timing --assert -Wno-lint -Wno-style -Wno-fatal \
+VSIM_FLAGS := -f $(GDB_ROOT)/dv/macros/macros.f $(COV_FLAGS) --binary --timing --assert -Wno-lint -Wno-style -Wno-fatal \
               --x-assign unique --x-initial unique -j 0 -O2 \
               --output-split 20000 --output-split-cfuncs 2000 \
               -CFLAGS "-O1" --Mdir
@@ -29,6 +34,7 @@ all: lint test elab
 -include syn/synth.mk
 -include formal/formal.mk
 -include dv/mutants/mutants.mk
+-include dv/cov/cov.mk
 
 # -----------------------------------------------------------------------------
 # Python environment for the models (rule in dv/unit/py/unit.mk)

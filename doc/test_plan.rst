@@ -212,7 +212,182 @@ make mutants applies each row of the mutant table (deliberate test bugs,
 drawn with shuf across the units, half in control logic) to a copy of the tree
 and runs the test named in its row.
 
-4. Cases not simulated
+4. Coverage
+===========
+
+Every unit and top-level testbench is built with Verilator line and user
+coverage, and each test run writes its own coverage file. make coverage merges
+the files of the runs with verilator_coverage and sums the lines and branches
+of every file under ``rtl/`` per folder and for the whole design. The target is
+90% of lines and 90% of branches over the design. A missing coverage file, a
+record that does not parse, a shipped file without records, a figure below the
+target and a cover point below without a hit each fail the run.
+
+Testbenches, cover modules and the memory macro models are outside the design
+and are not instrumented. Every exclusion is a ``coverage_off`` line with its
+reason in one Verilator configuration file in ``dv/cov``. No reachable logic of
+``rtl/`` is excluded.
+
+The cover points are cover properties in modules of ``dv/cov`` that are bound
+into the units, so the RTL is unchanged and a point counts in the unit
+testbench and at the top level alike. A point is named by its instance and
+property. The report of make coverage gives the hits of every point and the
+tests that hit it.
+
+4.1 Commit scheduler
+--------------------
+
+The points below cover every row of the decision-point table of the interface
+document (section 3.4) and the two late limits. A late limit point is hit only
+by a commit executed in the very cycle of the step start.
+
+.. list-table:: Commit scheduler cover points
+   :header-rows: 1
+
+   * - Point
+     - Case
+   * - ``u_cov_bfm.cp_row_head_swap``
+     - armed for ``G`` on the head, swap
+   * - ``u_cov_bfm.cp_row_announced_swap``
+     - armed for ``G``, announcement of the same bank, swap
+   * - ``u_cov_bfm.cp_row_unannounced_cancel``
+     - armed for ``G``, no announcement, cancelled
+   * - ``u_cov_bfm.cp_row_other_bank_cancel_missed``
+     - armed for ``G``, announcement of the other bank, cancelled and missed
+   * - ``u_cov_bfm.cp_row_past_cancel``
+     - armed for a past frame, cancelled
+   * - ``u_cov_bfm.cp_row_unarmed_missed``
+     - not armed, announcement of a bank other than the active one, missed
+   * - ``u_cov_bfm.cp_row_no_change``
+     - decision point without an outcome
+   * - ``u_cov_bfm.cp_degraded_set``, ``u_cov_bfm.cp_degraded_cleared``
+     - tile degraded, and back at a decision point that agrees
+   * - ``u_cov_cmd.cp_late_head``, ``u_cov_cmd.cp_late_other``
+     - LATE on the head and on another tile
+   * - ``u_cov_cmd.cp_late_head_limit``
+     - LATE on the head in the cycle the beamformer starts step 252 of
+       ``F - 1``
+   * - ``u_cov_cmd.cp_late_other_step0``
+     - LATE on another tile in the cycle the beamformer starts step 0 of ``F``
+
+4.2 Commands and monitor
+------------------------
+
+Every refusal is counted where the status word is posted to the ring, and every
+mon result where MON_DONE is raised. UNSUPPORTED has no point, because every
+opcode of this release is implemented and an unknown one is BAD_OPCODE.
+
+.. list-table:: Command and monitor cover points
+   :header-rows: 1
+
+   * - Point
+     - Case
+   * - ``u_cov_ring.cp_status_bad_opcode``, ``u_cov_ring.cp_status_bad_field``,
+       ``u_cov_ring.cp_status_enabled``, ``u_cov_ring.cp_status_bank_busy``,
+       ``u_cov_ring.cp_status_bin_owned``, ``u_cov_ring.cp_status_bus_error``,
+       ``u_cov_ring.cp_status_commit_busy``, ``u_cov_ring.cp_status_bank_active``,
+       ``u_cov_ring.cp_status_late``, ``u_cov_ring.cp_status_bank_invalid``,
+       ``u_cov_ring.cp_status_shadow_ecc``, ``u_cov_ring.cp_status_ring_error``,
+       ``u_cov_ring.cp_status_mon_busy``
+     - descriptor status of each refusal code
+   * - ``u_cov_mon.cp_mon_ok``, ``u_cov_mon.cp_mon_map_mismatch``,
+       ``u_cov_mon.cp_mon_aborted``, ``u_cov_mon.cp_mon_bus_error``
+     - MON_STATUS of each mon result
+   * - ``u_cov_exec.cp_reset_mid_command``
+     - reset while a command executes
+   * - ``u_cov_scrub.cp_wb_drop_table_write``
+     - scrubber write-back dropped because a table write reached the word
+   * - ``u_cov_scrub.cp_wb_drop_bfm_read``
+     - scrubber write-back dropped because it would meet a beamformer read
+   * - ``u_cov_scrub.cp_wb_drop_shadow_write``
+     - shadow write-back dropped because a command wrote the word first
+
+4.3 Datapath
+------------
+
+The datapath points cover the cascade cases, the FIFO limits, the edge
+sub-channels and bins, and every saturation point of the arithmetic document.
+Points 0 to 7 of the analysis FFT are its butterfly stages and points 8 to 10
+the twiddle steps after pairs 0 to 2. Point ``s`` of the inverse FFT is stage
+``s`` with its twiddle.
+
+.. list-table:: Datapath cover points
+   :header-rows: 1
+
+   * - Point
+     - Case
+   * - ``u_cov_csc.cp_up_wrong_tag``, ``u_cov_csc.cp_up_beat_error``,
+       ``u_cov_csc.cp_up_bank_mismatch``
+     - upstream beat with a wrong tag, a wrong beat count and another bank
+   * - ``u_cov_csc.cp_up_past_skew_fifo``
+     - upstream beat that finds the skew FIFO full
+   * - ``u_cov_csc.cp_up_degraded_beat``, ``u_cov_csc.cp_out_degraded_beat``
+     - degraded upstream beat paired, degraded beat sent
+   * - ``u_cov_csc.cp_local_sent_alone``, ``u_cov_csc.cp_filler_beat``,
+       ``u_cov_csc.cp_local_discarded``, ``u_cov_csc.cp_step_dropped``
+     - local beat sent alone and counted, filler beat, local beat discarded,
+       step dropped
+   * - ``u_cov_lane_fifo.cp_fifo_full``, ``u_cov_lane_fifo.cp_fifo_overflow``
+     - element FIFO full on an enabled lane, and overflowing
+   * - ``u_cov_feed_fifo.cp_fifo_full``, ``u_cov_feed_fifo.cp_fifo_overflow``
+     - feeder FIFO at 512 samples, and a sample dropped
+   * - ``u_cov_bfm.cp_sub0_traffic``, ``u_cov_bfm.cp_sub255_traffic``
+     - active slot on user sub-channel 0, and on 255
+   * - ``u_cov_bfm.cp_all_slots_one_sub``
+     - all 2,304 slots of a step active on one user sub-channel
+   * - ``u_cov_sw.cp_bin0_traffic``, ``u_cov_sw.cp_bin2047_traffic``
+     - switch write to feeder bin 0, and to 2,047
+   * - ``u_cov_sat_ingress.g_point[0].cp_sat``
+     - ingress gain saturation
+   * - ``u_cov_sat_pfb_a.g_point[0].cp_sat``
+     - analysis filter saturation
+   * - ``u_cov_sat_fft_a.g_point[0].cp_sat``, ``u_cov_sat_fft_a.g_point[1].cp_sat``, ``u_cov_sat_fft_a.g_point[2].cp_sat``, ``u_cov_sat_fft_a.g_point[3].cp_sat``, ``u_cov_sat_fft_a.g_point[4].cp_sat``, ``u_cov_sat_fft_a.g_point[5].cp_sat``, ``u_cov_sat_fft_a.g_point[6].cp_sat``, ``u_cov_sat_fft_a.g_point[7].cp_sat``, ``u_cov_sat_fft_a.g_point[8].cp_sat``, ``u_cov_sat_fft_a.g_point[9].cp_sat``, ``u_cov_sat_fft_a.g_point[10].cp_sat``
+     - analysis FFT saturation per stage and twiddle step
+   * - ``u_cov_sat_bfm.g_point[0].cp_sat``
+     - beamlet sum saturation
+   * - ``u_cov_sat_csc.g_point[0].cp_sat``
+     - cascade sum saturation
+   * - ``u_cov_sat_sw.g_point[0].cp_sat``
+     - switch gain saturation
+   * - ``u_cov_sat_fft_s.g_point[0].cp_sat``, ``u_cov_sat_fft_s.g_point[1].cp_sat``, ``u_cov_sat_fft_s.g_point[2].cp_sat``, ``u_cov_sat_fft_s.g_point[3].cp_sat``, ``u_cov_sat_fft_s.g_point[4].cp_sat``, ``u_cov_sat_fft_s.g_point[5].cp_sat``, ``u_cov_sat_fft_s.g_point[6].cp_sat``, ``u_cov_sat_fft_s.g_point[7].cp_sat``, ``u_cov_sat_fft_s.g_point[8].cp_sat``, ``u_cov_sat_fft_s.g_point[9].cp_sat``, ``u_cov_sat_fft_s.g_point[10].cp_sat``
+     - inverse FFT saturation per stage
+   * - ``u_cov_sat_pfb_s.g_point[0].cp_sat``
+     - synthesis output saturation
+
+4.4 Ports and reset
+-------------------
+
+The memory port points count every response handshake by ID, so each read and
+write path is seen with OKAY, SLVERR and DECERR. The control port answers
+OKAY or SLVERR only.
+
+.. list-table:: Port and reset cover points
+   :header-rows: 1
+
+   * - Point
+     - Case
+   * - ``u_cov_top.cp_ring_read_okay``, ``u_cov_top.cp_ring_read_slverr``,
+       ``u_cov_top.cp_ring_read_decerr``
+     - descriptor read (ARID 0) responses
+   * - ``u_cov_top.cp_table_read_okay``, ``u_cov_top.cp_table_read_slverr``,
+       ``u_cov_top.cp_table_read_decerr``
+     - table read (ARID 1) responses
+   * - ``u_cov_top.cp_status_write_okay``, ``u_cov_top.cp_status_write_slverr``,
+       ``u_cov_top.cp_status_write_decerr``
+     - status word write (AWID 0) responses
+   * - ``u_cov_top.cp_stats_write_okay``, ``u_cov_top.cp_stats_write_slverr``,
+       ``u_cov_top.cp_stats_write_decerr``
+     - stats block write (AWID 1) responses
+   * - ``u_cov_top.cp_mon_write_okay``, ``u_cov_top.cp_mon_write_slverr``,
+       ``u_cov_top.cp_mon_write_decerr``
+     - mon block write (AWID 2) responses
+   * - ``u_cov_top.cp_axil_read_okay``, ``u_cov_top.cp_axil_read_slverr``,
+       ``u_cov_top.cp_axil_write_okay``, ``u_cov_top.cp_axil_write_slverr``
+     - control port responses
+   * - ``u_cov_top.cp_reset_mid_traffic``
+     - reset while the datapath is enabled and beats or samples flow
+
+5. Cases not simulated
 ======================
 
 The edge tests place a commit's execution within a window of five cycles, so

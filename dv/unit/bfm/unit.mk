@@ -10,7 +10,7 @@ UNIT_TESTS += test-bfm
 
 .PHONY: test-bfm
 test-bfm: $(BFM_BLD)/Vtb_gdb_bfm
-	$(BFM_BLD)/Vtb_gdb_bfm $(VRUN_FLAGS) | tee $(BFM_BLD)/run.log
+	$(BFM_BLD)/Vtb_gdb_bfm $(VRUN_FLAGS) +verilator+coverage+file+$(BFM_BLD)/coverage.dat | tee $(BFM_BLD)/run.log
 	grep -q '^PASS' $(BFM_BLD)/run.log
 	! grep -q 'Assertion failed' $(BFM_BLD)/run.log
 

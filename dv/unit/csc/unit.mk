@@ -10,7 +10,7 @@ UNIT_TESTS += test-csc
 
 .PHONY: test-csc
 test-csc: $(CSC_BLD)/Vtb_gdb_csc
-	$(CSC_BLD)/Vtb_gdb_csc $(VRUN_FLAGS) | tee $(CSC_BLD)/run.log
+	$(CSC_BLD)/Vtb_gdb_csc $(VRUN_FLAGS) +verilator+coverage+file+$(CSC_BLD)/coverage.dat | tee $(CSC_BLD)/run.log
 	grep -q '^PASS' $(CSC_BLD)/run.log
 	! grep -q 'Assertion failed' $(CSC_BLD)/run.log
 

@@ -9,16 +9,18 @@ UNIT_TESTS += test-ctrn
 
 .PHONY: test-ctrn
 test-ctrn: $(CTRN_BLD)/Vtb_gdb_ctrn
-	$(CTRN_BLD)/Vtb_gdb_ctrn $(VRUN_FLAGS) +offset=0 | tee $(CTRN_BLD)/run0.log
+	$(CTRN_BLD)/Vtb_gdb_ctrn $(VRUN_FLAGS) +offset=0 +verilator+coverage+file+$(CTRN_BLD)/run0.dat | tee $(CTRN_BLD)/run0.log
 	grep -q '^PASS' $(CTRN_BLD)/run0.log
-	$(CTRN_BLD)/Vtb_gdb_ctrn $(VRUN_FLAGS) +offset=320 | tee $(CTRN_BLD)/run320.log
+	$(CTRN_BLD)/Vtb_gdb_ctrn $(VRUN_FLAGS) +offset=320 +verilator+coverage+file+$(CTRN_BLD)/run320.dat | tee $(CTRN_BLD)/run320.log
 	grep -q '^PASS' $(CTRN_BLD)/run320.log
-	$(CTRN_BLD)/Vtb_gdb_ctrn $(VRUN_FLAGS) +offset=137 | tee $(CTRN_BLD)/run137.log
+	$(CTRN_BLD)/Vtb_gdb_ctrn $(VRUN_FLAGS) +offset=137 +verilator+coverage+file+$(CTRN_BLD)/run137.dat | tee $(CTRN_BLD)/run137.log
 	grep -q '^PASS' $(CTRN_BLD)/run137.log
 	$(CTRN_BLD)/Vtb_gdb_ctrn $(VRUN_FLAGS) +offset=0 +violate=1 +verilator+error+limit+10 \
+	  +verilator+coverage+file+$(CTRN_BLD)/violate1.dat \
 	  > $(CTRN_BLD)/violate1.log 2>&1 || true
 	grep -q 'Assertion failed.*ReadNotWriteHalf' $(CTRN_BLD)/violate1.log
 	$(CTRN_BLD)/Vtb_gdb_ctrn $(VRUN_FLAGS) +offset=0 +violate=2 +verilator+error+limit+10 \
+	  +verilator+coverage+file+$(CTRN_BLD)/violate2.dat \
 	  > $(CTRN_BLD)/violate2.log 2>&1 || true
 	grep -q 'Assertion failed.*NoRewriteBeforeRelease' $(CTRN_BLD)/violate2.log
 	@echo "test-ctrn: PASS"

@@ -17,4 +17,4 @@ test-fft_a:
 	$(VERILATOR) $(VSIM_FLAGS) $(FFT_A_BUILD) -f rtl/common.f -f rtl/fft_a/fft_a.f \
 	  dv/unit/fft_a/tb_gdb_fft_a.sv --top-module tb_gdb_fft_a -o Vtb_gdb_fft_a \
 	  $(FFT_A_BUILD)/libgdb_model.a -LDFLAGS -lm
-	$(FFT_A_BUILD)/Vtb_gdb_fft_a $(VRUN_FLAGS)
+	$(FFT_A_BUILD)/Vtb_gdb_fft_a $(VRUN_FLAGS) +verilator+coverage+file+$(FFT_A_BUILD)/coverage.dat

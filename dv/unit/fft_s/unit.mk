@@ -17,4 +17,4 @@ test-fft_s:
 	$(VERILATOR) $(VSIM_FLAGS) $(FFT_S_BUILD) -f rtl/common.f -f rtl/fft_s/fft_s.f \
 	  dv/unit/fft_s/tb_gdb_fft_s.sv --top-module tb_gdb_fft_s -o Vtb_gdb_fft_s \
 	  $(FFT_S_BUILD)/libgdb_model.a -LDFLAGS -lm
-	$(FFT_S_BUILD)/Vtb_gdb_fft_s $(VRUN_FLAGS)
+	$(FFT_S_BUILD)/Vtb_gdb_fft_s $(VRUN_FLAGS) +verilator+coverage+file+$(FFT_S_BUILD)/coverage.dat

@@ -10,7 +10,7 @@ UNIT_TESTS += test-ingress
 
 .PHONY: test-ingress
 test-ingress: $(BUILD)/ingress/Vtb_gdb_ingress
-	$(BUILD)/ingress/Vtb_gdb_ingress $(VRUN_FLAGS)
+	$(BUILD)/ingress/Vtb_gdb_ingress $(VRUN_FLAGS) +verilator+coverage+file+$(BUILD)/ingress/coverage.dat
 
 $(BUILD)/ingress/Vtb_gdb_ingress: $(INGRESS_SRCS) $(INGRESS_C) \
                                  $(wildcard $(GDB_ROOT)/rtl/ingress/*.sv) \

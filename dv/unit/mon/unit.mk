@@ -10,7 +10,7 @@ UNIT_TESTS += test-mon
 
 .PHONY: test-mon
 test-mon: $(MON_BLD)/Vtb_gdb_mon
-	$(MON_BLD)/Vtb_gdb_mon $(VRUN_FLAGS) | tee $(MON_BLD)/run.log
+	$(MON_BLD)/Vtb_gdb_mon $(VRUN_FLAGS) +verilator+coverage+file+$(MON_BLD)/coverage.dat | tee $(MON_BLD)/run.log
 	grep -q '^PASS tb_gdb_mon' $(MON_BLD)/run.log
 	! grep -q 'Assertion failed' $(MON_BLD)/run.log
 

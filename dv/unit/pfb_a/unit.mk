@@ -10,7 +10,7 @@ UNIT_TESTS += test-pfb_a
 
 .PHONY: test-pfb_a
 test-pfb_a: $(BUILD)/pfb_a/Vtb_gdb_pfb_a
-	$(BUILD)/pfb_a/Vtb_gdb_pfb_a $(VRUN_FLAGS)
+	$(BUILD)/pfb_a/Vtb_gdb_pfb_a $(VRUN_FLAGS) +verilator+coverage+file+$(BUILD)/pfb_a/coverage.dat
 
 $(BUILD)/pfb_a/Vtb_gdb_pfb_a: $(PFB_A_SRCS) $(PFB_A_C) $(wildcard $(GDB_ROOT)/rtl/pfb_a/*.sv) \
                              $(wildcard $(GDB_ROOT)/rtl/common/*) \

@@ -15,6 +15,7 @@ test-scrub:
 	$(VERILATOR) $(VSIM_FLAGS) $(BUILD)/scrub --timescale 1ns/1ps -f $(GDB_ROOT)/rtl/common.f $(SCRUB_RTL) \
 	  $(SCRUB_TB_DIR)/tb_gdb_scrub.sv $(SCRUB_MODEL) -CFLAGS "-I$(GDB_ROOT)/dv/model" \
 	  -LDFLAGS -lm --top-module tb_gdb_scrub -o tb_gdb_scrub
-	$(BUILD)/scrub/tb_gdb_scrub $(VRUN_FLAGS) | tee $(BUILD)/scrub/test.log
+	$(BUILD)/scrub/tb_gdb_scrub $(VRUN_FLAGS) \
+	  +verilator+coverage+file+$(BUILD)/scrub/coverage.dat | tee $(BUILD)/scrub/test.log
 	@grep -q "^PASS tb_gdb_scrub" $(BUILD)/scrub/test.log
 	@! grep -q "Assertion failed\|%Error" $(BUILD)/scrub/test.log

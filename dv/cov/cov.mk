@@ -1,0 +1,55 @@
+# -----------------------------------------------------------------------------
+# dv/cov/cov.mk : line, branch and cover-point coverage
+# -----------------------------------------------------------------------------
+# Every simulation build carries COV_FLAGS, so each unit and top-level test
+# writes its own coverage.dat. make coverage merges them with
+# verilator_coverage and fails below 90% of lines or branches over rtl/, or on
+# a cover point of the test plan with no hit.
+
+COV_BLD   := $(BUILD)/cov
+COV_SRCS  := $(GDB_ROOT)/dv/cov/gdb_cov.vlt $(wildcard $(GDB_ROOT)/dv/cov/gdb_cov_*.sv)
+COV_PLAN  := $(GDB_ROOT)/doc/test_plan.rst
+COV_MIN   ?= 90
+
+# test=file pairs, one per run that counts
+COV_RUNS  := test-bfm=$(BUILD)/bfm/coverage.dat \
+             test-cmd=$(BUILD)/cmd/coverage.dat \
+             test-csc=$(BUILD)/csc/coverage.dat \
+             test-ctrn=$(BUILD)/ctrn/run0.dat \
+             test-ctrn=$(BUILD)/ctrn/run320.dat \
+             test-ctrn=$(BUILD)/ctrn/run137.dat \
+             test-fft_a=$(BUILD)/fft_a/coverage.dat \
+             test-fft_s=$(BUILD)/fft_s/coverage.dat \
+             test-ingress=$(BUILD)/ingress/coverage.dat \
+             test-mon=$(BUILD)/mon/coverage.dat \
+             test-pfb_a=$(BUILD)/pfb_a/coverage.dat \
+             test-pfb_s=$(BUILD)/pfb_s/coverage.dat \
+             test-scrub=$(BUILD)/scrub/coverage.dat \
+             test-sw=$(BUILD)/sw/coverage.dat \
+             $(foreach t,$(TOP_NAMES),test-top-$(t)=$(TOP_BLD)/$(t)/coverage.dat) \
+             test-top-chain=$(CHAIN_BLD)/chain3/coverage.dat \
+             test-top-hitless=$(CHAIN_BLD)/chain1/coverage.dat
+COV_TESTS := $(sort $(foreach r,$(COV_RUNS),$(firstword $(subst =, ,$(r)))))
+
+# Binaries whose rules name their sources rebuild when the cover points change
+$(BUILD)/bfm/Vtb_gdb_bfm $(BUILD)/csc/Vtb_gdb_csc $(BUILD)/ctrn/Vtb_gdb_ctrn \
+$(BUILD)/mon/Vtb_gdb_mon $(BUILD)/ingress/Vtb_gdb_ingress $(BUILD)/pfb_a/Vtb_gdb_pfb_a \
+$(TOP_BIN) $(CHAIN_BLD)/chain3/Vchain3 $(CHAIN_BLD)/chain1/Vchain1: $(COV_SRCS)
+
+# The proofs' assertion twins and the mutant copies run without coverage
+formal-sva: VSIM_FLAGS := $(filter-out $(COV_FLAGS),$(VSIM_FLAGS))
+mutants: export COV_FLAGS :=
+
+.PHONY: coverage coverage-report
+coverage: $(COV_TESTS)
+	$(MAKE) --no-print-directory coverage-report
+
+# Reads the files of the last runs without running the tests again
+coverage-report:
+	@mkdir -p $(COV_BLD)
+	rm -f $(COV_BLD)/merged.dat $(COV_BLD)/merged.info
+	verilator_coverage --write $(COV_BLD)/merged.dat $(foreach r,$(COV_RUNS),$(lastword $(subst =, ,$(r))))
+	verilator_coverage --write-info $(COV_BLD)/merged.info $(COV_BLD)/merged.dat
+	python3 $(GDB_ROOT)/dv/cov/cov_report.py --info $(COV_BLD)/merged.info \
+	  --plan $(COV_PLAN) --min $(COV_MIN) --rtl $(GDB_ROOT)/rtl $(COV_RUNS) \
+	  >$(COV_BLD)/report.txt; status=$$?; cat $(COV_BLD)/report.txt; exit $$status

@@ -42,7 +42,7 @@ register header is `sw/include/gdb_regs.h`.
 The test command is
 
 ```
-make venv && make -j4 lint test elab formal formal-sva mutants
+make venv && make -j4 lint test elab formal formal-sva mutants coverage
 ```
 
 `make venv` puts NumPy and SciPy into `build/venv`. `make lint` runs Verilator
@@ -52,7 +52,13 @@ design into Yosys and fails on a latch, a combinational loop, or an undriven
 or multiply driven net. `make formal` runs the SymbiYosys proofs in `formal/`
 and `make formal-sva` their concurrent-assertion twins in Verilator, and
 `make mutants` runs the 40 rows of `dv/mutants/mutants.tsv` (deliberate test
-bugs applied to copies of the tree) against their tests. The cascade progress
+bugs applied to copies of the tree) against their tests. `make coverage`
+runs the tests, merges the coverage file that each run writes with
+verilator_coverage, and fails below 90% of lines or branches over `rtl/` or on
+a cover point of `doc/test_plan.rst` without a hit. Its report, with the
+figures per unit and the tests that hit each point, is
+`build/cov/report.txt`. Every simulation build is instrumented
+(`COV_FLAGS` in the Makefile), and `make COV_FLAGS= test` builds without it. The cascade progress
 proof (`formal/gdb_csc_progress.sby`) closes by induction at depth 3 and takes
 about seven minutes. `bash .ci/run` does all of it from a clean clone.
 `make synth` and `make synth-<unit>` synthesize and time the design on ASAP7
