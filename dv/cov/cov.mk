@@ -27,17 +27,18 @@ COV_RUNS  := test-bfm=$(BUILD)/bfm/coverage.dat \
              test-scrub=$(BUILD)/scrub/coverage.dat \
              test-sw=$(BUILD)/sw/coverage.dat \
              $(foreach t,$(TOP_NAMES),test-top-$(t)=$(TOP_BLD)/$(t)/coverage.dat) \
-             test-top-chain=$(CHAIN_BLD)/chain3/coverage.dat \
-             test-top-hitless=$(CHAIN_BLD)/chain1/coverage.dat
+             test-top-chain=$(CHAIN_BLD)/chain3/coverage.dat
 COV_TESTS := $(sort $(foreach r,$(COV_RUNS),$(firstword $(subst =, ,$(r)))))
 
 # Binaries whose rules name their sources rebuild when the cover points change
 $(BUILD)/bfm/Vtb_gdb_bfm $(BUILD)/csc/Vtb_gdb_csc $(BUILD)/ctrn/Vtb_gdb_ctrn \
 $(BUILD)/mon/Vtb_gdb_mon $(BUILD)/ingress/Vtb_gdb_ingress $(BUILD)/pfb_a/Vtb_gdb_pfb_a \
-$(TOP_BIN) $(CHAIN_BLD)/chain3/Vchain3 $(CHAIN_BLD)/chain1/Vchain1: $(COV_SRCS)
+$(TOP_BIN) $(CHAIN_BLD)/chain3/Vchain3: $(COV_SRCS)
 
-# The proofs' assertion twins and the mutant copies run without coverage
-formal-sva: VSIM_FLAGS := $(filter-out $(COV_FLAGS),$(VSIM_FLAGS))
+# The 64-frame run, the proofs' assertion twins and the mutant copies run
+# without coverage. The 64-frame run is the longest of make test, and its
+# cases are covered by the shorter top-level tests.
+$(CHAIN_BLD)/chain1/Vchain1 formal-sva: VSIM_FLAGS := $(filter-out $(COV_FLAGS),$(VSIM_FLAGS))
 mutants: export COV_FLAGS :=
 
 .PHONY: coverage coverage-report
