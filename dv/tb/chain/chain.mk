@@ -27,7 +27,7 @@ CHAIN_RUN   := +cases=$(GDB_ROOT)/dv/tests/cases +verilator+error+limit+100 $(VR
 define CHAIN_BUILD_RULE
 $(CHAIN_BLD)/$(1)/V$(1): $(CHAIN_DEPS)
 	@mkdir -p $(CHAIN_BLD)/$(1)
-	$(VERILATOR) $(VSIM_FLAGS) $(CHAIN_BLD)/$(1) --top-module gdb_tb_chain -o V$(1) \
+	$(VERILATOR) $$(VSIM_FLAGS) $(CHAIN_BLD)/$(1) --top-module gdb_tb_chain -o V$(1) \
 	  -GNumTiles=$(2) -I$(CHAIN_TB) -I$(GDB_ROOT)/dv/tb/common -I$(GDB_ROOT)/rtl/common \
 	  -f $(GDB_ROOT)/rtl/gdb_top.f $(CHAIN_SV) $(CHAIN_C) \
 	  -CFLAGS "-I$(GDB_ROOT)/dv/model -D_DEFAULT_SOURCE" -LDFLAGS -lm
