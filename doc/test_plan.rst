@@ -307,9 +307,6 @@ opcode of this release is implemented and an unknown one is BAD_OPCODE.
 
 The datapath points cover the cascade cases, the FIFO limits, the edge
 sub-channels and bins, and every saturation point of the arithmetic document.
-Points 0 to 7 of the analysis FFT are its butterfly stages and points 8 to 10
-the twiddle steps after pairs 0 to 2. Point ``s`` of the inverse FFT is stage
-``s`` with its twiddle.
 
 .. list-table:: Datapath cover points
    :header-rows: 1
@@ -327,9 +324,9 @@ the twiddle steps after pairs 0 to 2. Point ``s`` of the inverse FFT is stage
        ``u_cov_csc.cp_local_discarded``, ``u_cov_csc.cp_step_dropped``
      - local beat sent alone and counted, filler beat, local beat discarded,
        step dropped
-   * - ``u_cov_lane_fifo.cp_fifo_full``, ``u_cov_lane_fifo.cp_fifo_overflow``
+   * - ``u_cov_ingress.cp_lane_fifo_full``, ``u_cov_ingress.cp_lane_fifo_overflow``
      - element FIFO full on an enabled lane, and overflowing
-   * - ``u_cov_feed_fifo.cp_fifo_full``, ``u_cov_feed_fifo.cp_fifo_overflow``
+   * - ``u_cov_pfb_s.cp_feed_fifo_full``, ``u_cov_pfb_s.cp_feed_fifo_drop``
      - feeder FIFO at 512 samples, and a sample dropped
    * - ``u_cov_bfm.cp_sub0_traffic``, ``u_cov_bfm.cp_sub255_traffic``
      - active slot on user sub-channel 0, and on 255
@@ -337,21 +334,32 @@ the twiddle steps after pairs 0 to 2. Point ``s`` of the inverse FFT is stage
      - all 2,304 slots of a step active on one user sub-channel
    * - ``u_cov_sw.cp_bin0_traffic``, ``u_cov_sw.cp_bin2047_traffic``
      - switch write to feeder bin 0, and to 2,047
-   * - ``u_cov_sat_ingress.g_point[0].cp_sat``
+   * - ``u_cov_ingress.cp_gain_sat``
      - ingress gain saturation
-   * - ``u_cov_sat_pfb_a.g_point[0].cp_sat``
+   * - ``u_cov_pfb_a.cp_filter_sat``
      - analysis filter saturation
-   * - ``u_cov_sat_fft_a.g_point[0].cp_sat``, ``u_cov_sat_fft_a.g_point[1].cp_sat``, ``u_cov_sat_fft_a.g_point[2].cp_sat``, ``u_cov_sat_fft_a.g_point[3].cp_sat``, ``u_cov_sat_fft_a.g_point[4].cp_sat``, ``u_cov_sat_fft_a.g_point[5].cp_sat``, ``u_cov_sat_fft_a.g_point[6].cp_sat``, ``u_cov_sat_fft_a.g_point[7].cp_sat``, ``u_cov_sat_fft_a.g_point[8].cp_sat``, ``u_cov_sat_fft_a.g_point[9].cp_sat``, ``u_cov_sat_fft_a.g_point[10].cp_sat``
-     - analysis FFT saturation per stage and twiddle step
-   * - ``u_cov_sat_bfm.g_point[0].cp_sat``
+   * - ``u_cov_fft_a.cp_stage0_sat``, ``u_cov_fft_a.cp_stage1_sat``,
+       ``u_cov_fft_a.cp_stage2_sat``, ``u_cov_fft_a.cp_stage3_sat``,
+       ``u_cov_fft_a.cp_stage4_sat``, ``u_cov_fft_a.cp_stage5_sat``,
+       ``u_cov_fft_a.cp_stage6_sat``, ``u_cov_fft_a.cp_stage7_sat``
+     - analysis FFT saturation per butterfly stage
+   * - ``u_cov_fft_a.cp_twiddle0_sat``, ``u_cov_fft_a.cp_twiddle1_sat``,
+       ``u_cov_fft_a.cp_twiddle2_sat``
+     - analysis FFT saturation in the twiddle steps after pairs 0 to 2
+   * - ``u_cov_bfm.cp_sum_sat``
      - beamlet sum saturation
-   * - ``u_cov_sat_csc.g_point[0].cp_sat``
+   * - ``u_cov_csc.cp_sum_sat``
      - cascade sum saturation
-   * - ``u_cov_sat_sw.g_point[0].cp_sat``
+   * - ``u_cov_sw.cp_gain_sat``
      - switch gain saturation
-   * - ``u_cov_sat_fft_s.g_point[0].cp_sat``, ``u_cov_sat_fft_s.g_point[1].cp_sat``, ``u_cov_sat_fft_s.g_point[2].cp_sat``, ``u_cov_sat_fft_s.g_point[3].cp_sat``, ``u_cov_sat_fft_s.g_point[4].cp_sat``, ``u_cov_sat_fft_s.g_point[5].cp_sat``, ``u_cov_sat_fft_s.g_point[6].cp_sat``, ``u_cov_sat_fft_s.g_point[7].cp_sat``, ``u_cov_sat_fft_s.g_point[8].cp_sat``, ``u_cov_sat_fft_s.g_point[9].cp_sat``, ``u_cov_sat_fft_s.g_point[10].cp_sat``
-     - inverse FFT saturation per stage
-   * - ``u_cov_sat_pfb_s.g_point[0].cp_sat``
+   * - ``u_cov_fft_s.cp_stage0_sat``, ``u_cov_fft_s.cp_stage1_sat``,
+       ``u_cov_fft_s.cp_stage2_sat``, ``u_cov_fft_s.cp_stage3_sat``,
+       ``u_cov_fft_s.cp_stage4_sat``, ``u_cov_fft_s.cp_stage5_sat``,
+       ``u_cov_fft_s.cp_stage6_sat``, ``u_cov_fft_s.cp_stage7_sat``,
+       ``u_cov_fft_s.cp_stage8_sat``, ``u_cov_fft_s.cp_stage9_sat``,
+       ``u_cov_fft_s.cp_stage10_sat``
+     - inverse FFT saturation per stage, twiddle included
+   * - ``u_cov_pfb_s.cp_output_sat``
      - synthesis output saturation
 
 4.4 Ports and reset

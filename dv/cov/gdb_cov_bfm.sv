@@ -26,7 +26,10 @@ module gdb_cov_bfm (
     input logic [ 1:0] read_active_i,
     input logic [ 7:0] read_sub0_i,
     input logic [ 7:0] read_sub1_i,
-    input logic [10:0] read_beat_i
+    input logic [10:0] read_beat_i,
+
+    // Beamlet sums
+    input logic [3:0] sat_i
 );
 
   localparam int unsigned LastBeat = 1151;
@@ -96,6 +99,9 @@ module gdb_cov_bfm (
       if (read_beat_i == '0) first_sub_q <= read_sub0_i;
     end
   end
+
+  cp_sum_sat :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) |sat_i);
 
   cp_all_slots_one_sub :
   cover property (@(posedge clk_i) disable iff (!rst_ni)

@@ -60,47 +60,24 @@ bind gdb_cmd_scrub gdb_cov_scrub u_cov_scrub (
 // ---------------------------------------------------------------------------
 // Datapath units
 // ---------------------------------------------------------------------------
-bind gdb_ingress gdb_cov_fifo u_cov_lane_fifo (
+bind gdb_ingress gdb_cov_ingress u_cov_ingress (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
+    .sat_i     (cmul_sat),
     .full_i    (|(~fifo_ready & lane_active)),
     .overflow_i(|overflow_lane)
 );
 
-bind gdb_ingress gdb_cov_sat #(
-    .Points(1),
-    .Width (4)
-) u_cov_sat_ingress (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .sat_i (cmul_sat)
-);
-
-bind gdb_pfb_a gdb_cov_sat #(
-    .Points(1),
-    .Width (8)
-) u_cov_sat_pfb_a (
+bind gdb_pfb_a gdb_cov_pfb_a u_cov_pfb_a (
     .clk_i (clk_i),
     .rst_ni(rst_ni),
     .sat_i (mac_sat)
 );
 
-bind gdb_fft_a gdb_cov_sat #(
-    .Points(11),
-    .Width (4)
-) u_cov_sat_fft_a (
+bind gdb_fft_a gdb_cov_fft_a u_cov_fft_a (
     .clk_i (clk_i),
     .rst_ni(rst_ni),
     .sat_i (stage_sat)
-);
-
-bind gdb_bfm gdb_cov_sat #(
-    .Points(1),
-    .Width (4)
-) u_cov_sat_bfm (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .sat_i (dot_sat)
 );
 
 bind gdb_bfm gdb_cov_bfm u_cov_bfm (
@@ -123,16 +100,8 @@ bind gdb_bfm gdb_cov_bfm u_cov_bfm (
     .read_active_i    (s2_active_q),
     .read_sub0_i      (s2_map_q[0].user_sub),
     .read_sub1_i      (s2_map_q[1].user_sub),
-    .read_beat_i      (s2_ctx_q.beat)
-);
-
-bind gdb_csc gdb_cov_sat #(
-    .Points(1),
-    .Width (4)
-) u_cov_sat_csc (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .sat_i (sum_fire ? clip : '0)
+    .read_beat_i      (s2_ctx_q.beat),
+    .sat_i            (dot_sat)
 );
 
 bind gdb_csc gdb_cov_csc u_cov_csc (
@@ -149,16 +118,8 @@ bind gdb_csc gdb_cov_csc u_cov_csc (
     .count_alone_i  (count_alone),
     .send_filler_i  (send_filler),
     .discard_local_i(discard_loc),
-    .step_drop_i    (step_drop)
-);
-
-bind gdb_sw gdb_cov_sat #(
-    .Points(1),
-    .Width (4)
-) u_cov_sat_sw (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .sat_i (lane_sat)
+    .step_drop_i    (step_drop),
+    .sat_i          (sum_fire ? clip : '0)
 );
 
 bind gdb_sw gdb_cov_sw u_cov_sw (
@@ -166,32 +127,22 @@ bind gdb_sw gdb_cov_sw u_cov_sw (
     .rst_ni (rst_ni),
     .write_i({write && beat_q.map[1].valid, write && beat_q.map[0].valid}),
     .bin0_i (beat_q.map[0].bin),
-    .bin1_i (beat_q.map[1].bin)
+    .bin1_i (beat_q.map[1].bin),
+    .sat_i  (lane_sat)
 );
 
-bind gdb_fft_s gdb_cov_sat #(
-    .Points(11),
-    .Width (3)
-) u_cov_sat_fft_s (
+bind gdb_fft_s gdb_cov_fft_s u_cov_fft_s (
     .clk_i (clk_i),
     .rst_ni(rst_ni),
     .sat_i (stage_sat)
 );
 
-bind gdb_pfb_s gdb_cov_sat #(
-    .Points(1),
-    .Width (2)
-) u_cov_sat_pfb_s (
+bind gdb_pfb_s gdb_cov_pfb_s u_cov_pfb_s (
     .clk_i (clk_i),
     .rst_ni(rst_ni),
-    .sat_i (sum_sat)
-);
-
-bind gdb_pfb_s gdb_cov_fifo u_cov_feed_fifo (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .full_i    (fifo_count == 10'd512),
-    .overflow_i(evt_q.drop)
+    .sat_i (sum_sat),
+    .full_i(fifo_count == 10'd512),
+    .drop_i(evt_q.drop)
 );
 
 bind gdb_mon gdb_cov_mon u_cov_mon (

@@ -17,7 +17,9 @@ module gdb_cov_csc (
     input logic count_alone_i,
     input logic send_filler_i,
     input logic discard_local_i,
-    input logic step_drop_i
+    input logic step_drop_i,
+
+    input logic [3:0] sat_i
 );
 
   // Upstream beats
@@ -51,5 +53,9 @@ module gdb_cov_csc (
 
   cp_step_dropped :
   cover property (@(posedge clk_i) disable iff (!rst_ni) step_drop_i);
+
+  // Cascade sum
+  cp_sum_sat :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) |sat_i);
 
 endmodule
