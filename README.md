@@ -53,12 +53,14 @@ or multiply driven net. `make formal` runs the SymbiYosys proofs in `formal/`
 and `make formal-sva` their concurrent-assertion twins in Verilator, and
 `make mutants` runs the 40 rows of `dv/mutants/mutants.tsv` (deliberate test
 bugs applied to copies of the tree) against their tests. `make coverage`
-runs the tests, merges the coverage file that each run writes with
-verilator_coverage, and fails below 90% of lines or branches over `rtl/` or on
-a cover point of `doc/test_plan.rst` without a hit. Its report, with the
-figures per unit and the tests that hit each point, is
-`build/cov/report.txt`. Every simulation build is instrumented
-(`COV_FLAGS` in the Makefile), and `make COV_FLAGS= test` builds without it. The cascade progress
+runs the unit and top-level tests, merges the coverage file that each run
+writes with verilator_coverage, and fails below 90% of lines or branches over
+`rtl/`, or on a cover point of `doc/test_plan.rst` without a hit. Its report,
+`build/cov/report.txt`, gives the figures per unit and the tests that hit each
+point. Every simulation build carries `COV_FLAGS` (Makefile), so make test and
+make coverage share one build and one run of each test. The 64-frame run, the
+proof twins and the mutant copies are built without it, and
+`make COV_FLAGS= test` builds everything without it. The cascade progress
 proof (`formal/gdb_csc_progress.sby`) closes by induction at depth 3 and takes
 about seven minutes. `bash .ci/run` does all of it from a clean clone.
 `make synth` and `make synth-<unit>` synthesize and time the design on ASAP7
