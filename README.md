@@ -163,7 +163,7 @@ targets are those of the requirements.
 | Mutants killed of the 40 drawn | all, at most two waived | 39 of 40, one waived as equivalent (argued in its row, not proved with eqy) | `make mutants` |
 | SymbiYosys proofs (FIFO flop and RAM builds, SECDED, corner-turn halves, switch writes, cascade step integrity, cascade head-wait bound of 80 cycles, cascade local beats once and in order) | proved | 11 of 11 proved, the last two by induction at depth 3 | `make formal` |
 | Line and branch coverage of `rtl/`, unit tests only | 90% of lines, 90% of branches | 96.2% of lines (4,076 of 4,239), 95.3% of branches (3,876 of 4,069), lowest unit 67.0% of lines (fft_a) and 86.9% of branches (cmd) | unit tests of `make test` with their coverage files summed by `dv/cov/cov_report.py`, not the whole `make coverage` |
-| Test-plan cover points hit, unit tests only | all 101 | 52 of 101 (list under known issues) | as above |
+| Test-plan cover points hit, unit tests only | all 101 | 66 of 101 (the others under known issues) | as above |
 | Simulation time with coverage against without, CPU seconds | none set | test-scrub 10.7 s against 5.8 s, test-mon 27.5 s against 21.7 s, test-csc 0.66 s against 0.61 s | test-scrub, test-mon, test-csc built with and without `COV_FLAGS` |
 
 ## Known issues
@@ -176,7 +176,7 @@ by tests or review.
 | make coverage | not measured | No complete make coverage was run. The instrumented top-level build did not finish in time on a loaded machine, so no top-level or chain test has written a coverage file, and make coverage fails on their missing files. The figures above are from the unit tests alone, and so is the list below. |
 | Cover points at zero, top level only | not measured | The 20 memory-port, control-port and mid-traffic reset points of `u_cov_top` are bound into gdb_top only, which no unit testbench holds. |
 | Cover points at zero in the unit tests | not measured | `u_cov_bfm.cp_sum_sat`, `cp_sub0_traffic` and `cp_all_slots_one_sub` (expected from test-top-clip and test-top-onesub), `u_cov_csc.cp_local_discarded` (a local beat other than beat 0 with no step open, which no test is known to drive). |
-| Saturation per FFT stage | not measured | The per-stage points of gdb_fft_a and gdb_fft_s, and the points of gdb_pfb_s, were moved to one source line each after the unit runs, because verilator_coverage merges points of one source line. Before the move, both FFT unit tests saturated in some stage, and test-pfb_s hit the feeder FIFO full, drop and output saturation points. |
+| Saturation per analysis FFT stage | not measured | The eleven points of `u_cov_fft_a` were moved to one source line each after the first unit runs, because verilator_coverage merges the points of one source line, and test-fft_a was not run again. In its first run some stage saturated. The inverse FFT points, each on its own line, are all hit by test-fft_s. |
 | Coverage gaps | weakness | gdb_fft_a_twiddle.sv holds 130 table entries that no twiddle exponent of the 256-point transform reaches, so fft_a lines stay near 67% without an exclusion. cmd branches are 86.9% in test-cmd alone. |
 | Coverage run time | not measured | CI length with coverage, and the build time of the instrumented top-level testbench against the plain one, were not measured. |
 | make pnr | not built | No layout has been run. Timing comes from synthesis before placement. With the synchronized reset left as one unbuffered net of 18,412 loads, gdb_top misses by 32.9 ns on paths from the reset synchronizer (make synth). Those paths are cut in the constraints until the reset tree is buffered in layout. |
