@@ -63,7 +63,6 @@ module gdb_csc_order_formal
   // Marks and handshakes
   // ---------------------------------------------------------------------------
   logic enable;
-  logic tail;
   logic out_fire;
   logic in_mark;
   logic head_mark;
@@ -73,8 +72,7 @@ module gdb_csc_order_formal
   logic out_watched;
 
   assign enable       = cfg_i.enable;
-  assign tail         = cfg_i.role == RoleTail;
-  assign out_fire     = tail ? sw_valid : (casc_out_tvalid && casc_out_tready_i);
+  assign out_fire     = sw_valid || (casc_out_tvalid && casc_out_tready_i);
   assign in_mark      = local_i[MarkBit];
   assign head_mark    = u_dut.loc[MarkBit];
   assign pair_mark    = u_dut.pair_q.beat[MarkBit];
@@ -106,7 +104,12 @@ module gdb_csc_order_formal
     ahead_d      = ahead_q;
     pipe_ahead_d = pipe_ahead_q;
     if (!enable) begin
-      if (watch_q == WatchFifo || watch_q == WatchPipe) watch_d = WatchGone;
+      // Only a beat held on the port outlasts the disable
+      if (watch_q == WatchPipe && out_watched && out_fire) begin
+        watch_d = WatchLeft;
+      end else if (watch_q == WatchFifo || (watch_q == WatchPipe && !out_watched)) begin
+        watch_d = WatchGone;
+      end
       if (watch_q == WatchNone && watch_in) watch_d = WatchGone;
     end else begin
       case (watch_q)
@@ -188,14 +191,15 @@ module gdb_csc_order_formal
       !(enable && u_dut.loc_valid) ||
       (head_mark == (watch_q == WatchFifo && ahead_q == '0)));
 
-  // Once sent, it sits in the pair or the output register, never in both
+  // Once sent, it sits in the pair or the output register, never in both,
+  // also while a disable holds it on the port
   PipeHoldsWatched :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(enable && watch_q == WatchPipe) || (pair_watched != out_watched));
+      watch_q != WatchPipe || (pair_watched != out_watched));
 
   PipeOnlyWatched :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(enable && (pair_watched || out_watched)) || watch_q == WatchPipe);
+      !(pair_watched || out_watched) || watch_q == WatchPipe);
 
   // It leaves in its place among the sent beats, and only once
   LeavesInPlace :
