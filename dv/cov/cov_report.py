@@ -102,11 +102,12 @@ def main():
     lines, branches, files = read_info(args.info, rtl)
     if not lines:
         fail(f"{args.info}: no rtl/ records")
-    shipped = {os.path.relpath(os.path.join(root, name), rtl)
+    # A file of instances and assigns alone has no records, a folder always has
+    folders = {unit_of(os.path.join(root, name), rtl)
                for root, _, names in os.walk(rtl) for name in names if name.endswith(".sv")}
-    for name in sorted(shipped - files):
-        if not name.endswith("_pkg.sv"):
-            fail(f"rtl/{name} has no coverage records")
+    for folder in sorted(folders - {unit_of(os.path.join(rtl, name), rtl) for name in files}):
+        if folder not in ("gdb_pkg", "gdb_top"):
+            fail(f"rtl/{folder} has no coverage records")
 
     print(f"{'Unit':<10} {'Lines':>15} {'%':>7} {'Branches':>15} {'%':>7}")
     total_lines, total_branches = [0, 0], [0, 0]

@@ -162,8 +162,8 @@ targets are those of the requirements.
 | Hitless commit over 64 frames at full load, 2,304 slots, 63 commits on alternating banks, each after a full wload and 512 maps | every commit sample-exact, no sample dropped | 18,881,280 switch beats and 16,783,360 feeder samples match the model, 63 swaps, no drop, every counter as modelled (21.3 M cycles, 23 minutes on a loaded machine) | `make test` (test-top-hitless) |
 | Mutants killed of the 40 drawn | all, at most two waived | 39 of 40, one waived as equivalent (argued in its row, not proved with eqy) | `make mutants` |
 | SymbiYosys proofs (FIFO flop and RAM builds, SECDED, corner-turn halves, switch writes, cascade step integrity, cascade head-wait bound of 80 cycles, cascade local beats once and in order) | proved | 11 of 11 proved, the last two by induction at depth 3 | `make formal` |
-| Line and branch coverage of `rtl/`, unit tests only | 90% of lines, 90% of branches | 96.2% of lines (4,076 of 4,239), 95.3% of branches (3,876 of 4,069), lowest unit 67.0% of lines (fft_a) and 86.9% of branches (cmd) | unit tests of `make test` with their coverage files summed by `dv/cov/cov_report.py`, not the whole `make coverage` |
-| Test-plan cover points hit, unit tests only | all 101 | 66 of 101 (the others under known issues) | as above |
+| Line and branch coverage of `rtl/`, unit tests and six top-level tests | 90% of lines, 90% of branches | 96.3% of lines (4,085 of 4,244), 92.7% of branches (13,149 of 14,191), lowest unit 67.0% of lines (fft_a) and 81.6% of branches (csc) | unit tests, test-top-ports, -reset, -clip, -onesub, -stats and -commit, their coverage files summed by `dv/cov/cov_report.py`, not the whole `make coverage` |
+| Test-plan cover points hit, same runs | all 101 | 88 of 101 (the others under known issues) | as above |
 | Simulation time with coverage against without, CPU seconds | none set | test-scrub 10.7 s against 5.8 s, test-mon 27.5 s against 21.7 s, test-csc 0.66 s against 0.61 s | test-scrub, test-mon, test-csc built with and without `COV_FLAGS` |
 
 ## Known issues
@@ -173,11 +173,9 @@ by tests or review.
 
 | Item | Kind | Detail |
 |---|---|---|
-| make coverage | not measured | No complete make coverage was run. The instrumented top-level build did not finish in time on a loaded machine, so no top-level or chain test has written a coverage file, and make coverage fails on their missing files. The figures above are from the unit tests alone, and so is the list below. |
-| Cover points at zero, top level only | not measured | The 20 memory-port, control-port and mid-traffic reset points of `u_cov_top` are bound into gdb_top only, which no unit testbench holds. |
-| Cover points at zero in the unit tests | not measured | `u_cov_bfm.cp_sum_sat`, `cp_sub0_traffic` and `cp_all_slots_one_sub` (expected from test-top-clip and test-top-onesub), `u_cov_csc.cp_local_discarded` (a local beat other than beat 0 with no step open, which no test is known to drive). |
-| Saturation per analysis FFT stage | not measured | The eleven points of `u_cov_fft_a` were moved to one source line each after the first unit runs, because verilator_coverage merges the points of one source line, and test-fft_a was not run again. In its first run some stage saturated. The inverse FFT points, each on its own line, are all hit by test-fft_s. |
-| Coverage gaps | weakness | gdb_fft_a_twiddle.sv holds 130 table entries that no twiddle exponent of the 256-point transform reaches, so fft_a lines stay near 67% without an exclusion. cmd branches are 86.9% in test-cmd alone. |
+| make coverage | not measured | No complete make coverage was run. Of the top-level tests only test-top-ports, -reset, -clip, -onesub, -stats and -commit ran with coverage, from a top-level build made before the last change of the cover modules and before the last merge of the RTL, and the chain test did not run. The figures above are from those runs and the unit tests. |
+| Cover points at zero | not measured | In those runs: the ring read with SLVERR and DECERR, the table read, status write and stats write with DECERR, the status write with SLVERR, the mon block write with every response (no mon test ran), the control port SLVERR on read and write, `u_cov_bfm.cp_sum_sat` (the top-level build still carried the saturation points merged into one) and `u_cov_csc.cp_local_discarded` (a local beat other than beat 0 with no step open, which no test is known to drive). Whether the memory model of the top-level testbench can answer DECERR at all was not checked. |
+| Coverage gaps | weakness | gdb_fft_a_twiddle.sv holds 130 table entries that no twiddle exponent of the 256-point transform reaches, so fft_a lines stay near 67% without an exclusion. Branches of csc (81.6%), mon (83.3%), fft_a (84.9%) and cmd (87.7%) are below 90% in the runs made. |
 | Coverage run time | not measured | CI length with coverage, and the build time of the instrumented top-level testbench against the plain one, were not measured. |
 | make pnr | not built | No layout has been run. Timing comes from synthesis before placement. With the synchronized reset left as one unbuffered net of 18,412 loads, gdb_top misses by 32.9 ns on paths from the reset synchronizer (make synth). Those paths are cut in the constraints until the reset tree is buffered in layout. |
 | Lane enabled in mid-run | weakness | The lane joins alignment only at the next realignment. |
