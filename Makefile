@@ -16,8 +16,12 @@ VSIM_COMMON  := -f $(GDB_ROOT)/dv/macros/macros.f --binary --timing --assert \
                 -Wno-lint -Wno-style -Wno-fatal --x-assign unique --x-initial unique
 VSIM_BUILD   := -j $(VSIM_JOBS) -O2 --output-split 20000 --output-split-cfuncs 2000 \
                 -CFLAGS "-O1"
+# Coverage instrumentation and cover points of every simulation build. Each
+# test run writes its own coverage.dat, which make coverage merges.
+COV_FLAGS    ?= --coverage-line --coverage-user $(GDB_ROOT)/dv/cov/gdb_cov.vlt \
+                $(wildcard $(GDB_ROOT)/dv/cov/gdb_cov_*.sv)
 # Extra flags for every simulation build (coverage, tracing)
-VSIM_EXTRA   ?=
+VSIM_EXTRA   ?= $(COV_FLAGS)
 VSIM_FLAGS    = $(VSIM_COMMON) $(VSIM_BUILD) $(VSIM_EXTRA) --Mdir
 VRUN_FLAGS   := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
@@ -48,6 +52,7 @@ all: lint test elab
 -include formal/formal.mk
 -include dv/mutants/mutants.mk
 -include dv/lint/lint.mk
+-include dv/cov/cov.mk
 
 # -----------------------------------------------------------------------------
 # Python environment for the models (rule in dv/unit/py/unit.mk)

@@ -37,7 +37,7 @@ CHAIN1_THREADS ?= 1
 define CHAIN_BUILD_RULE
 $(CHAIN_BLD)/$(1)/V$(1): $(CHAIN_DEPS)
 	@mkdir -p $(CHAIN_BLD)/$(1)
-	$(VERILATOR) $(VSIM_FLAGS) $(CHAIN_BLD)/$(1) --top-module gdb_tb_chain -o V$(1) \
+	$(VERILATOR) $$(VSIM_FLAGS) $(CHAIN_BLD)/$(1) --top-module gdb_tb_chain -o V$(1) \
 	  $(if $(filter-out 1,$(3)),--threads $(3)) \
 	  -GNumTiles=$(2) -I$(CHAIN_TB) -I$(GDB_ROOT)/dv/tb/common -I$(GDB_ROOT)/rtl/common \
 	  -f $(GDB_ROOT)/rtl/gdb_top.f $(CHAIN_SV) $(CHAIN_C) \

@@ -42,7 +42,7 @@ register header is `sw/include/gdb_regs.h`.
 The test command is
 
 ```
-make venv && make -j4 lint test elab formal formal-sva mutants
+make venv && make -j4 lint test elab formal formal-sva mutants coverage
 ```
 
 `make venv` puts NumPy and SciPy into `build/venv`. `make lint` runs Verilator
@@ -53,7 +53,15 @@ design into Yosys and fails on a latch, a combinational loop, or an undriven
 or multiply driven net. `make formal` runs the SymbiYosys proofs in `formal/`
 and `make formal-sva` their concurrent-assertion twins in Verilator, and
 `make mutants` runs the 40 rows of `dv/mutants/mutants.tsv` (deliberate test
-bugs applied to copies of the tree) against their tests. The cascade progress
+bugs applied to copies of the tree) against their tests. `make coverage`
+runs the unit and top-level tests, merges the coverage file that each run
+writes with verilator_coverage, and fails below 90% of lines or branches over
+`rtl/`, or on a cover point of `doc/test_plan.rst` without a hit. Its report,
+`build/cov/report.txt`, gives the figures per unit and the tests that hit each
+point. Every simulation build carries `COV_FLAGS` (Makefile), so make test and
+make coverage share one build and one run of each test. The 64-frame run, the
+proof twins and the mutant copies are built without it, and
+`make COV_FLAGS= test` builds everything without it. The cascade progress
 proof (`formal/gdb_csc_progress.sby`) closes by induction at depth 3 and takes
 about seven minutes. The bank change proof (`formal/gdb_bank.sby`) closes by
 induction at depth 3 in under a minute. The feeder bin ownership proof
@@ -233,6 +241,9 @@ targets are those of the requirements.
 | Hitless commit over 64 frames at full load, 2,304 slots, 63 commits on alternating banks, each after a full wload and 512 maps | every commit sample-exact, no sample dropped | 18,881,280 switch beats and 16,783,360 feeder samples match the model, 63 swaps, no drop, every counter as modelled (21.3 M cycles, 23 minutes on a loaded machine) | `make test` (test-top-hitless) |
 | Mutants killed of the 40 drawn | all, at most two waived | 39 of 40, one waived as equivalent (proved with eqy) | `make mutants`, `make formal-eqy` |
 | SymbiYosys proofs (FIFO flop and RAM builds, SECDED, corner-turn halves, switch writes, cascade step integrity, cascade head-wait bound of 80 cycles, cascade local beats once and in order, exclusive feeder bin ownership, bank change only at the armed frame with one outcome per commit) | proved | 12 of 13 proved, cascade progress, cascade order and bank change by induction at depth 3. The ownership proof is undecided (induction not finished in 25 minutes) and the bank proof with a preset in the cycle of a decision point finds no failure to depth 12 | `make formal` |
+| Line and branch coverage of `rtl/`, unit tests and six top-level tests | 90% of lines, 90% of branches | 96.3% of lines (4,085 of 4,244), 92.7% of branches (13,149 of 14,191), lowest unit 67.0% of lines (fft_a) and 81.6% of branches (csc) | unit tests, test-top-ports, -reset, -clip, -onesub, -stats and -commit, their coverage files summed by `dv/cov/cov_report.py`, not the whole `make coverage` |
+| Test-plan cover points hit, same runs | all 101 | 88 of 101 (the others under known issues) | as above |
+| Simulation time with coverage against without, CPU seconds | none set | test-scrub 10.7 s against 5.8 s, test-mon 27.5 s against 21.7 s, test-csc 0.66 s against 0.61 s | test-scrub, test-mon, test-csc built with and without `COV_FLAGS` |
 
 ## Known issues
 
@@ -241,7 +252,10 @@ by tests or review.
 
 | Item | Kind | Detail |
 |---|---|---|
-| coverage target | not built | Line, branch and cover-point figures are not measured. |
+| make coverage | not measured | No complete make coverage was run. Of the top-level tests only test-top-ports, -reset, -clip, -onesub, -stats and -commit ran with coverage, from a top-level build made before the last change of the cover modules and before the last merge of the RTL, and the chain test did not run. The figures above are from those runs and the unit tests. |
+| Cover points at zero | not hit | These points are listed in COV_KNOWN of `dv/cov/cov.mk`, which make coverage reports without failing. In the partial runs made before the merge: the ring read with SLVERR and DECERR, the table read, status write and stats write with DECERR, the status write with SLVERR, the mon block write with every response (no mon test ran), the control port SLVERR on read and write, `u_cov_bfm.cp_sum_sat` (the top-level build still carried the saturation points merged into one) and `u_cov_csc.cp_local_discarded` (a local beat other than beat 0 with no step open, which no test is known to drive). Whether the memory model of the top-level testbench can answer DECERR at all was not checked. |
+| Coverage gaps | weakness | gdb_fft_a_twiddle.sv holds 130 table entries that no twiddle exponent of the 256-point transform reaches, so fft_a lines stay near 67% without an exclusion. Branches of csc (81.6%), mon (83.3%), fft_a (84.9%) and cmd (87.7%) are below 90% in the runs made. |
+| Coverage run time | not measured | CI length with coverage, and the build time of the instrumented top-level testbench against the plain one, were not measured. |
 | make pnr | not finished | The flow, constraints and check are in place and run unit by unit on the reduced configuration, but no unit had finished its layout when this release was cut. gdb_csc (8,076 cells, 8 macros) reached clock-tree synthesis, where hold repair stopped at the flow's buffer limit after 1,932 hold buffers with hold WNS -82 ps on the write data of its FIFO macros, because the minimum input delay then left out the partner's clock tree. With the corrected delay it passed clock-tree synthesis with 852 hold buffers, worst setup slack +798 ps and worst hold slack +0.01 ps, and was in routing. gdb_sw (26,908 cells, 8 macros) was in macro placement, gdb_mon in placement, and gdb_ctrn, gdb_ingress, gdb_fft_a, gdb_pfb_a, gdb_pfb_s, gdb_bfm and gdb_fft_s were not run. |
 | gdb_cmd layout size | missed target | At the reduced configuration gdb_cmd synthesizes to 78,950 cells (make pnr-gdb_cmd), over the 40,000-cell limit for layout, so it is not laid out. Before placement its worst setup slack at the slow corner is -294 ps (total -364 ns), from input port bfm_pos_i[11] to counter flop u_cnt.count_q[1026], through 11 logic levels and a chain of 34 buffers that spreads one decoded event to the counters. |
 | Unit boundary hold | weakness | The minimum input delay of a unit (150 ps) assumes the partner flop sits behind a clock tree of about 100 ps insertion delay, as in these layouts. Hold across unit boundaries is only as good as that assumption until the units are placed together. |
