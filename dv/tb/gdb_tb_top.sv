@@ -182,10 +182,10 @@ module gdb_tb_top;
   longint step_last_cycle[64];
 
   always @(posedge clk) begin
-    for (int l = 0; l < NumElem; l++) begin
-      if (elem_tvalid[l] && elem_tready[l] && rst_n) begin
+    for (int lane = 0; lane < NumElem; lane++) begin
+      if (elem_tvalid[lane] && elem_tready[lane] && rst_n) begin
         longint m;
-        m = tb_accept(l, elem_tdata[l], 32'(elem_tuser[l]));
+        m = tb_accept(lane, elem_tdata[lane], 32'(elem_tuser[lane]));
         if (m >= 0) step_done(m);
       end
     end
