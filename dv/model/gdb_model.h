@@ -205,8 +205,10 @@ void gdb_tile_cascade(void *t, const int *upstream, int out[1152 * 4]);
  *     beat error (29), and that beat and the rest of the step are unpaired;
  *   - an upstream step whose beat 0 names another frame or step pairs with
  *     nothing;
- *   - an unpaired local beat leaves alone with degraded set (local_alone,
- *     counter 31, is left to the caller because it depends on timing);
+ *   - an unpaired local beat leaves alone with degraded set. It counts as
+ *     local_alone (31) when the whole upstream step is of an older frame or
+ *     step and has no break, because every local beat then waits out its
+ *     limit; a step that breaks or overflows is discarded and counts none;
  *   - a paired beat adds, copies the upstream degraded flag, and an upstream
  *     bank other than the local one counts one bank mismatch (28) per step;
  *   - a paired upstream beat of steps 252 to 255 with swap set latches the
@@ -225,6 +227,11 @@ void gdb_tile_cascade_tags(void *t, const int *upstream, const int *up_tags,
  * FIFO full at this beat: one skew overflow (30), and that beat and the rest
  * of the step are unpaired, unless a tag or beat break comes first. */
 void gdb_tile_up_overflow(void *t, int beat);
+
+/* The upstream step of the next gdb_tile_cascade_tags call arrives more
+ * than the local wait (79 beats) after the local step: no beat pairs, every
+ * local beat leaves alone, degraded, and counts as local_alone (31). */
+void gdb_tile_up_lag(void *t);
 
 /* ---------------------------------------------------------------------------
  * Commit scheduler (interface document 3.4, datasheet 5.3)
@@ -315,8 +322,9 @@ int gdb_tile_feeder_defined(void *t);
  * 22-25 weight/map corrected/uncorrectable, 26 cascade sat, 34 switch sat,
  * 35 inverse FFT sat, 36 synthesis sat, 38 refused commands,
  * 42-43 shadow corrected/uncorrectable, and from the scheduler and the
- * pairing of gdb_tile_cascade_tags 27-29, 33, 39-41. Counters 17, 18, 30-32,
- * 37 depend on timing and 44-45 on the scrubber; they stay zero here. */
+ * pairing of gdb_tile_cascade_tags 27-31, 33, 39-41 (30 and 31 from the
+ * overflows and lags the caller names). Counters 17, 18, 32 and 37 depend on
+ * timing and 44-45 on the scrubber; they stay zero here. */
 unsigned long long gdb_tile_counter(void *t, int index);
 
 /* Helpers */

@@ -82,6 +82,7 @@ typedef struct {
   unsigned irq;           /* COMMIT_DONE and COMMIT_CANCEL, sticky */
   int out_tags[NBEAT * 2];
   int ovf_beat;           /* upstream beat of the next step that overflows */
+  int lag_next;           /* the next upstream step lags past the local wait */
   /* counters */
   u64 cnt[GDB_NUM_COUNTERS];
 } tile_t;
@@ -125,6 +126,7 @@ void gdb_tile_start(void *vt, unsigned frame)
   t->announce_step = 0;
   t->ann_valid = 0;
   t->ovf_beat = -1;
+  t->lag_next = 0;
   t->nsteps = 0;
   t->m = -1;
   memset(t->xi, 0, sizeof(t->xi));
@@ -522,6 +524,14 @@ static void run_switch_synth(tile_t *t);
 #define TAG_SWAP_BANK(hi) (((unsigned)(hi) >> 5) & 1u)
 #define TAG_DEGRADED(hi) (((unsigned)(hi) >> 6) & 1u)
 
+/* serial order of two 16-bit frame and step tags: 1 when a is before b */
+static int step_older(unsigned af, unsigned as, unsigned bf, unsigned bs)
+{
+  unsigned d = (((af & 0xFFFFu) << 8 | (as & 0xFFu)) - ((bf & 0xFFFFu) << 8 | (bs & 0xFFu))) &
+               0xFFFFFFu;
+  return (d >> 23) & 1u;
+}
+
 /* Pairs one upstream step with the local step (datasheet 3.5). Without tags
  * every upstream beat pairs. */
 static void run_cascade(tile_t *t, const int *up, const int *up_tags, int count)
@@ -529,7 +539,7 @@ static void run_cascade(tile_t *t, const int *up, const int *up_tags, int count)
   int sat = 0;
   int use_up = up && t->position != 0;
   int paired_to = use_up ? NBEAT : 0;
-  int tag_err = 0, beat_err = 0, bank_err = 0, any_degraded = 0;
+  int tag_err = 0, beat_err = 0, bank_err = 0, any_degraded = 0, alone = 0;
   unsigned frame = TAG_FRAME(t->tags[0]), step = TAG_STEP(t->tags[0]);
   if (use_up && up_tags) {
     unsigned of = TAG_FRAME(up_tags[0]), os = TAG_STEP(up_tags[0]);
@@ -554,8 +564,20 @@ static void run_cascade(tile_t *t, const int *up, const int *up_tags, int count)
       cnt_add(t, 30, count ? 1 : 0);
     }
     paired_to = (of == frame && os == step) ? brk : 0;
+    /* Every local beat waits out its limit when the upstream step pairs
+     * with nothing and is never discarded as a whole: the step lags past
+     * the wait, or it is an older step without a break. */
+    if (t->lag_next) {
+      paired_to = 0;
+      alone = NBEAT;
+    } else if (brk == NBEAT && step_older(of, os, frame, step)) {
+      alone = NBEAT;
+    }
   }
-  if (count) t->ovf_beat = -1;
+  if (count) {
+    t->ovf_beat = -1;
+    t->lag_next = 0;
+  }
   if (t->position != 0 && t->ann_valid && t->ann_frame != frame) t->ann_valid = 0;
   for (int b = 0; b < NBEAT; b++) {
     int paired = b < paired_to;
@@ -593,6 +615,7 @@ static void run_cascade(tile_t *t, const int *up, const int *up_tags, int count)
   cnt_add(t, 27, tag_err);
   cnt_add(t, 28, bank_err);
   cnt_add(t, 29, beat_err);
+  cnt_add(t, 31, alone);
   if (t->role == 2) cnt_add(t, 33, any_degraded);
 }
 
@@ -752,6 +775,8 @@ void gdb_tile_local(void *vt, int beats[1152 * 4], int tags[1152 * 2])
 }
 
 void gdb_tile_up_overflow(void *vt, int beat) { ((tile_t *)vt)->ovf_beat = beat; }
+
+void gdb_tile_up_lag(void *vt) { ((tile_t *)vt)->lag_next = 1; }
 
 void gdb_tile_cascade(void *vt, const int *upstream, int out[1152 * 4])
 {

@@ -1323,8 +1323,46 @@ static void test_sched_rules(void)
   gdb_tile_free(t);
 }
 
+/* local beats sent alone: an older whole upstream step and a lagging step
+ * count every beat, a step that breaks at beat 1 counts none */
+static void test_casc_alone(void)
+{
+  static int raw[16 * 128 * 2];
+  static int beats[1152 * 4], tags[1152 * 2], out[1152 * 4], otags[1152 * 2];
+  void *t = gdb_tile_new();
+  CHECK_EQ(cmd(t, 1, 3, 7, 1, 0, 0, 0, NULL, 0, 0), GDB_ST_OK);
+  gdb_tile_start(t, 21);
+  gdb_tile_step(t, raw);
+  gdb_tile_local(t, beats, tags);
+  for (int b = 0; b < 1152; b++) tags[2 * b] ^= 1;
+  gdb_tile_cascade_tags(t, beats, tags, out, otags);
+  CHECK_EQ(gdb_tile_counter(t, 31), 1152);
+  CHECK_EQ(gdb_tile_counter(t, 27), 0);
+  CHECK_EQ((otags[2 * 600 + 1] >> 6) & 1, 1);
+  gdb_tile_step(t, raw);
+  gdb_tile_local(t, beats, tags);
+  tags[0] ^= 1;
+  gdb_tile_cascade_tags(t, beats, tags, out, otags);
+  CHECK_EQ(gdb_tile_counter(t, 31), 1152);
+  CHECK_EQ(gdb_tile_counter(t, 27), 1);
+  gdb_tile_step(t, raw);
+  gdb_tile_local(t, beats, tags);
+  gdb_tile_up_lag(t);
+  gdb_tile_cascade_tags(t, beats, tags, out, otags);
+  CHECK_EQ(gdb_tile_counter(t, 31), 2304);
+  CHECK_EQ(out[4 * 5], beats[4 * 5]);
+  CHECK_EQ((otags[1] >> 6) & 1, 1);
+  gdb_tile_step(t, raw);
+  gdb_tile_local(t, beats, tags);
+  gdb_tile_cascade_tags(t, beats, tags, out, otags);
+  CHECK_EQ(gdb_tile_counter(t, 31), 2304);
+  CHECK_EQ((otags[1] >> 6) & 1, 0);
+  gdb_tile_free(t);
+}
+
 static void test_sched(void)
 {
+  test_casc_alone();
   test_sched_rules();
   test_sched_on_time();
   test_sched_late();

@@ -60,7 +60,7 @@ typedef struct {
 /* ----------------------------------------------------------------------------
  * Upstream faults and held observations
  * ------------------------------------------------------------------------- */
-enum { FAULT_TAG = 0, FAULT_OVERFLOW = 1 };
+enum { FAULT_TAG = 0, FAULT_OVERFLOW = 1, FAULT_LAG = 2 };
 #define MAX_FAULTS 16
 #define PEND 16384
 
@@ -131,6 +131,7 @@ static struct {
   long long dut_steps, hold_from;
   unsigned dut_frame[RING];
   int up_ovf[RING];
+  int up_lag[RING];
   fault_t faults[MAX_FAULTS];
   int n_faults;
   /* observations waiting for their step to be modelled */
@@ -594,9 +595,12 @@ static void run_up_step(long long m)
   memcpy(tb.up_tags[r], up_tags, sizeof(up_tags));
   tb.up_step[r] = m;
   tb.up_ovf[r] = -1;
+  tb.up_lag[r] = 0;
   for (int k = 0; k < tb.n_faults; k++) {
     if (tb.faults[k].step != m) continue;
-    if (tb.faults[k].kind == FAULT_TAG) {
+    if (tb.faults[k].kind == FAULT_LAG) {
+      tb.up_lag[r] = 1;
+    } else if (tb.faults[k].kind == FAULT_TAG) {
       int b0 = tb.faults[k].beat < 0 ? 0 : tb.faults[k].beat;
       int b1 = tb.faults[k].beat < 0 ? NBEAT - 1 : tb.faults[k].beat;
       for (int b = b0; b <= b1; b++) tb.up_tags[r][2 * b] ^= tb.faults[k].xor_lo;
@@ -635,6 +639,7 @@ static void run_dut_step(long long m)
   rec->acq = tb.acq;
   rec->frame = gdb_tile_frame(tb.dut);
   if (have_up && tb.up_ovf[r] >= 0) gdb_tile_up_overflow(tb.dut, tb.up_ovf[r]);
+  if (have_up && tb.up_lag[r]) gdb_tile_up_lag(tb.dut);
   gdb_tile_cascade_tags(tb.dut, have_up ? tb.up_beats[r] : NULL,
                         have_up ? tb.up_tags[r] : NULL, rec->casc, rec->tags);
   int unknown[2048];
@@ -714,6 +719,13 @@ long long tb_accept(int lane, int tdata, int tuser)
 }
 
 long long tb_steps_done(void) { return tb.steps_done; }
+
+/* samples accepted on a lane since its strobe in this acquisition */
+long long tb_lane_count(int lane)
+{
+  if (lane < 0 || lane >= NE || !tb.armed[lane]) return 0;
+  return tb.lane_n[lane];
+}
 
 /* ----------------------------------------------------------------------------
  * Upstream beats for the cascade input
@@ -942,8 +954,9 @@ void tb_model_disable(void)
 }
 
 /* upstream step m: beat with its frame tag XORed (kind 0, beat -1 for every
- * beat of the step), or the beat that finds the skew FIFO full (kind 1, the
- * chip's model only) */
+ * beat of the step), the beat that finds the skew FIFO full (kind 1), or a
+ * step sent later than the local wait (kind 2); kinds 1 and 2 act on the
+ * chip's model only */
 void tb_up_fault(long long m, int beat, int kind, int xor_lo)
 {
   if (tb.n_faults == MAX_FAULTS) {

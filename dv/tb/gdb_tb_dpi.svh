@@ -36,6 +36,8 @@ import "DPI-C" function void tb_acq_lanes(input int lane_mask);
 import "DPI-C" function int tb_elem_tdata(input int lane, input longint n);
 import "DPI-C" function longint tb_accept(input int lane, input int tdata, input int tuser);
 import "DPI-C" function longint tb_steps_done();
+import "DPI-C" function int tb_acq_id();
+import "DPI-C" function longint tb_lane_count(input int lane);
 
 // Upstream chain
 import "DPI-C" function int tb_up_ready(input longint m);

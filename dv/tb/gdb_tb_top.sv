@@ -1126,6 +1126,7 @@ module gdb_tb_top;
     enable_and_run(400, 1);
     while (tb_steps_done() < 12) @(posedge clk);
     lane_stop[6] = lane_n[6] + 37;
+    watch_overflow(6);
     // steps complete before the stop must still come out
     repeat (1000) @(posedge clk);
     out_steps_due += tb_steps_done();
@@ -1148,6 +1149,7 @@ module gdb_tb_top;
     skip[CntIngMisalign] = 1'b1;
     skip[CntIngOverflow] = 1'b1;
     check_counters(skip);
+    expect_overflow('hFFFF);
     reg_rd(RegCounter + 4 * CntIngMisalign, misaligned);
     reg_rd(RegCounter + 4 * CntIngOverflow, overflowed);
     if (misaligned == 0 && overflowed == 0) begin
@@ -1196,6 +1198,7 @@ module gdb_tb_top;
 
   `include "gdb_tests_commit.svh"
   `include "gdb_tests_mon.svh"
+  `include "gdb_tests_edge.svh"
 
   // ---------------------------------------------------------------------------
   // Main
@@ -1246,6 +1249,7 @@ module gdb_tb_top;
       default: begin
         bit found;
         run_commit_test(test_name, found);
+        if (!found) run_edge_test(test_name, found);
         if (!found) fail({"unknown test ", test_name});
       end
     endcase

@@ -39,6 +39,15 @@
 #     casc                 position 3, upstream steps of another frame and
 #                          past the skew FIFO, with and without an
 #                          announcement
+#     cycle-head-late      head, commit executed in the cycle step 252 of
+#                          frame 41 starts, LATE
+#     cycle-head-ontime    head, the same one cycle earlier, swap at frame 42
+#     cycle-mid, -tail     commit executed in the last cycle of frame 41,
+#                          swap at frame 42 with the chain
+#     cycle-mid-late       position 3, commit executed at the decision point
+#                          of frame 42, LATE, the chain swaps without it
+#     casc-lag             position 3, upstream steps lagging past the local
+#                          wait, beats and counter 31 against the model
 # +skew_mode=N, +casc_ready=N and +feed_ready=N in the run flags override the
 # upstream skew pattern (3: -32, 4: +32, 5: +64, 6: -64 beats) and the TREADY
 # patterns (0 always ready, 1 low 1 in 64, 2 high 4 in 5).
@@ -51,14 +60,17 @@ TOP_CASES  := $(GDB_ROOT)/dv/tests/cases
 TOP_SV     := $(TOP_TB)/gdb_tb_sva.sv $(TOP_TB)/gdb_tb_bind.sv \
               $(TOP_TB)/common/gdb_axi_mem.sv $(TOP_TB)/common/gdb_axil_drv.sv \
               $(TOP_TB)/gdb_tb_top.sv
-TOP_SVH    := $(TOP_TB)/gdb_tb_dpi.svh $(TOP_TB)/gdb_tests_commit.svh $(TOP_TB)/gdb_tests_mon.svh
+TOP_SVH    := $(TOP_TB)/gdb_tb_dpi.svh $(TOP_TB)/gdb_tests_commit.svh $(TOP_TB)/gdb_tests_mon.svh \
+              $(TOP_TB)/gdb_tests_edge.svh
 TOP_C      := $(TOP_TB)/gdb_tb_dpi.c $(TOP_TB)/gdb_tb_dpi_mon.c \
               $(filter-out %/test_model.c,$(wildcard $(GDB_ROOT)/dv/model/*.c))
 TOP_NAMES  := single mid accuracy jitter onesub clip reset commit lanes mapecc \
               sched-head sched-mid sched-tail sched-late sched-tagerr-mid \
               sched-tagerr-tail sched-unannounced sched-missed sched-stranded \
               sched-busy sched-driver sched-edge-head sched-edge-mid \
-              sched-edge-tail sched-casc mon mon7 monrules stats wgterr ports
+              sched-edge-tail sched-casc sched-cycle-head-late \
+              sched-cycle-head-ontime sched-cycle-mid sched-cycle-tail \
+              sched-cycle-mid-late sched-casc-lag mon mon7 monrules stats wgterr ports
 TOP_BEACON := mon mon7 monrules
 
 # rebuild when any RTL file changes

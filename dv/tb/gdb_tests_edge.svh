@@ -1,0 +1,399 @@
+// -----------------------------------------------------------------------------
+// gdb_tests_edge.svh : commit edge cycles and cascade lag tests
+// -----------------------------------------------------------------------------
+
+  // ---------------------------------------------------------------------------
+  // Settings
+  // ---------------------------------------------------------------------------
+  localparam int FaultLag = 2;
+
+  // The frame the acquisition starts with in the edge cycle tests
+  localparam int unsigned EdgeFrame0 = 40;
+
+  // Step of the calibration commit, in the first frame
+  localparam longint EdgeCalStep = 20;
+
+  // Cycles left without a control port access after a doorbell
+  localparam int EdgeQuiet = 600;
+
+  // An upstream step arriving this many cycles after its local step is
+  // past the local wait of 79 beats with a margin for the pipeline.
+  localparam int LagPast = 120;
+  localparam int LagWithin = 64;
+
+  // ---------------------------------------------------------------------------
+  // Step position probe
+  // ---------------------------------------------------------------------------
+  // The beamformer's step position and the armed commit it reads time the
+  // doorbells and confirm that they hit. Expected values come from the model.
+  longint edge_start[longint];
+  longint edge_armed_cycle = -1;
+  longint edge_prod_cycle = -1;
+  int unsigned edge_frame0 = 0;
+  gdb_bfm_pos_t edge_pos_q = '0;
+  logic edge_armed_q = 1'b0;
+
+  always @(posedge clk) begin
+    gdb_bfm_pos_t pos;
+    pos = u_dut.u_bfm.pos_o;
+    if (rst_n && pos.valid &&
+        (!edge_pos_q.valid || pos.step != edge_pos_q.step || pos.frame != edge_pos_q.frame)) begin
+      edge_start[longint'(pos.frame-edge_frame0)*StepsPerFrame+longint'(pos.step)] = cycle;
+    end
+    edge_pos_q = rst_n ? pos : '0;
+    if (rst_n && u_dut.u_bfm.sched_i.armed && !edge_armed_q) edge_armed_cycle = cycle;
+    edge_armed_q = rst_n && u_dut.u_bfm.sched_i.armed;
+    if (rst_n && axil_awvalid && axil_awready && axil_awaddr == AxilAddrW'(RegRingProd)) begin
+      edge_prod_cycle = cycle;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Doorbell at a given cycle
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    longint call;
+    longint prod;
+    longint fetch;
+    longint armed;
+    int unsigned status;
+  } edge_ring_t;
+
+  // Cycles from the doorbell call to the execution, to the RING_PROD
+  // handshake and to the last beat of the descriptor fetch
+  longint edge_lat = -1;
+  longint edge_prod_lat = -1;
+  longint edge_fetch_lat = -1;
+
+  task automatic edge_doorbell(input int bank, input int unsigned frame, input longint call,
+                               output edge_ring_t r);
+    /*verilator no_inline_task*/
+    int unsigned addr = RingBase + 32 * ring_prod;
+    int unsigned cons;
+    longint t0;
+    u_mem.write32(addr, OpCommit);
+    u_mem.write32(addr + 4, bank);
+    u_mem.write32(addr + 8, frame);
+    for (int w = 3; w < 8; w++) u_mem.write32(addr + 4 * w, 0);
+    ring_prod = (ring_prod + 1) % RingEntries;
+    if (cycle >= call) fail($sformatf("doorbell due at %0d, already at %0d", call, cycle));
+    while (cycle < call) @(posedge clk);
+    r.call = cycle;
+    edge_armed_cycle = -1;
+    edge_prod_cycle = -1;
+    drv_wr(RegRingProd, ring_prod);
+    while (cycle < r.call + EdgeQuiet) @(posedge clk);
+    t0 = cycle;
+    forever begin
+      srv_read(RegRingCons, cons);
+      if (cons[15:0] == ring_prod[15:0]) break;
+      if (cycle - t0 > 50_000) begin
+        fail("commit descriptor not consumed");
+        break;
+      end
+      repeat (20) @(posedge clk);
+    end
+    r.prod   = edge_prod_cycle;
+    r.fetch  = ring_fetch_cycle;
+    r.armed  = edge_armed_cycle;
+    r.status = u_mem.read32(addr + 28);
+  endtask
+
+  // On-time commit in step m of the first frame. Its arming shows the
+  // execution cycle, which sets the latencies the edge commits are aimed
+  // with.
+  task automatic edge_calibrate(input int bank, input int unsigned frame, input longint m);
+    /*verilator no_inline_task*/
+    edge_ring_t r;
+    int st_model;
+    longint start;
+    at_step(m, 300);
+    edge_doorbell(bank, frame, cycle + 2, r);
+    if (r.armed < 0) begin
+      fail("calibration commit never armed");
+    end else begin
+      edge_lat = r.armed - 1 - r.call;
+      edge_prod_lat = r.prod - r.call;
+      edge_fetch_lat = r.fetch - r.call;
+      start = edge_start.exists(m) ? edge_start[m] : -1;
+      if (start < 0 || r.armed - 1 < start || r.armed - 1 >= start + StepCycles - BfmLead) begin
+        fail($sformatf("calibration commit executed at %0d, outside step %0d", r.armed - 1, m));
+      end
+    end
+    $display("[%0d] calibration: doorbell at %0d, RING_PROD +%0d, fetch +%0d, executed +%0d",
+             cycle, r.call, edge_prod_lat, edge_fetch_lat, edge_lat);
+    st_model = tb_model_commit(bank, int'(frame), 1, frame_of(m), int'(m % StepsPerFrame));
+    if (st_model != int'(r.status[7:0])) begin
+      fail($sformatf("calibration commit: status %h, model %h", r.status, st_model));
+    end
+    expect_commit_regs("after the calibration commit");
+    tb_dut_release();
+  endtask
+
+  // Commit executed offset cycles from the start of step m_lim (0: in the
+  // cycle the step starts, -1: in the cycle before). The start is predicted
+  // from the element input of the same step at the distance seen two steps
+  // before, and the hit is confirmed afterwards.
+  task automatic edge_commit(input int bank, input int unsigned frame, input longint m_lim,
+                             input int offset, output int st_chip);
+    /*verilator no_inline_task*/
+    edge_ring_t r;
+    longint gap, gap_prev, start_pred, target, pos;
+    int st_model;
+    while (tb_steps_done() < m_lim) @(posedge clk);
+    if (tb_dut_hold(m_lim) == 0) fail($sformatf("model already past step %0d", m_lim));
+    while (tb_steps_done() <= m_lim) @(posedge clk);
+    if (!edge_start.exists(m_lim - 2) || !edge_start.exists(m_lim - 3)) begin
+      fail($sformatf("no step start seen before step %0d", m_lim));
+      st_chip = -1;
+      tb_dut_release();
+      return;
+    end
+    gap = edge_start[m_lim-2] - step_last_cycle[(m_lim-2)%64];
+    gap_prev = edge_start[m_lim-3] - step_last_cycle[(m_lim-3)%64];
+    if (gap != gap_prev) begin
+      fail($sformatf("step start %0d and %0d cycles after the element input", gap_prev, gap));
+    end
+    start_pred = step_last_cycle[m_lim%64] + gap;
+    target = start_pred + longint'(offset);
+    edge_doorbell(bank, frame, target - edge_lat, r);
+    st_chip = int'(r.status[7:0]);
+    $display("[%0d] commit bank %0d frame %0d aimed at %0d, step %0d started at %0d: status %h",
+             cycle, bank, frame, target, m_lim, edge_start.exists(m_lim) ? edge_start[m_lim] : -1,
+             r.status);
+
+    // the stimulus hit the cycle
+    if (!edge_start.exists(m_lim) || edge_start[m_lim] != start_pred) begin
+      fail($sformatf("step %0d did not start at the predicted cycle %0d", m_lim, start_pred));
+    end
+    if (r.prod - r.call != edge_prod_lat || r.fetch - r.call != edge_fetch_lat) begin
+      fail($sformatf(
+           "doorbell timing RING_PROD +%0d, fetch +%0d, calibrated +%0d, +%0d",
+           r.prod - r.call,
+           r.fetch - r.call,
+           edge_prod_lat,
+           edge_fetch_lat
+           ));
+    end
+    if (r.armed >= 0 && r.armed - 1 != target) begin
+      fail($sformatf("commit executed at %0d, aimed at %0d", r.armed - 1, target));
+    end
+
+    // the model decides from the step the execution cycle falls in
+    pos = (offset < 0) ? m_lim - 1 : m_lim;
+    st_model = tb_model_commit(
+        bank,
+        int'(frame),
+        1,
+        int'(edge_frame0 + int unsigned'(pos / StepsPerFrame)),
+        int'(pos % StepsPerFrame)
+    );
+    if (st_model != st_chip) begin
+      fail($sformatf(
+           "commit bank %0d frame %0d executed %0d cycles from the start of step %0d: status %h, model %h",
+           bank,
+           frame,
+           offset,
+           m_lim,
+           st_chip,
+           st_model
+           ));
+    end
+    tb_dut_release();
+    expect_commit_regs("after the edge commit");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Commit edge cycle tests
+  // ---------------------------------------------------------------------------
+  // Position pos of seven. A calibration commit swaps to bank 1 at frame 41,
+  // then a commit to bank 0 for frame 42 executes offset cycles from the
+  // limiting step start: step 252 of frame 41 on the head, step 0 of frame
+  // 42 (the decision point) on the other tiles. The chain announces the
+  // return to bank 0 when announce is set.
+  task automatic test_sched_cycle(input int pos, input int offset, input bit announce);
+    /*verilator no_inline_task*/
+    longint steps = 2 * StepsPerFrame + 8;
+    longint m_lim = StepsPerFrame + ((pos == 0) ? 252 : StepsPerFrame);
+    int st;
+    int next_bank;
+    commit_setup(pos, MaxTiles);
+    u_mem.set_backpressure(100);
+    jitter_max = 0;
+    for (int l = 0; l < NumElem; l++) lane_skew[l] = 0;
+    edge_frame0 = EdgeFrame0;
+    commit_enable(steps, EdgeFrame0);
+    if (pos > 0 && tb_up_commit(1, int'(EdgeFrame0 + 1), AllUpstream) != StOk) begin
+      fail("upstream refused the calibration commit");
+    end
+    edge_calibrate(1, EdgeFrame0 + 1, EdgeCalStep);
+
+    // the chain's return to bank 0, once its first swap has completed
+    if (pos > 0 && announce) begin
+      while (tb_steps_done() < StepsPerFrame + 16) @(posedge clk);
+      if (tb_up_commit(0, int'(EdgeFrame0 + 2), AllUpstream) != StOk) begin
+        fail("upstream refused the commit for frame 42");
+      end
+    end
+    edge_commit(0, EdgeFrame0 + 2, m_lim, offset, st);
+    finish_run(steps);
+    next_bank = (st == StOk) ? 0 : 1;
+    if (pos < MaxTiles - 1) begin
+      expect_casc_banks(EdgeFrame0, 0, 1);
+      expect_casc_banks(EdgeFrame0 + 1, 1, next_bank);
+    end
+    expect_commit_regs("after the run");
+    check_counters();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Upstream steps lagging past the local wait
+  // ---------------------------------------------------------------------------
+  // Cycle of beat 0 of each step, by step from the acquisition start, at the
+  // cascade input and at the beamformer output
+  longint lag_up_first[longint];
+  longint lag_local_first[longint];
+  int unsigned lag_frame0 = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && casc_in_tvalid && casc_in_tready) begin
+      gdb_ctag_t tag;
+      tag = casc_in_tuser;
+      if (tag.beat == '0) begin
+        lag_up_first[longint'(16'(tag.frame - lag_frame0[15:0]))*StepsPerFrame+longint'(tag.step)]
+            = cycle;
+      end
+    end
+    if (rst_n && u_dut.u_bfm.beat_valid_o && u_dut.u_bfm.beat_o.tag.beat == '0) begin
+      lag_local_first[longint'(16'(u_dut.u_bfm.beat_o.tag.frame - lag_frame0[15:0]))*
+          StepsPerFrame+longint'(u_dut.u_bfm.beat_o.tag.step)] = cycle;
+    end
+  end
+
+  // Every step that both streams sent lags by at most LagWithin cycles,
+  // except those named, which lag by LagPast or more
+  function automatic void expect_lags(input longint past[$]);
+    int checked = 0;
+    foreach (lag_local_first[m]) begin
+      longint lag;
+      bit is_past = 1'b0;
+      if (!lag_up_first.exists(m)) continue;
+      foreach (past[k]) if (past[k] == m) is_past = 1'b1;
+      lag = lag_up_first[m] - lag_local_first[m];
+      checked++;
+      if (is_past && lag < LagPast) begin
+        fail($sformatf("upstream step %0d lags %0d cycles, not past the local wait", m, lag));
+      end
+      if (!is_past && lag > LagWithin) begin
+        fail($sformatf("upstream step %0d lags %0d cycles, past the skew", m, lag));
+      end
+      if (is_past) $display("upstream step %0d lags its local step by %0d cycles", m, lag);
+    end
+    foreach (past[k]) begin
+      if (!lag_up_first.exists(past[k]) || !lag_local_first.exists(past[k])) begin
+        fail($sformatf("lagging step %0d not seen on both streams", past[k]));
+      end
+    end
+    if (checked < 200) fail($sformatf("only %0d steps seen on both streams", checked));
+  endfunction
+
+  // Position 3. Upstream steps 30 and 252 start 300 cycles late, so 30, 31,
+  // 252 and 253 lag past the local wait and 32 and 254 come back within the
+  // skew. The announcement is latched from step 254 and the tile swaps at
+  // frame 42. Every beat and counter 31 are checked.
+  task automatic test_sched_casc_lag();
+    /*verilator no_inline_task*/
+    int unsigned frame = 42;
+    int st;
+    longint steps = StepsPerFrame + 8;
+    longint past[$] = '{30, 31, 252, 253};
+    commit_setup(3, MaxTiles);
+    lag_frame0 = frame - 1;
+    commit_enable(steps, frame - 1);
+    foreach (past[k]) tb_up_fault(past[k], 0, FaultLag, 0);
+    up_lead[30]  = -300;
+    up_lead[252] = -300;
+    if (tb_up_commit(1, int'(frame), AllUpstream) != StOk) fail("upstream refused");
+    commit_exec(1, frame, 100, 300, 1'b0, st);
+    finish_run(steps);
+    expect_casc_banks(frame - 1, 0, 1);
+    expect_commit_regs("after the run");
+    check_counters();
+    expect_lags(past);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Element FIFO overflows from the stimulus
+  // ---------------------------------------------------------------------------
+  // Once the stopped lane's last sample has left the FIFOs in a vector,
+  // every other enabled lane holds its next 16 samples, and the 17th finds
+  // the FIFO full. The overflow that comes first makes the ingress acquire
+  // again, so only the lanes whose 17th sample is accepted in that same
+  // cycle are counted.
+  int ovf_lane = 0;
+  int ovf_acq = -1;
+  longint ovf_seen[NumElem];
+  longint ovf_at[longint];
+
+  always @(negedge clk) begin
+    if (ovf_acq >= 0 && tb_acq_id() == ovf_acq) begin
+      for (int l = 0; l < NumElem; l++) begin
+        longint n = tb_lane_count(l);
+        if (n > ovf_seen[l]) ovf_at[longint'(l)*(longint'(1)<<40)+n-1] = cycle - 1;
+        ovf_seen[l] = n;
+      end
+    end
+  end
+
+  function automatic void watch_overflow(input int lane);
+    ovf_lane = lane;
+    ovf_acq  = tb_acq_id();
+    ovf_at.delete();
+    for (int l = 0; l < NumElem; l++) ovf_seen[l] = tb_lane_count(l);
+  endfunction
+
+  // Counter 18 against the count predicted for the lanes in mask from the
+  // samples seen until the acquisition was armed again
+  task automatic expect_overflow(input int mask);
+    /*verilator no_inline_task*/
+    int unsigned value;
+    longint last = ovf_seen[ovf_lane] - 1;
+    longint first = -1;
+    int lanes = 0;
+    for (int l = 0; l < NumElem; l++) begin
+      longint key = longint'(l) * (longint'(1) << 40) + last + 17;
+      if (!mask[l] || l == ovf_lane) continue;
+      if (!ovf_at.exists(key)) begin
+        fail($sformatf("lane %0d never sent sample %0d", l, last + 17));
+        continue;
+      end
+      if (first < 0 || ovf_at[key] < first) begin
+        first = ovf_at[key];
+        lanes = 0;
+      end
+      if (ovf_at[key] == first) lanes++;
+    end
+    $display("lane %0d stopped after sample %0d, %0d lanes overflow first at cycle %0d", ovf_lane,
+             last, lanes, first);
+    ovf_acq = -1;
+    reg_rd(RegCounter + 4 * CntIngOverflow, value);
+    if (int'(value) != lanes) fail($sformatf("counter 18 reads %0d, predicted %0d", value, lanes));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Dispatch
+  // ---------------------------------------------------------------------------
+  task automatic run_edge_test(input string name, output bit found);
+    /*verilator no_inline_task*/
+    watchdog = 2_500_000;
+    found = 1'b1;
+    case (name)
+      "sched-cycle-head-late":   test_sched_cycle(0, 0, 1'b0);
+      "sched-cycle-head-ontime": test_sched_cycle(0, -1, 1'b0);
+      "sched-cycle-mid":         test_sched_cycle(3, -1, 1'b1);
+      "sched-cycle-tail":        test_sched_cycle(6, -1, 1'b1);
+      "sched-cycle-mid-late":    test_sched_cycle(3, 0, 1'b1);
+      "sched-casc-lag":          test_sched_casc_lag();
+      default:                   found = 1'b0;
+    endcase
+  endtask
