@@ -67,7 +67,6 @@
 
   task automatic edge_doorbell(input int bank, input int unsigned frame, input longint call,
                                output edge_ring_t r);
-    /*verilator no_inline_task*/
     int unsigned addr = RingBase + 32 * ring_prod;
     int unsigned cons;
     longint t0;
@@ -103,7 +102,6 @@
   // execution cycle, which sets the latencies the edge commits are aimed
   // with.
   task automatic edge_calibrate(input int bank, input int unsigned frame, input longint m);
-    /*verilator no_inline_task*/
     edge_ring_t r;
     int st_model;
     longint start;
@@ -136,7 +134,6 @@
   // before, and the hit is confirmed afterwards.
   task automatic edge_commit(input int bank, input int unsigned frame, input longint m_lim,
                              input int offset, output int st_chip);
-    /*verilator no_inline_task*/
     edge_ring_t r;
     longint gap, gap_prev, start_pred, target, pos;
     int st_model;
@@ -185,7 +182,7 @@
         bank,
         int'(frame),
         1,
-        int'(edge_frame0 + int unsigned'(pos / StepsPerFrame)),
+        int'(edge_frame0) + int'(pos / StepsPerFrame),
         int'(pos % StepsPerFrame)
     );
     if (st_model != st_chip) begin
@@ -212,7 +209,6 @@
   // 42 (the decision point) on the other tiles. The chain announces the
   // return to bank 0 when announce is set.
   task automatic test_sched_cycle(input int pos, input int offset, input bit announce);
-    /*verilator no_inline_task*/
     longint steps = 2 * StepsPerFrame + 8;
     longint m_lim = StepsPerFrame + ((pos == 0) ? 252 : StepsPerFrame);
     int st;
@@ -302,7 +298,6 @@
   // skew. The announcement is latched from step 254 and the tile swaps at
   // frame 42. Every beat and counter 31 are checked.
   task automatic test_sched_casc_lag();
-    /*verilator no_inline_task*/
     int unsigned frame = 42;
     int st;
     longint steps = StepsPerFrame + 8;
@@ -355,7 +350,6 @@
   // Counter 18 against the count predicted for the lanes in mask from the
   // samples seen until the acquisition was armed again
   task automatic expect_overflow(input int mask);
-    /*verilator no_inline_task*/
     int unsigned value;
     longint last = ovf_seen[ovf_lane] - 1;
     longint first = -1;
@@ -384,7 +378,6 @@
   // Dispatch
   // ---------------------------------------------------------------------------
   task automatic run_edge_test(input string name, output bit found);
-    /*verilator no_inline_task*/
     watchdog = 2_500_000;
     found = 1'b1;
     case (name)
