@@ -295,8 +295,9 @@
 
   // Position 3. Upstream steps 30 and 252 start 300 cycles late, so 30, 31,
   // 252 and 253 lag past the local wait and 32 and 254 come back within the
-  // skew. The announcement is latched from step 254 and the tile swaps at
-  // frame 42. Every beat and counter 31 are checked.
+  // skew. Step 10 carries frame 40 on every beat, an older step that pairs
+  // with nothing. The announcement is latched from step 254 and the tile
+  // swaps at frame 42. Every beat and counter 31 are checked.
   task automatic test_sched_casc_lag();
     int unsigned frame = 42;
     int st;
@@ -306,6 +307,7 @@
     lag_frame0 = frame - 1;
     commit_enable(steps, frame - 1);
     foreach (past[k]) tb_up_fault(past[k], 0, FaultLag, 0);
+    tb_up_fault(10, -1, FaultTag, 1);
     up_lead[30]  = -300;
     up_lead[252] = -300;
     if (tb_up_commit(1, int'(frame), AllUpstream) != StOk) fail("upstream refused");
