@@ -16,9 +16,12 @@
   // Cycles left without a control port access after a doorbell
   localparam int EdgeQuiet = 600;
 
-  // An upstream step arriving this many cycles after its local step is
-  // past the local wait of 79 beats with a margin for the pipeline.
-  localparam int LagPast = 120;
+  // Lag of an upstream step behind the local beats leaving the beamformer,
+  // past the local wait of 79 beats with a margin, and within the skew.
+  // A step sent 236 cycles late makes the next one 108 cycles late and the
+  // one after on time, whatever the beamformer's lead of up to 64 cycles.
+  localparam int LagStart = 236;
+  localparam int LagPast = 100;
   localparam int LagWithin = 64;
 
   // ---------------------------------------------------------------------------
@@ -293,7 +296,7 @@
     if (checked < 200) fail($sformatf("only %0d steps seen on both streams", checked));
   endfunction
 
-  // Position 3. Upstream steps 30 and 252 start 300 cycles late, so 30, 31,
+  // Position 3. Upstream steps 30 and 252 start 236 cycles late, so 30, 31,
   // 252 and 253 lag past the local wait and 32 and 254 come back within the
   // skew. Step 10 carries frame 40 on every beat, an older step that pairs
   // with nothing. The announcement is latched from step 254 and the tile
@@ -308,8 +311,8 @@
     commit_enable(steps, frame - 1);
     foreach (past[k]) tb_up_fault(past[k], 0, FaultLag, 0);
     tb_up_fault(10, -1, FaultTag, 1);
-    up_lead[30]  = -300;
-    up_lead[252] = -300;
+    up_lead[30]  = -LagStart;
+    up_lead[252] = -LagStart;
     if (tb_up_commit(1, int'(frame), AllUpstream) != StOk) fail("upstream refused");
     commit_exec(1, frame, 100, 300, 1'b0, st);
     finish_run(steps);
