@@ -106,7 +106,8 @@ path through the command ring.
    * - test-top-commit
      - commit while disabled, and a commit queued behind a failed wload
    * - test-top-lanes
-     - four enabled lanes, a lane that stops in mid-run
+     - four enabled lanes, a lane that stops in mid-run, counter 18 against
+       the lanes whose seventeenth sample after the stop is accepted first
    * - test-top-mapecc
      - map word double-bit error, repair through the slot shadow
    * - test-top-mon
@@ -160,6 +161,19 @@ path through the command ring.
    * - test-top-sched-casc
      - upstream steps of another frame and past the skew FIFO, with and
        without an announcement in flight
+   * - test-top-sched-cycle-head-late, -head-ontime
+     - head, commit for ``F`` executed in the cycle the beamformer starts
+       step 252 of ``F - 1`` (LATE) and in the cycle before (swap at ``F``)
+   * - test-top-sched-cycle-mid, -tail
+     - positions 3 and 6, commit executed in the last cycle of ``F - 1``,
+       the cycle before the decision point, swap at ``F`` with the chain
+   * - test-top-sched-cycle-mid-late
+     - position 3, commit executed at the decision point of ``F`` (LATE),
+       the chain swaps without it, missed and degraded
+   * - test-top-sched-casc-lag
+     - upstream steps lagging past the local wait and a step of an older
+       frame, every beat and counter 31 against the model, the announcement
+       latched from step 254
    * - test-top-chain
      - three real tiles (head, mid, tail) on one element feed, one commit
        swapping all three at the same step, a commit late at the head
@@ -168,6 +182,20 @@ path through the command ring.
      - tail of one at full load for 64 frames, a commit at every frame
        boundary after a full wload and 512 maps, every switch beat and
        feeder sample and every counter against the model
+
+The cycle tests time their doorbells from two ports of the beamformer
+instance inside ``gdb_top``, read hierarchically for timing only:
+``u_bfm.pos_o`` (``gdb_bfm_pos_t``, the step the beamformer reads) and
+``u_bfm.sched_i.armed`` (``gdb_sched_t``, the armed commit). The lanes run
+without jitter. A calibration commit in step 20 of the first frame gives the
+cycles from the RING_PROD write to execution, which is the cycle before the
+commit shows armed (interface document, section 7). The start of the limiting
+step is predicted from its element input at the distance seen two steps
+before. Each test then checks that the step started in the predicted cycle,
+that the RING_PROD handshake and the descriptor fetch came at the calibrated
+distances and, for an accepted commit, that it executed in the cycle aimed
+at. The status and every later effect come from the C model, given the step
+in which the commit executed.
 
 3. Formal proofs and mutants
 ============================
@@ -215,7 +243,12 @@ and runs the test named in its row.
 4. Cases not simulated
 ======================
 
-The edge tests place a commit's execution within a window of five cycles, so
-the exact cycle of the late limit is bracketed rather than hit. A wait for
-upstream beats lagging past the skew FIFO is not compared bit for bit,
-because its split between paired and local-only beats depends on timing.
+The edge tests test-top-sched-edge-* place a commit's execution within a
+window of five cycles. The cycle tests hit the late limit of the head and the
+decision point of a mid and a tail tile exactly, on one seed each. An upstream
+step whose lag ends near the local wait of 79 beats, where the split between
+paired and local-only beats depends on the cycle, is not simulated. Lags are
+run only with whole steps past the wait or within the skew, and
+test-top-sched-casc-lag checks each step's class from the cycles seen.
+Counter 31 is compared in test-top-sched-casc-lag and not in
+test-top-sched-casc.

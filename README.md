@@ -72,7 +72,7 @@ step is 1,280 cycles.
 | test-top-clip | full-scale input with worst-case weights, every saturation counter, 28 steps |
 | test-top-reset | reset nine steps into a run, a write in the first cycle after it, a full restart, 30 steps |
 | test-top-commit | 26 steps on each bank around a commit, then a wload ending in SLVERR with a commit queued behind it |
-| test-top-lanes | four enabled lanes, then a lane that stops, is disabled and realigns |
+| test-top-lanes | four enabled lanes, then a lane that stops, is disabled and realigns, counter 18 predicted from the samples sent |
 | test-top-mapecc | a map word with a double-bit error, then re-maps to the same and to a free bin |
 | test-top-sched-head, -mid, -tail | commit while enabled at positions 0, 3 and 6 of seven, swap at frame 42, 264 steps |
 | test-top-sched-late | commit at the head during step 253 of frame 41, refused with LATE |
@@ -85,6 +85,11 @@ step is 1,280 cycles.
 | test-top-sched-edge-head | three commits around the head's late limit, one per frame |
 | test-top-sched-edge-mid, -tail | commit in the last cycles before the decision point |
 | test-top-sched-casc | upstream steps of another frame and past the skew FIFO, with and without an announcement in flight |
+| test-top-sched-cycle-head-late | head, commit executed in the cycle step 252 of frame 41 starts, refused with LATE |
+| test-top-sched-cycle-head-ontime | head, commit executed in the cycle before, swap at frame 42 |
+| test-top-sched-cycle-mid, -tail | commit executed in the last cycle of frame 41 at positions 3 and 6, swap at frame 42 with the chain |
+| test-top-sched-cycle-mid-late | position 3, commit executed at the decision point of frame 42, LATE, the chain swaps without it |
+| test-top-sched-casc-lag | upstream steps lagging 236 and 108 cycles and a step of an older frame, every beat and counter 31 against the model |
 | test-top-mon | beacon plane wave on a tail of one, sum and difference beams in slots 2,300 to 2,302 on sub-channel 12 over 4 frames, pointing estimate from `dv/py/mon_pointing.py` |
 | test-top-mon7 | the same beacon on a tail of seven, with four upstream steps flagged degraded |
 | test-top-monrules | mon field checks, mons refused while another is armed or integrating, a mon ended by the disable whose block write fails, a window across a swap with a slot on another sub-channel, frames 0xFFFE to 0x0002, and a commit right behind a mon in mid-frame, on time |
