@@ -180,8 +180,8 @@ by tests or review.
 | Port flops | weakness | No assertion can show that a port comes from a flop. The rule for elem_tready_o, m_axi_rready_o and s_axil_arready_o is kept by the direct connections, and the assertions compare each port with its flop. |
 | AXI4-Lite reads | weakness | A read address is taken only while no read data waits, so reads run at one per two cycles. |
 | Scrubber uncorrectable count | weakness | Counter 45 counts an uncorrectable word at every sweep that visits it, so one word left in place is counted about once per sweep. SCRUB_ERR_LOG keeps the first word logged. |
-| Late limit cycle | weakness | The edge tests place a commit's execution within a window of five cycles, so the cycle of the head's late limit and of the decision point is bracketed (between 24 and 6 cycles before the nominal output of step 252 at the head), not hit exactly. |
-| Cascade cases not compared | weakness | Upstream steps lagging past the skew FIFO are not checked bit for bit, and counter 31 (local beats sent alone) is not compared in test-top-sched-casc, because both depend on cycle timing the model does not follow. Counter 18 is not predicted in test-top-lanes for the same reason. |
+| Late limit cycle | weakness | The edge tests bracket the late limit in a window of five cycles. The cycle tests (test-top-sched-cycle-*) hit it exactly, on one seed, by timing the doorbell from two hierarchical probes of the beamformer instance (u_bfm.pos_o and u_bfm.sched_i in gdb_top), whose names come from the unit testbenches and are not given in the interface document. |
+| Cascade cases not compared | weakness | An upstream step whose lag ends near the local wait of 79 beats is not run, because its split between paired and local-only beats depends on the cycle. Counter 31 is compared in test-top-sched-casc-lag, not in test-top-sched-casc. |
 | mon coverage | weakness | mon is tested on a tail only. A mon on a head or mid tile and a mon under cascade TREADY stalls are not run. |
 | Chain testbench assertions | weakness | The three-tile testbench leaves out the bound port assertions of the top testbench. With random power-up state, the chip's own assertions can fire at the first clock edge, before the first reset has reached them. |
 | 64-frame run time | weakness | test-top-hitless simulates 21 M cycles of the full gdb_top and takes about 16 to 20 minutes on one core, so it sets the length of make test. |
