@@ -338,7 +338,8 @@
   always @(negedge clk) begin
     if (ovf_acq >= 0 && tb_acq_id() == ovf_acq) begin
       for (int l = 0; l < NumElem; l++) begin
-        longint n = tb_lane_count(l);
+        longint n;
+        n = tb_lane_count(l);
         if (n > ovf_seen[l]) ovf_at[longint'(l)*(longint'(1)<<40)+n-1] = cycle - 1;
         ovf_seen[l] = n;
       end

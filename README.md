@@ -181,6 +181,7 @@ by tests or review.
 | AXI4-Lite reads | weakness | A read address is taken only while no read data waits, so reads run at one per two cycles. |
 | Scrubber uncorrectable count | weakness | Counter 45 counts an uncorrectable word at every sweep that visits it, so one word left in place is counted about once per sweep. SCRUB_ERR_LOG keeps the first word logged. |
 | Late limit cycle | weakness | The edge tests bracket the late limit in a window of five cycles. The cycle tests (test-top-sched-cycle-*) hit it exactly, on one seed, by timing the doorbell from two hierarchical probes of the beamformer instance (u_bfm.pos_o and u_bfm.sched_i in gdb_top), whose names come from the unit testbenches and are not given in the interface document. |
+| test-top-sched-casc-lag | failing test | The local wait of the cascade pairing rules does not say when a beat's 79 cycles start. In the chip the last beats of an upstream step lagging past the wait still pair: with steps 31 and 253 lagging 113 cycles behind their local beats, beats 1,074 to 1,151 of each leave paired and not degraded, where the model sends every beat alone, and counter 31 reads 5,532 against 5,760. The rule must be fixed in the datasheet (section 3.5) and then in the model or the design. |
 | Cascade cases not compared | weakness | An upstream step whose lag ends near the local wait of 79 beats is not run, because its split between paired and local-only beats depends on the cycle. Counter 31 is compared in test-top-sched-casc-lag, not in test-top-sched-casc. |
 | mon coverage | weakness | mon is tested on a tail only. A mon on a head or mid tile and a mon under cascade TREADY stalls are not run. |
 | Chain testbench assertions | weakness | The three-tile testbench leaves out the bound port assertions of the top testbench. With random power-up state, the chip's own assertions can fire at the first clock edge, before the first reset has reached them. |
