@@ -89,7 +89,7 @@ step is 1,280 cycles.
 | test-top-sched-cycle-head-ontime | head, commit executed in the cycle before, swap at frame 42 |
 | test-top-sched-cycle-mid, -tail | commit executed in the last cycle of frame 41 at positions 3 and 6, swap at frame 42 with the chain |
 | test-top-sched-cycle-mid-late | position 3, commit executed at the decision point of frame 42, LATE, the chain swaps without it |
-| test-top-sched-casc-lag | upstream steps lagging 236 and 108 cycles and a step of an older frame, every beat and counter 31 against the model |
+| test-top-sched-casc-lag | upstream steps 30 and 252 sent 236 cycles late, so two steps each lag past the local wait, and a step of an older frame, every beat and counter 31 against the model |
 | test-top-mon | beacon plane wave on a tail of one, sum and difference beams in slots 2,300 to 2,302 on sub-channel 12 over 4 frames, pointing estimate from `dv/py/mon_pointing.py` |
 | test-top-mon7 | the same beacon on a tail of seven, with four upstream steps flagged degraded |
 | test-top-monrules | mon field checks, mons refused while another is armed or integrating, a mon ended by the disable whose block write fails, a window across a swap with a slot on another sub-channel, frames 0xFFFE to 0x0002, and a commit right behind a mon in mid-frame, on time |
@@ -181,8 +181,8 @@ by tests or review.
 | AXI4-Lite reads | weakness | A read address is taken only while no read data waits, so reads run at one per two cycles. |
 | Scrubber uncorrectable count | weakness | Counter 45 counts an uncorrectable word at every sweep that visits it, so one word left in place is counted about once per sweep. SCRUB_ERR_LOG keeps the first word logged. |
 | Late limit cycle | weakness | The edge tests bracket the late limit in a window of five cycles. The cycle tests (test-top-sched-cycle-*) hit it exactly, on one seed, by timing the doorbell from two hierarchical probes of the beamformer instance (u_bfm.pos_o and u_bfm.sched_i in gdb_top), whose names come from the unit testbenches and are not given in the interface document. |
-| test-top-sched-casc-lag | failing test | The local wait of the cascade pairing rules does not say when a beat's 79 cycles start. In the chip the last beats of an upstream step lagging past the wait still pair: with steps 31 and 253 lagging 113 cycles behind their local beats, beats 1,074 to 1,151 of each leave paired and not degraded, where the model sends every beat alone, and counter 31 reads 5,532 against 5,760. The rule must be fixed in the datasheet (section 3.5) and then in the model or the design. |
-| Cascade cases not compared | weakness | An upstream step whose lag ends near the local wait of 79 beats is not run, because its split between paired and local-only beats depends on the cycle. Counter 31 is compared in test-top-sched-casc-lag, not in test-top-sched-casc. |
+| test-top-sched-casc-lag | failing test | The cascade pairing rules (datasheet, section 3.5) do not say when a local beat's wait of 79 cycles starts, and the model reads it as every beat waiting from its arrival, so a step lagging past the wait is sent alone whole. The chip pairs the last beats of such a step: with step 31 lagging 113 cycles behind its local beats, beats 1,074 to 1,151 leave paired and not degraded, 164 beat fields differ in all, and counter 31 reads 5,532 against 5,760. In test-top-sched-casc, where counter 31 is not compared, it reads 2,154 against the model's 2,304. The rule must be fixed in the datasheet, then in the model or the design. |
+| Cascade cases not compared | weakness | An upstream step whose lag ends near the local wait of 79 beats is not run. Counter 31 is compared in test-top-sched-casc-lag, which fails (above), and not in test-top-sched-casc. |
 | mon coverage | weakness | mon is tested on a tail only. A mon on a head or mid tile and a mon under cascade TREADY stalls are not run. |
 | Chain testbench assertions | weakness | The three-tile testbench leaves out the bound port assertions of the top testbench. With random power-up state, the chip's own assertions can fire at the first clock edge, before the first reset has reached them. |
 | 64-frame run time | weakness | test-top-hitless simulates 21 M cycles of the full gdb_top and takes about 16 to 20 minutes on one core, so it sets the length of make test. |
