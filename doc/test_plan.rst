@@ -258,5 +258,5 @@ run only with whole steps past the wait or within the skew, and
 test-top-sched-casc-lag checks each step's class from the cycles seen.
 Counter 31 is compared in test-top-sched-casc-lag and not in
 test-top-sched-casc. test-top-sched-casc-lag fails, because the chip pairs the
-last beats of a lagging step where the model sends them alone (README, known
-issues).
+last beats of a lagging step where the model sends them alone. It is listed
+with the known issues.
