@@ -121,8 +121,11 @@ path through the command ring.
    * - test-top-commit
      - commit while disabled, and a commit queued behind a failed wload
    * - test-top-lanes
-     - four enabled lanes, a lane that stops in mid-run, counter 18 against
-       the lanes whose seventeenth sample after the stop is accepted first
+     - four enabled lanes, a lane that stops in mid-run
+   * - test-top-lanes-overflow
+     - the same, with counter 18 against the lanes whose seventeenth sample
+       after the stop is accepted first (fails, listed with the known
+       issues)
    * - test-top-mapecc
      - map word double-bit error, repair through the slot shadow
    * - test-top-mon

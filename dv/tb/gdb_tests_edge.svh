@@ -353,8 +353,10 @@
     for (int l = 0; l < NumElem; l++) ovf_seen[l] = tb_lane_count(l);
   endfunction
 
-  // Counter 18 against the count predicted for the lanes in mask from the
-  // samples seen until the acquisition was armed again
+  // Count predicted for the lanes in mask from the samples seen until the
+  // acquisition was armed again, compared with counter 18 in lanes-overflow
+  bit ovf_check = 1'b0;
+
   task automatic expect_overflow(input int mask);
     int unsigned value;
     longint last = ovf_seen[ovf_lane] - 1;
@@ -377,7 +379,10 @@
              last, lanes, first);
     ovf_acq = -1;
     reg_rd(RegCounter + 4 * CntIngOverflow, value);
-    if (int'(value) != lanes) fail($sformatf("counter 18 reads %0d, predicted %0d", value, lanes));
+    $display("counter 18 reads %0d, predicted %0d", value, lanes);
+    if (ovf_check && int'(value) != lanes) begin
+      fail($sformatf("counter 18 reads %0d, predicted %0d", value, lanes));
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -393,6 +398,10 @@
       "sched-cycle-tail":        test_sched_cycle(6, -1, 1'b1);
       "sched-cycle-mid-late":    test_sched_cycle(3, 0, 1'b1);
       "sched-casc-lag":          test_sched_casc_lag();
+      "lanes-overflow": begin
+        ovf_check = 1'b1;
+        test_lanes();
+      end
       default:                   found = 1'b0;
     endcase
   endtask

@@ -48,6 +48,8 @@
 #                          of frame 42, LATE, the chain swaps without it
 #     casc-lag             position 3, upstream steps lagging past the local
 #                          wait, beats and counter 31 against the model
+#   lanes-overflow  lanes with counter 18 against the lanes whose 17th sample
+#                   after the stop is accepted first
 # +skew_mode=N, +casc_ready=N and +feed_ready=N in the run flags override the
 # upstream skew pattern (3: -32, 4: +32, 5: +64, 6: -64 beats) and the TREADY
 # patterns (0 always ready, 1 low 1 in 64, 2 high 4 in 5).
@@ -70,7 +72,8 @@ TOP_NAMES  := single mid accuracy jitter onesub clip reset commit lanes mapecc \
               sched-busy sched-driver sched-edge-head sched-edge-mid \
               sched-edge-tail sched-casc sched-cycle-head-late \
               sched-cycle-head-ontime sched-cycle-mid sched-cycle-tail \
-              sched-cycle-mid-late sched-casc-lag mon mon7 monrules stats wgterr ports
+              sched-cycle-mid-late sched-casc-lag lanes-overflow mon mon7 monrules stats \
+              wgterr ports
 TOP_BEACON := mon mon7 monrules
 
 # rebuild when any RTL file changes
@@ -85,7 +88,7 @@ $(TOP_BIN): $(TOP_SV) $(TOP_C) $(TOP_SVH) $(TOP_RTL_F) $(TOP_RTL) \
 
 # Tests that fail on the current RTL, each listed in the README's known
 # issues. Their failure is printed and does not stop make test.
-TOP_KNOWN  ?= sched-casc-lag
+TOP_KNOWN  ?= sched-casc-lag lanes-overflow
 
 define TOP_TEST_RULE
 .PHONY: test-top-$(1)

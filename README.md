@@ -72,7 +72,8 @@ step is 1,280 cycles.
 | test-top-clip | full-scale input with worst-case weights, every saturation counter, 28 steps |
 | test-top-reset | reset nine steps into a run, a write in the first cycle after it, a full restart, 30 steps |
 | test-top-commit | 26 steps on each bank around a commit, then a wload ending in SLVERR with a commit queued behind it |
-| test-top-lanes | four enabled lanes, then a lane that stops, is disabled and realigns, counter 18 predicted from the samples sent |
+| test-top-lanes | four enabled lanes, then a lane that stops, is disabled and realigns |
+| test-top-lanes-overflow | the same, with counter 18 against the lanes whose seventeenth sample after the stop is accepted first |
 | test-top-mapecc | a map word with a double-bit error, then re-maps to the same and to a free bin |
 | test-top-sched-head, -mid, -tail | commit while enabled at positions 0, 3 and 6 of seven, swap at frame 42, 264 steps |
 | test-top-sched-late | commit at the head during step 253 of frame 41, refused with LATE |
@@ -181,6 +182,7 @@ by tests or review.
 | Scrubber uncorrectable count | weakness | Counter 45 counts an uncorrectable word at every sweep that visits it, so one word left in place is counted about once per sweep. SCRUB_ERR_LOG keeps the first word logged. |
 | Late limit cycle | weakness | The edge tests bracket the late limit in a window of five cycles. The cycle tests (test-top-sched-cycle-*) hit it exactly, on one seed, by timing the doorbell from two hierarchical probes of the beamformer instance (u_bfm.pos_o and u_bfm.sched_i in gdb_top), whose names come from the unit testbenches and are not given in the interface document. |
 | test-top-sched-casc-lag | failing test | The cascade pairing rules (datasheet, section 3.5) do not say when a local beat's wait of 79 cycles starts, and the model reads it as every beat waiting from its arrival, so a step lagging past the wait is sent alone whole. The chip pairs the last beats of such a step: with step 31 lagging 113 cycles behind its local beats, beats 1,074 to 1,151 leave paired and not degraded, 164 beat fields differ in all, and counter 31 reads 5,532 against 5,760. In test-top-sched-casc, where counter 31 is not compared, it reads 2,154 against the model's 2,304. The rule must be fixed in the datasheet, then in the model or the design. |
+| test-top-lanes-overflow | failing test | The documents do not say how long overflows are still counted once the first one has made the ingress acquire again. Read as counting only the lanes that overflow in that first cycle, the stop of lane 6 after sample 1,573 gives 2 (lanes 0 to 5 and 7 to 15 each overflow on sample 1,590, two of them first), and counter 18 reads 5. The datasheet (section 3.1) must fix the rule, then the test or the design. test-top-lanes leaves counter 18 unchecked. |
 | Cascade cases not compared | weakness | An upstream step whose lag ends near the local wait of 79 beats is not run. Counter 31 is compared in test-top-sched-casc-lag, which fails (above), and not in test-top-sched-casc. |
 | mon coverage | weakness | mon is tested on a tail only. A mon on a head or mid tile and a mon under cascade TREADY stalls are not run. |
 | Chain testbench assertions | weakness | The three-tile testbench leaves out the bound port assertions of the top testbench. With random power-up state, the chip's own assertions can fire at the first clock edge, before the first reset has reached them. |
