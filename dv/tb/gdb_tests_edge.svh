@@ -36,6 +36,9 @@
   gdb_bfm_pos_t edge_pos_q = '0;
   logic edge_armed_q = 1'b0;
 
+  // A gate-level netlist has no beamformer ports, so the tests that need the
+  // probes cannot run there.
+`ifndef GDB_NETLIST
   always @(posedge clk) begin
     gdb_bfm_pos_t pos;
     pos = u_dut.u_bfm.pos_o;
@@ -46,6 +49,10 @@
     edge_pos_q = rst_n ? pos : '0;
     if (rst_n && u_dut.u_bfm.sched_i.armed && !edge_armed_q) edge_armed_cycle = cycle;
     edge_armed_q = rst_n && u_dut.u_bfm.sched_i.armed;
+  end
+`endif
+
+  always @(posedge clk) begin
     if (rst_n && axil_awvalid && axil_awready && axil_awaddr == AxilAddrW'(RegRingProd)) begin
       edge_prod_cycle = cycle;
     end
@@ -263,10 +270,12 @@
             = cycle;
       end
     end
+`ifndef GDB_NETLIST
     if (rst_n && u_dut.u_bfm.beat_valid_o && u_dut.u_bfm.beat_o.tag.beat == '0) begin
       lag_local_first[longint'(16'(u_dut.u_bfm.beat_o.tag.frame - lag_frame0[15:0]))*
           StepsPerFrame+longint'(u_dut.u_bfm.beat_o.tag.step)] = cycle;
     end
+`endif
   end
 
   // Every step that both streams sent lags by at most LagWithin cycles,
