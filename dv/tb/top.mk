@@ -50,6 +50,18 @@
 #               attempts
 #   scrub-swap  tail, rows of bank 1 with single-bit errors, scrubber on
 #               them at the swap to bank 1 at frame 42
+#   sched-cycle-*  commits that hit one cycle (seven tiles, as sched-*)
+#     cycle-head-late      head, commit executed in the cycle step 252 of
+#                          frame 41 starts, LATE
+#     cycle-head-ontime    head, the same one cycle earlier, swap at frame 42
+#     cycle-mid, -tail     commit executed in the last cycle of frame 41,
+#                          swap at frame 42 with the chain
+#     cycle-mid-late       position 3, commit executed at the decision point
+#                          of frame 42, LATE, the chain swaps without it
+#     casc-lag             position 3, upstream steps lagging past the local
+#                          wait, beats and counter 31 against the model
+#   lanes-overflow  lanes with counter 18 against the lanes whose 17th sample
+#                   after the stop is accepted first
 # +skew_mode=N, +casc_ready=N and +feed_ready=N in the run flags override the
 # upstream skew pattern (3: -32, 4: +32, 5: +64, 6: -64 beats) and the TREADY
 # patterns (0 always ready, 1 low 1 in 64, 2 high 4 in 5).
@@ -70,8 +82,10 @@ TOP_NAMES  := single mid accuracy jitter onesub clip reset commit lanes mapecc \
               sched-head sched-mid sched-tail sched-late sched-tagerr-mid \
               sched-tagerr-tail sched-unannounced sched-missed sched-stranded \
               sched-busy sched-driver sched-edge-head sched-edge-mid \
-              sched-edge-tail sched-casc mon mon7 monrules stats wgterr ports \
-              mon-head mon-mid mon-stall casc-disable mapzero \
+              sched-edge-tail sched-casc sched-cycle-head-late \
+              sched-cycle-head-ontime sched-cycle-mid sched-cycle-tail \
+              sched-cycle-mid-late sched-casc-lag lanes-overflow mon mon7 monrules stats \
+              wgterr ports mon-head mon-mid mon-stall casc-disable mapzero \
               scrub-table scrub-swap
 TOP_BEACON := mon mon7 monrules mon-head mon-mid mon-stall
 
@@ -88,7 +102,8 @@ $(TOP_BIN): $(TOP_SV) $(TOP_C) $(TOP_SVH) $(TOP_RTL_F) $(TOP_RTL) \
 
 # Tests that fail on the current RTL, each listed in the README's known
 # issues. Their failure is printed and does not stop make test.
-TOP_KNOWN  ?= casc-disable mon-stall chain-cut scrub-table scrub-swap
+TOP_KNOWN  ?= casc-disable mon-stall chain-cut scrub-table scrub-swap sched-casc-lag \
+              lanes-overflow
 
 define TOP_TEST_RULE
 .PHONY: test-top-$(1)
