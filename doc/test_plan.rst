@@ -127,6 +127,10 @@ powered up low keeps its random value until that edge.
      - commit while disabled, and a commit queued behind a failed wload
    * - test-top-lanes
      - four enabled lanes, a lane that stops in mid-run
+   * - test-top-lanes-overflow
+     - the same, with counter 18 against the lanes whose seventeenth sample
+       after the stop is accepted first (fails, listed with the known
+       issues)
    * - test-top-mapecc
      - map word double-bit error, repair through the slot shadow, every
        feeder sample against the model with the slot's bin at zero
@@ -218,14 +222,19 @@ powered up low keeps its random value until that edge.
    * - test-top-sched-casc
      - upstream steps of another frame and past the skew FIFO, with and
        without an announcement in flight
-
-The scrubber race tests time their stimulus and count the races from probes
-of gdb_cmd_scrub (``u_dut.u_cmd.u_scrub``): ``row_valid_q``, ``row_bank_q``
-and ``row_addr_q`` give the row being read, ``wb_valid_q`` a pending
-write-back and ``wb_drop`` a dropped one. A drop is counted for the race
-when one of the last four rows read lies in the rows under test. The probes never give an expected value.
-SCRUB_CTRL GAP 255 slows the sweep, and the enable stops it before the rows
-under test.
+   * - test-top-sched-cycle-head-late, -head-ontime
+     - head, commit for ``F`` executed in the cycle the beamformer starts
+       step 252 of ``F - 1`` (LATE) and in the cycle before (swap at ``F``)
+   * - test-top-sched-cycle-mid, -tail
+     - positions 3 and 6, commit executed in the last cycle of ``F - 1``,
+       the cycle before the decision point, swap at ``F`` with the chain
+   * - test-top-sched-cycle-mid-late
+     - position 3, commit executed at the decision point of ``F`` (LATE),
+       the chain swaps without it, missed and degraded
+   * - test-top-sched-casc-lag
+     - upstream steps lagging past the local wait and a step of an older
+       frame, every beat and counter 31 against the model, the announcement
+       latched from step 254
    * - test-top-chain
      - three real tiles (head, mid, tail) on one element feed, one commit
        swapping all three at the same step, a commit late at the head
@@ -244,6 +253,29 @@ under test.
      - the same tests of single, commit and sched-driver at the reduced
        layout configuration (datasheet section 8), built with GDB_REDUCED
        against the C model built with it
+
+The scrubber race tests time their stimulus and count the races from probes
+of gdb_cmd_scrub (``u_dut.u_cmd.u_scrub``): ``row_valid_q``, ``row_bank_q``
+and ``row_addr_q`` give the row being read, ``wb_valid_q`` a pending
+write-back and ``wb_drop`` a dropped one. A drop is counted for the race
+when one of the last four rows read lies in the rows under test. The probes
+never give an expected value.
+SCRUB_CTRL GAP 255 slows the sweep, and the enable stops it before the rows
+under test.
+
+The cycle tests time their doorbells from two ports of the beamformer
+instance inside ``gdb_top``, read hierarchically for timing only:
+``u_bfm.pos_o`` (``gdb_bfm_pos_t``, the step the beamformer reads) and
+``u_bfm.sched_i.armed`` (``gdb_sched_t``, the armed commit). The lanes run
+without jitter. A calibration commit in step 20 of the first frame gives the
+cycles from the RING_PROD write to execution, which is the cycle before the
+commit shows armed (interface document, section 7). The start of the limiting
+step is predicted from its element input at the distance seen two steps
+before. Each test then checks that the step started in the predicted cycle,
+that the RING_PROD handshake and the descriptor fetch came at the calibrated
+distances and, for an accepted commit, that it executed in the cycle aimed
+at. The status and every later effect come from the C model, given the step
+in which the commit executed.
 
 3. Formal proofs and mutants
 ============================
@@ -523,13 +555,20 @@ OKAY or SLVERR only.
 5. Cases not simulated
 ======================
 
-The edge tests place a commit's execution within a window of five cycles, so
-the exact cycle of the late limit is bracketed rather than hit.
+The edge tests test-top-sched-edge-* place a commit's execution within a
+window of five cycles. The cycle tests hit the late limit of the head and the
+decision point of a mid and a tail tile exactly, on one seed each. An upstream
+step whose lag ends near the local wait of 79 beats, where the split between
+paired and local-only beats depends on the cycle, is not simulated. Lags are
+run only with whole steps past the wait or within the skew, and
+test-top-sched-casc-lag checks each step's class from the cycles seen.
+Counter 31 is compared in test-top-sched-casc-lag and not in
+test-top-sched-casc. test-top-sched-casc-lag fails, because the chip pairs the
+last beats of a lagging step where the model sends them alone. It is listed
+with the known issues.
 
 Two cases of the cascade disable are not run at the top level: a monitored
 beat held across the disable (gdb_mon must not take it), and a held beat taken
 by a downstream tile that was itself disabled and is enabled again before the
 upstream tile. The interface document does not say how a tile treats an
-upstream beat other than beat 0 that arrives with no step open. A wait for
-upstream beats lagging past the skew FIFO is not compared bit for bit,
-because its split between paired and local-only beats depends on timing.
+upstream beat other than beat 0 that arrives with no step open.

@@ -963,6 +963,7 @@ module gdb_tb_top;
     enable_and_run(400, 1);
     while (tb_steps_done() < 12) @(posedge clk);
     u_lanes.lane_stop[6] = u_lanes.lane_n[6] + 37;
+    watch_overflow(6);
     // steps complete before the stop must still come out
     repeat (1000) @(posedge clk);
     out_steps_due += tb_steps_done();
@@ -985,6 +986,7 @@ module gdb_tb_top;
     skip[CntIngMisalign] = 1'b1;
     skip[CntIngOverflow] = 1'b1;
     check_counters(skip);
+    expect_overflow('hFFFF);
     reg_rd(RegCounter + 4 * CntIngMisalign, misaligned);
     reg_rd(RegCounter + 4 * CntIngOverflow, overflowed);
     if (misaligned == 0 && overflowed == 0) begin
@@ -1035,6 +1037,7 @@ module gdb_tb_top;
   `include "gdb_tests_mon.svh"
   `include "gdb_tests_review.svh"
   `include "gdb_tests_scrub.svh"
+  `include "gdb_tests_edge.svh"
 
   // ---------------------------------------------------------------------------
   // Main
@@ -1091,6 +1094,7 @@ module gdb_tb_top;
         run_commit_test(test_name, found);
         if (!found) run_review_test(test_name, found);
         if (!found) run_scrub_test(test_name, found);
+        if (!found) run_edge_test(test_name, found);
         if (!found) fail({"unknown test ", test_name});
       end
     endcase

@@ -113,6 +113,7 @@ step is 1,280 cycles.
 | test-top-reset | reset nine steps into a run, a write in the first cycle after it, a full restart, 30 steps |
 | test-top-commit | 26 steps on each bank around a commit, then a wload ending in SLVERR with a commit queued behind it |
 | test-top-lanes | four enabled lanes, then a lane that stops, is disabled and realigns |
+| test-top-lanes-overflow | the same, with counter 18 against the lanes whose seventeenth sample after the stop is accepted first |
 | test-top-mapecc | a map word with a double-bit error, then re-maps to the same and to a free bin |
 | test-top-mapzero | a bin written for 30 steps, its slot's active map word with a double-bit error for 30 steps (bin zero), then rewritten |
 | test-top-casc-disable | head of two disabled in mid-step with cascade TREADY low and with it high, and enabled again while the held beat waits |
@@ -127,6 +128,11 @@ step is 1,280 cycles.
 | test-top-sched-edge-head | three commits around the head's late limit, one per frame |
 | test-top-sched-edge-mid, -tail | commit in the last cycles before the decision point |
 | test-top-sched-casc | upstream steps of another frame and past the skew FIFO, with and without an announcement in flight |
+| test-top-sched-cycle-head-late | head, commit executed in the cycle step 252 of frame 41 starts, refused with LATE |
+| test-top-sched-cycle-head-ontime | head, commit executed in the cycle before, swap at frame 42 |
+| test-top-sched-cycle-mid, -tail | commit executed in the last cycle of frame 41 at positions 3 and 6, swap at frame 42 with the chain |
+| test-top-sched-cycle-mid-late | position 3, commit executed at the decision point of frame 42, LATE, the chain swaps without it |
+| test-top-sched-casc-lag | upstream steps 30 and 252 sent 236 cycles late, so two steps each lag past the local wait, and a step of an older frame, every beat and counter 31 against the model |
 | test-top-mon | beacon plane wave on a tail of one, sum and difference beams in slots 2,300 to 2,302 on sub-channel 12 over 4 frames, pointing estimate from `dv/py/mon_pointing.py` |
 | test-top-mon7 | the same beacon on a tail of seven, with four upstream steps flagged degraded |
 | test-top-mon-head, -mon-mid | the beacon of seven tiles at positions 0 and 3, mon result against the C model, 2 frames |
@@ -274,8 +280,10 @@ by tests or review.
 | Port flops | weakness | No assertion can show that a port comes from a flop. The rule for elem_tready_o, m_axi_rready_o and s_axil_arready_o is kept by the direct connections, and the assertions compare each port with its flop. |
 | AXI4-Lite reads | weakness | A read address is taken only while no read data waits, so reads run at one per two cycles. |
 | Scrubber uncorrectable count | weakness | Counter 45 counts an uncorrectable word at every sweep that visits it, so one word left in place is counted about once per sweep. SCRUB_ERR_LOG keeps the first word logged. |
-| Late limit cycle | weakness | The edge tests place a commit's execution within a window of five cycles, so the cycle of the head's late limit and of the decision point is bracketed (between 24 and 6 cycles before the nominal output of step 252 at the head), not hit exactly. |
-| Cascade cases not compared | weakness | Upstream steps lagging past the skew FIFO are not checked bit for bit, and counter 31 (local beats sent alone) is not compared in test-top-sched-casc, because both depend on cycle timing the model does not follow. Counter 18 is not predicted in test-top-lanes for the same reason. |
+| Late limit cycle | weakness | The edge tests bracket the late limit in a window of five cycles. The cycle tests (test-top-sched-cycle-*) hit it exactly, on one seed, by timing the doorbell from two hierarchical probes of the beamformer instance (u_bfm.pos_o and u_bfm.sched_i in gdb_top), whose names come from the unit testbenches and are not given in the interface document. |
+| test-top-sched-casc-lag | failing test | The cascade pairing rules (datasheet, section 3.5) do not say when a local beat's wait of 79 cycles starts, and the model reads it as every beat waiting from its arrival, so a step lagging past the wait is sent alone whole. The chip pairs the last beats of such a step: with step 31 lagging 113 cycles behind its local beats, beats 1,074 to 1,151 leave paired and not degraded, 164 beat fields differ in all, and counter 31 reads 5,532 against 5,760. In test-top-sched-casc, where counter 31 is not compared, it reads 2,154 against the model's 2,304. The rule must be fixed in the datasheet, then in the model or the design. |
+| test-top-lanes-overflow | failing test | The documents do not say how long overflows are still counted once the first one has made the ingress acquire again. Read as counting only the lanes that overflow in that first cycle, the stop of lane 6 after sample 1,573 gives 2 (lanes 0 to 5 and 7 to 15 each overflow on sample 1,590, two of them first), and counter 18 reads 5. The datasheet (section 3.1) must fix the rule, then the test or the design. test-top-lanes leaves counter 18 unchecked. |
+| Cascade cases not compared | weakness | An upstream step whose lag ends near the local wait of 79 beats is not run. Counter 31 is compared in test-top-sched-casc-lag, which fails (above), and not in test-top-sched-casc. |
 | mon under cascade stalls | failing test | test-top-mon-stall (in TOP_KNOWN): the mon result matched the model bit for bit, but the stall on beat 1,150 of every step never started (a static initializer in the testbench), so only 36 stall cycles fell on the monitored beats, and the test's own coverage check failed. The testbench is fixed and the test not yet rerun. |
 | 64-frame run time | weakness | test-top-hitless simulates 21 M cycles of the full gdb_top and takes about 16 to 20 minutes on one core, so it sets the length of make test. A build with two Verilator threads (CHAIN1_THREADS=2) did not shorten test-top-hitless6 on a loaded machine: it had not finished after 30 minutes, where the one-thread build took 12.4 minutes, and it had used four times the CPU time. No run on an idle machine was made. |
 | Waived mutant | weakness | Row m38 of the mutant table survives its test and is waived as equivalent. eqy proves the mutated gdb_cmd_fetch equal to the original from reset (`make formal-eqy`, not in CI). |
