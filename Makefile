@@ -26,9 +26,11 @@ VSIM_FLAGS    = $(VSIM_COMMON) $(VSIM_BUILD) $(VSIM_EXTRA) --Mdir
 VRUN_FLAGS   := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # A generated C++ file over this size compiles for minutes on one core and
-# sets the length of the build. The top testbench stays far below it because
-# every test runs in a fork of its own (see the dispatch in gdb_tb_top.sv).
-VSIM_CPP_LIMIT := 4000000
+# sets the length of the build. The test scripts of the top testbench stay far
+# below it because every test runs in a fork of its own (see the dispatch in
+# gdb_tb_top.sv). With COV_FLAGS the top testbench's coverage registration
+# fills one slow-path file of about 7.6 MB, so the limit sits above that.
+VSIM_CPP_LIMIT := 8000000
 # $(1) build folder, $(2) binary, removed when the check fails
 define VSIM_SIZE_CHECK
 largest=$$(ls -S $(1)/*.cpp | head -n 1); size=$$(stat -c %s $$largest); \
