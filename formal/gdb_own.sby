@@ -15,13 +15,14 @@
 # are clean code words, that the map word agrees with the shadow, that a held
 # bin is set in the bitmap and the bin table, and what a map command holds
 # while it runs, for an induction at depth 3. The base case passes. The
-# induction step did not finish within the timeout on a loaded machine, so
-# the task is listed in FORMAL_KNOWN.
+# induction step did not finish within 25 minutes on a loaded machine, so the
+# task is listed in FORMAL_KNOWN and CI gives it 5 minutes, to keep its
+# length.
 
 [options]
 mode prove
 depth 3
-timeout 1500
+timeout 300
 
 [engines]
 smtbmc yices

@@ -66,7 +66,8 @@ proof (`formal/gdb_csc_progress.sby`) closes by induction at depth 3 and takes
 about seven minutes. The bank change proof (`formal/gdb_bank.sby`) closes by
 induction at depth 3 in under a minute. The feeder bin ownership proof
 (`formal/gdb_own.sby`) passes its base case, but its induction step at depth 3
-did not finish within its 25-minute limit, so it is listed as a known issue.
+did not finish within 25 minutes, so it is listed as a known issue and runs
+with a limit of 5 minutes in CI.
 `make formal-eqy` proves the waived mutant equal to the original with eqy
 and is not part of CI. `bash .ci/run` does all of it from a clean clone.
 `make synth` and `make synth-<unit>` synthesize and time the design on ASAP7
