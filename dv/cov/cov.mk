@@ -21,7 +21,8 @@ COV_KNOWN ?= u_cov_top.cp_ring_read_slverr u_cov_top.cp_ring_read_decerr \
              u_cov_top.cp_axil_write_slverr u_cov_bfm.cp_sum_sat \
              u_cov_csc.cp_local_discarded
 
-# test=file pairs, one per run that counts
+# test=file pairs, one per run that counts. A test of TOP_KNOWN can stop at
+# $fatal, which writes no coverage file, so its run does not count.
 COV_RUNS  := test-bfm=$(BUILD)/bfm/coverage.dat \
              test-cmd=$(BUILD)/cmd/coverage.dat \
              test-csc=$(BUILD)/csc/coverage.dat \
@@ -36,7 +37,7 @@ COV_RUNS  := test-bfm=$(BUILD)/bfm/coverage.dat \
              test-pfb_s=$(BUILD)/pfb_s/coverage.dat \
              test-scrub=$(BUILD)/scrub/coverage.dat \
              test-sw=$(BUILD)/sw/coverage.dat \
-             $(foreach t,$(TOP_NAMES),test-top-$(t)=$(TOP_BLD)/$(t)/coverage.dat) \
+             $(foreach t,$(filter-out $(TOP_KNOWN),$(TOP_NAMES)),test-top-$(t)=$(TOP_BLD)/$(t)/coverage.dat) \
              test-top-chain=$(CHAIN_BLD)/chain3/coverage.dat
 COV_TESTS := $(sort $(foreach r,$(COV_RUNS),$(firstword $(subst =, ,$(r)))))
 
