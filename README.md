@@ -162,11 +162,16 @@ takes about 7 minutes of CPU time, of which the longest compile job takes
 task in a `dv/tb/gdb_tests_*.svh` file, started through `GDB_TB_TEST` in the
 dispatch of `dv/tb/gdb_tb_top.sv` and named in `TOP_NAMES` of `dv/tb/top.mk`.
 The top-level and chain builds fail when a generated C++ file is larger than
-`VSIM_CPP_LIMIT` (4 MB).
+`VSIM_CPP_LIMIT` (8 MB). With coverage, the top testbench's coverage
+registration fills one slow-path file of 7.6 MB.
 
 The 64-frame run alone takes about 23 minutes of one core on a loaded
 machine, after its own testbench build, and sets the length of `make test`.
-No complete run of `bash .ci/run` was timed after the last changes.
+No complete run of `bash .ci/run` was timed after the last changes. One run
+on a clean clone, on eight cores shared with a layout and a synthesis run,
+built the instrumented top-level testbench in 29 minutes and had not reached
+the end of the top-level tests after 40 minutes. No run confined to two cores
+was made.
 
 ## Features
 
@@ -262,7 +267,7 @@ by tests or review.
 | make coverage | not measured | No complete make coverage was run. Of the top-level tests only test-top-ports, -reset, -clip, -onesub, -stats and -commit ran with coverage, from a top-level build made before the last change of the cover modules and before the last merge of the RTL, and the chain test did not run. The figures above are from those runs and the unit tests. |
 | Cover points at zero | not hit | These points are listed in COV_KNOWN of `dv/cov/cov.mk`, which make coverage reports without failing. In the partial runs made before the merge: the ring read with SLVERR and DECERR, the table read, status write and stats write with DECERR, the status write with SLVERR, the mon block write with every response (no mon test ran), the control port SLVERR on read and write, `u_cov_bfm.cp_sum_sat` (the top-level build still carried the saturation points merged into one) and `u_cov_csc.cp_local_discarded` (a local beat other than beat 0 with no step open, which no test is known to drive). Whether the memory model of the top-level testbench can answer DECERR at all was not checked. |
 | Coverage gaps | weakness | gdb_fft_a_twiddle.sv holds 130 table entries that no twiddle exponent of the 256-point transform reaches, so fft_a lines stay near 67% without an exclusion. Branches of csc (81.6%), mon (83.3%), fft_a (84.9%) and cmd (87.7%) are below 90% in the runs made. |
-| Coverage run time | not measured | CI length with coverage, and the build time of the instrumented top-level testbench against the plain one, were not measured. |
+| CI length | not measured | bash .ci/run was not timed to its end after coverage and the new top-level tests joined it, on eight cores or on two. The partial run above suggests that eight cores take well over half an hour, and two cores may pass the 120-minute limit. The build time of the instrumented top-level testbench against the plain one was not measured. |
 | make pnr | not finished | The flow, constraints and check are in place and run unit by unit on the reduced configuration, but no unit had finished its layout when this release was cut. gdb_csc (8,076 cells, 8 macros) reached clock-tree synthesis, where hold repair stopped at the flow's buffer limit after 1,932 hold buffers with hold WNS -82 ps on the write data of its FIFO macros, because the minimum input delay then left out the partner's clock tree. With the corrected delay it passed clock-tree synthesis with 852 hold buffers, worst setup slack +798 ps and worst hold slack +0.01 ps, and was in routing. gdb_sw (26,908 cells, 8 macros) was in macro placement, gdb_mon in placement, and gdb_ctrn, gdb_ingress, gdb_fft_a, gdb_pfb_a, gdb_pfb_s, gdb_bfm and gdb_fft_s were not run. |
 | gdb_cmd layout size | missed target | At the reduced configuration gdb_cmd synthesizes to 78,950 cells (make pnr-gdb_cmd), over the 40,000-cell limit for layout, so it is not laid out. Before placement its worst setup slack at the slow corner is -294 ps (total -364 ns), from input port bfm_pos_i[11] to counter flop u_cnt.count_q[1026], through 11 logic levels and a chain of 34 buffers that spreads one decoded event to the counters. |
 | Unit boundary hold | weakness | The minimum input delay of a unit (150 ps) assumes the partner flop sits behind a clock tree of about 100 ps insertion delay, as in these layouts. Hold across unit boundaries is only as good as that assumption until the units are placed together. |
@@ -274,7 +279,7 @@ by tests or review.
 | Switch written flags | weakness | The flags that make an unwritten feeder bin read zero are 8,192 flops with their decoders and read multiplexers. They take gdb_sw from 65,224 to 105,572 cells and from 30,612 to 36,617 um2 (make synth-gdb_sw), and add 8,192 loads to the reset net. |
 | Memory macro use | weakness | The ingress delay RAMs use 28 of 64 bits of their register-file macros, and the 12 analysis coefficient RAMs take one macro each. Neither is packed. The two ingress multipliers read their delay lines at independent delays, so a shared macro would need a second read port, and the coefficients arrive one word per cycle on a table port without backpressure, while a packed row on a macro without write masks would need a read-modify-write per word. |
 | Scrubber in the C model | weakness | The C model has no scrubber. Top-level tests that inject ECC faults turn the scrubber off, except test-top-wgterr, which checks the scrubber's own counters, log and interrupt against the fault list it injected. |
-| Disable in mid-step | data corruption | gdb_fft_a has no flush. When ENABLE clears while a step is in the datapath, gdb_pfb_a stops in mid-transform and the analysis FFT keeps its input position, so after the next enable every transform starts at the wrong position until a reset. test-top-casc-disable (in TOP_KNOWN) disables while the lanes still run and stops at the gdb_fft_a assertions InContiguous and IdleAtBoundary. No other test disables with a step in the datapath. The same test was to check the held cascade beat at the top level, so that rule is checked in test-csc and the three-tile test-top-chain-cut only. gdb_fft_s and gdb_sw were not checked for the same fault. |
+| Disable in mid-step | data corruption | gdb_fft_a has no flush. When ENABLE clears while a step is in the datapath, gdb_pfb_a stops in mid-transform and the analysis FFT keeps its input position, so after the next enable every transform starts at the wrong position until a reset. test-top-casc-disable (in TOP_KNOWN) disables while the lanes still run and stops at the gdb_fft_a assertions InContiguous and IdleAtBoundary. No other test disables with a step in the datapath. The same test was to check the held cascade beat at the top level, so that rule is checked in test-csc, and in the three-tile test-top-chain-cut, which is listed as a known issue. gdb_fft_s and gdb_sw were not checked for the same fault. |
 | Cascade cut in the chain | not run | test-top-chain-cut (in TOP_KNOWN) and the changed three-tile testbench were not built: the chain build holds 133 MB of C++ and did not finish on the loaded machine. test-top-chain was not rerun either. The C model's side of the cut (counters 29, 31 and 33, steps due) was checked in a standalone run of the glue. |
 | Steps after a cascade cut | weakness | After a cut the downstream tile's local beats wait the 79-cycle limit in every step until the upstream tile returns, so its output runs about 79 cycles late, beyond the 64-beat skew budget of the next tile. test-top-chain-cut uses a hop latency of 48 to keep the tail's pairing exact. The interface document covers the cut step only. |
 | Cascade proofs | limitation | The progress proof assumes the downstream always ready and a local stream of whole steps in order, with frame and step fixed. Stalls are covered by simulation only. |
