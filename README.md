@@ -268,7 +268,7 @@ by tests or review.
 | Cover points at zero | not hit | These points are listed in COV_KNOWN of `dv/cov/cov.mk`, which make coverage reports without failing. In the partial runs made before the merge: the ring read with SLVERR and DECERR, the table read, status write and stats write with DECERR, the status write with SLVERR, the mon block write with every response (no mon test ran), the control port SLVERR on read and write, `u_cov_bfm.cp_sum_sat` (the top-level build still carried the saturation points merged into one) and `u_cov_csc.cp_local_discarded` (a local beat other than beat 0 with no step open, which no test is known to drive). Whether the memory model of the top-level testbench can answer DECERR at all was not checked. |
 | Coverage gaps | weakness | gdb_fft_a_twiddle.sv holds 130 table entries that no twiddle exponent of the 256-point transform reaches, so fft_a lines stay near 67% without an exclusion. Branches of csc (81.6%), mon (83.3%), fft_a (84.9%) and cmd (87.7%) are below 90% in the runs made. |
 | CI length | not measured | bash .ci/run was not timed to its end after coverage and the new top-level tests joined it, on eight cores or on two. The partial run above suggests that eight cores take well over half an hour, and two cores may pass the 120-minute limit. The build time of the instrumented top-level testbench against the plain one was not measured. |
-| make pnr | not finished | The flow, constraints and check are in place and run unit by unit on the reduced configuration, but no unit had finished its layout when this release was cut. gdb_csc (8,076 cells, 8 macros) reached clock-tree synthesis, where hold repair stopped at the flow's buffer limit after 1,932 hold buffers with hold WNS -82 ps on the write data of its FIFO macros, because the minimum input delay then left out the partner's clock tree. With the corrected delay it passed clock-tree synthesis with 852 hold buffers, worst setup slack +798 ps and worst hold slack +0.01 ps, and was in routing. gdb_sw (26,908 cells, 8 macros) was in macro placement, gdb_mon in placement, and gdb_ctrn, gdb_ingress, gdb_fft_a, gdb_pfb_a, gdb_pfb_s, gdb_bfm and gdb_fft_s were not run. |
+| make pnr | not finished | The flow, constraints and check are in place and run unit by unit on the reduced configuration, but no unit had finished its layout when this release was cut. gdb_csc (8,076 cells, 8 macros) reached clock-tree synthesis, where hold repair stopped at the flow's buffer limit after 1,932 hold buffers with hold WNS -82 ps on the write data of its FIFO macros, because the minimum input delay then left out the partner's clock tree. With the corrected delay it passed clock-tree synthesis with 852 hold buffers, worst setup slack +798 ps and worst hold slack +0.01 ps, and was stopped in routing when its run ended. A third run of gdb_csc reached detailed routing and had not finished when this release was cut. gdb_sw (26,908 cells, 8 macros) was in macro placement, gdb_mon in placement, and gdb_ctrn, gdb_ingress, gdb_fft_a, gdb_pfb_a, gdb_pfb_s, gdb_bfm and gdb_fft_s were not run. |
 | gdb_cmd layout size | missed target | At the reduced configuration gdb_cmd synthesizes to 78,950 cells (make pnr-gdb_cmd), over the 40,000-cell limit for layout, so it is not laid out. Before placement its worst setup slack at the slow corner is -294 ps (total -364 ns), from input port bfm_pos_i[11] to counter flop u_cnt.count_q[1026], through 11 logic levels and a chain of 34 buffers that spreads one decoded event to the counters. |
 | Unit boundary hold | weakness | The minimum input delay of a unit (150 ps) assumes the partner flop sits behind a clock tree of about 100 ps insertion delay, as in these layouts. Hold across unit boundaries is only as good as that assumption until the units are placed together. |
 | Macro timing views | weakness | The fakeram and fakeregfile macros have one timing view, which both the slow and the fast corner use. |
@@ -297,5 +297,5 @@ by tests or review.
 | Ownership and bank proofs | limitation | The ownership proof runs with the scrubber and ECC injection off, and with every RAM replaced by the harness's copies of two watched slots. The bank proof proves the preset in the cycle of a decision point to depth 12 only, models the ENABLE register, and checks a wload while the command engine waits for its fetch, without the fetch itself. |
 | Scrubber races at the top level | weakness | test-top-scrub-table and test-top-scrub-swap run both write-back races on gdb_top with traffic against the model, timed from probes of the scrubber's row. In their last run, before the changes to the drop attribution, the scrubber's release time and its rate measurement, traffic matched the model bit for bit and the scrubber counters, SCRUB_ERR_LOG and SCRUB_DED agreed with the injected words, but neither test saw a dropped write-back in its rows, so both fail and are listed in TOP_KNOWN. The changed tests have not been run. In test-top-scrub-table counter 44 stayed at 0, which suggests that a wload leaves the scrubber no read cycle in its bank. The C model has no scrubber, so counter 44 is bounded, not exact, in test-top-scrub-table. |
 | Unit testbench checks | weakness | The testbench lint found outputs that no check reads: the cascade unit testbench never checks its upstream TREADY, and the scrubber unit testbench never checks the owned flag. Both are waived with that reason in `dv/lint/gdb_tb_lint.vlt`. |
-| Whole-tile synthesis | not measured | make synth of the whole gdb_top with the scheduler, scrubber, monitor and new command engine was started and had not finished when this release was cut, so the whole-tile figure is the earlier one. The changed units close at 3.125 ns on their own (make synth-gdb_bfm, synth-gdb_cmd, synth-gdb_csc, synth-mon). |
+| Whole-tile synthesis | not measured | make synth of the whole gdb_top on the current RTL (scheduler, scrubber, monitor, switch written flags) was started twice and had not finished when this release was cut. The first run was stopped to keep the machine from running out of memory. The whole-tile figure above is the earlier one. The changed units close at 3.125 ns on their own (make synth-gdb_bfm, synth-gdb_cmd, synth-gdb_csc, synth-gdb_sw, synth-mon). |
 | Reduced layout size | missed target | The reduced gdb_top is not under the 40,000 cells of one layout. Before technology mapping it holds 524,155 generic gates (make synth-gdb_top SYNTH_DEFINES=GDB_REDUCED, design hierarchy in synth.log), because 109 real multipliers remain: 32 in gdb_bfm, 32 in gdb_fft_s, 16 in gdb_pfb_s, 8 each in gdb_pfb_a, gdb_fft_a and gdb_ingress, 4 in gdb_sw and 1 in gdb_mon. The inverse FFT alone needs four per stage after the first, so no set of dimensions that keeps every unit gets there, and the layout has to go unit by unit. Mapped onto ASAP7 it is 634,076 cells and 138,596 um2 (same target, stat.txt). Its slack was not measured, because the timing run had not finished when this release was cut. |
