@@ -28,9 +28,10 @@ VRUN_FLAGS   := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 # A generated C++ file over this size compiles for minutes on one core and
 # sets the length of the build. The test scripts of the top testbench stay far
 # below it because every test runs in a fork of its own (see the dispatch in
-# gdb_tb_top.sv). With COV_FLAGS the top testbench's coverage registration
-# fills one slow-path file of about 7.6 MB, so the limit sits above that.
-VSIM_CPP_LIMIT := 8000000
+# gdb_tb_top.sv). With COV_FLAGS the coverage registration fills slow-path
+# files of about 7.6 MB (top) and 11 MB (three tiles), so the limit sits above
+# those.
+VSIM_CPP_LIMIT := 12000000
 # $(1) build folder, $(2) binary, removed when the check fails
 define VSIM_SIZE_CHECK
 largest=$$(ls -S $(1)/*.cpp | head -n 1); size=$$(stat -c %s $$largest); \

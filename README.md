@@ -162,8 +162,8 @@ takes about 7 minutes of CPU time, of which the longest compile job takes
 task in a `dv/tb/gdb_tests_*.svh` file, started through `GDB_TB_TEST` in the
 dispatch of `dv/tb/gdb_tb_top.sv` and named in `TOP_NAMES` of `dv/tb/top.mk`.
 The top-level and chain builds fail when a generated C++ file is larger than
-`VSIM_CPP_LIMIT` (8 MB). With coverage, the top testbench's coverage
-registration fills one slow-path file of 7.6 MB.
+`VSIM_CPP_LIMIT` (12 MB). With coverage, the coverage registration fills
+slow-path files of 7.6 MB (top testbench) and 11 MB (three tiles).
 
 The 64-frame run alone takes about 23 minutes of one core on a loaded
 machine, after its own testbench build, and sets the length of `make test`.
