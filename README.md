@@ -268,6 +268,7 @@ by tests or review.
 | Cover points at zero | not hit | These points are listed in COV_KNOWN of `dv/cov/cov.mk`, which make coverage reports without failing. In the partial runs made before the merge: the ring read with SLVERR and DECERR, the table read, status write and stats write with DECERR, the status write with SLVERR, the mon block write with every response (no mon test ran), the control port SLVERR on read and write, `u_cov_bfm.cp_sum_sat` (the top-level build still carried the saturation points merged into one) and `u_cov_csc.cp_local_discarded` (a local beat other than beat 0 with no step open, which no test is known to drive). Whether the memory model of the top-level testbench can answer DECERR at all was not checked. |
 | Coverage gaps | weakness | gdb_fft_a_twiddle.sv holds 130 table entries that no twiddle exponent of the 256-point transform reaches, so fft_a lines stay near 67% without an exclusion. Branches of csc (81.6%), mon (83.3%), fft_a (84.9%) and cmd (87.7%) are below 90% in the runs made. |
 | CI length | not measured | bash .ci/run was not timed to its end after coverage and the new top-level tests joined it, on eight cores or on two. The partial run above suggests that eight cores take well over half an hour, and two cores may pass the 120-minute limit. The build time of the instrumented top-level testbench against the plain one was not measured. |
+| Coverage registration file | weakness | With coverage, Verilator puts the registration of every coverage point of the three-tile testbench into one slow-path file of 11 MB, which compiles for about 9 minutes on one core, so the three-tile build took 704 s. The top testbench has one such file of 7.6 MB. |
 | make pnr | not finished | The flow, constraints and check are in place and run unit by unit on the reduced configuration, but no unit had finished its layout when this release was cut. gdb_csc (8,076 cells, 8 macros) reached clock-tree synthesis, where hold repair stopped at the flow's buffer limit after 1,932 hold buffers with hold WNS -82 ps on the write data of its FIFO macros, because the minimum input delay then left out the partner's clock tree. With the corrected delay it passed clock-tree synthesis with 852 hold buffers, worst setup slack +798 ps and worst hold slack +0.01 ps, and was stopped in routing when its run ended. A third run of gdb_csc reached detailed routing and had not finished when this release was cut. gdb_sw (26,908 cells, 8 macros) was in macro placement, gdb_mon in placement, and gdb_ctrn, gdb_ingress, gdb_fft_a, gdb_pfb_a, gdb_pfb_s, gdb_bfm and gdb_fft_s were not run. |
 | gdb_cmd layout size | missed target | At the reduced configuration gdb_cmd synthesizes to 78,950 cells (make pnr-gdb_cmd), over the 40,000-cell limit for layout, so it is not laid out. Before placement its worst setup slack at the slow corner is -294 ps (total -364 ns), from input port bfm_pos_i[11] to counter flop u_cnt.count_q[1026], through 11 logic levels and a chain of 34 buffers that spreads one decoded event to the counters. |
 | Unit boundary hold | weakness | The minimum input delay of a unit (150 ps) assumes the partner flop sits behind a clock tree of about 100 ps insertion delay, as in these layouts. Hold across unit boundaries is only as good as that assumption until the units are placed together. |
