@@ -24,13 +24,33 @@ module gdb_sw_tbl
 
   // Entry [bank][bin bit 10][bin bits 9:0]
   gdb_sw_bin_t [NumBanks-1:0][1:0][SwHalfBins-1:0] entry_q;
-  gdb_sw_bin_t [1:0] rd_entry_q;
+  gdb_sw_bin_t [         1:0]                      rd_entry_q;
 
-  logic wr_en;
-  logic [BinW-1:0] wr_bin;
+  // The table write arrives straight from the command unit's output mux and
+  // its bin decode fans out to every entry of both banks, so it is registered
+  // here first. The write lands one cycle later; a bank is written only while
+  // it is the standby bank or by the reset sweep, and a commit seals the
+  // standby bank many cycles before a swap can make it the one read.
+  logic                                            wr_en_q;
+  logic                                            wr_bank_q;
+  logic        [    BinW-1:0]                      wr_bin_q;
+  gdb_sw_bin_t                                     wr_data_q;
 
-  assign wr_en  = tbl_i.valid && (tbl_i.target == TblBin);
-  assign wr_bin = tbl_i.addr[BinW-1:0];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_en_q <= 1'b0;
+    end else begin
+      wr_en_q <= tbl_i.valid && (tbl_i.target == TblBin);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tbl_i.valid && (tbl_i.target == TblBin)) begin
+      wr_bank_q <= tbl_i.bank;
+      wr_bin_q  <= tbl_i.addr[BinW-1:0];
+      wr_data_q <= gdb_sw_bin_t'(tbl_i.data[1:0]);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Table flops
@@ -38,8 +58,8 @@ module gdb_sw_tbl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_q <= '0;
-    end else if (wr_en) begin
-      entry_q[tbl_i.bank][wr_bin[BinW-1]][wr_bin[SwAddrW-1:0]] <= gdb_sw_bin_t'(tbl_i.data[1:0]);
+    end else if (wr_en_q) begin
+      entry_q[wr_bank_q][wr_bin_q[BinW-1]][wr_bin_q[SwAddrW-1:0]] <= wr_data_q;
     end
   end
 
@@ -61,7 +81,9 @@ module gdb_sw_tbl
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `GDB_ASSERT(BinInRange, wr_en |-> tbl_i.addr < TblAddrW'(FeedK), clk_i, rst_ni)
+  `GDB_ASSERT(BinInRange,
+              (tbl_i.valid && (tbl_i.target == TblBin)) |-> tbl_i.addr < TblAddrW'(FeedK), clk_i,
+              rst_ni)
   `GDB_ASSERT_KNOWN(RdEntryKnown, rd_entry_q, clk_i, rst_ni)
 
 endmodule
