@@ -15,8 +15,9 @@ PNR_CORES     ?= 3
 PNR_DIR       := $(BUILD)/pnr
 
 NETLIST_DIR     := $(BUILD)/netlist
-NETLIST_RESULTS := $(NETLIST_DIR)/results/asap7/gdb_top/base
-NETLIST_V       := $(NETLIST_RESULTS)/1_2_yosys.v
+NETLIST_SYNTH   := $(NETLIST_DIR)/synth
+NETLIST_V       := $(NETLIST_SYNTH)/gdb_top.v
+NETLIST_RTL     := $(shell find $(GDB_ROOT)/rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
 CELL_MODELS      = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
                    $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
@@ -67,48 +68,73 @@ pnr-%:
 # -----------------------------------------------------------------------------
 # Gate-level netlist
 # -----------------------------------------------------------------------------
-# The flow's own synthesis writes the netlist, and its make decides whether
-# the RTL changed since the last run.
+# The netlist comes from syn/synth.tcl with the module hierarchy kept, not from
+# the flow's flattened synthesis. Both read the same RTL onto the same ASAP7
+# libraries, but the flattened run of the whole reduced tile (about 634,000
+# cells) takes hours, where the hierarchical one maps a module at a time and
+# finished in about 75 minutes. The netlist gets a folder of its own, so a
+# synth-gdb_top run at the full size cannot overwrite it. time.txt holds the
+# wall time and peak memory.
 netlist-test: netlist-x netlist-single
 
-netlist-synth:
-	@test -f $(FLOW_HOME)/Makefile || { echo "netlist: FLOW_HOME has no flow" >&2; exit 1; }
-	mkdir -p $(NETLIST_DIR)
-	cd $(NETLIST_DIR) && $(ORFS) WORK_HOME=$(NETLIST_DIR) NUM_CORES=2 synth
-	test -s $(NETLIST_V)
+netlist-synth: $(NETLIST_V)
 
-# Control outputs known after reset, in Icarus from X
+$(NETLIST_V): $(NETLIST_RTL) $(GDB_ROOT)/syn/synth.tcl
+	mkdir -p $(NETLIST_SYNTH)
+	rm -f $@
+	cd $(NETLIST_SYNTH) && SYNTH_TOP=gdb_top SYNTH_OUT=$(NETLIST_SYNTH) SYNTH_FLAT=0 \
+	  SYNTH_DEFINES="$(PNR_DEFINES)" TMPDIR=/tmp \
+	  /usr/bin/time -v -o time.txt $(YOSYS) -q -l synth.log -c $(GDB_ROOT)/syn/synth.tcl
+	test -s $@
+	@grep -h -E "Chip area|cells$$" $(NETLIST_SYNTH)/stat.txt | tail -n 2
+	@grep -h -E "Elapsed|Maximum resident" $(NETLIST_SYNTH)/time.txt
+
+# Control outputs known after reset, in Icarus from X. Both steps log their
+# wall time and peak memory.
 NETLIST_X_BLD := $(NETLIST_DIR)/xreset
 NETLIST_X_TB  := $(GDB_ROOT)/dv/tb/netlist/gdb_tb_xreset.sv
 SIM_MACROS    := $(GDB_ROOT)/dv/macros/gdb_sim_sram.sv $(GDB_ROOT)/dv/macros/gdb_sim_macros.sv
 
 netlist-x: netlist-synth
 	mkdir -p $(NETLIST_X_BLD)
-	$(IVERILOG) -g2012 -o $(NETLIST_X_BLD)/xreset.vvp -s gdb_tb_xreset $(NETLIST_V) \
-	  $(CELL_MODELS) $(SIM_MACROS) $(NETLIST_X_TB)
-	cd $(NETLIST_X_BLD) && $(VVP) -n xreset.vvp > run.log; status=$$?; cat run.log; \
+	/usr/bin/time -v -o $(NETLIST_X_BLD)/compile_time.txt \
+	  $(IVERILOG) -g2012 -o $(NETLIST_X_BLD)/xreset.vvp -s gdb_tb_xreset $(NETLIST_V) \
+	  $(CELL_MODELS) $(SIM_MACROS) $(NETLIST_X_TB) > $(NETLIST_X_BLD)/compile.log 2>&1; \
+	  status=$$?; grep -v 'sorry: ifnone with an edge-sensitive path' \
+	  $(NETLIST_X_BLD)/compile.log; exit $$status
+	cd $(NETLIST_X_BLD) && /usr/bin/time -v -o run_time.txt $(VVP) -n xreset.vvp > run.log; \
+	  status=$$?; cat run.log; \
 	  test $$status -eq 0 && grep -q '^PASS' run.log && ! grep -q '^FAIL' run.log
 
 # The top-level testbench and C model at the reduced configuration, with the
-# netlist in place of the RTL. The stream assertions bind to RTL internals,
-# so they stay out.
+# netlist in place of the RTL. The stream assertions and cover points bind to
+# RTL internals, so they stay out. Verilator has no X, so flops and RAMs start
+# from random values (+verilator+rand+reset+2 in VRUN_FLAGS) and the X check
+# is left to netlist-x.
 NETLIST_TB_BLD  := $(NETLIST_DIR)/top
 NETLIST_TB_BIN  := $(NETLIST_TB_BLD)/Vgdb_tb_top
 NETLIST_TB_SV   := $(filter-out %/gdb_tb_sva.sv %/gdb_tb_bind.sv,$(TOP_SV))
+NETLIST_TB_SRC  ?= $(GDB_ROOT)/rtl/gdb_pkg.sv $(NETLIST_V)
 NETLIST_TEST    ?= single
+
+# Verilator spends most of the build on the cells, so the model is built with
+# light optimization in both Verilator and the compiler.
+NETLIST_VBUILD  ?= -j 2 -O1 --output-split 20000 --output-split-cfuncs 2000 -CFLAGS "-O1"
 
 $(NETLIST_TB_BIN): $(NETLIST_V) $(NETLIST_TB_SV) $(TOP_SVH) $(TOP_C) \
                    $(wildcard $(GDB_ROOT)/dv/model/*.h)
 	@mkdir -p $(NETLIST_TB_BLD)
-	$(VERILATOR) $(VSIM_FLAGS) $(NETLIST_TB_BLD) -j 2 --top-module gdb_tb_top -o Vgdb_tb_top \
+	/usr/bin/time -v -o $(NETLIST_TB_BLD)/build_time.txt \
+	  $(VERILATOR) $(VSIM_COMMON) $(NETLIST_VBUILD) --Mdir $(NETLIST_TB_BLD) \
+	  --top-module gdb_tb_top -o Vgdb_tb_top \
 	  --timescale 1ns/1ps -Wno-SPECIFYIGN +define+GDB_REDUCED +define+GDB_NETLIST \
-	  -I$(TOP_TB) $(GDB_ROOT)/rtl/gdb_pkg.sv $(NETLIST_V) $(CELL_MODELS) \
-	  $(NETLIST_TB_SV) $(TOP_C) \
+	  -I$(TOP_TB) $(NETLIST_TB_SRC) $(CELL_MODELS) $(NETLIST_TB_SV) $(TOP_C) \
 	  -CFLAGS "-I$(GDB_ROOT)/dv/model -D_DEFAULT_SOURCE -DGDB_REDUCED" -LDFLAGS -lm
 
 netlist-single: netlist-synth
 	$(MAKE) --no-print-directory $(NETLIST_TB_BIN)
 	@mkdir -p $(NETLIST_TB_BLD)/$(NETLIST_TEST)
-	cd $(NETLIST_TB_BLD)/$(NETLIST_TEST) && $(NETLIST_TB_BIN) +test=$(NETLIST_TEST) \
+	cd $(NETLIST_TB_BLD)/$(NETLIST_TEST) && /usr/bin/time -v -o run_time.txt \
+	  $(NETLIST_TB_BIN) +test=$(NETLIST_TEST) \
 	  +outdir=$(NETLIST_TB_BLD)/$(NETLIST_TEST) +cases=$(TOP_CASES)/reduced \
 	  +verilator+error+limit+100 $(VRUN_FLAGS)
