@@ -131,8 +131,7 @@ $(NETLIST_TB_BIN): $(NETLIST_V) $(NETLIST_TB_SV) $(TOP_SVH) $(TOP_C) \
 	  -I$(TOP_TB) $(NETLIST_TB_SRC) $(CELL_MODELS) $(NETLIST_TB_SV) $(TOP_C) \
 	  -CFLAGS "-I$(GDB_ROOT)/dv/model -D_DEFAULT_SOURCE -DGDB_REDUCED" -LDFLAGS -lm
 
-netlist-single: netlist-synth
-	$(MAKE) --no-print-directory $(NETLIST_TB_BIN)
+netlist-single: $(NETLIST_TB_BIN)
 	@mkdir -p $(NETLIST_TB_BLD)/$(NETLIST_TEST)
 	cd $(NETLIST_TB_BLD)/$(NETLIST_TEST) && /usr/bin/time -v -o run_time.txt \
 	  $(NETLIST_TB_BIN) +test=$(NETLIST_TEST) \
