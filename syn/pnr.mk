@@ -70,9 +70,9 @@ pnr-%:
 # -----------------------------------------------------------------------------
 # The netlist comes from syn/synth.tcl with the module hierarchy kept, not from
 # the flow's flattened synthesis. Both read the same RTL onto the same ASAP7
-# libraries, but the flattened run of the whole reduced tile (about 634,000
+# libraries, but the flattened run of the whole reduced tile (about 646,000
 # cells) takes hours, where the hierarchical one maps a module at a time and
-# finished in about 75 minutes. The netlist gets a folder of its own, so a
+# finishes in about half an hour. The netlist gets a folder of its own, so a
 # synth-gdb_top run at the full size cannot overwrite it. time.txt holds the
 # wall time and peak memory.
 netlist-test: netlist-x netlist-single
@@ -100,8 +100,9 @@ netlist-x: netlist-synth
 	/usr/bin/time -v -o $(NETLIST_X_BLD)/compile_time.txt \
 	  $(IVERILOG) -g2012 -o $(NETLIST_X_BLD)/xreset.vvp -s gdb_tb_xreset $(NETLIST_V) \
 	  $(CELL_MODELS) $(SIM_MACROS) $(NETLIST_X_TB) > $(NETLIST_X_BLD)/compile.log 2>&1; \
-	  status=$$?; grep -v 'sorry: ifnone with an edge-sensitive path' \
-	  $(NETLIST_X_BLD)/compile.log; exit $$status
+	  status=$$?; grep -v -e 'sorry: ifnone with an edge-sensitive path' \
+	  -e 'cannot be synthesized in an always_ff process' $(NETLIST_X_BLD)/compile.log; \
+	  exit $$status
 	cd $(NETLIST_X_BLD) && /usr/bin/time -v -o run_time.txt $(VVP) -n xreset.vvp > run.log; \
 	  status=$$?; cat run.log; \
 	  test $$status -eq 0 && grep -q '^PASS' run.log && ! grep -q '^FAIL' run.log

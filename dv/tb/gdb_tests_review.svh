@@ -139,7 +139,19 @@
   int review_cut_extra = 0;
   gdb_ctag_t review_last_tag;
 
+  // Enable of the chip, probed from the RTL. A netlist has no such probe, so
+  // the cut watch fails there rather than never starting.
+  logic review_enable;
+`ifndef GDB_NETLIST
+  assign review_enable = u_tile.u_dut.cfg.enable;
+`else
+  assign review_enable = 1'b1;
+`endif
+
   function automatic void review_cut_arm();
+`ifdef GDB_NETLIST
+    fail("the cut watch probes the enable of the RTL, which a netlist does not have");
+`endif
     review_cut_state = CutIdle;
     review_cut_held = 1'b0;
     review_cut_breaks = 0;
@@ -154,7 +166,7 @@
     if (review_cut_watch && rst_n) begin
       case (review_cut_state)
         CutIdle: begin
-          if (review_enable_q && !u_tile.u_dut.cfg.enable) begin
+          if (review_enable_q && !review_enable) begin
             review_cut_disable_cycle = cycle;
             review_cut_payload = shown;
             review_cut_tag = casc_out_tuser;
@@ -206,7 +218,7 @@
       endcase
     end
     if (casc_out_tvalid && casc_out_tready) review_last_tag = casc_out_tuser;
-    review_enable_q <= u_tile.u_dut.cfg.enable;
+    review_enable_q <= review_enable;
   end
 
   // Runs an acquisition from frame frame0 until beat of step has left the

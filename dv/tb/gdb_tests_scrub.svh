@@ -32,6 +32,9 @@
     return 1'b0;
   endfunction
 
+  // The scrubber's row is probed from the RTL, so a netlist build leaves the
+  // probe out and the scrub tests fail in their setup.
+`ifndef GDB_NETLIST
   always @(negedge clk) begin
     if (rst_n) begin
       if (u_tile.u_dut.u_cmd.u_scrub.wb_drop) begin
@@ -57,6 +60,7 @@
       end
     end
   end
+`endif
 
   localparam int unsigned ScrubOn = 1;
   localparam int unsigned ScrubSlow = 1 | (255 << 8);
@@ -148,6 +152,9 @@
   endtask
 
   task automatic scrub_setup();
+`ifdef GDB_NETLIST
+    fail("the scrub tests probe the scrubber row of the RTL, which a netlist does not have");
+`endif
     position = 0;
     chain_length = 1;
     hop = 0;
