@@ -14,8 +14,16 @@ SEED      ?= 1
 VSIM_JOBS    ?= 0
 VSIM_COMMON  := -f $(GDB_ROOT)/dv/macros/macros.f --binary --timing --assert \
                 -Wno-lint -Wno-style -Wno-fatal --x-assign unique --x-initial unique
-VSIM_BUILD   := -j $(VSIM_JOBS) -O2 --output-split 20000 --output-split-cfuncs 2000 \
-                -CFLAGS "-O1"
+# C++ optimisation of the generated model, the runtime library and the C
+# model. Slow-path code (constructors, coverage registration) runs once, so it
+# is compiled without optimisation: at -O1 the coverage registration of the
+# three-tile build alone compiled for about 9 minutes. A long-running build
+# sets VSIM_OPT := -O2 for itself.
+VSIM_OPT      ?= -O1
+VSIM_OPT_SLOW ?= -O0
+VSIM_BUILD    = -j $(VSIM_JOBS) -O2 --output-split 20000 --output-split-cfuncs 2000 \
+                -MAKEFLAGS OPT_FAST=$(VSIM_OPT) -MAKEFLAGS OPT_GLOBAL=$(VSIM_OPT) \
+                -MAKEFLAGS OPT_SLOW=$(VSIM_OPT_SLOW)
 # Coverage instrumentation and cover points of every simulation build. Each
 # test run writes its own coverage.dat, which make coverage merges.
 COV_FLAGS    ?= --coverage-line --coverage-user $(GDB_ROOT)/dv/cov/gdb_cov.vlt \

@@ -45,6 +45,10 @@ $(CHAIN_BLD)/$(1)/V$(1): $(CHAIN_DEPS)
 	@$$(call VSIM_SIZE_CHECK,$(CHAIN_BLD)/$(1),$(CHAIN_BLD)/$(1)/V$(1))
 endef
 
+# The 64-frame run is the longest of make test and sets its length. At -O2
+# it takes about a quarter less CPU time than at -O1, for 45 s more build.
+$(CHAIN_BLD)/chain1/Vchain1: VSIM_OPT := -O2
+
 $(eval $(call CHAIN_BUILD_RULE,chain3,3,$(CHAIN3_THREADS)))
 $(eval $(call CHAIN_BUILD_RULE,chain1,1,$(CHAIN1_THREADS)))
 
