@@ -17,6 +17,10 @@ FORMAL_KNOWN  := gdb_own
 
 .PHONY: formal formal-sva formal-eqy
 
+# Proof files run at once. The .sby timeouts are wall-clock limits, so on a
+# small machine the proofs must not all share its cores with the rest of CI.
+FORMAL_JOBS   ?= $(shell nproc)
+
 # -----------------------------------------------------------------------------
 # Proofs: every task of every .sby, all in parallel
 # -----------------------------------------------------------------------------
@@ -24,14 +28,12 @@ FORMAL_KNOWN  := gdb_own
 # all) counts as failed. Paths in the .sby files are relative to formal/.
 formal:
 	@mkdir -p $(FORMAL_BUILD)
-	@for sby_file in $(FORMAL_SBY); do \
-	  job=$$(basename $$sby_file .sby); \
-	  echo "formal: $$job"; \
-	  rm -rf $(FORMAL_BUILD)/$${job}_* $(FORMAL_BUILD)/$$job; \
-	  (cd $(GDB_ROOT)/formal && $(SBY) -f --prefix $(FORMAL_BUILD)/$$job $$sby_file \
-	    > $(FORMAL_BUILD)/$$job.log 2>&1) & \
-	done; \
-	wait
+	@for sby_file in $(FORMAL_SBY); do echo $$sby_file; done | \
+	  xargs -P $(FORMAL_JOBS) -I{} sh -c 'job=$$(basename {} .sby); \
+	    echo "formal: $$job"; \
+	    rm -rf $(FORMAL_BUILD)/$${job}_* $(FORMAL_BUILD)/$$job; \
+	    cd $(GDB_ROOT)/formal && $(SBY) -f --prefix $(FORMAL_BUILD)/$$job {} \
+	      > $(FORMAL_BUILD)/$$job.log 2>&1; true'
 	@passed=0; failed=0; known=0; \
 	for sby_file in $(FORMAL_SBY); do \
 	  job=$$(basename $$sby_file .sby); \

@@ -5,7 +5,10 @@
 # Tests whose mutant rows run. A unit joins once its own tests pass.
 MUTANT_TESTS ?= test-ingress test-pfb_a test-fft_a test-ctrn test-bfm test-csc test-sw \
                 test-fft_s test-pfb_s test-cmd test-scrub test-mon
-MUTANT_JOBS  ?= 4
+# Rows at once, half the cores and at most four. Every run has a wall-clock
+# limit (TIMEOUT of run_mutants.sh), which four rows at once on two busy cores
+# could reach.
+MUTANT_JOBS  ?= $(shell n=$$(( $$(nproc) / 2 )); [ $$n -gt 4 ] && n=4; [ $$n -lt 1 ] && n=1; echo $$n)
 
 .PHONY: mutants mutants-draw
 

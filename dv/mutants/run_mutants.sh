@@ -23,15 +23,6 @@ copy_tree() {
   tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$1/src" -xf -
 }
 
-# Runtime library objects of the test's base build. They depend only on the
-# compiler flags, which a mutant shares with its base, so the copy compiles
-# just the generated model (about 20 s of CPU time less per row).
-reuse_objects() {
-  local base=$out/base/$2/build
-  [ -d "$base" ] || return 0
-  (cd "$base" && find . -name 'verilated*.[od]' -exec cp -p --parents {} "$1/build" \;)
-}
-
 # A failing test that left a simulator binary behind is a kill
 run_test() {
   local dir=$1 test=$2 rc=0
@@ -63,7 +54,6 @@ run_row() {
     if [ "${text#"$indent"}" != "$old" ]; then
       result=gone
     else
-      reuse_objects "$dir" "$test"
       NEW="$indent$new" awk -v n="$line" 'NR == n { print ENVIRON["NEW"]; next } { print }' \
         "$dir/src/$file" >"$dir/mutated" && mv "$dir/mutated" "$dir/src/$file"
       result=$(run_test "$dir" "$test")
@@ -79,7 +69,7 @@ run_base() {
   copy_tree "$dir"
   echo "base-$1 $([ "$(run_test "$dir" "$1")" = survived ] && echo passed || echo failed)"
 }
-export -f copy_tree reuse_objects run_test run_row run_base
+export -f copy_tree run_test run_row run_base
 export table
 
 mkdir -p "$out"

@@ -42,7 +42,7 @@ register header is `sw/include/gdb_regs.h`.
 The test command is
 
 ```
-make venv && make -j$(nproc) lint test elab formal formal-sva mutants coverage
+make venv && make -j$(nproc) test lint elab formal formal-sva mutants coverage
 ```
 
 `make venv` puts NumPy and SciPy into `build/venv`. `make lint` runs Verilator
