@@ -46,11 +46,12 @@ $(BUILD)/bfm/Vtb_gdb_bfm $(BUILD)/csc/Vtb_gdb_csc $(BUILD)/ctrn/Vtb_gdb_ctrn \
 $(BUILD)/mon/Vtb_gdb_mon $(BUILD)/ingress/Vtb_gdb_ingress $(BUILD)/pfb_a/Vtb_gdb_pfb_a \
 $(TOP_BIN) $(CHAIN_BLD)/chain3/Vchain3: $(COV_SRCS)
 
-# The 64-frame run, the proofs' assertion twins, the netlist test and the
-# mutant copies run without coverage. The 64-frame run is the longest of make
-# test, and its cases are covered by the shorter top-level tests. The cover
-# points name RTL signals that a netlist does not keep.
-$(CHAIN_BLD)/chain1/Vchain1 formal-sva $(NETLIST_TB_BIN): VSIM_EXTRA :=
+# The 64-frame run, the reduced configuration, the proofs' assertion twins,
+# the netlist test and the mutant copies run without coverage. The 64-frame
+# run is the longest of make test, and its cases are covered by the shorter
+# top-level tests. The reduced tests are not in COV_RUNS. The cover points name
+# RTL signals that a netlist does not keep.
+$(CHAIN_BLD)/chain1/Vchain1 $(TOPR_BIN) formal-sva $(NETLIST_TB_BIN): VSIM_EXTRA :=
 mutants: export COV_FLAGS :=
 
 .PHONY: coverage coverage-report
