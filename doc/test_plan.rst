@@ -80,12 +80,25 @@ The units with the hardest internal behaviour have testbenches of their own.
    * - test-py
      - NumPy model
      - flatness and isolation sweeps, confirmed by a shorter C model sweep
+   * - test-py-accuracy
+     - C model
+     - the accuracy scenario run through the C model instead of the chip and
+       measured like test-top-accuracy, outside make test
+   * - test-py-design
+     - prototypes
+     - the prototypes of ``dv/tests/cases`` designed again and compared with
+       the committed tables, outside make test
    * - test-regs
      - register header
      - offsets, reset values, CTRL and STATUS bits, interrupt causes, counter
        count, opcodes and status codes of ``sw/include/gdb_regs.h`` compiled
        against the tables of the interface document, and every register,
        interrupt, opcode and status name of the header found there
+   * - test-plan
+     - test plan
+     - every test target of the makefiles, every formal task and assertion
+       twin, the checks of section 5 and every cover point of ``dv/cov``
+       named in this plan
 
 2. Top-level tests
 ==================
@@ -249,7 +262,10 @@ powered up low keeps its random value until that edge.
      - tail of one at full load for 64 frames, a commit at every frame
        boundary after a full wload and 512 maps, every switch beat and
        feeder sample and every counter against the model
-   * - test-top-reduced-single, -commit, -sched-driver
+   * - test-top-hitless6
+     - the same over six frames, for a quick look, outside make test
+   * - test-top-reduced-single, test-top-reduced-commit,
+       test-top-reduced-sched-driver
      - the same tests of single, commit and sched-driver at the reduced
        layout configuration (datasheet section 8), built with GDB_REDUCED
        against the C model built with it
@@ -280,8 +296,8 @@ in which the commit executed.
 3. Formal proofs and mutants
 ============================
 
-SymbiYosys proves the properties below at the sizes given, and each has a
-concurrent-assertion twin that runs in Verilator (make formal-sva).
+SymbiYosys proves the properties below at the sizes given (make formal). A
+task is named by its .sby file and, where the file has tasks, the task.
 
 .. list-table:: Formal proofs
    :header-rows: 1
@@ -289,13 +305,14 @@ concurrent-assertion twin that runs in Verilator (make formal-sva).
    * - Task
      - Property
      - Method
-   * - gdb_fifo flop and RAM builds, depth 4 and 5
-     - order kept, nothing lost or duplicated, count, ready exactly when not
-       full, output held while not accepted
+   * - gdb_fifo_flop_d4, gdb_fifo_flop_d5, gdb_fifo_ram_d4, gdb_fifo_ram_d5
+     - flop and RAM builds at depth 4 and 5, order kept, nothing lost or
+       duplicated, count, ready exactly when not full, output held while not
+       accepted
      - unbounded (pdr, or 1-step induction)
-   * - gdb_secded, 32 and 36 data bits
-     - clean words pass, every single error corrected, every double error
-       flagged
+   * - gdb_secded_data32, gdb_secded_data36
+     - at 32 and 36 data bits, clean words pass, every single error
+       corrected, every double error flagged
      - complete
    * - gdb_ctrn
      - the writer and the readers are never on one half
@@ -354,6 +371,33 @@ announcement, presets and every response are free, ENABLE is modelled as the
 register that waits for a command taken while disabled, and a wload is checked
 while gdb_cmd_exec waits for its fetch.
 
+Every harness also runs as a concurrent-assertion twin in Verilator (make
+formal-sva), driven at random by a testbench of its own. The twins are listed
+below with the tasks whose harness they drive.
+
+.. list-table:: Assertion twins
+   :header-rows: 1
+
+   * - Twin
+     - Tasks
+   * - gdb_fifo_formal_tb
+     - gdb_fifo_*
+   * - gdb_secded_formal_tb
+     - gdb_secded_*
+   * - gdb_ctrn_formal_tb
+     - gdb_ctrn
+   * - gdb_sw_formal_tb
+     - gdb_sw
+   * - gdb_csc_formal_tb
+     - gdb_csc and gdb_csc_progress (a tail with a wait bound and a mid tile
+       with a stalling downstream)
+   * - gdb_csc_order_formal_tb
+     - gdb_csc_order
+   * - gdb_own_formal_tb
+     - gdb_own
+   * - gdb_bank_formal_tb
+     - gdb_bank_prove and gdb_bank_preset
+
 The twins of gdb_own and gdb_bank drive the same harnesses at random for
 about 8,000 and 100,000 cycles. Each twin failed on a planted fault in a copy
 of the RTL (BIN_OWNED never given, and a swap that leaves the active bank
@@ -362,9 +406,11 @@ unchanged).
 make formal-eqy applies mutant m38 to a copy of gdb_cmd_fetch and proves the
 copy equal to the original with eqy. It is not part of make formal.
 
-make mutants applies each row of the mutant table (deliberate test bugs,
-drawn with shuf across the units, half in control logic) to a copy of the tree
-and runs the test named in its row.
+make mutants applies each of the 40 rows of the mutant table (one-line RTL
+faults drawn with shuf across the units, half in control logic) to a copy of
+the tree and runs the test named in its row. A row counts as killed when its
+test fails after building. make mutants-draw adds rows and keeps the existing
+ones.
 
 4. Coverage
 ===========
@@ -552,7 +598,61 @@ OKAY or SLVERR only.
    * - ``u_cov_top.cp_reset_mid_traffic``
      - reset while the datapath is enabled and beats or samples flow
 
-5. Cases not simulated
+5. Other checks
+===============
+
+The checks below read, synthesize or lay out the design without a simulation
+against the model, or run the simulations above in another way. Those marked
+outside CI are not part of the README's test command.
+
+.. list-table:: Other checks
+   :header-rows: 1
+
+   * - Target
+     - Check
+   * - lint
+     - Verilator ``-Wall`` and slang with ``-Werror`` on the shipped build, then
+       lint-tb
+   * - lint-tb
+     - the same on every testbench with the sources of its simulation build
+       (lint-tb-top, -chain and one per unit testbench), waivers with their
+       reasons in ``dv/lint``
+   * - elab
+     - Yosys reads the design and fails on a latch, a combinational loop, or
+       an undriven or multiply driven net
+   * - formal
+     - every task of section 3, failing on a task without PASS unless it is
+       in FORMAL_KNOWN
+   * - formal-sva
+     - the assertion twins of section 3
+   * - formal-eqy
+     - the waived mutant proved equal to the original, outside CI
+   * - mutants
+     - the mutant table of section 3, without coverage
+   * - coverage
+     - the runs of section 4 and their report
+   * - coverage-report
+     - the report of section 4 from the coverage files of the last runs,
+       without running the tests again
+   * - synth
+     - Yosys synthesis of the whole tile and OpenSTA timing at the slow corner
+       at 3.125 ns, outside CI (synth-<unit> for one unit)
+   * - pnr
+     - the layout of every unit at the reduced configuration and
+       ``syn/pnr_check.py`` over the reports, outside CI (pnr-<unit> for one
+       unit)
+   * - netlist-x
+     - the netlist of the reduced gdb_top started from X in Icarus, no X or
+       Z on a TVALID, TREADY, AXI4 or AXI4-Lite valid or ready output or on
+       irq_o from the last reset cycle through the 400 cycles after it,
+       outside CI
+   * - netlist-single
+     - test-top-single at the reduced configuration on the netlist, outside
+       CI
+   * - netlist-test
+     - netlist-x and netlist-single
+
+6. Cases not simulated
 ======================
 
 The edge tests test-top-sched-edge-* place a commit's execution within a
