@@ -58,7 +58,7 @@ The findings and their fixes are listed below.
      - The head decides and announces the swap in the cascade tag. Rules in
        datasheet section 5.3.
      - test-top-sched-head, -mid, -tail, test-top-chain, make formal
-       (gdb_bank)
+       (gdb_bank_prove)
    * - 6
      - A mon waits for the next frame boundary, so a commit queued behind it
        on the tail alone arrives late.
@@ -78,7 +78,8 @@ The findings and their fixes are listed below.
      - high
      - A pending commit is cancelled on disable, on preset and at any decision
        point past its frame.
-     - test-cmd, test-top-sched-stranded, make formal (gdb_bank)
+     - test-cmd, test-top-sched-stranded, make formal (gdb_bank_prove,
+       and gdb_bank_preset to depth 12 only)
    * - 9
      - Upstream beat 400 is lost, positional pairing shifts every later beat,
        and about 750 wrong beats leave unflagged.
@@ -128,7 +129,9 @@ The findings and their fixes are listed below.
        before the decision point writes back after the swap.
      - medium
      - A write-back that would meet a beamformer read of that bank is dropped.
-     - test-scrub
+     - test-scrub (a swap during a write-back). test-top-scrub-swap, the same
+       race at the top level, has not yet seen a dropped write-back and fails
+       (README known issues)
    * - 16
      - A double-bit error in a map word sends the beamlet to a corrupted bin.
      - medium
@@ -136,7 +139,7 @@ The findings and their fixes are listed below.
        Every switch buffer word carries a written flag that is cleared when
        its half opens, so the slot's own bin reads zero, never an older
        sample, until the map is rewritten.
-     - test-sw (bins left unwritten), test-top-mapecc
+     - test-sw (bins left unwritten), test-top-mapecc, test-top-mapzero
    * - 17
      - The 64-frame hitless run was outside make test.
      - medium
@@ -170,5 +173,5 @@ The findings and their fixes are listed below.
      - medium
      - gdb_cmd keeps a SECDED-protected slot shadow of valid and bin and uses
        it for ownership and release.
-     - test-cmd, test-top-mapecc, make formal-sva (gdb_own, whose proof is
-       undecided)
+     - test-cmd, test-top-mapecc, make formal-sva (gdb_own_formal_tb). The
+       gdb_own proof of make formal is undecided (README known issues)
