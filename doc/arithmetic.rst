@@ -2,7 +2,7 @@
 Goderich-DBF fixed-point datapath
 ================================
 
-This section fixes every width, scaling, rounding and saturation point of the
+This document fixes every width, scaling, rounding and saturation point of the
 datapath. It is complete enough to write a bit-exact model from. All values are
 two's complement integers. I and Q are processed separately unless a complex
 product is named.
@@ -241,10 +241,9 @@ bits) gives ``v = S(c * G, 18, 18)`` on I and Q, a real gain.
 --------
 
 A feeder bin that no traffic slot of the step's bank owns (bin table entry
-invalid) is zero. A bin whose owner slot wrote nothing in the step, because
-its map word had a double-bit error, is not defined for that step. It may
-repeat an earlier value of the switch buffer or hold any other value, and the
-datasheet lists this as a limitation.
+invalid) is zero. A bin whose owner slot wrote nothing in the step, for
+example because its map word had a double-bit error, is also zero for that
+step, as the switch rule of the interface document gives.
 
 8. Synthesis bank
 =================
@@ -265,8 +264,8 @@ With ``D = 2^s``, for every block of ``2D`` entries starting at ``b`` and
 
 with the inverse twiddles of section 1.4. After stage 10, ``z[n] = A[n]`` in
 natural order. Feeder bin ``b`` is centred at ``b * 125 kHz`` for ``b < 1024``
-and at ``(b - 2048) * 125 kHz`` otherwise, relative to the feeder band centre. Saturations of every stage and twiddle add to the inverse FFT
-counter.
+and at ``(b - 2048) * 125 kHz`` otherwise, relative to the feeder band
+centre. Saturations of every stage and twiddle add to the inverse FFT counter.
 
 8.2 Synthesis commutator
 ------------------------

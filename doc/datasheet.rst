@@ -179,6 +179,10 @@ map RAMs are split by bank and by slot parity. The bank is chosen once per
 step, at the cycle of the step's first read, and is carried in the tag. Nothing
 after the beamformer reads the bank register.
 
+The beamformer sum cannot saturate. Each part of a complex product is at most
+2^33 in magnitude, and sixteen of them shifted right by 15 stay below 2^23, so
+counter 21 reads zero by construction.
+
 3.5 Cascade
 -----------
 
@@ -279,9 +283,7 @@ content from before the reset or the enable.
 
 The switch buffer half alternates with every step received rather than
 following the step parity, so a dropped step or a restart at step 0 can never
-make the writer meet the reader. The beamformer sum cannot saturate (16 complex
-products of at most 2^33 per part, shifted by 15, stay below 2^23), so its counter reads
-zero by construction.
+make the writer meet the reader.
 
 Adjacent sub-channels add in phase across the chain only if the two
 prototypes line up: the analysis prototype's delay plus one eighth of the
@@ -435,7 +437,7 @@ count, so no output depends on an unwritten word.
      - 24 x 1,024 x 18
    * - Feeder FIFO
      - pfb_s
-     - 512 x 32
+     - 512 x 49 (sample, TUSER and TLAST)
 
 The weight, map and slot shadow words carry SECDED check bits and are
 scrubbed. Every weight and map RAM of a bank shares its word address, so the

@@ -950,13 +950,13 @@ next two, all on one user sub-channel, a number of frames ``N`` and a
 16-byte-aligned result address. A first slot above 2,301, ``N = 0``, an
 unaligned address or a result block that would cross a 4 kB boundary is
 BAD_FIELD, and a mon while MON_BUSY is set is refused with MON_BUSY. An
-accepted mon writes status OK at once and sets MON_BUSY. gdb_mon then watches the beats leaving this tile's cascade adder (the cascade
-output beats that are transferred, or on the tail the beats sent to the
-switch). The window opens at the first beat of step 0 of a frame ``f0``
-after acceptance and holds frames ``f0`` to ``f0 + N - 1`` (16-bit tag frame
-numbers). It opens on beat 0 of step 0, and it also closes when samples
-reaches ``256 N``, which matters only after a frame preset. Every step of the window whose beats arrive adds one sample of each
-slot:
+accepted mon writes status OK at once and sets MON_BUSY. gdb_mon then watches
+the beats leaving this tile's cascade adder (the cascade output beats that are
+transferred, or on the tail the beats sent to the switch). The window opens
+on beat 0 of step 0 of a frame ``f0`` after acceptance and holds frames
+``f0`` to ``f0 + N - 1`` (16-bit tag frame numbers). It also closes when
+samples reaches ``256 N``, which matters only after a frame preset. Every
+step of the window whose beats arrive adds one sample of each slot:
 
 * power += ``S.i^2 + S.q^2``
 * ew_re += ``S.i D.i + S.q D.q`` and ew_im += ``S.q D.i - S.i D.q`` for
@@ -979,8 +979,7 @@ a write.
 
 stats writes a snapshot of every counter to the result address with AWID 1.
 An unaligned address or a block that would cross a 4 kB boundary is
-BAD_FIELD. All counters are taken in one
-cycle. With the clear bit set, every counter takes in that same cycle only
+BAD_FIELD. All counters are taken in one cycle. With the clear bit set, every counter takes in that same cycle only
 the events of that cycle, so no event is lost. The descriptor's status is
 written after the block's write response: OK, or BUS_ERROR on SLVERR or
 DECERR, in which case each counter gets its snapshot value added back
