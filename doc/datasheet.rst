@@ -568,13 +568,12 @@ so its feeder bin reads zero (section 3.6) at every step until the map is
 rewritten, and the beamlet's traffic is lost for that time. The scrubber
 reports such a word in the standby bank within one sweep, which is much
 shorter than a frame at the highest rate, so software can rewrite it before a
-later commit makes that bank active. In the active bank
-the beamformer reads every word at every step and usually finds the error
-first.
+later commit makes that bank active. In the active bank the beamformer reads
+every word at every step and usually finds the error first.
 
 Until the scrubber has rewritten a word with a single-bit error, the read
-paths correct the error and count it at every read. A word that collects a second error before the scrubber
-visits it is uncorrectable. SCRUB_ERR_LOG keeps one word of a cycle, while the
+paths correct the error and count it at every read. A word that collects a
+second error before the scrubber visits it is uncorrectable. SCRUB_ERR_LOG keeps one word of a cycle, while the
 counter counts every word.
 
 8. Layout configuration

@@ -979,8 +979,9 @@ a write.
 
 stats writes a snapshot of every counter to the result address with AWID 1.
 An unaligned address or a block that would cross a 4 kB boundary is
-BAD_FIELD. All counters are taken in one cycle. With the clear bit set, every counter takes in that same cycle only
-the events of that cycle, so no event is lost. The descriptor's status is
+BAD_FIELD. All counters are taken in one cycle. With the clear bit set, every
+counter takes in that same cycle only the events of that cycle, so no event
+is lost. The descriptor's status is
 written after the block's write response: OK, or BUS_ERROR on SLVERR or
 DECERR, in which case each counter gets its snapshot value added back
 (saturating), as if no clear had happened.
