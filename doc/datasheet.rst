@@ -71,8 +71,9 @@ register, counter, FIFO pointer and bin table, makes bank 0 active and places
 the tile at position 0 of 1 with the tail role. After reset the command engine
 writes zeros with valid check bits to every weight and map word and clears the
 slot shadows (about 2,100 cycles), then sets STATUS.READY and starts fetching
-descriptors. Register accesses are accepted from the first cycle after the
-synchronized reset is released. The coefficient stores are not cleared, so a
+descriptors. The control port's AWREADY, WREADY and ARREADY rise in the
+second cycle after the synchronized reset is released, with the element
+TREADY, and register accesses are accepted from then on. The coefficient stores are not cleared, so a
 pfb load of both prototypes must precede the first enable.
 
 2.2 Enable

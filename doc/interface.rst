@@ -521,8 +521,10 @@ frame after reset is numbered 0 and every later one the previous number plus
 one. FRAME_COUNT shows the number of the frame in progress.
 
 A write of RING_BASE or RING_SIZE resets RING_PROD and RING_CONS to zero. Such
-a write while CMD_BUSY is set returns SLVERR and is ignored. ELEM_DELAY values
-above 64 return SLVERR and are ignored.
+a write while CMD_BUSY is set returns SLVERR and is ignored. A RING_PROD
+value other than zero that is not below RING_SIZE, or one with a bit of
+[31:16] set, returns SLVERR and is ignored. ELEM_DELAY values above 64 return
+SLVERR and are ignored.
 
 CNT_CLEAR clears every counter in one cycle. An event in that cycle is lost.
 
