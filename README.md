@@ -60,7 +60,7 @@ writes with verilator_coverage, and fails below 90% of lines or branches over
 `build/cov/report.txt`, gives the figures per unit and the tests that hit each
 point. Every simulation build carries `COV_FLAGS` (Makefile), so make test and
 make coverage share one build and one run of each test. The 64-frame run, the
-proof twins and the mutant copies are built without it, and
+proof twins, the netlist testbench and the mutant copies are built without it, and
 `make COV_FLAGS= test` builds everything without it. The cascade progress
 proof (`formal/gdb_csc_progress.sby`) closes by induction at depth 3 and takes
 about seven minutes. The bank change proof (`formal/gdb_bank.sby`) closes by
@@ -163,8 +163,9 @@ takes about 7 minutes of CPU time, of which the longest compile job takes
 3 minutes. A new test is a
 task in a `dv/tb/gdb_tests_*.svh` file, started through `GDB_TB_TEST` in the
 dispatch of `dv/tb/gdb_tb_top.sv` and named in `TOP_NAMES` of `dv/tb/top.mk`.
-The top-level and chain builds fail when a generated C++ file is larger than
-`VSIM_CPP_LIMIT` (12 MB). With coverage, the coverage registration fills
+The full-size top-level build and the chain builds fail when a generated C++
+file is larger than `VSIM_CPP_LIMIT` (12 MB). The reduced top-level build is
+not checked. With coverage, the coverage registration fills
 slow-path files of 7.6 MB (top testbench) and 11 MB (three tiles).
 
 The 64-frame run alone takes about 23 minutes of one core on a loaded
@@ -296,7 +297,7 @@ by tests or review.
 | mon under cascade stalls | failing test | test-top-mon-stall (in TOP_KNOWN): the mon result matched the model bit for bit, but the stall on beat 1,150 of every step never started (a static initializer in the testbench), so only 36 stall cycles fell on the monitored beats, and the test's own coverage check failed. The testbench is fixed and the test not yet rerun. |
 | 64-frame run time | weakness | test-top-hitless simulates 21 M cycles of the full gdb_top and takes 16 to 23 minutes on one core, depending on the load of the machine, so it sets the length of make test. A build with two Verilator threads (CHAIN1_THREADS=2) did not shorten test-top-hitless6 on a loaded machine: it had not finished after 30 minutes, where the one-thread build took 12.4 minutes, and it had used four times the CPU time. No run on an idle machine was made. |
 | Waived mutant | weakness | Row m38 of the mutant table survives its test and is waived as equivalent. eqy proves the mutated gdb_cmd_fetch equal to the original from reset (`make formal-eqy`, not in CI). |
-| Ownership proof undecided | weakness | gdb_own passes its base case, and its induction step at depth 3 did not finish within the 25-minute limit of its .sby on a machine running about 40 jobs on 8 cores. At depth 2 the induction step fails on the supporting invariant SweepSeen, so the harness still lacks an invariant. Its twin passes, and it is listed in FORMAL_KNOWN until the induction closes. |
+| Ownership proof undecided | weakness | gdb_own passes its base case, and its induction step at depth 3 did not finish within 25 minutes on a machine running about 40 jobs on 8 cores. Its .sby now stops it after 5 minutes, so make formal reports it as undecided. At depth 2 the induction step fails on the supporting invariant SweepSeen, so the harness still lacks an invariant. Its twin passes, and it is listed in FORMAL_KNOWN until the induction closes. |
 | Ownership and bank proofs | limitation | The ownership proof runs with the scrubber and ECC injection off, and with every RAM replaced by the harness's copies of two watched slots. The bank proof proves the preset in the cycle of a decision point to depth 12 only, models the ENABLE register, and checks a wload while the command engine waits for its fetch, without the fetch itself. |
 | Scrubber races at the top level | weakness | test-top-scrub-table and test-top-scrub-swap run both write-back races on gdb_top with traffic against the model, timed from probes of the scrubber's row. In their last run, before the changes to the drop attribution, the scrubber's release time and its rate measurement, traffic matched the model bit for bit and the scrubber counters, SCRUB_ERR_LOG and SCRUB_DED agreed with the injected words, but neither test saw a dropped write-back in its rows, so both fail and are listed in TOP_KNOWN. The changed tests have not been run. In test-top-scrub-table counter 44 stayed at 0, which suggests that a wload leaves the scrubber no read cycle in its bank. The C model has no scrubber, so counter 44 is bounded, not exact, in test-top-scrub-table. |
 | Unit testbench checks | weakness | The testbench lint found outputs that no check reads: the cascade unit testbench never checks its upstream TREADY, and the scrubber unit testbench never checks the owned flag. Both are waived with that reason in `dv/lint/gdb_tb_lint.vlt`. |
