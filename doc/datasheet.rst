@@ -30,7 +30,9 @@ The units and their order on the data path are shown below.
    clip, tags     12 taps      256 points    2 copies    2,304 slots   |
                                                                      gdb_sw -> gdb_fft_s -> gdb_pfb_s -> feeder out
                                                                      2,048 bins  2,048 points  12 taps     256 Msps
-   gdb_cmd: AXI4-Lite registers, command ring, AXI4 table fetch, counters
+   gdb_mon: monitor beams on the gdb_csc output, result blocks over AXI4
+   gdb_cmd: AXI4-Lite registers, command ring, AXI4 fetch and write-back,
+            commit scheduler, scrubber, counters
 
 2. Clock, reset and time base
 =============================
