@@ -33,7 +33,10 @@ The units with the hardest internal behaviour have testbenches of their own.
    * - test-ctrn
      - gdb_ctrn
      - random pairs, both pipes on one sub-channel, all slots on one
-       sub-channel, sub-channels 0 and 255
+       sub-channel, sub-channels 0 and 255, at cascade offsets 0, 137 and
+       320, and two runs with a read of the half being written and a rewrite
+       before release, each of which must fail its assertion
+       (ReadNotWriteHalf, NoRewriteBeforeRelease)
    * - test-csc
      - gdb_csc
      - skew up to 64 cycles either way, backpressure, head and tail roles,
