@@ -1277,3 +1277,6 @@ gdb_bfm drops a scrubber write-back that meets a beamformer read of its bank.
      - it is armed and waits for the next enable, without an abort
    * - CNT_CLEAR in the cycle of a counted event
      - the event is lost
+   * - An interrupt cause set in the cycle that a write clears its bit in
+       IRQ_STATUS
+     - the cause stays set
