@@ -101,7 +101,8 @@ The units with the hardest internal behaviour have testbenches of their own.
      - test plan
      - every test target of the makefiles, every formal task and assertion
        twin, the checks of section 5 and every cover point of ``dv/cov``
-       named in this plan
+       named in this plan, and every test of TOP_KNOWN and task of
+       FORMAL_KNOWN named in the README's known issues
 
 2. Top-level tests
 ==================

@@ -11,7 +11,9 @@ cell, separated by commas, and a name that starts with a hyphen replaces as
 many hyphen-separated words at the end of the first name as it holds
 (test-top-sched-head, -mid gives test-top-sched-mid). Every twin of
 FORMAL_SVA must be named in the plan, and so must every cover property of
-dv/cov, by instance and property as cov_report.py reads them.
+dv/cov, by instance and property as cov_report.py reads them. Every test of
+TOP_KNOWN and every task of FORMAL_KNOWN must be named in the known issues of
+the README.
 """
 
 import os
@@ -22,6 +24,7 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[3]
 PLAN = ROOT / "doc/test_plan.rst"
+README = ROOT / "README.md"
 CHECKS = ("lint", "lint-tb", "elab", "formal", "formal-sva", "formal-eqy", "mutants",
           "coverage", "coverage-report", "synth", "pnr", "netlist-x", "netlist-single",
           "netlist-test")
@@ -40,10 +43,15 @@ def make_database():
     if "FORMAL_SVA" not in result.stdout:
         fail(f"no make database: {result.stderr.strip()}")
     targets = set(re.findall(r"^([A-Za-z0-9_.-]+):", result.stdout, re.M))
-    twins = re.search(r"^FORMAL_SVA\s*:?=\s*(.*)$", result.stdout, re.M)
-    if not twins or not twins.group(1).split():
+    lists = {}
+    for name in ("FORMAL_SVA", "TOP_KNOWN", "FORMAL_KNOWN"):
+        value = re.search(rf"^{name}\s*:?=(.*)$", result.stdout, re.M)
+        if value is None:
+            fail(f"{name} is not in the make database")
+        lists[name] = value.group(1).split()
+    if not lists["FORMAL_SVA"]:
         fail("FORMAL_SVA is empty")
-    return targets, twins.group(1).split()
+    return targets, lists
 
 
 def formal_tasks():
@@ -124,7 +132,8 @@ def main():
     for head in row_heads(text):
         listed.update(expand(head))
 
-    targets, twins = make_database()
+    targets, lists = make_database()
+    twins = lists["FORMAL_SVA"]
     wanted = {name for name in targets if name.startswith("test-")}
     missing_checks = [name for name in CHECKS if name not in targets]
     if missing_checks:
@@ -143,12 +152,23 @@ def main():
     errors += [f"cover point {point} of the test plan is not in dv/cov"
                for point in sorted(planned - points)]
 
+    readme = README.read_text()
+    start = readme.find("## Known issues")
+    if start < 0:
+        fail("README has no known issues section")
+    end = readme.find("\n## ", start + 1)
+    issues = readme[start:end if end > 0 else len(readme)]
+    known = [f"test-top-{name}" for name in lists["TOP_KNOWN"]] + lists["FORMAL_KNOWN"]
+    errors += [f"{name} is listed as known but not named in the README's known issues"
+               for name in known if not re.search(rf"(?<![\w-]){re.escape(name)}(?![\w-])", issues)]
+
     for error in errors:
         print(f"check_plan: FAIL: {error}")
     if errors:
         sys.exit(1)
     print(f"check_plan: {len(wanted)} targets and tasks, {len(twins)} twins and "
-          f"{len(points)} cover points in the test plan")
+          f"{len(points)} cover points in the test plan, {len(known)} known failures "
+          f"in the README")
 
 
 if __name__ == "__main__":

@@ -151,7 +151,8 @@ step is 1,280 cycles.
 
 The unit tests are listed in `doc/test_plan.rst`, and `make test-plan`, part
 of make test, fails when a test target, formal task, assertion twin, check
-or cover point has no line there. The top-level testbench
+or cover point has no line there, or when a test of TOP_KNOWN or a task of
+FORMAL_KNOWN is not named in the known issues below. The top-level testbench
 starts every test through `GDB_TB_TEST`, which runs it in a fork of its own,
 because Verilator emits a fork branch as a function of its own and then
 splits the generated C++ into files that compile in parallel. A test called
