@@ -109,7 +109,7 @@ step is 1,280 cycles.
 | test-top-mid | position 3 of 7 with three upstream tiles, upstream skew up to 32 beats both ways, cascade TREADY low one cycle in 64, 30 steps |
 | test-top-accuracy | tail of seven with the scenario in `dv/tests/cases`, 64 steps, then the accuracy figure |
 | test-top-jitter | tail of two, lane jitter and skew, feeder TREADY four cycles in five, upstream skew alternating +64 and -64 beats, 30 steps |
-| test-top-onesub | all slots on sub-channel 255, a commit, all slots on sub-channel 0, feeder bins 0, 1 and 2,047 |
+| test-top-onesub | all slots on sub-channel 255, a commit, a spread of slots on sub-channel 0, feeder bins 0, 1 and 2,047 |
 | test-top-clip | full-scale input with worst-case weights, every saturation counter, 28 steps |
 | test-top-reset | reset nine steps into a run, a write in the first cycle after it, a full restart, 30 steps |
 | test-top-commit | 26 steps on each bank around a commit, then a wload ending in SLVERR with a commit queued behind it |
