@@ -133,9 +133,9 @@ powered up low keeps its random value until that edge.
      - element jitter and skew, feeder TREADY four cycles in five with
        upstream skew at its limit
    * - test-top-onesub
-     - all slots on one sub-channel, sub-channels 0 and 255, feeder bin 2,047,
-       bins 0 and 1 from two even slots, even and odd slots on the two bin
-       halves
+     - all slots on sub-channel 255, then a commit to a bank with a spread
+       of slots on sub-channel 0, feeder bin 2,047, bins 0 and 1 from two
+       even slots, even and odd slots on the two bin halves
    * - test-top-clip
      - full-scale clipping on every element with worst-case weights
    * - test-top-reset
