@@ -459,12 +459,12 @@ Reset values are given in hexadecimal. RW1C bits clear where a one is written.
      - WGT_ERR_LOG
      - RW
      - 0
-     - [11:0] slot, [15:12] element, [16] bank, [31] valid; a write clears
+     - [11:0] slot, [15:12] element, [16] bank, [31] valid, cleared by any write
    * - 0x058
      - MAP_ERR_LOG
      - RW
      - 0
-     - [11:0] slot, [16] bank, [31] valid; a write clears
+     - [11:0] slot, [16] bank, [31] valid, cleared by any write
    * - 0x05C
      - RING_ERR_ADDR
      - RO
@@ -487,7 +487,7 @@ Reset values are given in hexadecimal. RW1C bits clear where a one is written.
      - RW
      - 0
      - [11:0] slot (shadow: traffic slot), [15:12] element, [16] bank,
-       [18:17] kind (0 weight, 1 map, 2 shadow), [31] valid; a write clears
+       [18:17] kind (0 weight, 1 map, 2 shadow), [31] valid, cleared by any write
    * - 0x080 + 4e
      - ELEM_GAIN[e]
      - RW
