@@ -486,8 +486,9 @@ Reset values are given in hexadecimal. RW1C bits clear where a one is written.
      - SCRUB_ERR_LOG
      - RW
      - 0
-     - [11:0] slot (shadow: traffic slot), [15:12] element, [16] bank,
-       [18:17] kind (0 weight, 1 map, 2 shadow), [31] valid, cleared by any write
+     - [11:0] slot (traffic slot for a shadow word), [15:12] element,
+       [16] bank, [18:17] kind (0 weight, 1 map, 2 shadow), [31] valid,
+       cleared by any write
    * - 0x080 + 4e
      - ELEM_GAIN[e]
      - RW
