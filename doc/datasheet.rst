@@ -75,8 +75,9 @@ writes zeros with valid check bits to every weight and map word and clears the
 slot shadows (about 2,100 cycles), then sets STATUS.READY and starts fetching
 descriptors. The control port's AWREADY, WREADY and ARREADY rise in the
 second cycle after the synchronized reset is released, with the element
-TREADY, and register accesses are accepted from then on. The coefficient stores are not cleared, so a
-pfb load of both prototypes must precede the first enable.
+TREADY, and register accesses are accepted from then on. The coefficient
+stores are not cleared, so a pfb load of both prototypes must precede the
+first enable.
 
 2.2 Enable
 ----------
@@ -576,8 +577,10 @@ every word at every step and usually finds the error first.
 
 Until the scrubber has rewritten a word with a single-bit error, the read
 paths correct the error and count it at every read. A word that collects a
-second error before the scrubber visits it is uncorrectable. SCRUB_ERR_LOG keeps one word of a cycle, while the
-counter counts every word.
+second error before the scrubber visits it is uncorrectable. WGT_ERR_LOG,
+MAP_ERR_LOG and SCRUB_ERR_LOG each keep the first uncorrectable word found
+after they were last cleared, one word of a cycle in a fixed order, while the
+counters count every word.
 
 8. Layout configuration
 =======================
