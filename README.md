@@ -60,8 +60,8 @@ writes with verilator_coverage, and fails below 90% of lines or branches over
 `build/cov/report.txt`, gives the figures per unit and the tests that hit each
 point. Every simulation build carries `COV_FLAGS` (Makefile), so make test and
 make coverage share one build and one run of each test. The 64-frame run, the
-proof twins, the netlist testbench and the mutant copies are built without it, and
-`make COV_FLAGS= test` builds everything without it. The cascade progress
+proof twins, the netlist testbench and the mutant copies are built without
+it, and `make COV_FLAGS= test` builds everything without it. The cascade progress
 proof (`formal/gdb_csc_progress.sby`) closes by induction at depth 3 and takes
 about seven minutes. The bank change proof (`formal/gdb_bank.sby`) closes by
 induction at depth 3 in under a minute. The feeder bin ownership proof
