@@ -313,7 +313,8 @@ task is named by its .sby file and, where the file has tasks, the task.
      - flop and RAM builds at depth 4 and 5, order kept, nothing lost or
        duplicated, count, ready exactly when not full, output held while not
        accepted
-     - unbounded (pdr, or 1-step induction)
+     - unbounded (pdr for the flop builds, induction at depth 3 for the RAM
+       builds)
    * - gdb_secded_data32, gdb_secded_data36
      - at 32 and 36 data bits, clean words pass, every single error
        corrected, every double error flagged
