@@ -409,6 +409,9 @@ count, so no output depends on an unwritten word.
    * - Memory
      - Unit
      - Organization
+   * - Ingress delay lines
+     - ingress
+     - 2 x 512 x 28
    * - Analysis history
      - pfb_a
      - 26 x 512 x 128
@@ -424,6 +427,12 @@ count, so no output depends on an unwritten word.
    * - Maps
      - bfm
      - 2 banks x 2 pipes x 1,152 x 43
+   * - Cascade local FIFO
+     - csc
+     - 80 x 208 (beat with tag and map fields)
+   * - Cascade upstream FIFO
+     - csc
+     - 80 x 135 (beat with tag)
    * - Slot shadow
      - cmd
      - 2 banks x 2,048 x 39
