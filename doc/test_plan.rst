@@ -345,7 +345,7 @@ task is named by its .sby file and, where the file has tasks, the task.
        bitmap
      - undecided: base case passes, the induction step at depth 3 did not
        finish within 25 minutes, and at depth 2 it fails on a supporting
-       invariant (known issue)
+       invariant (known issue). make formal stops it after 5 minutes.
    * - gdb_bank_prove
      - a step reads one bank, the bank changes only at step 0 of the armed
        frame and to the armed bank, the decision point gives the outcomes of
