@@ -201,8 +201,8 @@ FIFO holds 80 beats, because lane jitter and a step start spread of a few
 cycles come on top of that skew.
 
 gdb_csc pairs beats by frame, step and beat number and adds them. The cascade
-input is always ready while the tile is enabled, and the local stream is never
-stalled. A wrong tag, a missing or extra beat, or an upstream FIFO overflow is
+input is always ready while the tile is enabled, except on the head, which
+takes no upstream beats, and the local stream is never stalled. A wrong tag, a missing or extra beat, or an upstream FIFO overflow is
 counted, upstream beats are discarded up to the next step boundary, and the
 local sums are sent alone with the degraded flag set. When the local FIFO is
 full and the matching upstream beat has not arrived, the local beat leaves
