@@ -20,9 +20,10 @@ tile multiplexes 2,048 feeder bins into a 256 Msps feeder stream.
 ```
 
 The specification is in `doc/`: `datasheet.rst` (design), `arithmetic.rst`
-(fixed-point behaviour), `interface.rst` (ports, registers, commands, tags)
-and `design_review.rst` (review findings and the tests that cover them). The
-register header is `sw/include/gdb_regs.h`.
+(fixed-point behaviour), `interface.rst` (ports, registers, commands, tags),
+`design_review.rst` (review findings and the tests that cover them) and
+`test_plan.rst` (tests, proofs and cover points). The register header is
+`sw/include/gdb_regs.h`.
 
 ## Repository
 
@@ -31,11 +32,17 @@ register header is `sw/include/gdb_regs.h`.
 | `rtl/` | package, common cells, one folder per unit, `gdb_top.sv`, `.f` file lists |
 | `dv/model/` | C reference model of the fixed-point specification, called through DPI-C |
 | `dv/py/` | double-precision NumPy model, prototype design, target measurements |
-| `dv/tb/` | top-level testbench, with shared AXI models in `dv/tb/common/` |
+| `dv/tb/` | top-level testbench, the chain testbench in `dv/tb/chain/`, the netlist testbench in `dv/tb/netlist/`, shared AXI models and tile harness in `dv/tb/common/` |
 | `dv/unit/` | unit testbenches |
 | `dv/macros/` | simulation models of the ASAP7 memory macros |
 | `dv/tests/cases/` | generated prototypes and scenarios |
+| `dv/cov/` | cover modules bound into the units, the coverage configuration and report |
+| `dv/lint/` | testbench lint waivers with their reasons |
+| `dv/mutants/` | mutant table, its drawing script and runner |
+| `formal/` | SymbiYosys proofs, their assertion twins and the mutant equivalence check |
 | `syn/` | Yosys elaboration, synthesis and timing scripts, layout flow configuration and constraints |
+| `sw/include/` | register header |
+| `doc/` | datasheet, interface, arithmetic, design review and test plan |
 
 ## Running
 
