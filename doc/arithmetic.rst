@@ -1,6 +1,6 @@
-================================
+===================================
 Goderich-DBF fixed-point datapath
-================================
+===================================
 
 This document fixes every width, scaling, rounding and saturation point of the
 datapath. It is complete enough to write a bit-exact model from. All values are
