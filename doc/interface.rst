@@ -864,7 +864,9 @@ pfb load is accepted only while the datapath is disabled. It reads 3,072
 [17:0]. Bits [31:18] are ignored.
 
 wload reads 64 bytes per slot, 16 words of ``{Q[15:0], I[15:0]}`` for elements
-0 to 15, encodes each with the weight code and writes the named bank. A bus
+0 to 15, encodes each with the weight code and writes the named bank. A range
+that runs past slot 2,303 (first slot plus slot count above 2,304) is
+BAD_FIELD. A bus
 error stops the load, reports BUS_ERROR with the slots written, and marks the
 bank invalid in BANK_VALID. The bank becomes valid again when a later wload to
 it succeeds over a range that covers every slot from the first slot of the
