@@ -168,8 +168,7 @@ directly is inlined into the main block, and with every test inlined there
 one 11 MB file compiled on one core for about 30 minutes. Now the largest
 generated file holds 1.5 MB, and the whole build of `build/top/Vgdb_tb_top`
 (the prerequisite of every `test-top-*` target, built with `VSIM_JOBS=2`)
-takes about 7 minutes of CPU time, of which the longest compile job takes
-3 minutes. A new test is a
+takes about 12 minutes of CPU time with coverage (table below). A new test is a
 task in a `dv/tb/gdb_tests_*.svh` file, started through `GDB_TB_TEST` in the
 dispatch of `dv/tb/gdb_tb_top.sv` and named in `TOP_NAMES` of `dv/tb/top.mk`.
 The full-size top-level build and the chain builds fail when a generated C++
@@ -198,8 +197,9 @@ in the following table.
 |---|---|---|
 | One-tile chain build, `-O2` and slow path `-O0` | `build/chain/chain1/Vchain1` | 280 s (236 s with `-O1` throughout) |
 | 64-frame chain, first two frames (969,717 cycles) | test-top-hitless with `+frames=2` | 40.2 s (53.9 s with `-O1`) |
-| Top-level testbench build with coverage, `-O2` and slow path `-O0` | `build/top/Vgdb_tb_top` | TOPBUILD |
-| test-top-single on that build | test-top-single | TOPSINGLE |
+| Top-level testbench build with coverage, `-O2` and slow path `-O0` | `build/top/Vgdb_tb_top` | 733 s |
+| Its slow-path file with the coverage registration, one compile job | `build/top/Vgdb_tb_top` | 52 s (379 s at `-O1`) |
+| test-top-single on that build (238,582 cycles) | test-top-single | 50.0 s |
 | Lint of the shipped build and every testbench | `make lint` | 336 s |
 | Elaboration in Yosys | `make elab` | 22 s |
 | Switch unit build and run, without coverage, `-O1` | test-sw | 56 s, of which the runtime library is 20 s |
