@@ -23,7 +23,7 @@ VSIM_OPT      ?= -O1
 VSIM_OPT_SLOW ?= -O0
 VSIM_BUILD    = -j $(VSIM_JOBS) -O2 --output-split 20000 --output-split-cfuncs 2000 \
                 -MAKEFLAGS OPT_FAST=$(VSIM_OPT) -MAKEFLAGS OPT_GLOBAL=$(VSIM_OPT) \
-                -MAKEFLAGS OPT_SLOW=$(VSIM_OPT_SLOW)
+                -MAKEFLAGS OPT_SLOW=$(VSIM_OPT_SLOW) $(VSIM_REUSE)
 # Coverage instrumentation and cover points of every simulation build. Each
 # test run writes its own coverage.dat, which make coverage merges.
 COV_FLAGS    ?= --coverage-line --coverage-user $(GDB_ROOT)/dv/cov/gdb_cov.vlt \

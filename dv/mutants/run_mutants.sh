@@ -23,11 +23,21 @@ copy_tree() {
   tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$1/src" -xf -
 }
 
+# Runtime library objects of the test's base build. They depend only on the
+# compiler flags, which a row shares with its base, so the row compiles just
+# the generated model, about 20 s of CPU time less. Verilator's makefile names
+# itself as their prerequisite, so make is told to take it as old.
+reuse_objects() {
+  local base=$out/base/$2/build
+  (cd "$base" && find . -name 'verilated*.[od]' -exec cp -p --parents {} "$1/build" \;)
+  find "$base" -name 'V*.mk' ! -name '*_classes.mk' -printf '-MAKEFLAGS -o -MAKEFLAGS %f '
+}
+
 # A failing test that left a simulator binary behind is a kill
 run_test() {
-  local dir=$1 test=$2 rc=0
+  local dir=$1 test=$2 reuse=${3:-} rc=0
   env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL timeout -k 30 "$TIMEOUT" \
-    make -C "$dir/src" BUILD="$dir/build" "$test" >"$dir/log" 2>&1 || rc=$?
+    make -C "$dir/src" BUILD="$dir/build" VSIM_REUSE="$reuse" "$test" >"$dir/log" 2>&1 || rc=$?
   if [ "$rc" -eq 0 ]; then
     echo survived
   elif [ "$rc" -eq 124 ] || [ "$rc" -eq 137 ]; then
@@ -56,7 +66,7 @@ run_row() {
     else
       NEW="$indent$new" awk -v n="$line" 'NR == n { print ENVIRON["NEW"]; next } { print }' \
         "$dir/src/$file" >"$dir/mutated" && mv "$dir/mutated" "$dir/src/$file"
-      result=$(run_test "$dir" "$test")
+      result=$(run_test "$dir" "$test" "$(reuse_objects "$dir" "$test")")
     fi
   fi
   printf '%s\t%s\n' "$id" "$result" >"$dir/result"
@@ -69,7 +79,7 @@ run_base() {
   copy_tree "$dir"
   echo "base-$1 $([ "$(run_test "$dir" "$1")" = survived ] && echo passed || echo failed)"
 }
-export -f copy_tree run_test run_row run_base
+export -f copy_tree reuse_objects run_test run_row run_base
 export table
 
 mkdir -p "$out"

@@ -187,7 +187,8 @@ the top-level testbench set `VSIM_OPT := -O2` for themselves, because their
 runs take far longer than their builds. `make formal` runs at most one proof
 file per core (`FORMAL_JOBS`) and `make mutants` half as many rows as cores
 (`MUTANT_JOBS`, at most four), because the proofs and the mutant runs have
-wall-clock limits.
+wall-clock limits. A mutant row copies the runtime library objects of its
+test's base build instead of compiling them again.
 
 The CPU times of the parts of CI were measured one target at a time with
 `/usr/bin/time` under `nice` on the shared eight-core machine, and are given
@@ -203,7 +204,7 @@ in the following table.
 | Lint of the shipped build and every testbench | `make lint` | 336 s |
 | Elaboration in Yosys | `make elab` | 22 s |
 | Switch unit build and run, without coverage, `-O1` | test-sw | 56 s, of which the runtime library is 20 s |
-| Base run and the three mutant rows of test-sw | `make mutants MUTANT_TESTS=test-sw` | 192 s |
+| Base run and the three mutant rows of test-sw, each row with its own runtime library | `make mutants MUTANT_TESTS=test-sw` | 192 s |
 | Corner-turn and SECDED proofs | `make formal` with the other files in `FORMAL_EXCLUDE` | 61 s |
 
 At the measured rate the whole 64-frame run (21.3 M cycles) takes about
