@@ -100,10 +100,6 @@ $(TOP_BIN): $(TOP_SV) $(TOP_C) $(TOP_SVH) $(TOP_RTL_F) $(TOP_RTL) \
 	  -CFLAGS "-I$(GDB_ROOT)/dv/model -D_DEFAULT_SOURCE" -LDFLAGS -lm
 	@$(call VSIM_SIZE_CHECK,$(TOP_BLD),$(TOP_BIN))
 
-# The top-level tests run for about an hour of CPU time in all, so their
-# build is optimised further (about a quarter less run time at -O2).
-$(TOP_BIN): VSIM_OPT := -O2
-
 # Tests that fail on the current RTL, each listed in the README's known
 # issues. Their failure is printed and does not stop make test.
 TOP_KNOWN  ?= casc-disable mon-stall chain-cut scrub-table scrub-swap sched-casc-lag \

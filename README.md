@@ -168,7 +168,9 @@ directly is inlined into the main block, and with every test inlined there
 one 11 MB file compiled on one core for about 30 minutes. Now the largest
 generated file holds 1.5 MB, and the whole build of `build/top/Vgdb_tb_top`
 (the prerequisite of every `test-top-*` target, built with `VSIM_JOBS=2`)
-takes about 12 minutes of CPU time with coverage (table below). A new test is a
+takes about 14 minutes of CPU time with coverage at `-O1` throughout, and
+compiling its slow-path code at `-O0` saves about 5 of them (table below).
+A new test is a
 task in a `dv/tb/gdb_tests_*.svh` file, started through `GDB_TB_TEST` in the
 dispatch of `dv/tb/gdb_tb_top.sv` and named in `TOP_NAMES` of `dv/tb/top.mk`.
 The full-size top-level build and the chain builds fail when a generated C++
@@ -182,9 +184,10 @@ test-top-hitless first. make starts jobs in the order of its goals, and with
 lint first the 64-frame build would wait behind the fourteen testbench lint
 jobs on two cores. Every simulation build compiles its slow-path code
 (constructors and the coverage registration) at `-O0` (`VSIM_OPT_SLOW`) and
-the rest at `-O1` (`VSIM_OPT`). The 64-frame build (`build/chain/chain1`) and
-the top-level testbench set `VSIM_OPT := -O2` for themselves, because their
-runs take far longer than their builds. `make formal` runs at most one proof
+the rest at `-O1` (`VSIM_OPT`). The 64-frame build (`build/chain/chain1`) sets
+`VSIM_OPT := -O2` for itself, because its run takes far longer than its
+build. The top-level testbench stays at `-O1`, because `-O2` did not shorten
+test-top-single. `make formal` runs at most one proof
 file per core (`FORMAL_JOBS`) and `make mutants` half as many rows as cores
 (`MUTANT_JOBS`, at most four), because the proofs and the mutant runs have
 wall-clock limits. A mutant row copies the runtime library objects of its
@@ -198,9 +201,9 @@ in the following table.
 |---|---|---|
 | One-tile chain build, `-O2` and slow path `-O0` | `build/chain/chain1/Vchain1` | 280 s (236 s with `-O1` throughout) |
 | 64-frame chain, first two frames (969,717 cycles) | test-top-hitless with `+frames=2` | 40.2 s (53.9 s with `-O1`) |
-| Top-level testbench build with coverage, `-O2` and slow path `-O0` | `build/top/Vgdb_tb_top` | 733 s |
+| Top-level testbench build with coverage, `-O2` and slow path `-O0` | `build/top/Vgdb_tb_top` | 733 s (848 s with `-O1` throughout) |
 | Its slow-path file with the coverage registration, one compile job | `build/top/Vgdb_tb_top` | 52 s (379 s at `-O1`) |
-| test-top-single on that build (238,582 cycles) | test-top-single | 50.0 s |
+| test-top-single (238,582 cycles) on the `-O2` build | test-top-single | 50.0 s (47.0 s on the `-O1` build) |
 | Lint of the shipped build and every testbench | `make lint` | 336 s |
 | Elaboration in Yosys | `make elab` | 22 s |
 | Switch unit build and run, without coverage, `-O1` | test-sw | 56 s, of which the runtime library is 20 s |
