@@ -309,7 +309,7 @@ by tests or review.
 | make coverage | not measured | No complete make coverage was run. Of the top-level tests only test-top-ports, -reset, -clip, -onesub, -stats and -commit ran with coverage, from a top-level build made before the last change of the cover modules and before the last merge of the RTL, and the chain test did not run. The figures above are from those runs and the unit tests. |
 | Cover points at zero | not hit | These points are listed in COV_KNOWN of `dv/cov/cov.mk`, which make coverage reports without failing. In the partial runs made before the merge: the ring read with SLVERR and DECERR, the table read, status write and stats write with DECERR, the status write with SLVERR, the mon block write with every response (no mon test ran), the control port SLVERR on read and write, `u_cov_bfm.cp_sum_sat` (no test can hit it, because the beamformer sum cannot saturate, datasheet section 3.4) and `u_cov_csc.cp_local_discarded` (a local beat other than beat 0 with no step open, which no test is known to drive). Whether the memory model of the top-level testbench can answer DECERR at all was not checked. |
 | Coverage gaps | weakness | gdb_fft_a_twiddle.sv holds 130 table entries that no twiddle exponent of the 256-point transform reaches, so fft_a lines stay near 67% without an exclusion. Branches of csc (81.6%), mon (83.3%), fft_a (84.9%) and cmd (87.7%) are below 90% in the runs made. |
-| CI length | not measured | bash .ci/run was not timed to its end on eight cores or on two. From the parts measured one at a time (section Running) and the logs of earlier runs, CI adds up to about 230 minutes of CPU time, of which the top-level tests take about an hour, the mutant rows about 50 minutes, the proofs about 25 minutes, and the 64-frame build and run about 20 minutes. On two cores that is close to two hours, and on eight cores about half an hour with the 64-frame run as the longest path. The top-level tests other than test-top-single, the three-tile build and its tests, the unit builds other than gdb_sw, make formal-sva and make coverage were not timed after these changes. |
+| CI length | not measured | bash .ci/run was not timed to its end on eight cores or on two. From the parts measured one at a time (section Running) and the logs of earlier runs, CI adds up to between about 170 and 225 minutes of CPU time. The top-level tests are the least known part (25 to 80 minutes: test-top-single took 47 s on the current build, where earlier logs on a loaded machine gave 56 to 158 s per test), followed by the mutant rows (about 40 minutes), the proofs (about 25 minutes) and the 64-frame build and run (about 20 minutes). On two cores that is 85 to 115 minutes, and the 64-frame path of about 20 minutes is far shorter. The top-level tests other than test-top-single, the three-tile build and its tests, the reduced build, the unit builds other than gdb_sw, make formal-sva and make coverage were not timed after these changes. |
 | Coverage registration file | weakness | With coverage, Verilator puts the registration of every coverage point of the three-tile testbench into one slow-path file of 11 MB, which compiled for about 9 minutes on one core at `-O1`, so the three-tile build took 704 s. The top testbench has one such file of 7.6 MB. Slow-path files now compile at `-O0`, and the three-tile build was not timed again. |
 | make pnr | not finished | The flow, constraints and check are in place and run unit by unit on the reduced configuration, but no unit had finished its layout when this release was cut. gdb_csc (8,076 cells, 8 macros) reached clock-tree synthesis, where hold repair stopped at the flow's buffer limit after 1,932 hold buffers with hold WNS -82 ps on the write data of its FIFO macros, because the minimum input delay then left out the partner's clock tree. With the corrected delay it passed clock-tree synthesis with 852 hold buffers, worst setup slack +798 ps and worst hold slack +0.01 ps, and was stopped in routing when its run ended. A third run of gdb_csc reached detailed routing and had not finished when this release was cut. gdb_sw (26,908 cells, 8 macros) was in macro placement, gdb_mon in placement, and gdb_ctrn, gdb_ingress, gdb_fft_a, gdb_pfb_a, gdb_pfb_s, gdb_bfm and gdb_fft_s were not run. |
 | gdb_cmd layout size | missed target | At the reduced configuration gdb_cmd synthesizes to 78,950 cells (make pnr-gdb_cmd), over the 40,000-cell limit for layout, so it is not laid out. Before placement its worst setup slack at the slow corner is -294 ps (total -364 ns), from input port bfm_pos_i[11] to counter flop u_cnt.count_q[1026], through 11 logic levels and a chain of 34 buffers that spreads one decoded event to the counters. |
