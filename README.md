@@ -287,7 +287,7 @@ by tests or review.
 | make netlist-test | not finished | The flow's synthesis of the whole reduced gdb_top had not finished when this release was cut, so netlist-x and netlist-single have not run on it. |
 | Lane enabled in mid-run | weakness | The lane joins alignment only at the next realignment. |
 | Cascade stalls | weakness | Downstream TREADY stalls use the same FIFO room as the skew, so stalls and skew together must stay within about 64 cycles per step. |
-| Weight error log | weakness | WGT_ERR_LOG and MAP_ERR_LOG keep the first error of a cycle only, maps before weights. Counters count every error. The WGT_DED and MAP_DED interrupts are raised from the same first error (gdb_cmd), so a double-bit weight error read in the cycle of a double-bit map error raises MAP_DED only, although the interface document sets WGT_DED on every uncorrectable weight word read. No test is known to read both in one cycle. |
+| Weight error log | limitation | WGT_ERR_LOG and MAP_ERR_LOG keep the first error of a cycle only, maps before weights. Counters count every error, and the WGT_DED and MAP_DED interrupts are raised from the counter increments, so both are raised when both kinds of error are read in one cycle. |
 | Switch written flags | weakness | The flags that make an unwritten feeder bin read zero are 8,192 flops with their decoders and read multiplexers. They take gdb_sw from 65,224 to 105,572 cells and from 30,612 to 36,617 um2 (make synth-gdb_sw), and add 8,192 loads to the reset net. |
 | Memory macro use | weakness | The ingress delay RAMs use 28 of 64 bits of their register-file macros, and the 12 analysis coefficient RAMs take one macro each. Neither is packed. The two ingress multipliers read their delay lines at independent delays, so a shared macro would need a second read port, and the coefficients arrive one word per cycle on a table port without backpressure, while a packed row on a macro without write masks would need a read-modify-write per word. |
 | Scrubber in the C model | weakness | The C model has no scrubber. Top-level tests that inject ECC faults turn the scrubber off, except test-top-wgterr, which checks the scrubber's own counters, log and interrupt against the fault list it injected. |
