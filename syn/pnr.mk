@@ -118,9 +118,10 @@ NETLIST_TB_SV   := $(filter-out %/gdb_tb_sva.sv %/gdb_tb_bind.sv,$(TOP_SV))
 NETLIST_TB_SRC  ?= $(GDB_ROOT)/rtl/gdb_pkg.sv $(NETLIST_V)
 NETLIST_TEST    ?= single
 
-# Verilator spends most of the build on the cells, so the model is built with
-# light optimization in both Verilator and the compiler.
-NETLIST_VBUILD  ?= -j 2 -O1 --output-split 20000 --output-split-cfuncs 2000 -CFLAGS "-O1"
+# A netlist model is far larger than the RTL one, so the generated C++ is
+# compiled at -O1 and its slow path at -O0, as in VSIM_BUILD.
+NETLIST_VBUILD  ?= -j 2 -O1 --output-split 20000 --output-split-cfuncs 2000 \
+                   -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -MAKEFLAGS OPT_SLOW=-O0
 
 $(NETLIST_TB_BIN): $(NETLIST_V) $(NETLIST_TB_SV) $(TOP_SVH) $(TOP_C) \
                    $(wildcard $(GDB_ROOT)/dv/model/*.h)
