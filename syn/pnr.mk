@@ -71,8 +71,8 @@ pnr-%:
 # The netlist comes from syn/synth.tcl with the module hierarchy kept, not from
 # the flow's flattened synthesis. Both read the same RTL onto the same ASAP7
 # libraries, but the flattened run of the whole reduced tile (about 646,000
-# cells) takes hours, where the hierarchical one maps a module at a time and
-# finishes in about half an hour. The netlist gets a folder of its own, so a
+# cells) did not finish in the time of an earlier release, where the
+# hierarchical one maps a module at a time and finishes in about half an hour. The netlist gets a folder of its own, so a
 # synth-gdb_top run at the full size cannot overwrite it. time.txt holds the
 # wall time and peak memory.
 netlist-test: netlist-x netlist-single

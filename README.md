@@ -105,21 +105,20 @@ gdb_top with the ASAP7 cell models of the platform and the macro models of
 `GDB_REDUCED`, module hierarchy kept, into `build/netlist/synth`, where a
 synthesis of the full-size tile cannot overwrite it. The flow's own synthesis
 reads the same RTL onto the same libraries but flattens the whole tile first,
-which for about 634,000 cells takes hours, so it is not used here.
+and on the reduced tile it did not finish in the time of an earlier release, so
+it is not used here.
 `make netlist-x` starts the netlist from X in Icarus, holds reset for 8 cycles
 and fails on an X or Z on any of the 15 control outputs (every TVALID and
 TREADY, every AXI4 and AXI4-Lite valid and ready output, irq_o) from the last
 reset cycle through the 400 cycles after it. A copy of that testbench that
-never asserts reset failed with 231 unknown samples in 21 cycles, so the check
-does see an X on these outputs. `make netlist-single` runs the
-single test of the top-level testbench at the reduced configuration
+never asserts reset failed with 231 unknown samples, so the check does see
+an X on these outputs. `make netlist-single` runs the single test of the
+top-level testbench at the reduced configuration
 (test-top-reduced-single) against the C model in Verilator, with the netlist
 in place of the RTL and without the stream assertions and cover points, which
 bind to RTL internals. Verilator has no X, so there every flop and RAM word
 starts from a random value (`+verilator+rand+reset+2`), and the X check is
-left to Icarus. The macro models fill their words with random values at time
-zero in both simulators, so neither check sees an X read from a word that was
-never written.
+left to Icarus.
 
 The top-level tests drive the chip through its control and memory ports and
 check every cascade beat, feeder sample and counter against the C model. A
