@@ -147,6 +147,12 @@ start, or a sample that finds its FIFO full is counted and makes the ingress
 acquire again at the next strobe. Delay (0 to 64 samples) and complex gain
 are sampled at each frame start.
 
+FIFO overflows are counted only while an acquisition runs, and the cycle of
+the first overflow ends it. Counter 18 therefore counts the enabled lanes
+whose sample finds the FIFO full in that cycle, one each. A lane whose FIFO
+overflows in a later cycle, before the ingress has acquired again, is not
+counted.
+
 3.2 Analysis bank
 -----------------
 
@@ -228,10 +234,16 @@ every beat.
        upstream beat two or more steps ahead.
    * - Local beat alone
      - A local beat leaves alone, degraded, when the upstream has passed it or
-       is discarding its step. Otherwise it waits until the local FIFO holds
-       79 beats, or for 79 cycles in which the output could advance, then
-       leaves alone, degraded, and counts as local_alone. The wait limit
-       lets the last beats of a stream leave when no upstream beat follows.
+       is discarding its step. Otherwise it waits, and its wait starts in the
+       cycle it enters the local FIFO from the beamformer. It leaves alone,
+       degraded, and counts as local_alone once it has waited 79 cycles in
+       which the output could advance, or earlier when the local FIFO holds
+       79 beats. The wait does not start again when the beat reaches the
+       head of the FIFO, so no local beat leaves more than 79 such cycles
+       after the beamformer sent it, and an upstream step that lags its
+       local step by more than 79 such cycles pairs with no beat. The wait
+       limit lets the last beats of a stream leave when no upstream beat
+       follows.
    * - Degraded flag
      - Set on a local-only or filler beat (never on the head) and copied from
        the upstream beat of a pair. The tail counts every output step that

@@ -43,8 +43,8 @@ transfer.
 
 Sixteen AXI4-Stream lanes carry the element samples. TREADY is high from the
 second cycle after the synchronized reset is released, so a lane is never
-stalled. A sample that finds its lane FIFO full is dropped and counted, once
-per lane.
+stalled. A sample that finds its lane FIFO full is dropped, and counted as
+the datasheet (section 3.1) gives.
 
 .. list-table:: Element ports (lane ``e`` is bit or row ``e``)
    :header-rows: 1

@@ -157,7 +157,11 @@ powered up low keeps its random value until that edge.
        against the C model
    * - test-top-mon-stall
      - the same on position 1 with cascade TREADY low on beat 1,150 of every
-       step and three cycles in 97, beats counted once when taken
+       step and three cycles in 97, beats counted once when taken. The stall
+       is timed from the beat number in the cascade output TUSER: the sink
+       drops TREADY from the cycle after beat 1,148 is shown, for four
+       cycles. The test fails unless beat 1,150 waited at least 512 cycles
+       and beat 1,151 at least one cycle with TREADY low
    * - test-top-monrules
      - BAD_FIELD cases of mon and stats, MON_BUSY while a mon is armed and
        while it integrates, ABORTED by the disable, BUS_ERROR in MON_STATUS
@@ -174,16 +178,19 @@ powered up low keeps its random value until that edge.
        and shadow errors corrected once, double-bit errors logged with
        SCRUB_DED, traffic bit-exact throughout
    * - test-top-scrub-table
-     - while bank 0 carries traffic, up to three attempts (until one drops a
-       write-back) on 32 rows of standby bank 1 with one single-bit weight
-       error in each and map errors in their mapped slots. The scrubber is
-       stopped before the rows, a wload from other data and maps with other
-       gains rewrite them, and the scrubber is released to be eight rows
-       into them when the wload's first data returns. After a
-       commit bank 1 carries the new data bit-exact, counter 44 is at most
-       the number of injected words, counter 45, SCRUB_ERR_LOG and SCRUB_DED
-       stay clear. Fails unless a write-back of one of those rows was
-       dropped.
+     - while bank 0 carries traffic, up to five attempts (until one drops a
+       write-back) on 32 rows of standby bank 1, every slot of which is
+       mapped, with one single-bit weight error in each row and map errors
+       in their mapped slots of the first setup. The scrubber is stopped
+       before the rows, a wload from other data and maps with other gains
+       rewrite them, and the scrubber is released to reach the first row
+       0 to 40 cycles after the wload's first data returns. The memory
+       offers read data in 15% of cycles during the wload, so its table
+       writes leave free cycles for the scrubber. After a commit bank 1
+       carries the new data bit-exact in every slot of the rows, counter 44
+       is at most the number of injected words, counter 45, SCRUB_ERR_LOG
+       and SCRUB_DED stay clear. Fails unless a write-back of one of those
+       rows was dropped for a table write.
    * - test-top-scrub-swap
      - 96 rows of bank 1 with one single-bit weight error each and map
        errors in their mapped slots, a commit of bank 1 for frame 42, the
@@ -192,7 +199,7 @@ powered up low keeps its random value until that edge.
        across the swap, every injected word counted once in counter 44,
        counter 45, SCRUB_ERR_LOG and SCRUB_DED clear, the corrected-read
        counters no higher than the model's. Fails unless a write-back of one
-       of those rows of bank 1 was dropped.
+       of those rows of bank 1 was dropped for a beamformer read.
    * - test-top-ports
      - AXI4-Lite reads with RREADY held low, memory read data interleaved
        between IDs, feeder TVALID held until its transfer on disable,
@@ -256,10 +263,14 @@ powered up low keeps its random value until that edge.
 
 The scrubber race tests time their stimulus and count the races from probes
 of gdb_cmd_scrub (``u_dut.u_cmd.u_scrub``): ``row_valid_q``, ``row_bank_q``
-and ``row_addr_q`` give the row being read, ``wb_valid_q`` a pending
-write-back and ``wb_drop`` a dropped one. A drop is counted for the race
-when one of the last four rows read lies in the rows under test. The probes
-never give an expected value.
+and ``row_addr_q`` give the row being read. A write-back dropped for a table
+write is ``wb_drop``, or ``hold_q`` with a bit of ``pending_q & hit_now``
+set, and one dropped for a beamformer read is ``rsp_i.wb_dropped``. These
+are the conditions of the cover points ``u_cov_scrub.cp_wb_drop_table_write``
+and ``u_cov_scrub.cp_wb_drop_bfm_read``. A drop is counted for the race when
+one of the last four rows read lies in the rows under test, and in
+test-top-scrub-table also while the race command runs, because its table
+writes then go to those rows only. The probes never give an expected value.
 SCRUB_CTRL GAP 255 slows the sweep, and the enable stops it before the rows
 under test.
 

@@ -238,10 +238,18 @@ void gdb_tile_up_overflow(void *t, int beat);
  * the next step whose upstream is whole (interface section 1.3). */
 void gdb_tile_up_short(void *t, int beats);
 
-/* The upstream step of the next gdb_tile_cascade_tags call arrives more
- * than the local wait (79 beats) after the local step: no beat pairs, every
- * local beat leaves alone, degraded, and counts as local_alone (31). */
+/* The upstream step of the next gdb_tile_cascade_tags call lags its local
+ * step by more than the local wait of 79 cycles. Every local beat's wait
+ * starts when it leaves the beamformer (datasheet, section 3.5), so each
+ * ends before the upstream beat of that number arrives: no beat pairs, and
+ * every local beat leaves alone, degraded, and counts as local_alone (31). */
 void gdb_tile_up_lag(void *t);
+
+/* A sample of lane finds its element FIFO full in cycle (calls in cycle
+ * order). The first such cycle of an acquisition ends it, and counter 18
+ * counts the enabled lanes reported for that cycle only (datasheet, section
+ * 3.1). gdb_tile_start begins a new acquisition. */
+void gdb_tile_lane_full(void *t, int lane, long long cycle);
 
 /* ---------------------------------------------------------------------------
  * Commit scheduler (interface document 3.4, datasheet 5.3)
@@ -329,8 +337,9 @@ void gdb_tile_feeder(void *t, int out[GDB_FEED_HOP * 2], int zeroed_bins[GDB_FEE
  * 35 inverse FFT sat, 36 synthesis sat, 38 refused commands,
  * 42-43 shadow corrected/uncorrectable, and from the scheduler and the
  * pairing of gdb_tile_cascade_tags 27-31, 33, 39-41 (30 and 31 from the
- * overflows and lags the caller names). Counters 17, 18, 32 and 37 depend on
- * timing and 44-45 on the scrubber; they stay zero here. */
+ * overflows and lags the caller names), and 18 from the overflows that
+ * gdb_tile_lane_full reports. Counters 17, 32 and 37 depend on timing and
+ * 44-45 on the scrubber; they stay zero here. */
 unsigned long long gdb_tile_counter(void *t, int index);
 
 /* Helpers */

@@ -88,6 +88,8 @@ typedef struct {
   int up_short;           /* upstream beats of the next step, -1 for all */
   int short_pending;      /* a short upstream step waits for the next beat 0 */
   int lag_next;           /* the next upstream step lags past the local wait */
+  int lane_full_seen;     /* an overflow has ended the acquisition */
+  long long lane_full_cycle;
   /* counters */
   u64 cnt[GDB_NUM_COUNTERS];
 } tile_t;
@@ -134,6 +136,7 @@ void gdb_tile_start(void *vt, unsigned frame)
   t->up_short = -1;
   t->short_pending = 0;
   t->lag_next = 0;
+  t->lane_full_seen = 0;
   t->nsteps = 0;
   t->m = -1;
   memset(t->xi, 0, sizeof(t->xi));
@@ -799,6 +802,18 @@ void gdb_tile_up_overflow(void *vt, int beat) { ((tile_t *)vt)->ovf_beat = beat;
 void gdb_tile_up_short(void *vt, int beats) { ((tile_t *)vt)->up_short = beats; }
 
 void gdb_tile_up_lag(void *vt) { ((tile_t *)vt)->lag_next = 1; }
+
+/* only the lanes of the first overflow cycle count (datasheet 3.1) */
+void gdb_tile_lane_full(void *vt, int lane, long long cycle)
+{
+  tile_t *t = (tile_t *)vt;
+  if (lane < 0 || lane >= NE || !((t->lane_en >> lane) & 1u)) return;
+  if (!t->lane_full_seen) {
+    t->lane_full_seen = 1;
+    t->lane_full_cycle = cycle;
+  }
+  if (cycle == t->lane_full_cycle) cnt_add(t, 18, 1);
+}
 
 void gdb_tile_cascade(void *vt, const int *upstream, int out[NBEAT * 4])
 {

@@ -1395,8 +1395,29 @@ static void test_casc_alone(void)
   gdb_tile_free(t);
 }
 
+/* counter 18 counts the enabled lanes of the first overflow cycle only, and
+ * a new acquisition counts again */
+static void test_lane_overflow(void)
+{
+  void *t = gdb_tile_new();
+  gdb_tile_write_reg(t, 0x048, 0xFFBFu);
+  gdb_tile_start(t, 0);
+  gdb_tile_lane_full(t, 3, 1000);
+  gdb_tile_lane_full(t, 6, 1000);
+  gdb_tile_lane_full(t, 9, 1000);
+  gdb_tile_lane_full(t, 1, 1001);
+  gdb_tile_lane_full(t, 2, 1003);
+  CHECK_EQ(gdb_tile_counter(t, 18), 2);
+  gdb_tile_start(t, 1);
+  gdb_tile_lane_full(t, 5, 5000);
+  gdb_tile_lane_full(t, 4, 5001);
+  CHECK_EQ(gdb_tile_counter(t, 18), 3);
+  gdb_tile_free(t);
+}
+
 static void test_sched(void)
 {
+  test_lane_overflow();
   test_casc_alone();
   test_sched_rules();
   test_sched_on_time();

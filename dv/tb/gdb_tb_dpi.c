@@ -530,6 +530,8 @@ long long tb_model_counter(int idx)
   return (long long)gdb_tile_counter(tb.dut, idx);
 }
 
+void tb_model_lane_full(int lane, long long cycle) { gdb_tile_lane_full(tb.dut, lane, cycle); }
+
 int tb_model_bank_valid(void) { return gdb_tile_bank_valid(tb.dut); }
 int tb_model_chain(void) { return gdb_tile_chain(tb.dut); }
 int tb_model_active_bank(void) { return gdb_tile_active_bank(tb.dut); }

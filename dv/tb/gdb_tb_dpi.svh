@@ -24,6 +24,7 @@ import "DPI-C" function int tb_model_cmd(input int w0, input int w1, input int w
                                          input int tbl_id, input int tbl_avail,
                                          input int enabled, input int mirror);
 import "DPI-C" function longint tb_model_counter(input int idx);
+import "DPI-C" function void tb_model_lane_full(input int lane, input longint cycle);
 import "DPI-C" function int tb_model_bank_valid();
 import "DPI-C" function int tb_model_chain();
 import "DPI-C" function int tb_model_active_bank();

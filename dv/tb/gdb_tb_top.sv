@@ -977,6 +977,7 @@ module gdb_tb_top;
       out_steps_due = out_steps_seen();
     end
     // software drops the lane, the link reaches the next frame strobe
+    report_overflow('hFFFF);
     reg_wr(RegLaneEnable, 32'hFFFF & ~(32'h1 << 6));
     tb_acq_arm(2, 'hFFFF & ~('h1 << 6));
     u_lanes.lanes_jump(FrameSamples - PreStrobe);
@@ -986,7 +987,7 @@ module gdb_tb_top;
     skip[CntIngMisalign] = 1'b1;
     skip[CntIngOverflow] = 1'b1;
     check_counters(skip);
-    expect_overflow('hFFFF);
+    expect_overflow();
     reg_rd(RegCounter + 4 * CntIngMisalign, misaligned);
     reg_rd(RegCounter + 4 * CntIngOverflow, overflowed);
     if (misaligned == 0 && overflowed == 0) begin

@@ -365,35 +365,47 @@
     for (int l = 0; l < NumElem; l++) ovf_seen[l] = tb_lane_count(l);
   endfunction
 
-  // Count predicted for the lanes in mask from the samples seen until the
-  // acquisition was armed again, compared with counter 18 in lanes-overflow
+  // Cycles in which the lanes of mask first find their FIFO full, reported
+  // to the model in cycle order before the acquisition is armed again. The
+  // model gives counter 18, which lanes-overflow compares.
   bit ovf_check = 1'b0;
 
-  task automatic expect_overflow(input int mask);
-    int unsigned value;
+  task automatic report_overflow(input int mask);
     longint last = ovf_seen[ovf_lane] - 1;
+    longint full_at[NumElem];
     longint first = -1;
     int lanes = 0;
     for (int l = 0; l < NumElem; l++) begin
       longint key = longint'(l) * (longint'(1) << 40) + last + 17;
+      full_at[l] = -1;
       if (!mask[l] || l == ovf_lane) continue;
       if (!ovf_at.exists(key)) begin
         fail($sformatf("lane %0d never sent sample %0d", l, last + 17));
         continue;
       end
-      if (first < 0 || ovf_at[key] < first) begin
-        first = ovf_at[key];
-        lanes = 0;
+      full_at[l] = ovf_at[key];
+      if (first < 0 || full_at[l] < first) first = full_at[l];
+    end
+    for (longint c = first; first >= 0 && c <= first + 32; c++) begin
+      for (int l = 0; l < NumElem; l++) begin
+        if (full_at[l] != c) continue;
+        tb_model_lane_full(l, c);
+        if (c == first) lanes++;
+        $display("lane %0d finds its FIFO full at cycle %0d (%0d after the first)", l, c, c - first);
       end
-      if (ovf_at[key] == first) lanes++;
     end
     $display("lane %0d stopped after sample %0d, %0d lanes overflow first at cycle %0d", ovf_lane,
              last, lanes, first);
     ovf_acq = -1;
+  endtask
+
+  task automatic expect_overflow();
+    int unsigned value;
     reg_rd(RegCounter + 4 * CntIngOverflow, value);
-    $display("counter 18 reads %0d, predicted %0d", value, lanes);
-    if (ovf_check && int'(value) != lanes) begin
-      fail($sformatf("counter 18 reads %0d, predicted %0d", value, lanes));
+    $display("counter 18 reads %0d, model %0d", value, tb_model_counter(CntIngOverflow));
+    if (ovf_check && longint'(value) != tb_model_counter(CntIngOverflow)) begin
+      fail($sformatf(
+           "counter 18 reads %0d, model %0d", value, tb_model_counter(CntIngOverflow)));
     end
   endtask
 

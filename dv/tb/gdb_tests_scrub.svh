@@ -16,13 +16,17 @@
   int race_bank = -1;
   int race_lo = 0;
   int race_hi = -1;
+  bit race_window = 1'b0;
   int race_drops = 0;
+  int race_bfm_drops = 0;
   int scrub_drops = 0;
+  int scrub_bfm_drops = 0;
   longint race_first = -1;
 
   // A write-back may still be pending when the next rows are read, so a
   // drop is counted for the race when one of the last four rows read lies
-  // in the rows under test.
+  // in the rows under test, or while race_window is set, when every table
+  // write of the bank goes to those rows.
   function automatic bit scrub_recent_in_race();
     for (int k = 0; k < 4; k++) begin
       if (scrub_recent_bank[k] == race_bank && scrub_recent_row[k] >= race_lo &&
@@ -32,13 +36,24 @@
     return 1'b0;
   endfunction
 
+  // The two drop conditions are those of the cover points
+  // u_cov_scrub.cp_wb_drop_table_write and cp_wb_drop_bfm_read.
   always @(negedge clk) begin
     if (rst_n) begin
-      if (u_tile.u_dut.u_cmd.u_scrub.wb_drop) begin
+      if (u_tile.u_dut.u_cmd.u_scrub.wb_drop ||
+          (u_tile.u_dut.u_cmd.u_scrub.hold_q &&
+           (u_tile.u_dut.u_cmd.u_scrub.pending_q & u_tile.u_dut.u_cmd.u_scrub.hit_now) != '0)) begin
         scrub_drops++;
-        if (scrub_recent_in_race()) begin
+        if (race_window || scrub_recent_in_race()) begin
           if (race_drops == 0) race_first = cycle;
           race_drops++;
+        end
+      end
+      if (u_tile.u_dut.u_cmd.u_scrub.rsp_i.wb_dropped) begin
+        scrub_bfm_drops++;
+        if (scrub_recent_in_race()) begin
+          if (race_bfm_drops == 0) race_first = cycle;
+          race_bfm_drops++;
         end
       end
       if (u_tile.u_dut.u_cmd.u_scrub.row_valid_q &&
@@ -183,25 +198,43 @@
   // ---------------------------------------------------------------------------
   // scrub-table: wload and map to the rows being scrubbed, in traffic
   // ---------------------------------------------------------------------------
-  // Bank 0 carries traffic. In each attempt rows of standby bank 1 get
-  // single-bit errors, the scrubber is stopped just before them, and a wload
-  // from table 0 (other data) and maps with other gains rewrite those rows
-  // while the scrubber is released behind the wload's first write. After a
-  // commit bank 1 must carry the new data exactly.
+  // Bank 0 carries traffic. Every slot of the rows under test is mapped in
+  // bank 1, so the traffic after the commit reads every word of those rows.
+  // In each attempt the rows get single-bit errors, the scrubber is stopped
+  // just before them, and a wload from table 0 (other data) and maps with
+  // other gains rewrite them. Read data is offered in 15% of cycles during
+  // the wload, so its table writes leave free cycles in which the scrubber
+  // reads the row the wload is writing. The scrubber is released to reach
+  // the first row a few cycles after the wload's first data returns.
+  localparam int ScrubRaceValidPct = 15;
+
+  task automatic scrub_map_rows(input int first, input int rows, inout int bin);
+    for (int slot = 2 * first; slot < 2 * (first + rows); slot++) begin
+      if (slot % 36 == 0 && slot / 36 < 64) continue;
+      while (tb_model_bin_owner(1, bin) >= 0) bin++;
+      map_slot(1, slot, (slot * 7) % 256, bin, 12000 + slot);
+      bin++;
+    end
+  endtask
+
   task automatic test_scrub_table();
     int rows = 32;
-    int offsets[3] = '{0, 40, -40};
+    int attempts = 5;
+    int offsets[5] = '{8, 24, 0, 40, 16};
     int injected = 0;
     int words, parked, rate;
-    int unsigned value;
-    longint t0, release_at;
-    longint run_steps = 200;
+    int bin = 1024;
+    int unsigned value, corrected;
+    longint t0, release_at, data_at;
+    longint run_steps = 240;
     longint check_steps = 12;
     bit [NumCounters-1:0] skip = '0;
-    watchdog = 5_000_000;
+    watchdog = 6_000_000;
     scrub_setup();
+    for (int a = 0; a < attempts; a++) scrub_map_rows(320 + 80 * a, rows, bin);
+    cmd_run();
     enable_and_run(run_steps, 0);
-    for (int a = 0; a < 3 && race_drops == 0; a++) begin
+    for (int a = 0; a < attempts && race_drops == 0; a++) begin
       int first = 320 + 80 * a;
       int unsigned data_addr = WgtAddr[0] + 64 * 2 * first;
       scrub_faults(first, first + rows - 1, words);
@@ -210,13 +243,15 @@
       race_lo   = first;
       race_hi   = first + rows - 1;
       scrub_park(1, first, parked, rate);
+      reg_rd(RegCounter + 4 * CntScrubSec, corrected);
 
-      // new data for the rows, the scrubber released to be eight rows into
-      // them when the wload's first data returns
+      // new data for the rows
       cmd_push(OpWload, 1, 2 * first, 2 * rows, data_addr, 0, 0, TblWgtA);
       for (int slot = 2 * first; slot < 2 * (first + rows); slot++) begin
         if (slot % 36 == 0 && slot / 36 < 64) scrub_map(1, slot, 1000);
       end
+      u_tile.u_mem.r_valid_pct = ScrubRaceValidPct;
+      race_window = 1'b1;
       srv(SrvRawWrite, RegRingProd, ring_prod);
       t0 = cycle;
       do begin
@@ -224,14 +259,19 @@
       end while (!(u_tile.axi_arvalid && u_tile.axi_arready &&
                    int'(u_tile.axi_araddr) == int'(data_addr)) && cycle - t0 < 100_000);
       if (cycle - t0 >= 100_000) fail("no read of the wload's data");
-      release_at = cycle + longint'(MemLatency + offsets[a]) - 20 -
-          longint'((first + 8 - parked) * rate);
+      data_at = cycle + longint'(MemLatency);
+      release_at = data_at + longint'(offsets[a]) - 20 - longint'((first - parked) * rate);
       while (cycle < release_at) @(posedge clk);
       reg_wr(RegScrubCtrl, ScrubOn);
       cmd_run();
-      $display(
-          "[%0d] attempt %0d: %0d dropped write-backs in rows %0d to %0d of bank 1, %0d in all",
-          cycle, a, race_drops, race_lo, race_hi, scrub_drops);
+      race_window = 1'b0;
+      u_tile.u_mem.r_valid_pct = 80;
+      reg_rd(RegCounter + 4 * CntScrubSec, value);
+      $display({"[%0d] attempt %0d: release %0d cycles before the wload data, ",
+                "%0d write-backs dropped by table writes to rows %0d to %0d of bank 1 ",
+                "(%0d in all), %0d words corrected"},
+               cycle, a, data_at - release_at, race_drops, race_lo, race_hi, scrub_drops,
+               value - corrected);
     end
     if (tb_steps_done() >= run_steps) fail("the races ran after the traffic had ended");
     finish_run(run_steps);
@@ -291,23 +331,21 @@
     fork
       begin
         while (cycle < swap_at - BfmLead) @(posedge clk);
-        swap_drops = race_drops;
+        swap_drops = race_bfm_drops;
         while (cycle < swap_at + StepCycles) @(posedge clk);
-        swap_drops = race_drops - swap_drops;
+        swap_drops = race_bfm_drops - swap_drops;
       end
     join_none
     while (cycle < release_at) @(posedge clk);
     reg_wr(RegScrubCtrl, ScrubOn);
     finish_run(steps);
     expect_commit_regs("after the run");
-    if (race_drops == 0) fail("no write-back of bank 1 was dropped across the swap");
+    $display("write-backs dropped: %0d by beamformer reads of bank 1 (%0d in all), %0d by table writes",
+             race_bfm_drops, scrub_bfm_drops, scrub_drops);
+    if (race_bfm_drops == 0) fail("no write-back of bank 1 was dropped across the swap");
     else
       $display(
-          "write-backs dropped: %0d, %0d in the first step of bank 1, first at cycle %0d",
-          race_drops,
-          swap_drops,
-          race_first
-      );
+          "%0d of them in the first step of bank 1, first at cycle %0d", swap_drops, race_first);
 
     // every injected word corrected once, on the next pass for the dropped
     t0 = cycle;
