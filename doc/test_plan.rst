@@ -128,9 +128,9 @@ powered up low keeps its random value until that edge.
    * - test-top-lanes
      - four enabled lanes, a lane that stops in mid-run
    * - test-top-lanes-overflow
-     - the same, with counter 18 against the lanes whose seventeenth sample
-       after the stop is accepted first (fails, listed with the known
-       issues)
+     - the same, with counter 18 against the model, given the cycle in
+       which each lane's seventeenth sample after the stop finds its FIFO
+       full (fails, listed with the known issues)
    * - test-top-mapecc
      - map word double-bit error, repair through the slot shadow, every
        feeder sample against the model with the slot's bin at zero
@@ -178,15 +178,16 @@ powered up low keeps its random value until that edge.
        and shadow errors corrected once, double-bit errors logged with
        SCRUB_DED, traffic bit-exact throughout
    * - test-top-scrub-table
-     - while bank 0 carries traffic, up to five attempts (until one drops a
+     - while bank 0 carries traffic, up to six attempts (until one drops a
        write-back) on 32 rows of standby bank 1, every slot of which is
        mapped, with one single-bit weight error in each row and map errors
        in their mapped slots of the first setup. The scrubber is stopped
        before the rows, a wload from other data and maps with other gains
        rewrite them, and the scrubber is released to reach the first row
-       0 to 40 cycles after the wload's first data returns. The memory
-       offers read data in 15% of cycles during the wload, so its table
-       writes leave free cycles for the scrubber. After a commit bank 1
+       0 to 24 cycles after the wload's first data returns. The memory
+       offers read data in 15% to 28% of cycles during the wload, near the
+       rate at which the wload writes, so its table writes leave short free
+       cycles for the scrubber. After a commit bank 1
        carries the new data bit-exact in every slot of the rows, counter 44
        is at most the number of injected words, counter 45, SCRUB_ERR_LOG
        and SCRUB_DED stay clear. Fails unless a write-back of one of those

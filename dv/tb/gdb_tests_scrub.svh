@@ -18,6 +18,7 @@
   int race_hi = -1;
   bit race_window = 1'b0;
   int race_drops = 0;
+  int race_reads = 0;
   int race_bfm_drops = 0;
   int scrub_drops = 0;
   int scrub_bfm_drops = 0;
@@ -69,6 +70,8 @@
         end
         scrub_recent_bank[0] = scrub_bank;
         scrub_recent_row[0]  = scrub_row;
+        if (race_window && scrub_bank == race_bank && scrub_row >= race_lo && scrub_row <= race_hi)
+          race_reads++;
       end
     end
   end
@@ -202,11 +205,12 @@
   // bank 1, so the traffic after the commit reads every word of those rows.
   // In each attempt the rows get single-bit errors, the scrubber is stopped
   // just before them, and a wload from table 0 (other data) and maps with
-  // other gains rewrite them. Read data is offered in 15% of cycles during
-  // the wload, so its table writes leave free cycles in which the scrubber
-  // reads the row the wload is writing. The scrubber is released to reach
-  // the first row a few cycles after the wload's first data returns.
-  localparam int ScrubRaceValidPct = 15;
+  // other gains rewrite them. During the wload the memory offers read data
+  // in about a quarter of the cycles, close to the rate at which the wload
+  // writes, so its table writes leave short free cycles. The scrubber reads
+  // a row in one and must wait for another to write it back, which keeps it
+  // near the row the wload is writing. It is released to reach the first
+  // row a few cycles after the wload's first data returns.
 
   task automatic scrub_map_rows(input int first, input int rows, inout int bin);
     for (int slot = 2 * first; slot < 2 * (first + rows); slot++) begin
@@ -219,14 +223,15 @@
 
   task automatic test_scrub_table();
     int rows = 32;
-    int attempts = 5;
-    int offsets[5] = '{8, 24, 0, 40, 16};
+    int attempts = 6;
+    int offsets[6] = '{8, 16, 0, 24, 8, 16};
+    int valid_pct[6] = '{24, 20, 28, 15, 22, 26};
     int injected = 0;
     int words, parked, rate;
     int bin = 1024;
     int unsigned value, corrected;
     longint t0, release_at, data_at;
-    longint run_steps = 240;
+    longint run_steps = 320;
     longint check_steps = 12;
     bit [NumCounters-1:0] skip = '0;
     watchdog = 6_000_000;
@@ -250,7 +255,7 @@
       for (int slot = 2 * first; slot < 2 * (first + rows); slot++) begin
         if (slot % 36 == 0 && slot / 36 < 64) scrub_map(1, slot, 1000);
       end
-      u_tile.u_mem.r_valid_pct = ScrubRaceValidPct;
+      u_tile.u_mem.r_valid_pct = valid_pct[a];
       race_window = 1'b1;
       srv(SrvRawWrite, RegRingProd, ring_prod);
       t0 = cycle;
@@ -267,11 +272,12 @@
       race_window = 1'b0;
       u_tile.u_mem.r_valid_pct = 80;
       reg_rd(RegCounter + 4 * CntScrubSec, value);
-      $display({"[%0d] attempt %0d: release %0d cycles before the wload data, ",
-                "%0d write-backs dropped by table writes to rows %0d to %0d of bank 1 ",
-                "(%0d in all), %0d words corrected"},
-               cycle, a, data_at - release_at, race_drops, race_lo, race_hi, scrub_drops,
-               value - corrected);
+      $display("[%0d] attempt %0d: read data in %0d%% of cycles, release %0d cycles before it",
+               cycle, a, valid_pct[a], data_at - release_at);
+      $display("[%0d] %0d write-backs dropped for table writes to rows %0d to %0d of bank 1",
+               cycle, race_drops, race_lo, race_hi);
+      $display("[%0d] %0d reads of those rows during the wload and maps, %0d drops in all, %0d words corrected",
+               cycle, race_reads, scrub_drops, value - corrected);
     end
     if (tb_steps_done() >= run_steps) fail("the races ran after the traffic had ended");
     finish_run(run_steps);

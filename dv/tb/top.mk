@@ -60,8 +60,8 @@
 #                          of frame 42, LATE, the chain swaps without it
 #     casc-lag             position 3, upstream steps lagging past the local
 #                          wait, beats and counter 31 against the model
-#   lanes-overflow  lanes with counter 18 against the lanes whose 17th sample
-#                   after the stop is accepted first
+#   lanes-overflow  lanes with counter 18 against the model, which counts the
+#                   lanes of the first overflow cycle
 # +skew_mode=N, +casc_ready=N and +feed_ready=N in the run flags override the
 # upstream skew pattern (3: -32, 4: +32, 5: +64, 6: -64 beats) and the TREADY
 # patterns (0 always ready, 1 low 1 in 64, 2 high 4 in 5).

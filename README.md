@@ -114,7 +114,7 @@ step is 1,280 cycles.
 | test-top-reset | reset nine steps into a run, a write in the first cycle after it, a full restart, 30 steps |
 | test-top-commit | 26 steps on each bank around a commit, then a wload ending in SLVERR with a commit queued behind it |
 | test-top-lanes | four enabled lanes, then a lane that stops, is disabled and realigns |
-| test-top-lanes-overflow | the same, with counter 18 against the lanes whose seventeenth sample after the stop is accepted first |
+| test-top-lanes-overflow | the same, with counter 18 against the model, given the cycle in which each lane's seventeenth sample after the stop is accepted |
 | test-top-mapecc | a map word with a double-bit error, then re-maps to the same and to a free bin |
 | test-top-mapzero | a bin written for 30 steps, its slot's active map word with a double-bit error for 30 steps (bin zero), then rewritten |
 | test-top-casc-disable | head of two disabled in mid-step with cascade TREADY low and with it high, and enabled again while the held beat waits |
@@ -289,7 +289,7 @@ by tests or review.
 | Scrubber uncorrectable count | weakness | Counter 45 counts an uncorrectable word at every sweep that visits it, so one word left in place is counted about once per sweep. SCRUB_ERR_LOG keeps the first word logged. |
 | Late limit cycle | weakness | The edge tests bracket the late limit in a window of five cycles. The cycle tests (test-top-sched-cycle-*) hit it exactly, on one seed, by timing the doorbell from two hierarchical probes of the beamformer instance (u_bfm.pos_o and u_bfm.sched_i in gdb_top), whose names come from the unit testbenches and are not given in the interface document. |
 | test-top-sched-casc-lag | failing test | The cascade pairing rules (datasheet, section 3.5) do not say when a local beat's wait of 79 cycles starts, and the model reads it as every beat waiting from its arrival, so a step lagging past the wait is sent alone whole. The chip pairs the last beats of such a step: with step 31 lagging 113 cycles behind its local beats, beats 1,074 to 1,151 leave paired and not degraded, 164 beat fields differ in all, and counter 31 reads 5,532 against 5,760. In test-top-sched-casc, where counter 31 is not compared, it reads 2,154 against the model's 2,304. The rule must be fixed in the datasheet, then in the model or the design. |
-| test-top-lanes-overflow | failing test | The documents do not say how long overflows are still counted once the first one has made the ingress acquire again. Read as counting only the lanes that overflow in that first cycle, the stop of lane 6 after sample 1,573 gives 2 (lanes 0 to 5 and 7 to 15 each overflow on sample 1,590, two of them first), and counter 18 reads 5. The datasheet (section 3.1) must fix the rule, then the test or the design. test-top-lanes leaves counter 18 unchecked. |
+| test-top-lanes-overflow | failing test | Datasheet section 3.1 gives the rule: FIFO overflows are counted only while an acquisition runs, and the cycle of the first overflow ends it, so counter 18 counts the enabled lanes that overflow in that cycle. The C model counts counter 18 by it. Lane 6 stops after sample 1,573, lanes 0 and 9 find their FIFO full in cycle 129,376, lanes 1, 10 and 15 one cycle later and the other ten lanes up to four cycles later. The model gives 2 and counter 18 reads 5, so the chip also counts the lanes of the cycle after the first overflow. test-top-lanes leaves counter 18 unchecked, and test-top-ports checks only that at least 15 are counted when 15 lanes overflow in one cycle. |
 | Cascade cases not compared | weakness | An upstream step whose lag ends near the local wait of 79 beats is not run. Counter 31 is compared in test-top-sched-casc-lag, which fails (above), and not in test-top-sched-casc. |
 | mon under cascade stalls | failing test | test-top-mon-stall (in TOP_KNOWN): the mon result matched the model bit for bit, but the stall on beat 1,150 of every step never started (a static initializer in the testbench), so only 36 stall cycles fell on the monitored beats, and the test's own coverage check failed. The testbench is fixed and the test not yet rerun. |
 | 64-frame run time | weakness | test-top-hitless simulates 21 M cycles of the full gdb_top and takes about 16 to 20 minutes on one core, so it sets the length of make test. A build with two Verilator threads (CHAIN1_THREADS=2) did not shorten test-top-hitless6 on a loaded machine: it had not finished after 30 minutes, where the one-thread build took 12.4 minutes, and it had used four times the CPU time. No run on an idle machine was made. |
