@@ -576,8 +576,9 @@ run only with whole steps past the wait or within the skew, and
 test-top-sched-casc-lag checks each step's class from the cycles seen.
 Counter 31 is compared in test-top-sched-casc-lag and not in
 test-top-sched-casc. test-top-sched-casc-lag fails, because the chip pairs the
-last beats of a lagging step where the model sends them alone. It is listed
-with the known issues.
+last beats of a lagging step where the model, following the wait rule of the
+datasheet (section 3.5), sends them alone. It is listed with the known
+issues.
 
 Two cases of the cascade disable are not run at the top level: a monitored
 beat held across the disable (gdb_mon must not take it), and a held beat taken

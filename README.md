@@ -288,10 +288,9 @@ by tests or review.
 | AXI4-Lite reads | weakness | A read address is taken only while no read data waits, so reads run at one per two cycles. |
 | Scrubber uncorrectable count | weakness | Counter 45 counts an uncorrectable word at every sweep that visits it, so one word left in place is counted about once per sweep. SCRUB_ERR_LOG keeps the first word logged. |
 | Late limit cycle | weakness | The edge tests bracket the late limit in a window of five cycles. The cycle tests (test-top-sched-cycle-*) hit it exactly, on one seed, by timing the doorbell from two hierarchical probes of the beamformer instance (u_bfm.pos_o and u_bfm.sched_i in gdb_top), whose names come from the unit testbenches and are not given in the interface document. |
-| test-top-sched-casc-lag | failing test | The cascade pairing rules (datasheet, section 3.5) do not say when a local beat's wait of 79 cycles starts, and the model reads it as every beat waiting from its arrival, so a step lagging past the wait is sent alone whole. The chip pairs the last beats of such a step: with step 31 lagging 113 cycles behind its local beats, beats 1,074 to 1,151 leave paired and not degraded, 164 beat fields differ in all, and counter 31 reads 5,532 against 5,760. In test-top-sched-casc, where counter 31 is not compared, it reads 2,154 against the model's 2,304. The rule must be fixed in the datasheet, then in the model or the design. |
+| test-top-sched-casc-lag | failing test | Datasheet section 3.5 gives the rule: a local beat's wait of 79 cycles starts when the beat leaves the beamformer and does not start again when it reaches the head of the local FIFO, so an upstream step that lags its local step by more than 79 cycles pairs with no beat. The C model follows it. Case for the design: position 3, upstream step 30 sent 241 cycles late, so upstream step 31 lags its local step by 113 cycles. Every beat of step 31 should leave alone and degraded, but the chip sends beat 1,074 and the beats after it paired and without the degraded flag (the first 12 differences are printed, 164 beat fields differ in all), and counter 31 reads 5,532 against the model's 5,760. The chip behaves as if the wait started at the head of the FIFO, which also lets the last beats of a stream wait 79 cycles each in turn when no upstream beat follows. In test-top-sched-casc, where counter 31 is not compared, it read 2,154 against the model's 2,304 in an earlier run. |
 | test-top-lanes-overflow | failing test | Datasheet section 3.1 gives the rule: FIFO overflows are counted only while an acquisition runs, and the cycle of the first overflow ends it, so counter 18 counts the enabled lanes that overflow in that cycle. The C model counts counter 18 by it. Lane 6 stops after sample 1,573, lanes 0 and 9 find their FIFO full in cycle 129,376, lanes 1, 10 and 15 one cycle later and the other ten lanes up to four cycles later. The model gives 2 and counter 18 reads 5, so the chip also counts the lanes of the cycle after the first overflow. test-top-lanes leaves counter 18 unchecked, and test-top-ports checks only that at least 15 are counted when 15 lanes overflow in one cycle. |
-| Cascade cases not compared | weakness | An upstream step whose lag ends near the local wait of 79 beats is not run. Counter 31 is compared in test-top-sched-casc-lag, which fails (above), and not in test-top-sched-casc. |
-| mon under cascade stalls | failing test | test-top-mon-stall (in TOP_KNOWN): the mon result matched the model bit for bit, but the stall on beat 1,150 of every step never started (a static initializer in the testbench), so only 36 stall cycles fell on the monitored beats, and the test's own coverage check failed. The testbench is fixed and the test not yet rerun. |
+| Cascade cases not compared | weakness | An upstream step whose lag ends near the local wait of 79 cycles, where the split between paired and alone beats depends on the cycle, is not run. Counter 31 is compared in test-top-sched-casc-lag, which fails (above), and not in test-top-sched-casc. |
 | 64-frame run time | weakness | test-top-hitless simulates 21 M cycles of the full gdb_top and takes about 16 to 20 minutes on one core, so it sets the length of make test. A build with two Verilator threads (CHAIN1_THREADS=2) did not shorten test-top-hitless6 on a loaded machine: it had not finished after 30 minutes, where the one-thread build took 12.4 minutes, and it had used four times the CPU time. No run on an idle machine was made. |
 | Waived mutant | weakness | Row m38 of the mutant table survives its test and is waived as equivalent. eqy proves the mutated gdb_cmd_fetch equal to the original from reset (`make formal-eqy`, not in CI). |
 | Ownership proof undecided | weakness | gdb_own passes its base case, and its induction step at depth 3 did not finish within the 25-minute limit of its .sby on a machine running about 40 jobs on 8 cores. At depth 2 the induction step fails on the supporting invariant SweepSeen, so the harness still lacks an invariant. Its twin passes, and it is listed in FORMAL_KNOWN until the induction closes. |
