@@ -253,6 +253,8 @@ powered up low keeps its random value until that edge.
        alone and degraded with local_alone and one beat error counted, the
        tail's degraded steps, the head back at the next frame, every beat,
        feeder sample and counter of the three tiles against the model
+       (fails at the head's gdb_fft_a and gdb_ctrn assertions at the
+       disable, listed with the known issues)
    * - test-top-hitless
      - tail of one at full load for 64 frames, a commit at every frame
        boundary after a full wload and 512 maps, every switch beat and
