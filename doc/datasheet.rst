@@ -30,7 +30,9 @@ The units and their order on the data path are shown below.
    clip, tags     12 taps      256 points    2 copies    2,304 slots   |
                                                                      gdb_sw -> gdb_fft_s -> gdb_pfb_s -> feeder out
                                                                      2,048 bins  2,048 points  12 taps     256 Msps
-   gdb_cmd: AXI4-Lite registers, command ring, AXI4 table fetch, counters
+   gdb_mon: monitor beams on the gdb_csc output, result blocks over AXI4
+   gdb_cmd: AXI4-Lite registers, command ring, AXI4 fetch and write-back,
+            commit scheduler, scrubber, counters
 
 2. Clock, reset and time base
 =============================
@@ -71,9 +73,11 @@ register, counter, FIFO pointer and bin table, makes bank 0 active and places
 the tile at position 0 of 1 with the tail role. After reset the command engine
 writes zeros with valid check bits to every weight and map word and clears the
 slot shadows (about 2,100 cycles), then sets STATUS.READY and starts fetching
-descriptors. Register accesses are accepted from the first cycle after the
-synchronized reset is released. The coefficient stores are not cleared, so a
-pfb load of both prototypes must precede the first enable.
+descriptors. The control port's AWREADY, WREADY and ARREADY rise in the
+second cycle after the synchronized reset is released, with the element
+TREADY, and register accesses are accepted from then on. The coefficient
+stores are not cleared, so a pfb load of both prototypes must precede the
+first enable.
 
 2.2 Enable
 ----------
@@ -185,6 +189,10 @@ map RAMs are split by bank and by slot parity. The bank is chosen once per
 step, at the cycle of the step's first read, and is carried in the tag. Nothing
 after the beamformer reads the bank register.
 
+The beamformer sum cannot saturate. Each part of a complex product is at most
+2^33 in magnitude, and sixteen of them shifted right by 15 stay below 2^23, so
+counter 21 reads zero by construction.
+
 3.5 Cascade
 -----------
 
@@ -199,8 +207,8 @@ FIFO holds 80 beats, because lane jitter and a step start spread of a few
 cycles come on top of that skew.
 
 gdb_csc pairs beats by frame, step and beat number and adds them. The cascade
-input is always ready while the tile is enabled, and the local stream is never
-stalled. A wrong tag, a missing or extra beat, or an upstream FIFO overflow is
+input is always ready while the tile is enabled, except on the head, which
+takes no upstream beats, and the local stream is never stalled. A wrong tag, a missing or extra beat, or an upstream FIFO overflow is
 counted, upstream beats are discarded up to the next step boundary, and the
 local sums are sent alone with the degraded flag set. When the local FIFO is
 full and the matching upstream beat has not arrived, the local beat leaves
@@ -291,9 +299,7 @@ content from before the reset or the enable.
 
 The switch buffer half alternates with every step received rather than
 following the step parity, so a dropped step or a restart at step 0 can never
-make the writer meet the reader. The beamformer sum cannot saturate (16 complex
-products of at most 2^33 per part, shifted by 15, stay below 2^23), so its counter reads
-zero by construction.
+make the writer meet the reader.
 
 Adjacent sub-channels add in phase across the chain only if the two
 prototypes line up: the analysis prototype's delay plus one eighth of the
@@ -415,6 +421,9 @@ count, so no output depends on an unwritten word.
    * - Memory
      - Unit
      - Organization
+   * - Ingress delay lines
+     - ingress
+     - 2 x 512 x 28
    * - Analysis history
      - pfb_a
      - 26 x 512 x 128
@@ -430,6 +439,12 @@ count, so no output depends on an unwritten word.
    * - Maps
      - bfm
      - 2 banks x 2 pipes x 1,152 x 43
+   * - Cascade local FIFO
+     - csc
+     - 80 x 208 (beat with tag and map fields)
+   * - Cascade upstream FIFO
+     - csc
+     - 80 x 135 (beat with tag)
    * - Slot shadow
      - cmd
      - 2 banks x 2,048 x 39
@@ -447,7 +462,7 @@ count, so no output depends on an unwritten word.
      - 24 x 1,024 x 18
    * - Feeder FIFO
      - pfb_s
-     - 512 x 32
+     - 512 x 49 (sample, TUSER and TLAST)
 
 The weight, map and slot shadow words carry SECDED check bits and are
 scrubbed. Every weight and map RAM of a bank shares its word address, so the
@@ -578,14 +593,15 @@ so its feeder bin reads zero (section 3.6) at every step until the map is
 rewritten, and the beamlet's traffic is lost for that time. The scrubber
 reports such a word in the standby bank within one sweep, which is much
 shorter than a frame at the highest rate, so software can rewrite it before a
-later commit makes that bank active. In the active bank
-the beamformer reads every word at every step and usually finds the error
-first.
+later commit makes that bank active. In the active bank the beamformer reads
+every word at every step and usually finds the error first.
 
 Until the scrubber has rewritten a word with a single-bit error, the read
-paths correct the error and count it at every read. A word that collects a second error before the scrubber
-visits it is uncorrectable. SCRUB_ERR_LOG keeps one word of a cycle, while the
-counter counts every word.
+paths correct the error and count it at every read. A word that collects a
+second error before the scrubber visits it is uncorrectable. WGT_ERR_LOG,
+MAP_ERR_LOG and SCRUB_ERR_LOG each keep the first uncorrectable word found
+after they were last cleared, one word of a cycle in a fixed order, while the
+counters count every word.
 
 8. Layout configuration
 =======================
@@ -652,10 +668,12 @@ The two configurations are compared below.
 The analysis FFT pairs its stages as radix-2^2, so K must be an even power of
 two, and 64 is the smallest that leaves the corner turn and the cascade their
 slack. Commands, tables and registers keep their formats. A wload table still
-holds 16 weight words per slot, of which the tile uses the first four. The
-stored map and shadow words and the error logs keep their full-size field
-positions. Because the sub-channel, bin and slot fields are narrower, a
-command naming a value past the reduced range is refused with BAD_FIELD, as
-a value past the full range is. The reduced prototypes have four taps per
+holds 16 weight words per slot, of which the tile uses the first four.
+ELEM_GAIN and ELEM_DELAY exist for elements 0 to 3 only, and an access to
+those of elements 4 to 15 returns SLVERR. The stored map and shadow words and
+the error logs keep their full-size field positions. Because the
+sub-channel, bin and slot fields are narrower, a command naming a value past
+the reduced range is refused with BAD_FIELD, as a value past the full range
+is. The reduced prototypes have four taps per
 branch, so the flatness, isolation and accuracy targets apply to the full
 configuration only.
