@@ -195,20 +195,19 @@ powered up low keeps its random value until that edge.
        and shadow errors corrected once, double-bit errors logged with
        SCRUB_DED, traffic bit-exact throughout
    * - test-top-scrub-table
-     - while bank 0 carries traffic, up to six attempts (until one drops a
-       write-back) on 32 rows of standby bank 1, every slot of which is
-       mapped, with one single-bit weight error in each row and map errors
-       in their mapped slots of the first setup. The scrubber is stopped
-       before the rows, a wload from other data and maps with other gains
-       rewrite them, and the scrubber is released to reach the first row
-       0 to 24 cycles after the wload's first data returns. The memory
-       offers read data in 15% to 28% of cycles during the wload, near the
-       rate at which the wload writes, so its table writes leave short free
-       cycles for the scrubber. After a commit bank 1
-       carries the new data bit-exact in every slot of the rows, counter 44
-       is at most the number of injected words, counter 45, SCRUB_ERR_LOG
-       and SCRUB_DED stay clear. Fails unless a write-back of one of those
-       rows was dropped for a table write.
+     - while bank 0 carries traffic, up to eight attempts (until one drops a
+       write-back) on 8 rows of standby bank 1, every slot of which is
+       mapped, with one single-bit weight error in each row, the first in
+       the first word the wload writes, and map errors in the mapped slots
+       of the first setup. The scrubber is parked on the row before them, a
+       wload from other data and maps with other gains rewrite them, and the
+       scrubber is released to read the first row 4 cycles before to 8
+       cycles after the wload's first read data returns, from the latency
+       that the first attempt measures with a release 80 cycles early.
+       After a commit bank 1 carries the new data bit-exact in every slot
+       of the rows, counter 44 is at most the number of injected words,
+       counter 45, SCRUB_ERR_LOG and SCRUB_DED stay clear. Fails unless a
+       write-back of one of those rows was dropped for a table write.
    * - test-top-scrub-swap
      - 96 rows of bank 1 with one single-bit weight error each and map
        errors in their mapped slots, a commit of bank 1 for frame 42, the

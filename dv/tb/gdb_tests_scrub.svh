@@ -203,14 +203,30 @@
   // ---------------------------------------------------------------------------
   // Bank 0 carries traffic. Every slot of the rows under test is mapped in
   // bank 1, so the traffic after the commit reads every word of those rows.
-  // In each attempt the rows get single-bit errors, the scrubber is stopped
-  // just before them, and a wload from table 0 (other data) and maps with
-  // other gains rewrite them. During the wload the memory offers read data
-  // in about a quarter of the cycles, close to the rate at which the wload
-  // writes, so its table writes leave short free cycles. The scrubber reads
-  // a row in one and must wait for another to write it back, which keeps it
-  // near the row the wload is writing. It is released to reach the first
-  // row a few cycles after the wload's first data returns.
+  // In each attempt the rows get single-bit errors, one in the first weight
+  // word of the first row. The scrubber is parked on the row before them,
+  // and a wload from table 0 (other data) and maps with other gains rewrite
+  // them. The wload writes one word per cycle once its data flows, so a
+  // write-back of the first row that is still waiting when the wload starts
+  // meets the write of its word. The scrubber is released so that it reads
+  // the first row at a distance from the wload's first read data that the
+  // attempts step through, from the release-to-read latency that the first
+  // attempt measures.
+  localparam int ScrubRaceRows = 8;
+
+  longint scrub_first_read = -1;
+  longint scrub_first_data = -1;
+  int scrub_watch_row = -1;
+  int unsigned scrub_watch_addr = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && scrub_watch_row >= 0) begin
+      if (scrub_first_read < 0 && scrub_bank == 1 && scrub_row == scrub_watch_row)
+        scrub_first_read = cycle;
+      if (scrub_first_data < 0 && u_tile.axi_rvalid && u_tile.axi_rready && u_tile.axi_rid == 1)
+        scrub_first_data = cycle;
+    end
+  end
 
   task automatic scrub_map_rows(input int first, input int rows, inout int bin);
     for (int slot = 2 * first; slot < 2 * (first + rows); slot++) begin
@@ -221,41 +237,60 @@
     end
   endtask
 
+  // Runs the scrubber up to row first - 1 of bank and stops it there
+  task automatic scrub_park_at(input int bank, input int first);
+    longint t0 = cycle;
+    reg_wr(RegScrubCtrl, ScrubOn);
+    while (!(scrub_bank == bank && scrub_row >= first - 24 && scrub_row < first) &&
+           cycle - t0 < 1_000_000)
+      @(posedge clk);
+    reg_wr(RegScrubCtrl, ScrubSlow);
+    while (!(scrub_bank == bank && scrub_row == first - 1) && cycle - t0 < 1_100_000)
+      @(posedge clk);
+    reg_wr(RegScrubCtrl, 0);
+    repeat (300) @(posedge clk);
+    if (scrub_bank != bank || scrub_row != first - 1) begin
+      fail($sformatf("scrubber stopped at bank %0d row %0d, not on row %0d of bank %0d",
+                     scrub_bank, scrub_row, first - 1, bank));
+    end
+  endtask
+
   task automatic test_scrub_table();
-    int rows = 32;
-    int attempts = 6;
-    int offsets[6] = '{8, 16, 0, 24, 8, 16};
-    int valid_pct[6] = '{24, 20, 28, 15, 22, 26};
+    int attempts = 8;
+    int distance[8] = '{-80, -4, -2, 0, 2, 4, 6, 8};
     int injected = 0;
-    int words, parked, rate;
+    int words;
     int bin = 1024;
+    int latency = -1;
     int unsigned value, corrected;
-    longint t0, release_at, data_at;
-    longint run_steps = 320;
+    longint t0, release_at, ar_at;
+    longint run_steps = 250;
     longint check_steps = 12;
     bit [NumCounters-1:0] skip = '0;
     watchdog = 6_000_000;
     scrub_setup();
-    for (int a = 0; a < attempts; a++) scrub_map_rows(320 + 80 * a, rows, bin);
+    for (int a = 0; a < attempts; a++) scrub_map_rows(320 + 16 * a, ScrubRaceRows, bin);
     cmd_run();
     enable_and_run(run_steps, 0);
     for (int a = 0; a < attempts && race_drops == 0; a++) begin
-      int first = 320 + 80 * a;
+      int first = 320 + 16 * a;
       int unsigned data_addr = WgtAddr[0] + 64 * 2 * first;
-      scrub_faults(first, first + rows - 1, words);
+      scrub_faults(first, first + ScrubRaceRows - 1, words);
       injected += words;
       race_bank = 1;
       race_lo   = first;
-      race_hi   = first + rows - 1;
-      scrub_park(1, first, parked, rate);
+      race_hi   = first + ScrubRaceRows - 1;
+      scrub_park_at(1, first);
       reg_rd(RegCounter + 4 * CntScrubSec, corrected);
 
       // new data for the rows
-      cmd_push(OpWload, 1, 2 * first, 2 * rows, data_addr, 0, 0, TblWgtA);
-      for (int slot = 2 * first; slot < 2 * (first + rows); slot++) begin
+      cmd_push(OpWload, 1, 2 * first, 2 * ScrubRaceRows, data_addr, 0, 0, TblWgtA);
+      for (int slot = 2 * first; slot < 2 * (first + ScrubRaceRows); slot++) begin
         if (slot % 36 == 0 && slot / 36 < 64) scrub_map(1, slot, 1000);
       end
-      u_tile.u_mem.r_valid_pct = valid_pct[a];
+      scrub_first_read = -1;
+      scrub_first_data = -1;
+      scrub_watch_row = first;
       race_window = 1'b1;
       srv(SrvRawWrite, RegRingProd, ring_prod);
       t0 = cycle;
@@ -264,20 +299,23 @@
       end while (!(u_tile.axi_arvalid && u_tile.axi_arready &&
                    int'(u_tile.axi_araddr) == int'(data_addr)) && cycle - t0 < 100_000);
       if (cycle - t0 >= 100_000) fail("no read of the wload's data");
-      data_at = cycle + longint'(MemLatency);
-      release_at = data_at + longint'(offsets[a]) - 20 - longint'((first - parked) * rate);
+      ar_at = cycle;
+      scrub_first_data = -1;
+      release_at = ar_at + longint'(MemLatency + distance[a]) - (latency < 0 ? 0 : latency);
       while (cycle < release_at) @(posedge clk);
+      release_at = cycle;
       reg_wr(RegScrubCtrl, ScrubOn);
       cmd_run();
       race_window = 1'b0;
-      u_tile.u_mem.r_valid_pct = 80;
+      scrub_watch_row = -1;
+      if (latency < 0 && scrub_first_read >= 0) latency = int'(scrub_first_read - release_at);
       reg_rd(RegCounter + 4 * CntScrubSec, value);
-      $display("[%0d] attempt %0d: read data in %0d%% of cycles, release %0d cycles before it",
-               cycle, a, valid_pct[a], data_at - release_at);
-      $display("[%0d] %0d write-backs dropped for table writes to rows %0d to %0d of bank 1",
-               cycle, race_drops, race_lo, race_hi);
-      $display("[%0d] %0d reads of those rows during the wload and maps, %0d drops in all, %0d words corrected",
-               cycle, race_reads, scrub_drops, value - corrected);
+      $display("[%0d] attempt %0d: row %0d read %0d cycles after the release, %0d after the first data",
+               cycle, a, first, scrub_first_read - release_at, scrub_first_read - scrub_first_data);
+      $display("[%0d] %0d write-backs dropped for table writes to rows %0d to %0d, %0d reads of them",
+               cycle, race_drops, race_lo, race_hi, race_reads);
+      $display("[%0d] %0d drops in all, %0d words corrected in the attempt", cycle, scrub_drops,
+               value - corrected);
     end
     if (tb_steps_done() >= run_steps) fail("the races ran after the traffic had ended");
     finish_run(run_steps);
