@@ -391,7 +391,8 @@
         if (full_at[l] != c) continue;
         tb_model_lane_full(l, c);
         if (c == first) lanes++;
-        $display("lane %0d finds its FIFO full at cycle %0d (%0d after the first)", l, c, c - first);
+        $display("lane %0d finds its FIFO full at cycle %0d (%0d after the first)", l, c,
+                 c - first);
       end
     end
     $display("lane %0d stopped after sample %0d, %0d lanes overflow first at cycle %0d", ovf_lane,
@@ -404,8 +405,7 @@
     reg_rd(RegCounter + 4 * CntIngOverflow, value);
     $display("counter 18 reads %0d, model %0d", value, tb_model_counter(CntIngOverflow));
     if (ovf_check && longint'(value) != tb_model_counter(CntIngOverflow)) begin
-      fail($sformatf(
-           "counter 18 reads %0d, model %0d", value, tb_model_counter(CntIngOverflow)));
+      fail($sformatf("counter 18 reads %0d, model %0d", value, tb_model_counter(CntIngOverflow)));
     end
   endtask
 

@@ -250,8 +250,13 @@
     reg_wr(RegScrubCtrl, 0);
     repeat (300) @(posedge clk);
     if (scrub_bank != bank || scrub_row != first - 1) begin
-      fail($sformatf("scrubber stopped at bank %0d row %0d, not on row %0d of bank %0d",
-                     scrub_bank, scrub_row, first - 1, bank));
+      fail($sformatf(
+           "scrubber stopped at bank %0d row %0d, not on row %0d of bank %0d",
+           scrub_bank,
+           scrub_row,
+           first - 1,
+           bank
+           ));
     end
   endtask
 
@@ -310,10 +315,12 @@
       scrub_watch_row = -1;
       if (latency < 0 && scrub_first_read >= 0) latency = int'(scrub_first_read - release_at);
       reg_rd(RegCounter + 4 * CntScrubSec, value);
-      $display("[%0d] attempt %0d: row %0d read %0d cycles after the release, %0d after the first data",
-               cycle, a, first, scrub_first_read - release_at, scrub_first_read - scrub_first_data);
-      $display("[%0d] %0d write-backs dropped for table writes to rows %0d to %0d, %0d reads of them",
-               cycle, race_drops, race_lo, race_hi, race_reads);
+      $display(
+          "[%0d] attempt %0d: row %0d read %0d cycles after the release, %0d after the first data",
+          cycle, a, first, scrub_first_read - release_at, scrub_first_read - scrub_first_data);
+      $display(
+          "[%0d] %0d write-backs dropped for table writes to rows %0d to %0d, %0d reads of them",
+          cycle, race_drops, race_lo, race_hi, race_reads);
       $display("[%0d] %0d drops in all, %0d words corrected in the attempt", cycle, scrub_drops,
                value - corrected);
     end
@@ -384,12 +391,14 @@
     reg_wr(RegScrubCtrl, ScrubOn);
     finish_run(steps);
     expect_commit_regs("after the run");
-    $display("write-backs dropped: %0d by beamformer reads of bank 1 (%0d in all), %0d by table writes",
-             race_bfm_drops, scrub_bfm_drops, scrub_drops);
+    $display(
+        "write-backs dropped: %0d by beamformer reads of bank 1 (%0d in all), %0d by table writes",
+        race_bfm_drops, scrub_bfm_drops, scrub_drops);
     if (race_bfm_drops == 0) fail("no write-back of bank 1 was dropped across the swap");
     else
       $display(
-          "%0d of them in the first step of bank 1, first at cycle %0d", swap_drops, race_first);
+          "%0d of them in the first step of bank 1, first at cycle %0d", swap_drops, race_first
+      );
 
     // every injected word corrected once, on the next pass for the dropped
     t0 = cycle;

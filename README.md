@@ -149,7 +149,7 @@ step is 1,280 cycles.
 | test-top-monrules | mon field checks, mons refused while another is armed or integrating, a mon ended by the disable whose block write fails, a window across a swap with a slot on another sub-channel, frames 0xFFFE to 0x0002, and a commit right behind a mon in mid-frame, on time |
 | test-top-stats | stats with and without clear while clip, saturation and weight error counters run, then a block write that fails |
 | test-top-wgterr | double-bit weight errors in a live and a standby slot, then the scrubber on single-bit weight, map and shadow errors and double-bit errors |
-| test-top-scrub-table | tail of one with traffic on bank 0, up to three attempts at a wload and maps rewriting standby rows with single-bit errors behind the scrubber, then bank 1 committed and checked against the new data |
+| test-top-scrub-table | tail of one with traffic on bank 0, up to eight attempts at a wload and maps rewriting standby rows with single-bit errors, the scrubber released to read the first row around the wload's first data, then bank 1 committed and checked against the new data |
 | test-top-scrub-swap | tail of one, 96 rows of bank 1 with single-bit errors, a commit for frame 42 with the scrubber working on those rows at the swap, every word corrected once, 268 steps |
 | test-top-ports | AXI4-Lite reads with RREADY low, memory reads answered out of ID order, feeder disable under backpressure, element FIFO overflow on fifteen lanes at once |
 | test-top-chain | three real tiles as head, mid and tail, a commit that swaps all three at one step, a commit late at the head that mid and tail cancel |
