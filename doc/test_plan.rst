@@ -199,9 +199,9 @@ powered up low keeps its random value until that edge.
        write-back) on 8 rows of standby bank 1, every slot of which is
        mapped, with one single-bit weight error in each row, the first in
        the first word the wload writes, and map errors in the mapped slots
-       of the first setup. The scrubber is parked on the row before them, a
-       wload from other data and maps with other gains rewrite them, and the
-       scrubber is released to read the first row 4 cycles before to 8
+       of the first setup. The scrubber is parked one or two rows before
+       them, a wload from other data and maps with other gains rewrite
+       them, and the scrubber is released to read the first row 4 cycles before to 8
        cycles after the wload's first read data returns, from the latency
        that the first attempt measures with a release 80 cycles early.
        After a commit bank 1 carries the new data bit-exact in every slot

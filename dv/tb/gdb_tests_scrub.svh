@@ -204,7 +204,7 @@
   // Bank 0 carries traffic. Every slot of the rows under test is mapped in
   // bank 1, so the traffic after the commit reads every word of those rows.
   // In each attempt the rows get single-bit errors, one in the first weight
-  // word of the first row. The scrubber is parked on the row before them,
+  // word of the first row. The scrubber is parked just before them,
   // and a wload from table 0 (other data) and maps with other gains rewrite
   // them. The wload writes one word per cycle once its data flows, so a
   // write-back of the first row that is still waiting when the wload starts
@@ -237,23 +237,26 @@
     end
   endtask
 
-  // Runs the scrubber up to row first - 1 of bank and stops it there
+  // Runs the scrubber up to row first - 2 of bank and stops it there. The stop
+  // can take effect one visit late, so the scrubber rests on row first - 2 or
+  // first - 1, and the first attempt's latency covers the difference.
   task automatic scrub_park_at(input int bank, input int first);
     longint t0 = cycle;
     reg_wr(RegScrubCtrl, ScrubOn);
-    while (!(scrub_bank == bank && scrub_row >= first - 24 && scrub_row < first) &&
+    while (!(scrub_bank == bank && scrub_row >= first - 24 && scrub_row < first - 2) &&
            cycle - t0 < 1_000_000)
       @(posedge clk);
     reg_wr(RegScrubCtrl, ScrubSlow);
-    while (!(scrub_bank == bank && scrub_row == first - 1) && cycle - t0 < 1_100_000)
+    while (!(scrub_bank == bank && scrub_row >= first - 2) && cycle - t0 < 1_100_000)
       @(posedge clk);
     reg_wr(RegScrubCtrl, 0);
     repeat (300) @(posedge clk);
-    if (scrub_bank != bank || scrub_row != first - 1) begin
+    if (scrub_bank != bank || scrub_row >= first || scrub_row < first - 2) begin
       fail($sformatf(
-           "scrubber stopped at bank %0d row %0d, not on row %0d of bank %0d",
+           "scrubber stopped at bank %0d row %0d, not on row %0d or %0d of bank %0d",
            scrub_bank,
            scrub_row,
+           first - 2,
            first - 1,
            bank
            ));
