@@ -52,6 +52,7 @@ prep -top gdb_own_formal
 ../rtl/cmd/gdb_cmd_shadow.sv
 ../rtl/cmd/gdb_cmd_fetch.sv
 ../rtl/cmd/gdb_cmd_exec.sv
+../rtl/cmd/gdb_cmd_tbl_arb.sv
 ../dv/macros/gdb_sim_macros.sv
 gdb_sim_sram_free.sv
 gdb_own_formal.sv
@@ -75,6 +76,7 @@ gdb_cmd_sweep.sv
 gdb_cmd_shadow.sv
 gdb_cmd_fetch.sv
 gdb_cmd_exec.sv
+gdb_cmd_tbl_arb.sv
 gdb_sim_macros.sv
 gdb_sim_sram_free.sv
 gdb_own_formal.sv

@@ -204,17 +204,15 @@ module gdb_own_formal
       .tbl_o        (fetch_tbl)
   );
 
-  // Table port as gdb_cmd orders its sources
-  always_comb begin
-    tbl = '0;
-    if (sweep_tbl.valid) begin
-      tbl = sweep_tbl;
-    end else if (fetch_tbl.valid) begin
-      tbl = fetch_tbl;
-    end else if (exec_tbl.valid) begin
-      tbl = exec_tbl;
-    end
-  end
+  // The table port of gdb_cmd, without the scrubber
+  gdb_cmd_tbl_arb u_tbl_arb (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .sweep_i(sweep_tbl),
+      .fetch_i(fetch_tbl),
+      .exec_i (exec_tbl),
+      .tbl_o  (tbl)
+  );
 
   gdb_bfm_tables u_tables (
       .clk_i      (clk_i),
@@ -367,7 +365,7 @@ module gdb_own_formal
     logic [MapCodeW-1:0] map_recode;
 
     assign shadow[w] = gdb_shadow_t'(shadow_word_q[w][ShadowDataW-1:0]);
-    assign map[w]    = gdb_map_t'(map_code[w][MapDataW-1:0]);
+    assign map[w]    = map_unpack(gdb_map_word_t'(map_code[w][MapDataW-1:0]));
 
     gdb_secded_enc #(
         .DataW(ShadowDataW)
@@ -411,11 +409,15 @@ module gdb_own_formal
 
   assign owner = u_shadow.owner_q[watch_bank_i];
 
-  // Bin table entry of a bin, with a write from the command engine on its way
+  // Bin table entry of a bin, with the writes of the command engine still on
+  // their way: the engine's table register, then the bin table's write register.
   function automatic gdb_sw_pkg::gdb_sw_bin_t bin_table(input logic [BinW-1:0] bin);
     if (exec_tbl.valid && exec_tbl.target == TblBin && exec_tbl.bank == watch_bank_i &&
         exec_tbl.addr == TblAddrW'(bin)) begin
       return gdb_sw_pkg::gdb_sw_bin_t'(exec_tbl.data[1:0]);
+    end
+    if (u_bins.wr_en_q && u_bins.wr_bank_q == watch_bank_i && u_bins.wr_bin_q == bin) begin
+      return u_bins.wr_data_q;
     end
     return u_bins.entry_q[watch_bank_i][bin[BinW-1]][bin[BinW-2:0]];
   endfunction
@@ -474,6 +476,7 @@ module gdb_own_formal
     if (r_valid_i) assume (bursts_q != '0);
     if (read_watch_q[0]) assume (shadow_rdata == shadow_word_q[0]);
     if (read_watch_q[1]) assume (shadow_rdata == shadow_word_q[1]);
+    if (read_other_q && !other_ded) assume (32'(other.bin) < FeedK);
     if (read_other_q && !other_ded && other.valid) begin
       assume (!(holds[0] && other.bin == shadow[0].bin));
       assume (!(holds[1] && other.bin == shadow[1].bin));
@@ -522,6 +525,24 @@ module gdb_own_formal
         exec_state inside {MapClaim, MapWrite}) ||
        (exec_tbl.target == TblMap && exec_state == Finish))));
 
+  // Bin writes on their way hold the release or the claim of the command
+  ExecBinWrite :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(exec_tbl.valid && exec_tbl.target == TblBin) ||
+      ((exec_state == MapWrite && exec_map_valid) ?
+       (exec_tbl.addr == TblAddrW'(exec_map_bin) && exec_tbl.data[1:0] == {exec_slot[0], 1'b1}) :
+       (exec_tbl.addr == TblAddrW'(u_exec.old_bin_q) && exec_tbl.data[1:0] == 2'b00)));
+
+  BinWritePipe :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !u_bins.wr_en_q || (u_bins.wr_bank_q == exec_bank && (
+      (exec_state == MapWrite && u_bins.wr_bin_q == u_exec.old_bin_q &&
+       u_bins.wr_data_q == 2'b00) ||
+      (exec_state == Finish && exec_map_valid && u_bins.wr_bin_q == exec_map_bin &&
+       u_bins.wr_data_q == {exec_slot[0], 1'b1}) ||
+      (exec_state == Finish && !exec_map_valid && u_bins.wr_bin_q == u_exec.old_bin_q &&
+       u_bins.wr_data_q == 2'b00))));
+
   LoadTableWrite :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !fetch_tbl.valid || !fetch_tbl.sweep);
 
@@ -542,6 +563,11 @@ module gdb_own_formal
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (!shadow_seen_q[0] || shadow_clean[0]) && (!shadow_seen_q[1] || shadow_clean[1]) &&
       (!map_seen_q[0] || map_clean[0]) && (!map_seen_q[1] || map_clean[1]));
+
+  ShadowBinInRange :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!shadow_seen_q[0] || 32'(shadow[0].bin) < FeedK) &&
+      (!shadow_seen_q[1] || 32'(shadow[1].bin) < FeedK));
 
   MapMatchesShadow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -589,11 +615,51 @@ module gdb_own_formal
       !((exec_state == MapRelease && exec_map_valid) || exec_state == MapClaim) ||
       !owner[exec_map_bin] || u_exec.same_bin);
 
-  // One source on the table port at a time, so no write is lost
-  OneTableSource :
+  // Map states follow the checks of MapCheck
+  ExecMapStates :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(sweep_tbl.valid && fetch_tbl.valid) && !(sweep_tbl.valid && exec_tbl.valid) &&
-      !(fetch_tbl.valid && exec_tbl.valid));
+      (exec_state != Fetch || u_exec.opcode inside {OpPfbLoad, OpWload}) &&
+      (exec_state != StatsWrite || u_exec.opcode == OpStats) &&
+      (!(exec_state inside {MapRead, MapDecode, MapCheck, MapRelease, MapClaim, MapWrite}) ||
+       u_exec.opcode == OpMap) &&
+      (!(exec_state inside {MapRead, MapDecode, MapCheck, MapRelease, MapClaim}) ||
+       !u_exec.monitor) &&
+      (!(exec_state inside {MapRelease, MapClaim, MapWrite}) || u_exec.monitor ||
+       (!u_exec.ded_q && (!exec_map_valid || !u_exec.owned_q || u_exec.same_bin))) &&
+      (exec_state != MapRelease || u_exec.release_old) &&
+      (exec_state != MapClaim || exec_map_valid));
+
+  // Which table writes a map has in flight, from its state and outcome
+  logic map_done, map_release, map_claim, map_bin_write;
+  assign map_done      = u_exec.opcode == OpMap && status == StOk;
+  assign map_release   = !u_exec.monitor && u_exec.release_old;
+  assign map_claim     = !u_exec.monitor && exec_map_valid;
+  assign map_bin_write = map_release || map_claim;
+
+  ExecTablePending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!(exec_state inside {MapRead, MapDecode, MapCheck, MapRelease, MapClaim, MapWrite}) ||
+       status == StOk) &&
+      (exec_state != MapClaim || exec_tbl.valid == map_release) &&
+      (exec_state != MapWrite || exec_tbl.valid == map_bin_write) &&
+      (exec_state != Finish || exec_tbl.valid == map_done) &&
+      (exec_state != MapWrite || u_bins.wr_en_q == (map_release && map_claim)) &&
+      (exec_state != Finish || u_bins.wr_en_q == (map_done && map_bin_write)));
+
+  // The bitmap has taken the release and the claim of the running map
+  OwnerUpdated :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      exec_bank != watch_bank_i ||
+      (!(exec_state inside {MapClaim, MapWrite} && map_release) || !owner[u_exec.old_bin_q]) &&
+      (!(exec_state == MapWrite && map_claim) || owner[exec_map_bin]));
+
+  // No other watched slot holds the bin a map claims
+  ClaimNotHeld :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      exec_bank != watch_bank_i || !(exec_state inside {MapRelease, MapClaim, MapWrite}) ||
+      !map_claim ||
+      ((exec_watch[0] || !holds[0] || shadow[0].bin != exec_map_bin) &&
+       (exec_watch[1] || !holds[1] || shadow[1].bin != exec_map_bin)));
 
   LoadWritesWeights :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -609,7 +675,8 @@ module gdb_own_formal
 
   SweepAlone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ready || (exec_state == Idle && !exec_tbl.valid && !fetch_busy && !fetch_tbl.valid));
+      ready || (exec_state == Idle && !exec_tbl.valid && !fetch_busy && !fetch_tbl.valid &&
+      (!tw_valid || tw.sweep) && !u_bins.wr_en_q));
 
   BurstCount :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bursts_q == 3'(u_fetch.outstanding_q));
@@ -631,13 +698,13 @@ module gdb_own_formal
   BinTableSva :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       own_set && shadow_bank == watch_bank_i && own_upd_bin == watch_bin_i |=>
-      bin_entry.valid && owner[watch_bin_i] ##1 u_bins.entry_q[watch_bank_i][watch_bin_i[BinW-1]][
+      bin_entry.valid && owner[watch_bin_i] ##2 u_bins.entry_q[watch_bank_i][watch_bin_i[BinW-1]][
       watch_bin_i[BinW-2:0]].valid);
 
   ReleaseFreesSva :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       own_clear && shadow_bank == watch_bank_i && own_upd_bin == watch_bin_i |=>
-      !owner[watch_bin_i] ##1 !u_bins.entry_q[watch_bank_i][watch_bin_i[BinW-1]][
+      !owner[watch_bin_i] ##2 !u_bins.entry_q[watch_bank_i][watch_bin_i[BinW-1]][
       watch_bin_i[BinW-2:0]].valid);
 
   MapWriteReachesRamSva :
@@ -645,10 +712,6 @@ module gdb_own_formal
       exec_state == MapWrite && exec_watch[0] |-> ##3 map_word_q[0] == $past(
       exec_tbl.data[MapCodeW-1:0], 2
   ));
-
-  OneSourceSva :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      exec_tbl.valid |-> !sweep_tbl.valid && !fetch_tbl.valid);
 
   OwnedRefusedSva :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

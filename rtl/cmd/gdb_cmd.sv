@@ -659,16 +659,14 @@ module gdb_cmd
   // ---------------------------------------------------------------------------
   // Table port: sweep, fetch, exec, then scrubber write-backs
   // ---------------------------------------------------------------------------
-  always_comb begin
-    cmd_tbl = '0;
-    if (sweep_tbl.valid) begin
-      cmd_tbl = sweep_tbl;
-    end else if (fetch_tbl.valid) begin
-      cmd_tbl = fetch_tbl;
-    end else if (exec_tbl.valid) begin
-      cmd_tbl = exec_tbl;
-    end
-  end
+  gdb_cmd_tbl_arb u_tbl_arb (
+      .clk_i,
+      .rst_ni,
+      .sweep_i(sweep_tbl),
+      .fetch_i(fetch_tbl),
+      .exec_i (exec_tbl),
+      .tbl_o  (cmd_tbl)
+  );
 
   assign tbl_o = cmd_tbl.valid ? cmd_tbl : scrub_tbl;
 
@@ -719,8 +717,6 @@ module gdb_cmd
   `GDB_ASSERT(AxilRvalidFlop, s_axil_rvalid_o == u_regs.rvalid_q, clk_i, rst_ni)
   `GDB_ASSERT(AxilRdataFlop, s_axil_rdata_o == u_regs.rdata_q, clk_i, rst_ni)
   `GDB_ASSERT(IrqFlop, irq_o == u_regs.irq_q, clk_i, rst_ni)
-  `GDB_ASSERT(OneTableWrite, $onehot0({sweep_tbl.valid, fetch_tbl.valid, exec_tbl.valid}), clk_i,
-              rst_ni)
   `GDB_ASSERT(FetchIdleBetween, fetch_tbl.valid |-> fetch_busy || $past(fetch_busy), clk_i, rst_ni)
   `GDB_ASSERT(SweepFirst, m_axi_arvalid_o |-> ready, clk_i, rst_ni)
   `GDB_ASSERT(TableAfterSweep, (fetch_tbl.valid || exec_tbl.valid) |-> ready, clk_i, rst_ni)
