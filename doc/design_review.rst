@@ -170,5 +170,4 @@ The findings and their fixes are listed below.
      - medium
      - gdb_cmd keeps a SECDED-protected slot shadow of valid and bin and uses
        it for ownership and release.
-     - test-cmd, test-top-mapecc, make formal-sva (gdb_own, whose proof is
-       undecided)
+     - test-cmd, test-top-mapecc, make formal and make formal-sva (gdb_own)

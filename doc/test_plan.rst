@@ -321,9 +321,8 @@ concurrent-assertion twin that runs in Verilator (make formal-sva).
        same and to a free bin, BIN_OWNED refusals, the reset sweep and loads
        that end in a bus error, and the bin table agrees with the ownership
        bitmap
-     - undecided: base case passes, the induction step at depth 3 did not
-       finish within 25 minutes, and at depth 2 it fails on a supporting
-       invariant (known issue)
+     - unbounded at the reduced configuration (induction at depth 2,
+       bitwuzla)
    * - gdb_bank_prove
      - a step reads one bank, the bank changes only at step 0 of the armed
        frame and to the armed bank, the decision point gives the outcomes of
@@ -338,17 +337,23 @@ concurrent-assertion twin that runs in Verilator (make formal-sva).
 The three cascade proofs share one harness, gdb_csc_formal.sv, whose
 parameters select the step checks, the progress bound or the marked beat.
 
-The ownership and bank proofs run on the real units at full size, because
-gdb_cmd and the tables take their dimensions from the package. The ownership
-harness joins gdb_cmd_exec, gdb_cmd_shadow, gdb_cmd_sweep, gdb_cmd_fetch,
-gdb_bfm_tables and gdb_sw_tbl with the table port ordered as in gdb_cmd.
+The ownership and bank proofs run on the real units, which take their
+dimensions from the package. The bank proof runs at full size and the
+ownership proof at the reduced configuration (512 traffic slots and 512 feeder
+bins), where its induction closes in minutes. The ownership harness joins
+gdb_cmd_exec, gdb_cmd_shadow, gdb_cmd_sweep, gdb_cmd_fetch, gdb_cmd_tbl_arb
+(the table port order of gdb_cmd), gdb_bfm_tables and gdb_sw_tbl.
 Descriptors arrive one at a time after the sweep, and table reads are answered
 for the bursts issued with any data and any response, SLVERR included. The
 scrubber and ECC injection are off. The RAMs are replaced by a model that
 holds no words, and the harness keeps the shadow and map words of two traffic
 slots of one bank, all three chosen by the solver. A shadow read of any other
 slot of that bank returns any word whose bin neither watched slot holds, which
-is the property itself for that pair of slots. The bank harness joins
+is the property itself for that pair of slots. The supporting invariants tie
+the running map's state to the bitmap and to every bin write still in the
+command engine's table register or the bin table's write register. The
+properties are sampled at the clock edge, so an induction at depth 2 is one
+step on them. The bank harness joins
 gdb_cmd_exec, gdb_cmd_sched and gdb_bfm. Step tags, ready pulses, the latched
 announcement, presets and every response are free, ENABLE is modelled as the
 register that waits for a command taken while disabled, and a wload is checked

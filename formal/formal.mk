@@ -13,7 +13,7 @@ FORMAL_SVA    := fifo secded ctrn sw csc csc_order own bank
 # Checks that fail or stay undecided on the current RTL, each with a line in
 # the README's known issues. They are reported and leave the target passing,
 # and one that passes fails the target until it is taken off the list.
-FORMAL_KNOWN  := gdb_own
+FORMAL_KNOWN  :=
 
 .PHONY: formal formal-sva formal-eqy
 

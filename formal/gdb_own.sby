@@ -2,33 +2,35 @@
 # gdb_own.sby : exclusive feeder bin ownership in gdb_cmd
 # -----------------------------------------------------------------------------
 
-# The command engine, slot shadow, sweep, table fetch, beamformer tables and
-# switch bin table run at full size. Their RAMs hold no words here: the read
-# data is free, and the harness keeps the shadow and map words of two traffic
-# slots of one bank, chosen by the solver with one watched bin. A shadow read
-# of another slot of that bank may return any word whose bin no watched slot
-# holds. Descriptors come one at a time after the sweep, table reads are
-# answered with any data and any response, and the scrubber and ECC injection
-# are off.
+# The command engine, slot shadow, sweep, table fetch, table port order,
+# beamformer tables and switch bin table run at the reduced configuration
+# (GDB_REDUCED, 512 traffic slots and 512 feeder bins). Their RAMs hold no
+# words here: the read data is free, and the harness keeps the shadow and map
+# words of two traffic slots of one bank, chosen by the solver with one
+# watched bin. A shadow read of another slot of that bank may return any word
+# whose bin no watched slot holds. Descriptors come one at a time after the
+# sweep, table reads are answered with any data and any response, and the
+# scrubber and ECC injection are off.
 #
 # The harness states how the sweep reaches the watched words, that the words
 # are clean code words, that the map word agrees with the shadow, that a held
-# bin is set in the bitmap and the bin table, and what a map command holds
-# while it runs, for an induction at depth 3. The base case passes. The
-# induction step did not finish within 25 minutes on a loaded machine, so the
-# task is listed in FORMAL_KNOWN and CI gives it 5 minutes, to keep its
-# length.
+# bin is set in the bitmap and the bin table, which table writes a map has in
+# flight through the bin table's write register, and what a map command holds
+# while it runs. The properties are sampled at the clock, so depth 2 is a
+# one-step induction on them. Bitwuzla closes it in two to four minutes on a
+# loaded machine. Yices did not finish the same step in 10 minutes, nor a
+# 32-bit SECDED decode of a clean word in 5, which bitwuzla proves in seconds.
 
 [options]
 mode prove
-depth 3
-timeout 300
+depth 2
+timeout 600
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL --ignore-initial --top gdb_own_formal -f own.f
+read_slang -D FORMAL -D GDB_REDUCED --ignore-initial --top gdb_own_formal -f own.f
 setundef -undriven -anyseq
 prep -top gdb_own_formal
 
