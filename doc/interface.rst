@@ -459,12 +459,12 @@ Reset values are given in hexadecimal. RW1C bits clear where a one is written.
      - WGT_ERR_LOG
      - RW
      - 0
-     - [11:0] slot, [15:12] element, [16] bank, [31] valid; a write clears
+     - [11:0] slot, [15:12] element, [16] bank, [31] valid, cleared by any write
    * - 0x058
      - MAP_ERR_LOG
      - RW
      - 0
-     - [11:0] slot, [16] bank, [31] valid; a write clears
+     - [11:0] slot, [16] bank, [31] valid, cleared by any write
    * - 0x05C
      - RING_ERR_ADDR
      - RO
@@ -486,8 +486,9 @@ Reset values are given in hexadecimal. RW1C bits clear where a one is written.
      - SCRUB_ERR_LOG
      - RW
      - 0
-     - [11:0] slot (shadow: traffic slot), [15:12] element, [16] bank,
-       [18:17] kind (0 weight, 1 map, 2 shadow), [31] valid; a write clears
+     - [11:0] slot (traffic slot for a shadow word), [15:12] element,
+       [16] bank, [18:17] kind (0 weight, 1 map, 2 shadow), [31] valid,
+       cleared by any write
    * - 0x080 + 4e
      - ELEM_GAIN[e]
      - RW
@@ -521,8 +522,10 @@ frame after reset is numbered 0 and every later one the previous number plus
 one. FRAME_COUNT shows the number of the frame in progress.
 
 A write of RING_BASE or RING_SIZE resets RING_PROD and RING_CONS to zero. Such
-a write while CMD_BUSY is set returns SLVERR and is ignored. ELEM_DELAY values
-above 64 return SLVERR and are ignored.
+a write while CMD_BUSY is set returns SLVERR and is ignored. A RING_PROD
+value other than zero that is not below RING_SIZE, or one with a bit of
+[31:16] set, returns SLVERR and is ignored. ELEM_DELAY values above 64 return
+SLVERR and are ignored.
 
 CNT_CLEAR clears every counter in one cycle. An event in that cycle is lost.
 
@@ -861,7 +864,9 @@ pfb load is accepted only while the datapath is disabled. It reads 3,072
 [17:0]. Bits [31:18] are ignored.
 
 wload reads 64 bytes per slot, 16 words of ``{Q[15:0], I[15:0]}`` for elements
-0 to 15, encodes each with the weight code and writes the named bank. A bus
+0 to 15, encodes each with the weight code and writes the named bank. A range
+that runs past slot 2,303 (first slot plus slot count above 2,304) is
+BAD_FIELD. A bus
 error stops the load, reports BUS_ERROR with the slots written, and marks the
 bank invalid in BANK_VALID. The bank becomes valid again when a later wload to
 it succeeds over a range that covers every slot from the first slot of the
@@ -950,13 +955,13 @@ next two, all on one user sub-channel, a number of frames ``N`` and a
 16-byte-aligned result address. A first slot above 2,301, ``N = 0``, an
 unaligned address or a result block that would cross a 4 kB boundary is
 BAD_FIELD, and a mon while MON_BUSY is set is refused with MON_BUSY. An
-accepted mon writes status OK at once and sets MON_BUSY. gdb_mon then watches the beats leaving this tile's cascade adder (the cascade
-output beats that are transferred, or on the tail the beats sent to the
-switch). The window opens at the first beat of step 0 of a frame ``f0``
-after acceptance and holds frames ``f0`` to ``f0 + N - 1`` (16-bit tag frame
-numbers). It opens on beat 0 of step 0, and it also closes when samples
-reaches ``256 N``, which matters only after a frame preset. Every step of the window whose beats arrive adds one sample of each
-slot:
+accepted mon writes status OK at once and sets MON_BUSY. gdb_mon then watches
+the beats leaving this tile's cascade adder (the cascade output beats that are
+transferred, or on the tail the beats sent to the switch). The window opens
+on beat 0 of step 0 of a frame ``f0`` after acceptance and holds frames
+``f0`` to ``f0 + N - 1`` (16-bit tag frame numbers). It also closes when
+samples reaches ``256 N``, which matters only after a frame preset. Every
+step of the window whose beats arrive adds one sample of each slot:
 
 * power += ``S.i^2 + S.q^2``
 * ew_re += ``S.i D.i + S.q D.q`` and ew_im += ``S.q D.i - S.i D.q`` for
@@ -979,9 +984,9 @@ a write.
 
 stats writes a snapshot of every counter to the result address with AWID 1.
 An unaligned address or a block that would cross a 4 kB boundary is
-BAD_FIELD. All counters are taken in one
-cycle. With the clear bit set, every counter takes in that same cycle only
-the events of that cycle, so no event is lost. The descriptor's status is
+BAD_FIELD. All counters are taken in one cycle. With the clear bit set, every
+counter takes in that same cycle only the events of that cycle, so no event
+is lost. The descriptor's status is
 written after the block's write response: OK, or BUS_ERROR on SLVERR or
 DECERR, in which case each counter gets its snapshot value added back
 (saturating), as if no clear had happened.
@@ -1275,3 +1280,6 @@ gdb_bfm drops a scrubber write-back that meets a beamformer read of its bank.
      - it is armed and waits for the next enable, without an abort
    * - CNT_CLEAR in the cycle of a counted event
      - the event is lost
+   * - An interrupt cause set in the cycle that a write clears its bit in
+       IRQ_STATUS
+     - the cause stays set
