@@ -364,22 +364,22 @@ dimensions from the package. The bank proof runs at full size and the
 ownership proof at the reduced configuration (512 traffic slots and 512 feeder
 bins), where its induction closes in minutes. The ownership harness joins
 gdb_cmd_exec, gdb_cmd_shadow, gdb_cmd_sweep, gdb_cmd_fetch, gdb_cmd_tbl_arb
-(the table port order of gdb_cmd), gdb_bfm_tables and gdb_sw_tbl.
-Descriptors arrive one at a time after the sweep, and table reads are answered
-for the bursts issued with any data and any response, SLVERR included. The
-scrubber and ECC injection are off. The RAMs are replaced by a model that
-holds no words, and the harness keeps the shadow and map words of two traffic
-slots of one bank, all three chosen by the solver. A shadow read of any other
-slot of that bank returns any word whose bin neither watched slot holds, which
-is the property itself for that pair of slots. The supporting invariants tie
-the running map's state to the bitmap and to every bin write still in the
-command engine's table register or the bin table's write register. The
-properties are sampled at the clock edge, so an induction at depth 2 is one
-step on them. The bank harness joins
-gdb_cmd_exec, gdb_cmd_sched and gdb_bfm. Step tags, ready pulses, the latched
-announcement, presets and every response are free, ENABLE is modelled as the
-register that waits for a command taken while disabled, and a wload is checked
-while gdb_cmd_exec waits for its fetch.
+(the table port order of gdb_cmd), gdb_bfm_tables and gdb_sw_tbl. Descriptors
+arrive one at a time after the sweep, and table reads are answered for the
+bursts issued with any data and any response, SLVERR included. The scrubber
+and ECC injection are off. The RAMs are replaced by a model that holds no
+words, and the harness keeps the shadow and map words of two traffic slots of
+one bank, all three chosen by the solver. A shadow read of any other slot of
+that bank returns any word whose bin is in range and held by neither watched
+slot, which is the property itself for that pair of slots. The supporting
+invariants tie the running map's state to the bitmap and to every bin write
+still in the command engine's table register or the bin table's write
+register. The properties are sampled at the clock edge, so an induction at
+depth 2 is one step on them. The bank harness joins gdb_cmd_exec,
+gdb_cmd_sched and gdb_bfm. Step tags, ready pulses, the latched announcement,
+presets and every response are free, ENABLE is modelled as the register that
+waits for a command taken while disabled, and a wload is checked while
+gdb_cmd_exec waits for its fetch.
 
 Every harness also runs as a concurrent-assertion twin in Verilator (make
 formal-sva), driven at random by a testbench of its own. The twins are listed
