@@ -337,7 +337,7 @@ by tests or review.
 | Waived mutant | weakness | Row m38 of the mutant table survives its test and is waived as equivalent. eqy proves the mutated gdb_cmd_fetch equal to the original from reset (`make formal-eqy`, not in CI). |
 | Ownership proof size | limitation | gdb_own proves ownership at the reduced configuration (512 traffic slots, 512 bins) only. At full size (2,048 slots and bins) the same induction with bitwuzla had not finished after 25 minutes on a loaded machine, and with yices after 10. The reduced build has 9-bit bins in 11-bit map and shadow fields, where the full build has none to spare. |
 | Ownership and bank proofs | limitation | The ownership proof runs with the scrubber and ECC injection off, and with every RAM replaced by the harness's copies of two watched slots. A shadow read of any other slot is assumed to return a word whose bin neither watched slot holds, which is the property itself for that pair of slots. The bank proof proves the preset in the cycle of a decision point to depth 12 only, models the ENABLE register, and checks a wload while the command engine waits for its fetch, without the fetch itself. |
-| Scrubber races at the top level | failing tests | test-top-scrub-table and test-top-scrub-swap (in TOP_KNOWN) count a race from the drop conditions of the cover points u_cov_scrub.cp_wb_drop_table_write and cp_wb_drop_bfm_read, read as probes of gdb_cmd_scrub. Before, test-top-scrub-swap counted only drops for a table write, which its race cannot give. test-top-scrub-swap: the scrubber was on the 96 rows of bank 1 with errors when bank 1 became active at frame 42 and worked on the rest of them in the idle cycles of the next steps. Traffic matched the model bit for bit and counter 44 counted each of the 101 injected words once, but no write-back was dropped in the whole run, neither for a beamformer read nor for a table write. The chip appears to keep scrubber reads of a bank out of the cycles just before the beamformer reads it, the swap included, so the drop for a beamformer read may not be reachable from the ports, and only the design can settle it. test-top-scrub-table: a version that throttled the memory's read data during the wload ran to its end over six attempts and saw no drop. In three attempts the scrubber read none of the race rows while the wload and maps ran, because its release came from a rate measurement of 1 to 6 cycles per row and was late, and in the other three it read them only behind the wload, when they held no error. The test now parks the scrubber just before the rows, puts the first error in the first word the wload writes, and steps the scrubber's read of the first row from 4 cycles before to 8 cycles after the wload's first read data, from a release latency that its first attempt measures. Its first run stopped at the parking step, with the scrubber resting on the first race row, so it now parks one or two rows early. That version was started but had not finished when this branch was handed over, so it has not shown whether the table-write race is reachable from the ports. The C model has no scrubber, so counter 44 is bounded, not exact, in test-top-scrub-table. |
+| Scrubber races at the top level | failing tests | test-top-scrub-table and test-top-scrub-swap (in TOP_KNOWN) count a race from the drop conditions of the cover points u_cov_scrub.cp_wb_drop_table_write and cp_wb_drop_bfm_read, read as probes of gdb_cmd_scrub. test-top-scrub-swap: the scrubber was on the 96 rows of bank 1 with errors when bank 1 became active at frame 42 and worked on the rest of them in the idle cycles of the next steps. Traffic matched the model bit for bit and counter 44 counted each of the 101 injected words once, but no write-back was dropped in the whole run, neither for a beamformer read nor for a table write. The chip appears to keep scrubber reads of a bank out of the cycles just before the beamformer reads it, the swap included, so the drop for a beamformer read may not be reachable from the ports, and only the design can settle it. test-top-scrub-table: a version that throttled the memory's read data during the wload ran to its end over six attempts and saw no drop. In three attempts the scrubber read none of the race rows while the wload and maps ran, because its release came from a rate measurement of 1 to 6 cycles per row and was late, and in the other three it read them only behind the wload, when they held no error. The test now parks the scrubber just before the rows, puts the first error in the first word the wload writes, and steps the scrubber's read of the first row from 4 cycles before to 8 cycles after the wload's first read data, from a release latency that its first attempt measures. Its first run stopped at the parking step, with the scrubber resting on the first race row, so it now parks one or two rows early. That version was started but had not finished when this branch was handed over, so it has not shown whether the table-write race is reachable from the ports. The C model has no scrubber, so counter 44 is bounded, not exact, in test-top-scrub-table. |
 | Unit testbench checks | weakness | The testbench lint found outputs that no check reads: the cascade unit testbench never checks its upstream TREADY, and the scrubber unit testbench never checks the owned flag. Both are waived with that reason in `dv/lint/gdb_tb_lint.vlt`. |
 | Whole-tile synthesis | not measured | make synth of the whole gdb_top on the current RTL (scheduler, scrubber, monitor, switch written flags) was started twice and had not finished when this release was cut. The first run was stopped to keep the machine from running out of memory. The whole-tile figure above is the earlier one. The changed units close at 3.125 ns on their own (make synth-gdb_bfm, synth-gdb_cmd, synth-gdb_csc, synth-gdb_sw, synth-mon). |
 | Reduced layout size | missed target | The reduced gdb_top is not under the 40,000 cells of one layout. Before technology mapping it holds 524,155 generic gates (make synth-gdb_top SYNTH_DEFINES=GDB_REDUCED, design hierarchy in synth.log), because 109 real multipliers remain: 32 in gdb_bfm, 32 in gdb_fft_s, 16 in gdb_pfb_s, 8 each in gdb_pfb_a, gdb_fft_a and gdb_ingress, 4 in gdb_sw and 1 in gdb_mon. The inverse FFT alone needs four per stage after the first, so no set of dimensions that keeps every unit gets there, and the layout has to go unit by unit. Mapped onto ASAP7 it is 634,076 cells and 138,596 um2 (same target, stat.txt). Its slack was not measured, because the timing run had not finished when this release was cut. |
