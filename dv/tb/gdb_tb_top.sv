@@ -1038,6 +1038,7 @@ module gdb_tb_top;
   `include "gdb_tests_review.svh"
   `include "gdb_tests_scrub.svh"
   `include "gdb_tests_edge.svh"
+  `include "gdb_tests_buserr.svh"
 
   // ---------------------------------------------------------------------------
   // Main
@@ -1095,6 +1096,7 @@ module gdb_tb_top;
         if (!found) run_review_test(test_name, found);
         if (!found) run_scrub_test(test_name, found);
         if (!found) run_edge_test(test_name, found);
+        if (!found) run_buserr_test(test_name, found);
         if (!found) fail({"unknown test ", test_name});
       end
     endcase

@@ -62,6 +62,8 @@
 #                          wait, beats and counter 31 against the model
 #   lanes-overflow  lanes with counter 18 against the lanes whose 17th sample
 #                   after the stop is accepted first
+#   buserr      SLVERR and DECERR on ring reads, a table read, status writes,
+#               a mon block and a stats block, control port SLVERR
 # +skew_mode=N, +casc_ready=N and +feed_ready=N in the run flags override the
 # upstream skew pattern (3: -32, 4: +32, 5: +64, 6: -64 beats) and the TREADY
 # patterns (0 always ready, 1 low 1 in 64, 2 high 4 in 5).
@@ -86,7 +88,7 @@ TOP_NAMES  := single mid accuracy jitter onesub clip reset commit lanes mapecc \
               sched-cycle-head-ontime sched-cycle-mid sched-cycle-tail \
               sched-cycle-mid-late sched-casc-lag lanes-overflow mon mon7 monrules stats \
               wgterr ports mon-head mon-mid mon-stall casc-disable mapzero \
-              scrub-table scrub-swap
+              scrub-table scrub-swap buserr
 TOP_BEACON := mon mon7 monrules mon-head mon-mid mon-stall
 
 # rebuild when any RTL file changes
