@@ -514,7 +514,8 @@ sub-channels and bins, and every saturation point of the arithmetic document.
        ``u_cov_fft_a.cp_twiddle2_sat``
      - analysis FFT saturation in the twiddle steps after pairs 0 to 2
    * - ``u_cov_bfm.cp_sum_sat``
-     - beamlet sum saturation
+     - beamlet sum saturation, which the sum bound of the datasheet (section
+       3.4) rules out, so the point stays at zero and is a known issue
    * - ``u_cov_csc.cp_sum_sat``
      - cascade sum saturation
    * - ``u_cov_sw.cp_gain_sat``

@@ -11,15 +11,12 @@ COV_SRCS  := $(GDB_ROOT)/dv/cov/gdb_cov.vlt $(wildcard $(GDB_ROOT)/dv/cov/gdb_co
 COV_PLAN  := $(GDB_ROOT)/doc/test_plan.rst
 COV_MIN   ?= 90
 
-# Cover points of the test plan that no test hits yet, each a line of the
+# Cover points of the test plan that no test hits, each a line of the
 # README's known issues. They are reported and do not fail the run.
-COV_KNOWN ?= u_cov_top.cp_ring_read_slverr u_cov_top.cp_ring_read_decerr \
-             u_cov_top.cp_table_read_decerr u_cov_top.cp_status_write_slverr \
-             u_cov_top.cp_status_write_decerr u_cov_top.cp_stats_write_decerr \
-             u_cov_top.cp_mon_write_okay u_cov_top.cp_mon_write_slverr \
-             u_cov_top.cp_mon_write_decerr u_cov_top.cp_axil_read_slverr \
-             u_cov_top.cp_axil_write_slverr u_cov_bfm.cp_sum_sat \
-             u_cov_csc.cp_local_discarded
+# u_cov_bfm.cp_sum_sat cannot be hit: 16 products of an 18-bit sample and a
+# 16-bit weight reach at most 2^33 per part, and their sum shifted by 15 stays
+# below 2^23, so the beamformer sum never saturates (datasheet section 3.4).
+COV_KNOWN ?= u_cov_bfm.cp_sum_sat
 
 # test=file pairs, one per run that counts. A test of TOP_KNOWN can stop at
 # $fatal, which writes no coverage file, so its run does not count.

@@ -19,7 +19,7 @@
   localparam int unsigned ErrStatsAddr = 32'h0069_0000;
   localparam int unsigned ErrWloadSlots = 600;
   localparam int unsigned ErrWloadGood = 300;
-  localparam int unsigned ErrRunSteps = 6;
+  localparam int unsigned ErrRunSteps = 30;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -93,7 +93,8 @@
     raw_write_expect(RegRingCons, 32'h0000_0005, RespSlvErr, "RING_CONS");
     reg_expect(RegRingCons, 32'hFFFF_FFFF, 0, "RING_CONS after a refused write");
     raw_write_expect(RegCounter + 4 * CntCmdRefused, 32'h0000_0009, RespSlvErr, "COUNTER[38]");
-    reg_expect(RegCounter + 4 * CntCmdRefused, 32'hFFFF_FFFF, 0, "COUNTER[38] after a refused write");
+    reg_expect(RegCounter + 4 * CntCmdRefused, 32'hFFFF_FFFF, 0,
+               "COUNTER[38] after a refused write");
     raw_write_expect(RegOutside, 32'hFFFF_FFFF, RespSlvErr, "outside the map");
     raw_write_expect(RegElemDelay + 4 * 3, 65, RespSlvErr, "ELEM_DELAY[3] of 65");
     reg_expect(RegElemDelay + 4 * 3, 32'hFFFF_FFFF, 0, "ELEM_DELAY[3] after a refused write");
@@ -109,7 +110,9 @@
     void'(tbm_cmd(OpPfbLoad, 1, PfbFeedAddr, 0, 0, 0, 0, TblPfbFeed, -1, 0));
     setup_weights(0, 0, 0);
     void'(tbm_cmd(OpWload, 0, 0, NumSlots, WgtAddr[0], 0, 0, TblWgtA, -1, 0));
-    for (int i = 0; i < 32; i++) mon_cmd(OpMap, 0, i * 64, (i * 41) % 256, 100 + i * 37, 11000 + 300 * i, 1);
+    for (int i = 0; i < 32; i++) begin
+      mon_cmd(OpMap, 0, i * 64, (i * 41) % 256, 100 + i * 37, 11000 + 300 * i, 1);
+    end
     for (int r = 0; r < 3; r++) mon_cmd(OpMap, 0, MonFirstSlot + r, MonSub, 0, 9000 + r, 1);
     cmd_run();
 
@@ -153,7 +156,7 @@
     // Status writes: the map runs although its status is lost, so its bin
     // is owned when another slot asks for it
     for (int k = 0; k < 2; k++) begin
-      int slot = 2101 + 8 * k;
+      int slot = 1901 + 8 * k;
       int bin = 1700 + 8 * k;
       resp = (k == 0) ? RespSlvErr : RespDecErr;
       addr = RingBase + 32 * ring_prod;
@@ -189,6 +192,7 @@
         if (u_tile.u_mem.read32(addr) != 0) fail("the failed mon block reached memory");
       end else begin
         mon_check_result(addr, "mon block write with OKAY");
+        if (tbm_mon_acc(0) == 0.0) fail("the model mon window holds no power");
         if (tbm_mon_samples() != ErrRunSteps) begin
           fail($sformatf("model mon window holds %0d samples, %0d steps ran", tbm_mon_samples(),
                          ErrRunSteps));
