@@ -219,11 +219,11 @@ powered up low keeps its random value until that edge.
        and of a delay above 64, and on reads outside the map, nothing
        changed. SLVERR and DECERR on the middle of three descriptor fetches
        (RING_ERROR status, RING_ERR_ADDR, interrupt, the descriptor not
-       executed), DECERR on a table read (BUS_ERROR with the slots written,
-       bank invalid, commit refused, reload), SLVERR and DECERR on a status
-       write (RING_ERR_ADDR, interrupt, the command executed), DECERR and
-       OKAY on mon blocks of windows ended by the disable, DECERR on a stats
-       block with clear, every count kept
+       executed), on a table read (BUS_ERROR with the slots written, bank
+       invalid, commit refused, reload), on a status write (RING_ERR_ADDR,
+       interrupt, the command executed) and on a stats block with clear
+       (every count kept), DECERR and OKAY on mon blocks of windows ended by
+       the disable
    * - test-top-sched-head, -mid, -tail
      - commit while enabled at positions 0, 3 and 6 of seven, swap at the
        first beat of step 0 of the named frame and at the first feeder sample

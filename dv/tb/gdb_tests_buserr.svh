@@ -54,11 +54,12 @@
 
   // The control server is idle between calls, so the driver is free
   task automatic raw_read_expect(input int unsigned addr, input logic [1:0] resp,
-                                 input string what);
-    logic [AxilDataW-1:0] data;
+                                 input string what, output int unsigned data);
+    logic [AxilDataW-1:0] rdata;
     logic [1:0] seen;
-    u_tile.u_drv.read(12'(addr), data, seen);
+    u_tile.u_drv.read(12'(addr), rdata, seen);
     if (seen != resp) fail($sformatf("%s: read of %h answered %0d", what, addr, seen));
+    data = rdata;
   endtask
 
   task automatic irq_expect_clear(input int unsigned bits, input string what);
@@ -98,9 +99,10 @@
     raw_write_expect(RegOutside, 32'hFFFF_FFFF, RespSlvErr, "outside the map");
     raw_write_expect(RegElemDelay + 4 * 3, 65, RespSlvErr, "ELEM_DELAY[3] of 65");
     reg_expect(RegElemDelay + 4 * 3, 32'hFFFF_FFFF, 0, "ELEM_DELAY[3] after a refused write");
-    raw_read_expect(RegOutside, RespSlvErr, "outside the map");
-    raw_read_expect(RegGap, RespSlvErr, "gap after SCRUB_ERR_LOG");
-    raw_read_expect(RegElemDelay + 4 * 3, RespOkay, "ELEM_DELAY[3]");
+    raw_read_expect(RegOutside, RespSlvErr, "outside the map", value);
+    raw_read_expect(RegGap, RespSlvErr, "gap after SCRUB_ERR_LOG", value);
+    raw_read_expect(RegElemDelay + 4 * 3, RespOkay, "ELEM_DELAY[3]", value);
+    if (value != 0) fail($sformatf("ELEM_DELAY[3] reads %0d after a refused write", value));
 
     // Setup, mirrored into the monitor glue
     setup_chain();
@@ -135,23 +137,27 @@
       cmd_run();
     end
 
-    // Table read with DECERR: partial wload, bank 1 invalid, a commit to it
-    // refused, then a whole reload
+    // Table reads: partial wload, bank 1 invalid, a commit to it refused,
+    // then a whole reload
     tb_make_weights(1, 0);
     table_to_mem(TblWgtA + 1, WgtAddr[1]);
-    addr = WgtAddr[1] + 64 * ErrWloadGood;
-    u_tile.u_mem.set_error_range(addr, addr + 64, 1'b1, 1'b0, RespDecErr);
-    mon_cmd(OpWload, 1, 0, ErrWloadSlots, WgtAddr[1], 0, 0, TblWgtA + 1, ErrWloadGood * WloadWords);
-    cmd_run();
-    u_tile.u_mem.clear_errors();
-    reg_expect(RegBankValid, 32'h3, tb_model_bank_valid(), "BANK_VALID after the failed wload");
-    irq_expect_clear(1 << IrqCmdError, "CMD_ERROR after the failed wload");
-    mon_cmd(OpCommit, 1, 0, 0, 0, 0, 0);
-    cmd_run();
-    reg_expect(RegStatus, 1 << StatusActiveBank, 0, "ACTIVE_BANK after the refused commit");
-    mon_cmd(OpWload, 1, 0, ErrWloadSlots, WgtAddr[1], 0, 0, TblWgtA + 1);
-    cmd_run();
-    reg_expect(RegBankValid, 32'h3, tb_model_bank_valid(), "BANK_VALID after the reload");
+    for (int k = 0; k < 2; k++) begin
+      int good = ErrWloadGood + 50 * k;
+      resp = (k == 0) ? RespSlvErr : RespDecErr;
+      addr = WgtAddr[1] + 64 * good;
+      u_tile.u_mem.set_error_range(addr, addr + 64, 1'b1, 1'b0, resp);
+      mon_cmd(OpWload, 1, 0, ErrWloadSlots, WgtAddr[1], 0, 0, TblWgtA + 1, good * WloadWords);
+      cmd_run();
+      u_tile.u_mem.clear_errors();
+      reg_expect(RegBankValid, 32'h3, tb_model_bank_valid(), "BANK_VALID after the failed wload");
+      irq_expect_clear(1 << IrqCmdError, "CMD_ERROR after the failed wload");
+      mon_cmd(OpCommit, 1, 0, 0, 0, 0, 0);
+      cmd_run();
+      reg_expect(RegStatus, 1 << StatusActiveBank, 0, "ACTIVE_BANK after the refused commit");
+      mon_cmd(OpWload, 1, 0, ErrWloadSlots, WgtAddr[1], 0, 0, TblWgtA + 1);
+      cmd_run();
+      reg_expect(RegBankValid, 32'h3, tb_model_bank_valid(), "BANK_VALID after the reload");
+    end
 
     // Status writes: the map runs although its status is lost, so its bin
     // is owned when another slot asks for it
@@ -201,19 +207,23 @@
     end
     check_block_writes(AwIdMon, 2, MonBlockBeats, "mon blocks");
 
-    // stats block write with DECERR after a clear: every count comes back
-    for (int i = 0; i < NumCounters; i++) reg_rd(RegCounter + 4 * i, held[i]);
-    if (held[CntCmdRefused] == 0) fail("no refused command counted before the stats");
-    u_tile.u_mem.set_error_range(ErrStatsAddr, ErrStatsAddr + 192, 1'b0, 1'b1, RespDecErr);
-    void'(stats_push(ErrStatsAddr, 1, 0, StBusError));
-    cmd_run();
-    u_tile.u_mem.clear_errors();
-    irq_expect_clear(1 << IrqCmdError, "CMD_ERROR after the failed stats");
-    for (int i = 0; i < NumCounters; i++) begin
-      reg_rd(RegCounter + 4 * i, value);
-      if (value != int'(tbm_stats_restore(int'(held[i]), 0))) begin
-        fail($sformatf("counter %0d reads %0d after the failed stats, %0d before", i, value,
-                       held[i]));
+    // stats block writes after a clear: every count comes back
+    for (int k = 0; k < 2; k++) begin
+      resp = (k == 0) ? RespSlvErr : RespDecErr;
+      addr = ErrStatsAddr + 'h100 * k;
+      for (int i = 0; i < NumCounters; i++) reg_rd(RegCounter + 4 * i, held[i]);
+      if (held[CntCmdRefused] == 0) fail("no refused command counted before the stats");
+      u_tile.u_mem.set_error_range(addr, addr + 192, 1'b0, 1'b1, resp);
+      void'(stats_push(addr, 1, 0, StBusError));
+      cmd_run();
+      u_tile.u_mem.clear_errors();
+      irq_expect_clear(1 << IrqCmdError, "CMD_ERROR after the failed stats");
+      for (int i = 0; i < NumCounters; i++) begin
+        reg_rd(RegCounter + 4 * i, value);
+        if (value != int'(tbm_stats_restore(int'(held[i]), 0))) begin
+          fail($sformatf("counter %0d reads %0d after the failed stats, %0d before", i, value,
+                         held[i]));
+        end
       end
     end
     mon_check_counters();

@@ -62,8 +62,9 @@
 #                          wait, beats and counter 31 against the model
 #   lanes-overflow  lanes with counter 18 against the lanes whose 17th sample
 #                   after the stop is accepted first
-#   buserr      SLVERR and DECERR on ring reads, a table read, status writes,
-#               a mon block and a stats block, control port SLVERR
+#   buserr      SLVERR and DECERR on ring reads, table reads, status writes
+#               and stats blocks, DECERR and OKAY on mon blocks, control
+#               port SLVERR
 # +skew_mode=N, +casc_ready=N and +feed_ready=N in the run flags override the
 # upstream skew pattern (3: -32, 4: +32, 5: +64, 6: -64 beats) and the TREADY
 # patterns (0 always ready, 1 low 1 in 64, 2 high 4 in 5).

@@ -151,7 +151,7 @@ step is 1,280 cycles.
 | test-top-scrub-table | tail of one with traffic on bank 0, up to three attempts at a wload and maps rewriting standby rows with single-bit errors behind the scrubber, then bank 1 committed and checked against the new data |
 | test-top-scrub-swap | tail of one, 96 rows of bank 1 with single-bit errors, a commit for frame 42 with the scrubber working on those rows at the swap, every word corrected once, 268 steps |
 | test-top-ports | AXI4-Lite reads with RREADY low, memory reads answered out of ID order, feeder disable under backpressure, element FIFO overflow on fifteen lanes at once |
-| test-top-buserr | control port SLVERR, then SLVERR and DECERR on descriptor fetches, a table read, status writes, a mon block and a stats block, each outcome against the model or the interface rule |
+| test-top-buserr | control port SLVERR, then SLVERR and DECERR on descriptor fetches, table reads, status writes and stats blocks, DECERR and OKAY on mon blocks, each outcome against the model or the interface rule |
 | test-top-chain | three real tiles as head, mid and tail, a commit that swaps all three at one step, a commit late at the head that mid and tail cancel |
 | test-top-chain-cut | the head of three disabled in step 252 while its link to the mid is held, the mid's cut and silent steps, the head back at the next frame |
 | test-top-hitless | tail of one at full load for 64 frames, a commit at every frame boundary after a full wload and 512 maps while traffic runs |
