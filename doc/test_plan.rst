@@ -436,7 +436,9 @@ the files of the runs with verilator_coverage and sums the lines and branches
 of every file under ``rtl/`` per folder and for the whole design. The target is
 90% of lines and 90% of branches over the design. A missing coverage file, a
 record that does not parse, a shipped file without records, a figure below the
-target and a cover point below without a hit each fail the run. The 64-frame
+target and a cover point below without a hit each fail the run, except a
+point named in COV_KNOWN of ``dv/cov/cov.mk``, which is a known issue with its
+reason. The 64-frame
 run (test-top-hitless) is built without coverage, because it is the longest
 run of make test and coverage slows a simulation by 1.1 to 1.8 times in the
 unit tests. The cases it runs are also run by shorter top-level tests.
