@@ -49,7 +49,7 @@ The specification is in `doc/`: `datasheet.rst` (design), `arithmetic.rst`
 The test command is
 
 ```
-make venv && make -j$(nproc) lint test elab formal formal-sva mutants coverage
+make venv && make -j$(nproc) test lint elab formal formal-sva mutants coverage
 ```
 
 `make venv` puts NumPy and SciPy into `build/venv`. `make lint` runs Verilator
@@ -67,8 +67,9 @@ writes with verilator_coverage, and fails below 90% of lines or branches over
 `build/cov/report.txt`, gives the figures per unit and the tests that hit each
 point. Every simulation build carries `COV_FLAGS` (Makefile), so make test and
 make coverage share one build and one run of each test. The 64-frame run, the
-proof twins, the netlist testbench and the mutant copies are built without
-it, and `make COV_FLAGS= test` builds everything without it. The cascade progress
+reduced configuration, the proof twins, the netlist testbench and the mutant
+copies are built without it, and `make COV_FLAGS= test` builds everything
+without it. The cascade progress
 proof (`formal/gdb_csc_progress.sby`) closes by induction at depth 3 and takes
 about seven minutes. The bank change proof (`formal/gdb_bank.sby`) closes by
 induction at depth 3 in under a minute. The feeder bin ownership proof
@@ -168,8 +169,9 @@ directly is inlined into the main block, and with every test inlined there
 one 11 MB file compiled on one core for about 30 minutes. Now the largest
 generated file holds 1.5 MB, and the whole build of `build/top/Vgdb_tb_top`
 (the prerequisite of every `test-top-*` target, built with `VSIM_JOBS=2`)
-takes about 7 minutes of CPU time, of which the longest compile job takes
-3 minutes. A new test is a
+takes about 14 minutes of CPU time with coverage at `-O1` throughout, and
+compiling its slow-path code at `-O0` saves about 5 of them (table below).
+A new test is a
 task in a `dv/tb/gdb_tests_*.svh` file, started through `GDB_TB_TEST` in the
 dispatch of `dv/tb/gdb_tb_top.sv` and named in `TOP_NAMES` of `dv/tb/top.mk`.
 The full-size top-level build and the chain builds fail when a generated C++
@@ -177,13 +179,42 @@ file is larger than `VSIM_CPP_LIMIT` (12 MB). The reduced top-level build is
 not checked. With coverage, the coverage registration fills
 slow-path files of 7.6 MB (top testbench) and 11 MB (three tiles).
 
-The 64-frame run alone takes about 23 minutes of one core on a loaded
-machine, after its own testbench build, and sets the length of `make test`.
-No complete run of `bash .ci/run` was timed after the last changes. One run
-on a clean clone, on eight cores shared with a layout and a synthesis run,
-built the instrumented top-level testbench in 29 minutes and had not reached
-the end of the top-level tests after 40 minutes. No run confined to two cores
-was made.
+The 64-frame run is the longest job of CI and sets its length on a small
+machine, so `.ci/run` names `test` as the first goal, and `test` names
+test-top-hitless first. make starts jobs in the order of its goals, and with
+lint first the 64-frame build would wait behind the fourteen testbench lint
+jobs on two cores. Every simulation build compiles its slow-path code
+(constructors and the coverage registration) at `-O0` (`VSIM_OPT_SLOW`) and
+the rest at `-O1` (`VSIM_OPT`). The 64-frame build (`build/chain/chain1`) sets
+`VSIM_OPT := -O2` for itself, because its run takes far longer than its
+build. The top-level testbench stays at `-O1`, because `-O2` did not shorten
+test-top-single. `make formal` runs at most one proof
+file per core (`FORMAL_JOBS`) and `make mutants` half as many rows as cores
+(`MUTANT_JOBS`, at most four), because the proofs and the mutant runs have
+wall-clock limits. A mutant row copies the runtime library objects of its
+test's base build instead of compiling them again.
+
+The CPU times of the parts of CI were measured one target at a time with
+`/usr/bin/time` under `nice` on the shared eight-core machine, and are given
+in the following table.
+
+| Part | Target | CPU time |
+|---|---|---|
+| One-tile chain build, `-O2` and slow path `-O0` | `build/chain/chain1/Vchain1` | 280 s (236 s with `-O1` throughout) |
+| 64-frame chain, first two frames (969,717 cycles) | test-top-hitless with `+frames=2` | 40.2 s (53.9 s with `-O1`) |
+| 64-frame chain, whole run (21,285,877 cycles), passed | test-top-hitless | 1,113 s |
+| Top-level testbench build with coverage, `-O2` and slow path `-O0` | `build/top/Vgdb_tb_top` | 733 s (848 s with `-O1` throughout) |
+| Its slow-path file with the coverage registration, one compile job | `build/top/Vgdb_tb_top` | 52 s (379 s at `-O1`) |
+| test-top-single (238,582 cycles) on the `-O2` build | test-top-single | 50.0 s (47.0 s on the `-O1` build) |
+| Lint of the shipped build and every testbench | `make lint` | 336 s |
+| Elaboration in Yosys | `make elab` | 22 s |
+| Switch unit build and run, without coverage, `-O1` | test-sw | 56 s, of which the runtime library is 20 s |
+| Base run and the three mutant rows of test-sw, each row with its own runtime library | `make mutants MUTANT_TESTS=test-sw` | 192 s |
+| Corner-turn and SECDED proofs | `make formal` with the other files in `FORMAL_EXCLUDE` | 61 s |
+
+The whole 64-frame run took 19 minutes of CPU time at `-O2` on the loaded
+machine, after a build of under 5 minutes. No complete run of `bash .ci/run` was timed after
+these changes, on eight cores or on two.
 
 ## Features
 
@@ -279,8 +310,8 @@ by tests or review.
 | make coverage | not measured | No complete make coverage was run. Of the top-level tests only test-top-ports, -reset, -clip, -onesub, -stats and -commit ran with coverage, from a top-level build made before the last change of the cover modules and before the last merge of the RTL, and the chain test did not run. The figures above are from those runs and the unit tests. |
 | Cover point at zero | not hit | `u_cov_bfm.cp_sum_sat` (beamformer sum saturation) is listed in COV_KNOWN of `dv/cov/cov.mk`, which make coverage reports without failing. No stimulus can hit it: each part of a product of an 18-bit sample and a 16-bit weight is at most 2^33, so the sum of 16 shifted by 15 is at most 2^22 and never reaches the 24-bit limit (datasheet, section 3.4), and counter 21 reads zero by construction. The other twelve points that were at zero are now hit: the memory port and control port responses by test-top-buserr, the mon block write with SLVERR by test-top-monrules, and `u_cov_csc.cp_local_discarded` by test-csc, where all 827 hits fall in the case that sets the enable again while a beat is held and the local beats of a step begun while disabled are dropped (the test checks that the step carries no beat). These hits were read by `dv/cov/cov_report.py` from the coverage files of test-top-buserr, test-top-monrules and test-csc alone, and make coverage was not run after them. |
 | Coverage gaps | weakness | gdb_fft_a_twiddle.sv holds 130 table entries that no twiddle exponent of the 256-point transform reaches, so fft_a lines stay near 67% without an exclusion. Branches of csc (81.6%), mon (83.3%), fft_a (84.9%) and cmd (87.7%) are below 90% in the runs made. |
-| CI length | not measured | bash .ci/run was not timed to its end after coverage and the new top-level tests joined it, on eight cores or on two. The partial run above suggests that eight cores take well over half an hour, and two cores may pass the 120-minute limit. The build time of the instrumented top-level testbench against the plain one was not measured. |
-| Coverage registration file | weakness | With coverage, Verilator puts the registration of every coverage point of the three-tile testbench into one slow-path file of 11 MB, which compiles for about 9 minutes on one core, so the three-tile build took 704 s. The top testbench has one such file of 7.6 MB. |
+| CI length | not measured | bash .ci/run was not timed to its end on eight cores or on two. From the parts measured one at a time (section Running) and the logs of earlier runs, CI adds up to between about 170 and 225 minutes of CPU time. The top-level tests are the least known part (25 to 80 minutes: test-top-single took 47 s on the current build, where earlier logs on a loaded machine gave 56 to 158 s per test), followed by the mutant rows (about 40 minutes), the proofs (about 25 minutes) and the 64-frame build and run (about 23 minutes). On two cores that is 85 to 115 minutes, and the 64-frame path of about 23 minutes is far shorter. The top-level tests other than test-top-single, the three-tile build and its tests, the reduced build, the unit builds other than gdb_sw, make formal-sva and make coverage were not timed after these changes. |
+| Coverage registration file | weakness | With coverage, Verilator puts the registration of every coverage point of the three-tile testbench into one slow-path file of 11 MB, which compiled for about 9 minutes on one core at `-O1`, so the three-tile build took 704 s. The top testbench has one such file of 7.6 MB. Slow-path files now compile at `-O0`, and the three-tile build was not timed again. |
 | make pnr | not finished | The flow, constraints and check are in place and run unit by unit on the reduced configuration, but no unit had finished its layout when this release was cut. gdb_csc (8,076 cells, 8 macros) reached clock-tree synthesis, where hold repair stopped at the flow's buffer limit after 1,932 hold buffers with hold WNS -82 ps on the write data of its FIFO macros, because the minimum input delay then left out the partner's clock tree. With the corrected delay it passed clock-tree synthesis with 852 hold buffers, worst setup slack +798 ps and worst hold slack +0.01 ps, and was stopped in routing when its run ended. A third run of gdb_csc reached detailed routing and had not finished when this release was cut. gdb_sw (26,908 cells, 8 macros) was in macro placement, gdb_mon in placement, and gdb_ctrn, gdb_ingress, gdb_fft_a, gdb_pfb_a, gdb_pfb_s, gdb_bfm and gdb_fft_s were not run. |
 | gdb_cmd layout size | missed target | At the reduced configuration gdb_cmd synthesizes to 78,950 cells (make pnr-gdb_cmd), over the 40,000-cell limit for layout, so it is not laid out. Before placement its worst setup slack at the slow corner is -294 ps (total -364 ns), from input port bfm_pos_i[11] to counter flop u_cnt.count_q[1026], through 11 logic levels and a chain of 34 buffers that spreads one decoded event to the counters. |
 | Unit boundary hold | weakness | The minimum input delay of a unit (150 ps) assumes the partner flop sits behind a clock tree of about 100 ps insertion delay, as in these layouts. Hold across unit boundaries is only as good as that assumption until the units are placed together. |
@@ -288,7 +319,7 @@ by tests or review.
 | make netlist-test | not finished | The flow's synthesis of the whole reduced gdb_top had not finished when this release was cut, so netlist-x and netlist-single have not run on it. |
 | Lane enabled in mid-run | weakness | The lane joins alignment only at the next realignment. |
 | Cascade stalls | weakness | Downstream TREADY stalls use the same FIFO room as the skew, so stalls and skew together must stay within about 64 cycles per step. |
-| Weight error log | weakness | WGT_ERR_LOG and MAP_ERR_LOG keep the first error of a cycle only, maps before weights. Counters count every error. The WGT_DED and MAP_DED interrupts are raised from the same first error (gdb_cmd), so a double-bit weight error read in the cycle of a double-bit map error raises MAP_DED only, although the interface document sets WGT_DED on every uncorrectable weight word read. No test is known to read both in one cycle. |
+| Weight error log | limitation | WGT_ERR_LOG and MAP_ERR_LOG keep the first error of a cycle only, maps before weights. Counters count every error, and the WGT_DED and MAP_DED interrupts are raised from the counter increments, so both are raised when both kinds of error are read in one cycle. |
 | Switch written flags | weakness | The flags that make an unwritten feeder bin read zero are 8,192 flops with their decoders and read multiplexers. They take gdb_sw from 65,224 to 105,572 cells and from 30,612 to 36,617 um2 (make synth-gdb_sw), and add 8,192 loads to the reset net. |
 | Memory macro use | weakness | The ingress delay RAMs use 28 of 64 bits of their register-file macros, and the 12 analysis coefficient RAMs take one macro each. Neither is packed. The two ingress multipliers read their delay lines at independent delays, so a shared macro would need a second read port, and the coefficients arrive one word per cycle on a table port without backpressure, while a packed row on a macro without write masks would need a read-modify-write per word. |
 | Scrubber in the C model | weakness | The C model has no scrubber. Top-level tests that inject ECC faults turn the scrubber off, except test-top-wgterr, which checks the scrubber's own counters, log and interrupt against the fault list it injected. |
@@ -304,7 +335,7 @@ by tests or review.
 | test-top-lanes-overflow | failing test | The documents do not say how long overflows are still counted once the first one has made the ingress acquire again. Read as counting only the lanes that overflow in that first cycle, the stop of lane 6 after sample 1,573 gives 2 (lanes 0 to 5 and 7 to 15 each overflow on sample 1,590, two of them first), and counter 18 reads 5. The datasheet (section 3.1) must fix the rule, then the test or the design. test-top-lanes leaves counter 18 unchecked. |
 | Cascade cases not compared | weakness | An upstream step whose lag ends near the local wait of 79 beats is not run. Counter 31 is compared in test-top-sched-casc-lag, which fails (above), and not in test-top-sched-casc. |
 | mon under cascade stalls | failing test | test-top-mon-stall (in TOP_KNOWN): the mon result matched the model bit for bit, but the stall on beat 1,150 of every step never started (a static initializer in the testbench), so only 36 stall cycles fell on the monitored beats, and the test's own coverage check failed. The testbench is fixed and the test not yet rerun. |
-| 64-frame run time | weakness | test-top-hitless simulates 21 M cycles of the full gdb_top and takes 16 to 23 minutes on one core, depending on the load of the machine, so it sets the length of make test. A build with two Verilator threads (CHAIN1_THREADS=2) did not shorten test-top-hitless6 on a loaded machine: it had not finished after 30 minutes, where the one-thread build took 12.4 minutes, and it had used four times the CPU time. No run on an idle machine was made. |
+| 64-frame run time | weakness | test-top-hitless simulates 21 M cycles of the full gdb_top and took 16 to 23 minutes of one core at `-O1`, depending on the load of the machine. Its build is at `-O2`, where the first two frames took 40.2 s of CPU time against 53.9 s at `-O1`, and the whole run took 1,113 s of CPU time on a loaded machine. A build with two Verilator threads (CHAIN1_THREADS=2) did not shorten test-top-hitless6 on a loaded machine: it had not finished after 30 minutes, where the one-thread build took 12.4 minutes, and it had used four times the CPU time. No run on an idle machine was made. |
 | Waived mutant | weakness | Row m38 of the mutant table survives its test and is waived as equivalent. eqy proves the mutated gdb_cmd_fetch equal to the original from reset (`make formal-eqy`, not in CI). |
 | Ownership proof undecided | weakness | gdb_own passes its base case, and its induction step at depth 3 did not finish within 25 minutes on a machine running about 40 jobs on 8 cores. Its .sby now stops it after 5 minutes, so make formal reports it as undecided. At depth 2 the induction step fails on the supporting invariant SweepSeen, so the harness still lacks an invariant. Its twin passes, and it is listed in FORMAL_KNOWN until the induction closes. |
 | Ownership and bank proofs | limitation | The ownership proof runs with the scrubber and ECC injection off, and with every RAM replaced by the harness's copies of two watched slots. The bank proof proves the preset in the cycle of a decision point to depth 12 only, models the ENABLE register, and checks a wload while the command engine waits for its fetch, without the fetch itself. |
