@@ -63,7 +63,11 @@ test-top-chain-cut: $(CHAIN_BLD)/chain3/Vchain3
 	cd $(CHAIN_BLD)/chain3 && ./Vchain3 +test=cut +hop=48 $(CHAIN_RUN) \
 	  $(if $(filter chain-cut,$(TOP_KNOWN)),|| echo "test-top-chain-cut FAILED (known issue in the README)")
 
-test-top-hitless: $(CHAIN_BLD)/chain1/Vchain1
+# The binary is built inside the recipe, so the build and the 64-frame run
+# hold one job slot from the start. As a prerequisite, make would build it
+# first but start the run only after its first pass over every other target.
+test-top-hitless:
+	$(MAKE) --no-print-directory $(CHAIN_BLD)/chain1/Vchain1
 	cd $(CHAIN_BLD)/chain1 && ./Vchain1 +test=hitless +frames=64 $(CHAIN_RUN) \
 	  $(if $(filter hitless,$(TOP_KNOWN)),|| echo "test-top-hitless FAILED (known issue in the README)")
 
