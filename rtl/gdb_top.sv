@@ -278,6 +278,7 @@ module gdb_top
   gdb_fft_a u_fft_a (
       .clk_i      (clk_i),
       .rst_ni     (rst_n),
+      .enable_i   (cfg.enable),
       .scale_i    (cfg.fft_a_scale),
       .in_valid_i (pfba_valid),
       .in_i       (pfba_out),
@@ -387,6 +388,7 @@ module gdb_top
   gdb_fft_s u_fft_s (
       .clk_i      (clk_i),
       .rst_ni     (rst_n),
+      .enable_i   (cfg.enable),
       .scale_i    (cfg.fft_s_scale),
       .in_valid_i (pair_valid),
       .in_i       (pair),

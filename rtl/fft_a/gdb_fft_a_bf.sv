@@ -15,6 +15,7 @@ module gdb_fft_a_bf
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
+    input  logic                    flush_i,
     input  logic   [FftAStages-1:0] sched_i,
     output logic   [FftAStages-1:0] sched_o,
     input  logic                    in_valid_i,
@@ -40,11 +41,11 @@ module gdb_fft_a_bf
   // Control
   // ---------------------------------------------------------------------------
   logic [PosW-1:0] pos_d, pos_q;
-  logic flush_d, flush_q;
+  logic drain_d, drain_q;
   logic [FftAStages-1:0] sched_q;
   logic advance, phase2, rotate;
 
-  assign advance = in_valid_i || flush_q;
+  assign advance = in_valid_i || drain_q;
   assign phase2  = pos_q[PhaseBit];
 
   if (Rotate) begin : g_rotate
@@ -57,14 +58,14 @@ module gdb_fft_a_bf
   // keeps running for Delay cycles without input and then rewinds to 0.
   always_comb begin
     pos_d   = pos_q;
-    flush_d = flush_q;
+    drain_d = drain_q;
     if (advance) begin
       pos_d = pos_q + 1'b1;
       if (in_valid_i && pos_q == LastPos) begin
-        flush_d = 1'b1;
+        drain_d = 1'b1;
       end
-      if (flush_q && pos_q == PosW'(Delay - 1)) begin
-        flush_d = 1'b0;
+      if (drain_q && pos_q == PosW'(Delay - 1)) begin
+        drain_d = 1'b0;
         if (!in_valid_i) begin
           pos_d = '0;
         end
@@ -75,11 +76,14 @@ module gdb_fft_a_bf
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pos_q   <= '0;
-      flush_q <= 1'b0;
+      drain_q <= 1'b0;
       sched_q <= '0;
+    end else if (flush_i) begin
+      pos_q   <= '0;
+      drain_q <= 1'b0;
     end else begin
       pos_q   <= pos_d;
-      flush_q <= flush_d;
+      drain_q <= drain_d;
       if (in_valid_i && in_first_i) begin
         sched_q <= sched_i;
       end
@@ -159,7 +163,7 @@ module gdb_fft_a_bf
   lanes_t out_data_q;
 
   // Before the first difference of a step is ready the line holds stale words
-  assign out_valid_d = advance && (pos_q >= PosW'(Delay) || flush_q);
+  assign out_valid_d = advance && (pos_q >= PosW'(Delay) || drain_q);
   assign out_first_d = advance && pos_q == PosW'(Delay);
   assign out_data_d  = phase2 ? sum : line_out.data;
 
@@ -172,6 +176,10 @@ module gdb_fft_a_bf
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      out_valid_o <= 1'b0;
+      out_first_o <= 1'b0;
+      out_sat_o   <= '0;
+    end else if (flush_i) begin
       out_valid_o <= 1'b0;
       out_first_o <= 1'b0;
       out_sat_o   <= '0;
@@ -195,7 +203,8 @@ module gdb_fft_a_bf
   `GDB_ASSERT(FirstAtZero, in_valid_i |-> (in_first_i == (pos_q == '0)), clk_i, rst_ni)
   `GDB_ASSERT(IdleAtBoundary, !advance |-> pos_q == '0, clk_i, rst_ni)
   `GDB_ASSERT(InputInPhase2, advance && phase2 |-> in_valid_i, clk_i, rst_ni)
-  `GDB_ASSERT(FlushInPhase1, flush_q |-> pos_q < PosW'(Delay), clk_i, rst_ni)
+  `GDB_ASSERT(DrainInPhase1, drain_q |-> pos_q < PosW'(Delay), clk_i, rst_ni)
+  `GDB_ASSERT(FlushToIdle, flush_i |=> pos_q == '0 && !drain_q && !out_valid_o, clk_i, rst_ni)
   `GDB_ASSERT(SatOnlyValid, !out_valid_o |-> out_sat_o == '0, clk_i, rst_ni)
   `GDB_ASSERT_KNOWN(ValidKnown, in_valid_i, clk_i, rst_ni)
 

@@ -13,6 +13,7 @@ module gdb_fft_a_rot
 ) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
+    input  logic                   flush_i,
     input  logic                   in_valid_i,
     input  logic                   in_first_i,
     input  lanes_t                 in_data_i,
@@ -56,6 +57,8 @@ module gdb_fft_a_rot
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      pos_q <= '0;
+    end else if (flush_i) begin
       pos_q <= '0;
     end else begin
       pos_q <= pos_d;
@@ -130,6 +133,10 @@ module gdb_fft_a_rot
       valid_q <= '0;
       first_q <= '0;
       sat_q   <= '0;
+    end else if (flush_i) begin
+      valid_q <= '0;
+      first_q <= '0;
+      sat_q   <= '0;
     end else begin
       valid_q <= {valid_q[RotLatency-2:0], in_valid_i};
       first_q <= {first_q[RotLatency-2:0], in_valid_i && in_first_i};
@@ -147,6 +154,7 @@ module gdb_fft_a_rot
   `GDB_ASSERT_INIT(PairRange, Pair < FftAStages / 2 - 1)
   `GDB_ASSERT(FirstAtZero, in_valid_i |-> (in_first_i == (pos_q == '0)), clk_i, rst_ni)
   `GDB_ASSERT(IdleAtBoundary, !in_valid_i |-> pos_q == '0, clk_i, rst_ni)
+  `GDB_ASSERT(FlushToIdle, flush_i |=> pos_q == '0 && valid_q == '0, clk_i, rst_ni)
   `GDB_ASSERT(ExponentRange, in_valid_i |-> multiple <= TwAddrW'(MaxMultiple), clk_i, rst_ni)
 
 endmodule

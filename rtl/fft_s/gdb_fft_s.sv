@@ -10,6 +10,7 @@ module gdb_fft_s
 (
     input  logic                           clk_i,
     input  logic                           rst_ni,
+    input  logic                           enable_i,
     input  logic          [FftSStages-1:0] scale_i,
     input  logic                           in_valid_i,
     input  gdb_pair_t                      in_i,
@@ -20,6 +21,11 @@ module gdb_fft_s
 
   localparam int unsigned EvtW = $bits(evt_o.sat);
   localparam logic [PosW-1:0] LastPos = '1;
+
+  // A disable drops the step in flight, so every control flop returns to
+  // its reset state and the next step starts at position 0.
+  logic flush;
+  assign flush = !enable_i;
 
   // ---------------------------------------------------------------------------
   // Input register and step context
@@ -38,6 +44,10 @@ module gdb_fft_s
       in_valid_q <= 1'b0;
       in_first_q <= 1'b0;
       sched_q    <= '0;
+    end else if (flush) begin
+      in_pos_q   <= '0;
+      in_valid_q <= 1'b0;
+      in_first_q <= 1'b0;
     end else begin
       in_valid_q <= in_valid_i;
       in_first_q <= in_first;
@@ -65,7 +75,7 @@ module gdb_fft_s
   ) u_tag_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
+      .flush_i    (flush),
       .in_valid_i (in_first),
       .in_ready_o (tag_push_ready),
       .in_data_i  (in_i.tag),
@@ -96,6 +106,7 @@ module gdb_fft_s
     ) u_bf (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
+        .flush_i    (flush),
         .sched_i    (sched[s]),
         .sched_o    (sched[s+1]),
         .in_valid_i (stage_valid[s]),
@@ -113,6 +124,7 @@ module gdb_fft_s
       ) u_comm (
           .clk_i      (clk_i),
           .rst_ni     (rst_ni),
+          .flush_i    (flush),
           .in_valid_i (bf_valid[s]),
           .in_first_i (bf_first[s]),
           .in_data_i  (bf_data[s]),
@@ -145,6 +157,9 @@ module gdb_fft_s
     if (!rst_ni) begin
       out_pos_q   <= '0;
       out_valid_q <= 1'b0;
+    end else if (flush) begin
+      out_pos_q   <= '0;
+      out_valid_q <= 1'b0;
     end else begin
       out_valid_q <= bf_valid[Last];
       if (bf_valid[Last]) begin
@@ -175,6 +190,8 @@ module gdb_fft_s
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sat_q <= '0;
+    end else if (flush) begin
+      sat_q <= '0;
     end else begin
       sat_q <= sat_d;
     end
@@ -189,14 +206,40 @@ module gdb_fft_s
   `GDB_ASSERT_KNOWN(InValidKnown, in_valid_i, clk_i, rst_ni)
   `GDB_ASSERT_KNOWN(SchedKnown, sched[FftSStages], clk_i, rst_ni)
   `GDB_ASSERT(InOrder, in_valid_i |-> in_i.index == in_pos_q, clk_i, rst_ni)
-  `GDB_ASSERT(InContiguous, in_valid_i && in_pos_q != LastPos |=> in_valid_i, clk_i, rst_ni)
+  `GDB_ASSERT(InContiguous,
+              enable_i && in_valid_i && in_pos_q != LastPos |=> in_valid_i || !enable_i, clk_i,
+              rst_ni)
   `GDB_ASSERT(TagPushRoom, in_first |-> tag_push_ready, clk_i, rst_ni)
   `GDB_ASSERT(TagForOutput, bf_valid[Last] |-> tag_valid, clk_i, rst_ni)
   `GDB_ASSERT(FirstAtStepStart, bf_valid[Last] |-> (bf_first[Last] == (out_pos_q == '0)), clk_i,
               rst_ni)
-  `GDB_ASSERT(OutContiguous, out_valid_o && out_o.index != LastPos |=> out_valid_o, clk_i, rst_ni)
+  `GDB_ASSERT(OutContiguous,
+              enable_i && out_valid_o && out_o.index != LastPos |=> out_valid_o || !enable_i,
+              clk_i, rst_ni)
   `GDB_ASSERT(OutIdleAtBoundary, !out_valid_o |-> out_pos_q == '0, clk_i, rst_ni)
   `GDB_ASSERT(SatBounded, evt_o.sat <= EvtW'(MaxSatPerCycle), clk_i, rst_ni)
   `GDB_ASSERT(SatOnlyInStep, tag_count == '0 |-> sat_d == '0, clk_i, rst_ni)
+
+  // Flush, quiet from the flush until the next step enters
+  logic quiet_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_q <= 1'b1;
+    end else if (flush) begin
+      quiet_q <= 1'b1;
+    end else if (in_first) begin
+      quiet_q <= 1'b0;
+    end
+  end
+
+  logic idle;
+
+  assign idle = in_pos_q == '0 && !in_valid_q && tag_count == '0 && out_pos_q == '0 &&
+      !out_valid_o && evt_o.sat == '0;
+
+  `GDB_ASSERT(FlushToIdle, flush |=> idle, clk_i, rst_ni)
+  `GDB_ASSERT(QuietUntilStep, quiet_q |-> !bf_valid[Last] && !out_valid_o && sat_d == '0, clk_i,
+              rst_ni)
 
 endmodule

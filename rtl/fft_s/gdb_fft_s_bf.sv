@@ -13,6 +13,7 @@ module gdb_fft_s_bf
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
+    input  logic                        flush_i,
     input  logic       [FftSStages-1:0] sched_i,
     output logic       [FftSStages-1:0] sched_o,
     input  logic                        in_valid_i,
@@ -65,6 +66,8 @@ module gdb_fft_s_bf
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
+        pos_q <= '0;
+      end else if (flush_i) begin
         pos_q <= '0;
       end else begin
         pos_q <= pos + 1'b1;
@@ -140,6 +143,10 @@ module gdb_fft_s_bf
       first_q <= '0;
       sched_q <= '0;
       sat_q   <= '0;
+    end else if (flush_i) begin
+      valid_q <= '0;
+      first_q <= '0;
+      sat_q   <= '0;
     end else begin
       valid_q <= Depth'({valid_q, in_valid_i});
       first_q <= Depth'({first_q, in_valid_i && in_first_i});
@@ -163,5 +170,6 @@ module gdb_fft_s_bf
   `GDB_ASSERT(SatOnlyValid, !out_valid_o |-> out_sat_o == '0, clk_i, rst_ni)
   `GDB_ASSERT_KNOWN(ValidKnown, in_valid_i, clk_i, rst_ni)
   `GDB_ASSERT(InContiguous, in_valid_i && !in_first_i |-> $past(in_valid_i), clk_i, rst_ni)
+  `GDB_ASSERT(FlushToIdle, flush_i |=> valid_q == '0 && first_q == '0 && sat_q == '0, clk_i, rst_ni)
 
 endmodule

@@ -12,6 +12,7 @@ module gdb_fft_s_comm
 ) (
     input  logic       clk_i,
     input  logic       rst_ni,
+    input  logic       flush_i,
     input  logic       in_valid_i,
     input  logic       in_first_i,
     input  pair_data_t in_data_i,
@@ -37,6 +38,8 @@ module gdb_fft_s_comm
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      count_q <= '0;
+    end else if (flush_i) begin
       count_q <= '0;
     end else begin
       count_q <= count + 1'b1;
@@ -125,6 +128,13 @@ module gdb_fft_s_comm
       active_q    <= 1'b0;
       out_valid_o <= 1'b0;
       out_first_o <= 1'b0;
+    end else if (flush_i) begin
+      pending_q   <= 1'b0;
+      lag_q       <= '0;
+      out_pos_q   <= '0;
+      active_q    <= 1'b0;
+      out_valid_o <= 1'b0;
+      out_first_o <= 1'b0;
     end else begin
       pending_q   <= pending_d;
       lag_q       <= lag_d;
@@ -142,5 +152,6 @@ module gdb_fft_s_comm
   `GDB_ASSERT(OnePending, in_valid_i && in_first_i |-> !pending_q, clk_i, rst_ni)
   `GDB_ASSERT(NoOverlap, out_first_d |-> !active_q, clk_i, rst_ni)
   `GDB_ASSERT(InContiguous, in_valid_i && !in_first_i |-> $past(in_valid_i), clk_i, rst_ni)
+  `GDB_ASSERT(FlushToIdle, flush_i |=> !pending_q && !active_q && !out_valid_o, clk_i, rst_ni)
 
 endmodule

@@ -22,12 +22,16 @@ module tb_gdb_fft_a;
   // Events of a step start no earlier than this after its first input
   localparam int unsigned EvtLead = Points / 2;
 
+  // Steps cut by the disables of the test
+  localparam int unsigned ExpectCut = 5;
+
   // ---------------------------------------------------------------------------
   // Clock, reset, DUT
   // ---------------------------------------------------------------------------
   longint cycle = 0;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic enable = 1'b1;
   logic [FftAStages-1:0] scale;
   logic in_valid;
   gdb_lane4_t in_lane;
@@ -43,6 +47,7 @@ module tb_gdb_fft_a;
   gdb_fft_a u_dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),
+      .enable_i   (enable),
       .scale_i    (scale),
       .in_valid_i (in_valid),
       .in_i       (in_lane),
@@ -63,6 +68,9 @@ module tb_gdb_fft_a;
     int        seen_sat;
     bit        joined;
     longint    start;
+    bit        cut;
+    longint    cut_cycle;
+    int        beats;
   endclass
 
   step_rec steps[$];
@@ -70,6 +78,8 @@ module tb_gdb_fft_a;
   int errors = 0;
   int checked = 0;
   int out_pos = 0;
+  int cut_steps = 0;
+  int cut_beats = 0;
   int stim[NumGroups][ElemPerGroup][2*Points];
 
   task automatic fail(input string what);
@@ -127,7 +137,11 @@ module tb_gdb_fft_a;
   logic [FrameW-1:0] frame_num = 32'd7;
   bit first_step = 1'b1;
 
-  task automatic drive_step(input string name, input int sched, input int gap);
+  // With cut_at below StepLen the enable clears in the cycle that shows input
+  // cut_at, which is the last input shown as gdb_pfb_a does, and stays clear
+  // for off cycles.
+  task automatic drive_step(input string name, input int sched, input int gap,
+                            input int cut_at = StepLen, input int off = 0);
     step_rec rec = new();
     int in_buf[2*Points];
     int out_buf[2*Points];
@@ -136,6 +150,8 @@ module tb_gdb_fft_a;
     rec.tag = '{start: first_step, frame: frame_num, step: step_num};
     rec.expect_sat = 0;
     rec.seen_sat = 0;
+    rec.cut = 1'b0;
+    rec.beats = 0;
     // Without the usual gap the events of two steps overlap and are compared together
     rec.joined = gap < int'(Gap);
     for (int g = 0; g < NumGroups; g++) begin
@@ -166,6 +182,20 @@ module tb_gdb_fft_a;
       end
       // The schedule is only sampled with the first input
       scale = (c == 0) ? 8'(sched) : 8'($urandom);
+      if (c == cut_at) begin
+        enable = 1'b0;
+        break;
+      end
+    end
+    if (cut_at < int'(StepLen)) begin
+      for (int c = 0; c < off; c++) begin
+        @(negedge clk);
+        in_valid = 1'b0;
+        in_lane  = gdb_lane4_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+      end
+      @(negedge clk);
+      in_valid = 1'b0;
+      enable   = 1'b1;
     end
     for (int c = 0; c < gap; c++) begin
       @(negedge clk);
@@ -175,13 +205,38 @@ module tb_gdb_fft_a;
     end
   endtask
 
+  // Clears the enable for off cycles with no input shown
+  task automatic disable_for(input int off);
+    @(negedge clk);
+    in_valid = 1'b0;
+    enable   = 1'b0;
+    repeat (off) @(negedge clk);
+    enable = 1'b1;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Monitor
   // ---------------------------------------------------------------------------
+  // The enable as the last rising edge took it. Low means that edge flushed.
+  logic enable_taken = 1'b1;
+
+  always @(posedge clk) enable_taken <= enable;
+
   always @(negedge clk) begin
     step_rec rec;
     int e, i, exp_i, exp_q, owner;
-    if (rst_n) begin
+    if (rst_n && !enable_taken) begin
+      while (pending.size() != 0) begin
+        rec = pending.pop_front();
+        rec.cut = 1'b1;
+        rec.cut_cycle = cycle;
+        cut_steps++;
+        cut_beats += rec.beats;
+      end
+      out_pos = 0;
+      if (out_valid) fail($sformatf("output in the cycle after a flush at cycle %0d", cycle));
+      if (evt.sat != 0) fail($sformatf("saturation event after a flush at cycle %0d", cycle));
+    end else if (rst_n) begin
       if (out_valid) begin
         if (pending.size() == 0) begin
           fail($sformatf("output without a pending step at cycle %0d", cycle));
@@ -223,6 +278,7 @@ module tb_gdb_fft_a;
             end
           end
           checked++;
+          rec.beats++;
           out_pos++;
           if (out_pos == StepLen) begin
             out_pos = 0;
@@ -236,6 +292,8 @@ module tb_gdb_fft_a;
         owner = -1;
         foreach (steps[j]) if (steps[j].start + EvtLead <= cycle) owner = j;
         if (owner < 0) fail($sformatf("saturation event before any step at cycle %0d", cycle));
+        else if (steps[owner].cut)
+          fail($sformatf("saturation event of a cut step at cycle %0d", cycle));
         else steps[owner].seen_sat += int'(evt.sat);
       end
     end
@@ -333,6 +391,38 @@ module tb_gdb_fft_a;
     fill_all_random(Full);
     drive_step("no gap again", 8'h55, 0);
     fill_all_random(Full);
+    drive_step("last before the disables", 8'h3c, Gap);
+
+    // Disable in mid-input for a long and for a single cycle, each followed
+    // by steps that must start at position 0 with the usual latency
+    fill_all_random(Full);
+    drive_step("cut in input", 8'hff, 0, 300, 40);
+    fill_all_random(Full);
+    drive_step("after the long disable", 8'h0f, Gap);
+    fill_all_random(Full);
+    drive_step("cut for one cycle", 8'h00, 0, 777, 0);
+    fill_all_random(Full);
+    drive_step("after the one-cycle disable", 8'hf0, Gap + 100);
+
+    // Cut on the first and on the last input of a step
+    fill_all_random(Full);
+    drive_step("cut on the first input", 8'haa, 0, 0, 3);
+    fill_all_random(Full);
+    drive_step("cut on the last input", 8'h55, 0, StepLen - 1, 3);
+    fill_all_random(Full);
+    drive_step("after the edge cuts", 8'h81, Gap);
+
+    // Disable with the last 177 outputs of a step still in the pipeline, then
+    // in an idle gap with nothing in flight
+    fill_all_random(Full);
+    drive_step("cut in output", 8'h00, 100);
+    disable_for(10);
+    fill_all_random(Full);
+    drive_step("after the output cut", 8'hff, Gap + 100);
+    disable_for(1);
+    fill_all_random(Full);
+    drive_step("after an idle disable", 8'h3c, 0);
+    fill_all_random(Full);
     drive_step("last", 8'h3c, Gap);
 
     repeat (FftALatency + 50) @(negedge clk);
@@ -346,6 +436,13 @@ module tb_gdb_fft_a;
       model = 0;
       names = "";
       foreach (steps[j]) begin
+        // Events of a cut step are dropped with it
+        if (steps[j].cut) begin
+          seen  = 0;
+          model = 0;
+          names = "";
+          continue;
+        end
         seen += steps[j].seen_sat;
         model += steps[j].expect_sat;
         names = {names, steps[j].name};
@@ -364,11 +461,20 @@ module tb_gdb_fft_a;
     begin
       int total;
       total = 0;
-      foreach (steps[j]) total += steps[j].expect_sat;
-      $display("fft_a: %0d steps, %0d output beats checked, %0d model saturations, latency %0d",
-               steps.size(), checked, total, FftALatency);
+      foreach (steps[j]) if (!steps[j].cut) total += steps[j].expect_sat;
+      $display(
+          "fft_a: %0d steps, %0d cut by a disable, %0d output beats checked (%0d of cut steps), %0d model saturations, latency %0d",
+          steps.size(), cut_steps, checked, cut_beats, total, FftALatency);
     end
-    if (checked != steps.size() * StepLen) fail("output beat count mismatch");
+    foreach (steps[j]) begin
+      if (!steps[j].cut && steps[j].beats != int'(StepLen)) begin
+        fail($sformatf("%s: %0d output beats", steps[j].name, steps[j].beats));
+      end
+    end
+    if (checked != (steps.size() - cut_steps) * StepLen + cut_beats)
+      fail("output beat count mismatch");
+    if (cut_steps != ExpectCut)
+      fail($sformatf("%0d steps cut, expected %0d", cut_steps, ExpectCut));
     if (errors != 0) $fatal(1, "fft_a: FAIL with %0d errors", errors);
     $display("fft_a: PASS");
     $finish;

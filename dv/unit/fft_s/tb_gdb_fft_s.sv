@@ -21,12 +21,16 @@ module tb_gdb_fft_s;
   // Steps further apart than this are counted one by one
   localparam int unsigned IsoGap = FftSLatency + 16;
 
+  // Steps cut by the disables of the test
+  localparam int unsigned ExpectCut = 5;
+
   // ---------------------------------------------------------------------------
   // Clock, reset, DUT
   // ---------------------------------------------------------------------------
   longint cycle = 0;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic enable = 1'b1;
   logic [FftSStages-1:0] scale;
   logic in_valid;
   gdb_pair_t in_pair;
@@ -42,6 +46,7 @@ module tb_gdb_fft_s;
   gdb_fft_s u_dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),
+      .enable_i   (enable),
       .scale_i    (scale),
       .in_valid_i (in_valid),
       .in_i       (in_pair),
@@ -61,6 +66,9 @@ module tb_gdb_fft_s;
     int        seen_sat;
     bit        joined;
     longint    start;
+    bit        cut;
+    longint    cut_cycle;
+    int        beats;
   endclass
 
   step_rec steps[$];
@@ -68,6 +76,8 @@ module tb_gdb_fft_s;
   int errors = 0;
   int checked = 0;
   int out_pos = 0;
+  int cut_steps = 0;
+  int cut_beats = 0;
   int stim[2*Points];
 
   task automatic fail(input string what);
@@ -125,7 +135,11 @@ module tb_gdb_fft_s;
   logic [FrameW-1:0] frame_num = 32'd1000;
   bit first_step = 1'b1;
 
-  task automatic drive_step(input string name, input int sched, input int gap);
+  // With cut_at below Half the enable clears in the cycle that shows input
+  // cut_at, which is the last input shown as gdb_sw does, and stays clear for
+  // off cycles.
+  task automatic drive_step(input string name, input int sched, input int gap,
+                            input int cut_at = Half, input int off = 0);
     step_rec rec = new();
     int out_buf[2*Points];
     rec.name = name;
@@ -133,6 +147,8 @@ module tb_gdb_fft_s;
     rec.expect_sat = gdb_ref_fft_s(stim, sched, out_buf);
     rec.expect_iq = out_buf;
     rec.seen_sat = 0;
+    rec.cut = 1'b0;
+    rec.beats = 0;
     // Events of steps closer than the latency overlap and are compared together
     rec.joined = gap < int'(IsoGap);
     first_step = 1'b0;
@@ -155,6 +171,20 @@ module tb_gdb_fft_s;
       in_pair.data[1].q = 18'(stim[2*(bitrev10(c)+Half)+1]);
       // The schedule is only sampled with the first input
       scale = (c == 0) ? 11'(sched) : 11'($urandom);
+      if (c == cut_at) begin
+        enable = 1'b0;
+        break;
+      end
+    end
+    if (cut_at < int'(Half)) begin
+      for (int c = 0; c < off; c++) begin
+        @(negedge clk);
+        in_valid = 1'b0;
+        in_pair  = gdb_pair_t'({$urandom, $urandom, $urandom, $urandom});
+      end
+      @(negedge clk);
+      in_valid = 1'b0;
+      enable   = 1'b1;
     end
     for (int c = 0; c < gap; c++) begin
       @(negedge clk);
@@ -164,15 +194,40 @@ module tb_gdb_fft_s;
     end
   endtask
 
+  // Clears the enable for off cycles with no input shown
+  task automatic disable_for(input int off);
+    @(negedge clk);
+    in_valid = 1'b0;
+    enable   = 1'b0;
+    repeat (off) @(negedge clk);
+    enable = 1'b1;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Monitor
   // ---------------------------------------------------------------------------
+  // The enable as the last rising edge took it. Low means that edge flushed.
+  logic enable_taken = 1'b1;
+
+  always @(posedge clk) enable_taken <= enable;
+
   always @(negedge clk) begin
     step_rec rec;
     int owner;
     int expect_lo[2];
     int expect_hi[2];
-    if (rst_n) begin
+    if (rst_n && !enable_taken) begin
+      while (pending.size() != 0) begin
+        rec = pending.pop_front();
+        rec.cut = 1'b1;
+        rec.cut_cycle = cycle;
+        cut_steps++;
+        cut_beats += rec.beats;
+      end
+      out_pos = 0;
+      if (out_valid) fail($sformatf("output in the cycle after a flush at cycle %0d", cycle));
+      if (evt.sat != 0) fail($sformatf("saturation event after a flush at cycle %0d", cycle));
+    end else if (rst_n) begin
       if (out_valid) begin
         if (pending.size() == 0) begin
           fail($sformatf("output without a pending step at cycle %0d", cycle));
@@ -212,6 +267,7 @@ module tb_gdb_fft_s;
                  ));
           end
           checked++;
+          rec.beats++;
           out_pos++;
           if (out_pos == Half) begin
             out_pos = 0;
@@ -225,6 +281,8 @@ module tb_gdb_fft_s;
         owner = -1;
         foreach (steps[j]) if (steps[j].start < cycle) owner = j;
         if (owner < 0) fail($sformatf("saturation event before any step at cycle %0d", cycle));
+        else if (steps[owner].cut)
+          fail($sformatf("saturation event of a cut step at cycle %0d", cycle));
         else steps[owner].seen_sat += int'(evt.sat);
       end
     end
@@ -296,6 +354,36 @@ module tb_gdb_fft_s;
     fill_random(Full);
     drive_step("after no gap", 11'h0f0, IsoGap);
 
+    // Disable in mid-input for a long and for a single cycle, each followed
+    // by a step that must start at position 0 with the usual latency
+    fill_random(Full);
+    drive_step("cut in input", 11'h7ff, 0, 300, 40);
+    fill_random(Full);
+    drive_step("after the long disable", 11'h0f0, IsoGap);
+    fill_random(Full);
+    drive_step("cut for one cycle", 11'h000, 0, 700, 0);
+    fill_random(Full);
+    drive_step("after the one-cycle disable", 11'h00f, IsoGap);
+
+    // Cut on the first and on the last input of a step
+    fill_random(Full);
+    drive_step("cut on the first input", 11'h555, 0, 0, 3);
+    fill_random(Full);
+    drive_step("cut on the last input", 11'h2aa, 0, Half - 1, 3);
+    fill_random(Full);
+    drive_step("after the edge cuts", 11'h7ff, IsoGap);
+
+    // Disable with half the output of a step sent, then in an idle gap with
+    // nothing in flight
+    fill_random(Full);
+    drive_step("cut in output", 11'h000, FftSLatency + Half / 2 - Half);
+    disable_for(10);
+    fill_random(Full);
+    drive_step("after the output cut", 11'h7ff, IsoGap);
+    disable_for(1);
+    fill_random(Full);
+    drive_step("after an idle disable", 11'h3c3, IsoGap);
+
     // Every schedule
     for (int sched = 0; sched < 2048; sched++) begin
       fill_random(Full >> $urandom_range(11));
@@ -315,6 +403,13 @@ module tb_gdb_fft_s;
       total = 0;
       names = "";
       foreach (steps[j]) begin
+        // Events of a cut step are dropped with it
+        if (steps[j].cut) begin
+          seen  = 0;
+          model = 0;
+          names = "";
+          continue;
+        end
         seen += steps[j].seen_sat;
         model += steps[j].expect_sat;
         total += steps[j].expect_sat;
@@ -330,10 +425,19 @@ module tb_gdb_fft_s;
           names = {names, " + "};
         end
       end
-      $display("fft_s: %0d steps, %0d output beats checked, %0d model saturations, latency %0d",
-               steps.size(), checked, total, FftSLatency);
+      $display(
+          "fft_s: %0d steps, %0d cut by a disable, %0d output beats checked (%0d of cut steps), %0d model saturations, latency %0d",
+          steps.size(), cut_steps, checked, cut_beats, total, FftSLatency);
     end
-    if (checked != steps.size() * Half) fail("output beat count mismatch");
+    foreach (steps[j]) begin
+      if (!steps[j].cut && steps[j].beats != int'(Half)) begin
+        fail($sformatf("%s: %0d output beats", steps[j].name, steps[j].beats));
+      end
+    end
+    if (checked != (steps.size() - cut_steps) * Half + cut_beats)
+      fail("output beat count mismatch");
+    if (cut_steps != ExpectCut)
+      fail($sformatf("%0d steps cut, expected %0d", cut_steps, ExpectCut));
     if (errors != 0) $fatal(1, "fft_s: FAIL with %0d errors", errors);
     $display("fft_s: PASS");
     $finish;
