@@ -85,8 +85,17 @@ commands may write either bank. Setting CTRL.ENABLE is a request that is
 applied once no command accepted under the disabled rules is still executing.
 The ingress then waits for the next frame strobe on every enabled lane and
 starts a clean acquisition: every filter history reads as zero for samples and
-transforms from before that strobe. Clearing the enable flushes the datapath to
-idle within one step.
+transforms from before that strobe.
+
+Clearing the enable drops every step in flight. Each unit from the ingress to
+the cascade adder, and from the switch to the synthesis bank, returns its step
+position, pipeline valids and queued step tags to their reset values at the
+end of the first cycle in which ENABLED is low. From the next cycle no beat of
+a dropped step leaves any unit, apart from the beat held on the cascade output
+(section 3.5) and the sample held on the feeder port (section 3.6). The first
+step after the next enable therefore starts at position 0 in every unit, as
+after a reset, and the disable leaves no trace in any later output. The
+saturation and clip counters can hold part of the events of a dropped step.
 
 3. Data path
 ============

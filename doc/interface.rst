@@ -1267,6 +1267,9 @@ gdb_bfm drops a scrubber write-back that meets a beamformer read of its bank.
      - the order between them is free, each burst is sent whole
    * - stats with clear and a counted event in one cycle
      - the event is counted after the clear
+   * - A step anywhere in the analysis or synthesis chain when ENABLED clears
+     - dropped by every unit at the end of that cycle, and the first step
+       after the next enable starts at position 0 in every unit
    * - A beat leaving the adder in the cycle ENABLED clears
      - gdb_mon takes it before the abort
    * - A cascade output beat held across the disable and taken later

@@ -25,11 +25,13 @@ The units with the hardest internal behaviour have testbenches of their own.
    * - test-fft_a
      - gdb_fft_a
      - impulses, tones, random, all 256 schedules, saturation, -131,072 in
-       an odd bin of an odd step
+       an odd bin of an odd step, disables in mid-input (40 cycles and one
+       cycle), on the first and on the last input, with output in flight and
+       in an idle gap, each followed by steps checked at the usual latency
    * - test-fft_s
      - gdb_fft_s
      - impulses in bins 0, 1, 1,023, 1,024 and 2,047, tones, random, all
-       2,048 schedules, saturation
+       2,048 schedules, saturation, the disables of test-fft_a
    * - test-ctrn
      - gdb_ctrn
      - random pairs, both pipes on one sub-channel, all slots on one
