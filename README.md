@@ -20,9 +20,10 @@ tile multiplexes 2,048 feeder bins into a 256 Msps feeder stream.
 ```
 
 The specification is in `doc/`: `datasheet.rst` (design), `arithmetic.rst`
-(fixed-point behaviour), `interface.rst` (ports, registers, commands, tags)
-and `design_review.rst` (review findings and the tests that cover them). The
-register header is `sw/include/gdb_regs.h`.
+(fixed-point behaviour), `interface.rst` (ports, registers, commands, tags),
+`design_review.rst` (review findings and the tests that cover them) and
+`test_plan.rst` (tests, proofs and cover points). The register header is
+`sw/include/gdb_regs.h`.
 
 ## Repository
 
@@ -31,11 +32,17 @@ register header is `sw/include/gdb_regs.h`.
 | `rtl/` | package, common cells, one folder per unit, `gdb_top.sv`, `.f` file lists |
 | `dv/model/` | C reference model of the fixed-point specification, called through DPI-C |
 | `dv/py/` | double-precision NumPy model, prototype design, target measurements |
-| `dv/tb/` | top-level testbench, with shared AXI models in `dv/tb/common/` |
+| `dv/tb/` | top-level testbench, the chain testbench in `dv/tb/chain/`, the netlist testbench in `dv/tb/netlist/`, shared AXI models and tile harness in `dv/tb/common/` |
 | `dv/unit/` | unit testbenches |
 | `dv/macros/` | simulation models of the ASAP7 memory macros |
 | `dv/tests/cases/` | generated prototypes and scenarios |
+| `dv/cov/` | cover modules bound into the units, the coverage configuration and report |
+| `dv/lint/` | testbench lint waivers with their reasons |
+| `dv/mutants/` | mutant table, its drawing script and runner |
+| `formal/` | SymbiYosys proofs, their assertion twins and the mutant equivalence check |
 | `syn/` | Yosys elaboration, synthesis and timing scripts, layout flow configuration and constraints |
+| `sw/include/` | register header |
+| `doc/` | datasheet, interface, arithmetic, design review and test plan |
 
 ## Running
 
@@ -52,7 +59,7 @@ top-level test and prints the measured figures, and `make elab` reads the
 design into Yosys and fails on a latch, a combinational loop, or an undriven
 or multiply driven net. `make formal` runs the SymbiYosys proofs in `formal/`
 and `make formal-sva` their concurrent-assertion twins in Verilator, and
-`make mutants` runs the 40 rows of `dv/mutants/mutants.tsv` (deliberate test
+`make mutants` runs the 40 rows of `dv/mutants/mutants.tsv` (deliberate RTL
 bugs applied to copies of the tree) against their tests. `make coverage`
 runs the unit and top-level tests, merges the coverage file that each run
 writes with verilator_coverage, and fails below 90% of lines or branches over
@@ -60,8 +67,8 @@ writes with verilator_coverage, and fails below 90% of lines or branches over
 `build/cov/report.txt`, gives the figures per unit and the tests that hit each
 point. Every simulation build carries `COV_FLAGS` (Makefile), so make test and
 make coverage share one build and one run of each test. The 64-frame run, the
-proof twins and the mutant copies are built without it, and
-`make COV_FLAGS= test` builds everything without it. The cascade progress
+proof twins, the netlist testbench and the mutant copies are built without
+it, and `make COV_FLAGS= test` builds everything without it. The cascade progress
 proof (`formal/gdb_csc_progress.sby`) closes by induction at depth 3 and takes
 about seven minutes. The bank change proof (`formal/gdb_bank.sby`) closes by
 induction at depth 3 in under a minute. The feeder bin ownership proof
@@ -109,7 +116,7 @@ step is 1,280 cycles.
 | test-top-mid | position 3 of 7 with three upstream tiles, upstream skew up to 32 beats both ways, cascade TREADY low one cycle in 64, 30 steps |
 | test-top-accuracy | tail of seven with the scenario in `dv/tests/cases`, 64 steps, then the accuracy figure |
 | test-top-jitter | tail of two, lane jitter and skew, feeder TREADY four cycles in five, upstream skew alternating +64 and -64 beats, 30 steps |
-| test-top-onesub | all slots on sub-channel 255, a commit, all slots on sub-channel 0, feeder bins 0, 1 and 2,047 |
+| test-top-onesub | all slots on sub-channel 255, a commit, a spread of slots on sub-channel 0, feeder bins 0, 1 and 2,047 |
 | test-top-clip | full-scale input with worst-case weights, every saturation counter, 28 steps |
 | test-top-reset | reset nine steps into a run, a write in the first cycle after it, a full restart, 30 steps |
 | test-top-commit | 26 steps on each bank around a commit, then a wload ending in SLVERR with a commit queued behind it |
@@ -149,7 +156,10 @@ step is 1,280 cycles.
 | test-top-hitless | tail of one at full load for 64 frames, a commit at every frame boundary after a full wload and 512 maps while traffic runs |
 | test-top-reduced-single, -commit, -sched-driver | single, commit and sched-driver at the reduced layout configuration, with their own build in `build/top-reduced` |
 
-The unit tests are listed in `doc/test_plan.rst`. The top-level testbench
+The unit tests are listed in `doc/test_plan.rst`, and `make test-plan`, part
+of make test, fails when a test target, formal task, assertion twin, check
+or cover point has no line there, or when a test of TOP_KNOWN or a task of
+FORMAL_KNOWN is not named in the known issues below. The top-level testbench
 starts every test through `GDB_TB_TEST`, which runs it in a fork of its own,
 because Verilator emits a fork branch as a function of its own and then
 splits the generated C++ into files that compile in parallel. A test called
@@ -161,8 +171,9 @@ takes about 7 minutes of CPU time, of which the longest compile job takes
 3 minutes. A new test is a
 task in a `dv/tb/gdb_tests_*.svh` file, started through `GDB_TB_TEST` in the
 dispatch of `dv/tb/gdb_tb_top.sv` and named in `TOP_NAMES` of `dv/tb/top.mk`.
-The top-level and chain builds fail when a generated C++ file is larger than
-`VSIM_CPP_LIMIT` (12 MB). With coverage, the coverage registration fills
+The full-size top-level build and the chain builds fail when a generated C++
+file is larger than `VSIM_CPP_LIMIT` (12 MB). The reduced top-level build is
+not checked. With coverage, the coverage registration fills
 slow-path files of 7.6 MB (top testbench) and 11 MB (three tiles).
 
 The 64-frame run alone takes about 23 minutes of one core on a loaded
@@ -265,7 +276,7 @@ by tests or review.
 | Item | Kind | Detail |
 |---|---|---|
 | make coverage | not measured | No complete make coverage was run. Of the top-level tests only test-top-ports, -reset, -clip, -onesub, -stats and -commit ran with coverage, from a top-level build made before the last change of the cover modules and before the last merge of the RTL, and the chain test did not run. The figures above are from those runs and the unit tests. |
-| Cover points at zero | not hit | These points are listed in COV_KNOWN of `dv/cov/cov.mk`, which make coverage reports without failing. In the partial runs made before the merge: the ring read with SLVERR and DECERR, the table read, status write and stats write with DECERR, the status write with SLVERR, the mon block write with every response (no mon test ran), the control port SLVERR on read and write, `u_cov_bfm.cp_sum_sat` (the top-level build still carried the saturation points merged into one) and `u_cov_csc.cp_local_discarded` (a local beat other than beat 0 with no step open, which no test is known to drive). Whether the memory model of the top-level testbench can answer DECERR at all was not checked. |
+| Cover points at zero | not hit | These points are listed in COV_KNOWN of `dv/cov/cov.mk`, which make coverage reports without failing. In the partial runs made before the merge: the ring read with SLVERR and DECERR, the table read, status write and stats write with DECERR, the status write with SLVERR, the mon block write with every response (no mon test ran), the control port SLVERR on read and write, `u_cov_bfm.cp_sum_sat` (no test can hit it, because the beamformer sum cannot saturate, datasheet section 3.4) and `u_cov_csc.cp_local_discarded` (a local beat other than beat 0 with no step open, which no test is known to drive). Whether the memory model of the top-level testbench can answer DECERR at all was not checked. |
 | Coverage gaps | weakness | gdb_fft_a_twiddle.sv holds 130 table entries that no twiddle exponent of the 256-point transform reaches, so fft_a lines stay near 67% without an exclusion. Branches of csc (81.6%), mon (83.3%), fft_a (84.9%) and cmd (87.7%) are below 90% in the runs made. |
 | CI length | not measured | bash .ci/run was not timed to its end after coverage and the new top-level tests joined it, on eight cores or on two. The partial run above suggests that eight cores take well over half an hour, and two cores may pass the 120-minute limit. The build time of the instrumented top-level testbench against the plain one was not measured. |
 | Coverage registration file | weakness | With coverage, Verilator puts the registration of every coverage point of the three-tile testbench into one slow-path file of 11 MB, which compiles for about 9 minutes on one core, so the three-tile build took 704 s. The top testbench has one such file of 7.6 MB. |
@@ -276,7 +287,7 @@ by tests or review.
 | make netlist-test | not finished | The flow's synthesis of the whole reduced gdb_top had not finished when this release was cut, so netlist-x and netlist-single have not run on it. |
 | Lane enabled in mid-run | weakness | The lane joins alignment only at the next realignment. |
 | Cascade stalls | weakness | Downstream TREADY stalls use the same FIFO room as the skew, so stalls and skew together must stay within about 64 cycles per step. |
-| Weight error log | weakness | WGT_ERR_LOG and MAP_ERR_LOG keep the first error of a cycle only. Counters count every error. |
+| Weight error log | limitation | WGT_ERR_LOG and MAP_ERR_LOG keep the first error of a cycle only, maps before weights. Counters count every error, and the WGT_DED and MAP_DED interrupts are raised from the counter increments, so both are raised when both kinds of error are read in one cycle. |
 | Switch written flags | weakness | The flags that make an unwritten feeder bin read zero are 8,192 flops with their decoders and read multiplexers. They take gdb_sw from 65,224 to 105,572 cells and from 30,612 to 36,617 um2 (make synth-gdb_sw), and add 8,192 loads to the reset net. |
 | Memory macro use | weakness | The ingress delay RAMs use 28 of 64 bits of their register-file macros, and the 12 analysis coefficient RAMs take one macro each. Neither is packed. The two ingress multipliers read their delay lines at independent delays, so a shared macro would need a second read port, and the coefficients arrive one word per cycle on a table port without backpressure, while a packed row on a macro without write masks would need a read-modify-write per word. |
 | Scrubber in the C model | weakness | The C model has no scrubber. Top-level tests that inject ECC faults turn the scrubber off, except test-top-wgterr, which checks the scrubber's own counters, log and interrupt against the fault list it injected. |
@@ -292,9 +303,9 @@ by tests or review.
 | test-top-lanes-overflow | failing test | The documents do not say how long overflows are still counted once the first one has made the ingress acquire again. Read as counting only the lanes that overflow in that first cycle, the stop of lane 6 after sample 1,573 gives 2 (lanes 0 to 5 and 7 to 15 each overflow on sample 1,590, two of them first), and counter 18 reads 5. The datasheet (section 3.1) must fix the rule, then the test or the design. test-top-lanes leaves counter 18 unchecked. |
 | Cascade cases not compared | weakness | An upstream step whose lag ends near the local wait of 79 beats is not run. Counter 31 is compared in test-top-sched-casc-lag, which fails (above), and not in test-top-sched-casc. |
 | mon under cascade stalls | failing test | test-top-mon-stall (in TOP_KNOWN): the mon result matched the model bit for bit, but the stall on beat 1,150 of every step never started (a static initializer in the testbench), so only 36 stall cycles fell on the monitored beats, and the test's own coverage check failed. The testbench is fixed and the test not yet rerun. |
-| 64-frame run time | weakness | test-top-hitless simulates 21 M cycles of the full gdb_top and takes about 16 to 20 minutes on one core, so it sets the length of make test. A build with two Verilator threads (CHAIN1_THREADS=2) did not shorten test-top-hitless6 on a loaded machine: it had not finished after 30 minutes, where the one-thread build took 12.4 minutes, and it had used four times the CPU time. No run on an idle machine was made. |
+| 64-frame run time | weakness | test-top-hitless simulates 21 M cycles of the full gdb_top and takes 16 to 23 minutes on one core, depending on the load of the machine, so it sets the length of make test. A build with two Verilator threads (CHAIN1_THREADS=2) did not shorten test-top-hitless6 on a loaded machine: it had not finished after 30 minutes, where the one-thread build took 12.4 minutes, and it had used four times the CPU time. No run on an idle machine was made. |
 | Waived mutant | weakness | Row m38 of the mutant table survives its test and is waived as equivalent. eqy proves the mutated gdb_cmd_fetch equal to the original from reset (`make formal-eqy`, not in CI). |
-| Ownership proof undecided | weakness | gdb_own passes its base case, and its induction step at depth 3 did not finish within the 25-minute limit of its .sby on a machine running about 40 jobs on 8 cores. At depth 2 the induction step fails on the supporting invariant SweepSeen, so the harness still lacks an invariant. Its twin passes, and it is listed in FORMAL_KNOWN until the induction closes. |
+| Ownership proof undecided | weakness | gdb_own passes its base case, and its induction step at depth 3 did not finish within 25 minutes on a machine running about 40 jobs on 8 cores. Its .sby now stops it after 5 minutes, so make formal reports it as undecided. At depth 2 the induction step fails on the supporting invariant SweepSeen, so the harness still lacks an invariant. Its twin passes, and it is listed in FORMAL_KNOWN until the induction closes. |
 | Ownership and bank proofs | limitation | The ownership proof runs with the scrubber and ECC injection off, and with every RAM replaced by the harness's copies of two watched slots. The bank proof proves the preset in the cycle of a decision point to depth 12 only, models the ENABLE register, and checks a wload while the command engine waits for its fetch, without the fetch itself. |
 | Scrubber races at the top level | weakness | test-top-scrub-table and test-top-scrub-swap run both write-back races on gdb_top with traffic against the model, timed from probes of the scrubber's row. In their last run, before the changes to the drop attribution, the scrubber's release time and its rate measurement, traffic matched the model bit for bit and the scrubber counters, SCRUB_ERR_LOG and SCRUB_DED agreed with the injected words, but neither test saw a dropped write-back in its rows, so both fail and are listed in TOP_KNOWN. The changed tests have not been run. In test-top-scrub-table counter 44 stayed at 0, which suggests that a wload leaves the scrubber no read cycle in its bank. The C model has no scrubber, so counter 44 is bounded, not exact, in test-top-scrub-table. |
 | Unit testbench checks | weakness | The testbench lint found outputs that no check reads: the cascade unit testbench never checks its upstream TREADY, and the scrubber unit testbench never checks the owned flag. Both are waived with that reason in `dv/lint/gdb_tb_lint.vlt`. |
