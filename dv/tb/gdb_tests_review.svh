@@ -291,7 +291,8 @@
     review_run_to(1, 9, 700, 1'b0);
     review_cut(0, 1'b0, 0);
 
-    review_run_to(2, 4, 1149, 1'b1);
+    // The TLAST beat 1,151 is the one held, three beats after beat 1,148
+    review_run_to(2, 4, 1148, 1'b1);
     review_cut(300, 1'b1, 3);
     check_counters();
   endtask
