@@ -94,12 +94,14 @@ transforms from before that strobe.
 Clearing the enable drops every step in flight. Each unit from the ingress to
 the cascade adder, and from the switch to the synthesis bank, returns its step
 position, pipeline valids and queued step tags to their reset values at the
-end of the first cycle in which ENABLED is low. From the next cycle no beat of
-a dropped step leaves any unit, apart from the beat held on the cascade output
-(section 3.5) and the sample held on the feeder port (section 3.6). The first
-step after the next enable therefore starts at position 0 in every unit, as
-after a reset, and the disable leaves no trace in any later output. The
-saturation and clip counters can hold part of the events of a dropped step.
+end of the first cycle in which ENABLED is low. Ping-pong halves and history
+bank pointers keep their values, which no output depends on. From the next
+cycle no beat of a dropped step leaves any unit, apart from the beat held on
+the cascade output (section 3.5) and the sample held on the feeder port
+(section 3.6). The first step after the next enable therefore starts at
+position 0 in every unit, as after a reset, and the disable leaves no trace in
+any later output. The saturation and clip counters can hold part of the events
+of a dropped step.
 
 3. Data path
 ============
