@@ -102,7 +102,7 @@ $(TOP_BIN): $(TOP_SV) $(TOP_C) $(TOP_SVH) $(TOP_RTL_F) $(TOP_RTL) \
 
 # Tests that fail on the current RTL, each listed in the README's known
 # issues. Their failure is printed and does not stop make test.
-TOP_KNOWN  ?= casc-disable mon-stall chain-cut scrub-table scrub-swap sched-casc-lag \
+TOP_KNOWN  ?= mon-stall chain-cut scrub-table scrub-swap sched-casc-lag \
               lanes-overflow
 
 define TOP_TEST_RULE

@@ -291,7 +291,7 @@ by tests or review.
 | Switch written flags | weakness | The flags that make an unwritten feeder bin read zero are 8,192 flops with their decoders and read multiplexers. They take gdb_sw from 65,224 to 105,572 cells and from 30,612 to 36,617 um2 (make synth-gdb_sw), and add 8,192 loads to the reset net. |
 | Memory macro use | weakness | The ingress delay RAMs use 28 of 64 bits of their register-file macros, and the 12 analysis coefficient RAMs take one macro each. Neither is packed. The two ingress multipliers read their delay lines at independent delays, so a shared macro would need a second read port, and the coefficients arrive one word per cycle on a table port without backpressure, while a packed row on a macro without write masks would need a read-modify-write per word. |
 | Scrubber in the C model | weakness | The C model has no scrubber. Top-level tests that inject ECC faults turn the scrubber off, except test-top-wgterr, which checks the scrubber's own counters, log and interrupt against the fault list it injected. |
-| Disable in mid-step | data corruption | gdb_fft_a has no flush. When ENABLE clears while a step is in the datapath, gdb_pfb_a stops in mid-transform and the analysis FFT keeps its input position, so after the next enable every transform starts at the wrong position until a reset. test-top-casc-disable (in TOP_KNOWN) disables while the lanes still run and stops at the gdb_fft_a assertions InContiguous and IdleAtBoundary. No other test disables with a step in the datapath. The same test was to check the held cascade beat at the top level, so that rule is checked in test-csc, and in the three-tile test-top-chain-cut, which is listed as a known issue. gdb_fft_s and gdb_sw were not checked for the same fault. |
+| Disable on the tail | weakness | A disable drops the step in flight in every unit (datasheet, section 2.2). On the synthesis side the flush of gdb_fft_s is checked by test-fft_s only. No top-level test re-enables a tail after a disable in mid-step and compares the feeder output that follows against the model. test-top-chain-cut, which disables a head in mid-step, was not run with the flush. |
 | Cascade cut in the chain | not run | test-top-chain-cut (in TOP_KNOWN) and the changed three-tile testbench were not built: the chain build holds 133 MB of C++ and did not finish on the loaded machine. test-top-chain was not rerun either. The C model's side of the cut (counters 29, 31 and 33, steps due) was checked in a standalone run of the glue. |
 | Steps after a cascade cut | weakness | After a cut the downstream tile's local beats wait the 79-cycle limit in every step until the upstream tile returns, so its output runs about 79 cycles late, beyond the 64-beat skew budget of the next tile. test-top-chain-cut uses a hop latency of 48 to keep the tail's pairing exact. The interface document covers the cut step only. |
 | Cascade proofs | limitation | The progress proof assumes the downstream always ready and a local stream of whole steps in order, with frame and step fixed. Stalls are covered by simulation only. |
