@@ -49,7 +49,7 @@ The specification is in `doc/`: `datasheet.rst` (design), `arithmetic.rst`
 The test command is
 
 ```
-make venv && make -j$(nproc) lint test elab formal formal-sva mutants coverage
+make venv && make -j$(nproc) test lint elab formal formal-sva mutants coverage
 ```
 
 `make venv` puts NumPy and SciPy into `build/venv`. `make lint` runs Verilator
@@ -67,14 +67,15 @@ writes with verilator_coverage, and fails below 90% of lines or branches over
 `build/cov/report.txt`, gives the figures per unit and the tests that hit each
 point. Every simulation build carries `COV_FLAGS` (Makefile), so make test and
 make coverage share one build and one run of each test. The 64-frame run, the
-proof twins, the netlist testbench and the mutant copies are built without
-it, and `make COV_FLAGS= test` builds everything without it. The cascade progress
+reduced configuration, the proof twins, the netlist testbench and the mutant
+copies are built without it, and `make COV_FLAGS= test` builds everything
+without it. The cascade progress
 proof (`formal/gdb_csc_progress.sby`) closes by induction at depth 3 and takes
 about seven minutes. The bank change proof (`formal/gdb_bank.sby`) closes by
 induction at depth 3 in under a minute. The feeder bin ownership proof
-(`formal/gdb_own.sby`) passes its base case, but its induction step at depth 3
-did not finish within 25 minutes, so it is listed as a known issue and runs
-with a limit of 5 minutes in CI.
+(`formal/gdb_own.sby`) runs at the reduced configuration and closes by
+induction at depth 2 with bitwuzla in two to four minutes, within its limit
+of 10 minutes.
 `make formal-eqy` proves the waived mutant equal to the original with eqy
 and is not part of CI. `bash .ci/run` does all of it from a clean clone.
 `make synth` and `make synth-<unit>` synthesize and time the design on ASAP7
@@ -167,8 +168,9 @@ directly is inlined into the main block, and with every test inlined there
 one 11 MB file compiled on one core for about 30 minutes. Now the largest
 generated file holds 1.5 MB, and the whole build of `build/top/Vgdb_tb_top`
 (the prerequisite of every `test-top-*` target, built with `VSIM_JOBS=2`)
-takes about 7 minutes of CPU time, of which the longest compile job takes
-3 minutes. A new test is a
+takes about 14 minutes of CPU time with coverage at `-O1` throughout, and
+compiling its slow-path code at `-O0` saves about 5 of them (table below).
+A new test is a
 task in a `dv/tb/gdb_tests_*.svh` file, started through `GDB_TB_TEST` in the
 dispatch of `dv/tb/gdb_tb_top.sv` and named in `TOP_NAMES` of `dv/tb/top.mk`.
 The full-size top-level build and the chain builds fail when a generated C++
@@ -176,13 +178,42 @@ file is larger than `VSIM_CPP_LIMIT` (12 MB). The reduced top-level build is
 not checked. With coverage, the coverage registration fills
 slow-path files of 7.6 MB (top testbench) and 11 MB (three tiles).
 
-The 64-frame run alone takes about 23 minutes of one core on a loaded
-machine, after its own testbench build, and sets the length of `make test`.
-No complete run of `bash .ci/run` was timed after the last changes. One run
-on a clean clone, on eight cores shared with a layout and a synthesis run,
-built the instrumented top-level testbench in 29 minutes and had not reached
-the end of the top-level tests after 40 minutes. No run confined to two cores
-was made.
+The 64-frame run is the longest job of CI and sets its length on a small
+machine, so `.ci/run` names `test` as the first goal, and `test` names
+test-top-hitless first. make starts jobs in the order of its goals, and with
+lint first the 64-frame build would wait behind the fourteen testbench lint
+jobs on two cores. Every simulation build compiles its slow-path code
+(constructors and the coverage registration) at `-O0` (`VSIM_OPT_SLOW`) and
+the rest at `-O1` (`VSIM_OPT`). The 64-frame build (`build/chain/chain1`) sets
+`VSIM_OPT := -O2` for itself, because its run takes far longer than its
+build. The top-level testbench stays at `-O1`, because `-O2` did not shorten
+test-top-single. `make formal` runs at most one proof
+file per core (`FORMAL_JOBS`) and `make mutants` half as many rows as cores
+(`MUTANT_JOBS`, at most four), because the proofs and the mutant runs have
+wall-clock limits. A mutant row copies the runtime library objects of its
+test's base build instead of compiling them again.
+
+The CPU times of the parts of CI were measured one target at a time with
+`/usr/bin/time` under `nice` on the shared eight-core machine, and are given
+in the following table.
+
+| Part | Target | CPU time |
+|---|---|---|
+| One-tile chain build, `-O2` and slow path `-O0` | `build/chain/chain1/Vchain1` | 280 s (236 s with `-O1` throughout) |
+| 64-frame chain, first two frames (969,717 cycles) | test-top-hitless with `+frames=2` | 40.2 s (53.9 s with `-O1`) |
+| 64-frame chain, whole run (21,285,877 cycles), passed | test-top-hitless | 1,113 s |
+| Top-level testbench build with coverage, `-O2` and slow path `-O0` | `build/top/Vgdb_tb_top` | 733 s (848 s with `-O1` throughout) |
+| Its slow-path file with the coverage registration, one compile job | `build/top/Vgdb_tb_top` | 52 s (379 s at `-O1`) |
+| test-top-single (238,582 cycles) on the `-O2` build | test-top-single | 50.0 s (47.0 s on the `-O1` build) |
+| Lint of the shipped build and every testbench | `make lint` | 336 s |
+| Elaboration in Yosys | `make elab` | 22 s |
+| Switch unit build and run, without coverage, `-O1` | test-sw | 56 s, of which the runtime library is 20 s |
+| Base run and the three mutant rows of test-sw, each row with its own runtime library | `make mutants MUTANT_TESTS=test-sw` | 192 s |
+| Corner-turn and SECDED proofs | `make formal` with the other files in `FORMAL_EXCLUDE` | 61 s |
+
+The whole 64-frame run took 19 minutes of CPU time at `-O2` on the loaded
+machine, after a build of under 5 minutes. No complete run of `bash .ci/run` was timed after
+these changes, on eight cores or on two.
 
 ## Features
 
@@ -263,7 +294,7 @@ targets are those of the requirements.
 | Cells per unit at the reduced configuration, flow synthesis | at most 40,000 for a unit laid out whole | gdb_csc 8,076 with 8 macros, gdb_mon 9,508, gdb_sw 26,908 with 8 macros, gdb_cmd 78,950 (worst setup slack before placement -294 ps) | `make pnr-gdb_csc`, `pnr-gdb_mon`, `pnr-gdb_sw`, `pnr-gdb_cmd` (not in CI) |
 | Hitless commit over 64 frames at full load, 2,304 slots, 63 commits on alternating banks, each after a full wload and 512 maps | every commit sample-exact, no sample dropped | 18,881,280 switch beats and 16,783,360 feeder samples match the model, 63 swaps, no drop, every counter as modelled (21.3 M cycles, 23 minutes on a loaded machine) | `make test` (test-top-hitless) |
 | Mutants killed of the 40 drawn | all, at most two waived | 39 of 40, one waived as equivalent (proved with eqy). Rows m01 and m16 left the table when the package dimensions replaced their lines, and m44 and m45 were drawn in their places and killed (run_mutants.sh m44 m45) | `make mutants`, `make formal-eqy` |
-| SymbiYosys proofs (FIFO flop and RAM builds, SECDED, corner-turn halves, switch writes, cascade step integrity, cascade head-wait bound of 80 cycles, cascade local beats once and in order, exclusive feeder bin ownership, bank change only at the armed frame with one outcome per commit) | proved | 12 tasks proved and the preset task of the bank proof without a failure to depth 12 (bounded), cascade progress, cascade order and bank change by induction at depth 3. The ownership proof is undecided (induction not finished in 25 minutes) | `make formal` |
+| SymbiYosys proofs (FIFO flop and RAM builds, SECDED, corner-turn halves, switch writes, cascade step integrity, cascade head-wait bound of 80 cycles, cascade local beats once and in order, exclusive feeder bin ownership, bank change only at the armed frame with one outcome per commit) | proved | 12 tasks proved and the preset task of the bank proof without a failure to depth 12 (bounded), cascade progress, cascade order and bank change by induction at depth 3. The ownership proof, run alone afterwards at the reduced configuration, closes by induction at depth 2 with bitwuzla in 112 s | `make formal`, the ownership proof with `FORMAL_EXCLUDE` naming every other .sby |
 | Line and branch coverage of `rtl/`, unit tests and six top-level tests | 90% of lines, 90% of branches | 96.3% of lines (4,085 of 4,244), 92.7% of branches (13,149 of 14,191), lowest unit 67.0% of lines (fft_a) and 81.6% of branches (csc) | unit tests, test-top-ports, -reset, -clip, -onesub, -stats and -commit, their coverage files summed by `dv/cov/cov_report.py`, not the whole `make coverage` |
 | Test-plan cover points hit, same runs | all 101 | 88 of 101 (the others under known issues) | as above |
 | Simulation time with coverage against without, CPU seconds | none set | test-scrub 10.7 s against 5.8 s, test-mon 27.5 s against 21.7 s, test-csc 0.66 s against 0.61 s | test-scrub, test-mon, test-csc built with and without `COV_FLAGS` |
@@ -278,8 +309,8 @@ by tests or review.
 | make coverage | not measured | No complete make coverage was run. Of the top-level tests only test-top-ports, -reset, -clip, -onesub, -stats and -commit ran with coverage, from a top-level build made before the last change of the cover modules and before the last merge of the RTL, and the chain test did not run. The figures above are from those runs and the unit tests. |
 | Cover points at zero | not hit | These points are listed in COV_KNOWN of `dv/cov/cov.mk`, which make coverage reports without failing. In the partial runs made before the merge: the ring read with SLVERR and DECERR, the table read, status write and stats write with DECERR, the status write with SLVERR, the mon block write with every response (no mon test ran), the control port SLVERR on read and write, `u_cov_bfm.cp_sum_sat` (no test can hit it, because the beamformer sum cannot saturate, datasheet section 3.4) and `u_cov_csc.cp_local_discarded` (a local beat other than beat 0 with no step open, which no test is known to drive). Whether the memory model of the top-level testbench can answer DECERR at all was not checked. |
 | Coverage gaps | weakness | gdb_fft_a_twiddle.sv holds 130 table entries that no twiddle exponent of the 256-point transform reaches, so fft_a lines stay near 67% without an exclusion. Branches of csc (81.6%), mon (83.3%), fft_a (84.9%) and cmd (87.7%) are below 90% in the runs made. |
-| CI length | not measured | bash .ci/run was not timed to its end after coverage and the new top-level tests joined it, on eight cores or on two. The partial run above suggests that eight cores take well over half an hour, and two cores may pass the 120-minute limit. The build time of the instrumented top-level testbench against the plain one was not measured. |
-| Coverage registration file | weakness | With coverage, Verilator puts the registration of every coverage point of the three-tile testbench into one slow-path file of 11 MB, which compiles for about 9 minutes on one core, so the three-tile build took 704 s. The top testbench has one such file of 7.6 MB. |
+| CI length | not measured | bash .ci/run was not timed to its end on eight cores or on two. From the parts measured one at a time (section Running) and the logs of earlier runs, CI adds up to between about 170 and 225 minutes of CPU time. The top-level tests are the least known part (25 to 80 minutes: test-top-single took 47 s on the current build, where earlier logs on a loaded machine gave 56 to 158 s per test), followed by the mutant rows (about 40 minutes), the proofs (about 25 minutes) and the 64-frame build and run (about 23 minutes). On two cores that is 85 to 115 minutes, and the 64-frame path of about 23 minutes is far shorter. The top-level tests other than test-top-single, the three-tile build and its tests, the reduced build, the unit builds other than gdb_sw, make formal-sva and make coverage were not timed after these changes. |
+| Coverage registration file | weakness | With coverage, Verilator puts the registration of every coverage point of the three-tile testbench into one slow-path file of 11 MB, which compiled for about 9 minutes on one core at `-O1`, so the three-tile build took 704 s. The top testbench has one such file of 7.6 MB. Slow-path files now compile at `-O0`, and the three-tile build was not timed again. |
 | make pnr | not finished | The flow, constraints and check are in place and run unit by unit on the reduced configuration, but no unit had finished its layout when this release was cut. gdb_csc (8,076 cells, 8 macros) reached clock-tree synthesis, where hold repair stopped at the flow's buffer limit after 1,932 hold buffers with hold WNS -82 ps on the write data of its FIFO macros, because the minimum input delay then left out the partner's clock tree. With the corrected delay it passed clock-tree synthesis with 852 hold buffers, worst setup slack +798 ps and worst hold slack +0.01 ps, and was stopped in routing when its run ended. A third run of gdb_csc reached detailed routing and had not finished when this release was cut. gdb_sw (26,908 cells, 8 macros) was in macro placement, gdb_mon in placement, and gdb_ctrn, gdb_ingress, gdb_fft_a, gdb_pfb_a, gdb_pfb_s, gdb_bfm and gdb_fft_s were not run. |
 | gdb_cmd layout size | missed target | At the reduced configuration gdb_cmd synthesizes to 78,950 cells (make pnr-gdb_cmd), over the 40,000-cell limit for layout, so it is not laid out. Before placement its worst setup slack at the slow corner is -294 ps (total -364 ns), from input port bfm_pos_i[11] to counter flop u_cnt.count_q[1026], through 11 logic levels and a chain of 34 buffers that spreads one decoded event to the counters. |
 | Unit boundary hold | weakness | The minimum input delay of a unit (150 ps) assumes the partner flop sits behind a clock tree of about 100 ps insertion delay, as in these layouts. Hold across unit boundaries is only as good as that assumption until the units are placed together. |
@@ -303,10 +334,10 @@ by tests or review.
 | test-top-lanes-overflow | failing test | The documents do not say how long overflows are still counted once the first one has made the ingress acquire again. Read as counting only the lanes that overflow in that first cycle, the stop of lane 6 after sample 1,573 gives 2 (lanes 0 to 5 and 7 to 15 each overflow on sample 1,590, two of them first), and counter 18 reads 5. The datasheet (section 3.1) must fix the rule, then the test or the design. test-top-lanes leaves counter 18 unchecked. |
 | Cascade cases not compared | weakness | An upstream step whose lag ends near the local wait of 79 beats is not run. Counter 31 is compared in test-top-sched-casc-lag, which fails (above), and not in test-top-sched-casc. |
 | mon under cascade stalls | failing test | test-top-mon-stall (in TOP_KNOWN): the mon result matched the model bit for bit, but the stall on beat 1,150 of every step never started (a static initializer in the testbench), so only 36 stall cycles fell on the monitored beats, and the test's own coverage check failed. The testbench is fixed and the test not yet rerun. |
-| 64-frame run time | weakness | test-top-hitless simulates 21 M cycles of the full gdb_top and takes 16 to 23 minutes on one core, depending on the load of the machine, so it sets the length of make test. A build with two Verilator threads (CHAIN1_THREADS=2) did not shorten test-top-hitless6 on a loaded machine: it had not finished after 30 minutes, where the one-thread build took 12.4 minutes, and it had used four times the CPU time. No run on an idle machine was made. |
+| 64-frame run time | weakness | test-top-hitless simulates 21 M cycles of the full gdb_top and took 16 to 23 minutes of one core at `-O1`, depending on the load of the machine. Its build is at `-O2`, where the first two frames took 40.2 s of CPU time against 53.9 s at `-O1`, and the whole run took 1,113 s of CPU time on a loaded machine. A build with two Verilator threads (CHAIN1_THREADS=2) did not shorten test-top-hitless6 on a loaded machine: it had not finished after 30 minutes, where the one-thread build took 12.4 minutes, and it had used four times the CPU time. No run on an idle machine was made. |
 | Waived mutant | weakness | Row m38 of the mutant table survives its test and is waived as equivalent. eqy proves the mutated gdb_cmd_fetch equal to the original from reset (`make formal-eqy`, not in CI). |
-| Ownership proof undecided | weakness | gdb_own passes its base case, and its induction step at depth 3 did not finish within 25 minutes on a machine running about 40 jobs on 8 cores. Its .sby now stops it after 5 minutes, so make formal reports it as undecided. At depth 2 the induction step fails on the supporting invariant SweepSeen, so the harness still lacks an invariant. Its twin passes, and it is listed in FORMAL_KNOWN until the induction closes. |
-| Ownership and bank proofs | limitation | The ownership proof runs with the scrubber and ECC injection off, and with every RAM replaced by the harness's copies of two watched slots. The bank proof proves the preset in the cycle of a decision point to depth 12 only, models the ENABLE register, and checks a wload while the command engine waits for its fetch, without the fetch itself. |
+| Ownership proof size | limitation | gdb_own proves ownership at the reduced configuration (512 traffic slots, 512 bins) only. At full size (2,048 slots and bins) the same induction with bitwuzla had not finished after 25 minutes on a loaded machine, and with yices after 10. The reduced build has 9-bit bins in 11-bit map and shadow fields, where the full build has none to spare. |
+| Ownership and bank proofs | limitation | The ownership proof runs with the scrubber and ECC injection off, and with every RAM replaced by the harness's copies of two watched slots. A shadow read of any other slot is assumed to return a word whose bin neither watched slot holds, which is the property itself for that pair of slots. The bank proof proves the preset in the cycle of a decision point to depth 12 only, models the ENABLE register, and checks a wload while the command engine waits for its fetch, without the fetch itself. |
 | Scrubber races at the top level | weakness | test-top-scrub-table and test-top-scrub-swap run both write-back races on gdb_top with traffic against the model, timed from probes of the scrubber's row. In their last run, before the changes to the drop attribution, the scrubber's release time and its rate measurement, traffic matched the model bit for bit and the scrubber counters, SCRUB_ERR_LOG and SCRUB_DED agreed with the injected words, but neither test saw a dropped write-back in its rows, so both fail and are listed in TOP_KNOWN. The changed tests have not been run. In test-top-scrub-table counter 44 stayed at 0, which suggests that a wload leaves the scrubber no read cycle in its bank. The C model has no scrubber, so counter 44 is bounded, not exact, in test-top-scrub-table. |
 | Unit testbench checks | weakness | The testbench lint found outputs that no check reads: the cascade unit testbench never checks its upstream TREADY, and the scrubber unit testbench never checks the owned flag. Both are waived with that reason in `dv/lint/gdb_tb_lint.vlt`. |
 | Whole-tile synthesis | not measured | make synth of the whole gdb_top on the current RTL (scheduler, scrubber, monitor, switch written flags) was started twice and had not finished when this release was cut. The first run was stopped to keep the machine from running out of memory. The whole-tile figure above is the earlier one. The changed units close at 3.125 ns on their own (make synth-gdb_bfm, synth-gdb_cmd, synth-gdb_csc, synth-gdb_sw, synth-mon). |
