@@ -25,7 +25,7 @@ prove: mode prove
 prove: depth 3
 preset: mode bmc
 preset: depth 12
-timeout 1500
+timeout 3000
 
 [engines]
 smtbmc yices

@@ -29,7 +29,7 @@
 [options]
 mode prove
 depth 3
-timeout 1500
+timeout 3000
 
 [engines]
 smtbmc bitwuzla

@@ -10,7 +10,7 @@ ram_d5 ram
 
 [options]
 mode prove
-timeout 1500
+timeout 3000
 flop: depth 24
 ram: depth 3
 

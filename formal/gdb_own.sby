@@ -24,7 +24,7 @@
 [options]
 mode prove
 depth 2
-timeout 600
+timeout 1200
 
 [engines]
 smtbmc bitwuzla

@@ -7,14 +7,14 @@
 #   BUILD    build folder (default build), rows run in $BUILD/mutants/<id>
 #   TESTS    tests whose rows run (default all), other rows are held
 #   JOBS     rows run at once (default 4)
-#   TIMEOUT  wall-clock limit of one run in seconds (default 900)
+#   TIMEOUT  wall-clock limit of one build and run in seconds (default 3600)
 #   RECORD   1 writes the results back into the table
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=${TABLE:-$root/dv/mutants/mutants.tsv}
 out=${BUILD:-$root/build}/mutants
-export root out TIMEOUT=${TIMEOUT:-900}
+export root out TIMEOUT=${TIMEOUT:-3600}
 
 # Copy of the working tree without build output or history
 copy_tree() {

@@ -74,8 +74,10 @@ proof (`formal/gdb_csc_progress.sby`) closes by induction at depth 3 and takes
 about seven minutes. The bank change proof (`formal/gdb_bank.sby`) closes by
 induction at depth 3 in under a minute. The feeder bin ownership proof
 (`formal/gdb_own.sby`) runs at the reduced configuration and closes by
-induction at depth 2 with bitwuzla in two to four minutes, within its limit
-of 10 minutes.
+induction at depth 2 with bitwuzla in two to four minutes. The proofs'
+wall-clock limits (20 to 50 minutes) and the mutants' limit of an hour per
+build and run are set far above these times, because CI can run on two busy
+cores.
 `make formal-eqy` proves the waived mutant equal to the original with eqy
 and is not part of CI. `bash .ci/run` does all of it from a clean clone.
 `make synth` and `make synth-<unit>` synthesize and time the design on ASAP7
