@@ -25,11 +25,13 @@ The units with the hardest internal behaviour have testbenches of their own.
    * - test-fft_a
      - gdb_fft_a
      - impulses, tones, random, all 256 schedules, saturation, -131,072 in
-       an odd bin of an odd step
+       an odd bin of an odd step, disables in mid-input (40 cycles and one
+       cycle), on the first and on the last input, with output in flight and
+       in an idle gap, each followed by steps checked at the usual latency
    * - test-fft_s
      - gdb_fft_s
      - impulses in bins 0, 1, 1,023, 1,024 and 2,047, tones, random, all
-       2,048 schedules, saturation
+       2,048 schedules, saturation, the disables of test-fft_a
    * - test-ctrn
      - gdb_ctrn
      - random pairs, both pipes on one sub-channel, all slots on one
@@ -221,6 +223,16 @@ powered up low keeps its random value until that edge.
      - AXI4-Lite reads with RREADY held low, memory read data interleaved
        between IDs, feeder TVALID held until its transfer on disable,
        element FIFO overflow on fifteen lanes in one cycle
+   * - test-top-buserr
+     - control port SLVERR on writes to read-only registers, outside the map
+       and of a delay above 64, and on reads outside the map, nothing
+       changed. SLVERR and DECERR on the middle of three descriptor fetches
+       (RING_ERROR status, RING_ERR_ADDR, interrupt, the descriptor not
+       executed), on a table read (BUS_ERROR with the slots written, bank
+       invalid, commit refused, reload), on a status write (RING_ERR_ADDR,
+       interrupt, the command executed) and on a stats block with clear
+       (every count kept), DECERR and OKAY on mon blocks of windows ended by
+       the disable
    * - test-top-sched-head, -mid, -tail
      - commit while enabled at positions 0, 3 and 6 of seven, swap at the
        first beat of step 0 of the named frame and at the first feeder sample
@@ -269,8 +281,9 @@ powered up low keeps its random value until that edge.
        alone and degraded with local_alone and one beat error counted, the
        tail's degraded steps, the head back at the next frame, every beat,
        feeder sample and counter of the three tiles against the model
-       (fails at the head's gdb_fft_a and gdb_ctrn assertions at the
-       disable, listed with the known issues)
+       (failed at the head's gdb_fft_a and gdb_ctrn assertions at the
+       disable on the design without the flush on disable, not run since,
+       listed with the known issues)
    * - test-top-hitless
      - tail of one at full load for 64 frames, a commit at every frame
        boundary after a full wload and 512 maps, every switch beat and
@@ -444,7 +457,9 @@ the files of the runs with verilator_coverage and sums the lines and branches
 of every file under ``rtl/`` per folder and for the whole design. The target is
 90% of lines and 90% of branches over the design. A missing coverage file, a
 record that does not parse, a shipped file without records, a figure below the
-target and a cover point below without a hit each fail the run. The 64-frame
+target and a cover point below without a hit each fail the run, except a
+point named in COV_KNOWN of ``dv/cov/cov.mk``, which is a known issue with its
+reason. The 64-frame
 run (test-top-hitless) is built without coverage, because it is the longest
 run of make test and coverage slows a simulation by 1.1 to 1.8 times in the
 unit tests. The cases it runs are also run by shorter top-level tests.
@@ -573,7 +588,8 @@ sub-channels and bins, and every saturation point of the arithmetic document.
        ``u_cov_fft_a.cp_twiddle2_sat``
      - analysis FFT saturation in the twiddle steps after pairs 0 to 2
    * - ``u_cov_bfm.cp_sum_sat``
-     - beamlet sum saturation
+     - beamlet sum saturation, which the sum bound of the datasheet (section
+       3.4) rules out, so the point stays at zero and is a known issue
    * - ``u_cov_csc.cp_sum_sat``
      - cascade sum saturation
    * - ``u_cov_sw.cp_gain_sat``

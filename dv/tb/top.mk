@@ -62,6 +62,9 @@
 #                          wait, beats and counter 31 against the model
 #   lanes-overflow  lanes with counter 18 against the model, which counts the
 #                   lanes of the first overflow cycle
+#   buserr      SLVERR and DECERR on ring reads, table reads, status writes
+#               and stats blocks, DECERR and OKAY on mon blocks, control
+#               port SLVERR
 # +skew_mode=N, +casc_ready=N and +feed_ready=N in the run flags override the
 # upstream skew pattern (3: -32, 4: +32, 5: +64, 6: -64 beats) and the TREADY
 # patterns (0 always ready, 1 low 1 in 64, 2 high 4 in 5).
@@ -86,7 +89,7 @@ TOP_NAMES  := single mid accuracy jitter onesub clip reset commit lanes mapecc \
               sched-cycle-head-ontime sched-cycle-mid sched-cycle-tail \
               sched-cycle-mid-late sched-casc-lag lanes-overflow mon mon7 monrules stats \
               wgterr ports mon-head mon-mid mon-stall casc-disable mapzero \
-              scrub-table scrub-swap
+              scrub-table scrub-swap buserr
 TOP_BEACON := mon mon7 monrules mon-head mon-mid mon-stall
 
 # rebuild when any RTL file changes
@@ -102,7 +105,7 @@ $(TOP_BIN): $(TOP_SV) $(TOP_C) $(TOP_SVH) $(TOP_RTL_F) $(TOP_RTL) \
 
 # Tests that fail on the current RTL, each listed in the README's known
 # issues. Their failure is printed and does not stop make test.
-TOP_KNOWN  ?= casc-disable chain-cut scrub-table scrub-swap sched-casc-lag lanes-overflow
+TOP_KNOWN  ?= chain-cut scrub-table scrub-swap sched-casc-lag lanes-overflow
 
 define TOP_TEST_RULE
 .PHONY: test-top-$(1)

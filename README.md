@@ -74,8 +74,10 @@ proof (`formal/gdb_csc_progress.sby`) closes by induction at depth 3 and takes
 about seven minutes. The bank change proof (`formal/gdb_bank.sby`) closes by
 induction at depth 3 in under a minute. The feeder bin ownership proof
 (`formal/gdb_own.sby`) runs at the reduced configuration and closes by
-induction at depth 2 with bitwuzla in two to four minutes, within its limit
-of 10 minutes.
+induction at depth 2 with bitwuzla in two to four minutes. The proofs'
+wall-clock limits (20 to 50 minutes) and the mutants' limit of an hour per
+build and run are set far above these times, because CI can run on two busy
+cores.
 `make formal-eqy` proves the waived mutant equal to the original with eqy
 and is not part of CI. `bash .ci/run` does all of it from a clean clone.
 `make synth` and `make synth-<unit>` synthesize and time the design on ASAP7
@@ -152,6 +154,7 @@ step is 1,280 cycles.
 | test-top-scrub-table | tail of one with traffic on bank 0, up to eight attempts at a wload and maps rewriting standby rows with single-bit errors, the scrubber released to read the first row around the wload's first data, then bank 1 committed and checked against the new data |
 | test-top-scrub-swap | tail of one, 96 rows of bank 1 with single-bit errors, a commit for frame 42 with the scrubber working on those rows at the swap, every word corrected once, 268 steps |
 | test-top-ports | AXI4-Lite reads with RREADY low, memory reads answered out of ID order, feeder disable under backpressure, element FIFO overflow on fifteen lanes at once |
+| test-top-buserr | control port SLVERR, then SLVERR and DECERR on descriptor fetches, table reads, status writes and stats blocks, DECERR and OKAY on mon blocks, each outcome against the model or the interface rule |
 | test-top-chain | three real tiles as head, mid and tail, a commit that swaps all three at one step, a commit late at the head that mid and tail cancel |
 | test-top-chain-cut | the head of three disabled in step 252 while its link to the mid is held, the mid's cut and silent steps, the head back at the next frame |
 | test-top-hitless | tail of one at full load for 64 frames, a commit at every frame boundary after a full wload and 512 maps while traffic runs |
@@ -307,7 +310,7 @@ by tests or review.
 | Item | Kind | Detail |
 |---|---|---|
 | make coverage | not measured | No complete make coverage was run. Of the top-level tests only test-top-ports, -reset, -clip, -onesub, -stats and -commit ran with coverage, from a top-level build made before the last change of the cover modules and before the last merge of the RTL, and the chain test did not run. The figures above are from those runs and the unit tests. |
-| Cover points at zero | not hit | These points are listed in COV_KNOWN of `dv/cov/cov.mk`, which make coverage reports without failing. In the partial runs made before the merge: the ring read with SLVERR and DECERR, the table read, status write and stats write with DECERR, the status write with SLVERR, the mon block write with every response (no mon test ran), the control port SLVERR on read and write, `u_cov_bfm.cp_sum_sat` (no test can hit it, because the beamformer sum cannot saturate, datasheet section 3.4) and `u_cov_csc.cp_local_discarded` (a local beat other than beat 0 with no step open, which no test is known to drive). Whether the memory model of the top-level testbench can answer DECERR at all was not checked. |
+| Cover point at zero | not hit | `u_cov_bfm.cp_sum_sat` (beamformer sum saturation) is listed in COV_KNOWN of `dv/cov/cov.mk`, which make coverage reports without failing. No stimulus can hit it: each part of a product of an 18-bit sample and a 16-bit weight is at most 2^33, so the sum of 16 shifted by 15 is at most 2^22 and never reaches the 24-bit limit (datasheet, section 3.4), and counter 21 reads zero by construction. The other twelve points that were at zero are now hit: the memory port and control port responses by test-top-buserr, the mon block write with SLVERR by test-top-monrules, and `u_cov_csc.cp_local_discarded` by test-csc, where all 827 hits fall in the case that sets the enable again while a beat is held and the local beats of a step begun while disabled are dropped (the test checks that the step carries no beat). These hits were read by `dv/cov/cov_report.py` from the coverage files of test-top-buserr, test-top-monrules and test-csc alone, and make coverage was not run after them. |
 | Coverage gaps | weakness | gdb_fft_a_twiddle.sv holds 130 table entries that no twiddle exponent of the 256-point transform reaches, so fft_a lines stay near 67% without an exclusion. Branches of csc (81.6%), mon (83.3%), fft_a (84.9%) and cmd (87.7%) are below 90% in the runs made. |
 | CI length | not measured | bash .ci/run was not timed to its end on eight cores or on two. From the parts measured one at a time (section Running) and the logs of earlier runs, CI adds up to between about 170 and 225 minutes of CPU time. The top-level tests are the least known part (25 to 80 minutes: test-top-single took 47 s on the current build, where earlier logs on a loaded machine gave 56 to 158 s per test), followed by the mutant rows (about 40 minutes), the proofs (about 25 minutes) and the 64-frame build and run (about 23 minutes). On two cores that is 85 to 115 minutes, and the 64-frame path of about 23 minutes is far shorter. The top-level tests other than test-top-single, the three-tile build and its tests, the reduced build, the unit builds other than gdb_sw, make formal-sva and make coverage were not timed after these changes. |
 | Coverage registration file | weakness | With coverage, Verilator puts the registration of every coverage point of the three-tile testbench into one slow-path file of 11 MB, which compiled for about 9 minutes on one core at `-O1`, so the three-tile build took 704 s. The top testbench has one such file of 7.6 MB. Slow-path files now compile at `-O0`, and the three-tile build was not timed again. |
@@ -322,7 +325,7 @@ by tests or review.
 | Switch written flags | weakness | The flags that make an unwritten feeder bin read zero are 8,192 flops with their decoders and read multiplexers. They take gdb_sw from 65,224 to 105,572 cells and from 30,612 to 36,617 um2 (make synth-gdb_sw), and add 8,192 loads to the reset net. |
 | Memory macro use | weakness | The ingress delay RAMs use 28 of 64 bits of their register-file macros, and the 12 analysis coefficient RAMs take one macro each. Neither is packed. The two ingress multipliers read their delay lines at independent delays, so a shared macro would need a second read port, and the coefficients arrive one word per cycle on a table port without backpressure, while a packed row on a macro without write masks would need a read-modify-write per word. |
 | Scrubber in the C model | weakness | The C model has no scrubber. Top-level tests that inject ECC faults turn the scrubber off, except test-top-wgterr, which checks the scrubber's own counters, log and interrupt against the fault list it injected. |
-| Disable in mid-step | data corruption | gdb_fft_a has no flush. When ENABLE clears while a step is in the datapath, gdb_pfb_a stops in mid-transform and the analysis FFT keeps its input position, so after the next enable every transform starts at the wrong position until a reset. test-top-casc-disable (in TOP_KNOWN) disables while the lanes still run and stops at the gdb_fft_a assertions InContiguous and IdleAtBoundary. test-top-chain-cut, the only other test that disables with a step in the datapath, stops at the same assertions and at gdb_ctrn WriteOrder. The same test was to check the held cascade beat at the top level, so that rule is checked in test-csc, and the three-tile test saw beat 600 held before it stopped. gdb_fft_s and gdb_sw were not checked for the same fault. |
+| Disable on the tail | weakness | A disable drops the step in flight in every unit (datasheet, section 2.2). On the synthesis side the flush of gdb_fft_s is checked by test-fft_s only. No top-level test re-enables a tail after a disable in mid-step and compares the feeder output that follows against the model. test-top-chain-cut, which disables a head in mid-step, was not run with the flush. |
 | Cascade cut in the chain | failing test | test-top-chain-cut (in TOP_KNOWN) was built without coverage (make COV_FLAGS= test-top-chain-cut, 176 MB of C++, 16 minutes of build on the loaded machine) and run once. The head's disable in step 252 held beat 600 on its cascade output for 5 cycles and the link was released as planned, but in the cycles of the disable the head's gdb_fft_a assertions InContiguous and IdleAtBoundary (butterfly and rotator stages) and gdb_ctrn WriteOrder fired, and the run stopped at the error limit of 100 before the mid's short and silent steps were compared. The head's lanes keep running at the disable, because the three tiles share one element feed, so this is the missing flush on disable of gdb_fft_a (above), which here also breaks the corner turn's write order. The mid's and tail's side of the cut is not yet checked on the chip. |
 | Steps after a cascade cut | weakness | After a cut the downstream tile's local beats wait the 79-cycle limit in every step until the upstream tile returns, so its output runs about 79 cycles late, beyond the 64-beat skew budget of the next tile. test-top-chain-cut uses a hop latency of 48 to keep the tail's pairing exact. The interface document covers the cut step only. |
 | Cascade proofs | limitation | The progress proof assumes the downstream always ready and a local stream of whole steps in order, with frame and step fixed. Stalls are covered by simulation only. |
