@@ -89,8 +89,19 @@ commands may write either bank. Setting CTRL.ENABLE is a request that is
 applied once no command accepted under the disabled rules is still executing.
 The ingress then waits for the next frame strobe on every enabled lane and
 starts a clean acquisition: every filter history reads as zero for samples and
-transforms from before that strobe. Clearing the enable flushes the datapath to
-idle within one step.
+transforms from before that strobe.
+
+Clearing the enable drops every step in flight. Each unit from the ingress to
+the cascade adder, and from the switch to the synthesis bank, returns its step
+position, pipeline valids and queued step tags to their reset values at the
+end of the first cycle in which ENABLED is low. Ping-pong halves and history
+bank pointers keep their values, which no output depends on. From the next
+cycle no beat of a dropped step leaves any unit, apart from the beat held on
+the cascade output (section 3.5) and the sample held on the feeder port
+(section 3.6). The first step after the next enable therefore starts at
+position 0 in every unit, as after a reset, and the disable leaves no trace in
+any later output. The saturation and clip counters can hold part of the events
+of a dropped step.
 
 3. Data path
 ============
@@ -150,6 +161,12 @@ zeros. A strobe out of place on any enabled lane, a missing strobe at a frame
 start, or a sample that finds its FIFO full is counted and makes the ingress
 acquire again at the next strobe. Delay (0 to 64 samples) and complex gain
 are sampled at each frame start.
+
+FIFO overflows are counted only while an acquisition runs, and the cycle of
+the first overflow ends it. Counter 18 therefore counts the enabled lanes
+whose sample finds the FIFO full in that cycle, one each. A lane whose FIFO
+overflows in a later cycle, before the ingress has acquired again, is not
+counted.
 
 3.2 Analysis bank
 -----------------
@@ -236,10 +253,16 @@ every beat.
        upstream beat two or more steps ahead.
    * - Local beat alone
      - A local beat leaves alone, degraded, when the upstream has passed it or
-       is discarding its step. Otherwise it waits until the local FIFO holds
-       79 beats, or for 79 cycles in which the output could advance, then
-       leaves alone, degraded, and counts as local_alone. The wait limit
-       lets the last beats of a stream leave when no upstream beat follows.
+       is discarding its step. Otherwise it waits, and its wait starts in the
+       cycle it enters the local FIFO from the beamformer. It leaves alone,
+       degraded, and counts as local_alone once it has waited 79 cycles in
+       which the output could advance, or earlier when the local FIFO holds
+       79 beats. The wait does not start again when the beat reaches the
+       head of the FIFO, so no local beat leaves more than 79 such cycles
+       after the beamformer sent it, and an upstream step that lags its
+       local step by more than 79 such cycles pairs with no beat. The wait
+       limit lets the last beats of a stream leave when no upstream beat
+       follows.
    * - Degraded flag
      - Set on a local-only or filler beat (never on the head) and copied from
        the upstream beat of a pair. The tail counts every output step that

@@ -173,5 +173,5 @@ The findings and their fixes are listed below.
      - medium
      - gdb_cmd keeps a SECDED-protected slot shadow of valid and bin and uses
        it for ownership and release.
-     - test-cmd, test-top-mapecc, make formal-sva (gdb_own_formal_tb). The
-       gdb_own proof of make formal is undecided (README known issues)
+     - test-cmd, test-top-mapecc, make formal (gdb_own) and make formal-sva
+       (gdb_own_formal_tb)

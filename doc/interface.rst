@@ -43,8 +43,8 @@ transfer.
 
 Sixteen AXI4-Stream lanes carry the element samples. TREADY is high from the
 second cycle after the synchronized reset is released, so a lane is never
-stalled. A sample that finds its lane FIFO full is dropped and counted, once
-per lane.
+stalled. A sample that finds its lane FIFO full is dropped, and counted as
+the datasheet (section 3.1) gives.
 
 .. list-table:: Element ports (lane ``e`` is bit or row ``e``)
    :header-rows: 1
@@ -1272,6 +1272,9 @@ gdb_bfm drops a scrubber write-back that meets a beamformer read of its bank.
      - the order between them is free, each burst is sent whole
    * - stats with clear and a counted event in one cycle
      - the event is counted after the clear
+   * - A step anywhere in the analysis or synthesis chain when ENABLED clears
+     - dropped by every unit at the end of that cycle, and the first step
+       after the next enable starts at position 0 in every unit
    * - A beat leaving the adder in the cycle ENABLED clears
      - gdb_mon takes it before the abort
    * - A cascade output beat held across the disable and taken later

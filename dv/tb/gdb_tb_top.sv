@@ -977,6 +977,7 @@ module gdb_tb_top;
       out_steps_due = out_steps_seen();
     end
     // software drops the lane, the link reaches the next frame strobe
+    report_overflow('hFFFF);
     reg_wr(RegLaneEnable, 32'hFFFF & ~(32'h1 << 6));
     tb_acq_arm(2, 'hFFFF & ~('h1 << 6));
     u_lanes.lanes_jump(FrameSamples - PreStrobe);
@@ -986,7 +987,7 @@ module gdb_tb_top;
     skip[CntIngMisalign] = 1'b1;
     skip[CntIngOverflow] = 1'b1;
     check_counters(skip);
-    expect_overflow('hFFFF);
+    expect_overflow();
     reg_rd(RegCounter + 4 * CntIngMisalign, misaligned);
     reg_rd(RegCounter + 4 * CntIngOverflow, overflowed);
     if (misaligned == 0 && overflowed == 0) begin
@@ -1038,6 +1039,7 @@ module gdb_tb_top;
   `include "gdb_tests_review.svh"
   `include "gdb_tests_scrub.svh"
   `include "gdb_tests_edge.svh"
+  `include "gdb_tests_buserr.svh"
 
   // ---------------------------------------------------------------------------
   // Main
@@ -1095,6 +1097,7 @@ module gdb_tb_top;
         if (!found) run_review_test(test_name, found);
         if (!found) run_scrub_test(test_name, found);
         if (!found) run_edge_test(test_name, found);
+        if (!found) run_buserr_test(test_name, found);
         if (!found) fail({"unknown test ", test_name});
       end
     endcase

@@ -16,13 +16,18 @@
   int race_bank = -1;
   int race_lo = 0;
   int race_hi = -1;
+  bit race_window = 1'b0;
   int race_drops = 0;
+  int race_reads = 0;
+  int race_bfm_drops = 0;
   int scrub_drops = 0;
+  int scrub_bfm_drops = 0;
   longint race_first = -1;
 
   // A write-back may still be pending when the next rows are read, so a
   // drop is counted for the race when one of the last four rows read lies
-  // in the rows under test.
+  // in the rows under test, or while race_window is set, when every table
+  // write of the bank goes to those rows.
   function automatic bit scrub_recent_in_race();
     for (int k = 0; k < 4; k++) begin
       if (scrub_recent_bank[k] == race_bank && scrub_recent_row[k] >= race_lo &&
@@ -33,15 +38,26 @@
   endfunction
 
   // The scrubber's row is probed from the RTL, so a netlist build leaves the
-  // probe out and the scrub tests fail in their setup.
+  // probe out and the scrub tests fail in their setup. The two drop
+  // conditions are those of the cover points u_cov_scrub.cp_wb_drop_table_write
+  // and cp_wb_drop_bfm_read.
 `ifndef GDB_NETLIST
   always @(negedge clk) begin
     if (rst_n) begin
-      if (u_tile.u_dut.u_cmd.u_scrub.wb_drop) begin
+      if (u_tile.u_dut.u_cmd.u_scrub.wb_drop ||
+          (u_tile.u_dut.u_cmd.u_scrub.hold_q &&
+           (u_tile.u_dut.u_cmd.u_scrub.pending_q & u_tile.u_dut.u_cmd.u_scrub.hit_now) != '0)) begin
         scrub_drops++;
-        if (scrub_recent_in_race()) begin
+        if (race_window || scrub_recent_in_race()) begin
           if (race_drops == 0) race_first = cycle;
           race_drops++;
+        end
+      end
+      if (u_tile.u_dut.u_cmd.u_scrub.rsp_i.wb_dropped) begin
+        scrub_bfm_drops++;
+        if (scrub_recent_in_race()) begin
+          if (race_bfm_drops == 0) race_first = cycle;
+          race_bfm_drops++;
         end
       end
       if (u_tile.u_dut.u_cmd.u_scrub.row_valid_q &&
@@ -57,6 +73,8 @@
         end
         scrub_recent_bank[0] = scrub_bank;
         scrub_recent_row[0]  = scrub_row;
+        if (race_window && scrub_bank == race_bank && scrub_row >= race_lo && scrub_row <= race_hi)
+          race_reads++;
       end
     end
   end
@@ -190,40 +208,105 @@
   // ---------------------------------------------------------------------------
   // scrub-table: wload and map to the rows being scrubbed, in traffic
   // ---------------------------------------------------------------------------
-  // Bank 0 carries traffic. In each attempt rows of standby bank 1 get
-  // single-bit errors, the scrubber is stopped just before them, and a wload
-  // from table 0 (other data) and maps with other gains rewrite those rows
-  // while the scrubber is released behind the wload's first write. After a
-  // commit bank 1 must carry the new data exactly.
+  // Bank 0 carries traffic. Every slot of the rows under test is mapped in
+  // bank 1, so the traffic after the commit reads every word of those rows.
+  // In each attempt the rows get single-bit errors, one in the first weight
+  // word of the first row. The scrubber is parked just before them,
+  // and a wload from table 0 (other data) and maps with other gains rewrite
+  // them. The wload writes one word per cycle once its data flows, so a
+  // write-back of the first row that is still waiting when the wload starts
+  // meets the write of its word. The scrubber is released so that it reads
+  // the first row at a distance from the wload's first read data that the
+  // attempts step through, from the release-to-read latency that the first
+  // attempt measures.
+  localparam int ScrubRaceRows = 8;
+
+  longint scrub_first_read = -1;
+  longint scrub_first_data = -1;
+  int scrub_watch_row = -1;
+  int unsigned scrub_watch_addr = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && scrub_watch_row >= 0) begin
+      if (scrub_first_read < 0 && scrub_bank == 1 && scrub_row == scrub_watch_row)
+        scrub_first_read = cycle;
+      if (scrub_first_data < 0 && u_tile.axi_rvalid && u_tile.axi_rready && u_tile.axi_rid == 1)
+        scrub_first_data = cycle;
+    end
+  end
+
+  task automatic scrub_map_rows(input int first, input int rows, inout int bin);
+    for (int slot = 2 * first; slot < 2 * (first + rows); slot++) begin
+      if (slot % 36 == 0 && slot / 36 < 64) continue;
+      while (tb_model_bin_owner(1, bin) >= 0) bin++;
+      map_slot(1, slot, (slot * 7) % 256, bin, 12000 + slot);
+      bin++;
+    end
+  endtask
+
+  // Runs the scrubber up to row first - 2 of bank and stops it there. The stop
+  // can take effect one visit late, so the scrubber rests on row first - 2 or
+  // first - 1, and the first attempt's latency covers the difference.
+  task automatic scrub_park_at(input int bank, input int first);
+    longint t0 = cycle;
+    reg_wr(RegScrubCtrl, ScrubOn);
+    while (!(scrub_bank == bank && scrub_row >= first - 24 && scrub_row < first - 2) &&
+           cycle - t0 < 1_000_000)
+      @(posedge clk);
+    reg_wr(RegScrubCtrl, ScrubSlow);
+    while (!(scrub_bank == bank && scrub_row >= first - 2) && cycle - t0 < 1_100_000)
+      @(posedge clk);
+    reg_wr(RegScrubCtrl, 0);
+    repeat (300) @(posedge clk);
+    if (scrub_bank != bank || scrub_row >= first || scrub_row < first - 2) begin
+      fail($sformatf(
+           "scrubber stopped at bank %0d row %0d, not on row %0d or %0d of bank %0d",
+           scrub_bank,
+           scrub_row,
+           first - 2,
+           first - 1,
+           bank
+           ));
+    end
+  endtask
+
   task automatic test_scrub_table();
-    int rows = 32;
-    int offsets[3] = '{0, 40, -40};
+    int attempts = 8;
+    int distance[8] = '{-80, -4, -2, 0, 2, 4, 6, 8};
     int injected = 0;
-    int words, parked, rate;
-    int unsigned value;
-    longint t0, release_at;
-    longint run_steps = 200;
+    int words;
+    int bin = 1024;
+    int latency = -1;
+    int unsigned value, corrected;
+    longint t0, release_at, ar_at;
+    longint run_steps = 250;
     longint check_steps = 12;
     bit [NumCounters-1:0] skip = '0;
-    watchdog = 5_000_000;
+    watchdog = 6_000_000;
     scrub_setup();
+    for (int a = 0; a < attempts; a++) scrub_map_rows(320 + 16 * a, ScrubRaceRows, bin);
+    cmd_run();
     enable_and_run(run_steps, 0);
-    for (int a = 0; a < 3 && race_drops == 0; a++) begin
-      int first = 320 + 80 * a;
+    for (int a = 0; a < attempts && race_drops == 0; a++) begin
+      int first = 320 + 16 * a;
       int unsigned data_addr = WgtAddr[0] + 64 * 2 * first;
-      scrub_faults(first, first + rows - 1, words);
+      scrub_faults(first, first + ScrubRaceRows - 1, words);
       injected += words;
       race_bank = 1;
       race_lo   = first;
-      race_hi   = first + rows - 1;
-      scrub_park(1, first, parked, rate);
+      race_hi   = first + ScrubRaceRows - 1;
+      scrub_park_at(1, first);
+      reg_rd(RegCounter + 4 * CntScrubSec, corrected);
 
-      // new data for the rows, the scrubber released to be eight rows into
-      // them when the wload's first data returns
-      cmd_push(OpWload, 1, 2 * first, 2 * rows, data_addr, 0, 0, TblWgtA);
-      for (int slot = 2 * first; slot < 2 * (first + rows); slot++) begin
+      // new data for the rows
+      cmd_push(OpWload, 1, 2 * first, 2 * ScrubRaceRows, data_addr, 0, 0, TblWgtA);
+      for (int slot = 2 * first; slot < 2 * (first + ScrubRaceRows); slot++) begin
         if (slot % 36 == 0 && slot / 36 < 64) scrub_map(1, slot, 1000);
       end
+      scrub_first_read = -1;
+      scrub_first_data = -1;
+      scrub_watch_row = first;
+      race_window = 1'b1;
       srv(SrvRawWrite, RegRingProd, ring_prod);
       t0 = cycle;
       do begin
@@ -231,14 +314,25 @@
       end while (!(u_tile.axi_arvalid && u_tile.axi_arready &&
                    int'(u_tile.axi_araddr) == int'(data_addr)) && cycle - t0 < 100_000);
       if (cycle - t0 >= 100_000) fail("no read of the wload's data");
-      release_at = cycle + longint'(MemLatency + offsets[a]) - 20 -
-          longint'((first + 8 - parked) * rate);
+      ar_at = cycle;
+      scrub_first_data = -1;
+      release_at = ar_at + longint'(MemLatency + distance[a]) - (latency < 0 ? 0 : latency);
       while (cycle < release_at) @(posedge clk);
+      release_at = cycle;
       reg_wr(RegScrubCtrl, ScrubOn);
       cmd_run();
+      race_window = 1'b0;
+      scrub_watch_row = -1;
+      if (latency < 0 && scrub_first_read >= 0) latency = int'(scrub_first_read - release_at);
+      reg_rd(RegCounter + 4 * CntScrubSec, value);
       $display(
-          "[%0d] attempt %0d: %0d dropped write-backs in rows %0d to %0d of bank 1, %0d in all",
-          cycle, a, race_drops, race_lo, race_hi, scrub_drops);
+          "[%0d] attempt %0d: row %0d read %0d cycles after the release, %0d after the first data",
+          cycle, a, first, scrub_first_read - release_at, scrub_first_read - scrub_first_data);
+      $display(
+          "[%0d] %0d write-backs dropped for table writes to rows %0d to %0d, %0d reads of them",
+          cycle, race_drops, race_lo, race_hi, race_reads);
+      $display("[%0d] %0d drops in all, %0d words corrected in the attempt", cycle, scrub_drops,
+               value - corrected);
     end
     if (tb_steps_done() >= run_steps) fail("the races ran after the traffic had ended");
     finish_run(run_steps);
@@ -298,22 +392,22 @@
     fork
       begin
         while (cycle < swap_at - BfmLead) @(posedge clk);
-        swap_drops = race_drops;
+        swap_drops = race_bfm_drops;
         while (cycle < swap_at + StepCycles) @(posedge clk);
-        swap_drops = race_drops - swap_drops;
+        swap_drops = race_bfm_drops - swap_drops;
       end
     join_none
     while (cycle < release_at) @(posedge clk);
     reg_wr(RegScrubCtrl, ScrubOn);
     finish_run(steps);
     expect_commit_regs("after the run");
-    if (race_drops == 0) fail("no write-back of bank 1 was dropped across the swap");
+    $display(
+        "write-backs dropped: %0d by beamformer reads of bank 1 (%0d in all), %0d by table writes",
+        race_bfm_drops, scrub_bfm_drops, scrub_drops);
+    if (race_bfm_drops == 0) fail("no write-back of bank 1 was dropped across the swap");
     else
       $display(
-          "write-backs dropped: %0d, %0d in the first step of bank 1, first at cycle %0d",
-          race_drops,
-          swap_drops,
-          race_first
+          "%0d of them in the first step of bank 1, first at cycle %0d", swap_drops, race_first
       );
 
     // every injected word corrected once, on the next pass for the dropped

@@ -73,9 +73,11 @@ without it. The cascade progress
 proof (`formal/gdb_csc_progress.sby`) closes by induction at depth 3 and takes
 about seven minutes. The bank change proof (`formal/gdb_bank.sby`) closes by
 induction at depth 3 in under a minute. The feeder bin ownership proof
-(`formal/gdb_own.sby`) passes its base case, but its induction step at depth 3
-did not finish within 25 minutes, so it is listed as a known issue and runs
-with a limit of 5 minutes in CI.
+(`formal/gdb_own.sby`) runs at the reduced configuration and closes by
+induction at depth 2 with bitwuzla in two to four minutes. The proofs'
+wall-clock limits (20 to 50 minutes) and the mutants' limit of an hour per
+build and run are set far above these times, because CI can run on two busy
+cores.
 `make formal-eqy` proves the waived mutant equal to the original with eqy
 and is not part of CI. `bash .ci/run` does all of it from a clean clone.
 `make synth` and `make synth-<unit>` synthesize and time the design on ASAP7
@@ -135,7 +137,7 @@ step is 1,280 cycles.
 | test-top-reset | reset nine steps into a run, a write in the first cycle after it, a full restart, 30 steps |
 | test-top-commit | 26 steps on each bank around a commit, then a wload ending in SLVERR with a commit queued behind it |
 | test-top-lanes | four enabled lanes, then a lane that stops, is disabled and realigns |
-| test-top-lanes-overflow | the same, with counter 18 against the lanes whose seventeenth sample after the stop is accepted first |
+| test-top-lanes-overflow | the same, with counter 18 against the model, given the cycle in which each lane's seventeenth sample after the stop is accepted |
 | test-top-mapecc | a map word with a double-bit error, then re-maps to the same and to a free bin |
 | test-top-mapzero | a bin written for 30 steps, its slot's active map word with a double-bit error for 30 steps (bin zero), then rewritten |
 | test-top-casc-disable | head of two disabled in mid-step with cascade TREADY low and with it high, and enabled again while the held beat waits |
@@ -162,9 +164,10 @@ step is 1,280 cycles.
 | test-top-monrules | mon field checks, mons refused while another is armed or integrating, a mon ended by the disable whose block write fails, a window across a swap with a slot on another sub-channel, frames 0xFFFE to 0x0002, and a commit right behind a mon in mid-frame, on time |
 | test-top-stats | stats with and without clear while clip, saturation and weight error counters run, then a block write that fails |
 | test-top-wgterr | double-bit weight errors in a live and a standby slot, then the scrubber on single-bit weight, map and shadow errors and double-bit errors |
-| test-top-scrub-table | tail of one with traffic on bank 0, up to three attempts at a wload and maps rewriting standby rows with single-bit errors behind the scrubber, then bank 1 committed and checked against the new data |
+| test-top-scrub-table | tail of one with traffic on bank 0, up to eight attempts at a wload and maps rewriting standby rows with single-bit errors, the scrubber released to read the first row around the wload's first data, then bank 1 committed and checked against the new data |
 | test-top-scrub-swap | tail of one, 96 rows of bank 1 with single-bit errors, a commit for frame 42 with the scrubber working on those rows at the swap, every word corrected once, 268 steps |
 | test-top-ports | AXI4-Lite reads with RREADY low, memory reads answered out of ID order, feeder disable under backpressure, element FIFO overflow on fifteen lanes at once |
+| test-top-buserr | control port SLVERR, then SLVERR and DECERR on descriptor fetches, table reads, status writes and stats blocks, DECERR and OKAY on mon blocks, each outcome against the model or the interface rule |
 | test-top-chain | three real tiles as head, mid and tail, a commit that swaps all three at one step, a commit late at the head that mid and tail cancel |
 | test-top-chain-cut | the head of three disabled in step 252 while its link to the mid is held, the mid's cut and silent steps, the head back at the next frame |
 | test-top-hitless | tail of one at full load for 64 frames, a commit at every frame boundary after a full wload and 512 maps while traffic runs |
@@ -309,7 +312,7 @@ targets are those of the requirements.
 | Cells per unit at the reduced configuration, flow synthesis | at most 40,000 for a unit laid out whole | gdb_csc 8,076 with 8 macros, gdb_mon 9,508, gdb_sw 26,908 with 8 macros, gdb_cmd 78,950 (worst setup slack before placement -294 ps) | `make pnr-gdb_csc`, `pnr-gdb_mon`, `pnr-gdb_sw`, `pnr-gdb_cmd` (not in CI) |
 | Hitless commit over 64 frames at full load, 2,304 slots, 63 commits on alternating banks, each after a full wload and 512 maps | every commit sample-exact, no sample dropped | 18,881,280 switch beats and 16,783,360 feeder samples match the model, 63 swaps, no drop, every counter as modelled (21.3 M cycles, 23 minutes on a loaded machine) | `make test` (test-top-hitless) |
 | Mutants killed of the 40 drawn | all, at most two waived | 39 of 40, one waived as equivalent (proved with eqy). Rows m01 and m16 left the table when the package dimensions replaced their lines, and m44 and m45 were drawn in their places and killed (run_mutants.sh m44 m45) | `make mutants`, `make formal-eqy` |
-| SymbiYosys proofs (FIFO flop and RAM builds, SECDED, corner-turn halves, switch writes, cascade step integrity, cascade head-wait bound of 80 cycles, cascade local beats once and in order, exclusive feeder bin ownership, bank change only at the armed frame with one outcome per commit) | proved | 12 tasks proved and the preset task of the bank proof without a failure to depth 12 (bounded), cascade progress, cascade order and bank change by induction at depth 3. The ownership proof is undecided (induction not finished in 25 minutes) | `make formal` |
+| SymbiYosys proofs (FIFO flop and RAM builds, SECDED, corner-turn halves, switch writes, cascade step integrity, cascade head-wait bound of 80 cycles, cascade local beats once and in order, exclusive feeder bin ownership, bank change only at the armed frame with one outcome per commit) | proved | 12 tasks proved and the preset task of the bank proof without a failure to depth 12 (bounded), cascade progress, cascade order and bank change by induction at depth 3. The ownership proof, run alone afterwards at the reduced configuration, closes by induction at depth 2 with bitwuzla in 112 s | `make formal`, the ownership proof with `FORMAL_EXCLUDE` naming every other .sby |
 | Line and branch coverage of `rtl/`, unit tests and six top-level tests | 90% of lines, 90% of branches | 96.3% of lines (4,085 of 4,244), 92.7% of branches (13,149 of 14,191), lowest unit 67.0% of lines (fft_a) and 81.6% of branches (csc) | unit tests, test-top-ports, -reset, -clip, -onesub, -stats and -commit, their coverage files summed by `dv/cov/cov_report.py`, not the whole `make coverage` |
 | Test-plan cover points hit, same runs | all 101 | 88 of 101 (the others under known issues) | as above |
 | Simulation time with coverage against without, CPU seconds | none set | test-scrub 10.7 s against 5.8 s, test-mon 27.5 s against 21.7 s, test-csc 0.66 s against 0.61 s | test-scrub, test-mon, test-csc built with and without `COV_FLAGS` |
@@ -322,7 +325,7 @@ by tests or review.
 | Item | Kind | Detail |
 |---|---|---|
 | make coverage | not measured | No complete make coverage was run. Of the top-level tests only test-top-ports, -reset, -clip, -onesub, -stats and -commit ran with coverage, from a top-level build made before the last change of the cover modules and before the last merge of the RTL, and the chain test did not run. The figures above are from those runs and the unit tests. |
-| Cover points at zero | not hit | These points are listed in COV_KNOWN of `dv/cov/cov.mk`, which make coverage reports without failing. In the partial runs made before the merge: the ring read with SLVERR and DECERR, the table read, status write and stats write with DECERR, the status write with SLVERR, the mon block write with every response (no mon test ran), the control port SLVERR on read and write, `u_cov_bfm.cp_sum_sat` (no test can hit it, because the beamformer sum cannot saturate, datasheet section 3.4) and `u_cov_csc.cp_local_discarded` (a local beat other than beat 0 with no step open, which no test is known to drive). Whether the memory model of the top-level testbench can answer DECERR at all was not checked. |
+| Cover point at zero | not hit | `u_cov_bfm.cp_sum_sat` (beamformer sum saturation) is listed in COV_KNOWN of `dv/cov/cov.mk`, which make coverage reports without failing. No stimulus can hit it: each part of a product of an 18-bit sample and a 16-bit weight is at most 2^33, so the sum of 16 shifted by 15 is at most 2^22 and never reaches the 24-bit limit (datasheet, section 3.4), and counter 21 reads zero by construction. The other twelve points that were at zero are now hit: the memory port and control port responses by test-top-buserr, the mon block write with SLVERR by test-top-monrules, and `u_cov_csc.cp_local_discarded` by test-csc, where all 827 hits fall in the case that sets the enable again while a beat is held and the local beats of a step begun while disabled are dropped (the test checks that the step carries no beat). These hits were read by `dv/cov/cov_report.py` from the coverage files of test-top-buserr, test-top-monrules and test-csc alone, and make coverage was not run after them. |
 | Coverage gaps | weakness | gdb_fft_a_twiddle.sv holds 130 table entries that no twiddle exponent of the 256-point transform reaches, so fft_a lines stay near 67% without an exclusion. Branches of csc (81.6%), mon (83.3%), fft_a (84.9%) and cmd (87.7%) are below 90% in the runs made. |
 | CI length | not measured | bash .ci/run was not timed to its end on eight cores or on two. From the parts measured one at a time (section Running) and the logs of earlier runs, CI adds up to between about 170 and 225 minutes of CPU time. The top-level tests are the least known part (25 to 80 minutes: test-top-single took 47 s on the current build, where earlier logs on a loaded machine gave 56 to 158 s per test), followed by the mutant rows (about 40 minutes), the proofs (about 25 minutes) and the 64-frame build and run (about 23 minutes). On two cores that is 85 to 115 minutes, and the 64-frame path of about 23 minutes is far shorter. The top-level tests other than test-top-single, the three-tile build and its tests, the reduced build, the unit builds other than gdb_sw, make formal-sva and make coverage were not timed after these changes. |
 | Coverage registration file | weakness | With coverage, Verilator puts the registration of every coverage point of the three-tile testbench into one slow-path file of 11 MB, which compiled for about 9 minutes on one core at `-O1`, so the three-tile build took 704 s. The top testbench has one such file of 7.6 MB. Slow-path files now compile at `-O0`, and the three-tile build was not timed again. |
@@ -339,23 +342,22 @@ by tests or review.
 | Switch written flags | weakness | The flags that make an unwritten feeder bin read zero are 8,192 flops with their decoders and read multiplexers. They take gdb_sw from 65,224 to 105,572 cells and from 30,612 to 36,617 um2 (make synth-gdb_sw), and add 8,192 loads to the reset net. |
 | Memory macro use | weakness | The ingress delay RAMs use 28 of 64 bits of their register-file macros, and the 12 analysis coefficient RAMs take one macro each. Neither is packed. The two ingress multipliers read their delay lines at independent delays, so a shared macro would need a second read port, and the coefficients arrive one word per cycle on a table port without backpressure, while a packed row on a macro without write masks would need a read-modify-write per word. |
 | Scrubber in the C model | weakness | The C model has no scrubber. Top-level tests that inject ECC faults turn the scrubber off, except test-top-wgterr, which checks the scrubber's own counters, log and interrupt against the fault list it injected. |
-| Disable in mid-step | data corruption | gdb_fft_a has no flush. When ENABLE clears while a step is in the datapath, gdb_pfb_a stops in mid-transform and the analysis FFT keeps its input position, so after the next enable every transform starts at the wrong position until a reset. test-top-casc-disable (in TOP_KNOWN) disables while the lanes still run and stops at the gdb_fft_a assertions InContiguous and IdleAtBoundary. No other test disables with a step in the datapath. The same test was to check the held cascade beat at the top level, so that rule is checked in test-csc, and in the three-tile test-top-chain-cut, which is listed as a known issue. gdb_fft_s and gdb_sw were not checked for the same fault. |
-| Cascade cut in the chain | not run | test-top-chain-cut (in TOP_KNOWN) and the changed three-tile testbench were not built: the chain build holds 133 MB of C++ and did not finish on the loaded machine. test-top-chain was not rerun either. The C model's side of the cut (counters 29, 31 and 33, steps due) was checked in a standalone run of the glue. |
+| Disable on the tail | weakness | A disable drops the step in flight in every unit (datasheet, section 2.2). On the synthesis side the flush of gdb_fft_s is checked by test-fft_s only. No top-level test re-enables a tail after a disable in mid-step and compares the feeder output that follows against the model. test-top-chain-cut, which disables a head in mid-step, was not run with the flush. |
+| Cascade cut in the chain | failing test | test-top-chain-cut (in TOP_KNOWN) was built without coverage (make COV_FLAGS= test-top-chain-cut, 176 MB of C++, 16 minutes of build on the loaded machine) and run once. The head's disable in step 252 held beat 600 on its cascade output for 5 cycles and the link was released as planned, but in the cycles of the disable the head's gdb_fft_a assertions InContiguous and IdleAtBoundary (butterfly and rotator stages) and gdb_ctrn WriteOrder fired, and the run stopped at the error limit of 100 before the mid's short and silent steps were compared. The head's lanes keep running at the disable, because the three tiles share one element feed, so this is the missing flush on disable of gdb_fft_a (above), which here also breaks the corner turn's write order. The mid's and tail's side of the cut is not yet checked on the chip. |
 | Steps after a cascade cut | weakness | After a cut the downstream tile's local beats wait the 79-cycle limit in every step until the upstream tile returns, so its output runs about 79 cycles late, beyond the 64-beat skew budget of the next tile. test-top-chain-cut uses a hop latency of 48 to keep the tail's pairing exact. The interface document covers the cut step only. |
 | Cascade proofs | limitation | The progress proof assumes the downstream always ready and a local stream of whole steps in order, with frame and step fixed. Stalls are covered by simulation only. |
 | Port flops | weakness | No assertion can show that a port comes from a flop. The rule for elem_tready_o, m_axi_rready_o and s_axil_arready_o is kept by the direct connections, and the assertions compare each port with its flop. |
 | AXI4-Lite reads | weakness | A read address is taken only while no read data waits, so reads run at one per two cycles. |
 | Scrubber uncorrectable count | weakness | Counter 45 counts an uncorrectable word at every sweep that visits it, so one word left in place is counted about once per sweep. SCRUB_ERR_LOG keeps the first word logged. |
 | Late limit cycle | weakness | The edge tests bracket the late limit in a window of five cycles. The cycle tests (test-top-sched-cycle-*) hit it exactly, on one seed, by timing the doorbell from two hierarchical probes of the beamformer instance (u_bfm.pos_o and u_bfm.sched_i in gdb_top), whose names come from the unit testbenches and are not given in the interface document. |
-| test-top-sched-casc-lag | failing test | The cascade pairing rules (datasheet, section 3.5) do not say when a local beat's wait of 79 cycles starts, and the model reads it as every beat waiting from its arrival, so a step lagging past the wait is sent alone whole. The chip pairs the last beats of such a step: with step 31 lagging 113 cycles behind its local beats, beats 1,074 to 1,151 leave paired and not degraded, 164 beat fields differ in all, and counter 31 reads 5,532 against 5,760. In test-top-sched-casc, where counter 31 is not compared, it reads 2,154 against the model's 2,304. The rule must be fixed in the datasheet, then in the model or the design. |
-| test-top-lanes-overflow | failing test | The documents do not say how long overflows are still counted once the first one has made the ingress acquire again. Read as counting only the lanes that overflow in that first cycle, the stop of lane 6 after sample 1,573 gives 2 (lanes 0 to 5 and 7 to 15 each overflow on sample 1,590, two of them first), and counter 18 reads 5. The datasheet (section 3.1) must fix the rule, then the test or the design. test-top-lanes leaves counter 18 unchecked. |
-| Cascade cases not compared | weakness | An upstream step whose lag ends near the local wait of 79 beats is not run. Counter 31 is compared in test-top-sched-casc-lag, which fails (above), and not in test-top-sched-casc. |
-| mon under cascade stalls | failing test | test-top-mon-stall (in TOP_KNOWN): the mon result matched the model bit for bit, but the stall on beat 1,150 of every step never started (a static initializer in the testbench), so only 36 stall cycles fell on the monitored beats, and the test's own coverage check failed. The testbench is fixed and the test not yet rerun. |
+| test-top-sched-casc-lag | failing test | Datasheet section 3.5 gives the rule: a local beat's wait of 79 cycles starts when the beat leaves the beamformer and does not start again when it reaches the head of the local FIFO, so an upstream step that lags its local step by more than 79 cycles pairs with no beat. The C model follows it. Case for the design: position 3, upstream step 30 sent 241 cycles late, so upstream step 31 lags its local step by 113 cycles. Every beat of step 31 should leave alone and degraded, but the chip sends beat 1,074 and the beats after it paired and without the degraded flag (the first 12 differences are printed, 164 beat fields differ in all), and counter 31 reads 5,532 against the model's 5,760. The chip behaves as if the wait started at the head of the FIFO, which also lets the last beats of a stream wait 79 cycles each in turn when no upstream beat follows. In test-top-sched-casc, where counter 31 is not compared, it read 2,154 against the model's 2,304 in an earlier run. |
+| test-top-lanes-overflow | failing test | Datasheet section 3.1 gives the rule: FIFO overflows are counted only while an acquisition runs, and the cycle of the first overflow ends it, so counter 18 counts the enabled lanes that overflow in that cycle. The C model counts counter 18 by it. Lane 6 stops after sample 1,573, lanes 0 and 9 find their FIFO full in cycle 129,376, lanes 1, 10 and 15 one cycle later and the other ten lanes up to four cycles later. The model gives 2 and counter 18 reads 5, so the chip also counts the lanes of the cycle after the first overflow. test-top-lanes leaves counter 18 unchecked, and test-top-ports checks only that at least 15 are counted when 15 lanes overflow in one cycle. |
+| Cascade cases not compared | weakness | An upstream step whose lag ends near the local wait of 79 cycles, where the split between paired and alone beats depends on the cycle, is not run. Counter 31 is compared in test-top-sched-casc-lag, which fails (above), and not in test-top-sched-casc. |
 | 64-frame run time | weakness | test-top-hitless simulates 21 M cycles of the full gdb_top and took 16 to 23 minutes of one core at `-O1`, depending on the load of the machine. Its build is at `-O2`, where the first two frames took 40.2 s of CPU time against 53.9 s at `-O1`, and the whole run took 1,113 s of CPU time on a loaded machine. A build with two Verilator threads (CHAIN1_THREADS=2) did not shorten test-top-hitless6 on a loaded machine: it had not finished after 30 minutes, where the one-thread build took 12.4 minutes, and it had used four times the CPU time. No run on an idle machine was made. |
 | Waived mutant | weakness | Row m38 of the mutant table survives its test and is waived as equivalent. eqy proves the mutated gdb_cmd_fetch equal to the original from reset (`make formal-eqy`, not in CI). |
-| Ownership proof undecided | weakness | gdb_own passes its base case, and its induction step at depth 3 did not finish within 25 minutes on a machine running about 40 jobs on 8 cores. Its .sby now stops it after 5 minutes, so make formal reports it as undecided. At depth 2 the induction step fails on the supporting invariant SweepSeen, so the harness still lacks an invariant. Its twin passes, and it is listed in FORMAL_KNOWN until the induction closes. |
-| Ownership and bank proofs | limitation | The ownership proof runs with the scrubber and ECC injection off, and with every RAM replaced by the harness's copies of two watched slots. The bank proof proves the preset in the cycle of a decision point to depth 12 only, models the ENABLE register, and checks a wload while the command engine waits for its fetch, without the fetch itself. |
-| Scrubber races at the top level | weakness | test-top-scrub-table and test-top-scrub-swap run both write-back races on gdb_top with traffic against the model, timed from probes of the scrubber's row. In their last run, before the changes to the drop attribution, the scrubber's release time and its rate measurement, traffic matched the model bit for bit and the scrubber counters, SCRUB_ERR_LOG and SCRUB_DED agreed with the injected words, but neither test saw a dropped write-back in its rows, so both fail and are listed in TOP_KNOWN. The changed tests have not been run. In test-top-scrub-table counter 44 stayed at 0, which suggests that a wload leaves the scrubber no read cycle in its bank. The C model has no scrubber, so counter 44 is bounded, not exact, in test-top-scrub-table. |
+| Ownership proof size | limitation | gdb_own proves ownership at the reduced configuration (512 traffic slots, 512 bins) only. At full size (2,048 slots and bins) the same induction with bitwuzla had not finished after 25 minutes on a loaded machine, and with yices after 10. The reduced build has 9-bit bins in 11-bit map and shadow fields, where the full build has none to spare. |
+| Ownership and bank proofs | limitation | The ownership proof runs with the scrubber and ECC injection off, and with every RAM replaced by the harness's copies of two watched slots. A shadow read of any other slot is assumed to return a word whose bin neither watched slot holds, which is the property itself for that pair of slots. The bank proof proves the preset in the cycle of a decision point to depth 12 only, models the ENABLE register, and checks a wload while the command engine waits for its fetch, without the fetch itself. |
+| Scrubber races at the top level | failing tests | test-top-scrub-table and test-top-scrub-swap (in TOP_KNOWN) count a race from the drop conditions of the cover points u_cov_scrub.cp_wb_drop_table_write and cp_wb_drop_bfm_read, read as probes of gdb_cmd_scrub. test-top-scrub-swap: the scrubber was on the 96 rows of bank 1 with errors when bank 1 became active at frame 42 and worked on the rest of them in the idle cycles of the next steps. Traffic matched the model bit for bit and counter 44 counted each of the 101 injected words once, but no write-back was dropped in the whole run, neither for a beamformer read nor for a table write. The chip appears to keep scrubber reads of a bank out of the cycles just before the beamformer reads it, the swap included, so the drop for a beamformer read may not be reachable from the ports, and only the design can settle it. test-top-scrub-table: a version that throttled the memory's read data during the wload ran to its end over six attempts and saw no drop. In three attempts the scrubber read none of the race rows while the wload and maps ran, because its release came from a rate measurement of 1 to 6 cycles per row and was late, and in the other three it read them only behind the wload, when they held no error. The test now parks the scrubber just before the rows, puts the first error in the first word the wload writes, and steps the scrubber's read of the first row from 4 cycles before to 8 cycles after the wload's first read data, from a release latency that its first attempt measures. Its first run stopped at the parking step, with the scrubber resting on the first race row, so it now parks one or two rows early. That version was started but had not finished when this branch was handed over, so it has not shown whether the table-write race is reachable from the ports. The C model has no scrubber, so counter 44 is bounded, not exact, in test-top-scrub-table. |
 | Unit testbench checks | weakness | The testbench lint found outputs that no check reads: the cascade unit testbench never checks its upstream TREADY, and the scrubber unit testbench never checks the owned flag. Both are waived with that reason in `dv/lint/gdb_tb_lint.vlt`. |
 | Whole-tile synthesis | not measured | make synth of the whole gdb_top on the current RTL (scheduler, scrubber, monitor, switch written flags) was started twice and had not finished when this release was cut. The first run was stopped to keep the machine from running out of memory. The whole-tile figure above is the earlier one. The changed units close at 3.125 ns on their own (make synth-gdb_bfm, synth-gdb_cmd, synth-gdb_csc, synth-gdb_sw, synth-mon). |
 | Reduced layout size | missed target | The reduced gdb_top is not under the 40,000 cells of one layout. Before technology mapping it holds 524,155 generic gates (make synth-gdb_top SYNTH_DEFINES=GDB_REDUCED, design hierarchy in synth.log), because 109 real multipliers remain: 32 in gdb_bfm, 32 in gdb_fft_s, 16 in gdb_pfb_s, 8 each in gdb_pfb_a, gdb_fft_a and gdb_ingress, 4 in gdb_sw and 1 in gdb_mon. The inverse FFT alone needs four per stage after the first, so no set of dimensions that keeps every unit gets there, and the layout has to go unit by unit. Mapped onto ASAP7 it is 634,076 cells and 138,596 um2 (same target, stat.txt). Its slack was not measured, because the timing run had not finished when this release was cut. |
