@@ -341,7 +341,9 @@ module gdb_ingress
       evt_q.gain_sat <= 3'(cmul_sat[0][0]) + 3'(cmul_sat[0][1]) + 3'(cmul_sat[1][0]) +
           3'(cmul_sat[1][1]);
       evt_q.misalign <= misalign;
-      evt_q.overflow <= overflow_lane;
+      // Only a running acquisition counts overflows, and its first overflow
+      // ends it, so lanes that fill while the ingress realigns do not count.
+      evt_q.overflow <= (state_q == IngRun) ? overflow_lane : '0;
       preset_done_q <= frame_start && cfg_i.preset_valid;
     end
   end
