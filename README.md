@@ -334,7 +334,7 @@ by tests or review.
 | Unit boundary hold | weakness | The minimum input delay of a unit (150 ps) assumes the partner flop sits behind a clock tree of about 100 ps insertion delay, as in these layouts. Hold across unit boundaries is only as good as that assumption until the units are placed together. |
 | Macro timing views | weakness | The fakeram and fakeregfile macros have one timing view, which both the slow and the fast corner use. |
 | make netlist-test | not finished | make netlist-x passes on the netlist of the whole reduced gdb_top (figures above). make netlist-single did not finish, so the netlist has not been run against the C model. Verilator was still converting the netlist after 40 minutes (35 minutes of CPU, 6.7 GB peak), had written no C++, and was stopped when this release was cut. On the hierarchical gdb_csc netlist (about 7,800 cells) it writes 15.6 MB of C++, about 2 kB per cell, so the whole netlist would give over a gigabyte. The same testbench with only gdb_csc as a netlist (`make synth-gdb_csc SYNTH_DEFINES=GDB_REDUCED`, passed to netlist-single through `NETLIST_TB_SRC` with the other units as RTL) passed the single test, 52 feeder steps and 13,312 samples against the model. The netlist was synthesized from the RTL before the latest changes to gdb_cmd (the table arbiter, WGT_DED and MAP_DED from the error counts), gdb_fft_a, gdb_fft_s and gdb_top, and netlist-x has not run since those changes. |
-| Netlist tests that probe the RTL | limitation | In a netlist build (`GDB_NETLIST`) the probes of the beamformer, the enable and the scrubber row are left out. test-top-casc-disable, -scrub-table and -scrub-swap then fail in their setup, the edge and cycle tests find no step timing, and the beamformer timing print stays zero. |
+| Netlist tests that probe the RTL | limitation | In a netlist build (`GDB_NETLIST`) the probes of the beamformer, the enable and the scrubber row are left out. test-top-casc-disable, -scrub-table and -scrub-swap then fail as soon as they need a probe, the edge and cycle tests find no step timing, and the beamformer timing print stays zero. |
 | Unwritten RAM words in the X check | weakness | The macro models fill every word with random values at time zero, so netlist-x cannot see an X read from a word that was never written. Its 15 outputs are checked with every input idle, for 400 cycles after reset. |
 | Lane enabled in mid-run | weakness | The lane joins alignment only at the next realignment. |
 | Cascade stalls | weakness | Downstream TREADY stalls use the same FIFO room as the skew, so stalls and skew together must stay within about 64 cycles per step. |
