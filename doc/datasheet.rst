@@ -253,16 +253,15 @@ every beat.
        upstream beat two or more steps ahead.
    * - Local beat alone
      - A local beat leaves alone, degraded, when the upstream has passed it or
-       is discarding its step. Otherwise it waits, and its wait starts in the
-       cycle it enters the local FIFO from the beamformer. It leaves alone,
-       degraded, and counts as local_alone once it has waited 79 cycles in
-       which the output could advance, or earlier when the local FIFO holds
-       79 beats. The wait does not start again when the beat reaches the
-       head of the FIFO, so no local beat leaves more than 79 such cycles
-       after the beamformer sent it, and an upstream step that lags its
-       local step by more than 79 such cycles pairs with no beat. The wait
-       limit lets the last beats of a stream leave when no upstream beat
-       follows.
+       is discarding its step. Otherwise it waits at the head of the local
+       FIFO. It leaves alone, degraded, and counts as local_alone once it has
+       waited there 79 cycles in which the output could advance, or as soon
+       as the local FIFO holds 79 beats. The wait starts when the beat
+       reaches the head, so while beats stream in, the full FIFO bounds every
+       local beat's delay to about 79 cycles, and once the beamformer's step
+       ends, the beats still queued each wait up to 79 cycles at the head and
+       pair with upstream beats that arrive in that time. The wait limit lets
+       the last beats of a stream leave when no upstream beat follows.
    * - Degraded flag
      - Set on a local-only or filler beat (never on the head) and copied from
        the upstream beat of a pair. The tail counts every output step that

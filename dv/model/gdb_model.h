@@ -239,10 +239,11 @@ void gdb_tile_up_overflow(void *t, int beat);
 void gdb_tile_up_short(void *t, int beats);
 
 /* The upstream step of the next gdb_tile_cascade_tags call lags its local
- * step by more than the local wait of 79 cycles. Every local beat's wait
- * starts when it leaves the beamformer (datasheet, section 3.5), so each
- * ends before the upstream beat of that number arrives: no beat pairs, and
- * every local beat leaves alone, degraded, and counts as local_alone (31). */
+ * step by more than the local wait of 79 cycles. The model pairs no beat of
+ * it: every local beat leaves alone, degraded, and counts as local_alone
+ * (31). The chip pairs the beats still queued when the beamformer's step
+ * ends (datasheet, section 3.5), which needs beat timing that the model
+ * does not have. */
 void gdb_tile_up_lag(void *t);
 
 /* A sample of lane finds its element FIFO full in cycle (calls in cycle
