@@ -149,7 +149,7 @@ powered up low keeps its random value until that edge.
    * - test-top-lanes-overflow
      - the same, with counter 18 against the model, given the cycle in
        which each lane's seventeenth sample after the stop finds its FIFO
-       full (fails, listed with the known issues)
+       full
    * - test-top-mapecc
      - map word double-bit error, repair through the slot shadow, every
        feeder sample against the model with the slot's bin at zero

@@ -209,7 +209,7 @@ module gdb_tb_sva
       casc_out_held_q  <= 1'b0;
     end else begin
       if (casc_in_tvalid_i && casc_in_tready_o) begin
-        casc_in_count_q <= casc_in_tlast_i ? '0 : casc_in_count_q + 1'b1;
+        casc_in_count_q <= casc_in_tlast_i ? '0 : casc_in_tag.beat + 1'b1;
       end
       if (casc_out_tvalid_o && casc_out_tready_i) begin
         casc_out_count_q <= (casc_out_tlast_o || !enable_i || casc_out_held_q) ? '0 :
@@ -222,11 +222,13 @@ module gdb_tb_sva
     end
   end
 
+  // An upstream tile disabled in mid-step cuts its step short, so a beat 0
+  // may come before the last beat (interface section 1.3)
   CascInOrder :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_applied)
       casc_in_tvalid_i && casc_in_tready_o |->
-      casc_in_tag.beat == casc_in_count_q &&
-      casc_in_tlast_i == (casc_in_count_q == BeatW'(NumBeats - 1)))
+      (casc_in_tag.beat == casc_in_count_q || casc_in_tag.beat == '0) &&
+      casc_in_tlast_i == (casc_in_tag.beat == BeatW'(NumBeats - 1)))
   else begin
     report($sformatf(
            "casc_in beat %0d (TLAST %0b) where beat %0d was due",
@@ -278,7 +280,7 @@ module gdb_tb_sva
   // ---------------------------------------------------------------------------
   logic [BeatW-1:0] bfm_count_q, csc_count_q;
   logic [StepW-1:0] bfm_step_q, csc_step_q;
-  logic [BinW-2:0] sw_count_q;
+  logic [ BinW-2:0] sw_count_q;
   logic [StepW-1:0] sw_step_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

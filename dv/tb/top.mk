@@ -61,7 +61,7 @@
 #     casc-lag             position 3, upstream steps lagging past the local
 #                          wait, beats and counter 31 against the model
 #   lanes-overflow  lanes with counter 18 against the model, which counts the
-#                   lanes of the first overflow cycle
+#                   lanes of the first overflow cycle of an acquisition
 #   buserr      SLVERR and DECERR on ring reads, table reads, status writes
 #               and stats blocks, DECERR and OKAY on mon blocks, control
 #               port SLVERR
@@ -105,7 +105,7 @@ $(TOP_BIN): $(TOP_SV) $(TOP_C) $(TOP_SVH) $(TOP_RTL_F) $(TOP_RTL) \
 
 # Tests that fail on the current RTL, each listed in the README's known
 # issues. Their failure is printed and does not stop make test.
-TOP_KNOWN  ?= chain-cut scrub-table scrub-swap sched-casc-lag lanes-overflow
+TOP_KNOWN  ?= chain-cut scrub-table scrub-swap sched-casc-lag
 
 define TOP_TEST_RULE
 .PHONY: test-top-$(1)

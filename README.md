@@ -351,7 +351,6 @@ by tests or review.
 | Scrubber uncorrectable count | weakness | Counter 45 counts an uncorrectable word at every sweep that visits it, so one word left in place is counted about once per sweep. SCRUB_ERR_LOG keeps the first word logged. |
 | Late limit cycle | weakness | The edge tests bracket the late limit in a window of five cycles. The cycle tests (test-top-sched-cycle-*) hit it exactly, on one seed, by timing the doorbell from two hierarchical probes of the beamformer instance (u_bfm.pos_o and u_bfm.sched_i in gdb_top), whose names come from the unit testbenches and are not given in the interface document. |
 | test-top-sched-casc-lag | failing test | The C model has no beat timing, so for an upstream step that lags its local step by more than the local wait of 79 cycles it pairs no beat and sends every local beat alone. The chip follows datasheet section 3.5: the wait runs at the head of the local FIFO, so once the beamformer's step ends, the beats still queued each wait up to 79 cycles and pair with upstream beats that arrive in that time. Position 3, upstream step 30 sent 241 cycles late, so step 31 lags by 113 cycles: the chip sends beat 1,074 and the beats after it paired (164 beat fields differ from the model), and counter 31 reads 5,532 against the model's 5,760. The test stays in until the model takes the beat timing from the testbench. A rule that started each beat's wait when it leaves the beamformer was considered and not adopted, because it would send those beats alone although their upstream beats arrive within the FIFO's bound. |
-| test-top-lanes-overflow | failing test | Datasheet section 3.1 gives the rule: FIFO overflows are counted only while an acquisition runs, and the cycle of the first overflow ends it, so counter 18 counts the enabled lanes that overflow in that cycle. The C model counts counter 18 by it. Lane 6 stops after sample 1,573, lanes 0 and 9 find their FIFO full in cycle 129,376, lanes 1, 10 and 15 one cycle later and the other ten lanes up to four cycles later. The model gives 2 and counter 18 reads 5, so the chip also counts the lanes of the cycle after the first overflow. test-top-lanes leaves counter 18 unchecked, and test-top-ports checks only that at least 15 are counted when 15 lanes overflow in one cycle. |
 | Cascade cases not compared | weakness | An upstream step whose lag ends near the local wait of 79 cycles, where the split between paired and alone beats depends on the cycle, is not run. Counter 31 is compared in test-top-sched-casc-lag, which fails (above), and not in test-top-sched-casc. |
 | 64-frame run time | weakness | test-top-hitless simulates 21 M cycles of the full gdb_top and took 16 to 23 minutes of one core at `-O1`, depending on the load of the machine. Its build is at `-O2`, where the first two frames took 40.2 s of CPU time against 53.9 s at `-O1`, and the whole run took 1,113 s of CPU time on a loaded machine. A build with two Verilator threads (CHAIN1_THREADS=2) did not shorten test-top-hitless6 on a loaded machine: it had not finished after 30 minutes, where the one-thread build took 12.4 minutes, and it had used four times the CPU time. No run on an idle machine was made. |
 | Waived mutant | weakness | Row m38 of the mutant table survives its test and is waived as equivalent. eqy proves the mutated gdb_cmd_fetch equal to the original from reset (`make formal-eqy`, not in CI). |
