@@ -7,11 +7,12 @@
 set report_path $::env(REPORTS_DIR)/6_gdb_signoff.rpt
 set report [open $report_path w]
 
+# A path object gives its slack in seconds, where worst_slack gives ps
 proc slack_or_none {paths} {
   if {[llength $paths] == 0} {
     return none
   }
-  return [format "%.1f" [[lindex $paths 0] slack]]
+  return [format "%.1f" [expr {[[lindex $paths 0] slack] * 1e12}]]
 }
 
 # -----------------------------------------------------------------------------
