@@ -342,8 +342,8 @@ by tests or review.
 | Switch written flags | weakness | The flags that make an unwritten feeder bin read zero are 8,192 flops with their decoders and read multiplexers. They take gdb_sw from 65,224 to 105,572 cells and from 30,612 to 36,617 um2 (make synth-gdb_sw), and add 8,192 loads to the reset net. |
 | Memory macro use | weakness | The ingress delay RAMs use 28 of 64 bits of their register-file macros, and the 12 analysis coefficient RAMs take one macro each. Neither is packed. The two ingress multipliers read their delay lines at independent delays, so a shared macro would need a second read port, and the coefficients arrive one word per cycle on a table port without backpressure, while a packed row on a macro without write masks would need a read-modify-write per word. |
 | Scrubber in the C model | weakness | The C model has no scrubber. Top-level tests that inject ECC faults turn the scrubber off, except test-top-wgterr, which checks the scrubber's own counters, log and interrupt against the fault list it injected. |
-| Disable on the tail | weakness | A disable drops the step in flight in every unit (datasheet, section 2.2). On the synthesis side the flush of gdb_fft_s is checked by test-fft_s only. No top-level test re-enables a tail after a disable in mid-step and compares the feeder output that follows against the model. test-top-chain-cut, which disables a head in mid-step, was not run with the flush. |
-| Cascade cut in the chain | failing test | test-top-chain-cut (in TOP_KNOWN) was built without coverage (make COV_FLAGS= test-top-chain-cut, 176 MB of C++, 16 minutes of build on the loaded machine) and run once. The head's disable in step 252 held beat 600 on its cascade output for 5 cycles and the link was released as planned, but in the cycles of the disable the head's gdb_fft_a assertions InContiguous and IdleAtBoundary (butterfly and rotator stages) and gdb_ctrn WriteOrder fired, and the run stopped at the error limit of 100 before the mid's short and silent steps were compared. The head's lanes keep running at the disable, because the three tiles share one element feed, so this is the missing flush on disable of gdb_fft_a (above), which here also breaks the corner turn's write order. The mid's and tail's side of the cut is not yet checked on the chip. |
+| Disable on the tail | weakness | A disable drops the step in flight in every unit (datasheet, section 2.2). On the synthesis side the flush of gdb_fft_s is checked by test-fft_s only. No top-level test re-enables a tail after a disable in mid-step and compares the feeder output that follows against the model. |
+| Cascade cut in the chain | failing test | test-top-chain-cut (in TOP_KNOWN), run with the flush on disable (make COV_FLAGS= test-top-chain-cut). The head's disable in step 252 holds beat 600 on its cascade output until the mid takes it, the head's units flush without an assertion, and the mid's port checks accept the cut step. The run then fails on the first step after the head returns (frame 131071, step 0): the mid sends beats 80 onward with the degraded flag set where the model expects none (2,147 errors in all, the first 12 printed). Whether the mid's skew FIFO or its local wait is behind it was not found. |
 | Steps after a cascade cut | weakness | After a cut the downstream tile's local beats wait the 79-cycle limit in every step until the upstream tile returns, so its output runs about 79 cycles late, beyond the 64-beat skew budget of the next tile. test-top-chain-cut uses a hop latency of 48 to keep the tail's pairing exact. The interface document covers the cut step only. |
 | Cascade proofs | limitation | The progress proof assumes the downstream always ready and a local stream of whole steps in order, with frame and step fixed. Stalls are covered by simulation only. |
 | Port flops | weakness | No assertion can show that a port comes from a flop. The rule for elem_tready_o, m_axi_rready_o and s_axil_arready_o is kept by the direct connections, and the assertions compare each port with its flop. |
