@@ -310,6 +310,8 @@ targets are those of the requirements.
 | Synthesis of the whole reduced gdb_top for the netlist checks, hierarchical, on a loaded machine | none set | 646,005 cells with 113 macros, 140,476 um2, 33 minutes, 1.5 GB peak memory | `make netlist-synth` (not in CI) |
 | Control outputs of the reduced gdb_top netlist known after reset, Icarus from X | every control output known after reset | all 15 known from the last reset cycle on, 6,015 samples (15 outputs over 401 cycles). Compile 2 minutes in 6.8 GB, run 6.4 minutes in 2.6 GB | `make netlist-x` (not in CI) |
 | Cells per unit at the reduced configuration, flow synthesis | at most 40,000 for a unit laid out whole | gdb_csc 8,076 with 8 macros, gdb_mon 9,508, gdb_sw 26,908 with 8 macros, gdb_cmd 78,950 (worst setup slack before placement -294 ps) | `make pnr-gdb_csc`, `pnr-gdb_mon`, `pnr-gdb_sw`, `pnr-gdb_cmd` (not in CI) |
+| Layout of gdb_csc at the reduced configuration, 3.125 ns, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 8,224 cells and 8 macros synthesized, 10,229 cells placed, 0 unrouted nets, 0 DRC violations; setup +755.7 ps (WC) and +912.9 ps (BC), hold +23.8 ps and +11.0 ps, reset recovery +1,960.3 ps and +2,022.4 ps, removal +52.6 ps and +86.1 ps; 2.3 hours of layout on a loaded machine | `make pnr-gdb_csc` (not in CI) |
+| Layout of gdb_mon at the reduced configuration, 3.125 ns, WC and BC corners | as above | 9,508 cells synthesized, 9,884 placed, 0 unrouted nets, 0 DRC violations; setup +794.4 ps (WC) and +1,508.3 ps (BC), hold +29.0 ps and +37.9 ps, reset recovery +1,905.6 ps and +2,009.9 ps, removal +38.2 ps and +82.6 ps; 1.9 hours of layout on a loaded machine | `make pnr-gdb_mon` (not in CI) |
 | Hitless commit over 64 frames at full load, 2,304 slots, 63 commits on alternating banks, each after a full wload and 512 maps | every commit sample-exact, no sample dropped | 18,881,280 switch beats and 16,783,360 feeder samples match the model, 63 swaps, no drop, every counter as modelled (21.3 M cycles, 23 minutes on a loaded machine) | `make test` (test-top-hitless) |
 | Mutants killed of the 40 drawn | all, at most two waived | 39 of 40, one waived as equivalent (proved with eqy). Rows m01 and m16 left the table when the package dimensions replaced their lines, and m44 and m45 were drawn in their places and killed (run_mutants.sh m44 m45) | `make mutants`, `make formal-eqy` |
 | SymbiYosys proofs (FIFO flop and RAM builds, SECDED, corner-turn halves, switch writes, cascade step integrity, cascade head-wait bound of 80 cycles, cascade local beats once and in order, exclusive feeder bin ownership, bank change only at the armed frame with one outcome per commit) | proved | 12 tasks proved and the preset task of the bank proof without a failure to depth 12 (bounded), cascade progress, cascade order and bank change by induction at depth 3. The ownership proof, run alone afterwards at the reduced configuration, closes by induction at depth 2 with bitwuzla in 112 s | `make formal`, the ownership proof with `FORMAL_EXCLUDE` naming every other .sby |
@@ -329,7 +331,7 @@ by tests or review.
 | Coverage gaps | weakness | gdb_fft_a_twiddle.sv holds 130 table entries that no twiddle exponent of the 256-point transform reaches, so fft_a lines stay near 67% without an exclusion. Branches of csc (81.6%), mon (83.3%), fft_a (84.9%) and cmd (87.7%) are below 90% in the runs made. |
 | CI length | not measured | bash .ci/run was not timed to its end on eight cores or on two. From the parts measured one at a time (section Running) and the logs of earlier runs, CI adds up to between about 170 and 225 minutes of CPU time. The top-level tests are the least known part (25 to 80 minutes: test-top-single took 47 s on the current build, where earlier logs on a loaded machine gave 56 to 158 s per test), followed by the mutant rows (about 40 minutes), the proofs (about 25 minutes) and the 64-frame build and run (about 23 minutes). On two cores that is 85 to 115 minutes, and the 64-frame path of about 23 minutes is far shorter. The top-level tests other than test-top-single, the three-tile build and its tests, the reduced build, the unit builds other than gdb_sw, make formal-sva and make coverage were not timed after these changes. |
 | Coverage registration file | weakness | With coverage, Verilator puts the registration of every coverage point of the three-tile testbench into one slow-path file of 11 MB, which compiled for about 9 minutes on one core at `-O1`, so the three-tile build took 704 s. The top testbench has one such file of 7.6 MB. Slow-path files now compile at `-O0`, and the three-tile build was not timed again. |
-| make pnr | not finished | The flow, constraints and check are in place and run unit by unit on the reduced configuration, but no unit had finished its layout when this release was cut. gdb_csc (8,076 cells, 8 macros) reached clock-tree synthesis, where hold repair stopped at the flow's buffer limit after 1,932 hold buffers with hold WNS -82 ps on the write data of its FIFO macros, because the minimum input delay then left out the partner's clock tree. With the corrected delay it passed clock-tree synthesis with 852 hold buffers, worst setup slack +798 ps and worst hold slack +0.01 ps, and was stopped in routing when its run ended. A third run of gdb_csc reached detailed routing and had not finished when this release was cut. gdb_sw (26,908 cells, 8 macros) was in macro placement, gdb_mon in placement, and gdb_ctrn, gdb_ingress, gdb_fft_a, gdb_pfb_a, gdb_pfb_s, gdb_bfm and gdb_fft_s were not run. |
+| make pnr | missed target | Two units have a finished layout at the reduced configuration, both passing every check of `syn/pnr_check.py` (gdb_csc and gdb_mon, figures above). gdb_csc took three attempts: the first stopped at clock-tree hold repair (buffer limit, hold -82 ps into its FIFO macros, because the minimum input delay left out the partner's clock tree), the second was stopped in routing, the third finished. gdb_sw (26,908 cells, 8 macros) was stopped in macro placement and not run again, gdb_cmd (78,950 cells) is over the cell limit (row below), and gdb_ctrn, gdb_ingress, gdb_fft_a, gdb_pfb_a, gdb_pfb_s, gdb_bfm and gdb_fft_s were not run, because one layout took about two hours on the shared machine. The recovery and removal figures of the first gdb_mon report read 0.0, because the report script printed path slack in seconds; it now prints ps, and the reports above were written by the corrected script. |
 | gdb_cmd layout size | missed target | At the reduced configuration gdb_cmd synthesizes to 78,950 cells (make pnr-gdb_cmd), over the 40,000-cell limit for layout, so it is not laid out. Before placement its worst setup slack at the slow corner is -294 ps (total -364 ns), from input port bfm_pos_i[11] to counter flop u_cnt.count_q[1026], through 11 logic levels and a chain of 34 buffers that spreads one decoded event to the counters. |
 | Unit boundary hold | weakness | The minimum input delay of a unit (150 ps) assumes the partner flop sits behind a clock tree of about 100 ps insertion delay, as in these layouts. Hold across unit boundaries is only as good as that assumption until the units are placed together. |
 | Macro timing views | weakness | The fakeram and fakeregfile macros have one timing view, which both the slow and the fast corner use. |
