@@ -593,7 +593,7 @@ Counters 0 to 15 are the clip counters of elements 0 to 15. The others follow.
    * - 17
      - lane misalignments
    * - 18
-     - element FIFO overflows, one per overflowing lane and cycle
+     - element FIFO overflows in a running acquisition, one per lane in the cycle of the first (datasheet 3.1)
    * - 19
      - analysis filter saturations
    * - 20
