@@ -91,3 +91,7 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/unit/sw/tb_gdb_sw.sv" -match "*not used: 
 // so they drop the copies cmd_wait returns
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/chain/gdb_tb_chain_tile.sv" -match "*not used: 'status'"
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/chain/gdb_tb_chain_tile.sv" -match "*not used: 'detail'"
+
+// The next free bin is read and advanced through the inout argument of
+// scrub_map_rows, which the lint does not follow
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gdb_tests_scrub.svh" -match "*not used: 'bin'"

@@ -224,7 +224,6 @@
   longint scrub_first_read = -1;
   longint scrub_first_data = -1;
   int scrub_watch_row = -1;
-  int unsigned scrub_watch_addr = 0;
 
   always @(negedge clk) begin
     if (rst_n && scrub_watch_row >= 0) begin
