@@ -195,10 +195,12 @@ not checked. With coverage, the coverage registration fills
 slow-path files of 7.6 MB (top testbench) and 11 MB (three tiles).
 
 The 64-frame run is the longest job of CI and sets its length on a small
-machine, so `.ci/run` names `test` as the first goal, and `test` names
-test-top-hitless first. make starts jobs in the order of its goals, and with
-lint first the 64-frame build would wait behind the fourteen testbench lint
-jobs on two cores. Every simulation build compiles its slow-path code
+machine, so `.ci/run` names `test` as the first goal, `test` names
+test-top-hitless first, and test-top-hitless builds its testbench inside its
+own recipe. make starts the recipe of a target whose prerequisite it has just
+built only on its next pass over the goals, after it has started every other
+job it can reach, so with the build as a prerequisite the 64-frame run
+started last. Every simulation build compiles its slow-path code
 (constructors and the coverage registration) at `-O0` (`VSIM_OPT_SLOW`) and
 the rest at `-O1` (`VSIM_OPT`). The 64-frame build (`build/chain/chain1`) sets
 `VSIM_OPT := -O2` for itself, because its run takes far longer than its
