@@ -308,6 +308,7 @@ targets are those of the requirements.
 | Scrubber sweep of both banks of weights, maps and slot shadow at its highest rate, beamformer reading 1,152 of every 1,280 cycles | within one frame (327,680 cycles) | 14,939 cycles | `make test` (test-scrub) |
 | Worst setup slack per unit at 3.125 ns, slow corner, before placement | 0 ps or more | +798 ps (gdb_csc) to +1,743 ps | `make synth-<unit>` (not in CI) |
 | Worst setup slack after the scheduler, scrubber and monitor, 3.125 ns, slow corner, before placement | 0 ps or more | gdb_bfm +405 ps, gdb_cmd +470 ps, gdb_csc +823 ps, gdb_mon +863 ps, gdb_sw +1,647 ps | `make synth-gdb_bfm`, `synth-gdb_cmd`, `synth-gdb_csc`, `synth-mon`, `synth-gdb_sw` (not in CI) |
+| Worst setup slack of the whole gdb_top at 3.125 ns, slow corner, before placement, reset tree cut, with the scheduler, scrubber, monitor and switch written flags | 0 ps or more | -1,996 ps, total negative slack -17,270 ns, 1,249,153 cells, all failing endpoints in the bin table of gdb_sw (figure from the RTL before the bin table write was registered, see the known issues) | `make synth` (not in CI, 109 minutes on a loaded machine) |
 | Worst setup slack of the whole gdb_top (1,125,174 cells) at 3.125 ns, slow corner, before placement, reset tree cut, before the scheduler, scrubber and monitor | 0 ps or more | +171 ps, total negative slack 0 | `make synth` (not in CI, 57 minutes) |
 | Synthesis of the whole reduced gdb_top for the netlist checks, hierarchical, on a loaded machine | none set | 646,005 cells with 113 macros, 140,476 um2, 33 minutes, 1.5 GB peak memory | `make netlist-synth` (not in CI) |
 | Control outputs of the reduced gdb_top netlist known after reset, Icarus from X | every control output known after reset | all 15 known from the last reset cycle on, 6,015 samples (15 outputs over 401 cycles). Compile 2 minutes in 6.8 GB, run 6.4 minutes in 2.6 GB | `make netlist-x` (not in CI) |
@@ -362,5 +363,5 @@ by tests or review.
 | Ownership and bank proofs | limitation | The ownership proof runs with the scrubber and ECC injection off, and with every RAM replaced by the harness's copies of two watched slots. A shadow read of any other slot is assumed to return a word whose bin neither watched slot holds, which is the property itself for that pair of slots. The bank proof proves the preset in the cycle of a decision point to depth 12 only, models the ENABLE register, and checks a wload while the command engine waits for its fetch, without the fetch itself. |
 | Scrubber races at the top level | failing tests | test-top-scrub-table and test-top-scrub-swap (in TOP_KNOWN) count a race from the drop conditions of the cover points u_cov_scrub.cp_wb_drop_table_write and cp_wb_drop_bfm_read, read as probes of gdb_cmd_scrub. test-top-scrub-swap: the scrubber was on the 96 rows of bank 1 with errors when bank 1 became active at frame 42 and worked on the rest of them in the idle cycles of the next steps. Traffic matched the model bit for bit and counter 44 counted each of the 101 injected words once, but no write-back was dropped in the whole run, neither for a beamformer read nor for a table write. The chip appears to keep scrubber reads of a bank out of the cycles just before the beamformer reads it, the swap included, so the drop for a beamformer read may not be reachable from the ports, and only the design can settle it. test-top-scrub-table: a version that throttled the memory's read data during the wload ran to its end over six attempts and saw no drop. In three attempts the scrubber read none of the race rows while the wload and maps ran, because its release came from a rate measurement of 1 to 6 cycles per row and was late, and in the other three it read them only behind the wload, when they held no error. The test now parks the scrubber just before the rows, puts the first error in the first word the wload writes, and steps the scrubber's read of the first row from 4 cycles before to 8 cycles after the wload's first read data, from a release latency that its first attempt measures. Its first run stopped at the parking step, with the scrubber resting on the first race row, so it now parks one or two rows early. That version was started but had not finished when this branch was handed over, so it has not shown whether the table-write race is reachable from the ports. The C model has no scrubber, so counter 44 is bounded, not exact, in test-top-scrub-table. |
 | Unit testbench checks | weakness | The testbench lint found outputs that no check reads: the cascade unit testbench never checks its upstream TREADY, and the scrubber unit testbench never checks the owned flag. Both are waived with that reason in `dv/lint/gdb_tb_lint.vlt`. |
-| Whole-tile synthesis | not measured | make synth of the whole gdb_top on the current RTL (scheduler, scrubber, monitor, switch written flags) was started twice and had not finished when this release was cut. The first run was stopped to keep the machine from running out of memory. The whole-tile figure above is the earlier one. The changed units close at 3.125 ns on their own (make synth-gdb_bfm, synth-gdb_cmd, synth-gdb_csc, synth-gdb_sw, synth-mon). |
+| Whole-tile synthesis | missed target | make synth of the whole gdb_top with the scheduler, scrubber, monitor and switch written flags gave a worst setup slack of -1,996 ps before placement (1,249,153 cells, 109 minutes). Every failing endpoint was a flop of the gdb_sw bin table. The path starts at the reset sweep of gdb_cmd and ends on the table's write enables through one AO21x1 at gdb_cmd's table-port output that drove 110 loads in gdb_sw with a slew of 7.6 ns: the hierarchical synthesis maps each module apart, so no buffer tree was built across the unit boundary. The next worst path (-1,439 ps, found by timing the same netlist without those endpoints) ends in gdb_bfm's table flops through the same output. gdb_sw_tbl now registers the table write before its decode, so that net drives one flop per bit. A second run on that RTL was started, ran at low priority beside CI, and had not finished at the stop, so the whole-tile figure on the released RTL is not measured. The units close at 3.125 ns on their own (make synth-gdb_bfm, synth-gdb_cmd, synth-gdb_csc, synth-gdb_sw, synth-mon, synth-gdb_fft_a). |
 | Reduced layout size | missed target | The reduced gdb_top is not under the 40,000 cells of one layout. Before technology mapping it holds 524,155 generic gates (make synth-gdb_top SYNTH_DEFINES=GDB_REDUCED, design hierarchy in synth.log), because 109 real multipliers remain: 32 in gdb_bfm, 32 in gdb_fft_s, 16 in gdb_pfb_s, 8 each in gdb_pfb_a, gdb_fft_a and gdb_ingress, 4 in gdb_sw and 1 in gdb_mon. The inverse FFT alone needs four per stage after the first, so no set of dimensions that keeps every unit gets there, and the layout has to go unit by unit. Mapped onto ASAP7 it is 634,076 cells and 138,596 um2 (same target, stat.txt). Its slack was not measured, because the timing run had not finished when this release was cut. |
