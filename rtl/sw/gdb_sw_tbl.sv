@@ -31,21 +31,24 @@ module gdb_sw_tbl
   // here first. The write lands one cycle later; a bank is written only while
   // it is the standby bank or by the reset sweep, and a commit seals the
   // standby bank many cycles before a swap can make it the one read.
+  logic                                            wr_en;
   logic                                            wr_en_q;
   logic                                            wr_bank_q;
   logic        [    BinW-1:0]                      wr_bin_q;
   gdb_sw_bin_t                                     wr_data_q;
 
+  assign wr_en = tbl_i.valid && (tbl_i.target == TblBin);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_en_q <= 1'b0;
     end else begin
-      wr_en_q <= tbl_i.valid && (tbl_i.target == TblBin);
+      wr_en_q <= wr_en;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (tbl_i.valid && (tbl_i.target == TblBin)) begin
+    if (wr_en) begin
       wr_bank_q <= tbl_i.bank;
       wr_bin_q  <= tbl_i.addr[BinW-1:0];
       wr_data_q <= gdb_sw_bin_t'(tbl_i.data[1:0]);
