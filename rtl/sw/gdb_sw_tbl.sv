@@ -84,9 +84,7 @@ module gdb_sw_tbl
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `GDB_ASSERT(BinInRange,
-              (tbl_i.valid && (tbl_i.target == TblBin)) |-> tbl_i.addr < TblAddrW'(FeedK), clk_i,
-              rst_ni)
+  `GDB_ASSERT(BinInRange, wr_en |-> tbl_i.addr < TblAddrW'(FeedK), clk_i, rst_ni)
   `GDB_ASSERT_KNOWN(RdEntryKnown, rd_entry_q, clk_i, rst_ni)
 
 endmodule
