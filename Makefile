@@ -11,7 +11,11 @@ SEED      ?= 1
 
 # Simulation builds add the models of the memory macros to the RTL lists.
 # VSIM_FLAGS ends in --Mdir, so every build rule names its folder next.
-VSIM_JOBS    ?= 0
+# Without VSIM_JOBS, Verilator's own make joins the jobserver of the make
+# that runs it, so make -jN bounds all compiles at once. With -j 0 each build
+# started one compiler per core, so a parallel make ran many times more
+# compilers than cores and filled the memory.
+VSIM_JOBS    ?=
 VSIM_COMMON  := -f $(GDB_ROOT)/dv/macros/macros.f --binary --timing --assert \
                 -Wno-lint -Wno-style -Wno-fatal --x-assign unique --x-initial unique
 # C++ optimisation of the generated model, the runtime library and the C
@@ -21,7 +25,7 @@ VSIM_COMMON  := -f $(GDB_ROOT)/dv/macros/macros.f --binary --timing --assert \
 # sets VSIM_OPT := -O2 for itself.
 VSIM_OPT      ?= -O1
 VSIM_OPT_SLOW ?= -O0
-VSIM_BUILD    = -j $(VSIM_JOBS) -O2 --output-split 20000 --output-split-cfuncs 2000 \
+VSIM_BUILD    = $(if $(VSIM_JOBS),-j $(VSIM_JOBS)) -O2 --output-split 20000 --output-split-cfuncs 2000 \
                 -MAKEFLAGS OPT_FAST=$(VSIM_OPT) -MAKEFLAGS OPT_GLOBAL=$(VSIM_OPT) \
                 -MAKEFLAGS OPT_SLOW=$(VSIM_OPT_SLOW) $(VSIM_REUSE)
 # Coverage instrumentation and cover points of every simulation build. Each

@@ -183,7 +183,7 @@ splits the generated C++ into files that compile in parallel. A test called
 directly is inlined into the main block, and with every test inlined there
 one 11 MB file compiled on one core for about 30 minutes. Now the largest
 generated file holds 1.5 MB, and the whole build of `build/top/Vgdb_tb_top`
-(the prerequisite of every `test-top-*` target, built with `VSIM_JOBS=2`)
+(the prerequisite of every `test-top-*` target)
 takes about 14 minutes of CPU time with coverage at `-O1` throughout, and
 compiling its slow-path code at `-O0` saves about 5 of them (table below).
 A new test is a
