@@ -48,6 +48,23 @@ if [ $$size -gt $(VSIM_CPP_LIMIT) ]; then \
   echo "FAIL: $$largest exceeds $(VSIM_CPP_LIMIT) bytes"; rm -f $(2); exit 1; fi
 endef
 
+# C sources of the reference model that the testbenches call through DPI
+MODEL_C := $(filter-out %/test_model.c,$(wildcard $(GDB_ROOT)/dv/model/*.c))
+
+# Unit test of an FFT, $(1) is fft_a or fft_s. The C model is compiled into a
+# library in the build folder of the test, and the testbench is linked with it.
+define FFT_UNIT_TEST
+@test -n "$(MODEL_C)" || { echo "test-$(1): no C model in dv/model"; exit 1; }
+mkdir -p $(BUILD)/$(1)/model
+cd $(BUILD)/$(1)/model && gcc -O2 -std=c11 -D_DEFAULT_SOURCE -c $(MODEL_C)
+rm -f $(BUILD)/$(1)/libgdb_model.a
+ar rcs $(BUILD)/$(1)/libgdb_model.a $(BUILD)/$(1)/model/*.o
+$(VERILATOR) $(VSIM_FLAGS) $(BUILD)/$(1) -f rtl/common.f -f rtl/$(1)/$(1).f \
+  +incdir+dv/tb/common dv/unit/$(1)/tb_gdb_$(1).sv --top-module tb_gdb_$(1) \
+  -o Vtb_gdb_$(1) $(BUILD)/$(1)/libgdb_model.a -LDFLAGS -lm
+$(BUILD)/$(1)/Vtb_gdb_$(1) $(VRUN_FLAGS) +verilator+coverage+file+$(BUILD)/$(1)/coverage.dat
+endef
+
 UNIT_TESTS :=
 TOP_TESTS  :=
 LONG_TESTS :=

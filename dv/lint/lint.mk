@@ -29,9 +29,11 @@ LINT_SRC_csc     := $(LINT_TB_RTL) -f $(GDB_ROOT)/rtl/csc/csc.f $(LINT_TB_UNIT)/
 LINT_TOP_csc     := tb_gdb_csc
 LINT_SRC_ctrn    := $(LINT_TB_RTL) -f $(GDB_ROOT)/rtl/ctrn/ctrn.f $(LINT_TB_UNIT)/ctrn/tb_gdb_ctrn.sv
 LINT_TOP_ctrn    := tb_gdb_ctrn
-LINT_SRC_fft_a   := $(LINT_TB_RTL) -f $(GDB_ROOT)/rtl/fft_a/fft_a.f $(LINT_TB_UNIT)/fft_a/tb_gdb_fft_a.sv
+LINT_SRC_fft_a   := $(LINT_TB_RTL) -f $(GDB_ROOT)/rtl/fft_a/fft_a.f -I$(LINT_TB_COM) \
+                    $(LINT_TB_UNIT)/fft_a/tb_gdb_fft_a.sv
 LINT_TOP_fft_a   := tb_gdb_fft_a
-LINT_SRC_fft_s   := $(LINT_TB_RTL) -f $(GDB_ROOT)/rtl/fft_s/fft_s.f $(LINT_TB_UNIT)/fft_s/tb_gdb_fft_s.sv
+LINT_SRC_fft_s   := $(LINT_TB_RTL) -f $(GDB_ROOT)/rtl/fft_s/fft_s.f -I$(LINT_TB_COM) \
+                    $(LINT_TB_UNIT)/fft_s/tb_gdb_fft_s.sv
 LINT_TOP_fft_s   := tb_gdb_fft_s
 LINT_SRC_ingress := $(LINT_TB_RTL) -f $(GDB_ROOT)/rtl/ingress/ingress.f \
                     $(LINT_TB_UNIT)/ingress/tb_gdb_ingress.sv

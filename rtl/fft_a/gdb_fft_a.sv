@@ -262,25 +262,13 @@ module gdb_fft_a
   `GDB_ASSERT(SatBounded, evt_o.sat <= EvtW'(MaxSatPerCycle), clk_i, rst_ni)
   `GDB_ASSERT(SatOnlyInStep, tag_count == '0 |-> sat_d == '0, clk_i, rst_ni)
 
-  // Flush, quiet from the flush until the next step enters
-  logic quiet_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      quiet_q <= 1'b1;
-    end else if (flush) begin
-      quiet_q <= 1'b1;
-    end else if (in_first) begin
-      quiet_q <= 1'b0;
-    end
-  end
-
-  logic idle;
+  // Flush on disable
+  logic idle, quiet;
 
   assign idle = in_pos_q == '0 && !in_valid_q && tag_count == '0 && out_pos_q == '0 &&
       !out_valid_o && evt_o.sat == '0;
+  assign quiet = !last_valid && !out_valid_o && sat_d == '0;
 
-  `GDB_ASSERT(FlushToIdle, flush |=> idle, clk_i, rst_ni)
-  `GDB_ASSERT(QuietUntilStep, quiet_q |-> !last_valid && !out_valid_o && sat_d == '0, clk_i, rst_ni)
+  `GDB_ASSERT_FLUSH(flush, in_first, idle, quiet, clk_i, rst_ni)
 
 endmodule

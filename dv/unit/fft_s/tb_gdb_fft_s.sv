@@ -76,8 +76,6 @@ module tb_gdb_fft_s;
   int errors = 0;
   int checked = 0;
   int out_pos = 0;
-  int cut_steps = 0;
-  int cut_beats = 0;
   int stim[2*Points];
 
   task automatic fail(input string what);
@@ -135,6 +133,10 @@ module tb_gdb_fft_s;
   logic [FrameW-1:0] frame_num = 32'd1000;
   bit first_step = 1'b1;
 
+  function automatic void scramble_input();
+    in_pair = gdb_pair_t'({$urandom, $urandom, $urandom, $urandom});
+  endfunction
+
   // With cut_at below Half the enable clears in the cycle that shows input
   // cut_at, which is the last input shown as gdb_sw does, and stays clear for
   // off cycles.
@@ -176,57 +178,27 @@ module tb_gdb_fft_s;
         break;
       end
     end
-    if (cut_at < int'(Half)) begin
-      for (int c = 0; c < off; c++) begin
-        @(negedge clk);
-        in_valid = 1'b0;
-        in_pair  = gdb_pair_t'({$urandom, $urandom, $urandom, $urandom});
-      end
-      @(negedge clk);
-      in_valid = 1'b0;
-      enable   = 1'b1;
-    end
+    if (cut_at < int'(Half)) end_cut(off);
     for (int c = 0; c < gap; c++) begin
       @(negedge clk);
       in_valid = 1'b0;
-      in_pair = gdb_pair_t'({$urandom, $urandom, $urandom, $urandom});
+      scramble_input();
       scale = 11'($urandom);
     end
   endtask
 
-  // Clears the enable for off cycles with no input shown
-  task automatic disable_for(input int off);
-    @(negedge clk);
-    in_valid = 1'b0;
-    enable   = 1'b0;
-    repeat (off) @(negedge clk);
-    enable = 1'b1;
-  endtask
+  `include "gdb_fft_flush_lib.svh"
 
   // ---------------------------------------------------------------------------
   // Monitor
   // ---------------------------------------------------------------------------
-  // The enable as the last rising edge took it. Low means that edge flushed.
-  logic enable_taken = 1'b1;
-
-  always @(posedge clk) enable_taken <= enable;
-
   always @(negedge clk) begin
     step_rec rec;
     int owner;
     int expect_lo[2];
     int expect_hi[2];
     if (rst_n && !enable_taken) begin
-      while (pending.size() != 0) begin
-        rec = pending.pop_front();
-        rec.cut = 1'b1;
-        rec.cut_cycle = cycle;
-        cut_steps++;
-        cut_beats += rec.beats;
-      end
-      out_pos = 0;
-      if (out_valid) fail($sformatf("output in the cycle after a flush at cycle %0d", cycle));
-      if (evt.sat != 0) fail($sformatf("saturation event after a flush at cycle %0d", cycle));
+      take_flush();
     end else if (rst_n) begin
       if (out_valid) begin
         if (pending.size() == 0) begin
@@ -280,10 +252,7 @@ module tb_gdb_fft_s;
       if (evt.sat != 0) begin
         owner = -1;
         foreach (steps[j]) if (steps[j].start < cycle) owner = j;
-        if (owner < 0) fail($sformatf("saturation event before any step at cycle %0d", cycle));
-        else if (steps[owner].cut)
-          fail($sformatf("saturation event of a cut step at cycle %0d", cycle));
-        else steps[owner].seen_sat += int'(evt.sat);
+        take_sat(owner);
       end
     end
   end
@@ -392,52 +361,7 @@ module tb_gdb_fft_s;
 
     repeat (50) @(negedge clk);
 
-    if (pending.size() != 0) fail($sformatf("%0d steps without complete output", pending.size()));
-    begin
-      int seen;
-      int model;
-      int total;
-      string names;
-      seen  = 0;
-      model = 0;
-      total = 0;
-      names = "";
-      foreach (steps[j]) begin
-        // Events of a cut step are dropped with it
-        if (steps[j].cut) begin
-          seen  = 0;
-          model = 0;
-          names = "";
-          continue;
-        end
-        seen += steps[j].seen_sat;
-        model += steps[j].expect_sat;
-        total += steps[j].expect_sat;
-        names = {names, steps[j].name};
-        if (!steps[j].joined) begin
-          if (seen != model) begin
-            fail($sformatf("%s: %0d saturations counted, model %0d", names, seen, model));
-          end
-          seen  = 0;
-          model = 0;
-          names = "";
-        end else begin
-          names = {names, " + "};
-        end
-      end
-      $display(
-          "fft_s: %0d steps, %0d cut by a disable, %0d output beats checked (%0d of cut steps), %0d model saturations, latency %0d",
-          steps.size(), cut_steps, checked, cut_beats, total, FftSLatency);
-    end
-    foreach (steps[j]) begin
-      if (!steps[j].cut && steps[j].beats != int'(Half)) begin
-        fail($sformatf("%s: %0d output beats", steps[j].name, steps[j].beats));
-      end
-    end
-    if (checked != (steps.size() - cut_steps) * Half + cut_beats)
-      fail("output beat count mismatch");
-    if (cut_steps != ExpectCut)
-      fail($sformatf("%0d steps cut, expected %0d", cut_steps, ExpectCut));
+    check_steps("fft_s", Half, FftSLatency, ExpectCut);
     if (errors != 0) $fatal(1, "fft_s: FAIL with %0d errors", errors);
     $display("fft_s: PASS");
     $finish;
