@@ -7,9 +7,10 @@
 
 LINT_TB_VLT   := $(GDB_ROOT)/rtl/lint/gdb_lint.vlt $(GDB_ROOT)/dv/lint/gdb_tb_lint.vlt
 LINT_TB_SLANG := -f $(GDB_ROOT)/dv/lint/gdb_tb_slang.f
-LINT_TB_RTL   := --timescale 1ns/1ps -f $(GDB_ROOT)/dv/macros/macros.f -f $(GDB_ROOT)/rtl/common.f
 LINT_TB_UNIT  := $(GDB_ROOT)/dv/unit
 LINT_TB_COM   := $(GDB_ROOT)/dv/tb/common
+LINT_TB_RTL   := --timescale 1ns/1ps -f $(GDB_ROOT)/dv/macros/macros.f -f $(GDB_ROOT)/rtl/common.f \
+                 -I$(LINT_TB_COM)
 
 # Sources and top module of each testbench. The unit testbenches set a
 # timescale and the RTL does not, so their builds get a default one.
@@ -21,7 +22,7 @@ LINT_SRC_chain   := -f $(GDB_ROOT)/dv/macros/macros.f -I$(CHAIN_TB) -I$(LINT_TB_
 LINT_TOP_chain   := gdb_tb_chain
 LINT_SRC_bfm     := $(LINT_TB_RTL) -f $(GDB_ROOT)/rtl/bfm/bfm.f $(LINT_TB_UNIT)/bfm/tb_gdb_bfm.sv
 LINT_TOP_bfm     := tb_gdb_bfm
-LINT_SRC_cmd     := $(LINT_TB_RTL) -f $(GDB_ROOT)/rtl/cmd/cmd.f -I$(LINT_TB_COM) \
+LINT_SRC_cmd     := $(LINT_TB_RTL) -f $(GDB_ROOT)/rtl/cmd/cmd.f \
                     $(LINT_TB_COM)/gdb_axi_mem.sv $(LINT_TB_COM)/gdb_axil_drv.sv \
                     $(LINT_TB_UNIT)/cmd/tb_cmd.sv
 LINT_TOP_cmd     := tb_cmd
@@ -29,11 +30,9 @@ LINT_SRC_csc     := $(LINT_TB_RTL) -f $(GDB_ROOT)/rtl/csc/csc.f $(LINT_TB_UNIT)/
 LINT_TOP_csc     := tb_gdb_csc
 LINT_SRC_ctrn    := $(LINT_TB_RTL) -f $(GDB_ROOT)/rtl/ctrn/ctrn.f $(LINT_TB_UNIT)/ctrn/tb_gdb_ctrn.sv
 LINT_TOP_ctrn    := tb_gdb_ctrn
-LINT_SRC_fft_a   := $(LINT_TB_RTL) -f $(GDB_ROOT)/rtl/fft_a/fft_a.f -I$(LINT_TB_COM) \
-                    $(LINT_TB_UNIT)/fft_a/tb_gdb_fft_a.sv
+LINT_SRC_fft_a   := $(LINT_TB_RTL) -f $(GDB_ROOT)/rtl/fft_a/fft_a.f $(LINT_TB_UNIT)/fft_a/tb_gdb_fft_a.sv
 LINT_TOP_fft_a   := tb_gdb_fft_a
-LINT_SRC_fft_s   := $(LINT_TB_RTL) -f $(GDB_ROOT)/rtl/fft_s/fft_s.f -I$(LINT_TB_COM) \
-                    $(LINT_TB_UNIT)/fft_s/tb_gdb_fft_s.sv
+LINT_SRC_fft_s   := $(LINT_TB_RTL) -f $(GDB_ROOT)/rtl/fft_s/fft_s.f $(LINT_TB_UNIT)/fft_s/tb_gdb_fft_s.sv
 LINT_TOP_fft_s   := tb_gdb_fft_s
 LINT_SRC_ingress := $(LINT_TB_RTL) -f $(GDB_ROOT)/rtl/ingress/ingress.f \
                     $(LINT_TB_UNIT)/ingress/tb_gdb_ingress.sv

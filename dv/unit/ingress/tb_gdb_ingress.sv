@@ -153,29 +153,7 @@ module tb_gdb_ingress;
   // ---------------------------------------------------------------------------
   // Reference arithmetic
   // ---------------------------------------------------------------------------
-  function automatic longint rnd(longint a, int s);
-    longint q, r, half;
-    if (s == 0) return a;
-    q = a >>> s;
-    r = a - (q <<< s);
-    half = 64'sd1 <<< (s - 1);
-    if (r > half) return q + 1;
-    if (r < half) return q;
-    return q + (q & 1);
-  endfunction
-
-  function automatic int sat(longint a, int w, ref int count);
-    longint m = (64'sd1 <<< (w - 1)) - 1;
-    if (a > m) begin
-      count++;
-      return int'(m);
-    end
-    if (a < -m) begin
-      count++;
-      return int'(-m);
-    end
-    return int'(a);
-  endfunction
+  `include "gdb_tb_arith.svh"
 
   // ---------------------------------------------------------------------------
   // Lane drivers

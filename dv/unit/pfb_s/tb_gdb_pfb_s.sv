@@ -49,41 +49,7 @@ module tb_gdb_pfb_s;
   // ---------------------------------------------------------------------------
   // Reference arithmetic, written from the fixed-point specification
   // ---------------------------------------------------------------------------
-  function automatic longint floor_div(longint a, int s);
-    longint d;
-    longint q;
-    d = longint'(1) << s;
-    q = a / d;
-    if ((a % d != 0) && (a < 0)) q = q - 1;
-    return q;
-  endfunction
-
-  function automatic longint rnd(longint a, int s);
-    longint q;
-    longint r;
-    longint half;
-    if (s == 0) return a;
-    q = floor_div(a, s);
-    r = a - q * (longint'(1) << s);
-    half = longint'(1) << (s - 1);
-    if (r > half) return q + 1;
-    if (r < half) return q;
-    return q + ((q % 2 != 0) ? 1 : 0);
-  endfunction
-
-  function automatic longint sat(longint a, int w, inout int count);
-    longint lim;
-    lim = (longint'(1) << (w - 1)) - 1;
-    if (a > lim) begin
-      count++;
-      return lim;
-    end
-    if (a < -lim) begin
-      count++;
-      return -lim;
-    end
-    return a;
-  endfunction
+  `include "gdb_tb_arith.svh"
 
   // ---------------------------------------------------------------------------
   // Reference state
