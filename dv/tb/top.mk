@@ -80,7 +80,7 @@ TOP_COMMON := $(TOP_TB)/gdb_tb_sva.sv $(TOP_TB)/gdb_tb_bind.sv \
 TOP_SV     := $(TOP_COMMON) $(TOP_TB)/gdb_tb_top.sv
 TOP_SVH    := $(TOP_TB)/gdb_tb_dpi.svh $(wildcard $(TOP_TB)/gdb_tests_*.svh)
 TOP_C      := $(TOP_TB)/gdb_tb_dpi.c $(TOP_TB)/gdb_tb_dpi_mon.c \
-              $(filter-out %/test_model.c,$(wildcard $(GDB_ROOT)/dv/model/*.c))
+              $(MODEL_C)
 TOP_NAMES  := single mid accuracy jitter onesub clip reset commit lanes mapecc \
               sched-head sched-mid sched-tail sched-late sched-tagerr-mid \
               sched-tagerr-tail sched-unannounced sched-missed sched-stranded \

@@ -4,7 +4,7 @@
 
 CMD_TB_DIR := $(GDB_ROOT)/dv/unit/cmd
 CMD_COMMON := $(GDB_ROOT)/dv/tb/common
-CMD_MODEL  := $(filter-out %/test_model.c,$(wildcard $(GDB_ROOT)/dv/model/*.c))
+CMD_MODEL  := $(MODEL_C)
 
 UNIT_TESTS += test-cmd
 

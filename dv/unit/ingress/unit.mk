@@ -4,7 +4,7 @@
 
 INGRESS_SRCS := $(GDB_ROOT)/dv/unit/ingress/tb_gdb_ingress.sv
 INGRESS_C    := $(GDB_ROOT)/dv/unit/ingress/tb_ingress_dpi.c \
-                $(filter-out %/test_model.c,$(wildcard $(GDB_ROOT)/dv/model/*.c))
+                $(MODEL_C)
 
 UNIT_TESTS += test-ingress
 

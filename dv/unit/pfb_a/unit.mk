@@ -4,7 +4,7 @@
 
 PFB_A_SRCS := $(GDB_ROOT)/dv/unit/pfb_a/tb_gdb_pfb_a.sv
 PFB_A_C    := $(GDB_ROOT)/dv/unit/pfb_a/tb_pfb_a_dpi.c \
-              $(filter-out %/test_model.c,$(wildcard $(GDB_ROOT)/dv/model/*.c))
+              $(MODEL_C)
 
 UNIT_TESTS += test-pfb_a
 

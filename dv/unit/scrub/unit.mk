@@ -3,7 +3,7 @@
 # -----------------------------------------------------------------------------
 
 SCRUB_TB_DIR := $(GDB_ROOT)/dv/unit/scrub
-SCRUB_MODEL  := $(filter-out %/test_model.c,$(wildcard $(GDB_ROOT)/dv/model/*.c))
+SCRUB_MODEL  := $(MODEL_C)
 SCRUB_RTL    := $(GDB_ROOT)/rtl/bfm/gdb_bfm_pkg.sv $(GDB_ROOT)/rtl/bfm/gdb_bfm_tables.sv \
                 $(GDB_ROOT)/rtl/cmd/gdb_cmd_shadow.sv $(GDB_ROOT)/rtl/cmd/gdb_cmd_scrub.sv
 
