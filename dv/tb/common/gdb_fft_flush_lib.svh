@@ -2,10 +2,9 @@
 // gdb_fft_flush_lib.svh : FFT unit testbench disable cases
 // -----------------------------------------------------------------------------
 //
-// Include inside an FFT unit testbench after its step records, fail task and
-// counters. It drives clk, enable and in_valid of the testbench, calls its
-// scramble_input for the input bus, and reads rst_n, cycle, out_valid and
-// evt.
+// Include inside an FFT unit testbench after its step records. The testbench
+// provides clk, cycle, enable, in_valid, out_valid, evt, steps, pending,
+// out_pos, checked, fail and scramble_input.
 
 // -----------------------------------------------------------------------------
 // Disable driver

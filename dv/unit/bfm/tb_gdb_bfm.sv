@@ -135,6 +135,19 @@ module tb_gdb_bfm;
     tbl = '0;
   endtask
 
+  // Sweep writes over every address clear both banks
+  task automatic sweep_tables();
+    for (int a = 0; a < NumBeats; a++) begin
+      @(negedge clk);
+      tbl       = '0;
+      tbl.valid = 1'b1;
+      tbl.sweep = 1'b1;
+      tbl.addr  = TblAddrW'(a);
+    end
+    @(negedge clk);
+    tbl = '0;
+  endtask
+
   task automatic load_bank(input logic bank);
     for (int slot = 0; slot < NumSlots; slot++) begin
       map_ref[bank][slot]   = '0;
@@ -430,15 +443,7 @@ module tb_gdb_bfm;
     errors_at_start = errors;
 
     // Both banks loaded and distinct
-    for (int a = 0; a < NumBeats; a++) begin
-      @(negedge clk);
-      tbl       = '0;
-      tbl.valid = 1'b1;
-      tbl.sweep = 1'b1;
-      tbl.addr  = TblAddrW'(a);
-    end
-    @(negedge clk);
-    tbl = '0;
+    sweep_tables();
     load_bank(1'b0);
     load_bank(1'b1);
     cfg.offset      = '0;
@@ -563,15 +568,7 @@ module tb_gdb_bfm;
     rst_n = 1'b1;
 
     // Sweep both banks, then load bank 1
-    for (int a = 0; a < NumBeats; a++) begin
-      @(negedge clk);
-      tbl       = '0;
-      tbl.valid = 1'b1;
-      tbl.sweep = 1'b1;
-      tbl.addr  = TblAddrW'(a);
-    end
-    @(negedge clk);
-    tbl = '0;
+    sweep_tables();
     load_bank(1'b1);
 
     // Two steps on bank 1 from halves 0 and 1, offset 0

@@ -32,7 +32,7 @@ The specification is in `doc/`: `datasheet.rst` (design), `arithmetic.rst`
 | `rtl/` | package, common cells, one folder per unit, `gdb_top.sv`, `.f` file lists |
 | `dv/model/` | C reference model of the fixed-point specification, called through DPI-C |
 | `dv/py/` | double-precision NumPy model, prototype design, target measurements |
-| `dv/tb/` | top-level testbench, the chain testbench in `dv/tb/chain/`, the netlist testbench in `dv/tb/netlist/`, shared AXI models and tile harness in `dv/tb/common/` |
+| `dv/tb/` | top-level testbench, the chain testbench in `dv/tb/chain/`, the netlist testbench in `dv/tb/netlist/`, shared AXI models, tile harness and testbench libraries in `dv/tb/common/` |
 | `dv/unit/` | unit testbenches |
 | `dv/macros/` | simulation models of the ASAP7 memory macros |
 | `dv/tests/cases/` | generated prototypes and scenarios |
