@@ -9,6 +9,7 @@ ${GDB_ROOT}/rtl/common/gdb_ram_1r1w.sv
 ${GDB_ROOT}/rtl/common/gdb_ram_sp_cell.sv
 ${GDB_ROOT}/rtl/common/gdb_ram_rf_cell.sv
 ${GDB_ROOT}/rtl/common/gdb_fifo.sv
+${GDB_ROOT}/rtl/common/gdb_fft_in.sv
 ${GDB_ROOT}/rtl/common/gdb_delay.sv
 ${GDB_ROOT}/rtl/common/gdb_secded_enc.sv
 ${GDB_ROOT}/rtl/common/gdb_secded_dec.sv

@@ -30,61 +30,39 @@ module gdb_fft_a
   assign flush = !enable_i;
 
   // ---------------------------------------------------------------------------
-  // Input register and step context
+  // Input register and step tags
   // ---------------------------------------------------------------------------
-  logic [PosW-1:0] in_pos_q;
-  logic in_first;
-  logic in_valid_q, in_first_q;
-  lanes_t in_data_q;
-  logic [FftAStages-1:0] sched_q;
-
-  assign in_first = in_valid_i && in_pos_q == '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      in_pos_q   <= '0;
-      in_valid_q <= 1'b0;
-      in_first_q <= 1'b0;
-      sched_q    <= '0;
-    end else if (flush) begin
-      in_pos_q   <= '0;
-      in_valid_q <= 1'b0;
-      in_first_q <= 1'b0;
-    end else begin
-      in_valid_q <= in_valid_i;
-      in_first_q <= in_first;
-      if (in_valid_i) begin
-        in_pos_q <= in_pos_q + 1'b1;
-      end
-      if (in_first) begin
-        sched_q <= scale_i;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    in_data_q <= in_i.data;
-  end
-
-  // Tags wait here until the last output of their step
-  logic tag_push_ready, tag_valid, tag_pop;
+  logic [PosW-1:0] in_pos;
+  logic in_first, pipe_valid, pipe_first;
+  lanes_t pipe_data;
+  logic [FftAStages-1:0] pipe_sched;
+  logic tag_valid, tag_pop;
   gdb_stag_t tag_head;
   logic [$clog2(TagDepth + 1)-1:0] tag_count;
 
-  gdb_fifo #(
-      .Depth(TagDepth),
-      .Width($bits(gdb_stag_t))
-  ) u_tag_fifo (
+  gdb_fft_in #(
+      .Stages  (FftAStages),
+      .PosW    (PosW),
+      .DataW   ($bits(lanes_t)),
+      .TagDepth(TagDepth)
+  ) u_in (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (flush),
-      .in_valid_i (in_first),
-      .in_ready_o (tag_push_ready),
-      .in_data_i  (in_i.tag),
-      .out_valid_o(tag_valid),
-      .out_ready_i(tag_pop),
-      .out_data_o (tag_head),
-      .count_o    (tag_count)
+      .scale_i    (scale_i),
+      .in_valid_i (in_valid_i),
+      .in_tag_i   (in_i.tag),
+      .in_data_i  (in_i.data),
+      .pos_o      (in_pos),
+      .first_o    (in_first),
+      .out_valid_o(pipe_valid),
+      .out_first_o(pipe_first),
+      .out_data_o (pipe_data),
+      .sched_o    (pipe_sched),
+      .tag_valid_o(tag_valid),
+      .tag_ready_i(tag_pop),
+      .tag_o      (tag_head),
+      .tag_count_o(tag_count)
   );
 
   // ---------------------------------------------------------------------------
@@ -99,7 +77,7 @@ module gdb_fft_a
   logic [NumRot-1:0] rot_valid, rot_first;
   lanes_t [NumRot-1:0] rot_data;
 
-  assign bf_sched[0] = sched_q;
+  assign bf_sched[0] = pipe_sched;
 
   for (genvar s = 0; s < FftAStages; s++) begin : g_stage
     logic stage_valid, stage_first;
@@ -110,9 +88,9 @@ module gdb_fft_a
       assign stage_first = rot_first[s/2-1];
       assign stage_data  = rot_data[s/2-1];
     end else if (s == 0) begin : g_first
-      assign stage_valid = in_valid_q;
-      assign stage_first = in_first_q;
-      assign stage_data  = in_data_q;
+      assign stage_valid = pipe_valid;
+      assign stage_first = pipe_first;
+      assign stage_data  = pipe_data;
     end else begin : g_direct
       assign stage_valid = bf_valid[s];
       assign stage_first = bf_first[s];
@@ -159,9 +137,9 @@ module gdb_fft_a
   end
 
   // bf_*[0] only names the input side of stage 0
-  assign bf_valid[0] = in_valid_q;
-  assign bf_first[0] = in_first_q;
-  assign bf_data[0]  = in_data_q;
+  assign bf_valid[0] = pipe_valid;
+  assign bf_first[0] = pipe_first;
+  assign bf_data[0]  = pipe_data;
 
   // ---------------------------------------------------------------------------
   // Circular-shift correction and output register
@@ -246,11 +224,9 @@ module gdb_fft_a
   `GDB_ASSERT_INIT(SatFits, MaxSatPerCycle < 2 ** EvtW)
   `GDB_ASSERT_KNOWN(InValidKnown, in_valid_i, clk_i, rst_ni)
   `GDB_ASSERT_KNOWN(SchedKnown, bf_sched[FftAStages], clk_i, rst_ni)
-  `GDB_ASSERT(InOrder, in_valid_i |-> {in_i.elem, in_i.index} == in_pos_q, clk_i, rst_ni)
-  `GDB_ASSERT(InContiguous,
-              enable_i && in_valid_i && in_pos_q != LastPos |=> in_valid_i || !enable_i, clk_i,
-              rst_ni)
-  `GDB_ASSERT(TagPushRoom, in_first |-> tag_push_ready, clk_i, rst_ni)
+  `GDB_ASSERT(InOrder, in_valid_i |-> {in_i.elem, in_i.index} == in_pos, clk_i, rst_ni)
+  `GDB_ASSERT(InContiguous, enable_i && in_valid_i && in_pos != LastPos |=> in_valid_i || !enable_i,
+              clk_i, rst_ni)
   `GDB_ASSERT(TagForOutput, last_valid |-> tag_valid, clk_i, rst_ni)
   `GDB_ASSERT(FirstAtStepStart, last_valid |-> (bf_first[FftAStages] == (out_pos_q == '0)), clk_i,
               rst_ni)
@@ -265,7 +241,7 @@ module gdb_fft_a
   // Flush on disable
   logic idle, quiet;
 
-  assign idle = in_pos_q == '0 && !in_valid_q && tag_count == '0 && out_pos_q == '0 &&
+  assign idle = in_pos == '0 && !pipe_valid && tag_count == '0 && out_pos_q == '0 &&
       !out_valid_o && evt_o.sat == '0;
   assign quiet = !last_valid && !out_valid_o && sat_d == '0;
 

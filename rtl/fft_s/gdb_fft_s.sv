@@ -28,61 +28,39 @@ module gdb_fft_s
   assign flush = !enable_i;
 
   // ---------------------------------------------------------------------------
-  // Input register and step context
+  // Input register and step tags
   // ---------------------------------------------------------------------------
-  logic [PosW-1:0] in_pos_q;
-  logic in_first;
-  logic in_valid_q, in_first_q;
-  pair_data_t in_data_q;
-  logic [FftSStages-1:0] sched_q;
-
-  assign in_first = in_valid_i && in_pos_q == '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      in_pos_q   <= '0;
-      in_valid_q <= 1'b0;
-      in_first_q <= 1'b0;
-      sched_q    <= '0;
-    end else if (flush) begin
-      in_pos_q   <= '0;
-      in_valid_q <= 1'b0;
-      in_first_q <= 1'b0;
-    end else begin
-      in_valid_q <= in_valid_i;
-      in_first_q <= in_first;
-      if (in_valid_i) begin
-        in_pos_q <= in_pos_q + 1'b1;
-      end
-      if (in_first) begin
-        sched_q <= scale_i;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    in_data_q <= in_i.data;
-  end
-
-  // Tags wait here until the last output of their step
-  logic tag_push_ready, tag_valid, tag_pop;
+  logic [PosW-1:0] in_pos;
+  logic in_first, pipe_valid, pipe_first;
+  pair_data_t pipe_data;
+  logic [FftSStages-1:0] pipe_sched;
+  logic tag_valid, tag_pop;
   gdb_stag_t tag_head;
   logic [$clog2(TagDepth + 1)-1:0] tag_count;
 
-  gdb_fifo #(
-      .Depth(TagDepth),
-      .Width($bits(gdb_stag_t))
-  ) u_tag_fifo (
+  gdb_fft_in #(
+      .Stages  (FftSStages),
+      .PosW    (PosW),
+      .DataW   ($bits(pair_data_t)),
+      .TagDepth(TagDepth)
+  ) u_in (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (flush),
-      .in_valid_i (in_first),
-      .in_ready_o (tag_push_ready),
-      .in_data_i  (in_i.tag),
-      .out_valid_o(tag_valid),
-      .out_ready_i(tag_pop),
-      .out_data_o (tag_head),
-      .count_o    (tag_count)
+      .scale_i    (scale_i),
+      .in_valid_i (in_valid_i),
+      .in_tag_i   (in_i.tag),
+      .in_data_i  (in_i.data),
+      .pos_o      (in_pos),
+      .first_o    (in_first),
+      .out_valid_o(pipe_valid),
+      .out_first_o(pipe_first),
+      .out_data_o (pipe_data),
+      .sched_o    (pipe_sched),
+      .tag_valid_o(tag_valid),
+      .tag_ready_i(tag_pop),
+      .tag_o      (tag_head),
+      .tag_count_o(tag_count)
   );
 
   // ---------------------------------------------------------------------------
@@ -95,10 +73,10 @@ module gdb_fft_s
   logic [  FftSStages:0][FftSStages-1:0] sched;
   logic [FftSStages-1:0][ StageSatW-1:0] stage_sat;
 
-  assign stage_valid[0] = in_valid_q;
-  assign stage_first[0] = in_first_q;
-  assign stage_data[0]  = in_data_q;
-  assign sched[0]       = sched_q;
+  assign stage_valid[0] = pipe_valid;
+  assign stage_first[0] = pipe_first;
+  assign stage_data[0]  = pipe_data;
+  assign sched[0]       = pipe_sched;
 
   for (genvar s = 0; s < FftSStages; s++) begin : g_stage
     gdb_fft_s_bf #(
@@ -205,11 +183,9 @@ module gdb_fft_s
   `GDB_ASSERT_INIT(SatFits, MaxSatPerCycle < 2 ** EvtW)
   `GDB_ASSERT_KNOWN(InValidKnown, in_valid_i, clk_i, rst_ni)
   `GDB_ASSERT_KNOWN(SchedKnown, sched[FftSStages], clk_i, rst_ni)
-  `GDB_ASSERT(InOrder, in_valid_i |-> in_i.index == in_pos_q, clk_i, rst_ni)
-  `GDB_ASSERT(InContiguous,
-              enable_i && in_valid_i && in_pos_q != LastPos |=> in_valid_i || !enable_i, clk_i,
-              rst_ni)
-  `GDB_ASSERT(TagPushRoom, in_first |-> tag_push_ready, clk_i, rst_ni)
+  `GDB_ASSERT(InOrder, in_valid_i |-> in_i.index == in_pos, clk_i, rst_ni)
+  `GDB_ASSERT(InContiguous, enable_i && in_valid_i && in_pos != LastPos |=> in_valid_i || !enable_i,
+              clk_i, rst_ni)
   `GDB_ASSERT(TagForOutput, bf_valid[Last] |-> tag_valid, clk_i, rst_ni)
   `GDB_ASSERT(FirstAtStepStart, bf_valid[Last] |-> (bf_first[Last] == (out_pos_q == '0)), clk_i,
               rst_ni)
@@ -223,7 +199,7 @@ module gdb_fft_s
   // Flush on disable
   logic idle, quiet;
 
-  assign idle = in_pos_q == '0 && !in_valid_q && tag_count == '0 && out_pos_q == '0 &&
+  assign idle = in_pos == '0 && !pipe_valid && tag_count == '0 && out_pos_q == '0 &&
       !out_valid_o && evt_o.sat == '0;
   assign quiet = !bf_valid[Last] && !out_valid_o && sat_d == '0;
 
