@@ -7,9 +7,10 @@
 
 LINT_TB_VLT   := $(GDB_ROOT)/rtl/lint/gdb_lint.vlt $(GDB_ROOT)/dv/lint/gdb_tb_lint.vlt
 LINT_TB_SLANG := -f $(GDB_ROOT)/dv/lint/gdb_tb_slang.f
-LINT_TB_RTL   := --timescale 1ns/1ps -f $(GDB_ROOT)/dv/macros/macros.f -f $(GDB_ROOT)/rtl/common.f
 LINT_TB_UNIT  := $(GDB_ROOT)/dv/unit
 LINT_TB_COM   := $(GDB_ROOT)/dv/tb/common
+LINT_TB_RTL   := --timescale 1ns/1ps -f $(GDB_ROOT)/dv/macros/macros.f -f $(GDB_ROOT)/rtl/common.f \
+                 -I$(LINT_TB_COM)
 
 # Sources and top module of each testbench. The unit testbenches set a
 # timescale and the RTL does not, so their builds get a default one.
@@ -21,7 +22,7 @@ LINT_SRC_chain   := -f $(GDB_ROOT)/dv/macros/macros.f -I$(CHAIN_TB) -I$(LINT_TB_
 LINT_TOP_chain   := gdb_tb_chain
 LINT_SRC_bfm     := $(LINT_TB_RTL) -f $(GDB_ROOT)/rtl/bfm/bfm.f $(LINT_TB_UNIT)/bfm/tb_gdb_bfm.sv
 LINT_TOP_bfm     := tb_gdb_bfm
-LINT_SRC_cmd     := $(LINT_TB_RTL) -f $(GDB_ROOT)/rtl/cmd/cmd.f -I$(LINT_TB_COM) \
+LINT_SRC_cmd     := $(LINT_TB_RTL) -f $(GDB_ROOT)/rtl/cmd/cmd.f \
                     $(LINT_TB_COM)/gdb_axi_mem.sv $(LINT_TB_COM)/gdb_axil_drv.sv \
                     $(LINT_TB_UNIT)/cmd/tb_cmd.sv
 LINT_TOP_cmd     := tb_cmd
