@@ -8,6 +8,11 @@ CMD_MODEL  := $(MODEL_C)
 
 UNIT_TESTS += test-cmd
 
+# The command unit's model is about 18 MB of C++. Without coverage, at -O0 it
+# builds in about 130 s of CPU time instead of 220 s and runs 19 s instead of
+# 2 s, and the mutant rows of test-cmd build it nine times.
+test-cmd: VSIM_OPT := -O0
+
 .PHONY: test-cmd
 test-cmd:
 	@mkdir -p $(BUILD)/cmd

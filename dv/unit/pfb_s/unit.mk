@@ -8,6 +8,7 @@ UNIT_TESTS += test-pfb_s
 
 .PHONY: test-pfb_s
 test-pfb_s:
+	@mkdir -p $(BUILD)/pfb_s
 	$(VERILATOR) $(VSIM_FLAGS) $(BUILD)/pfb_s -f $(GDB_ROOT)/rtl/common.f \
 	  -f $(GDB_ROOT)/rtl/pfb_s/pfb_s.f +incdir+$(GDB_ROOT)/dv/tb/common \
 	  $(PFB_S_TB_DIR)/tb_gdb_pfb_s.sv \

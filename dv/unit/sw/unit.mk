@@ -8,6 +8,7 @@ UNIT_TESTS += test-sw
 
 .PHONY: test-sw
 test-sw:
+	@mkdir -p $(BUILD)/sw
 	$(VERILATOR) $(VSIM_FLAGS) $(BUILD)/sw -f $(GDB_ROOT)/rtl/common.f \
 	  -f $(GDB_ROOT)/rtl/sw/sw.f +incdir+$(GDB_ROOT)/dv/tb/common $(SW_TB_DIR)/tb_gdb_sw.sv \
 	  --top-module tb_gdb_sw -o tb_gdb_sw
