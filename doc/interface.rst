@@ -139,11 +139,16 @@ or not.
 A downstream tile that stays enabled sees a short upstream step. The beats
 that arrived pair as usual. Its own local beats of that step past the cut find
 no upstream beat and leave alone with the degraded flag, by the cascade
-pairing rules of the datasheet. Those that leave on the wait limit count as
-local_alone, and those still waiting when the next upstream step arrives leave
-uncounted. The tail counts the step as degraded. The next upstream beat 0
-counts one beat error for the short step and opens its own step normally. A
-cut after beat 1,151 leaves a whole step, and nothing is counted.
+pairing rules of the datasheet. The first of them waits out the wait limit and
+marks the upstream absent, so the beats queued behind it leave without
+waiting. The rest of the cut step leaves up to 79 cycles late, and the silent
+steps that follow leave at their nominal times. Every local beat sent alone
+for want of an upstream beat counts as local_alone, except those still
+waiting when the next upstream step arrives, which leave uncounted. The tail
+counts each of these steps as degraded. The next upstream beat 0 ends the
+absence, counts one beat error for the short step and opens its own step
+normally, which pairs whole when its upstream beats lead the local ones. A cut
+after beat 1,151 leaves a whole step, and nothing is counted.
 
 A chain command that changes the role while a beat waits on the cascade output
 does not withdraw it, and the beat still goes to the cascade output only.

@@ -44,7 +44,10 @@ The units with the hardest internal behaviour have testbenches of their own.
      - skew up to 64 cycles either way, backpressure, head and tail roles,
        tag, beat and overflow errors, announcement latching from steps 252
        to 255 only, one bad upstream beat in step 252, local-only and filler
-       beats, upstream steps cut short, a disable with TREADY low mid-step,
+       beats, upstream steps cut short, an upstream silent for two steps
+       after a cut with the local beats timed from port to output (at most
+       16 cycles) and its return ahead of and behind the local stream, a
+       disable with TREADY low mid-step,
        on beat 0, on the TLAST beat and for 5,000 cycles, the enable set
        again and a reset while the beat is held, the monitor valid
    * - test-cmd
@@ -565,6 +568,9 @@ sub-channels and bins, and every saturation point of the arithmetic document.
        ``u_cov_csc.cp_local_discarded``, ``u_cov_csc.cp_step_dropped``
      - local beat sent alone and counted, filler beat, local beat discarded,
        step dropped
+   * - ``u_cov_csc.cp_local_alone_no_wait``, ``u_cov_csc.cp_upstream_back``
+     - local beat sent alone without waiting while the upstream is absent,
+       and the upstream beat that ends the absence
    * - ``u_cov_ingress.cp_lane_fifo_full``, ``u_cov_ingress.cp_lane_fifo_overflow``
      - element FIFO full on an enabled lane, and overflowing
    * - ``u_cov_pfb_s.cp_feed_fifo_full``, ``u_cov_pfb_s.cp_feed_fifo_drop``

@@ -119,6 +119,8 @@ bind gdb_csc gdb_cov_csc u_cov_csc (
     .send_filler_i  (send_filler),
     .discard_local_i(discard_loc),
     .step_drop_i    (step_drop),
+    .absent_i       (absent_q),
+    .up_take_i      (up_take),
     .sat_i          (sum_fire ? clip : '0)
 );
 

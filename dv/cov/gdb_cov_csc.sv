@@ -18,6 +18,8 @@ module gdb_cov_csc (
     input logic send_filler_i,
     input logic discard_local_i,
     input logic step_drop_i,
+    input logic absent_i,
+    input logic up_take_i,
 
     input logic [3:0] sat_i
 );
@@ -44,6 +46,12 @@ module gdb_cov_csc (
 
   cp_local_sent_alone :
   cover property (@(posedge clk_i) disable iff (!rst_ni) count_alone_i);
+
+  cp_local_alone_no_wait :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) count_alone_i && absent_i);
+
+  cp_upstream_back :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) absent_i && up_take_i);
 
   cp_filler_beat :
   cover property (@(posedge clk_i) disable iff (!rst_ni) send_filler_i);

@@ -181,6 +181,9 @@ module gdb_csc
   logic head_expired, discard_here, lost_here;
   logic [CountW-1:0] wait_d, wait_q;
   logic wait_over;
+  logic up_take;
+  logic give_up;
+  logic absent_d, absent_q;
   logic fire, send_pair, send_alone, send_filler, discard_loc;
   logic count_alone, count_bank_err, count_degraded;
   logic up_announce, loc_announce;
@@ -215,6 +218,7 @@ module gdb_csc
     discard_loc = 1'b0;
     up_pop      = 1'b0;
     count_alone = 1'b0;
+    give_up     = 1'b0;
     if (enable && pair_adv) begin
       if (seq_active_q && !loc_match && (loc_valid || lost_here)) begin
         send_filler = 1'b1;
@@ -232,9 +236,10 @@ module gdb_csc
           count_alone = head_expired;
         end else if (up_new || discard_here) begin
           send_alone = 1'b1;
-        end else if (head_expired) begin
+        end else if (head_expired || absent_q) begin
           send_alone  = 1'b1;
           count_alone = 1'b1;
+          give_up     = 1'b1;
         end
       end
     end
@@ -262,6 +267,29 @@ module gdb_csc
     end
   end
   assign loc_pop = send_pair || send_alone || discard_loc;
+
+  // Upstream absent: once a beat has left alone with nothing in the upstream
+  // FIFO, later beats leave without waiting until an upstream beat is taken.
+  // Without it every queued beat waits the limit again, and the output of a
+  // tile whose upstream has stopped stays 79 cycles late.
+  assign up_take = casc_in_tvalid_i && casc_in_tready_o;
+
+  always_comb begin
+    absent_d = absent_q;
+    if (!enable || up_take) begin
+      absent_d = 1'b0;
+    end else if (give_up) begin
+      absent_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      absent_q <= 1'b0;
+    end else begin
+      absent_q <= absent_d;
+    end
+  end
 
   // Announcement sources: a paired upstream beat of the last steps of a frame,
   // and on the head the beamformer's own beats
@@ -534,5 +562,10 @@ module gdb_csc
   `GDB_ASSERT(AnnounceOnLastSteps, ann_q.valid |-> !seq_active_q || seq_frame_q == ann_q.frame,
               clk_i, rst_ni)
   `GDB_ASSERT(AnnounceOneSource, !(up_announce && loc_announce), clk_i, rst_ni)
+  `GDB_ASSERT(
+      AbsentNoWait,
+      enable && pair_adv && absent_q && loc_match && !head && !up_valid && !discard_here |-> send_alone,
+      clk_i, rst_ni)
+  `GDB_ASSERT(AbsentEndsOnTake, up_take |=> !absent_q, clk_i, rst_ni)
 
 endmodule

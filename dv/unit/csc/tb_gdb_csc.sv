@@ -10,6 +10,8 @@ module tb_gdb_csc;
 
   localparam int unsigned MaxMag = (1 << (CascW - 1)) - 1;
   localparam int unsigned Base = 200;
+  // Local port to output on a beat that does not wait
+  localparam int unsigned LateLimit = 16;
 
   // Upstream faults
   typedef enum int {
@@ -41,6 +43,8 @@ module tb_gdb_csc;
     logic                  up_swap_bank;
     logic                  up_degraded;
     logic                  loc_swap;
+    int unsigned           either_beats;
+    int unsigned           late_limit;
   } step_t;
 
   // ---------------------------------------------------------------------------
@@ -125,6 +129,8 @@ module tb_gdb_csc;
   gdb_beat_t ref_loc[key_t];
   gdb_csc_up_t ref_up[key_t];
   mode_e ref_mode[key_t];
+  int unsigned ref_in[key_t];
+  int unsigned ref_limit[key_t];
   int unsigned seen[key_t];
   key_t step_keys[$];
 
@@ -203,6 +209,8 @@ module tb_gdb_csc;
       end
       loc_at[start+j] = lb;
       ref_loc[key] = lb;
+      ref_in[key] = start + j;
+      ref_limit[key] = s.late_limit;
 
       ub.tag = lb.tag;
       ub.tag.bank = s.up_bank;
@@ -240,6 +248,7 @@ module tb_gdb_csc;
       else ref_mode[key] = ModePair;
       if (s.fault == FaultExtra && j > s.fault_beat) ref_mode[key] = ModeAlone;
       if (s.fault == FaultExtra && j > s.fault_beat) ref_up.delete(key);
+      if (j < s.either_beats && ref_mode[key] == ModePair) ref_mode[key] = ModeEither;
     end
     if (exact && !head_role) begin
       if (s.fault == FaultWrongFrame) exp_tag_err++;
@@ -253,6 +262,13 @@ module tb_gdb_csc;
         exp_alone += NumBeats - s.fault_beat;
         exp_alone_min += NumBeats - s.fault_beat - CscFifoDepth;
       end
+      // A silent step follows a cut or a wait with an empty upstream FIFO, so
+      // none of its beats wait, and every one counts
+      if (s.fault == FaultAbsent) begin
+        exp_alone += NumBeats;
+        exp_alone_min += NumBeats;
+      end
+      exp_alone += s.either_beats;
     end
   endtask
 
@@ -355,6 +371,15 @@ module tb_gdb_csc;
     seen[key] = seen.exists(key) ? seen[key] + 1 : 1;
     lb = ref_loc[key];
 
+    // Cycles from the local port to the output
+    if (ref_limit[key] != 0 && cycle - ref_in[key] > ref_limit[key]) begin
+      errors++;
+      if (errors < 20)
+        $display(
+            "LATE at %h: %0d cycles, at most %0d expected", key, cycle - ref_in[key], ref_limit[key]
+        );
+    end
+
     // Announcement: latched from a paired upstream beat, held to the end of its frame
     if (ob.tag.beat == 0 && ann_valid && ann_frame != ob.tag.frame) ann_valid = 1'b0;
     pair_ok = 1'b0;
@@ -399,7 +424,7 @@ module tb_gdb_csc;
     endcase
 
     // Saturations of the expected sum
-    if (ref_mode[key] == ModePair) begin
+    if (ref_mode[key] == ModePair || (ref_mode[key] == ModeEither && pair_ok && !alone_ok)) begin
       for (int q = 0; q < NumPipes; q++) begin
         void'(sat_add(lb.data[q].i, ub.data[q].i, exp_sat));
         void'(sat_add(lb.data[q].q, ub.data[q].q, exp_sat));
@@ -495,6 +520,8 @@ module tb_gdb_csc;
     s.up_swap_bank = 1'b0;
     s.up_degraded = 1'b0;
     s.loc_swap = 1'b0;
+    s.either_beats = 0;
+    s.late_limit = 0;
     return s;
   endfunction
 
@@ -505,6 +532,8 @@ module tb_gdb_csc;
     ref_loc.delete();
     ref_up.delete();
     ref_mode.delete();
+    ref_in.delete();
+    ref_limit.delete();
     seen.delete();
     step_keys.delete();
     exp_sat = 0;
@@ -1000,6 +1029,54 @@ module tb_gdb_csc;
     steps.push_back(s);
     run_phase("cut upstream", steps, RoleTail, 2, 1);
     finish_phase("upstream step cut short", steps.size(), 1, 0, 0, 0);
+
+    // Upstream cut, silent for two steps, then back ahead of the local stream.
+    // The local beats leave on time once the cut step has waited the limit,
+    // and the returning step pairs whole.
+    steps.delete();
+    s = plain_step(960, 0);
+    steps.push_back(s);
+    s = plain_step(960, 1);
+    s.fault = FaultCut;
+    s.fault_beat = 300;
+    steps.push_back(s);
+    for (int i = 2; i < 4; i++) begin
+      s = plain_step(960, i);
+      s.fault = FaultAbsent;
+      s.late_limit = LateLimit;
+      steps.push_back(s);
+    end
+    for (int i = 4; i < 6; i++) begin
+      s = plain_step(960, i);
+      s.skew = -40;
+      s.late_limit = LateLimit;
+      steps.push_back(s);
+    end
+    run_phase("silent upstream", steps, RoleMid, 1, 1);
+    finish_phase("upstream silent after a cut", steps.size(), 1, 0, 0, 0);
+
+    // Upstream back behind the local stream: the beats that reach the head
+    // before its first beat is taken leave alone
+    steps.delete();
+    s = plain_step(970, 0);
+    steps.push_back(s);
+    s = plain_step(970, 1);
+    s.fault = FaultCut;
+    s.fault_beat = 900;
+    steps.push_back(s);
+    s = plain_step(970, 2);
+    s.fault = FaultAbsent;
+    s.late_limit = LateLimit;
+    steps.push_back(s);
+    s = plain_step(970, 3);
+    s.skew = 40;
+    s.either_beats = 48;
+    steps.push_back(s);
+    s = plain_step(970, 4);
+    s.skew = 40;
+    steps.push_back(s);
+    run_phase("late return", steps, RoleTail, 2, 1);
+    finish_phase("upstream back behind local", steps.size(), 1, 0, 0, 0);
 
     // Disable with the downstream TREADY low
     cut_case("disable mid-step", 600, 40, CutHold, 0);
