@@ -282,11 +282,9 @@ powered up low keeps its random value until that edge.
      - head of three disabled in step 252 while its link to the mid is held,
        beat 600 held and taken, the mid's short step and silent steps sent
        alone and degraded with local_alone and one beat error counted, the
-       tail's degraded steps, the head back at the next frame, every beat,
-       feeder sample and counter of the three tiles against the model
-       (failed at the head's gdb_fft_a and gdb_ctrn assertions at the
-       disable on the design without the flush on disable, not run since,
-       listed with the known issues)
+       tail's degraded steps, the head back at the next frame with its beats
+       ahead of the mid's (hop latency 48), every beat, feeder sample and
+       counter of the three tiles against the model
    * - test-top-hitless
      - tail of one at full load for 64 frames, a commit at every frame
        boundary after a full wload and 512 maps, every switch beat and

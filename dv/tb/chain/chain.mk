@@ -57,8 +57,8 @@ test-top-chain: $(CHAIN_BLD)/chain3/Vchain3
 	cd $(CHAIN_BLD)/chain3 && ./Vchain3 +test=chain $(CHAIN_RUN) \
 	  $(if $(filter chain,$(TOP_KNOWN)),|| echo "test-top-chain FAILED (known issue in the README)")
 
-# hop latency 48: the mid's output, late by the wait limit of 79 cycles
-# after the cut, still pairs at the tail
+# hop latency 48: the head's beats lead the mid's local beats by about 40
+# cycles when the head returns, close to the skew budget
 test-top-chain-cut: $(CHAIN_BLD)/chain3/Vchain3
 	cd $(CHAIN_BLD)/chain3 && ./Vchain3 +test=cut +hop=48 $(CHAIN_RUN) \
 	  $(if $(filter chain-cut,$(TOP_KNOWN)),|| echo "test-top-chain-cut FAILED (known issue in the README)")
