@@ -267,13 +267,16 @@ every beat.
        FIFO while the upstream FIFO is empty marks the upstream absent. While
        it is absent, a local beat with no upstream beat in the FIFO leaves
        alone, degraded, and counts as local_alone as soon as it reaches the
-       head. The first upstream beat taken ends the absence. After the
-       upstream stops, only the first beat without a partner waits out the
-       limit, the beats queued behind it leave in the 128 cycles at the end
-       of the step in which the beamformer is idle, and the later steps leave
-       at their nominal times. When the upstream returns, the local beats
-       that reach the head before its first beat is taken leave alone, so a
-       returning step pairs whole when its upstream leads.
+       head. Beat 0 of a step still waits as usual if an upstream beat was
+       taken in the last 256 cycles (twice the idle gap at the end of a
+       step), because the upstream is then only between steps. The first
+       upstream beat taken ends the absence. After the upstream stops, the
+       first beat without a partner waits out the limit, the beats queued
+       behind it leave in the 128 cycles at the end of the step in which the
+       beamformer is idle, and the later steps leave at their nominal times.
+       When the upstream returns, the local beats that reach the head before
+       its first beat is taken leave alone, so a returning step pairs whole
+       when its upstream leads.
    * - Degraded flag
      - Set on a local-only or filler beat (never on the head) and copied from
        the upstream beat of a pair. The tail counts every output step that

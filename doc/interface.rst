@@ -142,7 +142,9 @@ no upstream beat and leave alone with the degraded flag, by the cascade
 pairing rules of the datasheet. The first of them waits out the wait limit and
 marks the upstream absent, so the beats queued behind it leave without
 waiting. The rest of the cut step leaves up to 79 cycles late, and the silent
-steps that follow leave at their nominal times. Every local beat sent alone
+steps that follow leave at their nominal times. If the last upstream beat was
+taken less than 256 cycles before the first local beat of the next step, that
+beat waits out the limit once more and its step is late as well. Every local beat sent alone
 for want of an upstream beat counts as local_alone, except those still
 waiting when the next upstream step arrives, which leave uncounted. The tail
 counts each of these steps as degraded. The next upstream beat 0 ends the

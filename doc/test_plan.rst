@@ -47,7 +47,8 @@ The units with the hardest internal behaviour have testbenches of their own.
        beats, upstream steps cut short, an upstream silent for two steps
        after a cut with the local beats timed from port to output (at most
        16 cycles) and its return ahead of and behind the local stream, a
-       disable with TREADY low mid-step,
+       whole upstream step of an older frame followed by the upstream 40
+       cycles behind and ahead, a disable with TREADY low mid-step,
        on beat 0, on the TLAST beat and for 5,000 cycles, the enable set
        again and a reset while the beat is held, the monitor valid
    * - test-cmd
@@ -566,9 +567,11 @@ sub-channels and bins, and every saturation point of the arithmetic document.
        ``u_cov_csc.cp_local_discarded``, ``u_cov_csc.cp_step_dropped``
      - local beat sent alone and counted, filler beat, local beat discarded,
        step dropped
-   * - ``u_cov_csc.cp_local_alone_no_wait``, ``u_cov_csc.cp_upstream_back``
+   * - ``u_cov_csc.cp_local_alone_no_wait``, ``u_cov_csc.cp_upstream_back``,
+       ``u_cov_csc.cp_absent_first_waits``
      - local beat sent alone without waiting while the upstream is absent,
-       and the upstream beat that ends the absence
+       the upstream beat that ends the absence, and a beat 0 at the FIFO head
+       that waits because the upstream is only between steps
    * - ``u_cov_ingress.cp_lane_fifo_full``, ``u_cov_ingress.cp_lane_fifo_overflow``
      - element FIFO full on an enabled lane, and overflowing
    * - ``u_cov_pfb_s.cp_feed_fifo_full``, ``u_cov_pfb_s.cp_feed_fifo_drop``

@@ -121,6 +121,7 @@ bind gdb_csc gdb_cov_csc u_cov_csc (
     .step_drop_i    (step_drop),
     .absent_i       (absent_q),
     .up_take_i      (up_take),
+    .first_waits_i  (absent_q && loc_valid && loc_first && !quiet),
     .sat_i          (sum_fire ? clip : '0)
 );
 

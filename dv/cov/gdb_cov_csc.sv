@@ -20,6 +20,7 @@ module gdb_cov_csc (
     input logic step_drop_i,
     input logic absent_i,
     input logic up_take_i,
+    input logic first_waits_i,
 
     input logic [3:0] sat_i
 );
@@ -52,6 +53,9 @@ module gdb_cov_csc (
 
   cp_upstream_back :
   cover property (@(posedge clk_i) disable iff (!rst_ni) absent_i && up_take_i);
+
+  cp_absent_first_waits :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) first_waits_i);
 
   cp_filler_beat :
   cover property (@(posedge clk_i) disable iff (!rst_ni) send_filler_i);

@@ -41,6 +41,11 @@ module gdb_csc
   // first beat never blocks the FIFO head.
   localparam int unsigned FarSteps = 2;
 
+  // Twice the idle gap at the end of a beamformer step. An upstream silent
+  // this long is not just between steps.
+  localparam int unsigned QuietCycles = 2 * (StepCycles - NumBeats);
+  localparam int unsigned QuietW = $clog2(QuietCycles + 1);
+
   logic enable, head, tail;
 
   assign enable = cfg_i.enable;
@@ -184,6 +189,9 @@ module gdb_csc
   logic up_take;
   logic give_up;
   logic absent_d, absent_q;
+  logic [QuietW-1:0] quiet_d, quiet_q;
+  logic quiet;
+  logic no_wait;
   logic fire, send_pair, send_alone, send_filler, discard_loc;
   logic count_alone, count_bank_err, count_degraded;
   logic up_announce, loc_announce;
@@ -236,7 +244,7 @@ module gdb_csc
           count_alone = head_expired;
         end else if (up_new || discard_here) begin
           send_alone = 1'b1;
-        end else if (head_expired || absent_q) begin
+        end else if (head_expired || no_wait) begin
           send_alone  = 1'b1;
           count_alone = 1'b1;
           give_up     = 1'b1;
@@ -271,8 +279,21 @@ module gdb_csc
   // Upstream absent: once a beat has left alone with nothing in the upstream
   // FIFO, later beats leave without waiting until an upstream beat is taken.
   // Without it every queued beat waits the limit again, and the output of a
-  // tile whose upstream has stopped stays 79 cycles late.
+  // tile whose upstream has stopped stays 79 cycles late. The first beat of a
+  // step still waits unless the upstream is quiet, so an upstream between
+  // steps that lags within the skew budget still pairs.
   assign up_take = casc_in_tvalid_i && casc_in_tready_o;
+  assign quiet   = quiet_q == QuietW'(QuietCycles);
+  assign no_wait = absent_q && (!loc_first || quiet);
+
+  always_comb begin
+    quiet_d = quiet_q;
+    if (!enable || up_take) begin
+      quiet_d = '0;
+    end else if (!quiet) begin
+      quiet_d = quiet_q + 1'b1;
+    end
+  end
 
   always_comb begin
     absent_d = absent_q;
@@ -286,8 +307,10 @@ module gdb_csc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       absent_q <= 1'b0;
+      quiet_q  <= '0;
     end else begin
       absent_q <= absent_d;
+      quiet_q  <= quiet_d;
     end
   end
 
@@ -564,7 +587,7 @@ module gdb_csc
   `GDB_ASSERT(AnnounceOneSource, !(up_announce && loc_announce), clk_i, rst_ni)
   `GDB_ASSERT(
       AbsentNoWait,
-      enable && pair_adv && absent_q && loc_match && !head && !up_valid && !discard_here |-> send_alone,
+      enable && pair_adv && no_wait && loc_match && !head && !up_valid && !discard_here |-> send_alone,
       clk_i, rst_ni)
   `GDB_ASSERT(AbsentEndsOnTake, up_take |=> !absent_q, clk_i, rst_ni)
 

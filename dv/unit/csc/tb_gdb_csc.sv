@@ -20,7 +20,8 @@ module tb_gdb_csc;
     FaultMissing,
     FaultExtra,
     FaultAbsent,
-    FaultCut
+    FaultCut,
+    FaultOlder
   } fault_e;
 
   // How an output beat may be formed
@@ -227,10 +228,12 @@ module tb_gdb_csc;
       end else begin
         gdb_csc_up_t sent;
         sent = ub;
+        if (s.fault == FaultOlder) sent.tag.frame = s.frame - 16'd1;
         if (s.fault == FaultWrongFrame && j == s.fault_beat) begin
           sent.tag.frame = s.frame + 16'd3;
           broken = 1'b1;
         end
+        if (s.fault == FaultOlder) broken = 1'b1;
         up_at[up_cycle] = sent;
         up_last_at[up_cycle] = (j == NumBeats - 1);
         up_cycle++;
@@ -267,6 +270,12 @@ module tb_gdb_csc;
       if (s.fault == FaultAbsent) begin
         exp_alone += NumBeats;
         exp_alone_min += NumBeats;
+      end
+      // Every beat of an older step waits out the limit, except those still
+      // queued when the next upstream step arrives
+      if (s.fault == FaultOlder) begin
+        exp_alone += NumBeats;
+        exp_alone_min += NumBeats - CscFifoDepth;
       end
       exp_alone += s.either_beats;
     end
@@ -754,6 +763,7 @@ module tb_gdb_csc;
   initial begin
     step_t steps[$];
     step_t s;
+    int older_skews[2] = '{40, -40};
     cfg = '0;
     local_valid = 1'b0;
     in_tvalid = 1'b0;
@@ -1077,6 +1087,21 @@ module tb_gdb_csc;
     steps.push_back(s);
     run_phase("late return", steps, RoleTail, 2, 1);
     finish_phase("upstream back behind local", steps.size(), 1, 0, 0, 0);
+
+    // A whole upstream step of an older frame, then the upstream behind and
+    // ahead within the skew. The backlog of the older step clears in the
+    // step gap, and the next step's first beat still waits for its upstream.
+    foreach (older_skews[k]) begin
+      steps.delete();
+      for (int i = 0; i < 4; i++) begin
+        s = plain_step(990 + k, i);
+        if (i == 1) s.fault = FaultOlder;
+        if (i >= 2) s.skew = older_skews[k];
+        steps.push_back(s);
+      end
+      run_phase("older", steps, RoleMid, 3, 1);
+      finish_phase($sformatf("older step, skew %0d", older_skews[k]), steps.size(), 1, 0, 0, 0);
+    end
 
     // Disable with the downstream TREADY low
     cut_case("disable mid-step", 600, 40, CutHold, 0);
