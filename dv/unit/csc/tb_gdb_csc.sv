@@ -1065,6 +1065,29 @@ module tb_gdb_csc;
     run_phase("silent upstream", steps, RoleMid, 1, 1);
     finish_phase("upstream silent after a cut", steps.size(), 1, 0, 0, 0);
 
+    // A cut close to the end of a step: the upstream was heard less than 256
+    // cycles before the next step, so its beat 0 waits once more, and only
+    // the second silent step leaves on time
+    steps.delete();
+    s = plain_step(965, 0);
+    steps.push_back(s);
+    s = plain_step(965, 1);
+    s.fault = FaultCut;
+    s.fault_beat = 1120;
+    steps.push_back(s);
+    s = plain_step(965, 2);
+    s.fault = FaultAbsent;
+    steps.push_back(s);
+    s = plain_step(965, 3);
+    s.fault = FaultAbsent;
+    s.late_limit = LateLimit;
+    steps.push_back(s);
+    s = plain_step(965, 4);
+    s.skew = -20;
+    steps.push_back(s);
+    run_phase("late cut", steps, RoleMid, 1, 1);
+    finish_phase("cut near the end of a step", steps.size(), 1, 0, 0, 0);
+
     // Upstream back behind the local stream: the beats that reach the head
     // before its first beat is taken leave alone
     steps.delete();
