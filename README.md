@@ -328,7 +328,7 @@ targets are those of the requirements.
 | Mutants killed of the 40 drawn | all, at most two waived | 39 of 40 killed, m38 survived and is waived as equivalent (proved with eqy). Rows m01 and m16 left the table when the package dimensions replaced their lines, and m44 and m45 were drawn in their places | `make mutants` in the CI run below (2,020 s), `make formal-eqy` |
 | SymbiYosys proofs (FIFO flop and RAM builds, SECDED, corner-turn halves, switch writes, cascade step integrity, cascade head-wait bound of 80 cycles, cascade local beats once and in order, exclusive feeder bin ownership, bank change only at the armed frame with one outcome per commit) | proved | 14 proof files passed, none listed as known: the preset task of the bank proof without a failure to depth 12 (bounded), cascade progress, cascade order and bank change by induction at depth 3, ownership at the reduced configuration by induction at depth 2 with bitwuzla | `make formal` in the CI run below |
 | Line and branch coverage of `rtl/`, every unit test and every top-level test not listed as known | 90% of lines, 90% of branches | 96.4% of lines (4,192 of 4,347), 93.8% of branches (20,666 of 22,034); lowest unit fft_a with 69.3% of lines, lowest branches fft_a and mon with 86.0% | `make coverage` in the CI run below |
-| Test-plan cover points hit, same runs | all 101 | 100 of 101; u_cov_bfm.cp_sum_sat cannot be hit (known issues) | `make coverage` in the CI run below |
+| Test-plan cover points hit, same runs | all 104 | 100 of 101; u_cov_bfm.cp_sum_sat cannot be hit (known issues). The three points added since, u_cov_csc.cp_local_alone_no_wait, cp_upstream_back and cp_absent_first_waits, are hit in the coverage file of test-csc alone (9,799, 9 and 88 times) | `make coverage` in the CI run below, test-csc for the three new points |
 | Simulation time with coverage against without, CPU seconds | none set | test-scrub 10.7 s against 5.8 s, test-mon 27.5 s against 21.7 s, test-csc 0.66 s against 0.61 s | test-scrub, test-mon, test-csc built with and without `COV_FLAGS` |
 
 ## Known issues
@@ -363,7 +363,7 @@ by tests or review.
 | AXI4-Lite reads | weakness | A read address is taken only while no read data waits, so reads run at one per two cycles. |
 | Scrubber uncorrectable count | weakness | Counter 45 counts an uncorrectable word at every sweep that visits it, so one word left in place is counted about once per sweep. SCRUB_ERR_LOG keeps the first word logged. |
 | Late limit cycle | weakness | The edge tests bracket the late limit in a window of five cycles. The cycle tests (test-top-sched-cycle-*) hit it exactly, on one seed, by timing the doorbell from two hierarchical probes of the beamformer instance (u_bfm.pos_o and u_bfm.sched_i in gdb_top), whose names come from the unit testbenches and are not given in the interface document. |
-| test-top-sched-casc-lag | failing test | The C model has no beat timing, so for an upstream step that lags its local step by more than the local wait of 79 cycles it pairs no beat and sends every local beat alone. The chip follows datasheet section 3.5: the wait runs at the head of the local FIFO, so once the beamformer's step ends, the beats still queued each wait up to 79 cycles and pair with upstream beats that arrive in that time. Position 3, upstream step 30 sent 241 cycles late, so step 31 lags by 113 cycles: the chip sends beat 1,074 and the beats after it paired (164 beat fields differ from the model), and counter 31 reads 5,532 against the model's 5,760. The test stays in until the model takes the beat timing from the testbench. A rule that started each beat's wait when it leaves the beamformer was considered and not adopted, because it would send those beats alone although their upstream beats arrive within the FIFO's bound. |
+| test-top-sched-casc-lag | failing test | The C model has no beat timing, so for an upstream step that lags its local step by more than the local wait of 79 cycles it pairs no beat and sends every local beat alone. The chip follows datasheet section 3.5: the wait runs at the head of the local FIFO, so once the beamformer's step ends, the beats still queued each wait up to 79 cycles and pair with upstream beats that arrive in that time. Position 3, upstream step 30 sent 241 cycles late, so step 31 lags by 113 cycles: the chip sends beat 1,074 and the beats after it paired (164 beat fields differ from the model), and counter 31 reads 5,579 against the model's 5,760. It read 5,532 before the upstream absent rule of gdb_csc (datasheet section 3.5), under which the local beats queued at the end of step 10, the step of an older frame, leave counted in the step gap instead of uncounted when step 11 arrives. An older step at zero skew in a one-off variant of test-csc gave the same difference of 47. The test stays in until the model takes the beat timing from the testbench. A rule that started each beat's wait when it leaves the beamformer was considered and not adopted, because it would send those beats alone although their upstream beats arrive within the FIFO's bound. |
 | Cascade cases not compared | weakness | An upstream step whose lag ends near the local wait of 79 cycles, where the split between paired and alone beats depends on the cycle, is not run. Counter 31 is compared in test-top-sched-casc-lag, which fails (above), and not in test-top-sched-casc. |
 | 64-frame run time | weakness | test-top-hitless simulates 21 M cycles of the full gdb_top and took 16 to 23 minutes of one core at `-O1`, depending on the load of the machine. Its build is at `-O2`, where the first two frames took 40.2 s of CPU time against 53.9 s at `-O1`, and the whole run took 1,113 s of CPU time on a loaded machine. A build with two Verilator threads (CHAIN1_THREADS=2) did not shorten test-top-hitless6 on a loaded machine: it had not finished after 30 minutes, where the one-thread build took 12.4 minutes, and it had used four times the CPU time. No run on an idle machine was made. |
 | Waived mutant | weakness | Row m38 of the mutant table survives its test and is waived as equivalent. eqy proves the mutated gdb_cmd_fetch equal to the original from reset (`make formal-eqy`, not in CI). |
