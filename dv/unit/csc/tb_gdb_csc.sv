@@ -763,7 +763,7 @@ module tb_gdb_csc;
   initial begin
     step_t steps[$];
     step_t s;
-    int older_skews[2] = '{40, -40};
+    int older_skews[2];
     cfg = '0;
     local_valid = 1'b0;
     in_tvalid = 1'b0;
@@ -1114,6 +1114,7 @@ module tb_gdb_csc;
     // A whole upstream step of an older frame, then the upstream behind and
     // ahead within the skew. The backlog of the older step clears in the
     // step gap, and the next step's first beat still waits for its upstream.
+    older_skews = '{40, -40};
     foreach (older_skews[k]) begin
       steps.delete();
       for (int i = 0; i < 4; i++) begin
