@@ -44,7 +44,12 @@ The units with the hardest internal behaviour have testbenches of their own.
      - skew up to 64 cycles either way, backpressure, head and tail roles,
        tag, beat and overflow errors, announcement latching from steps 252
        to 255 only, one bad upstream beat in step 252, local-only and filler
-       beats, upstream steps cut short, a disable with TREADY low mid-step,
+       beats, upstream steps cut short, an upstream silent for two steps
+       after a cut with the local beats timed from port to output (at most
+       16 cycles) and its return ahead of and behind the local stream, a
+       cut 32 beats before the end of a step, a whole upstream step of an
+       older frame followed by the upstream 40 cycles behind and ahead, a
+       disable with TREADY low mid-step,
        on beat 0, on the TLAST beat and for 5,000 cycles, the enable set
        again and a reset while the beat is held, the monitor valid
    * - test-cmd
@@ -279,11 +284,9 @@ powered up low keeps its random value until that edge.
      - head of three disabled in step 252 while its link to the mid is held,
        beat 600 held and taken, the mid's short step and silent steps sent
        alone and degraded with local_alone and one beat error counted, the
-       tail's degraded steps, the head back at the next frame, every beat,
-       feeder sample and counter of the three tiles against the model
-       (failed at the head's gdb_fft_a and gdb_ctrn assertions at the
-       disable on the design without the flush on disable, not run since,
-       listed with the known issues)
+       tail's degraded steps, the head back at the next frame with its beats
+       ahead of the mid's (hop latency 48), every beat, feeder sample and
+       counter of the three tiles against the model
    * - test-top-hitless
      - tail of one at full load for 64 frames, a commit at every frame
        boundary after a full wload and 512 maps, every switch beat and
@@ -565,6 +568,11 @@ sub-channels and bins, and every saturation point of the arithmetic document.
        ``u_cov_csc.cp_local_discarded``, ``u_cov_csc.cp_step_dropped``
      - local beat sent alone and counted, filler beat, local beat discarded,
        step dropped
+   * - ``u_cov_csc.cp_local_alone_no_wait``, ``u_cov_csc.cp_upstream_back``,
+       ``u_cov_csc.cp_absent_first_waits``
+     - local beat sent alone without waiting while the upstream is absent,
+       the upstream beat that ends the absence, and a beat 0 at the FIFO head
+       that waits because the upstream is only between steps
    * - ``u_cov_ingress.cp_lane_fifo_full``, ``u_cov_ingress.cp_lane_fifo_overflow``
      - element FIFO full on an enabled lane, and overflowing
    * - ``u_cov_pfb_s.cp_feed_fifo_full``, ``u_cov_pfb_s.cp_feed_fifo_drop``

@@ -10,6 +10,8 @@ module tb_gdb_csc;
 
   localparam int unsigned MaxMag = (1 << (CascW - 1)) - 1;
   localparam int unsigned Base = 200;
+  // Local port to output on a beat that does not wait
+  localparam int unsigned LateLimit = 16;
 
   // Upstream faults
   typedef enum int {
@@ -18,7 +20,8 @@ module tb_gdb_csc;
     FaultMissing,
     FaultExtra,
     FaultAbsent,
-    FaultCut
+    FaultCut,
+    FaultOlder
   } fault_e;
 
   // How an output beat may be formed
@@ -41,6 +44,8 @@ module tb_gdb_csc;
     logic                  up_swap_bank;
     logic                  up_degraded;
     logic                  loc_swap;
+    int unsigned           either_beats;
+    int unsigned           late_limit;
   } step_t;
 
   // ---------------------------------------------------------------------------
@@ -125,6 +130,8 @@ module tb_gdb_csc;
   gdb_beat_t ref_loc[key_t];
   gdb_csc_up_t ref_up[key_t];
   mode_e ref_mode[key_t];
+  int unsigned ref_in[key_t];
+  int unsigned ref_limit[key_t];
   int unsigned seen[key_t];
   key_t step_keys[$];
 
@@ -203,6 +210,8 @@ module tb_gdb_csc;
       end
       loc_at[start+j] = lb;
       ref_loc[key] = lb;
+      ref_in[key] = start + j;
+      ref_limit[key] = s.late_limit;
 
       ub.tag = lb.tag;
       ub.tag.bank = s.up_bank;
@@ -219,10 +228,12 @@ module tb_gdb_csc;
       end else begin
         gdb_csc_up_t sent;
         sent = ub;
+        if (s.fault == FaultOlder) sent.tag.frame = s.frame - 16'd1;
         if (s.fault == FaultWrongFrame && j == s.fault_beat) begin
           sent.tag.frame = s.frame + 16'd3;
           broken = 1'b1;
         end
+        if (s.fault == FaultOlder) broken = 1'b1;
         up_at[up_cycle] = sent;
         up_last_at[up_cycle] = (j == NumBeats - 1);
         up_cycle++;
@@ -240,6 +251,7 @@ module tb_gdb_csc;
       else ref_mode[key] = ModePair;
       if (s.fault == FaultExtra && j > s.fault_beat) ref_mode[key] = ModeAlone;
       if (s.fault == FaultExtra && j > s.fault_beat) ref_up.delete(key);
+      if (j < s.either_beats && ref_mode[key] == ModePair) ref_mode[key] = ModeEither;
     end
     if (exact && !head_role) begin
       if (s.fault == FaultWrongFrame) exp_tag_err++;
@@ -253,6 +265,19 @@ module tb_gdb_csc;
         exp_alone += NumBeats - s.fault_beat;
         exp_alone_min += NumBeats - s.fault_beat - CscFifoDepth;
       end
+      // A silent step follows a cut or a wait with an empty upstream FIFO, so
+      // none of its beats wait, and every one counts
+      if (s.fault == FaultAbsent) begin
+        exp_alone += NumBeats;
+        exp_alone_min += NumBeats;
+      end
+      // Every beat of an older step waits out the limit, except those still
+      // queued when the next upstream step arrives
+      if (s.fault == FaultOlder) begin
+        exp_alone += NumBeats;
+        exp_alone_min += NumBeats - CscFifoDepth;
+      end
+      exp_alone += s.either_beats;
     end
   endtask
 
@@ -355,6 +380,15 @@ module tb_gdb_csc;
     seen[key] = seen.exists(key) ? seen[key] + 1 : 1;
     lb = ref_loc[key];
 
+    // Cycles from the local port to the output
+    if (ref_limit[key] != 0 && cycle - ref_in[key] > ref_limit[key]) begin
+      errors++;
+      if (errors < 20)
+        $display(
+            "LATE at %h: %0d cycles, at most %0d expected", key, cycle - ref_in[key], ref_limit[key]
+        );
+    end
+
     // Announcement: latched from a paired upstream beat, held to the end of its frame
     if (ob.tag.beat == 0 && ann_valid && ann_frame != ob.tag.frame) ann_valid = 1'b0;
     pair_ok = 1'b0;
@@ -399,7 +433,7 @@ module tb_gdb_csc;
     endcase
 
     // Saturations of the expected sum
-    if (ref_mode[key] == ModePair) begin
+    if (ref_mode[key] == ModePair || (ref_mode[key] == ModeEither && pair_ok && !alone_ok)) begin
       for (int q = 0; q < NumPipes; q++) begin
         void'(sat_add(lb.data[q].i, ub.data[q].i, exp_sat));
         void'(sat_add(lb.data[q].q, ub.data[q].q, exp_sat));
@@ -495,6 +529,8 @@ module tb_gdb_csc;
     s.up_swap_bank = 1'b0;
     s.up_degraded = 1'b0;
     s.loc_swap = 1'b0;
+    s.either_beats = 0;
+    s.late_limit = 0;
     return s;
   endfunction
 
@@ -505,6 +541,8 @@ module tb_gdb_csc;
     ref_loc.delete();
     ref_up.delete();
     ref_mode.delete();
+    ref_in.delete();
+    ref_limit.delete();
     seen.delete();
     step_keys.delete();
     exp_sat = 0;
@@ -725,6 +763,7 @@ module tb_gdb_csc;
   initial begin
     step_t steps[$];
     step_t s;
+    int older_skews[2];
     cfg = '0;
     local_valid = 1'b0;
     in_tvalid = 1'b0;
@@ -1000,6 +1039,93 @@ module tb_gdb_csc;
     steps.push_back(s);
     run_phase("cut upstream", steps, RoleTail, 2, 1);
     finish_phase("upstream step cut short", steps.size(), 1, 0, 0, 0);
+
+    // Upstream cut, silent for two steps, then back ahead of the local stream.
+    // The local beats leave on time once the cut step has waited the limit,
+    // and the returning step pairs whole.
+    steps.delete();
+    s = plain_step(960, 0);
+    steps.push_back(s);
+    s = plain_step(960, 1);
+    s.fault = FaultCut;
+    s.fault_beat = 300;
+    steps.push_back(s);
+    for (int i = 2; i < 4; i++) begin
+      s = plain_step(960, i);
+      s.fault = FaultAbsent;
+      s.late_limit = LateLimit;
+      steps.push_back(s);
+    end
+    for (int i = 4; i < 6; i++) begin
+      s = plain_step(960, i);
+      s.skew = -40;
+      s.late_limit = LateLimit;
+      steps.push_back(s);
+    end
+    run_phase("silent upstream", steps, RoleMid, 1, 1);
+    finish_phase("upstream silent after a cut", steps.size(), 1, 0, 0, 0);
+
+    // A cut close to the end of a step: the upstream was heard less than 256
+    // cycles before the next step, so its beat 0 waits once more, and only
+    // the second silent step leaves on time
+    steps.delete();
+    s = plain_step(965, 0);
+    steps.push_back(s);
+    s = plain_step(965, 1);
+    s.fault = FaultCut;
+    s.fault_beat = 1120;
+    steps.push_back(s);
+    s = plain_step(965, 2);
+    s.fault = FaultAbsent;
+    steps.push_back(s);
+    s = plain_step(965, 3);
+    s.fault = FaultAbsent;
+    s.late_limit = LateLimit;
+    steps.push_back(s);
+    s = plain_step(965, 4);
+    s.skew = -20;
+    steps.push_back(s);
+    run_phase("late cut", steps, RoleMid, 1, 1);
+    finish_phase("cut near the end of a step", steps.size(), 1, 0, 0, 0);
+
+    // Upstream back behind the local stream: the beats that reach the head
+    // before its first beat is taken leave alone
+    steps.delete();
+    s = plain_step(970, 0);
+    steps.push_back(s);
+    s = plain_step(970, 1);
+    s.fault = FaultCut;
+    s.fault_beat = 900;
+    steps.push_back(s);
+    s = plain_step(970, 2);
+    s.fault = FaultAbsent;
+    s.late_limit = LateLimit;
+    steps.push_back(s);
+    s = plain_step(970, 3);
+    s.skew = 40;
+    s.either_beats = 48;
+    steps.push_back(s);
+    s = plain_step(970, 4);
+    s.skew = 40;
+    steps.push_back(s);
+    run_phase("late return", steps, RoleTail, 2, 1);
+    finish_phase("upstream back behind local", steps.size(), 1, 0, 0, 0);
+
+    // A whole upstream step of an older frame, then the upstream behind and
+    // ahead within the skew. The backlog of the older step clears in the
+    // step gap, and the next step's first beat still waits for its upstream.
+    older_skews = '{40, -40};
+    foreach (older_skews[k]) begin
+      steps.delete();
+      for (int i = 0; i < 4; i++) begin
+        s = plain_step(990 + k, i);
+        if (i == 1) s.fault = FaultOlder;
+        if (i >= 2) s.skew = older_skews[k];
+        steps.push_back(s);
+      end
+      run_phase("older", steps, RoleMid, 3, 1);
+      finish_phase($sformatf("older step, skew %0d", older_skews[k]), steps.size(), 1, 0, 0, 0);
+    end
 
     // Disable with the downstream TREADY low
     cut_case("disable mid-step", 600, 40, CutHold, 0);

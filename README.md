@@ -328,7 +328,7 @@ targets are those of the requirements.
 | Mutants killed of the 40 drawn | all, at most two waived | 39 of 40 killed, m38 survived and is waived as equivalent (proved with eqy). Rows m01 and m16 left the table when the package dimensions replaced their lines, and m44 and m45 were drawn in their places | `make mutants` in the CI run below (2,020 s), `make formal-eqy` |
 | SymbiYosys proofs (FIFO flop and RAM builds, SECDED, corner-turn halves, switch writes, cascade step integrity, cascade head-wait bound of 80 cycles, cascade local beats once and in order, exclusive feeder bin ownership, bank change only at the armed frame with one outcome per commit) | proved | 14 proof files passed, none listed as known: the preset task of the bank proof without a failure to depth 12 (bounded), cascade progress, cascade order and bank change by induction at depth 3, ownership at the reduced configuration by induction at depth 2 with bitwuzla | `make formal` in the CI run below |
 | Line and branch coverage of `rtl/`, every unit test and every top-level test not listed as known | 90% of lines, 90% of branches | 96.4% of lines (4,192 of 4,347), 93.8% of branches (20,666 of 22,034); lowest unit fft_a with 69.3% of lines, lowest branches fft_a and mon with 86.0% | `make coverage` in the CI run below |
-| Test-plan cover points hit, same runs | all 101 | 100 of 101; u_cov_bfm.cp_sum_sat cannot be hit (known issues) | `make coverage` in the CI run below |
+| Test-plan cover points hit, same runs | all 104 | 100 of 101; u_cov_bfm.cp_sum_sat cannot be hit (known issues). The three points added since, u_cov_csc.cp_local_alone_no_wait, cp_upstream_back and cp_absent_first_waits, are hit in the coverage file of test-csc alone (9,799, 9 and 88 times) | `make coverage` in the CI run below, test-csc for the three new points |
 | Simulation time with coverage against without, CPU seconds | none set | test-scrub 10.7 s against 5.8 s, test-mon 27.5 s against 21.7 s, test-csc 0.66 s against 0.61 s | test-scrub, test-mon, test-csc built with and without `COV_FLAGS` |
 
 ## Known issues
@@ -356,14 +356,14 @@ by tests or review.
 | Memory macro use | weakness | The ingress delay RAMs use 28 of 64 bits of their register-file macros, and the 12 analysis coefficient RAMs take one macro each. Neither is packed. The two ingress multipliers read their delay lines at independent delays, so a shared macro would need a second read port, and the coefficients arrive one word per cycle on a table port without backpressure, while a packed row on a macro without write masks would need a read-modify-write per word. |
 | Scrubber in the C model | weakness | The C model has no scrubber. Top-level tests that inject ECC faults turn the scrubber off, except test-top-wgterr, which checks the scrubber's own counters, log and interrupt against the fault list it injected. |
 | Disable on the tail | weakness | A disable drops the step in flight in every unit (datasheet, section 2.2). On the synthesis side the flush of gdb_fft_s is checked by test-fft_s only. No top-level test re-enables a tail after a disable in mid-step and compares the feeder output that follows against the model. |
-| Cascade cut in the chain | failing test | test-top-chain-cut (in TOP_KNOWN), run with the flush on disable (make COV_FLAGS= test-top-chain-cut). The head's disable in step 252 holds beat 600 on its cascade output until the mid takes it, the head's units flush without an assertion, and the mid's port checks accept the cut step. The run then fails on the first step after the head returns (frame 131071, step 0): the mid sends beats 80 onward with the degraded flag set where the model expects none (2,147 errors in all, the first 12 printed). Whether the mid's skew FIFO or its local wait is behind it was not found. |
-| Steps after a cascade cut | weakness | After a cut the downstream tile's local beats wait the 79-cycle limit in every step until the upstream tile returns, so its output runs about 79 cycles late, beyond the 64-beat skew budget of the next tile. test-top-chain-cut uses a hop latency of 48 to keep the tail's pairing exact. The interface document covers the cut step only. |
+| Cascade cut step late | weakness | After an upstream cut, the first local beat past the cut waits out the 79-cycle limit, so the rest of the cut step leaves the downstream tile up to 79 cycles late, beyond the 64-beat skew budget of the next tile. A cut less than 256 cycles before the first local beat of the next step makes that step late as well. The silent steps after it leave on time by the upstream absent rule (datasheet section 3.5), and the step in which the upstream returns pairs whole when its beats lead the local ones. test-top-chain-cut passes at its hop latency of 48 and, run by hand, at the default of 16, where the tail still paired every beat of the late cut step. |
+| Upstream back behind the local stream | weakness | When an absent upstream returns behind the local stream, the local beats that reach the FIFO head before its first beat is taken leave alone. The C model pairs the whole returning step, so a chain test with the upstream behind at its return would differ from it. test-csc runs the case and allows either outcome for the first 48 beats, and in test-top-chain-cut the head's beats lead the mid's. |
 | Cascade proofs | limitation | The progress proof assumes the downstream always ready and a local stream of whole steps in order, with frame and step fixed. Stalls are covered by simulation only. |
 | Port flops | weakness | No assertion can show that a port comes from a flop. The rule for elem_tready_o, m_axi_rready_o and s_axil_arready_o is kept by the direct connections, and the assertions compare each port with its flop. |
 | AXI4-Lite reads | weakness | A read address is taken only while no read data waits, so reads run at one per two cycles. |
 | Scrubber uncorrectable count | weakness | Counter 45 counts an uncorrectable word at every sweep that visits it, so one word left in place is counted about once per sweep. SCRUB_ERR_LOG keeps the first word logged. |
 | Late limit cycle | weakness | The edge tests bracket the late limit in a window of five cycles. The cycle tests (test-top-sched-cycle-*) hit it exactly, on one seed, by timing the doorbell from two hierarchical probes of the beamformer instance (u_bfm.pos_o and u_bfm.sched_i in gdb_top), whose names come from the unit testbenches and are not given in the interface document. |
-| test-top-sched-casc-lag | failing test | The C model has no beat timing, so for an upstream step that lags its local step by more than the local wait of 79 cycles it pairs no beat and sends every local beat alone. The chip follows datasheet section 3.5: the wait runs at the head of the local FIFO, so once the beamformer's step ends, the beats still queued each wait up to 79 cycles and pair with upstream beats that arrive in that time. Position 3, upstream step 30 sent 241 cycles late, so step 31 lags by 113 cycles: the chip sends beat 1,074 and the beats after it paired (164 beat fields differ from the model), and counter 31 reads 5,532 against the model's 5,760. The test stays in until the model takes the beat timing from the testbench. A rule that started each beat's wait when it leaves the beamformer was considered and not adopted, because it would send those beats alone although their upstream beats arrive within the FIFO's bound. |
+| test-top-sched-casc-lag | failing test | The C model has no beat timing, so for an upstream step that lags its local step by more than the local wait of 79 cycles it pairs no beat and sends every local beat alone. The chip follows datasheet section 3.5: the wait runs at the head of the local FIFO, so once the beamformer's step ends, the beats still queued each wait up to 79 cycles and pair with upstream beats that arrive in that time. Position 3, upstream step 30 sent 241 cycles late, so step 31 lags by 113 cycles: the chip sends beat 1,074 and the beats after it paired (164 beat fields differ from the model), and counter 31 reads 5,579 against the model's 5,760. It read 5,532 before the upstream absent rule of gdb_csc (datasheet section 3.5), under which the local beats queued at the end of step 10, the step of an older frame, leave counted in the step gap instead of uncounted when step 11 arrives. An older step at zero skew in a one-off variant of test-csc gave the same difference of 47. The test stays in until the model takes the beat timing from the testbench. A rule that started each beat's wait when it leaves the beamformer was considered and not adopted, because it would send those beats alone although their upstream beats arrive within the FIFO's bound. |
 | Cascade cases not compared | weakness | An upstream step whose lag ends near the local wait of 79 cycles, where the split between paired and alone beats depends on the cycle, is not run. Counter 31 is compared in test-top-sched-casc-lag, which fails (above), and not in test-top-sched-casc. |
 | 64-frame run time | weakness | test-top-hitless simulates 21 M cycles of the full gdb_top and took 16 to 23 minutes of one core at `-O1`, depending on the load of the machine. Its build is at `-O2`, where the first two frames took 40.2 s of CPU time against 53.9 s at `-O1`, and the whole run took 1,113 s of CPU time on a loaded machine. A build with two Verilator threads (CHAIN1_THREADS=2) did not shorten test-top-hitless6 on a loaded machine: it had not finished after 30 minutes, where the one-thread build took 12.4 minutes, and it had used four times the CPU time. No run on an idle machine was made. |
 | Waived mutant | weakness | Row m38 of the mutant table survives its test and is waived as equivalent. eqy proves the mutated gdb_cmd_fetch equal to the original from reset (`make formal-eqy`, not in CI). |
