@@ -49,6 +49,7 @@
 #define GDB_FEED_COEFS  (GDB_FEED_K * GDB_FEED_TAPS)
 #define GDB_FEED_PRODS  (2 * GDB_FEED_TAPS)
 #define GDB_CSC_FIFO    (GDB_SKEW + 16)
+#define GDB_CSC_WAIT    (GDB_CSC_FIFO - 1) /* local wait and full mark, beats */
 #define GDB_WLOAD_WORDS 16   /* weight words per slot in a wload table */
 #define GDB_STEPS       256  /* steps per frame */
 

@@ -222,7 +222,8 @@ void gdb_tile_cascade(void *t, const int *upstream, int out[GDB_NBEAT * 4]);
  *   - on the tail every output step holding a degraded beat counts once (33).
  * out_tags: swap and swap_bank from the latch (from the beamformer on the
  * head), degraded as above, the rest as the local tag. up_tags NULL gives the
- * behaviour of gdb_tile_cascade. */
+ * behaviour of gdb_tile_cascade. After gdb_tile_casc_time has decided the
+ * step, its pairing and local_alone count replace the untimed ones above. */
 void gdb_tile_cascade_tags(void *t, const int *upstream, const int *up_tags,
                            int out[GDB_NBEAT * 4], int out_tags[GDB_NBEAT * 2]);
 
@@ -238,13 +239,38 @@ void gdb_tile_up_overflow(void *t, int beat);
  * the next step whose upstream is whole (interface section 1.3). */
 void gdb_tile_up_short(void *t, int beats);
 
-/* The upstream step of the next gdb_tile_cascade_tags call lags its local
- * step by more than the local wait of 79 cycles. The model pairs no beat of
- * it: every local beat leaves alone, degraded, and counts as local_alone
- * (31). The chip pairs the beats still queued when the beamformer's step
- * ends (datasheet, section 3.5), which needs beat timing that the model
- * does not have. */
-void gdb_tile_up_lag(void *t);
+/* Beat timing of one cascade step, in clock cycles of one time base. Local
+ * beat b is ready at local0 + b, the cycle in which it would leave the
+ * cascade output if it waited for nothing. up[i] is the cycle in which
+ * upstream beat i of the step is taken at the cascade input, -1 while it has
+ * not been. An upstream beat and a local beat of the same cycle meet at the
+ * head of the FIFOs in that cycle. */
+typedef struct {
+  long long local0;      /* local beat 0 of the step */
+  long long next_local0; /* local beat 0 of the next step, -1 when none */
+  const long long *up;   /* GDB_NBEAT upstream beats of the step */
+  long long next_up0;    /* beat 0 of the next upstream step, -1 not yet */
+  long long known;       /* every beat taken up to this cycle is given */
+} gdb_casc_time_t;
+
+/* Pairs the next gdb_tile_cascade_tags call by the wait rule of the
+ * datasheet, section 3.5, with the downstream always ready. Cycle by cycle,
+ * the local beat at the head of the local FIFO
+ *   - pairs with the upstream beat of its frame, step and beat number;
+ *   - leaves alone, degraded and uncounted once an upstream beat of a later
+ *     beat or of the next step is at the upstream head;
+ *   - leaves alone, degraded, as local_alone (31) once it has waited
+ *     GDB_CSC_WAIT cycles at the head, or in the cycle the local FIFO holds
+ *     GDB_CSC_WAIT beats (the next step's beats included).
+ * A beat reaches the head in the cycle it is ready or in the cycle after the
+ * beat ahead of it left, and a beat that arrives in a cycle can leave in it.
+ * Upstream beats older than the head are discarded silently. The step must
+ * be whole and of the local step or an older one. Returns 1 when every
+ * local beat of the step has left by tm->known, 0 when the outcome needs
+ * later cycles, -1 when the step is one this rule does not cover (a break,
+ * a step ahead, an overflow or a short step named for the call). The last
+ * local beat's cycle carries over to the next step. */
+int gdb_tile_casc_time(void *t, const int *up_tags, const gdb_casc_time_t *tm);
 
 /* A sample of lane finds its element FIFO full in cycle (calls in cycle
  * order). The first such cycle of an acquisition ends it, and counter 18
@@ -337,8 +363,9 @@ void gdb_tile_feeder(void *t, int out[GDB_FEED_HOP * 2], int zeroed_bins[GDB_FEE
  * 22-25 weight/map corrected/uncorrectable, 26 cascade sat, 34 switch sat,
  * 35 inverse FFT sat, 36 synthesis sat, 38 refused commands,
  * 42-43 shadow corrected/uncorrectable, and from the scheduler and the
- * pairing of gdb_tile_cascade_tags 27-31, 33, 39-41 (30 and 31 from the
- * overflows and lags the caller names), and 18 from the overflows that
+ * pairing of gdb_tile_cascade_tags 27-31, 33, 39-41 (30 from the
+ * overflows the caller names, 31 exact with the beat timing of
+ * gdb_tile_casc_time), and 18 from the overflows that
  * gdb_tile_lane_full reports. Counters 17, 32 and 37 depend on timing and
  * 44-45 on the scrubber; they stay zero here. */
 unsigned long long gdb_tile_counter(void *t, int index);

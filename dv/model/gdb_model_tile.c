@@ -4,6 +4,7 @@
  */
 #include "gdb_model.h"
 
+#include <limits.h>
 #include <stdlib.h>
 #include <string.h>
 
@@ -87,7 +88,10 @@ typedef struct {
   int ovf_beat;           /* upstream beat of the next step that overflows */
   int up_short;           /* upstream beats of the next step, -1 for all */
   int short_pending;      /* a short upstream step waits for the next beat 0 */
-  int lag_next;           /* the next upstream step lags past the local wait */
+  signed char timed[NBEAT]; /* decided pairing of the next step, see CASC_* */
+  int timed_valid;
+  long long timed_free;   /* first cycle the next step's beat 0 can be at the head */
+  long long casc_free;
   int lane_full_seen;     /* an overflow has ended the acquisition */
   long long lane_full_cycle;
   /* counters */
@@ -135,7 +139,8 @@ void gdb_tile_start(void *vt, unsigned frame)
   t->ovf_beat = -1;
   t->up_short = -1;
   t->short_pending = 0;
-  t->lag_next = 0;
+  t->timed_valid = 0;
+  t->casc_free = LLONG_MIN;
   t->lane_full_seen = 0;
   t->nsteps = 0;
   t->m = -1;
@@ -537,6 +542,11 @@ static void run_switch_synth(tile_t *t);
 #define TAG_SWAP_BANK(hi) (((unsigned)(hi) >> (TAG_HI_BANK + 2)) & 1u)
 #define TAG_DEGRADED(hi) (((unsigned)(hi) >> (TAG_HI_BANK + 3)) & 1u)
 
+/* outcome of a local beat under the beat timing */
+#define CASC_ALONE 0
+#define CASC_PAIRED 1
+#define CASC_COUNTED 2
+
 /* serial order of two 16-bit frame and step tags: 1 when a is before b */
 static int step_older(unsigned af, unsigned as, unsigned bf, unsigned bs)
 {
@@ -578,14 +588,10 @@ static void run_cascade(tile_t *t, const int *up, const int *up_tags, int count)
       cnt_add(t, 30, count ? 1 : 0);
     }
     paired_to = (have > 0 && of == frame && os == step) ? brk : 0;
-    /* Every local beat waits out its limit when the upstream step pairs
-     * with nothing and is never discarded as a whole: the step lags past
-     * the wait, or it is an older step without a break. Beats past a cut
-     * wait likewise. */
-    if (t->lag_next) {
-      paired_to = 0;
-      alone = NBEAT;
-    } else if (t->up_short >= 0) {
+    /* An older step without a break pairs with nothing and is never
+     * discarded as a whole, so every local beat waits out its limit. Beats
+     * past a cut wait likewise. */
+    if (t->up_short >= 0) {
       alone = NBEAT - paired_to;
       if (count && have > 0 && have < NBEAT) t->short_pending = 1;
     } else {
@@ -597,14 +603,20 @@ static void run_cascade(tile_t *t, const int *up, const int *up_tags, int count)
       }
     }
   }
+  const signed char *timed = (use_up && up_tags && t->timed_valid) ? t->timed : NULL;
+  if (timed) {
+    alone = 0;
+    for (int b = 0; b < NBEAT; b++) alone += timed[b] == CASC_COUNTED;
+  }
   if (count) {
     t->ovf_beat = -1;
     t->up_short = -1;
-    t->lag_next = 0;
+    if (t->timed_valid) t->casc_free = t->timed_free;
+    t->timed_valid = 0;
   }
   if (t->position != 0 && t->ann_valid && t->ann_frame != frame) t->ann_valid = 0;
   for (int b = 0; b < NBEAT; b++) {
-    int paired = b < paired_to;
+    int paired = timed ? timed[b] == CASC_PAIRED : b < paired_to;
     int lo = t->tags[2 * b], hi = t->tags[2 * b + 1];
     int degraded = (int)TAG_DEGRADED(hi);
     for (int k = 0; k < 4; k++) {
@@ -801,7 +813,57 @@ void gdb_tile_local(void *vt, int beats[NBEAT * 4], int tags[NBEAT * 2])
 void gdb_tile_up_overflow(void *vt, int beat) { ((tile_t *)vt)->ovf_beat = beat; }
 void gdb_tile_up_short(void *vt, int beats) { ((tile_t *)vt)->up_short = beats; }
 
-void gdb_tile_up_lag(void *vt) { ((tile_t *)vt)->lag_next = 1; }
+/* ---------------------------------------------------------------------------
+ * Beat timing of the cascade (datasheet 3.5)
+ * ------------------------------------------------------------------------- */
+int gdb_tile_casc_time(void *vt, const int *up_tags, const gdb_casc_time_t *tm)
+{
+  tile_t *t = (tile_t *)vt;
+  unsigned frame = TAG_FRAME(t->tags[0]), step = TAG_STEP(t->tags[0]);
+  unsigned of = TAG_FRAME(up_tags[0]), os = TAG_STEP(up_tags[0]);
+  int older;
+
+  /* whole steps of the local step or an older one */
+  if (t->position == 0 || t->ovf_beat >= 0 || t->up_short >= 0) return -1;
+  for (int i = 0; i < NBEAT; i++) {
+    const int *g = &up_tags[2 * i];
+    if (TAG_FRAME(g[0]) != of || TAG_STEP(g[0]) != os || TAG_BEAT(g[0], g[1]) != (unsigned)i)
+      return -1;
+  }
+  older = step_older(of, os, frame, step);
+  if (!older && (of != frame || os != step)) return -1;
+
+  /* cycle by cycle from the first cycle beat 0 can be at the head */
+  long long c = tm->local0 > t->casc_free ? tm->local0 : t->casc_free;
+  long long head_at = c;
+  int h = 0, u = 0;
+  while (h < NBEAT) {
+    if (c > tm->known) return 0;
+
+    /* upstream head, older beats discarded */
+    while (u < NBEAT && tm->up[u] >= 0 && tm->up[u] <= c && (older || u < h)) u++;
+    int up_here = u < NBEAT && tm->up[u] >= 0 && tm->up[u] <= c;
+    int next_here = u == NBEAT && tm->next_up0 >= 0 && tm->next_up0 <= c;
+
+    /* local FIFO fill, the next step's beats included */
+    long long held = (c - tm->local0 + 1 < NBEAT ? c - tm->local0 + 1 : NBEAT) - h;
+    if (tm->next_local0 >= 0 && c >= tm->next_local0)
+      held += c - tm->next_local0 + 1 < NBEAT ? c - tm->next_local0 + 1 : NBEAT;
+
+    int mode = -1;
+    if (up_here && u == h) mode = CASC_PAIRED;
+    else if (up_here || next_here) mode = CASC_ALONE;
+    else if (c - head_at >= GDB_CSC_WAIT || held >= GDB_CSC_WAIT) mode = CASC_COUNTED;
+    c++;
+    if (mode < 0) continue;
+    t->timed[h++] = (signed char)mode;
+    head_at = c > tm->local0 + h ? c : tm->local0 + h;
+    if (head_at > c) c = head_at;
+  }
+  t->timed_free = c;
+  t->timed_valid = 1;
+  return 1;
+}
 
 /* only the lanes of the first overflow cycle count (datasheet 3.1) */
 void gdb_tile_lane_full(void *vt, int lane, long long cycle)

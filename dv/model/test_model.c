@@ -1358,8 +1358,8 @@ static void test_cut_upstream(void)
   chain_free(&c);
 }
 
-/* local beats sent alone: an older whole upstream step and a lagging step
- * count every beat, a step that breaks at beat 1 counts none */
+/* local beats sent alone without beat timing: an older whole upstream step
+ * counts every beat, a step that breaks at beat 1 counts none */
 static void test_casc_alone(void)
 {
   static int raw[16 * 128 * 2];
@@ -1382,16 +1382,88 @@ static void test_casc_alone(void)
   CHECK_EQ(gdb_tile_counter(t, 27), 1);
   gdb_tile_step(t, raw);
   gdb_tile_local(t, beats, tags);
-  gdb_tile_up_lag(t);
   gdb_tile_cascade_tags(t, beats, tags, out, otags);
-  CHECK_EQ(gdb_tile_counter(t, 31), 2304);
-  CHECK_EQ(out[4 * 5], beats[4 * 5]);
-  CHECK_EQ((otags[1] >> 6) & 1, 1);
+  CHECK_EQ(gdb_tile_counter(t, 31), 1152);
+  CHECK_EQ((otags[1] >> 6) & 1, 0);
+  gdb_tile_free(t);
+}
+
+/* One timed step at local0 with the upstream lag cycles behind and the
+ * next local step 1,280 cycles later. Returns the local_alone count of the step and the first paired beat. */
+static long long time_step(void *t, long long local0, int lag, int older, long long next_up0,
+                           int *first_paired)
+{
+  static int raw[16 * 128 * 2];
+  static int beats[1152 * 4], tags[1152 * 2], out[1152 * 4], otags[1152 * 2];
+  static long long up[1152];
+  gdb_casc_time_t tm;
+  long long before = (long long)gdb_tile_counter(t, 31);
   gdb_tile_step(t, raw);
   gdb_tile_local(t, beats, tags);
+  if (older)
+    for (int b = 0; b < 1152; b++) tags[2 * b] ^= 1;
+  for (int b = 0; b < 1152; b++) up[b] = local0 + lag + b;
+  tm.local0 = local0;
+  tm.next_local0 = local0 + 1280;
+  tm.up = up;
+  tm.next_up0 = next_up0;
+  tm.known = local0 + 1150;
+  CHECK_EQ(gdb_tile_casc_time(t, tags, &tm), 0);
+  tm.known = local0 + 100000;
+  CHECK_EQ(gdb_tile_casc_time(t, tags, &tm), 1);
   gdb_tile_cascade_tags(t, beats, tags, out, otags);
-  CHECK_EQ(gdb_tile_counter(t, 31), 2304);
-  CHECK_EQ((otags[1] >> 6) & 1, 0);
+  *first_paired = -1;
+  for (int b = 1151; b >= 0; b--) {
+    if ((otags[2 * b + 1] >> 6) & 1) break;
+    *first_paired = b;
+  }
+  return (long long)gdb_tile_counter(t, 31) - before;
+}
+
+/* the wait rule of datasheet 3.5 on beat timing: a lag of 78 pairs every
+ * beat, from 79 the local FIFO fills and the 78 beats queued at the step end
+ * pair, and from 158 the first of them waits out its 79 cycles */
+static void test_casc_time(void)
+{
+  static int raw[16 * 128 * 2];
+  static int beats[1152 * 4], tags[1152 * 2];
+  static long long up[1152];
+  gdb_casc_time_t tm;
+  int first;
+  void *t = gdb_tile_new();
+  CHECK_EQ(cmd(t, 1, 3, 7, 1, 0, 0, 0, NULL, 0, 0), GDB_ST_OK);
+  gdb_tile_start(t, 21);
+  CHECK_EQ(time_step(t, 10000, 78, 0, -1, &first), 0);
+  CHECK_EQ(first, 0);
+  CHECK_EQ(time_step(t, 20000, 79, 0, -1, &first), 1074);
+  CHECK_EQ(first, 1074);
+  CHECK_EQ(time_step(t, 30000, 157, 0, -1, &first), 1074);
+  CHECK_EQ(first, 1074);
+  CHECK_EQ(time_step(t, 40000, 158, 0, -1, &first), 1075);
+  CHECK_EQ(first, 1075);
+
+  /* an older step: the next upstream step passes the beats still queued */
+  CHECK_EQ(time_step(t, 50000, 0, 1, 51280, &first), 1075);
+  CHECK_EQ(first, -1);
+
+  /* 236 late: the next local step fills the FIFO behind the queued beats,
+   * and the next step, 108 late, starts 78 cycles behind its own time */
+  CHECK_EQ(time_step(t, 60000, 236, 0, 61388, &first), 1152);
+  CHECK_EQ(first, -1);
+  CHECK_EQ(time_step(t, 61280, 108, 0, -1, &first), 1074);
+  CHECK_EQ(first, 1074);
+
+  /* a break is not covered */
+  gdb_tile_step(t, raw);
+  gdb_tile_local(t, beats, tags);
+  tags[2 * 7] ^= 1;
+  for (int b = 0; b < 1152; b++) up[b] = 80000 + b;
+  tm.local0 = 80000;
+  tm.next_local0 = -1;
+  tm.up = up;
+  tm.next_up0 = -1;
+  tm.known = 90000;
+  CHECK_EQ(gdb_tile_casc_time(t, tags, &tm), -1);
   gdb_tile_free(t);
 }
 
@@ -1419,6 +1491,7 @@ static void test_sched(void)
 {
   test_lane_overflow();
   test_casc_alone();
+  test_casc_time();
   test_sched_rules();
   test_sched_on_time();
   test_sched_late();

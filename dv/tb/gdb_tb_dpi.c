@@ -57,12 +57,13 @@ typedef struct {
   int feed[HOP * 2];
   int casc_seen, feed_seen;
   int casc_next, feed_next;
+  int casc_bad, casc_bad_first, casc_bad_last; /* beats that differ */
 } step_rec_t;
 
 /* ----------------------------------------------------------------------------
  * Upstream faults and held observations
  * ------------------------------------------------------------------------- */
-enum { FAULT_TAG = 0, FAULT_OVERFLOW = 1, FAULT_LAG = 2 };
+enum { FAULT_TAG = 0, FAULT_OVERFLOW = 1 };
 #define MAX_FAULTS 16
 #define PEND 16384
 
@@ -134,7 +135,14 @@ static struct {
   long long dut_steps, hold_from;
   unsigned dut_frame[RING];
   int up_ovf[RING];
-  int up_lag[RING];
+  /* beat timing of the cascade, when the test gives it */
+  int timed;
+  long long casc_lat;           /* last element sample to local beat 0 */
+  long long step_cycle[RING];   /* cycle the step's last element sample was taken */
+  long long step_cycle_m[RING];
+  long long up_cycle[RING][NBEAT];
+  long long known;              /* last cycle whose cascade input is recorded */
+  int stepped;                  /* the beamformer model ran step dut_steps */
   fault_t faults[MAX_FAULTS];
   int n_faults;
   /* observations waiting for their step to be modelled */
@@ -445,10 +453,13 @@ void tb_init(int position, int length, int seed, int stim, int amp)
   }
   tb.hold_from = 1LL << 62;
   tb.n_faults = 0;
+  tb.timed = 0;
+  tb.stepped = 0;
   if (!tb.rec) tb.rec = (step_rec_t *)calloc(RING, sizeof(step_rec_t));
   for (int r = 0; r < RING; r++) {
     tb.rec[r].step = -1;
     tb.up_step[r] = -1;
+    tb.step_cycle_m[r] = -1;
   }
   tb.acq = 0;
 }
@@ -546,6 +557,7 @@ void tb_acq_arm(int frame0, int lane_mask)
   tb_pending_flush();
   tb.acq++;
   tb.dut_steps = 0;
+  tb.stepped = 0;
   tb.hold_from = 1LL << 62;
   tb.n_faults = 0;
   tb.frame0 = (unsigned)frame0;
@@ -560,6 +572,7 @@ void tb_acq_arm(int frame0, int lane_mask)
   for (int r = 0; r < RING; r++) {
     tb.rec[r].step = -1;
     tb.up_step[r] = -1;
+    tb.step_cycle_m[r] = -1;
   }
 }
 
@@ -600,12 +613,10 @@ static void run_up_step(long long m)
   memcpy(tb.up_tags[r], up_tags, sizeof(up_tags));
   tb.up_step[r] = m;
   tb.up_ovf[r] = -1;
-  tb.up_lag[r] = 0;
+  for (int b = 0; b < NBEAT; b++) tb.up_cycle[r][b] = -1;
   for (int k = 0; k < tb.n_faults; k++) {
     if (tb.faults[k].step != m) continue;
-    if (tb.faults[k].kind == FAULT_LAG) {
-      tb.up_lag[r] = 1;
-    } else if (tb.faults[k].kind == FAULT_TAG) {
+    if (tb.faults[k].kind == FAULT_TAG) {
       int b0 = tb.faults[k].beat < 0 ? 0 : tb.faults[k].beat;
       int b1 = tb.faults[k].beat < 0 ? NBEAT - 1 : tb.faults[k].beat;
       for (int b = b0; b <= b1; b++) tb.up_tags[r][2 * b] ^= tb.faults[k].xor_lo;
@@ -617,14 +628,11 @@ static void run_up_step(long long m)
 
 static void drain_pending(void);
 
-/* The chip's model of step m: beamformer, cascade, switch and synthesis */
-static void run_dut_step(long long m)
+/* The chip's model of step m up to the beamformer */
+static void dut_step_local(long long m)
 {
   int raw[NE * UM * 2];
   int r = (int)(m % RING);
-  int have_up = tb.nup > 0 && tb.up_step[r] == m;
-  if (tb.nup > 0 && !have_up)
-    error_msg("upstream of step %lld was not modelled before the chip's", m);
   for (int e = 0; e < NE; e++)
     for (int s = 0; s < UM; s++) {
       long long n = UM * m + s;
@@ -639,14 +647,56 @@ static void run_dut_step(long long m)
                 (tb.lane_mask >> e) & 1 ? sext(q, 14) : 0);
     }
   gdb_tile_step(tb.dut, raw);
+  tb.dut_frame[r] = gdb_tile_frame(tb.dut);
+}
+
+/* Beat timing of step m for the model's cascade. Returns 0 while the
+ * outcome needs cycles still to come. */
+static int dut_step_timed(long long m)
+{
+  int r = (int)(m % RING), rn = (int)((m + 1) % RING);
+  if (!tb.timed || tb.nup == 0 || tb.up_step[r] != m) return 1;
+  if (tb.step_cycle_m[r] != m) return 0;
+  gdb_casc_time_t tm;
+  tm.local0 = tb.step_cycle[r] + tb.casc_lat;
+  tm.next_local0 = tb.step_cycle_m[rn] == m + 1 ? tb.step_cycle[rn] + tb.casc_lat : -1;
+  tm.up = tb.up_cycle[r];
+  tm.next_up0 = tb.up_step[rn] == m + 1 ? tb.up_cycle[rn][0] : -1;
+  tm.known = tb.known;
+  if (tb.up_ovf[r] >= 0) gdb_tile_up_overflow(tb.dut, tb.up_ovf[r]);
+  int st = gdb_tile_casc_time(tb.dut, tb.up_tags[r], &tm);
+  if (st < 0) error_msg("upstream step %lld is outside the timed pairing rule", m);
+  return st != 0;
+}
+
+/* The rest of step m: cascade, switch and synthesis */
+static void dut_step_out(long long m)
+{
+  int r = (int)(m % RING);
+  int have_up = tb.nup > 0 && tb.up_step[r] == m;
+  if (tb.nup > 0 && !have_up)
+    error_msg("upstream of step %lld was not modelled before the chip's", m);
   step_rec_t *rec = &tb.rec[r];
   rec->step = m;
   rec->acq = tb.acq;
-  rec->frame = gdb_tile_frame(tb.dut);
-  if (have_up && tb.up_ovf[r] >= 0) gdb_tile_up_overflow(tb.dut, tb.up_ovf[r]);
-  if (have_up && tb.up_lag[r]) gdb_tile_up_lag(tb.dut);
+  rec->frame = tb.dut_frame[r];
+  if (have_up && tb.up_ovf[r] >= 0 && !tb.timed) gdb_tile_up_overflow(tb.dut, tb.up_ovf[r]);
+  long long alone_before = (long long)gdb_tile_counter(tb.dut, 31);
   gdb_tile_cascade_tags(tb.dut, have_up ? tb.up_beats[r] : NULL,
                         have_up ? tb.up_tags[r] : NULL, rec->casc, rec->tags);
+  if (tb.timed) {
+    int alone = 0, first_alone = -1, last_alone = -1;
+    for (int b = 0; b < NBEAT; b++) {
+      if (!((rec->tags[2 * b + 1] >> (GDB_TAG_HI_BANK + 3)) & 1)) continue;
+      if (first_alone < 0) first_alone = b;
+      last_alone = b;
+      alone++;
+    }
+    long long counted = (long long)gdb_tile_counter(tb.dut, 31) - alone_before;
+    if (alone)
+      printf("model step %lld: %d beats alone (beats %d to %d), %lld counted as local_alone\n",
+             m, alone, first_alone, last_alone, counted);
+  }
   int zeroed[GDB_FEED_K];
   gdb_tile_feeder(tb.dut, rec->feed, zeroed);
   for (int b = 0; b < GDB_FEED_K; b++) tb.zeroed[b] += zeroed[b];
@@ -655,26 +705,36 @@ static void run_dut_step(long long m)
   tb.feed_count += HOP * 2;
   tb.casc_count += NBEAT * 4;
   rec->casc_seen = 0;
+  rec->casc_bad = 0;
   rec->feed_seen = 0;
   rec->casc_next = 0;
   rec->feed_next = 0;
   tb.dut_steps = m + 1;
-  tb.dut_frame[r] = rec->frame;
   drain_pending();
 }
 
-/* runs the chip's model up to the hold */
+/* Runs the chip's model up to the hold. With beat timing a step's cascade
+ * waits for the cycles that decide it, and the next step waits behind it. */
 static void run_dut_due(void)
 {
-  while (tb.dut_steps < tb.steps_done && tb.dut_steps < tb.hold_from)
-    run_dut_step(tb.dut_steps);
+  while (tb.dut_steps < tb.steps_done) {
+    long long m = tb.dut_steps;
+    if (!tb.stepped) {
+      if (m >= tb.hold_from) break;
+      dut_step_local(m);
+      tb.stepped = 1;
+    }
+    if (!dut_step_timed(m)) break;
+    dut_step_out(m);
+    tb.stepped = 0;
+  }
 }
 
 /* The chip's model stops before step m until tb_dut_release. Returns 0 when
- * the model has already run step m. */
+ * the model has already started step m. */
 int tb_dut_hold(long long m)
 {
-  if (tb.dut_steps > m) return 0;
+  if (tb.dut_steps > m || (tb.stepped && tb.dut_steps == m)) return 0;
   tb.hold_from = m;
   return 1;
 }
@@ -754,6 +814,49 @@ void tb_up_beat(long long m, int beat, int *i0, int *q0, int *i1, int *q1,
 }
 
 /* ----------------------------------------------------------------------------
+ * Beat timing of the cascade
+ * ------------------------------------------------------------------------- */
+/* The model pairs cascade beats by their cycles from now on. Local beat 0 of
+ * a step is due latency cycles after the step's last element sample. */
+void tb_casc_timed(int latency)
+{
+  tb.timed = 1;
+  tb.casc_lat = latency;
+}
+
+/* last element sample of step m taken in cycle */
+void tb_step_seen(long long m, long long cycle)
+{
+  tb.step_cycle[m % RING] = cycle;
+  tb.step_cycle_m[m % RING] = m;
+}
+
+/* upstream beat of step m taken at the cascade input in cycle; a beat of a
+ * step that an acquisition start has dropped is not recorded */
+void tb_up_taken(long long m, int beat, long long cycle)
+{
+  if (m < 0 || tb.up_step[m % RING] != m || beat < 0 || beat >= NBEAT) return;
+  tb.up_cycle[m % RING][beat] = cycle;
+}
+
+/* every cascade input beat up to cycle is recorded */
+void tb_casc_tick(long long cycle)
+{
+  tb.known = cycle;
+  if (tb.timed) run_dut_due();
+}
+
+/* cycles upstream beat 0 of step m came after the local beat 0's time,
+ * or -1000000 when either is unknown */
+long long tb_casc_lag(long long m)
+{
+  int r = (int)(m % RING);
+  if (m < 0 || tb.step_cycle_m[r] != m || tb.up_step[r] != m || tb.up_cycle[r][0] < 0)
+    return -1000000;
+  return tb.up_cycle[r][0] - (tb.step_cycle[r] + tb.casc_lat);
+}
+
+/* ----------------------------------------------------------------------------
  * Scoreboards
  * ------------------------------------------------------------------------- */
 static step_rec_t *find_step(unsigned frame, unsigned step, unsigned frame_mask)
@@ -806,7 +909,14 @@ static int casc_check(int i0, int q0, int i1, int q1, int tag_lo, int tag_hi,
     error_msg("cascade step %lld beat %d: TLAST %d", s->step, beat, last);
   s->casc_next = beat + 1;
   s->casc_seen++;
+  if (tb.errors != before) {
+    if (s->casc_bad++ == 0) s->casc_bad_first = beat;
+    s->casc_bad_last = beat;
+  }
   if (s->casc_seen == NBEAT) tb.casc_steps++;
+  if (s->casc_seen == NBEAT && s->casc_bad)
+    printf("cascade step %lld: %d beats differ from the model, beats %d to %d\n", s->step,
+           s->casc_bad, s->casc_bad_first, s->casc_bad_last);
   return (int)(tb.errors - before);
 }
 
@@ -957,9 +1067,8 @@ void tb_model_disable(void)
 }
 
 /* upstream step m: beat with its frame tag XORed (kind 0, beat -1 for every
- * beat of the step), the beat that finds the skew FIFO full (kind 1), or a
- * step sent later than the local wait (kind 2); kinds 1 and 2 act on the
- * chip's model only */
+ * beat of the step) or the beat that finds the skew FIFO full (kind 1, on
+ * the chip's model only) */
 void tb_up_fault(long long m, int beat, int kind, int xor_lo)
 {
   if (tb.n_faults == MAX_FAULTS) {

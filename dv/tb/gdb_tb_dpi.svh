@@ -46,6 +46,13 @@ import "DPI-C" function void tb_up_beat(input longint m, input int beat, output 
                                         output int q0, output int i1, output int q1,
                                         output int tag_lo, output int tag_hi);
 
+// Beat timing of the cascade
+import "DPI-C" function void tb_casc_timed(input int latency);
+import "DPI-C" function void tb_step_seen(input longint m, input longint cycle);
+import "DPI-C" function void tb_up_taken(input longint m, input int beat, input longint cycle);
+import "DPI-C" function void tb_casc_tick(input longint cycle);
+import "DPI-C" function longint tb_casc_lag(input longint m);
+
 // Scoreboards
 import "DPI-C" function int tb_casc_check(input int i0, input int q0, input int i1,
                                           input int q1, input int tag_lo, input int tag_hi,

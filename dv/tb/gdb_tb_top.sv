@@ -223,6 +223,7 @@ module gdb_tb_top;
 
   function automatic void step_done(input longint m);
     step_last_cycle[6'(m%64)] = cycle;
+    tb_step_seen(m, cycle);
     if (position > 0) begin
       up_job_t job;
       job.m = m;
@@ -239,6 +240,7 @@ module gdb_tb_top;
       casc_in_tvalid <= 1'b0;
     end else begin
       if (casc_in_tvalid && casc_in_tready) begin
+        tb_up_taken(up_m, up_beat, cycle);
         if (up_beat == NumBeats - 1) up_busy = 1'b0;
         else up_beat++;
       end
@@ -273,6 +275,7 @@ module gdb_tb_top;
         casc_in_tvalid <= 1'b0;
         casc_in_tlast  <= 1'b0;
       end
+      tb_casc_tick(cycle);
     end
   end
 
@@ -282,6 +285,10 @@ module gdb_tb_top;
   int casc_ready_mode = 0;
   int feed_ready_mode = 0;
   bit casc_ready_low = 1'b0;
+
+  // The model's beat timing holds only with the cascade output always ready
+  bit casc_timed = 1'b0;
+  bit casc_timed_stall = 1'b0;
 
   function automatic bit ready_pattern(input int mode, input longint c);
     case (mode)
@@ -306,6 +313,10 @@ module gdb_tb_top;
     end
     if (feed_tvalid && feed_tready && rst_n) begin
       void'(tb_feed_check(feed_tdata, 32'(feed_tuser), 32'(feed_tlast)));
+    end
+    if (casc_timed && dp_enabled && rst_n && !casc_out_tready && !casc_timed_stall) begin
+      casc_timed_stall = 1'b1;
+      fail("cascade TREADY low while the model pairs by beat timing");
     end
     casc_out_tready <= rst_n && ready_pattern(casc_ready_mode, cycle + 1) && !casc_ready_low;
     feed_tready <= rst_n && ready_pattern(feed_ready_mode, cycle + 1);

@@ -5,8 +5,6 @@
   // ---------------------------------------------------------------------------
   // Settings
   // ---------------------------------------------------------------------------
-  localparam int FaultLag = 2;
-
   // The frame the acquisition starts with in the edge cycle tests
   localparam int unsigned EdgeFrame0 = 40;
 
@@ -16,13 +14,21 @@
   // Cycles left without a control port access after a doorbell
   localparam int EdgeQuiet = 600;
 
-  // Lag of an upstream step behind the local beats leaving the beamformer,
-  // past the local wait of 79 beats with a margin, and within the skew.
-  // A step sent 236 cycles late makes the next one 108 cycles late and the
-  // one after on time, whatever the beamformer's lead of up to 64 cycles.
+  // Lag of an upstream step behind the local beats' nominal time, past the
+  // local wait of 79 cycles with a margin, and within the skew. A step sent
+  // 236 cycles late makes the next one 108 cycles late and the one after on
+  // time.
   localparam int LagStart = 236;
   localparam int LagPast = 100;
   localparam int LagWithin = 64;
+
+  // Lags around the local wait: up to 78 every beat pairs, and from 79 the
+  // local FIFO fills and only the beats still queued at the step end pair.
+  // The first of those waits 79 cycles at a lag of 157 and leaves alone at
+  // 158. Each step is followed by nine steps within the skew.
+  localparam int WaitSteps = 70;
+  localparam longint WaitStep[6] = '{10, 20, 30, 40, 50, 60};
+  localparam int WaitLag[6] = '{77, 78, 79, 156, 157, 158};
 
   // ---------------------------------------------------------------------------
   // Step position probe
@@ -255,61 +261,89 @@
   // ---------------------------------------------------------------------------
   // Upstream steps lagging past the local wait
   // ---------------------------------------------------------------------------
-  // Cycle of beat 0 of each step, by step from the acquisition start, at the
-  // cascade input and at the beamformer output
+  // The model pairs the cascade beats by their cycles: each upstream beat's
+  // at the cascade input, and each local beat's nominal time at the cascade
+  // output (interface section 5), which holds exactly with every lane
+  // sending a sample each ten cycles. Cycle of beat 0 of each step on both.
   longint lag_up_first[longint];
   longint lag_local_first[longint];
-  int unsigned lag_frame0 = 0;
 
+  // up_m holds still in a cycle in which a beat 0 is taken
   always @(posedge clk) begin
-    if (rst_n && casc_in_tvalid && casc_in_tready) begin
+    if (rst_n && casc_timed && casc_in_tvalid && casc_in_tready) begin
       gdb_ctag_t tag;
       tag = casc_in_tuser;
-      if (tag.beat == '0) begin
-        lag_up_first[longint'(16'(tag.frame - lag_frame0[15:0]))*StepsPerFrame+longint'(tag.step)]
-            = cycle;
-      end
+      if (tag.beat == '0) lag_up_first[up_m] = cycle;
     end
-`ifndef GDB_NETLIST
-    if (rst_n && u_tile.u_dut.u_bfm.beat_valid_o && u_tile.u_dut.u_bfm.beat_o.tag.beat == '0) begin
-      lag_local_first[longint'(16'(u_tile.u_dut.u_bfm.beat_o.tag.frame - lag_frame0[15:0]))*
-          StepsPerFrame+longint'(u_tile.u_dut.u_bfm.beat_o.tag.step)] = cycle;
+  end
+
+  task automatic casc_timing();
+    u_lanes.jitter_max = 0;
+    for (int l = 0; l < NumElem; l++) u_lanes.lane_skew[l] = 0;
+    tb_casc_timed(int'(LatStepOut) + position * hop);
+    casc_timed = 1'b1;
+    lag_up_first.delete();
+    lag_local_first.delete();
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && casc_timed && tb_steps_done() > 0 &&
+        !lag_local_first.exists(tb_steps_done() - 1)) begin
+      lag_local_first[tb_steps_done()-1] =
+          step_last_cycle[6'((tb_steps_done()-1)%64)] + longint'(LatStepOut) +
+          longint'(position * hop);
     end
-`endif
   end
 
   // Every step that both streams sent lags by at most LagWithin cycles,
-  // except those named, which lag by LagPast or more
-  function automatic void expect_lags(input longint past[$]);
+  // except those named, which lag by lo to hi cycles
+  function automatic void expect_lags(input longint named[$], input int lo[$], input int hi[$]);
     int checked = 0;
     foreach (lag_local_first[m]) begin
       longint lag;
-      bit is_past = 1'b0;
+      int k = -1;
       if (!lag_up_first.exists(m)) continue;
-      foreach (past[k]) if (past[k] == m) is_past = 1'b1;
+      foreach (named[j]) if (named[j] == m) k = j;
       lag = lag_up_first[m] - lag_local_first[m];
       checked++;
-      if (is_past && lag < LagPast) begin
-        fail($sformatf("upstream step %0d lags %0d cycles, not past the local wait", m, lag));
+      if (k >= 0 && (lag < lo[k] || lag > hi[k])) begin
+        fail($sformatf("upstream step %0d lags %0d cycles, not %0d to %0d", m, lag, lo[k], hi[k]));
       end
-      if (!is_past && lag > LagWithin) begin
+      if (k < 0 && lag > LagWithin) begin
         fail($sformatf("upstream step %0d lags %0d cycles, past the skew", m, lag));
       end
-      if (is_past) $display("upstream step %0d lags its local step by %0d cycles", m, lag);
+      if (k >= 0) $display("upstream step %0d lags its local step by %0d cycles", m, lag);
     end
-    foreach (past[k]) begin
-      if (!lag_up_first.exists(past[k]) || !lag_local_first.exists(past[k])) begin
-        fail($sformatf("lagging step %0d not seen on both streams", past[k]));
+    foreach (named[k]) begin
+      if (!lag_up_first.exists(named[k]) || !lag_local_first.exists(named[k])) begin
+        fail($sformatf("lagging step %0d not seen on both streams", named[k]));
       end
     end
-    if (checked < 200) fail($sformatf("only %0d steps seen on both streams", checked));
+    if (checked < lag_local_first.size() - 4) begin
+      fail($sformatf("only %0d of %0d steps seen on both streams", checked,
+                     lag_local_first.size()));
+    end
   endfunction
+
+  // Counter 31 against the model once step m and the five after it have
+  // left, with no later step sending a beat alone by then
+  task automatic expect_alone_after(input longint m);
+    int unsigned value;
+    while (tb_steps_done() < m + 6) @(posedge clk);
+    reg_rd(RegCounter + 4 * CntCscAlone, value);
+    $display("counter 31 after step %0d: chip %0d model %0d", m, value,
+             tb_model_counter(int'(CntCscAlone)));
+    if (longint'(value) != tb_model_counter(int'(CntCscAlone))) begin
+      fail($sformatf("counter 31 after step %0d reads %0d, model %0d", m, value,
+                     tb_model_counter(int'(CntCscAlone))));
+    end
+  endtask
 
   // Position 3. Upstream steps 30 and 252 start 236 cycles late, so 30, 31,
   // 252 and 253 lag past the local wait and 32 and 254 come back within the
   // skew. Step 10 carries frame 40 on every beat, an older step that pairs
-  // with nothing. The announcement is latched from step 254 and the tile
-  // swaps at frame 42. Every beat and counter 31 are checked.
+  // with nothing. The tile swaps at frame 42. Every beat and counter 31 are
+  // checked against the model's pairing by beat timing.
   task automatic test_sched_casc_lag();
     int unsigned frame = 42;
     // The commit's status is checked through the banks and registers below
@@ -318,20 +352,44 @@
     /* verilator lint_on UNUSEDSIGNAL */
     longint steps = StepsPerFrame + 8;
     longint past[$] = '{30, 31, 252, 253};
+    int lo[$] = '{LagPast, LagPast, LagPast, LagPast};
+    int hi[$] = '{LagStart + 8, LagStart + 8, LagStart + 8, LagStart + 8};
     commit_setup(3, MaxTiles);
-    lag_frame0 = frame - 1;
+    casc_timing();
     commit_enable(steps, frame - 1);
-    foreach (past[k]) tb_up_fault(past[k], 0, FaultLag, 0);
     tb_up_fault(10, -1, FaultTag, 1);
     up_lead[30]  = -LagStart;
     up_lead[252] = -LagStart;
     if (tb_up_commit(1, int'(frame), AllUpstream) != StOk) fail("upstream refused");
+    expect_alone_after(10);
+    expect_alone_after(31);
     commit_exec(1, frame, 100, 300, 1'b0, st);
+    expect_alone_after(253);
     finish_run(steps);
     expect_casc_banks(frame - 1, 0, 1);
     expect_commit_regs("after the run");
     check_counters();
-    expect_lags(past);
+    expect_lags(past, lo, hi);
+  endtask
+
+  // Position 3, one upstream step at each lag of WaitLag, exactly, every
+  // beat and counter 31 against the model
+  task automatic test_sched_casc_wait();
+    longint named[$];
+    int lags[$];
+    commit_setup(3, MaxTiles, 1'b0);
+    casc_timing();
+    commit_enable(WaitSteps, 41);
+    foreach (WaitStep[k]) begin
+      // the upstream beat is taken in the cycle after its job starts
+      up_lead[WaitStep[k]] = 1 - WaitLag[k];
+      named.push_back(WaitStep[k]);
+      lags.push_back(WaitLag[k]);
+    end
+    foreach (WaitStep[k]) expect_alone_after(WaitStep[k]);
+    finish_run(WaitSteps);
+    check_counters();
+    expect_lags(named, lags, lags);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -422,6 +480,7 @@
       "sched-cycle-tail":        `GDB_TB_TEST(test_sched_cycle(6, -1, 1'b1))
       "sched-cycle-mid-late":    `GDB_TB_TEST(test_sched_cycle(3, 0, 1'b1))
       "sched-casc-lag":          `GDB_TB_TEST(test_sched_casc_lag())
+      "sched-casc-wait":         `GDB_TB_TEST(test_sched_casc_wait())
       "lanes-overflow": begin
         ovf_check = 1'b1;
         `GDB_TB_TEST(test_lanes())

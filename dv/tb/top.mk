@@ -87,7 +87,8 @@ TOP_NAMES  := single mid accuracy jitter onesub clip reset commit lanes mapecc \
               sched-busy sched-driver sched-edge-head sched-edge-mid \
               sched-edge-tail sched-casc sched-cycle-head-late \
               sched-cycle-head-ontime sched-cycle-mid sched-cycle-tail \
-              sched-cycle-mid-late sched-casc-lag lanes-overflow mon mon7 monrules stats \
+              sched-cycle-mid-late sched-casc-lag sched-casc-wait lanes-overflow \
+              mon mon7 monrules stats \
               wgterr ports mon-head mon-mid mon-stall casc-disable mapzero \
               scrub-table scrub-swap buserr
 TOP_BEACON := mon mon7 monrules mon-head mon-mid mon-stall
