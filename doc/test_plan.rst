@@ -269,8 +269,15 @@ powered up low keeps its random value until that edge.
        the chain swaps without it, missed and degraded
    * - test-top-sched-casc-lag
      - upstream steps lagging past the local wait and a step of an older
-       frame, every beat and counter 31 against the model, the announcement
-       latched from step 254
+       frame, every beat against the model's pairing by beat timing, counter
+       31 after each of them, the announcement latched from the first paired
+       beat of steps 252 to 255 (fails, listed with the known issues)
+   * - test-top-sched-casc-wait
+     - position 3, upstream steps lagging 72 to 79 cycles (the local FIFO
+       fills from 79) and 151 to 158 cycles (the first beat queued at the
+       step end waits out its 79 cycles from 158), every beat and counter 31
+       after each step against the model (fails, listed with the known
+       issues)
    * - test-top-chain
      - three real tiles (head, mid, tail) on one element feed, one commit
        swapping all three at the same step, a commit late at the head
@@ -696,16 +703,20 @@ outside CI are not part of the README's test command.
 
 The edge tests test-top-sched-edge-* place a commit's execution within a
 window of five cycles. The cycle tests hit the late limit of the head and the
-decision point of a mid and a tail tile exactly, on one seed each. An upstream
-step whose lag ends near the local wait of 79 beats, where the split between
-paired and local-only beats depends on the cycle, is not simulated. Lags are
-run only with whole steps past the wait or within the skew, and
-test-top-sched-casc-lag checks each step's class from the cycles seen.
-Counter 31 is compared in test-top-sched-casc-lag and not in
-test-top-sched-casc. test-top-sched-casc-lag fails, because the chip pairs the
-last beats of a lagging step where the model, following the wait rule of the
-datasheet (section 3.5), sends them alone. It is listed with the known
-issues.
+decision point of a mid and a tail tile exactly, on one seed each.
+
+The C model pairs cascade beats by their cycles only in
+test-top-sched-casc-lag and test-top-sched-casc-wait. There the testbench
+gives it the cycle in which each upstream beat is taken at the cascade input
+and the nominal output cycle of each local beat (interface document, section
+5), which holds exactly because every lane sends a sample each ten cycles and
+the cascade output is always ready. No latency from the cascade input or the
+beamformer to the heads of the FIFOs is specified, so the model lets an
+upstream beat meet the local beat of the same cycle. The other tests pair by the untimed rules,
+which give every beat exactly while both streams stay within the skew, but
+not counter 31 after an upstream step of an older frame, so counter 31 is not
+compared in test-top-sched-casc. Lags with a break, an overflow or
+backpressure are not run with beat timing.
 
 Two cases of the cascade disable are not run at the top level: a monitored
 beat held across the disable (gdb_mon must not take it), and a held beat taken

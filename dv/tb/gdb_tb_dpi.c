@@ -846,16 +846,6 @@ void tb_casc_tick(long long cycle)
   if (tb.timed) run_dut_due();
 }
 
-/* cycles upstream beat 0 of step m came after the local beat 0's time,
- * or -1000000 when either is unknown */
-long long tb_casc_lag(long long m)
-{
-  int r = (int)(m % RING);
-  if (m < 0 || tb.step_cycle_m[r] != m || tb.up_step[r] != m || tb.up_cycle[r][0] < 0)
-    return -1000000;
-  return tb.up_cycle[r][0] - (tb.step_cycle[r] + tb.casc_lat);
-}
-
 /* ----------------------------------------------------------------------------
  * Scoreboards
  * ------------------------------------------------------------------------- */

@@ -51,7 +51,6 @@ import "DPI-C" function void tb_casc_timed(input int latency);
 import "DPI-C" function void tb_step_seen(input longint m, input longint cycle);
 import "DPI-C" function void tb_up_taken(input longint m, input int beat, input longint cycle);
 import "DPI-C" function void tb_casc_tick(input longint cycle);
-import "DPI-C" function longint tb_casc_lag(input longint m);
 
 // Scoreboards
 import "DPI-C" function int tb_casc_check(input int i0, input int q0, input int i1,

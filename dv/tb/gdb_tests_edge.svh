@@ -25,10 +25,13 @@
   // Lags around the local wait: up to 78 every beat pairs, and from 79 the
   // local FIFO fills and only the beats still queued at the step end pair.
   // The first of those waits 79 cycles at a lag of 157 and leaves alone at
-  // 158. Each step is followed by nine steps within the skew.
-  localparam int WaitSteps = 70;
-  localparam longint WaitStep[6] = '{10, 20, 30, 40, 50, 60};
-  localparam int WaitLag[6] = '{77, 78, 79, 156, 157, 158};
+  // 158. Step 10 k lags by WaitLag[k - 1], and nine steps within the skew
+  // follow it.
+  localparam int WaitLags = 16;
+  localparam int WaitSteps = 10 * WaitLags + 10;
+  localparam int WaitLag[WaitLags] = '{
+      72, 73, 74, 75, 76, 77, 78, 79, 151, 152, 153, 154, 155, 156, 157, 158
+  };
 
   // ---------------------------------------------------------------------------
   // Step position probe
@@ -380,13 +383,13 @@
     commit_setup(3, MaxTiles, 1'b0);
     casc_timing();
     commit_enable(WaitSteps, 41);
-    foreach (WaitStep[k]) begin
+    foreach (WaitLag[k]) begin
       // the upstream beat is taken in the cycle after its job starts
-      up_lead[WaitStep[k]] = 1 - WaitLag[k];
-      named.push_back(WaitStep[k]);
+      up_lead[10*(k+1)] = 1 - WaitLag[k];
+      named.push_back(longint'(10 * (k + 1)));
       lags.push_back(WaitLag[k]);
     end
-    foreach (WaitStep[k]) expect_alone_after(WaitStep[k]);
+    foreach (named[k]) expect_alone_after(named[k]);
     finish_run(WaitSteps);
     check_counters();
     expect_lags(named, lags, lags);

@@ -59,7 +59,10 @@
 #     cycle-mid-late       position 3, commit executed at the decision point
 #                          of frame 42, LATE, the chain swaps without it
 #     casc-lag             position 3, upstream steps lagging past the local
-#                          wait, beats and counter 31 against the model
+#                          wait, beats and counter 31 against the model's
+#                          pairing by beat timing
+#     casc-wait            position 3, upstream steps lagging 72 to 79 and
+#                          151 to 158 cycles, the same checks
 #   lanes-overflow  lanes with counter 18 against the model, which counts the
 #                   lanes of the first overflow cycle of an acquisition
 #   buserr      SLVERR and DECERR on ring reads, table reads, status writes
@@ -106,7 +109,7 @@ $(TOP_BIN): $(TOP_SV) $(TOP_C) $(TOP_SVH) $(TOP_RTL_F) $(TOP_RTL) \
 
 # Tests that fail on the current RTL, each listed in the README's known
 # issues. Their failure is printed and does not stop make test.
-TOP_KNOWN  ?= chain-cut scrub-table scrub-swap sched-casc-lag
+TOP_KNOWN  ?= chain-cut scrub-table scrub-swap sched-casc-lag sched-casc-wait
 
 define TOP_TEST_RULE
 .PHONY: test-top-$(1)

@@ -156,7 +156,8 @@ step is 1,280 cycles.
 | test-top-sched-cycle-head-ontime | head, commit executed in the cycle before, swap at frame 42 |
 | test-top-sched-cycle-mid, -tail | commit executed in the last cycle of frame 41 at positions 3 and 6, swap at frame 42 with the chain |
 | test-top-sched-cycle-mid-late | position 3, commit executed at the decision point of frame 42, LATE, the chain swaps without it |
-| test-top-sched-casc-lag | upstream steps 30 and 252 sent 236 cycles late, so two steps each lag past the local wait, and a step of an older frame, every beat and counter 31 against the model |
+| test-top-sched-casc-lag | upstream steps 30 and 252 sent 236 cycles late, so two steps each lag past the local wait, and a step of an older frame, every beat and counter 31 after each of them against the model's pairing by beat timing |
+| test-top-sched-casc-wait | position 3, one upstream step at each lag of 72 to 79 and 151 to 158 cycles, every beat and counter 31 after each against the model's pairing by beat timing |
 | test-top-mon | beacon plane wave on a tail of one, sum and difference beams in slots 2,300 to 2,302 on sub-channel 12 over 4 frames, pointing estimate from `dv/py/mon_pointing.py` |
 | test-top-mon7 | the same beacon on a tail of seven, with four upstream steps flagged degraded |
 | test-top-mon-head, -mon-mid | the beacon of seven tiles at positions 0 and 3, mon result against the C model, 2 frames |
@@ -363,8 +364,9 @@ by tests or review.
 | AXI4-Lite reads | weakness | A read address is taken only while no read data waits, so reads run at one per two cycles. |
 | Scrubber uncorrectable count | weakness | Counter 45 counts an uncorrectable word at every sweep that visits it, so one word left in place is counted about once per sweep. SCRUB_ERR_LOG keeps the first word logged. |
 | Late limit cycle | weakness | The edge tests bracket the late limit in a window of five cycles. The cycle tests (test-top-sched-cycle-*) hit it exactly, on one seed, by timing the doorbell from two hierarchical probes of the beamformer instance (u_bfm.pos_o and u_bfm.sched_i in gdb_top), whose names come from the unit testbenches and are not given in the interface document. |
-| test-top-sched-casc-lag | failing test | The C model has no beat timing, so for an upstream step that lags its local step by more than the local wait of 79 cycles it pairs no beat and sends every local beat alone. The chip follows datasheet section 3.5: the wait runs at the head of the local FIFO, so once the beamformer's step ends, the beats still queued each wait up to 79 cycles and pair with upstream beats that arrive in that time. Position 3, upstream step 30 sent 241 cycles late, so step 31 lags by 113 cycles: the chip sends beat 1,074 and the beats after it paired (164 beat fields differ from the model), and counter 31 reads 5,532 against the model's 5,760. The test stays in until the model takes the beat timing from the testbench. A rule that started each beat's wait when it leaves the beamformer was considered and not adopted, because it would send those beats alone although their upstream beats arrive within the FIFO's bound. |
-| Cascade cases not compared | weakness | An upstream step whose lag ends near the local wait of 79 cycles, where the split between paired and alone beats depends on the cycle, is not run. Counter 31 is compared in test-top-sched-casc-lag, which fails (above), and not in test-top-sched-casc. |
+| Cascade beat timing | weakness | The C model pairs cascade beats by their cycles in test-top-sched-casc-lag and test-top-sched-casc-wait only (test plan, section 6). The other tests pair by the untimed rules, counter 31 is not compared in test-top-sched-casc, and no lag is run with an upstream break, an overflow or backpressure. |
+| test-top-sched-casc-lag | failing test | Every beat of the run matches the model's pairing by beat timing, the 1,074 beats of steps 31 and 253 sent alone and the 78 paired after them included. Counter 31 reads 1,081 after step 10 where the model counts 1,075 (5,533 against 5,527 at the end). Step 10 carries an older frame tag on every upstream beat, so all its local beats leave alone. The model counts beats 0 to 1,074, which leave on the full local FIFO and, for beat 1,074, on the wait, and sends the other 77 uncounted from the cycle in which beat 0 of upstream step 11 is taken, on time. The chip counts six more of them, as the model does when every upstream beat is taken six cycles later (next row). |
+| test-top-sched-casc-wait | failing test | The chip pairs as the model does with every upstream beat taken six cycles later, in all 16 steps and in test-top-sched-casc-lag. At a lag of 72 cycles both pair every beat and at 79 both send beats 0 to 1,073 alone and pair the rest. At 73 to 78 the chip sends beats 0 to 1,073 alone and counts them, where the model pairs every beat. At 151 both pair from beat 1,074 and at 158 both from beat 1,075, and at 152 to 157 the chip sends beat 1,074 alone where the model pairs it. Counter 31 reads 16,117 against the model's 9,667. The model takes the cycle in which an upstream beat is taken at the cascade input and the local beat's nominal output time (interface section 5) and lets the two meet in the same cycle, because the specification gives no latency from either to the heads of the FIFOs. The testbench's timing print puts the beamformer's beat 0 four cycles before its nominal time, which interface section 5 allows, and which would account for four of the six cycles if the local FIFO counts beats from then. Either the datasheet gives both latencies and the model takes them, or the chip pairs by the nominal cycles. |
 | 64-frame run time | weakness | test-top-hitless simulates 21 M cycles of the full gdb_top and took 16 to 23 minutes of one core at `-O1`, depending on the load of the machine. Its build is at `-O2`, where the first two frames took 40.2 s of CPU time against 53.9 s at `-O1`, and the whole run took 1,113 s of CPU time on a loaded machine. A build with two Verilator threads (CHAIN1_THREADS=2) did not shorten test-top-hitless6 on a loaded machine: it had not finished after 30 minutes, where the one-thread build took 12.4 minutes, and it had used four times the CPU time. No run on an idle machine was made. |
 | Waived mutant | weakness | Row m38 of the mutant table survives its test and is waived as equivalent. eqy proves the mutated gdb_cmd_fetch equal to the original from reset (`make formal-eqy`, not in CI). |
 | Ownership proof size | limitation | gdb_own proves ownership at the reduced configuration (512 traffic slots, 512 bins) only. At full size (2,048 slots and bins) the same induction with bitwuzla had not finished after 25 minutes on a loaded machine, and with yices after 10. The reduced build has 9-bit bins in 11-bit map and shadow fields, where the full build has none to spare. |
