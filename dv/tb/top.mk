@@ -59,7 +59,10 @@
 #     cycle-mid-late       position 3, commit executed at the decision point
 #                          of frame 42, LATE, the chain swaps without it
 #     casc-lag             position 3, upstream steps lagging past the local
-#                          wait, beats and counter 31 against the model
+#                          wait, beats and counter 31 against the model's
+#                          pairing by beat timing
+#     casc-wait            position 3, upstream steps lagging 72 to 79 and
+#                          151 to 158 cycles, the same checks
 #   lanes-overflow  lanes with counter 18 against the model, which counts the
 #                   lanes of the first overflow cycle of an acquisition
 #   buserr      SLVERR and DECERR on ring reads, table reads, status writes
@@ -87,7 +90,8 @@ TOP_NAMES  := single mid accuracy jitter onesub clip reset commit lanes mapecc \
               sched-busy sched-driver sched-edge-head sched-edge-mid \
               sched-edge-tail sched-casc sched-cycle-head-late \
               sched-cycle-head-ontime sched-cycle-mid sched-cycle-tail \
-              sched-cycle-mid-late sched-casc-lag lanes-overflow mon mon7 monrules stats \
+              sched-cycle-mid-late sched-casc-lag sched-casc-wait lanes-overflow \
+              mon mon7 monrules stats \
               wgterr ports mon-head mon-mid mon-stall casc-disable mapzero \
               scrub-table scrub-swap buserr
 TOP_BEACON := mon mon7 monrules mon-head mon-mid mon-stall
@@ -105,7 +109,7 @@ $(TOP_BIN): $(TOP_SV) $(TOP_C) $(TOP_SVH) $(TOP_RTL_F) $(TOP_RTL) \
 
 # Tests that fail on the current RTL, each listed in the README's known
 # issues. Their failure is printed and does not stop make test.
-TOP_KNOWN  ?= scrub-table scrub-swap sched-casc-lag
+TOP_KNOWN  ?= scrub-table scrub-swap sched-casc-lag sched-casc-wait
 
 define TOP_TEST_RULE
 .PHONY: test-top-$(1)
