@@ -130,8 +130,9 @@ The findings and their fixes are listed below.
      - medium
      - A write-back that would meet a beamformer read of that bank is dropped.
      - test-scrub (a swap during a write-back). test-top-scrub-swap, the same
-       race at the top level, has not yet seen a dropped write-back and fails
-       (README known issues)
+       race at the top level, with the standby row read 3 cycles before the
+       decision point, both write-backs dropped and each word corrected once
+       at the next visit
    * - 16
      - A double-bit error in a map word sends the beamlet to a corrupted bin.
      - medium

@@ -675,6 +675,41 @@ no longer sees the error. A table write-back is dropped when a table write
 reaches the word after the scrubber read it or when it would meet a beamformer
 read of its bank, and a shadow write-back is dropped when a command write
 reaches the word first (section 7). The row or word is then visited again.
+
+Both table drops can be reached from the ports. A row read in cycle ``R``
+is decoded in ``R + 2``, and its corrected words go to the table port one
+at a time from ``R + 4``, each in a cycle without another table write and
+each reaching the RAMs one cycle later. The outcome for the first corrected
+word of the row is listed below.
+
+.. list-table:: Table write-back against other accesses, row read in cycle R
+   :header-rows: 1
+
+   * - Other access to the word or its bank
+     - Cycle on the table port or at the RAMs
+     - Outcome
+   * - Command table write to the word
+     - ``R`` to ``R + 2``
+     - no write-back, row visited again
+   * - Command table write to the word
+     - ``R + 3``, or later while the write-back still waits for a free
+       cycle of the table port
+     - write-back dropped, row visited again
+   * - Beamformer read of the bank
+     - the cycle the write-back reaches the RAMs, ``R + 5``
+     - write-back dropped, row visited again
+
+A wload writes one word in every cycle, so once it has started no write-back
+goes out until it ends, and a waiting write-back of a word that it will
+reach is dropped. A remap writes two bin table entries in the
+cycles before its map word, which also hold off a write-back. Because the
+scrubber reads a bank only in a cycle in which no table write goes to it, a
+row is read just before the command's first write to that bank or between
+two commands. The beamformer drop needs a read in the last five idle cycles
+before a step reads the bank. In the active bank this can happen before any
+step, and a standby row read just before the decision point that activates
+its bank meets step 0 of the new bank.
+
 An uncorrectable word is counted in counter 45, written to SCRUB_ERR_LOG and
 raises SCRUB_DED at every visit, and it is never rewritten. A row visited again
 after a dropped write-back does not report its uncorrectable words a second

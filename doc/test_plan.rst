@@ -197,28 +197,25 @@ powered up low keeps its random value until that edge.
        and shadow errors corrected once, double-bit errors logged with
        SCRUB_DED, traffic bit-exact throughout
    * - test-top-scrub-table
-     - while bank 0 carries traffic, up to eight attempts (until one drops a
-       write-back) on 8 rows of standby bank 1, every slot of which is
-       mapped, with one single-bit weight error in each row, the first in
-       the first word the wload writes, and map errors in the mapped slots
-       of the first setup. The scrubber is parked one or two rows before
-       them, a wload from other data and maps with other gains rewrite
-       them, and the scrubber is released to read the first row 4 cycles before to 8
-       cycles after the wload's first read data returns, from the latency
-       that the first attempt measures with a release 80 cycles early.
-       After a commit bank 1 carries the new data bit-exact in every slot
-       of the rows, counter 44 is at most the number of injected words,
-       counter 45, SCRUB_ERR_LOG and SCRUB_DED stay clear. Fails unless a
-       write-back of one of those rows was dropped for a table write.
+     - while bank 0 carries traffic, a remap of slot 801 of standby bank 1,
+       whose map word holds a single-bit error, and a wload from other data
+       of rows 600 to 603, whose row 600 holds a single-bit error in weight
+       0 of both slots, each with the scrubber reading the row a few cycles
+       before the command writes it (timing below). Fails unless a
+       write-back of each row was dropped for a table write. After a commit,
+       bank 1 carries the new data bit-exact in every mapped slot of those
+       rows, counter 44 is at most the 3 injected words, counter 45,
+       SCRUB_ERR_LOG and SCRUB_DED stay clear, and every other counter is
+       as modelled
    * - test-top-scrub-swap
-     - 96 rows of bank 1 with one single-bit weight error each and map
-       errors in their mapped slots, a commit of bank 1 for frame 42, the
-       scrubber stopped before the rows and released so that it works on
-       them when the beamformer starts step 0 of frame 42. Traffic bit-exact
-       across the swap, every injected word counted once in counter 44,
-       counter 45, SCRUB_ERR_LOG and SCRUB_DED clear, the corrected-read
-       counters no higher than the model's. Fails unless a write-back of one
-       of those rows of bank 1 was dropped for a beamformer read.
+     - row 0 of bank 1 with single-bit errors in its map word and in weight
+       0 of slot 0, a commit of bank 1 for frame 42, and the scrubber
+       reading the row 3 cycles before step 0 of frame 42 reads bank 1
+       (timing below). Fails unless a write-back of the row was dropped for
+       a beamformer read. Traffic bit-exact across the swap, both words
+       counted once in counter 44 after the next visit, no drop for a table
+       write, counter 45, SCRUB_ERR_LOG and SCRUB_DED clear, the
+       corrected-read counters at least 1 and no higher than the model's
    * - test-top-ports
      - AXI4-Lite reads with RREADY held low, memory read data interleaved
        between IDs, feeder TVALID held until its transfer on disable,
@@ -297,17 +294,42 @@ powered up low keeps its random value until that edge.
        against the C model built with it
 
 The scrubber race tests time their stimulus and count the races from probes
-of gdb_cmd_scrub (``u_dut.u_cmd.u_scrub``): ``row_valid_q``, ``row_bank_q``
-and ``row_addr_q`` give the row being read. A write-back dropped for a table
-write is ``wb_drop``, or ``hold_q`` with a bit of ``pending_q & hit_now``
-set, and one dropped for a beamformer read is ``rsp_i.wb_dropped``. These
-are the conditions of the cover points ``u_cov_scrub.cp_wb_drop_table_write``
-and ``u_cov_scrub.cp_wb_drop_bfm_read``. A drop is counted for the race when
-one of the last four rows read lies in the rows under test, and in
-test-top-scrub-table also while the race command runs, because its table
-writes then go to those rows only. The probes never give an expected value.
-SCRUB_CTRL GAP 255 slows the sweep, and the enable stops it before the rows
-under test.
+read hierarchically for timing only: the request (``req_q``), the held row
+(``row_bank_q``, ``row_addr_q``) and the drop conditions of gdb_cmd_scrub
+(``u_dut.u_cmd.u_scrub``), the row read, queue head and gap counter of
+gdb_bfm_tables (``scrub_read``, ``scrub_head``, ``scrub_head_valid``,
+``scrub_gap_q``) and its bank use (``bfm_busy``), the command's table writes
+(``u_dut.u_cmd.cmd_tbl``) and the beamformer position (``u_bfm.pos_o``). A
+write-back dropped for a table write is ``wb_drop``, or ``hold_q`` with a bit
+of ``pending_q & hit_now`` set, and one dropped for a beamformer read is
+``rsp_i.wb_dropped``. These are the conditions of the cover points
+``u_cov_scrub.cp_wb_drop_table_write`` and ``u_cov_scrub.cp_wb_drop_bfm_read``,
+and a drop counts for the race while the scrubber holds the row under test.
+The probes never give an expected value.
+
+Both tests stop the scrubber through SCRUB_CTRL alone, with the row before
+the row under test as its last read: GAP 0 up to 16 rows before it, GAP 63
+from there so that each register write lands between two requests, and the
+disable after the request of that row. The GAP of that last request sets
+the free cycles between the release and the read of the row under test. The
+cycle relations of the interface document (section 2.4) give the windows.
+
+In test-top-scrub-table each command under test runs behind a lead wload of
+eight slots of bank 1 that writes in every cycle. The scrubber is released
+while the lead writes and reads the row GAP + 2 cycles after the lead's last
+write. A calibration of the same commands on other rows, with the scrubber
+stopped, measures the distance from that write to the command's first write
+to the row, and GAP puts the read 4 cycles before the map word of the remap
+(drop window 3 to 6 cycles) and 3 cycles before the first word of the wload
+(window 0 to 6 cycles). The memory runs without backpressure in this test,
+so that the calibration and the race see the same command timing.
+
+In test-top-scrub-swap the scrubber is stopped with row 1,150 of bank 0 as
+its last read, before the datapath is enabled, and released while step 255
+of frame 41 reads bank 0. Row 1,151 waits at the head of the queue and is
+read in the first idle cycle, and GAP, set from the idle run between the two
+steps before, puts the read of row 0 of bank 1 3 cycles before step 0 of
+frame 42 reads bank 1 (window 1 to 5 cycles).
 
 The cycle tests time their doorbells from two ports of the beamformer
 instance inside ``gdb_top``, read hierarchically for timing only:

@@ -3,138 +3,197 @@
 // -----------------------------------------------------------------------------
 
   // ---------------------------------------------------------------------------
-  // Scrubber position
+  // Probes
   // ---------------------------------------------------------------------------
-  // The probes only time the stimulus and count the races. Sampled at the
-  // falling edge, after the scrubber's registers have settled.
-  int scrub_bank = -1;
-  int scrub_row = -1;
-  longint scrub_visit_cycle = 0;
-  longint scrub_visits = 0;
-  int scrub_recent_bank[4] = '{-1, -1, -1, -1};
-  int scrub_recent_row[4] = '{-1, -1, -1, -1};
-  int race_bank = -1;
-  int race_lo = 0;
-  int race_hi = -1;
-  bit race_window = 1'b0;
-  int race_drops = 0;
-  int race_reads = 0;
-  int race_bfm_drops = 0;
+  // The probes of gdb_cmd_scrub, gdb_bfm_tables and the command's table port
+  // time the stimulus and count the races, and never give an expected value.
+  // They are sampled at the falling edge, after the registers have settled.
+  int scrub_sent_bank = -1;
+  int scrub_sent_row = -1;
+  int scrub_read_bank = -1;
+  int scrub_read_row = -1;
+  bit scrub_queue_valid = 1'b0;
+  int scrub_queue_gap = -1;
+
+  // Row under test: its first read, and the drops of its write-backs
+  int watch_bank = -1;
+  int watch_row = -1;
+  longint watch_sent = -1;
+  longint watch_read = -1;
+  int watch_drops = 0;
+  int watch_bfm_drops = 0;
+  longint watch_drop_first = -1;
   int scrub_drops = 0;
   int scrub_bfm_drops = 0;
+
+  // Command table writes to bank 1: the lead wload's slots and the row under test
+  int lead_lo = -1;
+  int lead_hi = -1;
+  longint lead_first = -1;
+  longint lead_last = -1;
+  int race_lo = -1;
+  int race_hi = -1;
   longint race_first = -1;
 
-  // A write-back may still be pending when the next rows are read, so a
-  // drop is counted for the race when one of the last four rows read lies
-  // in the rows under test, or while race_window is set, when every table
-  // write of the bank goes to those rows.
-  function automatic bit scrub_recent_in_race();
-    for (int k = 0; k < 4; k++) begin
-      if (scrub_recent_bank[k] == race_bank && scrub_recent_row[k] >= race_lo &&
-          scrub_recent_row[k] <= race_hi)
-        return 1'b1;
-    end
-    return 1'b0;
-  endfunction
+  // Beamformer table reads: idle runs between steps, and the first read of bank 1
+  bit bfm_was_busy = 1'b0;
+  longint bfm_free_start = -1;
+  longint bfm_idle_last = -1;
+  longint bfm_idle_prev = -1;
+  longint bank1_busy = -1;
+  longint bank1_free = -1;
+  bit bfm_pos_valid = 1'b0;
+  int bfm_pos_frame = -1;
+  int bfm_pos_step = -1;
 
-  // The scrubber's row is probed from the RTL, so a netlist build leaves the
-  // probe out and the scrub tests fail in their setup. The two drop
-  // conditions are those of the cover points u_cov_scrub.cp_wb_drop_table_write
-  // and cp_wb_drop_bfm_read.
 `ifndef GDB_NETLIST
   always @(negedge clk) begin
     if (rst_n) begin
+      gdb_tbl_wr_t write;
+      logic [1:0] busy;
+
+      // scrubber requests and row reads
+      if (u_tile.u_dut.u_cmd.u_scrub.req_q.valid) begin
+        scrub_sent_bank = int'(u_tile.u_dut.u_cmd.u_scrub.req_q.bank);
+        scrub_sent_row  = int'(u_tile.u_dut.u_cmd.u_scrub.req_q.addr);
+        if (scrub_sent_bank == watch_bank && scrub_sent_row == watch_row && watch_sent < 0)
+          watch_sent = cycle;
+      end
+      if (u_tile.u_dut.u_bfm.u_tables.scrub_read) begin
+        scrub_read_bank = int'(u_tile.u_dut.u_bfm.u_tables.scrub_head.bank);
+        scrub_read_row  = int'(u_tile.u_dut.u_bfm.u_tables.scrub_head.addr);
+        if (scrub_read_bank == watch_bank && scrub_read_row == watch_row && watch_read < 0)
+          watch_read = cycle;
+      end
+      scrub_queue_valid = u_tile.u_dut.u_bfm.u_tables.scrub_head_valid;
+      scrub_queue_gap   = int'(u_tile.u_dut.u_bfm.u_tables.scrub_gap_q);
+
+      // drop conditions of u_cov_scrub.cp_wb_drop_table_write and cp_wb_drop_bfm_read
       if (u_tile.u_dut.u_cmd.u_scrub.wb_drop ||
           (u_tile.u_dut.u_cmd.u_scrub.hold_q &&
            (u_tile.u_dut.u_cmd.u_scrub.pending_q & u_tile.u_dut.u_cmd.u_scrub.hit_now) != '0)) begin
         scrub_drops++;
-        if (race_window || scrub_recent_in_race()) begin
-          if (race_drops == 0) race_first = cycle;
-          race_drops++;
+        if (int'(u_tile.u_dut.u_cmd.u_scrub.row_bank_q) == watch_bank &&
+            int'(u_tile.u_dut.u_cmd.u_scrub.row_addr_q) == watch_row) begin
+          if (watch_drop_first < 0) watch_drop_first = cycle;
+          watch_drops++;
         end
       end
       if (u_tile.u_dut.u_cmd.u_scrub.rsp_i.wb_dropped) begin
         scrub_bfm_drops++;
-        if (scrub_recent_in_race()) begin
-          if (race_bfm_drops == 0) race_first = cycle;
-          race_bfm_drops++;
+        if (int'(u_tile.u_dut.u_cmd.u_scrub.row_bank_q) == watch_bank &&
+            int'(u_tile.u_dut.u_cmd.u_scrub.row_addr_q) == watch_row) begin
+          if (watch_drop_first < 0) watch_drop_first = cycle;
+          watch_bfm_drops++;
         end
       end
-      if (u_tile.u_dut.u_cmd.u_scrub.row_valid_q &&
-          (int'(u_tile.u_dut.u_cmd.u_scrub.row_bank_q) != scrub_bank ||
-           int'(u_tile.u_dut.u_cmd.u_scrub.row_addr_q) != scrub_row)) begin
-        scrub_bank = int'(u_tile.u_dut.u_cmd.u_scrub.row_bank_q);
-        scrub_row = int'(u_tile.u_dut.u_cmd.u_scrub.row_addr_q);
-        scrub_visit_cycle = cycle;
-        scrub_visits++;
-        for (int k = 3; k > 0; k--) begin
-          scrub_recent_bank[k] = scrub_recent_bank[k-1];
-          scrub_recent_row[k]  = scrub_recent_row[k-1];
+
+      // weight and map writes of the command to bank 1
+      write = u_tile.u_dut.u_cmd.cmd_tbl;
+      if (write.valid && !write.sweep && write.bank &&
+          (write.target == TblWgt || write.target == TblMap)) begin
+        if (int'(write.addr) >= lead_lo && int'(write.addr) <= lead_hi) begin
+          if (lead_first < 0) lead_first = cycle;
+          lead_last = cycle;
         end
-        scrub_recent_bank[0] = scrub_bank;
-        scrub_recent_row[0]  = scrub_row;
-        if (race_window && scrub_bank == race_bank && scrub_row >= race_lo && scrub_row <= race_hi)
-          race_reads++;
+        if (int'(write.addr) >= race_lo && int'(write.addr) <= race_hi && race_first < 0)
+          race_first = cycle;
       end
+
+      // beamformer reads of either bank
+      busy = u_tile.u_dut.u_bfm.u_tables.bfm_busy;
+      if (busy != '0 && !bfm_was_busy && bfm_free_start >= 0) begin
+        bfm_idle_prev = bfm_idle_last;
+        bfm_idle_last = cycle - bfm_free_start;
+        if (busy[1] && bank1_busy < 0) begin
+          bank1_busy = cycle;
+          bank1_free = bfm_free_start;
+        end
+      end
+      if (busy == '0 && bfm_was_busy) bfm_free_start = cycle;
+      bfm_was_busy  = (busy != '0);
+      bfm_pos_valid = u_tile.u_dut.u_bfm.pos_o.valid;
+      bfm_pos_frame = int'(u_tile.u_dut.u_bfm.pos_o.frame);
+      bfm_pos_step  = int'(u_tile.u_dut.u_bfm.pos_o.step);
     end
   end
 `endif
 
-  localparam int unsigned ScrubOn = 1;
-  localparam int unsigned ScrubSlow = 1 | (255 << 8);
-  localparam int ScrubLead = 64;
+  // Watches row of bank from here on
+  function automatic void scrub_watch(input int bank, input int row);
+    watch_bank       = bank;
+    watch_row        = row;
+    watch_sent       = -1;
+    watch_read       = -1;
+    watch_drops      = 0;
+    watch_bfm_drops  = 0;
+    watch_drop_first = -1;
+  endfunction
 
-  // Runs the scrubber at its highest rate up to ScrubLead rows before row
-  // first of bank, then slows it and stops it after its next visit. Returns
-  // the row it stopped at and its rate in cycles per row of that bank.
-  task automatic scrub_park(input int bank, input int first, output int parked, output int rate);
-    longint t0 = cycle;
-    longint t_first = -1;
-    longint n_first = 0;
-    longint seen;
-    longint n_start = scrub_visits;
-    reg_wr(RegScrubCtrl, ScrubOn);
-    while (!(scrub_bank == bank && scrub_row >= first - ScrubLead && scrub_row < first &&
-             scrub_visits > n_start)) begin
-      if (scrub_bank == bank && scrub_visits > n_start && t_first < 0) begin
-        t_first = scrub_visit_cycle;
-        n_first = scrub_visits;
-      end
-      if (cycle - t0 > 1_000_000) begin
-        fail($sformatf(
-             "scrubber not at row %0d of bank %0d after %0d cycles",
-             first - ScrubLead,
-             bank,
-             cycle - t0
-             ));
-        break;
+  // ---------------------------------------------------------------------------
+  // Scrubber position
+  // ---------------------------------------------------------------------------
+  localparam int unsigned ScrubOn = 1;
+  localparam int ScrubSlowGap = 63;
+
+  function automatic int unsigned scrub_ctrl(input int gap);
+    return ScrubOn | (int'(gap) << 8);
+  endfunction
+
+  task automatic scrub_wait_sent(input int bank, input int row, input longint t0);
+    while (!(scrub_sent_bank == bank && scrub_sent_row >= row)) begin
+      if (cycle - t0 > 400_000) begin
+        fail($sformatf("scrubber did not request row %0d of bank %0d", row, bank));
+        return;
       end
       @(posedge clk);
     end
-    rate = 3;
-    if (t_first >= 0 && scrub_visits > n_first + 4) begin
-      rate = int'((scrub_visit_cycle - t_first) / (scrub_visits - n_first));
-    end
-    reg_wr(RegScrubCtrl, ScrubSlow);
-    seen = scrub_visits;
-    while (scrub_visits == seen && cycle - t0 < 1_100_000) @(posedge clk);
-    reg_wr(RegScrubCtrl, 0);
-    parked = scrub_row;
-    $display("[%0d] scrubber stopped at bank %0d row %0d, %0d cycles per row", cycle, scrub_bank,
-             parked, rate);
-    if (scrub_bank != bank || parked >= first) begin
-      fail($sformatf(
-           "scrubber stopped at bank %0d row %0d, past row %0d of bank %0d",
-           scrub_bank,
-           parked,
-           first,
-           bank
-           ));
+    if (scrub_sent_row != row) begin
+      fail($sformatf("scrubber requested row %0d of bank %0d, past row %0d", scrub_sent_row, bank,
+                     row));
     end
   endtask
 
+  // Stops the scrubber with row - 1 of bank as the last row read and gap left
+  // to run behind it, so that row is read gap free cycles after the scrubber
+  // is enabled again. The scrubber runs at GAP 0 to 16 rows before, then at
+  // ScrubSlowGap, so that each register write lands between two requests.
+  task automatic scrub_park(input int bank, input int row, input int gap);
+    longint t0 = cycle;
+    reg_wr(RegScrubCtrl, scrub_ctrl(0));
+    while (!(scrub_sent_bank == bank && scrub_sent_row >= row - 40 &&
+             scrub_sent_row <= row - 16)) begin
+      if (cycle - t0 > 400_000) begin
+        fail($sformatf("scrubber not near row %0d of bank %0d", row, bank));
+        return;
+      end
+      @(posedge clk);
+    end
+    reg_wr(RegScrubCtrl, scrub_ctrl(ScrubSlowGap));
+    scrub_wait_sent(bank, row - 2, t0);
+    reg_wr(RegScrubCtrl, scrub_ctrl(gap));
+    scrub_wait_sent(bank, row - 1, t0);
+    reg_wr(RegScrubCtrl, 0);
+    while (!(scrub_read_bank == bank && scrub_read_row == row - 1) && cycle - t0 < 400_000)
+      @(posedge clk);
+    repeat (8) @(posedge clk);
+    if (scrub_sent_bank != bank || scrub_sent_row != row - 1 || scrub_read_row != row - 1 ||
+        scrub_queue_valid || scrub_queue_gap != gap) begin
+      fail($sformatf(
+           "scrubber parked at request %0d, read %0d of bank %0d, queue %0d, gap %0d",
+           scrub_sent_row,
+           scrub_read_row,
+           scrub_sent_bank,
+           scrub_queue_valid,
+           scrub_queue_gap
+           ));
+    end
+    $display("[%0d] scrubber stopped after row %0d of bank %0d, gap %0d", cycle, row - 1, bank,
+             gap);
+  endtask
+
   // ---------------------------------------------------------------------------
-  // Faults
+  // Setup
   // ---------------------------------------------------------------------------
   // Maps of both banks as in test-top-wgterr, slot 36 i for i below 64
   function automatic int scrub_map_gain(input int i, input int extra);
@@ -146,32 +205,16 @@
     map_slot(bank, slot, (i * 53) % 256, (slot * 5) % NumTraffic, scrub_map_gain(i, extra));
   endtask
 
-  // One single-bit weight error in every row from first to last of bank 1,
-  // alternating pipes, and one single-bit map error in every mapped slot of
-  // those rows. The data stays that of table 1. Returns the number of words.
-  task automatic scrub_faults(input int first, input int last, output int words);
-    words = 0;
-    reg_wr(RegScrubCtrl, 0);
-    for (int row = first; row <= last; row++) begin
-      reg_wr(RegEccInject, EccWeights | EccFlipA | (row % 39));
-      wload_slot(1, 1, 2 * row + row % 2);
-      cmd_run();
-      words++;
-    end
-    for (int slot = 2 * first; slot <= 2 * last + 1; slot++) begin
-      if (slot % 36 == 0 && slot / 36 < 64) begin
-        reg_wr(RegEccInject, EccMaps | EccFlipA | (slot % 43));
-        scrub_map(1, slot, 0);
-        cmd_run();
-        words++;
-      end
-    end
-    reg_wr(RegEccInject, 0);
+  // Map of slot to the next free bin of bank 1
+  task automatic scrub_map_free(input int slot, inout int bin);
+    while (tb_model_bin_owner(1, bin) >= 0) bin++;
+    map_slot(1, slot, (slot * 7) % 256, bin, 12000 + slot);
+    bin++;
   endtask
 
   task automatic scrub_setup();
 `ifdef GDB_NETLIST
-    fail("the scrub tests probe the scrubber row of the RTL, which a netlist does not have");
+    fail("the scrub tests probe the scrubber of the RTL, which a netlist does not have");
 `endif
     position = 0;
     chain_length = 1;
@@ -206,143 +249,156 @@
   endtask
 
   // ---------------------------------------------------------------------------
-  // scrub-table: wload and map to the rows being scrubbed, in traffic
+  // scrub-table: wload and map to the row being scrubbed, in traffic
   // ---------------------------------------------------------------------------
-  // Bank 0 carries traffic. Every slot of the rows under test is mapped in
-  // bank 1, so the traffic after the commit reads every word of those rows.
-  // In each attempt the rows get single-bit errors, one in the first weight
-  // word of the first row. The scrubber is parked just before them,
-  // and a wload from table 0 (other data) and maps with other gains rewrite
-  // them. The wload writes one word per cycle once its data flows, so a
-  // write-back of the first row that is still waiting when the wload starts
-  // meets the write of its word. The scrubber is released so that it reads
-  // the first row at a distance from the wload's first read data that the
-  // attempts step through, from the release-to-read latency that the first
-  // attempt measures.
-  localparam int ScrubRaceRows = 8;
+  // A lead wload of eight slots of bank 1 runs first, and the scrubber waits
+  // on its writes with the row under test at the head of its queue. The row
+  // is read GAP free cycles after the lead's last write, and the command
+  // under test writes it at a fixed distance after that write, which a
+  // calibration on other rows measures. GAP sets the read to TableRaceLead
+  // cycles before the command's first write to the row.
+  localparam int ScrubMapRow = 400;
+  localparam int ScrubWloadRow = 600;
+  localparam int ScrubLeadRows = 4;
+  localparam int MapRaceLead = 4;
+  localparam int WloadRaceLead = 3;
 
-  longint scrub_first_read = -1;
-  longint scrub_first_data = -1;
-  int scrub_watch_row = -1;
+  task automatic scrub_lead(input int row);
+    cmd_push(OpWload, 1, 2 * row, 2 * ScrubLeadRows, WgtAddr[1] + 64 * 2 * row, 0, 0, TblWgtA + 1);
+  endtask
 
-  always @(negedge clk) begin
-    if (rst_n && scrub_watch_row >= 0) begin
-      if (scrub_first_read < 0 && scrub_bank == 1 && scrub_row == scrub_watch_row)
-        scrub_first_read = cycle;
-      if (scrub_first_data < 0 && u_tile.axi_rvalid && u_tile.axi_rready && u_tile.axi_rid == 1)
-        scrub_first_data = cycle;
-    end
-  end
-
-  task automatic scrub_map_rows(input int first, input int rows, inout int bin);
-    for (int slot = 2 * first; slot < 2 * (first + rows); slot++) begin
-      if (slot % 36 == 0 && slot / 36 < 64) continue;
-      while (tb_model_bin_owner(1, bin) >= 0) bin++;
-      map_slot(1, slot, (slot * 7) % 256, bin, 12000 + slot);
-      bin++;
+  // A remap of the odd slot of row to a free bin, or a wload of its four rows
+  // from table 0
+  task automatic scrub_race_cmd(input bit wload, input int row, inout int bin);
+    if (wload) begin
+      cmd_push(OpWload, 1, 2 * row, 2 * ScrubLeadRows, WgtAddr[0] + 64 * 2 * row, 0, 0, TblWgtA);
+    end else begin
+      scrub_map_free(2 * row + 1, bin);
     end
   endtask
 
-  // Runs the scrubber up to row first - 2 of bank and stops it there. The stop
-  // can take effect one visit late, so the scrubber rests on row first - 2 or
-  // first - 1, and the first attempt's latency covers the difference.
-  task automatic scrub_park_at(input int bank, input int first);
-    longint t0 = cycle;
-    reg_wr(RegScrubCtrl, ScrubOn);
-    while (!(scrub_bank == bank && scrub_row >= first - 24 && scrub_row < first - 2) &&
-           cycle - t0 < 1_000_000)
-      @(posedge clk);
-    reg_wr(RegScrubCtrl, ScrubSlow);
-    while (!(scrub_bank == bank && scrub_row >= first - 2) && cycle - t0 < 1_100_000)
-      @(posedge clk);
-    reg_wr(RegScrubCtrl, 0);
-    repeat (300) @(posedge clk);
-    if (scrub_bank != bank || scrub_row >= first || scrub_row < first - 2) begin
-      fail($sformatf(
-           "scrubber stopped at bank %0d row %0d, not on row %0d or %0d of bank %0d",
-           scrub_bank,
-           scrub_row,
-           first - 2,
-           first - 1,
-           bank
-           ));
+  function automatic void scrub_cmd_watch(input bit wload, input int lead_row, input int row);
+    lead_lo    = 2 * lead_row;
+    lead_hi    = 2 * (lead_row + ScrubLeadRows) - 1;
+    lead_first = -1;
+    lead_last  = -1;
+    race_lo    = wload ? 2 * row : 2 * row + 1;
+    race_hi    = 2 * row + 1;
+    race_first = -1;
+  endfunction
+
+  // Distance from the lead's last write to the first write of the command
+  // under test to row, with the scrubber stopped
+  task automatic scrub_calibrate(input bit wload, input int lead_row, input int row, inout int bin,
+                                 output longint distance);
+    scrub_lead(lead_row);
+    scrub_race_cmd(wload, row, bin);
+    scrub_cmd_watch(wload, lead_row, row);
+    cmd_run();
+    distance = race_first - lead_last;
+    $display("[%0d] calibration of the %s: lead writes %0d to %0d, row %0d written at %0d (%0d)",
+             cycle, wload ? "wload" : "map", lead_first, lead_last, row, race_first, distance);
+    if (lead_first < 0 || race_first < 0) fail("calibration saw no table write");
+  endtask
+
+  task automatic scrub_race(input bit wload, input int lead_row, input int row,
+                            input longint distance, inout int bin);
+    string what = wload ? "wload" : "map";
+    int gap = int'(distance) - 2 - (wload ? WloadRaceLead : MapRaceLead);
+    longint t0;
+    if (gap < 0 || gap > 255) begin
+      fail($sformatf("the %s writes %0d cycles after the lead, out of reach of GAP", what,
+                     distance));
+      return;
+    end
+    scrub_park(1, row, gap);
+    scrub_lead(lead_row);
+    scrub_race_cmd(wload, row, bin);
+    scrub_cmd_watch(wload, lead_row, row);
+    scrub_watch(1, row);
+    srv(SrvRawWrite, RegRingProd, ring_prod);
+    t0 = cycle;
+    while (lead_first < 0 && cycle - t0 < 100_000) @(posedge clk);
+    if (lead_first < 0) fail("no write of the lead wload");
+    reg_wr(RegScrubCtrl, scrub_ctrl(gap));
+    cmd_run();
+    repeat (200) @(posedge clk);
+    $display(
+        "[%0d] %s race on row %0d: lead writes %0d to %0d, row requested %0d, read %0d, written %0d",
+        cycle, what, row, lead_first, lead_last, watch_sent, watch_read, race_first);
+    $display("[%0d] write %0d cycles after the read, %0d write-backs dropped for table writes",
+             cycle, race_first - watch_read, watch_drops);
+    if (watch_sent < 0 || watch_sent > lead_last) fail("scrubber released after the lead wload");
+    if (watch_drops == 0) begin
+      fail($sformatf("no write-back of row %0d was dropped for the %s", row, what));
     end
   endtask
 
   task automatic test_scrub_table();
-    int attempts = 8;
-    int distance[8] = '{-80, -4, -2, 0, 2, 4, 6, 8};
     int injected = 0;
-    int words;
     int bin = 1024;
-    int latency = -1;
-    int unsigned value, corrected;
-    longint t0, release_at, ar_at;
-    longint run_steps = 250;
+    int unsigned value;
+    longint t0, map_distance, wload_distance;
+    longint run_steps = 40;
     longint check_steps = 12;
     bit [NumCounters-1:0] skip = '0;
-    watchdog = 6_000_000;
+    watchdog = 2_000_000;
+    u_tile.u_mem.set_backpressure(100);
     scrub_setup();
-    for (int a = 0; a < attempts; a++) scrub_map_rows(320 + 16 * a, ScrubRaceRows, bin);
-    cmd_run();
-    enable_and_run(run_steps, 0);
-    for (int a = 0; a < attempts && race_drops == 0; a++) begin
-      int first = 320 + 16 * a;
-      int unsigned data_addr = WgtAddr[0] + 64 * 2 * first;
-      scrub_faults(first, first + ScrubRaceRows - 1, words);
-      injected += words;
-      race_bank = 1;
-      race_lo   = first;
-      race_hi   = first + ScrubRaceRows - 1;
-      scrub_park_at(1, first);
-      reg_rd(RegCounter + 4 * CntScrubSec, corrected);
 
-      // new data for the rows
-      cmd_push(OpWload, 1, 2 * first, 2 * ScrubRaceRows, data_addr, 0, 0, TblWgtA);
-      for (int slot = 2 * first; slot < 2 * (first + ScrubRaceRows); slot++) begin
-        if (slot % 36 == 0 && slot / 36 < 64) scrub_map(1, slot, 1000);
-      end
-      scrub_first_read = -1;
-      scrub_first_data = -1;
-      scrub_watch_row = first;
-      race_window = 1'b1;
-      srv(SrvRawWrite, RegRingProd, ring_prod);
-      t0 = cycle;
-      do begin
-        @(negedge clk);
-      end while (!(u_tile.axi_arvalid && u_tile.axi_arready &&
-                   int'(u_tile.axi_araddr) == int'(data_addr)) && cycle - t0 < 100_000);
-      if (cycle - t0 >= 100_000) fail("no read of the wload's data");
-      ar_at = cycle;
-      scrub_first_data = -1;
-      release_at = ar_at + longint'(MemLatency + distance[a]) - (latency < 0 ? 0 : latency);
-      while (cycle < release_at) @(posedge clk);
-      release_at = cycle;
-      reg_wr(RegScrubCtrl, ScrubOn);
+    // Single-bit errors: the odd map word of the map row, weight 0 of both
+    // slots of the wload row. Every other slot the commands write is mapped
+    // as well, so the traffic of bank 1 reads them.
+    scrub_map_free(2 * (ScrubMapRow - 100) + 1, bin);
+    cmd_run();
+    reg_wr(RegEccInject, EccMaps | EccFlipA | 19);
+    scrub_map_free(2 * ScrubMapRow + 1, bin);
+    cmd_run();
+    injected++;
+    for (int pipe = 0; pipe < NumPipes; pipe++) begin
+      reg_wr(RegEccInject, EccWeights | EccFlipA | (5 + pipe));
+      wload_slot(1, 1, 2 * ScrubWloadRow + pipe);
       cmd_run();
-      race_window = 1'b0;
-      scrub_watch_row = -1;
-      if (latency < 0 && scrub_first_read >= 0) latency = int'(scrub_first_read - release_at);
-      reg_rd(RegCounter + 4 * CntScrubSec, value);
-      $display(
-          "[%0d] attempt %0d: row %0d read %0d cycles after the release, %0d after the first data",
-          cycle, a, first, scrub_first_read - release_at, scrub_first_read - scrub_first_data);
-      $display(
-          "[%0d] %0d write-backs dropped for table writes to rows %0d to %0d, %0d reads of them",
-          cycle, race_drops, race_lo, race_hi, race_reads);
-      $display("[%0d] %0d drops in all, %0d words corrected in the attempt", cycle, scrub_drops,
-               value - corrected);
+      injected++;
     end
+    reg_wr(RegEccInject, 0);
+    scrub_map_free(2 * ScrubWloadRow, bin);
+    scrub_map_free(2 * ScrubWloadRow + 1, bin);
+    cmd_run();
+
+    // stopped in bank 1 well before the rows, at the full rate without traffic
+    t0 = cycle;
+    reg_wr(RegScrubCtrl, scrub_ctrl(0));
+    while (!(scrub_sent_bank == 1 && scrub_sent_row >= ScrubMapRow - 100 &&
+             scrub_sent_row <= ScrubMapRow - 60) && cycle - t0 < 400_000)
+      @(posedge clk);
+    reg_wr(RegScrubCtrl, 0);
+
+    enable_and_run(run_steps, 0);
+    while (tb_steps_done() < 2) @(posedge clk);
+    scrub_calibrate(1'b0, 200, ScrubMapRow - 100, bin, map_distance);
+    scrub_calibrate(1'b1, 210, ScrubWloadRow - 280, bin, wload_distance);
+    scrub_race(1'b0, 220, ScrubMapRow, map_distance, bin);
+    scrub_race(1'b1, 240, ScrubWloadRow, wload_distance, bin);
+
+    // visits again after the drops, on the rewritten rows
+    reg_wr(RegScrubCtrl, scrub_ctrl(0));
+    t0 = cycle;
+    while (!(scrub_read_bank == 1 && scrub_read_row > ScrubWloadRow + 8) && cycle - t0 < 100_000)
+      @(posedge clk);
+    $display("[%0d] drops in all: %0d for table writes, %0d for beamformer reads", cycle,
+             scrub_drops, scrub_bfm_drops);
     if (tb_steps_done() >= run_steps) fail("the races ran after the traffic had ended");
     finish_run(run_steps);
-    if (race_drops == 0) fail("no write-back was dropped for a table write to its row");
-    else $display("write-backs dropped: %0d, first at cycle %0d", race_drops, race_first);
 
-    // bank 1 carries the table writes
+    // bank 1 carries the rewritten rows
     cmd_push(OpCommit, 1, 0, 0, 0, 0, 0);
     cmd_run();
     enable_and_run(check_steps, 1);
     finish_run(check_steps);
+
+    // Every injected word was rewritten by a command, so the scrubber
+    // corrected only those whose write-back came first
     reg_rd(RegCounter + 4 * CntScrubSec, value);
     $display("scrubber: %0d of %0d injected words corrected before their rewrite", value, injected);
     if (value > injected) fail($sformatf("%0d words corrected, %0d injected", value, injected));
@@ -352,89 +408,93 @@
   endtask
 
   // ---------------------------------------------------------------------------
-  // scrub-swap: standby write-backs across the swap at a frame boundary
+  // scrub-swap: standby write-back across the swap at a frame boundary
   // ---------------------------------------------------------------------------
-  // Rows of bank 1 get single-bit errors. Bank 1 is committed for frame 42,
-  // and the scrubber is stopped before those rows and released so that it
-  // works on them when bank 1 becomes active. Write-backs that meet the
-  // beamformer are dropped and the words are found on the next pass, so
-  // every injected word is corrected exactly once.
+  // Row 0 of bank 1 holds single-bit errors in its map word and weight 0 of
+  // slot 0, and bank 1 is committed for frame 42. The scrubber waits with the
+  // last row of bank 0 at the head of its queue while step 255 of frame 41
+  // reads bank 0, reads it in the first idle cycle, and reads row 0 of bank 1
+  // GAP free cycles later. GAP, from the idle run between two steps, puts that
+  // read SwapRaceLead cycles before step 0 of frame 42 reads bank 1, so both
+  // write-backs would meet the beamformer and are dropped. The row is visited
+  // again in the next idle run and each word corrected once.
+  localparam int SwapRaceLead = 3;
+
   task automatic test_scrub_swap();
     int unsigned frame = 42;
-    int first = 300;
-    int rows = 96;
-    int injected, parked, rate, st;
-    int swap_drops = 0;
+    int injected = 2;
+    int gap, st;
     longint steps = StepsPerFrame + 12;
-    longint swap_at, release_at, t0;
+    longint idle, t0;
     int unsigned value;
     bit [NumCounters-1:0] skip = '0;
-    watchdog = 4_000_000;
+    watchdog = 2_000_000;
     scrub_setup();
-    scrub_faults(first, first + rows - 1, injected);
-    race_bank = 1;
-    race_lo   = first;
-    race_hi   = first + rows - 1;
+    reg_wr(RegEccInject, EccMaps | EccFlipA | 7);
+    scrub_map(1, 0, 0);
+    cmd_run();
+    reg_wr(RegEccInject, EccWeights | EccFlipA | 11);
+    wload_slot(1, 1, 0);
+    cmd_run();
+    reg_wr(RegEccInject, 0);
+    scrub_park(0, NumBeats - 1, 0);
+
     commit_enable(steps, frame - 1);
     commit_exec(1, frame, 100, 300, 1'b0, st);
     if (st != StOk) fail($sformatf("commit of bank 1 answered %h", st));
-    while (tb_steps_done() < 200) @(posedge clk);
-    scrub_park(1, first, parked, rate);
 
-    // the scrubber reaches a quarter into the rows as the beamformer starts
-    // step 0 of the frame
-    while (tb_steps_done() <= StepsPerFrame) @(posedge clk);
-    swap_at = step_out(StepsPerFrame) - BfmLead / 2;
-    release_at = swap_at - 20 - longint'((first + rows / 4 - parked) * rate);
-    $display("[%0d] swap expected at %0d, scrubber released at %0d", cycle, swap_at, release_at);
-    if (cycle > release_at) fail("too late to release the scrubber before the swap");
-    fork
-      begin
-        while (cycle < swap_at - BfmLead) @(posedge clk);
-        swap_drops = race_bfm_drops;
-        while (cycle < swap_at + StepCycles) @(posedge clk);
-        swap_drops = race_bfm_drops - swap_drops;
-      end
-    join_none
-    while (cycle < release_at) @(posedge clk);
-    reg_wr(RegScrubCtrl, ScrubOn);
+    // released while step 255 reads bank 0
+    t0 = cycle;
+    while (!(bfm_pos_valid && bfm_pos_frame == int'(frame - 1) && bfm_pos_step == 255) &&
+           cycle - t0 < 400_000)
+      @(posedge clk);
+    repeat (100) @(posedge clk);
+    idle = bfm_idle_last;
+    if (idle != bfm_idle_prev) begin
+      fail($sformatf("idle runs of %0d and %0d cycles before step 255", bfm_idle_prev, idle));
+    end
+    gap = int'(idle) - 1 - SwapRaceLead;
+    scrub_watch(1, 0);
+    bank1_busy = -1;
+    $display("[%0d] idle run %0d cycles, scrubber released with GAP %0d", cycle, idle, gap);
+    reg_wr(RegScrubCtrl, scrub_ctrl(gap));
+    while (bank1_busy < 0 || cycle < bank1_busy + 100) @(posedge clk);
+    reg_wr(RegScrubCtrl, scrub_ctrl(0));
+    $display("[%0d] bank 0 idle from %0d, row 0 of bank 1 read at %0d, bank 1 read from %0d",
+             cycle, bank1_free, watch_read, bank1_busy);
+    $display("[%0d] %0d write-backs of row 0 dropped for beamformer reads, first at %0d", cycle,
+             watch_bfm_drops, watch_drop_first);
+    if (watch_read < 0 || watch_read >= bank1_busy || watch_read < bank1_busy - 5) begin
+      fail($sformatf("row 0 of bank 1 read at %0d, not within 5 cycles before the swap at %0d",
+                     watch_read, bank1_busy));
+    end
+    if (watch_bfm_drops == 0) fail("no write-back of row 0 was dropped at the swap");
     finish_run(steps);
     expect_commit_regs("after the run");
-    $display(
-        "write-backs dropped: %0d by beamformer reads of bank 1 (%0d in all), %0d by table writes",
-        race_bfm_drops, scrub_bfm_drops, scrub_drops);
-    if (race_bfm_drops == 0) fail("no write-back of bank 1 was dropped across the swap");
-    else
-      $display(
-          "%0d of them in the first step of bank 1, first at cycle %0d", swap_drops, race_first
-      );
 
-    // every injected word corrected once, on the next pass for the dropped
+    // every injected word corrected once, on the visit after the drop
     t0 = cycle;
     forever begin
       reg_rd(RegCounter + 4 * CntScrubSec, value);
-      if (value >= injected || cycle - t0 > 1_000_000) break;
-      repeat (2000) @(posedge clk);
+      if (value >= injected || cycle - t0 > 100_000) break;
+      repeat (500) @(posedge clk);
     end
-    repeat (40_000) @(posedge clk);
+    repeat (5000) @(posedge clk);
     reg_expect(RegCounter + 4 * CntScrubSec, 32'hFFFF_FFFF, injected,
                "words corrected by the scrubber");
+    $display("drops in all: %0d for table writes, %0d for beamformer reads", scrub_drops,
+             scrub_bfm_drops);
+    if (scrub_drops != 0) fail("a write-back was dropped for a table write without one");
     scrub_expect_clean();
 
-    // The chip's read paths count an error only until the scrubber has
-    // rewritten its word, the model at every step.
+    // The chip's read paths count an error until the scrubber has rewritten
+    // its word, at least in step 0 of frame 42, the model at every step
     foreach (skip[i]) begin
-      if (i == CntWgtSec || i == CntMapSec || i == CntShadowSec) begin
+      if (i == CntWgtSec || i == CntMapSec) begin
         reg_rd(RegCounter + 4 * i, value);
-        if (longint'(value) > tb_model_counter(i)) begin
-          fail($sformatf(
-               "counter %0d reads %0d, more than the %0d reads of the model",
-               i,
-               value,
-               tb_model_counter(
-                   i
-               )
-               ));
+        if (value == 0 || longint'(value) > tb_model_counter(i)) begin
+          fail($sformatf("counter %0d reads %0d, not within 1 and the %0d reads of the model", i,
+                         value, tb_model_counter(i)));
         end
         skip[i] = 1'b1;
       end
