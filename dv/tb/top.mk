@@ -105,7 +105,7 @@ $(TOP_BIN): $(TOP_SV) $(TOP_C) $(TOP_SVH) $(TOP_RTL_F) $(TOP_RTL) \
 
 # Tests that fail on the current RTL, each listed in the README's known
 # issues. Their failure is printed and does not stop make test.
-TOP_KNOWN  ?= chain-cut scrub-table scrub-swap sched-casc-lag
+TOP_KNOWN  ?= chain-cut sched-casc-lag
 
 define TOP_TEST_RULE
 .PHONY: test-top-$(1)

@@ -164,8 +164,8 @@ step is 1,280 cycles.
 | test-top-monrules | mon field checks, mons refused while another is armed or integrating, a mon ended by the disable whose block write fails, a window across a swap with a slot on another sub-channel, frames 0xFFFE to 0x0002, and a commit right behind a mon in mid-frame, on time |
 | test-top-stats | stats with and without clear while clip, saturation and weight error counters run, then a block write that fails |
 | test-top-wgterr | double-bit weight errors in a live and a standby slot, then the scrubber on single-bit weight, map and shadow errors and double-bit errors |
-| test-top-scrub-table | tail of one with traffic on bank 0, up to eight attempts at a wload and maps rewriting standby rows with single-bit errors, the scrubber released to read the first row around the wload's first data, then bank 1 committed and checked against the new data |
-| test-top-scrub-swap | tail of one, 96 rows of bank 1 with single-bit errors, a commit for frame 42 with the scrubber working on those rows at the swap, every word corrected once, 268 steps |
+| test-top-scrub-table | tail of one with traffic on bank 0, a remap and a wload writing standby rows with single-bit errors 4 and 3 cycles after the scrubber read them, each write-back dropped, then bank 1 committed and checked against the new data |
+| test-top-scrub-swap | tail of one, row 0 of bank 1 with two single-bit errors read by the scrubber 3 cycles before bank 1 becomes active at frame 42, both write-backs dropped and each word corrected once at the next visit, 268 steps |
 | test-top-ports | AXI4-Lite reads with RREADY low, memory reads answered out of ID order, feeder disable under backpressure, element FIFO overflow on fifteen lanes at once |
 | test-top-buserr | control port SLVERR, then SLVERR and DECERR on descriptor fetches, table reads, status writes and stats blocks, DECERR and OKAY on mon blocks, each outcome against the model or the interface rule |
 | test-top-chain | three real tiles as head, mid and tail, a commit that swaps all three at one step, a commit late at the head that mid and tail cancel |
@@ -340,7 +340,7 @@ by tests or review.
 |---|---|---|
 | Cover point at zero | not hit | `u_cov_bfm.cp_sum_sat` (beamformer sum saturation) is listed in COV_KNOWN of `dv/cov/cov.mk`, which make coverage reports without failing. No stimulus can hit it: each part of a product of an 18-bit sample and a 16-bit weight is at most 2^33, so the sum of 16 shifted by 15 is at most 2^22 and never reaches the 24-bit limit (datasheet, section 3.4), and counter 21 reads zero by construction. The other twelve points that were at zero are now hit: the memory port and control port responses by test-top-buserr, the mon block write with SLVERR by test-top-monrules, and `u_cov_csc.cp_local_discarded` by test-csc, where all 827 hits fall in the case that sets the enable again while a beat is held and the local beats of a step begun while disabled are dropped (the test checks that the step carries no beat). These hits were read by `dv/cov/cov_report.py` from the coverage files of test-top-buserr, test-top-monrules and test-csc alone, and make coverage was not run after them. |
 | Coverage gaps | weakness | gdb_fft_a_twiddle.sv holds 130 table entries that no twiddle exponent of the 256-point transform reaches, so fft_a lines stay near 69% without an exclusion. Branches of cmd (88.4%), csc (88.2%), fft_a (86.0%) and mon (86.0%) are below 90% in make coverage, although the design as a whole is at 93.8%. |
-| CI length | missed target | The requirements aim at half an hour for CI with coverage, proofs and mutants, and CI must end well inside 120 minutes on two cores. On six cores every target but one had passed after 56 minutes (section Running). On two cores the run is far past 120 minutes (19 tests passed after 73 minutes, and the whole run took 330 minutes of CPU time on six cores). Most of the time goes to the top-level tests with coverage (about one to three minutes of CPU time each, over 45 of them), the 51 mutant builds, the proofs and the 64-frame run, and test-top-scrub-table, a known failure, alone ran 16 minutes at the end. Two rounds of cuts were made (compiler settings, shared objects in the mutant runs, the 64-frame run started first, a build without coverage for the reduced configuration), and the figure still misses. |
+| CI length | missed target | The requirements aim at half an hour for CI with coverage, proofs and mutants, and CI must end well inside 120 minutes on two cores. On six cores every target but one had passed after 56 minutes (section Running). On two cores the run is far past 120 minutes (19 tests passed after 73 minutes, and the whole run took 330 minutes of CPU time on six cores). Most of the time goes to the top-level tests with coverage (about one to three minutes of CPU time each, over 45 of them), the 51 mutant builds, the proofs and the 64-frame run, and test-top-scrub-table, a known failure, alone ran 16 minutes at the end. It now passes in about 30 s of CPU time and test-top-scrub-swap in about 81 s (built without coverage, on a loaded machine), and CI has not been run again since. Two rounds of cuts were made (compiler settings, shared objects in the mutant runs, the 64-frame run started first, a build without coverage for the reduced configuration), and the figure still misses. |
 | Coverage registration file | weakness | With coverage, Verilator puts the registration of every coverage point of the three-tile testbench into one slow-path file of 11 MB, which compiled for about 9 minutes on one core at `-O1`, so the three-tile build took 704 s. The top testbench has one such file of 7.6 MB. Slow-path files now compile at `-O0`, and the three-tile build was not timed again. |
 | make pnr | missed target | Two units have a finished layout at the reduced configuration, both passing every check of `syn/pnr_check.py` (gdb_csc and gdb_mon, figures above). gdb_csc took three attempts: the first stopped at clock-tree hold repair (buffer limit, hold -82 ps into its FIFO macros, because the minimum input delay left out the partner's clock tree), the second was stopped in routing, the third finished. gdb_sw (26,908 cells, 8 macros) was stopped in macro placement and not run again, gdb_cmd (78,950 cells) is over the cell limit (row below), and gdb_ctrn, gdb_ingress, gdb_fft_a, gdb_pfb_a, gdb_pfb_s, gdb_bfm and gdb_fft_s were not run, because one layout took about two hours on the shared machine. The recovery and removal figures of the first gdb_mon report read 0.0, because the report script printed path slack in seconds; it now prints ps, and the reports above were written by the corrected script. |
 | gdb_cmd layout size | missed target | At the reduced configuration gdb_cmd synthesizes to 78,950 cells (make pnr-gdb_cmd), over the 40,000-cell limit for layout, so it is not laid out. Before placement its worst setup slack at the slow corner is -294 ps (total -364 ns), from input port bfm_pos_i[11] to counter flop u_cnt.count_q[1026], through 11 logic levels and a chain of 34 buffers that spreads one decoded event to the counters. |
@@ -354,7 +354,7 @@ by tests or review.
 | Weight error log | limitation | WGT_ERR_LOG and MAP_ERR_LOG keep the first error of a cycle only, maps before weights. Counters count every error, and the WGT_DED and MAP_DED interrupts are raised from the counter increments, so both are raised when both kinds of error are read in one cycle. |
 | Switch written flags | weakness | The flags that make an unwritten feeder bin read zero are 8,192 flops with their decoders and read multiplexers. They take gdb_sw from 65,224 to 105,572 cells and from 30,612 to 36,617 um2 (make synth-gdb_sw), and add 8,192 loads to the reset net. |
 | Memory macro use | weakness | The ingress delay RAMs use 28 of 64 bits of their register-file macros, and the 12 analysis coefficient RAMs take one macro each. Neither is packed. The two ingress multipliers read their delay lines at independent delays, so a shared macro would need a second read port, and the coefficients arrive one word per cycle on a table port without backpressure, while a packed row on a macro without write masks would need a read-modify-write per word. |
-| Scrubber in the C model | weakness | The C model has no scrubber. Top-level tests that inject ECC faults turn the scrubber off, except test-top-wgterr, which checks the scrubber's own counters, log and interrupt against the fault list it injected. |
+| Scrubber in the C model | weakness | The C model has no scrubber. Top-level tests that inject ECC faults turn the scrubber off, except test-top-wgterr, test-top-scrub-table and test-top-scrub-swap, which check the scrubber's own counters, log and interrupt against the fault list they injected. Counter 44 is exact in test-top-wgterr and test-top-scrub-swap. In test-top-scrub-table it is only bounded by the 3 injected words, because the commands rewrite every injected word and whether a write-back went out first depends on the cycle. The model counts a corrected read at every step, so test-top-scrub-swap bounds the chip's corrected-read counters by the model's. |
 | Disable on the tail | weakness | A disable drops the step in flight in every unit (datasheet, section 2.2). On the synthesis side the flush of gdb_fft_s is checked by test-fft_s only. No top-level test re-enables a tail after a disable in mid-step and compares the feeder output that follows against the model. |
 | Cascade cut in the chain | failing test | test-top-chain-cut (in TOP_KNOWN), run with the flush on disable (make COV_FLAGS= test-top-chain-cut). The head's disable in step 252 holds beat 600 on its cascade output until the mid takes it, the head's units flush without an assertion, and the mid's port checks accept the cut step. The run then fails on the first step after the head returns (frame 131071, step 0): the mid sends beats 80 onward with the degraded flag set where the model expects none (2,147 errors in all, the first 12 printed). Whether the mid's skew FIFO or its local wait is behind it was not found. |
 | Steps after a cascade cut | weakness | After a cut the downstream tile's local beats wait the 79-cycle limit in every step until the upstream tile returns, so its output runs about 79 cycles late, beyond the 64-beat skew budget of the next tile. test-top-chain-cut uses a hop latency of 48 to keep the tail's pairing exact. The interface document covers the cut step only. |
@@ -369,7 +369,7 @@ by tests or review.
 | Waived mutant | weakness | Row m38 of the mutant table survives its test and is waived as equivalent. eqy proves the mutated gdb_cmd_fetch equal to the original from reset (`make formal-eqy`, not in CI). |
 | Ownership proof size | limitation | gdb_own proves ownership at the reduced configuration (512 traffic slots, 512 bins) only. At full size (2,048 slots and bins) the same induction with bitwuzla had not finished after 25 minutes on a loaded machine, and with yices after 10. The reduced build has 9-bit bins in 11-bit map and shadow fields, where the full build has none to spare. |
 | Ownership and bank proofs | limitation | The ownership proof runs with the scrubber and ECC injection off, and with every RAM replaced by the harness's copies of two watched slots. A shadow read of any other slot is assumed to return a word whose bin neither watched slot holds, which is the property itself for that pair of slots. The bank proof proves the preset in the cycle of a decision point to depth 12 only, models the ENABLE register, and checks a wload while the command engine waits for its fetch, without the fetch itself. |
-| Scrubber races at the top level | failing tests | test-top-scrub-table and test-top-scrub-swap (in TOP_KNOWN) count a race from the drop conditions of the cover points u_cov_scrub.cp_wb_drop_table_write and cp_wb_drop_bfm_read, read as probes of gdb_cmd_scrub. test-top-scrub-swap: the scrubber was on the 96 rows of bank 1 with errors when bank 1 became active at frame 42 and worked on the rest of them in the idle cycles of the next steps. Traffic matched the model bit for bit and counter 44 counted each of the 101 injected words once, but no write-back was dropped in the whole run, neither for a beamformer read nor for a table write. The chip appears to keep scrubber reads of a bank out of the cycles just before the beamformer reads it, the swap included, so the drop for a beamformer read may not be reachable from the ports, and only the design can settle it. test-top-scrub-table: a version that throttled the memory's read data during the wload ran to its end over six attempts and saw no drop. In three attempts the scrubber read none of the race rows while the wload and maps ran, because its release came from a rate measurement of 1 to 6 cycles per row and was late, and in the other three it read them only behind the wload, when they held no error. The test now parks the scrubber just before the rows, puts the first error in the first word the wload writes, and steps the scrubber's read of the first row from 4 cycles before to 8 cycles after the wload's first read data, from a release latency that its first attempt measures. Its first run stopped at the parking step, with the scrubber resting on the first race row, so it now parks one or two rows early. That version was started but had not finished when this branch was handed over, so it has not shown whether the table-write race is reachable from the ports. The C model has no scrubber, so counter 44 is bounded, not exact, in test-top-scrub-table. |
+| Scrubber races at the top level | weakness | test-top-scrub-table and test-top-scrub-swap time each race from probes of gdb_cmd_scrub, gdb_bfm_tables and the command's table port (test plan, section 2), so they run on the RTL only and fail at their setup on a netlist. Each drop is hit at one timing, in the middle of its window of 4 to 7 cycles (interface document, section 2.4), and was run on seeds 1 to 3. test-top-scrub-table runs its memory without backpressure, because the race is timed from a calibration of the same commands on other rows. |
 | Unit testbench checks | weakness | The testbench lint found outputs that no check reads: the cascade unit testbench never checks its upstream TREADY, and the scrubber unit testbench never checks the owned flag. Both are waived with that reason in `dv/lint/gdb_tb_lint.vlt`. |
 | Whole-tile synthesis | missed target | make synth of the whole gdb_top with the scheduler, scrubber, monitor and switch written flags gave a worst setup slack of -1,996 ps before placement (1,249,153 cells, 109 minutes). Every failing endpoint was a flop of the gdb_sw bin table. The path starts at the reset sweep of gdb_cmd and ends on the table's write enables through one AO21x1 at gdb_cmd's table-port output that drove 110 loads in gdb_sw with a slew of 7.6 ns: the hierarchical synthesis maps each module apart, so no buffer tree was built across the unit boundary. The next worst path (-1,439 ps, found by timing the same netlist without those endpoints) ends in gdb_bfm's table flops through the same output. gdb_sw_tbl now registers the table write before its decode, so that net drives one flop per bit. A second run on that RTL was started, ran at low priority beside CI, and had not finished at the stop, so the whole-tile figure on the released RTL is not measured. The units close at 3.125 ns on their own (make synth-gdb_bfm, synth-gdb_cmd, synth-gdb_csc, synth-gdb_sw, synth-mon, synth-gdb_fft_a). |
 | Reduced layout size | missed target | The reduced gdb_top is not under the 40,000 cells of one layout. Before technology mapping it holds 524,155 generic gates (make synth-gdb_top SYNTH_DEFINES=GDB_REDUCED, design hierarchy in synth.log), because 109 real multipliers remain: 32 in gdb_bfm, 32 in gdb_fft_s, 16 in gdb_pfb_s, 8 each in gdb_pfb_a, gdb_fft_a and gdb_ingress, 4 in gdb_sw and 1 in gdb_mon. The inverse FFT alone needs four per stage after the first, so no set of dimensions that keeps every unit gets there, and the layout has to go unit by unit. Mapped onto ASAP7 it is 634,076 cells and 138,596 um2 (same target, stat.txt). Its slack was not measured, because the timing run had not finished when this release was cut. |
