@@ -700,15 +700,15 @@ word of the row is listed below.
      - write-back dropped, row visited again
 
 A wload writes one word in every cycle, so once it has started no write-back
-goes out until it ends, and a waiting write-back of a word that it will
-reach is dropped. A remap writes two bin table entries in the
-cycles before its map word, which also hold off a write-back. Because the
-scrubber reads a bank only in a cycle in which no table write goes to it, a
-row is read just before the command's first write to that bank or between
-two commands. The beamformer drop needs a read in the last five idle cycles
-before a step reads the bank. In the active bank this can happen before any
-step, and a standby row read just before the decision point that activates
-its bank meets step 0 of the new bank.
+goes out until it ends, and a waiting write-back of a word that it will reach
+is dropped. A remap writes two bin table entries in the cycles before its map
+word, which also hold off a write-back. Because the scrubber reads a bank only
+in a cycle in which no table write goes to it, a row is read just before the
+command's first write to that bank or between two commands. The beamformer
+drops the first write-back of a row read in the last five idle cycles before a
+step reads the bank. In the active bank this can happen before any step, and a
+standby row read just before the decision point that activates its bank meets
+step 0 of the new bank.
 
 An uncorrectable word is counted in counter 45, written to SCRUB_ERR_LOG and
 raises SCRUB_DED at every visit, and it is never rewritten. A row visited again

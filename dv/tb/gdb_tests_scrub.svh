@@ -373,6 +373,7 @@
              scrub_sent_row <= ScrubMapRow - 60) && cycle - t0 < 400_000)
       @(posedge clk);
     reg_wr(RegScrubCtrl, 0);
+    if (cycle - t0 >= 400_000) fail("scrubber did not reach bank 1 before the traffic");
 
     enable_and_run(run_steps, 0);
     while (tb_steps_done() < 2) @(posedge clk);
