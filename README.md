@@ -340,7 +340,7 @@ by tests or review.
 |---|---|---|
 | Cover point at zero | not hit | `u_cov_bfm.cp_sum_sat` (beamformer sum saturation) is listed in COV_KNOWN of `dv/cov/cov.mk`, which make coverage reports without failing. No stimulus can hit it: each part of a product of an 18-bit sample and a 16-bit weight is at most 2^33, so the sum of 16 shifted by 15 is at most 2^22 and never reaches the 24-bit limit (datasheet, section 3.4), and counter 21 reads zero by construction. The other twelve points that were at zero are now hit: the memory port and control port responses by test-top-buserr, the mon block write with SLVERR by test-top-monrules, and `u_cov_csc.cp_local_discarded` by test-csc, where all 827 hits fall in the case that sets the enable again while a beat is held and the local beats of a step begun while disabled are dropped (the test checks that the step carries no beat). These hits were read by `dv/cov/cov_report.py` from the coverage files of test-top-buserr, test-top-monrules and test-csc alone, and make coverage was not run after them. |
 | Coverage gaps | weakness | gdb_fft_a_twiddle.sv holds 130 table entries that no twiddle exponent of the 256-point transform reaches, so fft_a lines stay near 69% without an exclusion. Branches of cmd (88.4%), csc (88.2%), fft_a (86.0%) and mon (86.0%) are below 90% in make coverage, although the design as a whole is at 93.8%. |
-| CI length | missed target | The requirements aim at half an hour for CI with coverage, proofs and mutants, and CI must end well inside 120 minutes on two cores. On six cores every target but one had passed after 56 minutes (section Running). On two cores the run is far past 120 minutes (19 tests passed after 73 minutes, and the whole run took 330 minutes of CPU time on six cores). Most of the time goes to the top-level tests with coverage (about one to three minutes of CPU time each, over 45 of them), the 51 mutant builds, the proofs and the 64-frame run, and test-top-scrub-table, a known failure, alone ran 16 minutes at the end. It now passes in about 30 s of CPU time and test-top-scrub-swap in about 81 s (built without coverage, on a loaded machine), and CI has not been run again since. Two rounds of cuts were made (compiler settings, shared objects in the mutant runs, the 64-frame run started first, a build without coverage for the reduced configuration), and the figure still misses. |
+| CI length | missed target | The requirements aim at half an hour for CI with coverage, proofs and mutants, and CI must end well inside 120 minutes on two cores. On six cores every target but one had passed after 56 minutes (section Running). On two cores the run is far past 120 minutes (19 tests passed after 73 minutes, and the whole run took 330 minutes of CPU time on six cores). Most of the time goes to the top-level tests with coverage (about one to three minutes of CPU time each, over 45 of them), the 51 mutant builds, the proofs and the 64-frame run, and test-top-scrub-table, a known failure, alone ran 16 minutes at the end. It now passes in 38 s of CPU time with coverage (30 s without), and test-top-scrub-swap in 91 s (81 s), on a loaded machine, and CI has not been run again since. Two rounds of cuts were made (compiler settings, shared objects in the mutant runs, the 64-frame run started first, a build without coverage for the reduced configuration), and the figure still misses. |
 | Coverage registration file | weakness | With coverage, Verilator puts the registration of every coverage point of the three-tile testbench into one slow-path file of 11 MB, which compiled for about 9 minutes on one core at `-O1`, so the three-tile build took 704 s. The top testbench has one such file of 7.6 MB. Slow-path files now compile at `-O0`, and the three-tile build was not timed again. |
 | make pnr | missed target | Two units have a finished layout at the reduced configuration, both passing every check of `syn/pnr_check.py` (gdb_csc and gdb_mon, figures above). gdb_csc took three attempts: the first stopped at clock-tree hold repair (buffer limit, hold -82 ps into its FIFO macros, because the minimum input delay left out the partner's clock tree), the second was stopped in routing, the third finished. gdb_sw (26,908 cells, 8 macros) was stopped in macro placement and not run again, gdb_cmd (78,950 cells) is over the cell limit (row below), and gdb_ctrn, gdb_ingress, gdb_fft_a, gdb_pfb_a, gdb_pfb_s, gdb_bfm and gdb_fft_s were not run, because one layout took about two hours on the shared machine. The recovery and removal figures of the first gdb_mon report read 0.0, because the report script printed path slack in seconds; it now prints ps, and the reports above were written by the corrected script. |
 | gdb_cmd layout size | missed target | At the reduced configuration gdb_cmd synthesizes to 78,950 cells (make pnr-gdb_cmd), over the 40,000-cell limit for layout, so it is not laid out. Before placement its worst setup slack at the slow corner is -294 ps (total -364 ns), from input port bfm_pos_i[11] to counter flop u_cnt.count_q[1026], through 11 logic levels and a chain of 34 buffers that spreads one decoded event to the counters. |
