@@ -197,21 +197,22 @@ powered up low keeps its random value until that edge.
        and shadow errors corrected once, double-bit errors logged with
        SCRUB_DED, traffic bit-exact throughout
    * - test-top-scrub-table
-     - while bank 0 carries traffic, a remap of slot 801 of standby bank 1,
-       whose map word holds a single-bit error, and a wload from other data
+     - head of two. While bank 0 carries traffic, a remap of slot 801 of
+       standby bank 1 to another sub-channel, whose map word holds a
+       single-bit error, and a wload from other data
        of rows 600 to 603, whose row 600 holds a single-bit error in weight
        0 of both slots, each with the scrubber reading the row a few cycles
        before the command writes it (timing below). Fails unless a
        write-back of each row was dropped for a table write. After a commit,
-       bank 1 carries the new data bit-exact in every mapped slot of those
-       rows, counter 44 is at most the 3 injected words, counter 45,
+       the cascade output carries the new data bit-exact in every mapped
+       slot of those rows, counter 44 is at most the 3 injected words, counter 45,
        SCRUB_ERR_LOG and SCRUB_DED stay clear, and every other counter is
        as modelled
    * - test-top-scrub-swap
-     - row 0 of bank 1 with single-bit errors in its map word and in weight
-       0 of slot 0, a commit of bank 1 for frame 42, and the scrubber
-       reading the row 3 cycles before step 0 of frame 42 reads bank 1
-       (timing below). Fails unless a write-back of the row was dropped for
+     - head of two, row 0 of bank 1 with single-bit errors in its map word
+       and in weight 0 of slot 0, a commit of bank 1 for frame 42, and the
+       scrubber reading the row 3 cycles before step 0 of frame 42 reads
+       bank 1 (timing below). Fails unless a write-back of the row was dropped for
        a beamformer read. Traffic bit-exact across the swap, both words
        counted once in counter 44 after the next visit, no drop for a table
        write, counter 45, SCRUB_ERR_LOG and SCRUB_DED clear, the
@@ -307,12 +308,18 @@ of ``pending_q & hit_now`` set, and one dropped for a beamformer read is
 and a drop counts for the race while the scrubber holds the row under test.
 The probes never give an expected value.
 
-Both tests stop the scrubber through SCRUB_CTRL alone, with the row before
-the row under test as its last read: GAP 0 up to 16 rows before it, GAP 63
-from there so that each register write lands between two requests, and the
-disable after the request of that row. The GAP of that last request sets
-the free cycles between the release and the read of the row under test. The
-cycle relations of the interface document (section 2.4) give the windows.
+Both tests run as the head of a chain of two, so that every slot's partial sum
+is compared bit-exact at the cascade output. At a tail the synthesis rounds
+away most of a single small bin: with wb_drop tied low in gdb_cmd_scrub, the
+scrubber wrote a stale map word and a stale weight back after the commands,
+and the tail's feeder output still matched the model.
+
+Both tests stop the scrubber through SCRUB_CTRL alone, with the row before the
+row under test as its last read: GAP 0 up to 16 rows before it, GAP 63 from
+there so that each register write lands between two requests, and the disable
+after the request of that row. The GAP of that last request sets the free
+cycles between the release and the read of the row under test. The cycle
+relations of the interface document (section 2.4) give the windows.
 
 In test-top-scrub-table each command under test runs behind a lead wload of
 eight slots of bank 1 that writes in every cycle. The scrubber is released

@@ -206,9 +206,9 @@
   endtask
 
   // Map of slot to the next free bin of bank 1
-  task automatic scrub_map_free(input int slot, inout int bin);
+  task automatic scrub_map_free(input int slot, input int extra, inout int bin);
     while (tb_model_bin_owner(1, bin) >= 0) bin++;
-    map_slot(1, slot, (slot * 7) % 256, bin, 12000 + slot);
+    map_slot(1, slot, (slot * 7 + extra) % 256, bin, 12000 + slot + extra);
     bin++;
   endtask
 
@@ -216,9 +216,12 @@
 `ifdef GDB_NETLIST
     fail("the scrub tests probe the scrubber of the RTL, which a netlist does not have");
 `endif
+    // Head of two, so that every slot's partial sum is compared at the
+    // cascade output. The synthesis of a tail rounds away most of one bin.
     position = 0;
-    chain_length = 1;
-    hop = 0;
+    chain_length = 2;
+    hop = StepCycles / 32;
+    is_tail = 1'b0;
     tb_init(position, chain_length, seed, StimRandom, 1500);
     tbm_init(position);
     adjust_clear();
@@ -267,13 +270,13 @@
     cmd_push(OpWload, 1, 2 * row, 2 * ScrubLeadRows, WgtAddr[1] + 64 * 2 * row, 0, 0, TblWgtA + 1);
   endtask
 
-  // A remap of the odd slot of row to a free bin, or a wload of its four rows
-  // from table 0
+  // A remap of the odd slot of row to a free bin and another sub-channel, or
+  // a wload of its four rows from table 0
   task automatic scrub_race_cmd(input bit wload, input int row, inout int bin);
     if (wload) begin
       cmd_push(OpWload, 1, 2 * row, 2 * ScrubLeadRows, WgtAddr[0] + 64 * 2 * row, 0, 0, TblWgtA);
     end else begin
-      scrub_map_free(2 * row + 1, bin);
+      scrub_map_free(2 * row + 1, 64, bin);
     end
   endtask
 
@@ -349,10 +352,10 @@
     // Single-bit errors: the odd map word of the map row, weight 0 of both
     // slots of the wload row. Every other slot the commands write is mapped
     // as well, so the traffic of bank 1 reads them.
-    scrub_map_free(2 * (ScrubMapRow - 100) + 1, bin);
+    scrub_map_free(2 * (ScrubMapRow - 100) + 1, 0, bin);
     cmd_run();
     reg_wr(RegEccInject, EccMaps | EccFlipA | 19);
-    scrub_map_free(2 * ScrubMapRow + 1, bin);
+    scrub_map_free(2 * ScrubMapRow + 1, 0, bin);
     cmd_run();
     injected++;
     for (int pipe = 0; pipe < NumPipes; pipe++) begin
@@ -362,8 +365,8 @@
       injected++;
     end
     reg_wr(RegEccInject, 0);
-    scrub_map_free(2 * ScrubWloadRow, bin);
-    scrub_map_free(2 * ScrubWloadRow + 1, bin);
+    scrub_map_free(2 * ScrubWloadRow, 0, bin);
+    scrub_map_free(2 * ScrubWloadRow + 1, 0, bin);
     cmd_run();
 
     // stopped in bank 1 well before the rows, at the full rate without traffic

@@ -45,10 +45,10 @@
 #     casc                 position 3, upstream steps of another frame and
 #                          past the skew FIFO, with and without an
 #                          announcement
-#   scrub-table tail, traffic on bank 0, a remap and a wload of standby
+#   scrub-table head of two, traffic on bank 0, a remap and a wload of standby
 #               rows with single-bit errors, each writing its row a few
 #               cycles after the scrubber read it
-#   scrub-swap  tail, row 0 of bank 1 with single-bit errors, read by the
+#   scrub-swap  head of two, row 0 of bank 1 with single-bit errors, read by the
 #               scrubber 3 cycles before bank 1 becomes active at frame 42
 #   sched-cycle-*  commits that hit one cycle (seven tiles, as sched-*)
 #     cycle-head-late      head, commit executed in the cycle step 252 of

@@ -164,8 +164,8 @@ step is 1,280 cycles.
 | test-top-monrules | mon field checks, mons refused while another is armed or integrating, a mon ended by the disable whose block write fails, a window across a swap with a slot on another sub-channel, frames 0xFFFE to 0x0002, and a commit right behind a mon in mid-frame, on time |
 | test-top-stats | stats with and without clear while clip, saturation and weight error counters run, then a block write that fails |
 | test-top-wgterr | double-bit weight errors in a live and a standby slot, then the scrubber on single-bit weight, map and shadow errors and double-bit errors |
-| test-top-scrub-table | tail of one with traffic on bank 0, a remap and a wload writing standby rows with single-bit errors 4 and 3 cycles after the scrubber read them, each write-back dropped, then bank 1 committed and checked against the new data |
-| test-top-scrub-swap | tail of one, row 0 of bank 1 with two single-bit errors read by the scrubber 3 cycles before bank 1 becomes active at frame 42, both write-backs dropped and each word corrected once at the next visit, 268 steps |
+| test-top-scrub-table | head of two with traffic on bank 0, a remap and a wload writing standby rows with single-bit errors 4 and 3 cycles after the scrubber read them, each write-back dropped, then bank 1 committed and checked against the new data |
+| test-top-scrub-swap | head of two, row 0 of bank 1 with two single-bit errors read by the scrubber 3 cycles before bank 1 becomes active at frame 42, both write-backs dropped and each word corrected once at the next visit, 268 steps |
 | test-top-ports | AXI4-Lite reads with RREADY low, memory reads answered out of ID order, feeder disable under backpressure, element FIFO overflow on fifteen lanes at once |
 | test-top-buserr | control port SLVERR, then SLVERR and DECERR on descriptor fetches, table reads, status writes and stats blocks, DECERR and OKAY on mon blocks, each outcome against the model or the interface rule |
 | test-top-chain | three real tiles as head, mid and tail, a commit that swaps all three at one step, a commit late at the head that mid and tail cancel |
