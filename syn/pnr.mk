@@ -31,7 +31,7 @@ VVP      ?= vvp
 ORFS = $(MAKE) -j1 -S --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(GDB_ROOT)/syn/config.mk GDB_DEFINES="$(PNR_DEFINES)"
 
-.PHONY: pnr netlist-test netlist-synth netlist-x netlist-single
+.PHONY: pnr netlist-test netlist-synth netlist-flat netlist-x netlist-single
 
 # -----------------------------------------------------------------------------
 # Layout
@@ -107,15 +107,35 @@ netlist-x: netlist-synth
 	  status=$$?; cat run.log; \
 	  test $$status -eq 0 && grep -q '^PASS' run.log && ! grep -q '^FAIL' run.log
 
+# Verilator turns every instance of the ASAP7 cell models into a module
+# instance of its own, and on the whole tile it ran out of time before writing
+# any C++. yosys flattens the synthesized netlist first, with each cell
+# replaced by its function from the same Liberty files that synthesis mapped
+# onto, so the gates and flops under test are those of the netlist and nothing
+# is synthesized again from the RTL. The memory macros stay black boxes and
+# take the models of dv/macros.
+NETLIST_FLAT_DIR := $(NETLIST_DIR)/flat
+NETLIST_FLAT     := $(NETLIST_FLAT_DIR)/gdb_top.v
+
+netlist-flat: $(NETLIST_FLAT)
+
+$(NETLIST_FLAT): $(NETLIST_V) $(GDB_ROOT)/syn/flatten.tcl
+	mkdir -p $(NETLIST_FLAT_DIR)
+	rm -f $@
+	cd $(NETLIST_FLAT_DIR) && FLAT_TOP=gdb_top FLAT_IN=$(NETLIST_V) FLAT_OUT=$@ \
+	  /usr/bin/time -v -o time.txt $(YOSYS) -q -l flatten.log -c $(GDB_ROOT)/syn/flatten.tcl
+	test -s $@
+	@grep -h -E "Elapsed|Maximum resident" $(NETLIST_FLAT_DIR)/time.txt
+
 # The top-level testbench and C model at the reduced configuration, with the
-# netlist in place of the RTL. The stream assertions and cover points bind to
-# RTL internals, so they stay out. Verilator has no X, so flops and RAMs start
-# from random values (+verilator+rand+reset+2 in VRUN_FLAGS) and the X check
-# is left to netlist-x.
+# flat netlist in place of the RTL. The stream assertions and cover points bind
+# to RTL internals, so they stay out. Verilator has no X, so flops and RAMs
+# start from random values (+verilator+rand+reset+2 in VRUN_FLAGS) and the X
+# check is left to netlist-x.
 NETLIST_TB_BLD  := $(NETLIST_DIR)/top
 NETLIST_TB_BIN  := $(NETLIST_TB_BLD)/Vgdb_tb_top
 NETLIST_TB_SV   := $(filter-out %/gdb_tb_sva.sv %/gdb_tb_bind.sv,$(TOP_SV))
-NETLIST_TB_SRC  ?= $(GDB_ROOT)/rtl/gdb_pkg.sv $(NETLIST_V)
+NETLIST_TB_SRC  ?= $(GDB_ROOT)/rtl/gdb_pkg.sv $(NETLIST_FLAT)
 NETLIST_TEST    ?= single
 
 # A netlist model is far larger than the RTL one, so the generated C++ is
@@ -123,15 +143,16 @@ NETLIST_TEST    ?= single
 NETLIST_VBUILD  ?= -j 2 -O1 --output-split 20000 --output-split-cfuncs 2000 \
                    -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -MAKEFLAGS OPT_SLOW=-O0
 
-$(NETLIST_TB_BIN): $(NETLIST_V) $(NETLIST_TB_SV) $(TOP_SVH) $(TOP_C) \
+$(NETLIST_TB_BIN): $(filter-out -% +%,$(NETLIST_TB_SRC)) $(NETLIST_TB_SV) $(TOP_SVH) $(TOP_C) \
                    $(wildcard $(GDB_ROOT)/dv/model/*.h)
 	@mkdir -p $(NETLIST_TB_BLD)
 	/usr/bin/time -v -o $(NETLIST_TB_BLD)/build_time.txt \
 	  $(VERILATOR) $(VSIM_COMMON) $(NETLIST_VBUILD) --Mdir $(NETLIST_TB_BLD) \
 	  --top-module gdb_tb_top -o Vgdb_tb_top \
-	  --timescale 1ns/1ps -Wno-SPECIFYIGN +define+GDB_REDUCED +define+GDB_NETLIST \
-	  -I$(TOP_TB) $(NETLIST_TB_SRC) $(CELL_MODELS) $(NETLIST_TB_SV) $(TOP_C) \
+	  --timescale 1ns/1ps +define+GDB_REDUCED +define+GDB_NETLIST \
+	  -I$(TOP_TB) $(NETLIST_TB_SRC) $(NETLIST_TB_SV) $(TOP_C) \
 	  -CFLAGS "-I$(GDB_ROOT)/dv/model -D_DEFAULT_SOURCE -DGDB_REDUCED" -LDFLAGS -lm
+	@grep -h -E "Elapsed|Maximum resident" $(NETLIST_TB_BLD)/build_time.txt
 
 netlist-single: $(NETLIST_TB_BIN)
 	@mkdir -p $(NETLIST_TB_BLD)/$(NETLIST_TEST)
