@@ -159,4 +159,5 @@ netlist-single: $(NETLIST_TB_BIN)
 	cd $(NETLIST_TB_BLD)/$(NETLIST_TEST) && /usr/bin/time -v -o run_time.txt \
 	  $(NETLIST_TB_BIN) +test=$(NETLIST_TEST) \
 	  +outdir=$(NETLIST_TB_BLD)/$(NETLIST_TEST) +cases=$(TOP_CASES)/reduced \
-	  +verilator+error+limit+100 $(VRUN_FLAGS)
+	  +verilator+error+limit+100 $(VRUN_FLAGS); \
+	  status=$$?; grep -h -E "Elapsed|Maximum resident" run_time.txt; exit $$status
