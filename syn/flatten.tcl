@@ -31,8 +31,8 @@ read_verilog $in
 hierarchy -check -top $top
 
 # Only the cells are inlined, into each module of the netlist. Flattening the
-# whole tile as well stopped at 12.6 GB in the flatten pass, because every
-# wire of every cell got a copy of its full hierarchical name.
+# whole tile as well grew past 12 GB in the flatten pass and was stopped,
+# because every wire of every cell got a copy of its full hierarchical name.
 setattr -mod -set keep_hierarchy 1 *
 setattr -mod -unset keep_hierarchy *_ASAP7_75t_*
 flatten -noscopeinfo

@@ -109,11 +109,11 @@ netlist-x: netlist-synth
 
 # Verilator turns every instance of the ASAP7 cell models into a module
 # instance of its own, and on the whole tile it ran out of time before writing
-# any C++. yosys flattens the synthesized netlist first, with each cell
-# replaced by its function from the same Liberty files that synthesis mapped
-# onto, so the gates and flops under test are those of the netlist and nothing
-# is synthesized again from the RTL. The memory macros stay black boxes and
-# take the models of dv/macros.
+# any C++. yosys therefore replaces each cell by its function from the Liberty
+# files that synthesis mapped onto, inside the module hierarchy of the netlist,
+# and writes plain gates, flops and assigns. The gates and flops under test are
+# those of the synthesized netlist, and nothing is synthesized again from the
+# RTL. The memory macros stay black boxes and take the models of dv/macros.
 NETLIST_FLAT_DIR := $(NETLIST_DIR)/flat
 NETLIST_FLAT     := $(NETLIST_FLAT_DIR)/gdb_top.v
 
@@ -128,7 +128,7 @@ $(NETLIST_FLAT): $(NETLIST_V) $(GDB_ROOT)/syn/flatten.tcl
 	@grep -h -E "Elapsed|Maximum resident" $(NETLIST_FLAT_DIR)/time.txt
 
 # The top-level testbench and C model at the reduced configuration, with the
-# flat netlist in place of the RTL. The stream assertions and cover points bind
+# converted netlist in place of the RTL. The stream assertions and cover points bind
 # to RTL internals, so they stay out. Verilator has no X, so flops and RAMs
 # start from random values (+verilator+rand+reset+2 in VRUN_FLAGS) and the X
 # check is left to netlist-x.
@@ -138,20 +138,25 @@ NETLIST_TB_SV   := $(filter-out %/gdb_tb_sva.sv %/gdb_tb_bind.sv,$(TOP_SV))
 NETLIST_TB_SRC  ?= $(GDB_ROOT)/rtl/gdb_pkg.sv $(NETLIST_FLAT)
 NETLIST_TEST    ?= single
 
-# A netlist model is far larger than the RTL one, so the generated C++ is
-# compiled at -O1 and its slow path at -O0, as in VSIM_BUILD.
-NETLIST_VBUILD  ?= -j 2 -O1 --output-split 20000 --output-split-cfuncs 2000 \
-                   -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -MAKEFLAGS OPT_SLOW=-O0
+# Verilator and the C++ compile run as two steps, so the memory Verilator
+# holds on the whole tile is freed before gcc starts. The model is compiled at
+# -O0, because at -O1 its C++ takes several times longer to compile than the
+# test takes to run.
+NETLIST_VBUILD  ?= -j 2 -O1 --output-split 20000 --output-split-cfuncs 2000
+NETLIST_COPT    ?= OPT_FAST=-O0 OPT_GLOBAL=-O1 OPT_SLOW=-O0
 
 $(NETLIST_TB_BIN): $(filter-out -% +%,$(NETLIST_TB_SRC)) $(NETLIST_TB_SV) $(TOP_SVH) $(TOP_C) \
                    $(wildcard $(GDB_ROOT)/dv/model/*.h)
 	@mkdir -p $(NETLIST_TB_BLD)
-	/usr/bin/time -v -o $(NETLIST_TB_BLD)/build_time.txt \
-	  $(VERILATOR) $(VSIM_COMMON) $(NETLIST_VBUILD) --Mdir $(NETLIST_TB_BLD) \
-	  --top-module gdb_tb_top -o Vgdb_tb_top \
+	/usr/bin/time -v -o $(NETLIST_TB_BLD)/convert_time.txt \
+	  $(VERILATOR) $(filter-out --binary,$(VSIM_COMMON)) --main --exe $(NETLIST_VBUILD) \
+	  --Mdir $(NETLIST_TB_BLD) --top-module gdb_tb_top -o Vgdb_tb_top \
 	  --timescale 1ns/1ps +define+GDB_REDUCED +define+GDB_NETLIST \
 	  -I$(TOP_TB) $(NETLIST_TB_SRC) $(NETLIST_TB_SV) $(TOP_C) \
 	  -CFLAGS "-I$(GDB_ROOT)/dv/model -D_DEFAULT_SOURCE -DGDB_REDUCED" -LDFLAGS -lm
+	@grep -h -E "Elapsed|Maximum resident" $(NETLIST_TB_BLD)/convert_time.txt
+	/usr/bin/time -v -o $(NETLIST_TB_BLD)/build_time.txt \
+	  $(MAKE) -C $(NETLIST_TB_BLD) -f Vgdb_tb_top.mk -j 2 $(NETLIST_COPT)
 	@grep -h -E "Elapsed|Maximum resident" $(NETLIST_TB_BLD)/build_time.txt
 
 netlist-single: $(NETLIST_TB_BIN)
