@@ -70,12 +70,16 @@ pnr-%:
 # -----------------------------------------------------------------------------
 # The netlist comes from syn/synth.tcl with the module hierarchy kept, not from
 # the flow's flattened synthesis. Both read the same RTL onto the same ASAP7
-# libraries, but the flattened run of the whole reduced tile (about 646,000
+# libraries, but the flattened run of the whole reduced tile (about 645,000
 # cells) did not finish in the time of an earlier release, where the
-# hierarchical one maps a module at a time and finishes in about half an hour. The netlist gets a folder of its own, so a
-# synth-gdb_top run at the full size cannot overwrite it. time.txt holds the
-# wall time and peak memory.
-netlist-test: netlist-x netlist-single
+# hierarchical one maps a module at a time and finishes in under an hour. The
+# netlist gets a folder of its own, so a synth-gdb_top run at the full size
+# cannot overwrite it. time.txt holds the wall time and peak memory.
+
+# Reduced top-level tests without RTL probes
+NETLIST_TESTS ?= single commit sched-driver
+
+netlist-test: netlist-x $(addprefix netlist-top-,$(NETLIST_TESTS))
 
 netlist-synth: $(NETLIST_V)
 
@@ -159,10 +163,14 @@ $(NETLIST_TB_BIN): $(filter-out -% +%,$(NETLIST_TB_SRC)) $(NETLIST_TB_SV) $(TOP_
 	  $(MAKE) -C $(NETLIST_TB_BLD) -f Vgdb_tb_top.mk -j 2 $(NETLIST_COPT)
 	@grep -h -E "Elapsed|Maximum resident" $(NETLIST_TB_BLD)/build_time.txt
 
-netlist-single: $(NETLIST_TB_BIN)
-	@mkdir -p $(NETLIST_TB_BLD)/$(NETLIST_TEST)
-	cd $(NETLIST_TB_BLD)/$(NETLIST_TEST) && /usr/bin/time -v -o run_time.txt \
-	  $(NETLIST_TB_BIN) +test=$(NETLIST_TEST) \
-	  +outdir=$(NETLIST_TB_BLD)/$(NETLIST_TEST) +cases=$(TOP_CASES)/reduced \
+# netlist-test runs every test of NETLIST_TESTS, netlist-single the one named
+# by NETLIST_TEST
+netlist-single: netlist-top-$(NETLIST_TEST)
+
+netlist-top-%: $(NETLIST_TB_BIN)
+	@mkdir -p $(NETLIST_TB_BLD)/$*
+	cd $(NETLIST_TB_BLD)/$* && /usr/bin/time -v -o run_time.txt \
+	  $(NETLIST_TB_BIN) +test=$* \
+	  +outdir=$(NETLIST_TB_BLD)/$* +cases=$(TOP_CASES)/reduced \
 	  +verilator+error+limit+100 $(VRUN_FLAGS); \
 	  status=$$?; grep -h -E "Elapsed|Maximum resident" run_time.txt; exit $$status
