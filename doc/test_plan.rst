@@ -686,10 +686,12 @@ outside CI are not part of the README's test command.
        irq_o from the last reset cycle through the 400 cycles after it,
        outside CI
    * - netlist-single
-     - test-top-single at the reduced configuration on the netlist, outside
-       CI
+     - test-top-single at the reduced configuration on the netlist, its cells
+       replaced by their Liberty functions, outside CI (NETLIST_TEST names
+       another test)
    * - netlist-test
-     - netlist-x and netlist-single
+     - netlist-x and the single, commit and sched-driver tests at the reduced
+       configuration on the netlist, outside CI
 
 6. Cases not simulated
 ======================

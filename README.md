@@ -118,9 +118,18 @@ an X on these outputs. `make netlist-single` runs the single test of the
 top-level testbench at the reduced configuration
 (test-top-reduced-single) against the C model in Verilator, with the netlist
 in place of the RTL and without the stream assertions and cover points, which
-bind to RTL internals. Verilator has no X, so there every flop and RAM word
-starts from a random value (`+verilator+rand+reset+2`), and the X check is
-left to Icarus.
+bind to RTL internals. `NETLIST_TEST` selects another test of the reduced
+configuration, and `make netlist-test` runs netlist-x and then the single,
+commit and sched-driver tests, which need no RTL probe (`NETLIST_TESTS`).
+Verilator takes the netlist after `make netlist-flat`,
+where `syn/flatten.tcl` replaces every cell instance by the cell's function
+from the ASAP7 Liberty files that synthesis mapped onto and writes gates,
+flops and assigns inside the module hierarchy of the netlist
+(`build/netlist/flat`). Nothing is synthesized again from the RTL, and the
+memory macros remain black boxes for the models of `dv/macros`. The run fails
+if a cell is left or an output is undriven because its Liberty function is
+missing. Verilator has no X, so there every flop and RAM word starts from a
+random value (`+verilator+rand+reset+2`), and the X check is left to Icarus.
 
 The top-level tests drive the chip through its control and memory ports and
 check every cascade beat, feeder sample and counter against the C model. A
@@ -319,8 +328,11 @@ targets are those of the requirements.
 | Worst setup slack after the scheduler, scrubber and monitor, 3.125 ns, slow corner, before placement | 0 ps or more | gdb_bfm +405 ps, gdb_cmd +470 ps, gdb_csc +823 ps, gdb_mon +863 ps, gdb_sw +1,647 ps | `make synth-gdb_bfm`, `synth-gdb_cmd`, `synth-gdb_csc`, `synth-mon`, `synth-gdb_sw` (not in CI) |
 | Worst setup slack of the whole gdb_top at 3.125 ns, slow corner, before placement, reset tree cut, with the scheduler, scrubber, monitor and switch written flags | 0 ps or more | -1,996 ps, total negative slack -17,270 ns, 1,249,153 cells, all failing endpoints in the bin table of gdb_sw (figure from the RTL before the bin table write was registered, see the known issues) | `make synth` (not in CI, 109 minutes on a loaded machine) |
 | Worst setup slack of the whole gdb_top (1,125,174 cells) at 3.125 ns, slow corner, before placement, reset tree cut, before the scheduler, scrubber and monitor | 0 ps or more | +171 ps, total negative slack 0 | `make synth` (not in CI, 57 minutes) |
-| Synthesis of the whole reduced gdb_top for the netlist checks, hierarchical, on a loaded machine | none set | 646,005 cells with 113 macros, 140,476 um2, 33 minutes, 1.5 GB peak memory | `make netlist-synth` (not in CI) |
-| Control outputs of the reduced gdb_top netlist known after reset, Icarus from X | every control output known after reset | all 15 known from the last reset cycle on, 6,015 samples (15 outputs over 401 cycles). Compile 2 minutes in 6.8 GB, run 6.4 minutes in 2.6 GB | `make netlist-x` (not in CI) |
+| Synthesis of the whole reduced gdb_top for the netlist checks, hierarchical, on a loaded machine | none set | 645,091 cells with 113 macros, 140,380 um2, 57 minutes (28 minutes of CPU), 1.5 GB peak memory | `make netlist-synth` (not in CI) |
+| Conversion of that netlist for Verilator, every cell replaced by its Liberty function | none set | 1,631,411 gates and flops (88,470 flops) and 113 macros in 90 MB of Verilog, 5.7 minutes (5.5 minutes of CPU), 6.3 GB peak memory | `make netlist-flat` (not in CI) |
+| Verilator model of the converted netlist with the top-level testbench | none set | Verilator 13.5 minutes to 380 MB of C++ at 8.7 GB peak memory, then the C++ compile at -O0 in 7.0 minutes (11.9 minutes of CPU) at 2.9 GB. The Verilator figures come from the file times and from ps, because that build was stopped in its compile step at -O1 and compiled again at -O0, so its CPU time was not recorded | `make netlist-single` (not in CI) |
+| Reduced gdb_top netlist against the C model, tests single and commit | every feeder sample and counter as modelled | single passed, 38,512 cycles, 52 feeder steps and 13,312 samples, 5.2 minutes (4.7 minutes of CPU) in 53 MB. commit passed, 48,523 cycles, 52 feeder steps and 13,312 samples, 6.0 minutes (5.6 minutes of CPU) in 54 MB | `make netlist-single`, `make netlist-single NETLIST_TEST=commit` (not in CI) |
+| Control outputs of the reduced gdb_top netlist known after reset, Icarus from X | every control output known after reset | all 15 known from the last reset cycle on, 6,015 samples (15 outputs over 401 cycles). Compile 2.0 minutes (1.6 minutes of CPU) in 6.8 GB, run 4.3 minutes (3.6 minutes of CPU) in 2.6 GB | `make netlist-x` (not in CI) |
 | Cells per unit at the reduced configuration, flow synthesis | at most 40,000 for a unit laid out whole | gdb_csc 8,076 with 8 macros, gdb_mon 9,508, gdb_sw 26,908 with 8 macros, gdb_cmd 78,950 (worst setup slack before placement -294 ps) | `make pnr-gdb_csc`, `pnr-gdb_mon`, `pnr-gdb_sw`, `pnr-gdb_cmd` (not in CI) |
 | Layout of gdb_csc at the reduced configuration, 3.125 ns, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 8,224 cells and 8 macros synthesized, 10,229 cells placed, 0 unrouted nets, 0 DRC violations; setup +755.7 ps (WC) and +912.9 ps (BC), hold +23.8 ps and +11.0 ps, reset recovery +1,960.3 ps and +2,022.4 ps, removal +52.6 ps and +86.1 ps; 2.3 hours of layout on a loaded machine | `make pnr-gdb_csc` (not in CI) |
 | Layout of gdb_mon at the reduced configuration, 3.125 ns, WC and BC corners | as above | 9,508 cells synthesized, 9,884 placed, 0 unrouted nets, 0 DRC violations; setup +794.4 ps (WC) and +1,508.3 ps (BC), hold +29.0 ps and +37.9 ps, reset recovery +1,905.6 ps and +2,009.9 ps, removal +38.2 ps and +82.6 ps; 1.9 hours of layout on a loaded machine | `make pnr-gdb_mon` (not in CI) |
@@ -346,7 +358,7 @@ by tests or review.
 | gdb_cmd layout size | missed target | At the reduced configuration gdb_cmd synthesizes to 78,950 cells (make pnr-gdb_cmd), over the 40,000-cell limit for layout, so it is not laid out. Before placement its worst setup slack at the slow corner is -294 ps (total -364 ns), from input port bfm_pos_i[11] to counter flop u_cnt.count_q[1026], through 11 logic levels and a chain of 34 buffers that spreads one decoded event to the counters. |
 | Unit boundary hold | weakness | The minimum input delay of a unit (150 ps) assumes the partner flop sits behind a clock tree of about 100 ps insertion delay, as in these layouts. Hold across unit boundaries is only as good as that assumption until the units are placed together. |
 | Macro timing views | weakness | The fakeram and fakeregfile macros have one timing view, which both the slow and the fast corner use. |
-| make netlist-test | not finished | make netlist-x passes on the netlist of the whole reduced gdb_top (figures above). make netlist-single did not finish, so the netlist has not been run against the C model. Verilator was still converting the netlist after 40 minutes (35 minutes of CPU, 6.7 GB peak), had written no C++, and was stopped when this release was cut. On the hierarchical gdb_csc netlist (about 7,800 cells) it writes 15.6 MB of C++, about 2 kB per cell, so the whole netlist would give over a gigabyte. The same testbench with only gdb_csc as a netlist (`make synth-gdb_csc SYNTH_DEFINES=GDB_REDUCED`, passed to netlist-single through `NETLIST_TB_SRC` with the other units as RTL) passed the single test, 52 feeder steps and 13,312 samples against the model. The netlist was synthesized from the RTL before the latest changes to gdb_cmd (the table arbiter, WGT_DED and MAP_DED from the error counts), gdb_fft_a, gdb_fft_s and gdb_top, and netlist-x has not run since those changes. |
+| make netlist-test | limitation | The netlist of the whole reduced gdb_top runs against the C model in three tests only, the single, commit and sched-driver tests that the RTL also runs at the reduced configuration (figures above). Verilator could not take the netlist with the ASAP7 cell models of the platform (one module instance per cell, still converting after 40 minutes at 6.7 GB), so `syn/flatten.tcl` first replaces every cell by its function from the slow-corner Liberty files. That those functions agree with the cell Verilog models that netlist-x uses was not checked cell by cell. No netlist with a planted fault was run, so the power of these tests to find a netlist fault rests on the RTL mutants. A full run takes about an hour and a half on a loaded machine (synthesis, conversion, Verilator and compile before the first test), and the model is compiled at -O0. Before the whole tile, the hierarchical gdb_csc and gdb_ctrn netlists were converted on their own with the whole unit flattened, and each passed the single test with the other units as RTL (`NETLIST_TB_SRC`). |
 | Netlist tests that probe the RTL | limitation | In a netlist build (`GDB_NETLIST`) the probes of the beamformer, the enable and the scrubber row are left out. test-top-casc-disable, -scrub-table and -scrub-swap then fail as soon as they need a probe, the edge and cycle tests find no step timing, and the beamformer timing print stays zero. |
 | Unwritten RAM words in the X check | weakness | The macro models fill every word with random values at time zero, so netlist-x cannot see an X read from a word that was never written. Its 15 outputs are checked with every input idle, for 400 cycles after reset. |
 | Lane enabled in mid-run | weakness | The lane joins alignment only at the next realignment. |
