@@ -102,33 +102,36 @@ removal slack at the slow (WC) or the fast (BC) corner, a writable array left
 in flops past 4,096 bits, or a missing report or section.
 
 `make netlist-test` checks the gate-level netlist of the whole reduced
-gdb_top with the ASAP7 cell models of the platform and the macro models of
+gdb_top, in Icarus with the ASAP7 cell models of the platform and in Verilator
+with the cells' Liberty functions, and in both with the macro models of
 `dv/macros`. `make netlist-synth` writes the netlist with `syn/synth.tcl` at
 `GDB_REDUCED`, module hierarchy kept, into `build/netlist/synth`, where a
 synthesis of the full-size tile cannot overwrite it. The flow's own synthesis
 reads the same RTL onto the same libraries but flattens the whole tile first,
-and on the reduced tile it did not finish in the time of an earlier release, so
-it is not used here.
+and on the reduced tile it did not finish in the time of an earlier release,
+so it is not used here.
+
 `make netlist-x` starts the netlist from X in Icarus, holds reset for 8 cycles
 and fails on an X or Z on any of the 15 control outputs (every TVALID and
 TREADY, every AXI4 and AXI4-Lite valid and ready output, irq_o) from the last
 reset cycle through the 400 cycles after it. A copy of that testbench that
-never asserts reset failed with 231 unknown samples, so the check does see
-an X on these outputs. `make netlist-single` runs the single test of the
-top-level testbench at the reduced configuration
-(test-top-reduced-single) against the C model in Verilator, with the netlist
-in place of the RTL and without the stream assertions and cover points, which
-bind to RTL internals. `NETLIST_TEST` selects another test of the reduced
-configuration, and `make netlist-test` runs netlist-x and then the single,
-commit and sched-driver tests, which need no RTL probe (`NETLIST_TESTS`).
-Verilator takes the netlist after `make netlist-flat`,
-where `syn/flatten.tcl` replaces every cell instance by the cell's function
-from the ASAP7 Liberty files that synthesis mapped onto and writes gates,
-flops and assigns inside the module hierarchy of the netlist
+never asserts reset failed with 231 unknown samples, so the check does see an
+X on these outputs.
+
+`make netlist-single` runs the single test of the top-level testbench at the
+reduced configuration (test-top-reduced-single) against the C model in
+Verilator, with the netlist in place of the RTL and without the stream
+assertions and cover points, which bind to RTL internals. `NETLIST_TEST`
+selects another test of the reduced configuration, and `make netlist-test`
+runs netlist-x and then the single, commit and sched-driver tests, which need
+no RTL probe (`NETLIST_TESTS`). Verilator takes the netlist after `make
+netlist-flat`, where `syn/flatten.tcl` replaces every cell instance by the
+cell's function from the ASAP7 Liberty files that synthesis mapped onto and
+writes gates, flops and assigns inside the module hierarchy of the netlist
 (`build/netlist/flat`). Nothing is synthesized again from the RTL, and the
-memory macros remain black boxes for the models of `dv/macros`. The run fails
-if a cell is left or an output is undriven because its Liberty function is
-missing. Verilator has no X, so there every flop and RAM word starts from a
+memory macros remain black boxes for the models of `dv/macros`. The conversion
+fails if a cell is left or an output is undriven because its Liberty function
+is missing. Verilator has no X, so there every flop and RAM word starts from a
 random value (`+verilator+rand+reset+2`), and the X check is left to Icarus.
 
 The top-level tests drive the chip through its control and memory ports and
