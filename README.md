@@ -333,8 +333,9 @@ targets are those of the requirements.
 | Worst setup slack of the whole gdb_top (1,125,174 cells) at 3.125 ns, slow corner, before placement, reset tree cut, before the scheduler, scrubber and monitor | 0 ps or more | +171 ps, total negative slack 0 | `make synth` (not in CI, 57 minutes) |
 | Synthesis of the whole reduced gdb_top for the netlist checks, hierarchical, on a loaded machine | none set | 645,091 cells with 113 macros, 140,380 um2, 57 minutes (28 minutes of CPU), 1.5 GB peak memory | `make netlist-synth` (not in CI) |
 | Conversion of that netlist for Verilator, every cell replaced by its Liberty function | none set | 1,631,411 gates and flops (88,470 flops) and 113 macros in 90 MB of Verilog, 5.7 minutes (5.5 minutes of CPU), 6.3 GB peak memory | `make netlist-flat` (not in CI) |
-| Verilator model of the converted netlist with the top-level testbench | none set | Verilator 13.5 minutes to 380 MB of C++ at 8.7 GB peak memory, then the C++ compile at -O0 in 7.0 minutes (11.9 minutes of CPU) at 2.9 GB. The Verilator figures come from the file times and from ps, because that build was stopped in its compile step at -O1 and compiled again at -O0, so its CPU time was not recorded | `make netlist-single` (not in CI) |
-| Reduced gdb_top netlist against the C model, tests single and commit | every feeder sample and counter as modelled | single passed, 38,512 cycles, 52 feeder steps and 13,312 samples, 5.2 minutes (4.7 minutes of CPU) in 53 MB. commit passed, 48,523 cycles, 52 feeder steps and 13,312 samples, 6.0 minutes (5.6 minutes of CPU) in 54 MB | `make netlist-single`, `make netlist-single NETLIST_TEST=commit` (not in CI) |
+| Verilator model of the converted netlist with the top-level testbench | none set | Verilator 13.1 minutes (13.1 minutes of CPU on two threads) to 410 MB of C++ in 480 files at 9.2 GB peak memory, then the C++ compile at -O0 in 5.3 minutes (10.5 minutes of CPU) at 2.9 GB. Figures of the build with the planted fault below, whose netlist differs by one assign. The build of the unchanged netlist took 13.5 minutes in Verilator (8.7 GB seen with ps) and 7.0 minutes (11.9 minutes of CPU) in the compile | `make netlist-single` (not in CI) |
+| Reduced gdb_top netlist against the C model, tests single, commit and sched-driver | every feeder sample and counter as modelled | single passed, 38,512 cycles, 52 feeder steps and 13,312 samples, 5.2 minutes (4.7 minutes of CPU) in 53 MB. commit passed, 48,523 cycles, 52 feeder steps and 13,312 samples, 6.0 minutes (5.6 minutes of CPU) in 54 MB. sched-driver passed, 100,107 cycles, 264 feeder steps and 67,584 samples, 14.5 minutes (12.6 minutes of CPU) in 56 MB | `make netlist-test` (not in CI) |
+| Planted fault in a copy of the converted netlist, bit 0 of feed_tdata_o stuck at 0, test single | the test fails | failed with 6,193 errors, the first at feeder step 2 sample 208 (seen (0,0), expected (1,0) from the model), make stopped with an error | `make netlist-single` with `NETLIST_TB_BLD` and `NETLIST_TB_SRC` on the copy (not in CI) |
 | Control outputs of the reduced gdb_top netlist known after reset, Icarus from X | every control output known after reset | all 15 known from the last reset cycle on, 6,015 samples (15 outputs over 401 cycles). Compile 2.0 minutes (1.6 minutes of CPU) in 6.8 GB, run 4.3 minutes (3.6 minutes of CPU) in 2.6 GB | `make netlist-x` (not in CI) |
 | Cells per unit at the reduced configuration, flow synthesis | at most 40,000 for a unit laid out whole | gdb_csc 8,076 with 8 macros, gdb_mon 9,508, gdb_sw 26,908 with 8 macros, gdb_cmd 78,950 (worst setup slack before placement -294 ps) | `make pnr-gdb_csc`, `pnr-gdb_mon`, `pnr-gdb_sw`, `pnr-gdb_cmd` (not in CI) |
 | Layout of gdb_csc at the reduced configuration, 3.125 ns, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 8,224 cells and 8 macros synthesized, 10,229 cells placed, 0 unrouted nets, 0 DRC violations; setup +755.7 ps (WC) and +912.9 ps (BC), hold +23.8 ps and +11.0 ps, reset recovery +1,960.3 ps and +2,022.4 ps, removal +52.6 ps and +86.1 ps; 2.3 hours of layout on a loaded machine | `make pnr-gdb_csc` (not in CI) |
@@ -361,7 +362,7 @@ by tests or review.
 | gdb_cmd layout size | missed target | At the reduced configuration gdb_cmd synthesizes to 78,950 cells (make pnr-gdb_cmd), over the 40,000-cell limit for layout, so it is not laid out. Before placement its worst setup slack at the slow corner is -294 ps (total -364 ns), from input port bfm_pos_i[11] to counter flop u_cnt.count_q[1026], through 11 logic levels and a chain of 34 buffers that spreads one decoded event to the counters. |
 | Unit boundary hold | weakness | The minimum input delay of a unit (150 ps) assumes the partner flop sits behind a clock tree of about 100 ps insertion delay, as in these layouts. Hold across unit boundaries is only as good as that assumption until the units are placed together. |
 | Macro timing views | weakness | The fakeram and fakeregfile macros have one timing view, which both the slow and the fast corner use. |
-| make netlist-test | limitation | The netlist of the whole reduced gdb_top runs against the C model in three tests only, the single, commit and sched-driver tests that the RTL also runs at the reduced configuration (figures above). Verilator could not take the netlist with the ASAP7 cell models of the platform (one module instance per cell, still converting after 40 minutes at 6.7 GB), so `syn/flatten.tcl` first replaces every cell by its function from the slow-corner Liberty files. That those functions agree with the cell Verilog models that netlist-x uses was not checked cell by cell. No netlist with a planted fault was run, so the power of these tests to find a netlist fault rests on the RTL mutants. A full run takes about an hour and a half on a loaded machine (synthesis, conversion, Verilator and compile before the first test), and the model is compiled at -O0. Before the whole tile, the hierarchical gdb_csc and gdb_ctrn netlists were converted on their own with the whole unit flattened, and each passed the single test with the other units as RTL (`NETLIST_TB_SRC`). |
+| make netlist-test | limitation | The netlist of the whole reduced gdb_top runs against the C model in three tests only, the single, commit and sched-driver tests that the RTL also runs at the reduced configuration (figures above). Verilator could not take the netlist with the ASAP7 cell models of the platform (one module instance per cell, still converting after 40 minutes at 6.7 GB), so `syn/flatten.tcl` first replaces every cell by its function from the slow-corner Liberty files. That those functions agree with the cell Verilog models that netlist-x uses was not checked cell by cell. One planted fault was run on the netlist (a stuck output bit, figures above), and the power of these tests to find subtler faults rests on the RTL mutants. A full run takes about an hour and a half on a loaded machine before the first test (synthesis, conversion, Verilator and compile) and about 26 minutes more for the three tests, and the model is compiled at -O0. Before the whole tile, the hierarchical gdb_csc and gdb_ctrn netlists were converted on their own with the whole unit flattened, and each passed the single test with the other units as RTL (`NETLIST_TB_SRC`). |
 | Netlist tests that probe the RTL | limitation | In a netlist build (`GDB_NETLIST`) the probes of the beamformer, the enable and the scrubber row are left out. test-top-casc-disable, -scrub-table and -scrub-swap then fail as soon as they need a probe, the edge and cycle tests find no step timing, and the beamformer timing print stays zero. |
 | Unwritten RAM words in the X check | weakness | The macro models fill every word with random values at time zero, so netlist-x cannot see an X read from a word that was never written. Its 15 outputs are checked with every input idle, for 400 cycles after reset. |
 | Lane enabled in mid-run | weakness | The lane joins alignment only at the next realignment. |
