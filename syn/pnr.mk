@@ -31,7 +31,7 @@ VVP      ?= vvp
 ORFS = $(MAKE) -j1 -S --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(GDB_ROOT)/syn/config.mk GDB_DEFINES="$(PNR_DEFINES)"
 
-.PHONY: pnr netlist-test netlist-synth netlist-x netlist-single
+.PHONY: pnr netlist-test netlist-synth netlist-flat netlist-x netlist-single
 
 # -----------------------------------------------------------------------------
 # Layout
@@ -70,12 +70,16 @@ pnr-%:
 # -----------------------------------------------------------------------------
 # The netlist comes from syn/synth.tcl with the module hierarchy kept, not from
 # the flow's flattened synthesis. Both read the same RTL onto the same ASAP7
-# libraries, but the flattened run of the whole reduced tile (about 646,000
+# libraries, but the flattened run of the whole reduced tile (about 645,000
 # cells) did not finish in the time of an earlier release, where the
-# hierarchical one maps a module at a time and finishes in about half an hour. The netlist gets a folder of its own, so a
-# synth-gdb_top run at the full size cannot overwrite it. time.txt holds the
-# wall time and peak memory.
-netlist-test: netlist-x netlist-single
+# hierarchical one maps a module at a time and finishes in under an hour. The
+# netlist gets a folder of its own, so a synth-gdb_top run at the full size
+# cannot overwrite it. time.txt holds the wall time and peak memory.
+
+# Reduced top-level tests without RTL probes
+NETLIST_TESTS ?= single commit sched-driver
+
+netlist-test: netlist-x $(addprefix netlist-top-,$(NETLIST_TESTS))
 
 netlist-synth: $(NETLIST_V)
 
@@ -107,35 +111,66 @@ netlist-x: netlist-synth
 	  status=$$?; cat run.log; \
 	  test $$status -eq 0 && grep -q '^PASS' run.log && ! grep -q '^FAIL' run.log
 
+# Verilator turns every instance of the ASAP7 cell models into a module
+# instance of its own, and on the whole tile it ran out of time before writing
+# any C++. yosys therefore replaces each cell by its function from the Liberty
+# files that synthesis mapped onto, inside the module hierarchy of the netlist,
+# and writes plain gates, flops and assigns. The gates and flops under test are
+# those of the synthesized netlist, and nothing is synthesized again from the
+# RTL. The memory macros stay black boxes and take the models of dv/macros.
+NETLIST_FLAT_DIR := $(NETLIST_DIR)/flat
+NETLIST_FLAT     := $(NETLIST_FLAT_DIR)/gdb_top.v
+
+netlist-flat: $(NETLIST_FLAT)
+
+$(NETLIST_FLAT): $(NETLIST_V) $(GDB_ROOT)/syn/flatten.tcl
+	mkdir -p $(NETLIST_FLAT_DIR)
+	rm -f $@
+	cd $(NETLIST_FLAT_DIR) && FLAT_TOP=gdb_top FLAT_IN=$(NETLIST_V) FLAT_OUT=$@ \
+	  /usr/bin/time -v -o time.txt $(YOSYS) -q -l flatten.log -c $(GDB_ROOT)/syn/flatten.tcl
+	test -s $@
+	@grep -h -E "Elapsed|Maximum resident" $(NETLIST_FLAT_DIR)/time.txt
+
 # The top-level testbench and C model at the reduced configuration, with the
-# netlist in place of the RTL. The stream assertions and cover points bind to
-# RTL internals, so they stay out. Verilator has no X, so flops and RAMs start
-# from random values (+verilator+rand+reset+2 in VRUN_FLAGS) and the X check
-# is left to netlist-x.
+# converted netlist in place of the RTL. The stream assertions and cover points bind
+# to RTL internals, so they stay out. Verilator has no X, so flops and RAMs
+# start from random values (+verilator+rand+reset+2 in VRUN_FLAGS) and the X
+# check is left to netlist-x.
 NETLIST_TB_BLD  := $(NETLIST_DIR)/top
 NETLIST_TB_BIN  := $(NETLIST_TB_BLD)/Vgdb_tb_top
 NETLIST_TB_SV   := $(filter-out %/gdb_tb_sva.sv %/gdb_tb_bind.sv,$(TOP_SV))
-NETLIST_TB_SRC  ?= $(GDB_ROOT)/rtl/gdb_pkg.sv $(NETLIST_V)
+NETLIST_TB_SRC  ?= $(GDB_ROOT)/rtl/gdb_pkg.sv $(NETLIST_FLAT)
 NETLIST_TEST    ?= single
 
-# A netlist model is far larger than the RTL one, so the generated C++ is
-# compiled at -O1 and its slow path at -O0, as in VSIM_BUILD.
-NETLIST_VBUILD  ?= -j 2 -O1 --output-split 20000 --output-split-cfuncs 2000 \
-                   -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -MAKEFLAGS OPT_SLOW=-O0
+# Verilator and the C++ compile run as two steps, so the memory Verilator
+# holds on the whole tile is freed before gcc starts. The model is compiled at
+# -O0, because at -O1 its C++ takes several times longer to compile than the
+# test takes to run.
+NETLIST_VBUILD  ?= -j 2 -O1 --output-split 20000 --output-split-cfuncs 2000
+NETLIST_COPT    ?= OPT_FAST=-O0 OPT_GLOBAL=-O1 OPT_SLOW=-O0
 
-$(NETLIST_TB_BIN): $(NETLIST_V) $(NETLIST_TB_SV) $(TOP_SVH) $(TOP_C) \
+$(NETLIST_TB_BIN): $(filter-out -% +%,$(NETLIST_TB_SRC)) $(NETLIST_TB_SV) $(TOP_SVH) $(TOP_C) \
                    $(wildcard $(GDB_ROOT)/dv/model/*.h)
 	@mkdir -p $(NETLIST_TB_BLD)
-	/usr/bin/time -v -o $(NETLIST_TB_BLD)/build_time.txt \
-	  $(VERILATOR) $(VSIM_COMMON) $(NETLIST_VBUILD) --Mdir $(NETLIST_TB_BLD) \
-	  --top-module gdb_tb_top -o Vgdb_tb_top \
-	  --timescale 1ns/1ps -Wno-SPECIFYIGN +define+GDB_REDUCED +define+GDB_NETLIST \
-	  -I$(TOP_TB) $(NETLIST_TB_SRC) $(CELL_MODELS) $(NETLIST_TB_SV) $(TOP_C) \
+	/usr/bin/time -v -o $(NETLIST_TB_BLD)/convert_time.txt \
+	  $(VERILATOR) $(filter-out --binary,$(VSIM_COMMON)) --main --exe $(NETLIST_VBUILD) \
+	  --Mdir $(NETLIST_TB_BLD) --top-module gdb_tb_top -o Vgdb_tb_top \
+	  --timescale 1ns/1ps +define+GDB_REDUCED +define+GDB_NETLIST \
+	  -I$(TOP_TB) $(NETLIST_TB_SRC) $(NETLIST_TB_SV) $(TOP_C) \
 	  -CFLAGS "-I$(GDB_ROOT)/dv/model -D_DEFAULT_SOURCE -DGDB_REDUCED" -LDFLAGS -lm
+	@grep -h -E "Elapsed|Maximum resident" $(NETLIST_TB_BLD)/convert_time.txt
+	/usr/bin/time -v -o $(NETLIST_TB_BLD)/build_time.txt \
+	  $(MAKE) -C $(NETLIST_TB_BLD) -f Vgdb_tb_top.mk -j 2 $(NETLIST_COPT)
+	@grep -h -E "Elapsed|Maximum resident" $(NETLIST_TB_BLD)/build_time.txt
 
-netlist-single: $(NETLIST_TB_BIN)
-	@mkdir -p $(NETLIST_TB_BLD)/$(NETLIST_TEST)
-	cd $(NETLIST_TB_BLD)/$(NETLIST_TEST) && /usr/bin/time -v -o run_time.txt \
-	  $(NETLIST_TB_BIN) +test=$(NETLIST_TEST) \
-	  +outdir=$(NETLIST_TB_BLD)/$(NETLIST_TEST) +cases=$(TOP_CASES)/reduced \
-	  +verilator+error+limit+100 $(VRUN_FLAGS)
+# netlist-test runs every test of NETLIST_TESTS, netlist-single the one named
+# by NETLIST_TEST
+netlist-single: netlist-top-$(NETLIST_TEST)
+
+netlist-top-%: $(NETLIST_TB_BIN)
+	@mkdir -p $(NETLIST_TB_BLD)/$*
+	cd $(NETLIST_TB_BLD)/$* && /usr/bin/time -v -o run_time.txt \
+	  $(NETLIST_TB_BIN) +test=$* \
+	  +outdir=$(NETLIST_TB_BLD)/$* +cases=$(TOP_CASES)/reduced \
+	  +verilator+error+limit+100 $(VRUN_FLAGS); \
+	  status=$$?; grep -h -E "Elapsed|Maximum resident" run_time.txt; exit $$status
