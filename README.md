@@ -382,7 +382,7 @@ by tests or review.
 | Late limit cycle | weakness | The edge tests bracket the late limit in a window of five cycles. The cycle tests (test-top-sched-cycle-*) hit it exactly, on one seed, by timing the doorbell from two hierarchical probes of the beamformer instance (u_bfm.pos_o and u_bfm.sched_i in gdb_top), whose names come from the unit testbenches and are not given in the interface document. |
 | Cascade beat timing | weakness | The C model pairs cascade beats by their cycles in test-top-sched-casc-lag and test-top-sched-casc-wait only (test plan, section 6). The other tests pair by the untimed rules, counter 31 is not compared in test-top-sched-casc, and no lag is run with an upstream break, an overflow or backpressure. |
 | test-top-sched-casc-lag | failing test | Every beat of the run matches the model's pairing by beat timing, the 1,074 beats of steps 31 and 253 sent alone and the 78 paired after them included. Counter 31 reads 1,128 after step 10 where the model counts 1,075 (5,580 against 5,527 at the end). Step 10 carries an older frame tag on every upstream beat, so all its local beats leave alone. The model counts beats 0 to 1,074, which leave on the full local FIFO and, for beat 1,074, on the wait, and sends the other 77 uncounted from the cycle in which beat 0 of upstream step 11 is taken, on time. Before the upstream absent rule of gdb_csc (datasheet section 3.5) the chip counted six more of them, as the model does when every upstream beat is taken six cycles later (next row), and read 1,081. Under that rule the beats left queued after the wait marks the upstream absent leave counted in the step gap, 47 more, and the model's timed pairing does not apply the rule yet. |
-| test-top-sched-casc-wait | failing test | The chip pairs as the model does with every upstream beat taken six cycles later, in all 16 steps and in test-top-sched-casc-lag. At a lag of 72 cycles both pair every beat and at 79 both send beats 0 to 1,073 alone and pair the rest. At 73 to 78 the chip sends beats 0 to 1,073 alone and counts them, where the model pairs every beat. At 151 both pair from beat 1,074 and at 158 both from beat 1,075, and at 152 to 157 the chip sends beat 1,074 alone where the model pairs it. Counter 31 reads 16,117 against the model's 9,667. The model takes the cycle in which an upstream beat is taken at the cascade input and the local beat's nominal output time (interface section 5) and lets the two meet in the same cycle, because the specification gives no latency from either to the heads of the FIFOs. The testbench's timing print puts the beamformer's beat 0 four cycles before its nominal time, which interface section 5 allows, and which would account for four of the six cycles if the local FIFO counts beats from then. Either the datasheet gives both latencies and the model takes them, or the chip pairs by the nominal cycles. |
+| test-top-sched-casc-wait | failing test | The chip pairs as the model does with every upstream beat taken six cycles later, in all 16 steps, and did so in test-top-sched-casc-lag before the upstream absent rule. At a lag of 72 cycles both pair every beat and at 79 both send beats 0 to 1,073 alone and pair the rest. At 73 to 78 the chip sends beats 0 to 1,073 alone and counts them, where the model pairs every beat. At 151 both pair from beat 1,074 and at 158 both from beat 1,075, and at 152 to 157 the chip sends beat 1,074 alone where the model pairs it. Counter 31 reads 16,117 against the model's 9,667. The model takes the cycle in which an upstream beat is taken at the cascade input and the local beat's nominal output time (interface section 5) and lets the two meet in the same cycle, because the specification gives no latency from either to the heads of the FIFOs. The testbench's timing print puts the beamformer's beat 0 four cycles before its nominal time, which interface section 5 allows, and which would account for four of the six cycles if the local FIFO counts beats from then. Either the datasheet gives both latencies and the model takes them, or the chip pairs by the nominal cycles. |
 | 64-frame run time | weakness | test-top-hitless simulates 21 M cycles of the full gdb_top and took 16 to 23 minutes of one core at `-O1`, depending on the load of the machine. Its build is at `-O2`, where the first two frames took 40.2 s of CPU time against 53.9 s at `-O1`, and the whole run took 1,113 s of CPU time on a loaded machine. A build with two Verilator threads (CHAIN1_THREADS=2) did not shorten test-top-hitless6 on a loaded machine: it had not finished after 30 minutes, where the one-thread build took 12.4 minutes, and it had used four times the CPU time. No run on an idle machine was made. |
 | Waived mutant | weakness | Row m38 of the mutant table survives its test and is waived as equivalent. eqy proves the mutated gdb_cmd_fetch equal to the original from reset (`make formal-eqy`, not in CI). |
 | Ownership proof size | limitation | gdb_own proves ownership at the reduced configuration (512 traffic slots, 512 bins) only. At full size (2,048 slots and bins) the same induction with bitwuzla had not finished after 25 minutes on a loaded machine, and with yices after 10. The reduced build has 9-bit bins in 11-bit map and shadow fields, where the full build has none to spare. |
