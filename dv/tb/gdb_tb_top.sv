@@ -352,6 +352,7 @@ module gdb_tb_top;
   srv_req_t srv_queue[$];
   int srv_issued = 0;
   int srv_done = 0;
+  event srv_done_event;
   int unsigned srv_rdata;
   logic [1:0] srv_resp;
 
@@ -371,7 +372,10 @@ module gdb_tb_top;
     srv_issued++;
     id = srv_issued;
     srv_queue.push_back(req);
-    wait (srv_done >= id);
+    // Every caller waits on one event. Verilator inlines this task at each
+    // call site, and a wait on the local id gave each site a trigger of its
+    // own, all evaluated in every time step.
+    while (srv_done < id) @(srv_done_event);
   endtask
 
   task automatic reg_wr(input int unsigned addr, input int unsigned data);
@@ -556,6 +560,7 @@ module gdb_tb_top;
         default: fail("unknown server request");
       endcase
       srv_done++;
+      ->srv_done_event;
     end
   end
 
