@@ -217,6 +217,7 @@ int gdb_ref_fft_s(const int in_iq[2 * GDB_FEED_K], int scale, int out_iq[2 * GDB
  * ------------------------------------------------------------------------- */
 static int col_init = 0;
 static int cols[56];
+static unsigned long long check_mask[7];
 
 static int popc(unsigned v)
 {
@@ -236,6 +237,9 @@ static void col_build(void)
     if (popc((unsigned)v) == 3) cols[n++] = v;
   for (int v = 0; v < 128; v++)
     if (popc((unsigned)v) == 5) cols[n++] = v;
+  for (int d = 0; d < 56; d++)
+    for (int j = 0; j < 7; j++)
+      if ((cols[d] >> j) & 1) check_mask[j] |= 1ULL << d;
   col_init = 1;
 }
 
@@ -249,9 +253,11 @@ int gdb_ref_secded_column(int d)
 int gdb_ref_secded_check(unsigned long long data, int data_w)
 {
   col_build();
+  if (data_w < 64) data &= (1ULL << data_w) - 1;
+  /* check bit j is the parity of the data bits whose column holds bit j */
   int c = 0;
-  for (int d = 0; d < data_w; d++)
-    if ((data >> d) & 1ULL) c ^= cols[d];
+  for (int j = 0; j < 7; j++)
+    c |= __builtin_parityll(data & check_mask[j]) << j;
   return c;
 }
 
