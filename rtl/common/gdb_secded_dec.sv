@@ -19,12 +19,12 @@ module gdb_secded_dec #(
   logic [ ChkW-1:0] syndrome;
   logic [DataW-1:0] flip;
 
+  // One parity per check bit. Verilator turns a conditional XOR over the
+  // data bits into a chain of DataW selects, evaluated for every decoder in
+  // every cycle.
   always_comb begin
-    syndrome = code_i[CodeW-1:DataW];
-    for (int unsigned d = 0; d < DataW; d++) begin
-      if (code_i[d]) begin
-        syndrome ^= Columns[d*ChkW+:ChkW];
-      end
+    for (int unsigned check = 0; check < ChkW; check++) begin
+      syndrome[check] = code_i[DataW+check] ^ (^(code_i[DataW-1:0] & CheckRows[check][DataW-1:0]));
     end
   end
 

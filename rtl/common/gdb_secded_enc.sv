@@ -16,12 +16,10 @@ module gdb_secded_enc #(
 
   logic [ChkW-1:0] check;
 
+  // One parity per check bit, as in gdb_secded_dec
   always_comb begin
-    check = '0;
-    for (int unsigned d = 0; d < DataW; d++) begin
-      if (data_i[d]) begin
-        check ^= Columns[d*ChkW+:ChkW];
-      end
+    for (int unsigned index = 0; index < ChkW; index++) begin
+      check[index] = ^(data_i & CheckRows[index][DataW-1:0]);
     end
   end
 

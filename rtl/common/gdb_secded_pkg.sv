@@ -34,4 +34,15 @@ package gdb_secded_pkg;
   // Evaluated once at elaboration, so simulation never recomputes a column
   localparam logic [NumColumns*ChkW-1:0] Columns = column_table();
 
+  // Rows of the column table: the data bits that feed each check bit
+  function automatic logic [ChkW-1:0][NumColumns-1:0] check_table();
+    for (int unsigned check = 0; check < ChkW; check++) begin
+      for (int unsigned index = 0; index < NumColumns; index++) begin
+        check_table[check][index] = Columns[index*ChkW+check];
+      end
+    end
+  endfunction
+
+  localparam logic [ChkW-1:0][NumColumns-1:0] CheckRows = check_table();
+
 endpackage
