@@ -184,8 +184,8 @@ directly is inlined into the main block, and with every test inlined there
 one 11 MB file compiled on one core for about 30 minutes. Now the largest
 generated file holds 1.5 MB, and the whole build of `build/top/Vgdb_tb_top`
 (the prerequisite of every `test-top-*` target, built with `VSIM_JOBS=2`)
-takes about 14 minutes of CPU time with coverage at `-O1` throughout, and
-compiling its slow-path code at `-O0` saves about 5 of them (table below).
+takes about 9 minutes of CPU time with coverage, at `-O1` with its slow-path
+code at `-O0`, where `-O1` throughout took about 14 (table below).
 A new test is a
 task in a `dv/tb/gdb_tests_*.svh` file, started through `GDB_TB_TEST` in the
 dispatch of `dv/tb/gdb_tb_top.sv` and named in `TOP_NAMES` of `dv/tb/top.mk`.
@@ -219,18 +219,20 @@ in the following table.
 |---|---|---|
 | One-tile chain build, `-O2` and slow path `-O0` | `build/chain/chain1/Vchain1` | 280 s (236 s with `-O1` throughout) |
 | 64-frame chain, first two frames (969,717 cycles) | test-top-hitless with `+frames=2` | 40.2 s (53.9 s with `-O1`) |
-| 64-frame chain, whole run (21,285,877 cycles), passed | test-top-hitless | 1,113 s |
-| Top-level testbench build with coverage, `-O2` and slow path `-O0` | `build/top/Vgdb_tb_top` | 733 s (848 s with `-O1` throughout) |
+| 64-frame chain, whole run (21,285,877 cycles), passed | test-top-hitless | 884 s |
+| One-tile chain, six frames (2,280,437 cycles) | test-top-hitless6 | 99 s |
+| Top-level testbench build with coverage, `-O1` and slow path `-O0` | `build/top/Vgdb_tb_top` | 518 s (848 s with `-O1` throughout) |
 | Its slow-path file with the coverage registration, one compile job | `build/top/Vgdb_tb_top` | 52 s (379 s at `-O1`) |
-| test-top-single (238,582 cycles) on the `-O2` build | test-top-single | 50.0 s (47.0 s on the `-O1` build) |
+| test-top-single (238,582 cycles), coverage build | test-top-single | 19.4 s (9.6 s without coverage) |
 | Lint of the shipped build and every testbench | `make lint` | 336 s |
 | Elaboration in Yosys | `make elab` | 22 s |
 | Switch unit build and run, without coverage, `-O1` | test-sw | 56 s, of which the runtime library is 20 s |
 | Base run and the three mutant rows of test-sw, each row with its own runtime library | `make mutants MUTANT_TESTS=test-sw` | 192 s |
 | Corner-turn and SECDED proofs | `make formal` with the other files in `FORMAL_EXCLUDE` | 61 s |
 
-The whole 64-frame run took 19 minutes of CPU time at `-O2` on the loaded
-machine, after a build of under 5 minutes.
+The whole 64-frame run took 15 minutes of CPU time at `-O2` on the loaded
+machine, after a build of under 5 minutes. The two-frame figures and the
+one-tile build were not measured again after the SECDED change below.
 
 `bash .ci/run` was run on two clean clones of this tree at once, one
 confined to six of the machine's eight cores and one to the other two
@@ -240,7 +242,36 @@ after 72 minutes and 330 minutes of CPU time, the last 16 minutes spent on
 test-top-scrub-table alone, a test listed as known that does not fail CI. On two cores the run
 had passed 19 tests after 73 minutes, with the top-level tests,
 the mutants, the proofs and make coverage still to come, so it would take
-well over the 120 minutes that CI allows.
+well over the 120 minutes that CI allows. Those runs were made before the
+two changes below, and `bash .ci/run` has not been run since.
+
+Most of the CPU time of a top-level test goes to evaluating gdb_top, and two
+constructs cost far more under Verilator than their logic. The control server
+of the top testbench wakes the test that called it through one event
+(`srv_done_event`). The task `srv` is inlined at each of its 770 call sites,
+and a wait on each caller's own request number gave every site a trigger of
+its own, which Verilator evaluated and polled in every time step. The SECDED
+encoders and decoders form each check bit as the parity of the data bits
+under one row of the column table, where a conditional XOR over the data
+bits became a chain of one select per data bit in each of the seventy
+decoders. The C model computes its check bits the same way. The following
+table gives the CPU time of the earlier and the current testbench and RTL,
+each pair run side by side on the shared machine with coverage at `-O1`
+(the chain at `-O2`), with the same output and verdict in both.
+
+| Test | Earlier | Current |
+|---|---|---|
+| test-top-single | 56.4 s | 19.4 s |
+| test-top-mid | 24.7 s | 9.5 s |
+| test-top-sched-head | 86.9 s | 31.6 s |
+| test-top-hitless6 | 108.8 s | 99.1 s |
+
+Without coverage, the wait alone took test-top-single from 50.4 s to 14.5 s
+and the parity form of the check bits from 14.5 s to 9.6 s (each run under
+`perf record`). The one-tile chain has no such wait, so its gain comes from
+the SECDED logic and the C model only. What remains is spread over the
+units. The beamformer's weight tables and the scrubber, with their decoders,
+are still the largest share, about 13% of test-top-single without coverage.
 
 ## Features
 
@@ -340,7 +371,7 @@ by tests or review.
 |---|---|---|
 | Cover point at zero | not hit | `u_cov_bfm.cp_sum_sat` (beamformer sum saturation) is listed in COV_KNOWN of `dv/cov/cov.mk`, which make coverage reports without failing. No stimulus can hit it: each part of a product of an 18-bit sample and a 16-bit weight is at most 2^33, so the sum of 16 shifted by 15 is at most 2^22 and never reaches the 24-bit limit (datasheet, section 3.4), and counter 21 reads zero by construction. The other twelve points that were at zero are now hit: the memory port and control port responses by test-top-buserr, the mon block write with SLVERR by test-top-monrules, and `u_cov_csc.cp_local_discarded` by test-csc, where all 827 hits fall in the case that sets the enable again while a beat is held and the local beats of a step begun while disabled are dropped (the test checks that the step carries no beat). These hits were read by `dv/cov/cov_report.py` from the coverage files of test-top-buserr, test-top-monrules and test-csc alone, and make coverage was not run after them. |
 | Coverage gaps | weakness | gdb_fft_a_twiddle.sv holds 130 table entries that no twiddle exponent of the 256-point transform reaches, so fft_a lines stay near 69% without an exclusion. Branches of cmd (88.4%), csc (88.2%), fft_a (86.0%) and mon (86.0%) are below 90% in make coverage, although the design as a whole is at 93.8%. |
-| CI length | missed target | The requirements aim at half an hour for CI with coverage, proofs and mutants, and CI must end well inside 120 minutes on two cores. On six cores every target but one had passed after 56 minutes (section Running). On two cores the run is far past 120 minutes (19 tests passed after 73 minutes, and the whole run took 330 minutes of CPU time on six cores). Most of the time goes to the top-level tests with coverage (about one to three minutes of CPU time each, over 45 of them), the 51 mutant builds, the proofs and the 64-frame run, and test-top-scrub-table, a known failure, alone ran 16 minutes at the end. Two rounds of cuts were made (compiler settings, shared objects in the mutant runs, the 64-frame run started first, a build without coverage for the reduced configuration), and the figure still misses. |
+| CI length | missed target | The requirements aim at half an hour for CI with coverage, proofs and mutants, and CI must end well inside 120 minutes on two cores. On six cores every target but one had passed after 56 minutes (section Running). On two cores the run is far past 120 minutes (19 tests passed after 73 minutes, and the whole run took 330 minutes of CPU time on six cores). Most of the time went to the top-level tests with coverage (about one to three minutes of CPU time each, over 45 of them), the 51 mutant builds, the proofs and the 64-frame run, and test-top-scrub-table, a known failure, alone ran 16 minutes at the end. Two rounds of cuts were made (compiler settings, shared objects in the mutant runs, the 64-frame run started first, a build without coverage for the reduced configuration), and the figure still missed. The control-server wait and the SECDED logic (section Running) then cut test-top-single, test-top-mid and test-top-sched-head to about a third of their CPU time and test-top-hitless6 by about a tenth, but `bash .ci/run` has not been run since, so the CI figures are from before that. |
 | Coverage registration file | weakness | With coverage, Verilator puts the registration of every coverage point of the three-tile testbench into one slow-path file of 11 MB, which compiled for about 9 minutes on one core at `-O1`, so the three-tile build took 704 s. The top testbench has one such file of 7.6 MB. Slow-path files now compile at `-O0`, and the three-tile build was not timed again. |
 | make pnr | missed target | Two units have a finished layout at the reduced configuration, both passing every check of `syn/pnr_check.py` (gdb_csc and gdb_mon, figures above). gdb_csc took three attempts: the first stopped at clock-tree hold repair (buffer limit, hold -82 ps into its FIFO macros, because the minimum input delay left out the partner's clock tree), the second was stopped in routing, the third finished. gdb_sw (26,908 cells, 8 macros) was stopped in macro placement and not run again, gdb_cmd (78,950 cells) is over the cell limit (row below), and gdb_ctrn, gdb_ingress, gdb_fft_a, gdb_pfb_a, gdb_pfb_s, gdb_bfm and gdb_fft_s were not run, because one layout took about two hours on the shared machine. The recovery and removal figures of the first gdb_mon report read 0.0, because the report script printed path slack in seconds; it now prints ps, and the reports above were written by the corrected script. |
 | gdb_cmd layout size | missed target | At the reduced configuration gdb_cmd synthesizes to 78,950 cells (make pnr-gdb_cmd), over the 40,000-cell limit for layout, so it is not laid out. Before placement its worst setup slack at the slow corner is -294 ps (total -364 ns), from input port bfm_pos_i[11] to counter flop u_cnt.count_q[1026], through 11 logic levels and a chain of 34 buffers that spreads one decoded event to the counters. |
@@ -365,7 +396,7 @@ by tests or review.
 | Late limit cycle | weakness | The edge tests bracket the late limit in a window of five cycles. The cycle tests (test-top-sched-cycle-*) hit it exactly, on one seed, by timing the doorbell from two hierarchical probes of the beamformer instance (u_bfm.pos_o and u_bfm.sched_i in gdb_top), whose names come from the unit testbenches and are not given in the interface document. |
 | test-top-sched-casc-lag | failing test | The C model has no beat timing, so for an upstream step that lags its local step by more than the local wait of 79 cycles it pairs no beat and sends every local beat alone. The chip follows datasheet section 3.5: the wait runs at the head of the local FIFO, so once the beamformer's step ends, the beats still queued each wait up to 79 cycles and pair with upstream beats that arrive in that time. Position 3, upstream step 30 sent 241 cycles late, so step 31 lags by 113 cycles: the chip sends beat 1,074 and the beats after it paired (164 beat fields differ from the model), and counter 31 reads 5,532 against the model's 5,760. The test stays in until the model takes the beat timing from the testbench. A rule that started each beat's wait when it leaves the beamformer was considered and not adopted, because it would send those beats alone although their upstream beats arrive within the FIFO's bound. |
 | Cascade cases not compared | weakness | An upstream step whose lag ends near the local wait of 79 cycles, where the split between paired and alone beats depends on the cycle, is not run. Counter 31 is compared in test-top-sched-casc-lag, which fails (above), and not in test-top-sched-casc. |
-| 64-frame run time | weakness | test-top-hitless simulates 21 M cycles of the full gdb_top and took 16 to 23 minutes of one core at `-O1`, depending on the load of the machine. Its build is at `-O2`, where the first two frames took 40.2 s of CPU time against 53.9 s at `-O1`, and the whole run took 1,113 s of CPU time on a loaded machine. A build with two Verilator threads (CHAIN1_THREADS=2) did not shorten test-top-hitless6 on a loaded machine: it had not finished after 30 minutes, where the one-thread build took 12.4 minutes, and it had used four times the CPU time. No run on an idle machine was made. |
+| 64-frame run time | weakness | test-top-hitless simulates 21 M cycles of the full gdb_top and took 16 to 23 minutes of one core at `-O1`, depending on the load of the machine. Its build is at `-O2`, where the first two frames took 40.2 s of CPU time against 53.9 s at `-O1`, and the whole run took 884 s of CPU time on a loaded machine. A build with two Verilator threads (CHAIN1_THREADS=2) did not shorten test-top-hitless6 on a loaded machine: it had not finished after 30 minutes, where the one-thread build took 12.4 minutes, and it had used four times the CPU time. No run on an idle machine was made. |
 | Waived mutant | weakness | Row m38 of the mutant table survives its test and is waived as equivalent. eqy proves the mutated gdb_cmd_fetch equal to the original from reset (`make formal-eqy`, not in CI). |
 | Ownership proof size | limitation | gdb_own proves ownership at the reduced configuration (512 traffic slots, 512 bins) only. At full size (2,048 slots and bins) the same induction with bitwuzla had not finished after 25 minutes on a loaded machine, and with yices after 10. The reduced build has 9-bit bins in 11-bit map and shadow fields, where the full build has none to spare. |
 | Ownership and bank proofs | limitation | The ownership proof runs with the scrubber and ECC injection off, and with every RAM replaced by the harness's copies of two watched slots. A shadow read of any other slot is assumed to return a word whose bin neither watched slot holds, which is the property itself for that pair of slots. The bank proof proves the preset in the cycle of a decision point to depth 12 only, models the ENABLE register, and checks a wload while the command engine waits for its fetch, without the fetch itself. |
