@@ -248,9 +248,9 @@ two changes below, and `bash .ci/run` has not been run since.
 Most of the CPU time of a top-level test goes to evaluating gdb_top, and two
 constructs cost far more under Verilator than their logic. The control server
 of the top testbench wakes the test that called it through one event
-(`srv_done_event`). The task `srv` is inlined at each of its 770 call sites,
-and a wait on each caller's own request number gave every site a trigger of
-its own, which Verilator evaluated and polled in every time step. The SECDED
+(`srv_done_event`). Verilator inlines the task `srv` 770 times, and a wait
+on each caller's own request number gave every copy a trigger of its own,
+which was evaluated and polled in every time step. The SECDED
 encoders and decoders form each check bit as the parity of the data bits
 under one row of the column table, where a conditional XOR over the data
 bits became a chain of one select per data bit in each of the seventy
