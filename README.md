@@ -224,6 +224,7 @@ in the following table.
 | Top-level testbench build with coverage, `-O1` and slow path `-O0` | `build/top/Vgdb_tb_top` | 518 s (848 s with `-O1` throughout) |
 | Its slow-path file with the coverage registration, one compile job | `build/top/Vgdb_tb_top` | 52 s (379 s at `-O1`) |
 | test-top-single (238,582 cycles), coverage build | test-top-single | 19.4 s (9.6 s without coverage) |
+| The 46 tests of `TOP_NAMES` with `make -j4`, three of them known failures, and the Python environment | `make venv` and every test-top-* of `TOP_NAMES` | 2,005 s |
 | Lint of the shipped build and every testbench | `make lint` | 336 s |
 | Elaboration in Yosys | `make elab` | 22 s |
 | Switch unit build and run, without coverage, `-O1` | test-sw | 56 s, of which the runtime library is 20 s |
