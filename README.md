@@ -80,6 +80,13 @@ build and run are set far above these times, because CI can run on two busy
 cores.
 `make formal-eqy` proves the waived mutant equal to the original with eqy
 and is not part of CI. `bash .ci/run` does all of it from a clean clone.
+It runs the test command as `make -k -O`, so every target still runs after
+one fails and the output of each job is kept together, and at the end it
+prints each make error line of `build/ci.log` with the 25 lines before it.
+The Verilator build of each testbench takes its compile jobs from the job
+slots of the make that runs it, so `-j` bounds every compile at once.
+`VSIM_JOBS` (Makefile) gives each build a job count of its own instead, and
+is unset by default.
 `make synth` and `make synth-<unit>` synthesize and time the design on ASAP7
 outside CI.
 
@@ -237,7 +244,7 @@ in the following table.
 | Top-level testbench build with coverage, `-O1` and slow path `-O0` | `build/top/Vgdb_tb_top` | 518 s (848 s with `-O1` throughout) |
 | Its slow-path file with the coverage registration, one compile job | `build/top/Vgdb_tb_top` | 52 s (379 s at `-O1`) |
 | test-top-single (238,582 cycles), coverage build | test-top-single | 19.4 s (9.6 s without coverage) |
-| The 46 tests of `TOP_NAMES` with `make -j4`, three of them known failures, and the Python environment | `make venv` and every test-top-* of `TOP_NAMES` | 2,005 s |
+| The 46 tests then in `TOP_NAMES` (before test-top-sched-casc-wait) with `make -j4`, three of them then known failures (test-top-scrub-table, -scrub-swap and -sched-casc-lag), and the Python environment. The current 47 were not timed together | `make venv` and every test-top-* of `TOP_NAMES` | 2,005 s |
 | Lint of the shipped build and every testbench | `make lint` | 336 s |
 | Elaboration in Yosys | `make elab` | 22 s |
 | Switch unit build and run, without coverage, `-O1` | test-sw | 56 s, of which the runtime library is 20 s |
@@ -253,11 +260,12 @@ confined to six of the machine's eight cores and one to the other two
 (taskset), with a synthesis run at low priority on the six. On six cores
 every target had passed after 56 minutes, and the run ended with success
 after 72 minutes and 330 minutes of CPU time, the last 16 minutes spent on
-test-top-scrub-table alone, a test listed as known that does not fail CI. On two cores the run
+test-top-scrub-table alone, a test then listed as known, so that its failure did not fail CI. On two cores the run
 had passed 19 tests after 73 minutes, with the top-level tests,
 the mutants, the proofs and make coverage still to come, so it would take
 well over the 120 minutes that CI allows. Those runs were made before the
-two changes below, and `bash .ci/run` has not been run since.
+two changes below, before the builds shared the job slots of make and
+before `.ci/run` used `-k -O`, and `bash .ci/run` has not been run since.
 
 Most of the CPU time of a top-level test goes to evaluating gdb_top, and two
 constructs cost far more under Verilator than their logic. The control server
@@ -389,7 +397,7 @@ by tests or review.
 |---|---|---|
 | Cover point at zero | not hit | `u_cov_bfm.cp_sum_sat` (beamformer sum saturation) is listed in COV_KNOWN of `dv/cov/cov.mk`, which make coverage reports without failing. No stimulus can hit it: each part of a product of an 18-bit sample and a 16-bit weight is at most 2^33, so the sum of 16 shifted by 15 is at most 2^22 and never reaches the 24-bit limit (datasheet, section 3.4), and counter 21 reads zero by construction. The other twelve points that were at zero are now hit: the memory port and control port responses by test-top-buserr, the mon block write with SLVERR by test-top-monrules, and `u_cov_csc.cp_local_discarded` by test-csc, where all 827 hits fall in the case that sets the enable again while a beat is held and the local beats of a step begun while disabled are dropped (the test checks that the step carries no beat). These hits were read by `dv/cov/cov_report.py` from the coverage files of test-top-buserr, test-top-monrules and test-csc alone, and make coverage was not run after them. |
 | Coverage gaps | weakness | gdb_fft_a_twiddle.sv holds 130 table entries that no twiddle exponent of the 256-point transform reaches, so fft_a lines stay near 69% without an exclusion. Branches of cmd (88.4%), csc (88.2%), fft_a (86.0%) and mon (86.0%) are below 90% in make coverage, although the design as a whole is at 93.8%. |
-| CI length | missed target | The requirements aim at half an hour for CI with coverage, proofs and mutants, and CI must end well inside 120 minutes on two cores. On six cores every target but one had passed after 56 minutes (section Running). On two cores the run is far past 120 minutes (19 tests passed after 73 minutes, and the whole run took 330 minutes of CPU time on six cores). Most of the time went to the top-level tests with coverage (about one to three minutes of CPU time each, over 45 of them), the 51 mutant builds, the proofs and the 64-frame run, and test-top-scrub-table, a known failure, alone ran 16 minutes at the end. Two rounds of cuts were made (compiler settings, shared objects in the mutant runs, the 64-frame run started first, a build without coverage for the reduced configuration), and the figure still missed. The control-server wait and the SECDED logic (section Running) then cut test-top-single, test-top-mid and test-top-sched-head to about a third of their CPU time and test-top-hitless6 by about a tenth, but `bash .ci/run` has not been run since, so the CI figures are from before that. test-top-scrub-table now passes in 33 s of CPU time with coverage and test-top-scrub-swap in 83 s, on a loaded machine. |
+| CI length | missed target | The requirements aim at half an hour for CI with coverage, proofs and mutants, and CI must end well inside 120 minutes on two cores. On six cores every target but one had passed after 56 minutes (section Running). On two cores the run is far past 120 minutes (19 tests passed after 73 minutes, and the whole run took 330 minutes of CPU time on six cores). Most of the time went to the top-level tests with coverage (about one to three minutes of CPU time each, over 45 of them), the 51 mutant builds, the proofs and the 64-frame run, and test-top-scrub-table, then a known failure, alone ran 16 minutes at the end. Two rounds of cuts were made (compiler settings, shared objects in the mutant runs, the 64-frame run started first, a build without coverage for the reduced configuration), and the figure still missed. The control-server wait and the SECDED logic (section Running) then cut test-top-single, test-top-mid and test-top-sched-head to about a third of their CPU time and test-top-hitless6 by about a tenth, but `bash .ci/run` has not been run since, so the CI figures are from before that. test-top-scrub-table now passes in 33 s of CPU time with coverage and test-top-scrub-swap in 83 s, on a loaded machine. |
 | Coverage registration file | weakness | With coverage, Verilator puts the registration of every coverage point of the three-tile testbench into one slow-path file of 11 MB, which compiled for about 9 minutes on one core at `-O1`, so the three-tile build took 704 s. The top testbench has one such file of 7.6 MB. Slow-path files now compile at `-O0`, and the three-tile build was not timed again. |
 | make pnr | missed target | Two units have a finished layout at the reduced configuration, both passing every check of `syn/pnr_check.py` (gdb_csc and gdb_mon, figures above). gdb_csc took three attempts: the first stopped at clock-tree hold repair (buffer limit, hold -82 ps into its FIFO macros, because the minimum input delay left out the partner's clock tree), the second was stopped in routing, the third finished. gdb_sw (26,908 cells, 8 macros) was stopped in macro placement and not run again, gdb_cmd (78,950 cells) is over the cell limit (row below), and gdb_ctrn, gdb_ingress, gdb_fft_a, gdb_pfb_a, gdb_pfb_s, gdb_bfm and gdb_fft_s were not run, because one layout took about two hours on the shared machine. The recovery and removal figures of the first gdb_mon report read 0.0, because the report script printed path slack in seconds; it now prints ps, and the reports above were written by the corrected script. |
 | gdb_cmd layout size | missed target | At the reduced configuration gdb_cmd synthesizes to 78,950 cells (make pnr-gdb_cmd), over the 40,000-cell limit for layout, so it is not laid out. Before placement its worst setup slack at the slow corner is -294 ps (total -364 ns), from input port bfm_pos_i[11] to counter flop u_cnt.count_q[1026], through 11 logic levels and a chain of 34 buffers that spreads one decoded event to the counters. |
@@ -415,7 +423,7 @@ by tests or review.
 | Cascade beat timing | weakness | The C model pairs cascade beats by their cycles in test-top-sched-casc-lag and test-top-sched-casc-wait only (test plan, section 6). The other tests pair by the untimed rules, counter 31 is not compared in test-top-sched-casc, and no lag is run with an upstream break, an overflow or backpressure. |
 | test-top-sched-casc-lag | failing test | Every beat of the run matches the model's pairing by beat timing, the 1,074 beats of steps 31 and 253 sent alone and the 78 paired after them included. Counter 31 reads 1,128 after step 10 where the model counts 1,075 (5,580 against 5,527 at the end). Step 10 carries an older frame tag on every upstream beat, so all its local beats leave alone. The model counts beats 0 to 1,074, which leave on the full local FIFO and, for beat 1,074, on the wait, and sends the other 77 uncounted from the cycle in which beat 0 of upstream step 11 is taken, on time. Before the upstream absent rule of gdb_csc (datasheet section 3.5) the chip counted six more of them, as the model does when every upstream beat is taken six cycles later (next row), and read 1,081. Under that rule the beats left queued after the wait marks the upstream absent leave counted in the step gap, 47 more, and the model's timed pairing does not apply the rule yet. |
 | test-top-sched-casc-wait | failing test | The chip pairs as the model does with every upstream beat taken six cycles later, in all 16 steps, and did so in test-top-sched-casc-lag before the upstream absent rule. At a lag of 72 cycles both pair every beat and at 79 both send beats 0 to 1,073 alone and pair the rest. At 73 to 78 the chip sends beats 0 to 1,073 alone and counts them, where the model pairs every beat. At 151 both pair from beat 1,074 and at 158 both from beat 1,075, and at 152 to 157 the chip sends beat 1,074 alone where the model pairs it. Counter 31 reads 16,117 against the model's 9,667. The model takes the cycle in which an upstream beat is taken at the cascade input and the local beat's nominal output time (interface section 5) and lets the two meet in the same cycle, because the specification gives no latency from either to the heads of the FIFOs. The testbench's timing print puts the beamformer's beat 0 four cycles before its nominal time, which interface section 5 allows, and which would account for four of the six cycles if the local FIFO counts beats from then. Either the datasheet gives both latencies and the model takes them, or the chip pairs by the nominal cycles. |
-| 64-frame run time | weakness | test-top-hitless simulates 21 M cycles of the full gdb_top and took 16 to 23 minutes of one core at `-O1`, depending on the load of the machine. Its build is at `-O2`, where the first two frames took 40.2 s of CPU time against 53.9 s at `-O1`, and the whole run took 884 s of CPU time on a loaded machine. A build with two Verilator threads (CHAIN1_THREADS=2) did not shorten test-top-hitless6 on a loaded machine: it had not finished after 30 minutes, where the one-thread build took 12.4 minutes, and it had used four times the CPU time. No run on an idle machine was made. |
+| 64-frame run time | weakness | test-top-hitless simulates 21 M cycles of the full gdb_top. Built at `-O1`, before the SECDED change (section Running), it took 16 to 23 minutes of one core, depending on the load of the machine. Its build is now at `-O2`, where the first two frames took 40.2 s of CPU time against 53.9 s at `-O1`, and the whole run took 884 s of CPU time on a loaded machine. A build with two Verilator threads (CHAIN1_THREADS=2) did not shorten test-top-hitless6 on a loaded machine: it had not finished after 30 minutes, where the one-thread build took 12.4 minutes, and it had used four times the CPU time. No run on an idle machine was made. |
 | Waived mutant | weakness | Row m38 of the mutant table survives its test and is waived as equivalent. eqy proves the mutated gdb_cmd_fetch equal to the original from reset (`make formal-eqy`, not in CI). |
 | Ownership proof size | limitation | gdb_own proves ownership at the reduced configuration (512 traffic slots, 512 bins) only. At full size (2,048 slots and bins) the same induction with bitwuzla had not finished after 25 minutes on a loaded machine, and with yices after 10. The reduced build has 9-bit bins in 11-bit map and shadow fields, where the full build has none to spare. |
 | Ownership and bank proofs | limitation | The ownership proof runs with the scrubber and ECC injection off, and with every RAM replaced by the harness's copies of two watched slots. A shadow read of any other slot is assumed to return a word whose bin neither watched slot holds, which is the property itself for that pair of slots. The bank proof proves the preset in the cycle of a decision point to depth 12 only, models the ENABLE register, and checks a wload while the command engine waits for its fetch, without the fetch itself. |
