@@ -751,7 +751,9 @@ and the nominal output cycle of each local beat (interface document, section
 5), which holds exactly because every lane sends a sample each ten cycles and
 the cascade output is always ready. No latency from the cascade input or the
 beamformer to the heads of the FIFOs is specified, so the model lets an
-upstream beat meet the local beat of the same cycle. The other tests pair by the untimed rules,
+upstream beat meet the local beat of the same cycle. The timed pairing does
+not yet apply the upstream absent rule of the datasheet (section 3.5), and
+both tests fail (known issues). The other tests pair by the untimed rules,
 which give every beat exactly while both streams stay within the skew, but
 not counter 31 after an upstream step of an older frame, so counter 31 is not
 compared in test-top-sched-casc. Lags with a break, an overflow or
