@@ -260,7 +260,7 @@ confined to six of the machine's eight cores and one to the other two
 (taskset), with a synthesis run at low priority on the six. On six cores
 every target had passed after 56 minutes, and the run ended with success
 after 72 minutes and 330 minutes of CPU time, the last 16 minutes spent on
-test-top-scrub-table alone, a test then listed as known, so that its failure did not fail CI. On two cores the run
+test-top-scrub-table alone, a test then listed as known and so unable to fail CI. On two cores the run
 had passed 19 tests after 73 minutes, with the top-level tests,
 the mutants, the proofs and make coverage still to come, so it would take
 well over the 120 minutes that CI allows. Those runs were made before the
