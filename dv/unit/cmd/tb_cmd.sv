@@ -1834,8 +1834,10 @@ module tb_cmd;
     $finish;
   end
 
+  // Watchdog at ten times a passing run (about 2 ms), so that a hung
+  // mutant ends soon also in the -O0 build
   initial begin
-    #(64'd400_000_000);
+    #(64'd20_000_000);
     $display("[tb_cmd] timeout");
     $display("0 passed, 1 failed");
     $finish;

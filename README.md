@@ -226,9 +226,11 @@ the rest at `-O1` (`VSIM_OPT`). The 64-frame build (`build/chain/chain1`) sets
 `VSIM_OPT := -O2` for itself, because its run takes far longer than its
 build. The top-level testbench stays at `-O1`, because `-O2` did not shorten
 test-top-single. `make formal` runs at most one proof
-file per core (`FORMAL_JOBS`) and `make mutants` half as many rows as cores
-(`MUTANT_JOBS`, at most four), because the proofs and the mutant runs have
-wall-clock limits. A mutant row copies the runtime library objects of its
+file per core (`FORMAL_JOBS`) and `make mutants` one row per core
+(`MUTANT_JOBS`, at most four). The command unit testbench builds at `-O0`
+(`dv/unit/cmd/unit.mk`), because its model compiles for minutes and its
+test runs for seconds, and its watchdog ends a hung mutant after 20 ms of
+simulated time, ten times a passing run. A mutant row copies the runtime library objects of its
 test's base build instead of compiling them again.
 
 The CPU times of the parts of CI were measured one target at a time with
