@@ -257,17 +257,23 @@ The whole 64-frame run took 15 minutes of CPU time at `-O2` on the loaded
 machine, after a build of under 5 minutes. The two-frame figures and the
 one-tile build were not measured again after the SECDED change below.
 
-`bash .ci/run` was run on two clean clones of this tree at once, one
-confined to six of the machine's eight cores and one to the other two
-(taskset), with a synthesis run at low priority on the six. On six cores
-every target had passed after 56 minutes, and the run ended with success
-after 72 minutes and 330 minutes of CPU time, the last 16 minutes spent on
-test-top-scrub-table alone, a test then listed as known and so unable to fail CI. On two cores the run
-had passed 19 tests after 73 minutes, with the top-level tests,
-the mutants, the proofs and make coverage still to come, so it would take
-well over the 120 minutes that CI allows. Those runs were made before the
-two changes below, before the builds shared the job slots of make and
-before `.ci/run` used `-k -O`, and `bash .ci/run` has not been run since.
+`bash .ci/run` was run on a clean clone of this tree, before its last change
+(below), confined to six of the machine's eight cores (taskset), beside a
+synthesis run at low priority on the same cores and a second clone on the
+other two. It passed in 60 minutes of wall time and 214 minutes of CPU time
+(user and system, `/usr/bin/time`), and every target but `make mutants` had
+passed after 36 minutes. The last 23 minutes went to one mutant row, m32 of
+test-cmd, whose hung test ran in the `-O0` build toward the testbench's
+watchdog at 400 ms of simulated time, about an hour away. The row was ended
+by stopping its simulation, so that run's verdict on m32 does not count. The
+watchdog now stops at 20 ms, and on a clean clone of the changed tree test-cmd
+passed and `make mutants MUTANT_TESTS=test-cmd` killed every row of test-cmd
+but the waived m38, m32 at its watchdog after 180 s of CPU time (753 s of wall
+time for the nine builds on six cores). Without the hung row the whole run
+takes about 194 minutes of CPU time. The clone on two cores had passed the
+64-frame run, the proofs and 57 tests after 71 minutes, with half the mutant
+rows still to come, so a run on two cores takes about 100 minutes. That
+clone carried the old watchdog, so it was not run to its end.
 
 Most of the CPU time of a top-level test goes to evaluating gdb_top, and two
 constructs cost far more under Verilator than their logic. The control server
@@ -384,10 +390,10 @@ targets are those of the requirements.
 | Layout of gdb_csc at the reduced configuration, 3.125 ns, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 8,224 cells and 8 macros synthesized, 10,229 cells placed, 0 unrouted nets, 0 DRC violations; setup +755.7 ps (WC) and +912.9 ps (BC), hold +23.8 ps and +11.0 ps, reset recovery +1,960.3 ps and +2,022.4 ps, removal +52.6 ps and +86.1 ps; 2.3 hours of layout on a loaded machine | `make pnr-gdb_csc` (not in CI) |
 | Layout of gdb_mon at the reduced configuration, 3.125 ns, WC and BC corners | as above | 9,508 cells synthesized, 9,884 placed, 0 unrouted nets, 0 DRC violations; setup +794.4 ps (WC) and +1,508.3 ps (BC), hold +29.0 ps and +37.9 ps, reset recovery +1,905.6 ps and +2,009.9 ps, removal +38.2 ps and +82.6 ps; 1.9 hours of layout on a loaded machine | `make pnr-gdb_mon` (not in CI) |
 | Hitless commit over 64 frames at full load, 2,304 slots, 63 commits on alternating banks, each after a full wload and 512 maps | every commit sample-exact, no sample dropped | 18,881,280 switch beats and 16,783,360 feeder samples match the model, 63 swaps, no drop, every counter as modelled (21.3 M cycles, 23 minutes on a loaded machine with the earlier `-O1` build, 884 s of CPU time with the `-O2` build after the SECDED change) | `make test` (test-top-hitless) |
-| Mutants killed of the 40 drawn | all, at most two waived | 39 of 40 killed, m38 survived and is waived as equivalent (proved with eqy). Rows m01 and m16 left the table when the package dimensions replaced their lines, and m44 and m45 were drawn in their places | `make mutants` in the CI run below (2,020 s), `make formal-eqy` |
+| Mutants killed of the 40 drawn | all, at most two waived | 39 of 40 killed, m38 survived and is waived as equivalent (proved with eqy). Rows m01 and m16 left the table when the package dimensions replaced their lines, and m44 and m45 were drawn in their places | `make mutants` in the CI run of section Running (2,795 s, with m32 run again after its watchdog change), `make formal-eqy` |
 | SymbiYosys proofs (FIFO flop and RAM builds, SECDED, corner-turn halves, switch writes, cascade step integrity, cascade head-wait bound of 80 cycles, cascade local beats once and in order, exclusive feeder bin ownership, bank change only at the armed frame with one outcome per commit) | proved | 14 proof tasks of the 9 files passed, none listed as known: the preset task of the bank proof without a failure to depth 12 (bounded), cascade progress, cascade order and bank change by induction at depth 3, ownership at the reduced configuration by induction at depth 2 with bitwuzla | `make formal` in the CI run below |
-| Line and branch coverage of `rtl/`, every unit test and every top-level test not listed as known | 90% of lines, 90% of branches | 96.4% of lines (4,192 of 4,347), 93.8% of branches (20,666 of 22,034); lowest unit fft_a with 69.3% of lines, lowest branches fft_a and mon with 86.0% | `make coverage` in the CI run below |
-| Test-plan cover points hit, same runs | all 104 | 100 of 101; u_cov_bfm.cp_sum_sat cannot be hit (known issues). The three points added since, u_cov_csc.cp_local_alone_no_wait, cp_upstream_back and cp_absent_first_waits, are hit in the coverage file of test-csc alone (9,799, 9 and 88 times) | `make coverage` in the CI run below, test-csc for the three new points |
+| Line and branch coverage of `rtl/`, every unit test and every top-level test not listed as known | 90% of lines, 90% of branches | 96.4% of lines (4,178 of 4,333), 93.9% of branches (20,680 of 22,034); lowest unit fft_a with 67.3% of lines, lowest branches fft_a with 85.7% and mon with 86.0% | `make coverage` in the CI run of section Running |
+| Test-plan cover points hit, same runs | all 104 | 103 of 104; u_cov_bfm.cp_sum_sat cannot be hit (known issues) | `make coverage` in the CI run of section Running |
 | Simulation time with coverage against without, CPU seconds | none set | test-scrub 10.7 s against 5.8 s, test-mon 27.5 s against 21.7 s, test-csc 0.66 s against 0.61 s | test-scrub, test-mon, test-csc built with and without `COV_FLAGS` |
 
 ## Known issues
@@ -398,8 +404,8 @@ by tests or review.
 | Item | Kind | Detail |
 |---|---|---|
 | Cover point at zero | not hit | `u_cov_bfm.cp_sum_sat` (beamformer sum saturation) is listed in COV_KNOWN of `dv/cov/cov.mk`, which make coverage reports without failing. No stimulus can hit it: each part of a product of an 18-bit sample and a 16-bit weight is at most 2^33, so the sum of 16 shifted by 15 is at most 2^22 and never reaches the 24-bit limit (datasheet, section 3.4), and counter 21 reads zero by construction. The other twelve points that were at zero are now hit: the memory port and control port responses by test-top-buserr, the mon block write with SLVERR by test-top-monrules, and `u_cov_csc.cp_local_discarded` by test-csc, where all 827 hits fall in the case that sets the enable again while a beat is held and the local beats of a step begun while disabled are dropped (the test checks that the step carries no beat). These hits were read by `dv/cov/cov_report.py` from the coverage files of test-top-buserr, test-top-monrules and test-csc alone, and make coverage was not run after them. |
-| Coverage gaps | weakness | gdb_fft_a_twiddle.sv holds 130 table entries that no twiddle exponent of the 256-point transform reaches, so fft_a lines stay near 69% without an exclusion. Branches of cmd (88.4%), csc (88.2%), fft_a (86.0%) and mon (86.0%) are below 90% in make coverage, although the design as a whole is at 93.8%. |
-| CI length | missed target | The requirements aim at half an hour for CI with coverage, proofs and mutants, and CI must end well inside 120 minutes on two cores. On six cores every target but one had passed after 56 minutes (section Running). On two cores the run is far past 120 minutes (19 tests passed after 73 minutes, and the whole run took 330 minutes of CPU time on six cores). Most of the time went to the top-level tests with coverage (about one to three minutes of CPU time each, over 45 of them), the 51 mutant builds, the proofs and the 64-frame run, and test-top-scrub-table, then a known failure, alone ran 16 minutes at the end. Two rounds of cuts were made (compiler settings, shared objects in the mutant runs, the 64-frame run started first, a build without coverage for the reduced configuration), and the figure still missed. The control-server wait and the SECDED logic (section Running) then cut test-top-single, test-top-mid and test-top-sched-head to about a third of their CPU time and test-top-hitless6 by about a tenth, but `bash .ci/run` has not been run since, so the CI figures are from before that. test-top-scrub-table now passes in 33 s of CPU time with coverage and test-top-scrub-swap in 83 s, on a loaded machine. |
+| Coverage gaps | weakness | gdb_fft_a_twiddle.sv holds 130 table entries that no twiddle exponent of the 256-point transform reaches, so fft_a lines stay near 67% without an exclusion. Branches of cmd (88.7%), csc (89.0%), fft_a (85.7%) and mon (86.0%) are below 90% in make coverage, although the design as a whole is at 93.9%. |
+| CI length | missed target | The requirements aim at half an hour for CI with coverage, proofs and mutants, and CI must end well inside 120 minutes on two cores. On six cores `bash .ci/run` passed in 60 minutes, 36 minutes for every target but the mutants, and 214 minutes of CPU time, of which about 20 were a hung mutant that now stops at its watchdog (section Running). On two cores a run takes about 100 minutes, estimated from the CPU time and from a clone on two cores that had passed the 64-frame run, the proofs and 57 tests after 71 minutes. Most of the time goes to the mutant builds (51 of them, the command unit's nine at about two minutes of CPU each), the top-level testbench build and tests, the proofs and the 64-frame run (15 minutes of CPU). The top-level tests now take about a third of their earlier CPU time (section Running), the scrubber race tests pass in 33 s and 83 s, and the simulation builds share the job slots of make. Half an hour is not reached on six cores, and about 100 minutes on two cores is inside the limit but not well inside it. |
 | Coverage registration file | weakness | With coverage, Verilator puts the registration of every coverage point of the three-tile testbench into one slow-path file of 11 MB, which compiled for about 9 minutes on one core at `-O1`, so the three-tile build took 704 s. The top testbench has one such file of 7.6 MB. Slow-path files now compile at `-O0`, and the three-tile build was not timed again. |
 | make pnr | missed target | Two units have a finished layout at the reduced configuration, both passing every check of `syn/pnr_check.py` (gdb_csc and gdb_mon, figures above). gdb_csc took three attempts: the first stopped at clock-tree hold repair (buffer limit, hold -82 ps into its FIFO macros, because the minimum input delay left out the partner's clock tree), the second was stopped in routing, the third finished. gdb_sw (26,908 cells, 8 macros) was stopped in macro placement and not run again, gdb_cmd (78,950 cells) is over the cell limit (row below), and gdb_ctrn, gdb_ingress, gdb_fft_a, gdb_pfb_a, gdb_pfb_s, gdb_bfm and gdb_fft_s were not run, because one layout took about two hours on the shared machine. The recovery and removal figures of the first gdb_mon report read 0.0, because the report script printed path slack in seconds; it now prints ps, and the reports above were written by the corrected script. |
 | gdb_cmd layout size | missed target | At the reduced configuration gdb_cmd synthesizes to 78,950 cells (make pnr-gdb_cmd), over the 40,000-cell limit for layout, so it is not laid out. Before placement its worst setup slack at the slow corner is -294 ps (total -364 ns), from input port bfm_pos_i[11] to counter flop u_cnt.count_q[1026], through 11 logic levels and a chain of 34 buffers that spreads one decoded event to the counters. |
