@@ -391,7 +391,7 @@ targets are those of the requirements.
 | Layout of gdb_mon at the reduced configuration, 3.125 ns, WC and BC corners | as above | 9,508 cells synthesized, 9,884 placed, 0 unrouted nets, 0 DRC violations; setup +794.4 ps (WC) and +1,508.3 ps (BC), hold +29.0 ps and +37.9 ps, reset recovery +1,905.6 ps and +2,009.9 ps, removal +38.2 ps and +82.6 ps; 1.9 hours of layout on a loaded machine | `make pnr-gdb_mon` (not in CI) |
 | Hitless commit over 64 frames at full load, 2,304 slots, 63 commits on alternating banks, each after a full wload and 512 maps | every commit sample-exact, no sample dropped | 18,881,280 switch beats and 16,783,360 feeder samples match the model, 63 swaps, no drop, every counter as modelled (21.3 M cycles, 23 minutes on a loaded machine with the earlier `-O1` build, 884 s of CPU time with the `-O2` build after the SECDED change) | `make test` (test-top-hitless) |
 | Mutants killed of the 40 drawn | all, at most two waived | 39 of 40 killed, m38 survived and is waived as equivalent (proved with eqy). Rows m01 and m16 left the table when the package dimensions replaced their lines, and m44 and m45 were drawn in their places | `make mutants` in the CI run of section Running (2,795 s, with m32 run again after its watchdog change), `make formal-eqy` |
-| SymbiYosys proofs (FIFO flop and RAM builds, SECDED, corner-turn halves, switch writes, cascade step integrity, cascade head-wait bound of 80 cycles, cascade local beats once and in order, exclusive feeder bin ownership, bank change only at the armed frame with one outcome per commit) | proved | 14 proof tasks of the 9 files passed, none listed as known: the preset task of the bank proof without a failure to depth 12 (bounded), cascade progress, cascade order and bank change by induction at depth 3, ownership at the reduced configuration by induction at depth 2 with bitwuzla | `make formal` in the CI run below |
+| SymbiYosys proofs (FIFO flop and RAM builds, SECDED, corner-turn halves, switch writes, cascade step integrity, cascade head-wait bound of 80 cycles, cascade local beats once and in order, exclusive feeder bin ownership, bank change only at the armed frame with one outcome per commit) | proved | 14 proof tasks of the 9 files passed, none listed as known: the preset task of the bank proof without a failure to depth 12 (bounded), cascade progress, cascade order and bank change by induction at depth 3, ownership at the reduced configuration by induction at depth 2 with bitwuzla | `make formal` in the CI run of section Running |
 | Line and branch coverage of `rtl/`, every unit test and every top-level test not listed as known | 90% of lines, 90% of branches | 96.4% of lines (4,178 of 4,333), 93.9% of branches (20,680 of 22,034); lowest unit fft_a with 67.3% of lines, lowest branches fft_a with 85.7% and mon with 86.0% | `make coverage` in the CI run of section Running |
 | Test-plan cover points hit, same runs | all 104 | 103 of 104; u_cov_bfm.cp_sum_sat cannot be hit (known issues) | `make coverage` in the CI run of section Running |
 | Simulation time with coverage against without, CPU seconds | none set | test-scrub 10.7 s against 5.8 s, test-mon 27.5 s against 21.7 s, test-csc 0.66 s against 0.61 s | test-scrub, test-mon, test-csc built with and without `COV_FLAGS` |
