@@ -378,7 +378,7 @@ targets are those of the requirements.
 | Scrubber sweep of both banks of weights, maps and slot shadow at its highest rate, beamformer reading 1,152 of every 1,280 cycles | within one frame (327,680 cycles) | 14,939 cycles | `make test` (test-scrub) |
 | Worst setup slack per unit at 3.125 ns, slow corner, before placement | 0 ps or more | +798 ps (gdb_csc) to +1,743 ps | `make synth-<unit>` (not in CI) |
 | Worst setup slack after the scheduler, scrubber and monitor, 3.125 ns, slow corner, before placement | 0 ps or more | gdb_bfm +405 ps, gdb_cmd +470 ps, gdb_csc +823 ps, gdb_mon +863 ps, gdb_sw +1,647 ps | `make synth-gdb_bfm`, `synth-gdb_cmd`, `synth-gdb_csc`, `synth-mon`, `synth-gdb_sw` (not in CI) |
-| Worst setup slack of the whole gdb_top at 3.125 ns, slow corner, before placement, reset tree cut, with the scheduler, scrubber, monitor and switch written flags | 0 ps or more | -1,996 ps, total negative slack -17,270 ns, 1,249,153 cells, all failing endpoints in the bin table of gdb_sw (figure from the RTL before the bin table write was registered, see the known issues) | `make synth` (not in CI, 109 minutes on a loaded machine) |
+| Worst setup slack of the whole gdb_top at 3.125 ns, slow corner, before placement, reset tree cut, with the scheduler, scrubber, monitor and switch written flags | 0 ps or more | -1,623 ps, total negative slack -1,790 ns, 1,257,880 cells, with the bin table write of gdb_sw registered (RTL before the upstream absent rule of gdb_csc and the parity form of the SECDED check bits); -1,996 ps before that register | `make synth` (not in CI, 57 minutes of synthesis and 4 of timing on a loaded machine) |
 | Worst setup slack of the whole gdb_top (1,125,174 cells) at 3.125 ns, slow corner, before placement, reset tree cut, before the scheduler, scrubber and monitor | 0 ps or more | +171 ps, total negative slack 0 | `make synth` (not in CI, 57 minutes) |
 | Synthesis of the whole reduced gdb_top for the netlist checks, hierarchical, on a loaded machine | none set | 645,091 cells with 113 macros, 140,380 um2, 57 minutes (28 minutes of CPU), 1.5 GB peak memory | `make netlist-synth` (not in CI) |
 | Conversion of that netlist for Verilator, every cell replaced by its Liberty function | none set | 1,631,411 gates and flops (88,470 flops) and 113 macros in 90 MB of Verilog, 5.7 minutes (5.5 minutes of CPU), 6.3 GB peak memory | `make netlist-flat` (not in CI) |
@@ -438,5 +438,5 @@ by tests or review.
 | Scrubber races at the top level | weakness | test-top-scrub-table and test-top-scrub-swap time each race from probes of gdb_cmd_scrub, gdb_bfm_tables and the command's table port (test plan, section 2), so they run on the RTL only and fail at their setup on a netlist. Each drop is hit at one timing, in the middle of its window of 4 to 7 cycles (interface document, section 2.4), on seeds 1 to 3. test-top-scrub-table runs its memory without backpressure, because the race is timed from a calibration of the same commands on other rows. Both run as the head of two: with wb_drop tied low in gdb_cmd_scrub the scrubber wrote a stale map word and a stale weight back after the commands, which a tail's feeder output did not show and the head's cascade output did (beats 400 and 600 from step 4 on). |
 | One bin at a tail's feeder output | weakness | A fault confined to one feeder bin can vanish in the synthesis bank. In a copy of the scrubber with its table-write drop tied low, run as a tail in test-top-scrub-table, a stale map word and weight written back after the commands left every feeder sample equal to the model, because the synthesis rounds most of one small bin away, so the scrubber race tests run as the head of two and compare every slot at the cascade output. test-top-mapzero (with a feeder RMS floor of 2 LSB) and test-top-mapecc judge one bin at a tail's feeder output, and whether every one-bin fault of their size shows there was not checked. |
 | Unit testbench checks | weakness | The testbench lint found outputs that no check reads: the cascade unit testbench never checks its upstream TREADY, and the scrubber unit testbench never checks the owned flag. Both are waived with that reason in `dv/lint/gdb_tb_lint.vlt`. |
-| Whole-tile synthesis | missed target | make synth of the whole gdb_top with the scheduler, scrubber, monitor and switch written flags gave a worst setup slack of -1,996 ps before placement (1,249,153 cells, 109 minutes). Every failing endpoint was a flop of the gdb_sw bin table. The path starts at the reset sweep of gdb_cmd and ends on the table's write enables through one AO21x1 at gdb_cmd's table-port output that drove 110 loads in gdb_sw with a slew of 7.6 ns: the hierarchical synthesis maps each module apart, so no buffer tree was built across the unit boundary. The next worst path (-1,439 ps, found by timing the same netlist without those endpoints) ends in gdb_bfm's table flops through the same output. gdb_sw_tbl now registers the table write before its decode, so that net drives one flop per bit. A second run on that RTL was started, ran at low priority beside CI, and had not finished at the stop, so the whole-tile figure on the released RTL is not measured. The units close at 3.125 ns on their own (make synth-gdb_bfm, synth-gdb_cmd, synth-gdb_csc, synth-gdb_sw, synth-mon, synth-gdb_fft_a). |
+| Whole-tile synthesis | missed target | make synth of the whole gdb_top gives a worst setup slack of -1,623 ps before placement (1,257,880 cells, 57 minutes, on the RTL before the upstream absent rule of gdb_csc and the parity form of the SECDED check bits). The failing endpoints are the write registers of the gdb_sw bin table and the table flops of gdb_bfm. The path starts at the reset sweep of gdb_cmd and crosses the table arbiter to one AO21x1 at gdb_cmd's table-port output, which drives 110 loads in other units with a slew of 7.6 ns, because the hierarchical synthesis maps each module apart and builds no buffer tree across the unit boundary. Registering the bin table write inside gdb_sw_tbl moved the worst slack from -1,996 ps to -1,623 ps but left that net. The fix is a flop on the table port at gdb_cmd's output, which adds a cycle to every table write and moves the scrubber's write-back timing (interface section 2.4), and was not made. The units close at 3.125 ns on their own (make synth-gdb_bfm, synth-gdb_cmd, synth-gdb_csc, synth-gdb_sw, synth-mon, synth-gdb_fft_a). |
 | Reduced layout size | missed target | The reduced gdb_top is not under the 40,000 cells of one layout. Before technology mapping it holds 524,155 generic gates (make synth-gdb_top SYNTH_DEFINES=GDB_REDUCED, design hierarchy in synth.log), because 109 real multipliers remain: 32 in gdb_bfm, 32 in gdb_fft_s, 16 in gdb_pfb_s, 8 each in gdb_pfb_a, gdb_fft_a and gdb_ingress, 4 in gdb_sw and 1 in gdb_mon. The inverse FFT alone needs four per stage after the first, so no set of dimensions that keeps every unit gets there, and the layout has to go unit by unit. Mapped onto ASAP7 it is 634,076 cells and 138,596 um2 (same target, stat.txt). Its slack was not measured, because the timing run had not finished when this release was cut. |
