@@ -4,7 +4,6 @@
 
 CMD_TB_DIR := $(GDB_ROOT)/dv/unit/cmd
 CMD_COMMON := $(GDB_ROOT)/dv/tb/common
-CMD_MODEL  := $(MODEL_C)
 
 UNIT_TESTS += test-cmd
 
@@ -19,7 +18,7 @@ test-cmd:
 	$(VERILATOR) $(VSIM_FLAGS) $(BUILD)/cmd --timescale 1ns/1ps \
 	  -f $(GDB_ROOT)/rtl/common.f -f $(GDB_ROOT)/rtl/cmd/cmd.f +incdir+$(CMD_COMMON) \
 	  $(CMD_COMMON)/gdb_axi_mem.sv $(CMD_COMMON)/gdb_axil_drv.sv $(CMD_TB_DIR)/tb_cmd.sv \
-	  $(CMD_MODEL) -CFLAGS "-I$(GDB_ROOT)/dv/model" -LDFLAGS -lm \
+	  $(MODEL_C) -CFLAGS "-I$(GDB_ROOT)/dv/model" -LDFLAGS -lm \
 	  --top-module tb_cmd -o tb_cmd
 	$(BUILD)/cmd/tb_cmd $(VRUN_FLAGS) +verilator+error+limit+100 \
 	  +verilator+coverage+file+$(BUILD)/cmd/coverage.dat | tee $(BUILD)/cmd/test.log

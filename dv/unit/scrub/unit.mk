@@ -3,7 +3,6 @@
 # -----------------------------------------------------------------------------
 
 SCRUB_TB_DIR := $(GDB_ROOT)/dv/unit/scrub
-SCRUB_MODEL  := $(MODEL_C)
 SCRUB_RTL    := $(GDB_ROOT)/rtl/bfm/gdb_bfm_pkg.sv $(GDB_ROOT)/rtl/bfm/gdb_bfm_tables.sv \
                 $(GDB_ROOT)/rtl/cmd/gdb_cmd_shadow.sv $(GDB_ROOT)/rtl/cmd/gdb_cmd_scrub.sv
 
@@ -13,7 +12,7 @@ UNIT_TESTS += test-scrub
 test-scrub:
 	@mkdir -p $(BUILD)/scrub
 	$(VERILATOR) $(VSIM_FLAGS) $(BUILD)/scrub --timescale 1ns/1ps -f $(GDB_ROOT)/rtl/common.f $(SCRUB_RTL) \
-	  $(SCRUB_TB_DIR)/tb_gdb_scrub.sv $(SCRUB_MODEL) -CFLAGS "-I$(GDB_ROOT)/dv/model" \
+	  $(SCRUB_TB_DIR)/tb_gdb_scrub.sv $(MODEL_C) -CFLAGS "-I$(GDB_ROOT)/dv/model" \
 	  -LDFLAGS -lm --top-module tb_gdb_scrub -o tb_gdb_scrub
 	$(BUILD)/scrub/tb_gdb_scrub $(VRUN_FLAGS) \
 	  +verilator+coverage+file+$(BUILD)/scrub/coverage.dat | tee $(BUILD)/scrub/test.log
