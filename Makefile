@@ -37,6 +37,17 @@ VSIM_EXTRA   ?= $(COV_FLAGS)
 VSIM_FLAGS    = $(VSIM_COMMON) $(VSIM_BUILD) $(VSIM_EXTRA) --Mdir
 VRUN_FLAGS   := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
+# Object cache of the simulation builds. It is kept in the build folder, so a
+# clean clone starts with it empty, and builds with the same compiler flags
+# share the runtime library and C model objects. Without ccache every build
+# compiles its own.
+CCACHE       ?= $(shell command -v ccache)
+OBJCACHE_DIR ?= $(BUILD)/ccache
+ifneq ($(CCACHE),)
+export OBJCACHE   := $(CCACHE)
+export CCACHE_DIR := $(OBJCACHE_DIR)
+endif
+
 # A generated C++ file over this size compiles for minutes on one core and
 # sets the length of the build. The test scripts of the top testbench stay far
 # below it because every test runs in a fork of its own (see the dispatch in

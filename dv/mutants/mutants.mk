@@ -5,12 +5,13 @@
 # Tests whose mutant rows run. A unit joins once its own tests pass.
 MUTANT_TESTS ?= test-ingress test-pfb_a test-fft_a test-ctrn test-bfm test-csc test-sw \
                 test-fft_s test-pfb_s test-cmd test-scrub test-mon
-# Rows at once, one per core and at most four. The rows are the last jobs of
-# CI, so on two cores one row at a time left a core idle at the end. Every
-# build and run has a wall-clock limit of an hour (TIMEOUT of
-# run_mutants.sh), far above the minute or two it takes, because a unit build
-# on two busy cores took over 15 minutes. A mutant that hangs the simulation
-# is stopped by the testbench's cycle watchdog long before.
+# Tests at once, one per core and at most four. The rows of one test run in
+# turn in the folder of its base run, where the object cache holds every file
+# the mutated line leaves alone. Every build and run has a wall-clock limit of
+# an hour (TIMEOUT of run_mutants.sh), far above the minute or two it takes,
+# because a unit build on two busy cores took over 15 minutes. A mutant that
+# hangs the simulation is stopped by the testbench's cycle watchdog long
+# before.
 MUTANT_JOBS  ?= $(shell n=$$(nproc); [ $$n -gt 4 ] && n=4; echo $$n)
 
 .PHONY: mutants mutants-draw

@@ -4,9 +4,9 @@
 # -----------------------------------------------------------------------------
 # Usage: run_mutants.sh [id ...]
 #   TABLE    mutant table (default dv/mutants/mutants.tsv)
-#   BUILD    build folder (default build), rows run in $BUILD/mutants/<id>
+#   BUILD    build folder (default build), tests run in $BUILD/mutants/<test>
 #   TESTS    tests whose rows run (default all), other rows are held
-#   JOBS     rows run at once (default 4)
+#   JOBS     tests run at once (default 4), the rows of one test in turn
 #   TIMEOUT  wall-clock limit of one build and run in seconds (default 3600)
 #   RECORD   1 writes the results back into the table
 set -euo pipefail
@@ -14,7 +14,17 @@ set -euo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=${TABLE:-$root/dv/mutants/mutants.tsv}
 out=${BUILD:-$root/build}/mutants
-export root out TIMEOUT=${TIMEOUT:-3600}
+export root out table TIMEOUT=${TIMEOUT:-3600}
+
+# Object cache of the run, shared by every test
+# Each row of a test is built in the folder of its base run, so the generated
+# C++ carries the same source paths, and only the files that the mutated line
+# changes miss the cache. Without ccache every row compiles its whole model.
+if command -v ccache >/dev/null; then
+  export CCACHE_DIR=${CCACHE_DIR:-$out/ccache} CCACHE_BASEDIR=$out
+else
+  echo "ccache not found, every row compiles its whole model"
+fi
 
 # Copy of the working tree without build output or history
 copy_tree() {
@@ -23,21 +33,17 @@ copy_tree() {
   tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$1/src" -xf -
 }
 
-# Runtime library objects of the test's base build. They depend only on the
-# compiler flags, which a row shares with its base, so the row compiles just
-# the generated model, about 20 s of CPU time less. Verilator's makefile names
-# itself as their prerequisite, so make is told to take it as old.
-reuse_objects() {
-  local base=$out/base/$2/build
-  (cd "$base" && find . -name 'verilated*.[od]' -exec cp -p --parents {} "$1/build" \;)
-  find "$base" -name 'V*.mk' ! -name '*_classes.mk' -printf '-MAKEFLAGS -o -MAKEFLAGS %f '
-}
-
-# A failing test that left a simulator binary behind is a kill
+# A failing test that left a simulator binary behind is a kill. The binaries
+# of the run before are removed first, so a row whose build fails is no kill.
 run_test() {
-  local dir=$1 test=$2 reuse=${3:-} rc=0
+  local dir=$1 test=$2 log=$3 reuse rc=0
+  find "$dir/build" -type f -perm -u+x -delete
+  # Verilator writes its makefile again, which would rebuild the runtime
+  # library, so make takes it as old
+  reuse=$(find "$dir/build" -name 'V*.mk' ! -name '*_classes.mk' -printf '-MAKEFLAGS -o -MAKEFLAGS %f ')
   env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL timeout -k 30 "$TIMEOUT" \
-    make -C "$dir/src" BUILD="$dir/build" VSIM_REUSE="$reuse" "$test" >"$dir/log" 2>&1 || rc=$?
+    make -C "$dir/src" BUILD="$dir/build" VSIM_REUSE="$reuse" ${CCACHE_DIR:+OBJCACHE_DIR=$CCACHE_DIR} \
+    "$test" >"$log" 2>&1 || rc=$?
   if [ "$rc" -eq 0 ]; then
     echo survived
   elif [ "$rc" -eq 124 ] || [ "$rc" -eq 137 ]; then
@@ -49,14 +55,13 @@ run_test() {
   fi
 }
 
-# One row: id file line class old new test result note
+# One row on the copy of its test: id file line class old new test result note
 run_row() {
-  local id file line class old new test result note dir text indent
+  local id=$1 dir=$2 passed=$3 file line class old new test result note text indent
   IFS=$'\t' read -r id file line class old new test result note < <(
-    awk -F'\t' -v id="$1" '$1 == id' "$table")
-  dir=$out/$id
-  copy_tree "$dir"
-  if ! grep -qx "base-$test passed" "$out/base.txt"; then
+    awk -F'\t' -v id="$id" '$1 == id' "$table")
+  mkdir -p "$out/$id"
+  if [ "$passed" != 1 ]; then
     result=base-fail
   else
     text=$(sed -n "${line}p" "$dir/src/$file")
@@ -64,38 +69,45 @@ run_row() {
     if [ "${text#"$indent"}" != "$old" ]; then
       result=gone
     else
+      cp -p "$dir/src/$file" "$out/$id/original"
       NEW="$indent$new" awk -v n="$line" 'NR == n { print ENVIRON["NEW"]; next } { print }' \
-        "$dir/src/$file" >"$dir/mutated" && mv "$dir/mutated" "$dir/src/$file"
-      result=$(run_test "$dir" "$test" "$(reuse_objects "$dir" "$test")")
+        "$out/$id/original" >"$dir/src/$file"
+      result=$(run_test "$dir" "$test" "$out/$id/log")
+      cp "$out/$id/original" "$dir/src/$file"
     fi
   fi
-  printf '%s\t%s\n' "$id" "$result" >"$dir/result"
+  printf '%s\t%s\n' "$id" "$result" >"$out/$id/result"
   printf '%-4s %-10s %-9s %s:%s\n' "$id" "$result" "$test" "$file" "$line"
 }
 
-# One unmutated run of a test, so a kill means the mutant failed it
-run_base() {
-  local dir=$out/base/$1
+# One unmutated run of a test, so a kill means the mutant failed it, then
+# its rows in turn on the same copy
+run_group() {
+  local test=$1 dir=$out/$1 passed=0 id
   copy_tree "$dir"
-  echo "base-$1 $([ "$(run_test "$dir" "$1")" = survived ] && echo passed || echo failed)"
+  [ "$(run_test "$dir" "$test" "$dir/base.log")" = survived ] && passed=1
+  echo "base-$test $([ "$passed" = 1 ] && echo passed || echo failed)" | tee "$dir/base.txt"
+  for id in $(awk -F'\t' -v t="$test" '$2 == t { print $1 }' "$out/rows.tsv"); do
+    run_row "$id" "$dir" "$passed"
+  done
 }
-export -f copy_tree reuse_objects run_test run_row run_base
-export table
+export -f copy_tree run_test run_row run_group
 
 mkdir -p "$out"
 start=$(date +%s)
-rows=$(grep -v '^#' "$table" | awk -F'\t' -v ids=" $* " -v tests=" ${TESTS:-} " '
+grep -v '^#' "$table" | awk -F'\t' -v ids=" $* " -v tests=" ${TESTS:-} " '
   NR > 1 && (ids == "  " || index(ids, " " $1 " ")) {
     if (tests == "  " || index(tests, " " $7 " ")) print $1 "\t" $7; else held++ }
-  END { print held + 0 >"/dev/stderr" }' 2>"$out/held.txt")
+  END { print held + 0 >"/dev/stderr" }' >"$out/rows.tsv" 2>"$out/held.txt"
 held=$(cat "$out/held.txt")
 
-printf '%s\n' "$rows" | cut -f2 | sort -u | xargs -r -P "${JOBS:-4}" -I{} bash -c 'run_base {}' |
-  tee "$out/base.txt"
-printf '%s\n' "$rows" | cut -f1 | xargs -r -P "${JOBS:-4}" -I{} bash -c 'run_row {}'
+# Tests with the most rows start first, because their rows run in turn
+tests=$(cut -f2 "$out/rows.tsv" | sort | uniq -c | sort -k1,1nr -k2 | awk '{ print $2 }')
+printf '%s\n' $tests | xargs -r -P "${JOBS:-4}" -I{} bash -c 'run_group {}'
+for test in $tests; do cat "$out/$test/base.txt"; done >"$out/base.txt"
 
 # Summary, and the verdict of the run
-printf '%s\n' "$rows" | cut -f1 | while read -r id; do [ -z "$id" ] || cat "$out/$id/result"; done \
+cut -f1 "$out/rows.tsv" | while read -r id; do [ -z "$id" ] || cat "$out/$id/result"; done \
   >"$out/results.tsv"
 echo "$(cut -f2 "$out/results.tsv" | sort | uniq -c | tr '\n' ' ')held $held," \
   "$(($(date +%s) - start)) s"

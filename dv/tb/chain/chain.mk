@@ -52,14 +52,18 @@ $(eval $(call CHAIN_BUILD_RULE,chain3,3,$(CHAIN3_THREADS)))
 $(eval $(call CHAIN_BUILD_RULE,chain1,1,$(CHAIN1_THREADS)))
 
 .PHONY: test-top-chain test-top-hitless test-top-hitless6 test-top-chain-cut
+# Each three-tile test runs in a folder of its own, so the two can run at
+# once without overwriting each other's coverage file
 test-top-chain: $(CHAIN_BLD)/chain3/Vchain3
-	cd $(CHAIN_BLD)/chain3 && ./Vchain3 +test=chain $(CHAIN_RUN) \
+	mkdir -p $(CHAIN_BLD)/chain3/chain
+	cd $(CHAIN_BLD)/chain3/chain && ../Vchain3 +test=chain $(CHAIN_RUN) \
 	  $(if $(filter chain,$(TOP_KNOWN)),|| echo "test-top-chain FAILED (known issue in the README)")
 
 # hop latency 48: the head's beats lead the mid's local beats by about 40
 # cycles when the head returns, close to the skew budget
 test-top-chain-cut: $(CHAIN_BLD)/chain3/Vchain3
-	cd $(CHAIN_BLD)/chain3 && ./Vchain3 +test=cut +hop=48 $(CHAIN_RUN) \
+	mkdir -p $(CHAIN_BLD)/chain3/cut
+	cd $(CHAIN_BLD)/chain3/cut && ../Vchain3 +test=cut +hop=48 $(CHAIN_RUN) \
 	  $(if $(filter chain-cut,$(TOP_KNOWN)),|| echo "test-top-chain-cut FAILED (known issue in the README)")
 
 # The binary is built inside the recipe, so the build and the 64-frame run
