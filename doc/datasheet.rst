@@ -7,8 +7,9 @@ geostationary S-band payload. Sixteen antenna elements are each split into
 256 user sub-channels of 125 kHz by a 2x oversampled polyphase filter bank. A
 corner turn regroups the samples by sub-channel, and two beamformer pipes form
 2,304 beamlet partial sums per time step from double-banked weights. The
-partial sums travel down a chain of up to seven tiles, and each tile adds its
-own. On the last tile (the tail) a channel switch places every traffic beamlet
+partial sums travel down a chain of up to seven tiles, from the first tile
+(the head) through the mid tiles to the last (the tail), and each tile adds
+its own. On the tail a channel switch places every traffic beamlet
 in one of 2,048 feeder bins, and a 2,048-point synthesis bank multiplexes the
 bins into a 256 Msps feeder stream. A command engine fetches commands, tables
 and coefficients over an AXI4 manager.
@@ -186,9 +187,9 @@ sub-channel phase to absolute time.
 The corner turn is ping-pong by step. Each half holds two read copies, one per
 beamformer pipe, so both pipes can read any sub-channel, the same one
 included, in the same cycle. A half is filled in 1,024 cycles and then read for
-1,152 cycles plus the cascade offset. The fill of step ``s + 2`` starts about
-2,560 cycles after the fill of step ``s`` began, which leaves about 384 cycles of
-slack for the cascade offset and the read pipeline.
+1,152 cycles plus the cascade offset (section 3.5). The fill of step ``s + 2``
+starts about 2,560 cycles after the fill of step ``s`` began, which leaves about
+384 cycles of slack for the cascade offset and the read pipeline.
 
 3.4 Beamformer
 --------------
@@ -295,6 +296,78 @@ every beat.
        every outgoing beat of that frame, local-only and filler beats
        included, and cleared when the output starts a step of another frame.
        A swap flag on any other step is neither latched nor passed on.
+
+The rules act on the local beat at the head of the local FIFO. In every cycle
+in which a beat of the expected sequence is there and the output can advance,
+gdb_csc takes one decision on it from the upstream FIFO head of the same
+cycle, as the following table gives. The first row that applies is taken. On
+the head tile every beat leaves alone at its first decision.
+
+.. list-table:: Decision on the local head beat
+   :header-rows: 1
+
+   * - Upstream FIFO head
+     - Local beat
+     - Upstream beat
+   * - Same frame, step and beat
+     - paired
+     - paired
+   * - Older, or two or more steps ahead
+     - leaves alone and counts if it has expired, otherwise stays
+     - discarded
+   * - Newer, or empty while the upstream discards the local beat's step
+     - leaves alone, uncounted
+     - stays
+   * - Empty
+     - leaves alone, counts and marks the upstream absent if it has expired
+       or no wait applies, otherwise stays
+     - none
+
+A beat has expired in a cycle in which it has reached the wait limit or the
+local FIFO holds 79 beats. No wait applies while the upstream is absent,
+except to beat 0 of a step inside the 256-cycle window. A beat can still pair
+in the cycle in which it expires, because pairing comes first. The cycle
+meaning of each term is given in the following table, for an enabled tile
+whose cascade output is always ready. The latencies from the beamformer and
+the cascade input to the FIFO heads are given in interface section 5.
+
+.. list-table:: Cycle meaning of the pairing rules
+   :header-rows: 1
+
+   * - Term
+     - Meaning
+   * - Decision
+     - At most one local beat leaves the local FIFO head per cycle, and the
+       next beat can be at the head from the following cycle. At most one
+       upstream beat leaves the upstream FIFO head per cycle, paired or
+       discarded, and only in a cycle with a local beat at the local head.
+   * - Wait limit
+     - A beat first at the head in cycle ``h`` has waited cycles ``h`` to
+       ``h + 78`` and reaches the limit in cycle ``h + 79``. A cycle is
+       counted when the output can advance, which means the pair register or
+       the output register is empty or the output is ready. With an
+       always-ready output every enabled cycle counts.
+   * - Local FIFO holds 79 beats
+     - In cycle ``x``, at least 79 beats that entered the local FIFO in
+       cycles up to ``x - 1`` are still in it, those on their way to the
+       head included. A beat that enters in cycle ``x`` counts from
+       ``x + 1``.
+   * - Upstream absent
+     - Marked from cycle ``g + 1`` when a beat leaves alone by the last row
+       of the decision table in cycle ``g``. Ended from cycle ``u + 1`` by an
+       upstream beat taken in cycle ``u``, and a take in cycle ``g`` itself
+       keeps the upstream present.
+   * - 256-cycle window
+     - Beat 0 at the head in cycle ``x`` waits as usual if an upstream beat
+       was taken in any cycle from ``x - 256`` to ``x - 1``, both included,
+       or if the tile was disabled in one of those cycles. The window is
+       judged anew in every cycle in which beat 0 is at the head, so a beat 0
+       that began to wait inside it leaves alone in the first cycle outside
+       it, before its wait limit, if the upstream is still absent and its
+       FIFO empty.
+   * - Output
+     - A beat decided in cycle ``d`` is on the cascade output from cycle
+       ``d + 2``, and on the switch on the tail in the same cycle.
 
 Downstream TREADY stalls use the same FIFO room as the skew. A step in which
 stall cycles and skew together exceed about 64 cycles overflows the upstream
@@ -631,7 +704,7 @@ counters count every word.
 8. Layout configuration
 =======================
 
-The whole tile synthesizes to about 1.1 million cells, so it is laid out at a
+The whole tile synthesizes to about 1.26 million cells, so it is laid out at a
 reduced configuration of the same RTL. The define ``GDB_REDUCED`` selects it
 in gdb_pkg, in the C model and in the testbench, and no unit is copied or
 changed for it. Every rule of this datasheet holds with the reduced values in

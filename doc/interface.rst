@@ -143,14 +143,16 @@ pairing rules of the datasheet. The first of them waits out the wait limit and
 marks the upstream absent, so the beats queued behind it leave without
 waiting. The rest of the cut step leaves up to 79 cycles late, and the silent
 steps that follow leave at their nominal times. If the last upstream beat was
-taken less than 256 cycles before the first local beat of the next step, that
-beat waits out the limit once more and its step is late as well. Every local beat sent alone
-for want of an upstream beat counts as local_alone, except those still
-waiting when the next upstream step arrives, which leave uncounted. The tail
-counts each of these steps as degraded. The next upstream beat 0 ends the
-absence, counts one beat error for the short step and opens its own step
-normally, which pairs whole when its upstream beats lead the local ones. A cut
-after beat 1,151 leaves a whole step, and nothing is counted.
+taken in the 256 cycles before the first local beat of the next step reaches
+the head of the local FIFO, that beat waits again, until its wait limit or
+until 256 cycles have passed since that upstream beat, whichever comes first,
+and its step is late as well. Every local beat sent alone for want of an upstream beat
+counts as local_alone, except those still waiting when the next upstream step
+arrives, which leave uncounted. The tail counts each of these steps as
+degraded. The next upstream beat 0 ends the absence, counts one beat error for
+the short step and opens its own step normally, which pairs whole when its
+upstream beats lead the local ones. A cut after beat 1,151 leaves a whole
+step, and nothing is counted.
 
 A chain command that changes the role while a beat waits on the cascade output
 does not withdraw it, and the beat still goes to the cascade output only.
@@ -559,7 +561,7 @@ code word flips nothing, and the sweep after reset is never flipped.
      - a descriptor completes with a status other than OK
    * - 2
      - COMMIT_DONE
-     - a commit is applied
+     - a commit completes (section 3.4)
    * - 3
      - COMMIT_CANCEL
      - a pending commit is cancelled
@@ -1122,14 +1124,45 @@ A step always carries 1,152 beats in slot order, active slots or not.
 5. Step timing
 ==============
 
-When every lane delivers a sample each ten cycles, the head's first beat of a
-step leaves the cascade output ``LatStepOut`` cycles (gdb_pkg) after the last
-lane's sample 127 of that step is accepted. A tile at position ``p`` starts
-its beamformer ``p * HOP_LATENCY`` cycles later than the head would. Either
-cascade stream may lead the other by up to 64 beats from these nominal times.
-The first local beat of a step can leave the beamformer up to a few cycles
-before its nominal time, and the skew FIFOs hold 80 beats to cover that and
-lane jitter.
+When every lane delivers a sample each ten cycles, the nominal cycle of beat
+``n`` of a step is ``N + n``, where ``N`` is the cycle in which the last lane's
+sample 127 of that step is accepted plus ``LatStepOut + p * HOP_LATENCY``
+(``LatStepOut`` in gdb_pkg, ``p`` the position). A tile at position ``p``
+therefore starts its beamformer ``p * HOP_LATENCY`` cycles later than the head
+would. Either cascade stream may lead the other by up to 64 beats from
+these nominal times. The skew FIFOs hold 80 beats to cover the FIFO latency
+and lane jitter on top of that skew.
+
+The beamformer sends the beats of a step in consecutive cycles. The following
+table gives the cycles of a beat through the cascade unit for an enabled tile
+whose lanes each send a sample every ten cycles and whose cascade output is
+always ready. An upstream beat is taken in cycle ``u`` when TVALID and TREADY
+are both high in that cycle, and a beat is decided in cycle ``d`` when the
+cascade unit pairs it, sends it alone or discards it.
+
+.. list-table:: Cascade beat timing
+   :header-rows: 1
+
+   * - Event
+     - Cycle
+   * - Local beat ``n`` leaves gdb_bfm and enters the local FIFO
+     - ``N + n - 4``
+   * - Local beat ``n`` first at the local FIFO head
+     - ``N + n - 1``, or the cycle after the decision on the local beat
+       before it, whichever is later
+   * - Upstream beat first at the upstream FIFO head
+     - ``u + 3``, or the cycle after the upstream beat before it leaves the
+       upstream FIFO head, whichever is later
+   * - Beat on the cascade output
+     - ``d + 2``
+
+A local beat and an upstream beat can therefore meet from cycle
+``max(N + n - 1, u + 3)`` when neither FIFO holds an older beat. A local beat
+that waits for nothing leaves the cascade output in cycle ``N + n + 1``, one
+cycle after its nominal cycle, so on the head beat 0 of a step is on the
+cascade output ``LatStepOut + 1`` cycles after sample 127. The decisions
+themselves, the wait limit, the full local FIFO and the window of the upstream
+absent rule are specified in the datasheet, section 3.5.
 
 6. Internal interfaces
 ======================

@@ -50,6 +50,7 @@
 #define GDB_FEED_PRODS  (2 * GDB_FEED_TAPS)
 #define GDB_CSC_FIFO    (GDB_SKEW + 16)
 #define GDB_CSC_WAIT    (GDB_CSC_FIFO - 1) /* local wait and full mark, beats */
+#define GDB_CSC_GAP_WINDOW (2 * (GDB_STEP_CYCLES - GDB_NBEAT)) /* upstream between steps */
 #define GDB_WLOAD_WORDS 16   /* weight words per slot in a wload table */
 #define GDB_STEPS       256  /* steps per frame */
 

@@ -239,37 +239,49 @@ void gdb_tile_up_overflow(void *t, int beat);
  * the next step whose upstream is whole (interface section 1.3). */
 void gdb_tile_up_short(void *t, int beats);
 
-/* Beat timing of one cascade step, in clock cycles of one time base. Local
- * beat b is ready at local0 + b, the cycle in which it would leave the
- * cascade output if it waited for nothing. up[i] is the cycle in which
- * upstream beat i of the step is taken at the cascade input, -1 while it has
- * not been. An upstream beat and a local beat of the same cycle meet at the
- * head of the FIFOs in that cycle. */
+/* Beat timing of one cascade step, in clock cycles of one time base.
+ * local0 is the nominal cycle N of local beat 0 (interface section 5), and
+ * up[i] the cycle in which upstream beat i of the step is taken at the
+ * cascade input, -1 while it has not been. Local beat n enters the local
+ * FIFO in N + n - 4 and can be at its head from N + n - 1, and an upstream
+ * beat can be at the upstream head from 3 cycles after its take. */
 typedef struct {
-  long long local0;      /* local beat 0 of the step */
-  long long next_local0; /* local beat 0 of the next step, -1 when none */
-  const long long *up;   /* GDB_NBEAT upstream beats of the step */
-  long long next_up0;    /* beat 0 of the next upstream step, -1 not yet */
-  long long known;       /* every beat taken up to this cycle is given */
+  long long local0;         /* nominal cycle of local beat 0 of the step */
+  long long next_local0;    /* that of the next step, -1 when not known */
+  const long long *up;      /* GDB_NBEAT upstream beats of the step */
+  const long long *prev_up; /* those of the previous step, NULL when none */
+  long long next_up0;       /* beat 0 of the next upstream step, -1 not yet */
+  long long known;          /* every beat taken up to this cycle is given */
 } gdb_casc_time_t;
 
-/* Pairs the next gdb_tile_cascade_tags call by the wait rule of the
- * datasheet, section 3.5, with the downstream always ready. Cycle by cycle,
- * the local beat at the head of the local FIFO
+/* Pairs the next gdb_tile_cascade_tags call by the decision table of the
+ * datasheet, section 3.5, and the cycle meaning given there, for an enabled
+ * tile whose downstream is always ready. In every cycle with a local beat at
+ * the local head, by the upstream head of that cycle, the local beat
  *   - pairs with the upstream beat of its frame, step and beat number;
- *   - leaves alone, degraded and uncounted once an upstream beat of a later
- *     beat or of the next step is at the upstream head;
- *   - leaves alone, degraded, as local_alone (31) once it has waited
- *     GDB_CSC_WAIT cycles at the head, or in the cycle the local FIFO holds
- *     GDB_CSC_WAIT beats (the next step's beats included).
- * A beat reaches the head in the cycle it is ready or in the cycle after the
- * beat ahead of it left, and a beat that arrives in a cycle can leave in it.
- * Upstream beats older than the head are discarded silently. The step must
- * be whole and of the local step or an older one. Returns 1 when every
- * local beat of the step has left by tm->known, 0 when the outcome needs
- * later cycles, -1 when the step is one this rule does not cover (a break,
- * a step ahead, an overflow or a short step named for the call). The last
- * local beat's cycle carries over to the next step. */
+ *   - stays while an older upstream beat is discarded, or leaves alone,
+ *     degraded, as local_alone (31) in that cycle if it has expired;
+ *   - leaves alone, degraded and uncounted before a newer upstream beat (a
+ *     later beat or the next step's beat 0), which stays;
+ *   - with the upstream head empty, leaves alone, degraded, as local_alone
+ *     and marks the upstream absent if it has expired or no wait applies.
+ * A beat expires GDB_CSC_WAIT cycles after it reached the head, or in a
+ * cycle in which GDB_CSC_WAIT beats that entered the local FIFO before it
+ * are still there (the next step's beats included). No wait applies from the
+ * cycle after a mark until the cycle after the next take (a take in the
+ * marking cycle keeps the upstream present), except to beat 0 of a step
+ * while a take came in the GDB_CSC_GAP_WINDOW cycles before the current
+ * cycle, judged again in every cycle in which it waits, so it can leave
+ * alone before it expires. A disable inside that window is not modelled.
+ * An upstream step that stops inside the step goes on with the next step's
+ * beat 0. The step must be whole in its tags and of the local step or an
+ * older one. Returns 1 when every local beat of the step has been decided by
+ * tm->known, 0 when the outcome needs later cycles, -1 when the step is one
+ * this rule does not cover (a break, a step ahead, an overflow, a beat taken
+ * past the cut of a short step named by gdb_tile_up_short, or upstream
+ * beats of the previous step taken and still queued at this step's end). The cycle after the last decision, the
+ * absent mark and the upstream FIFO carry over to the next step, and
+ * gdb_tile_start clears them. */
 int gdb_tile_casc_time(void *t, const int *up_tags, const gdb_casc_time_t *tm);
 
 /* A sample of lane finds its element FIFO full in cycle (calls in cycle

@@ -92,6 +92,12 @@ typedef struct {
   int timed_valid;
   long long timed_free;   /* first cycle the next step's beat 0 can be at the head */
   long long casc_free;
+  long long timed_absent_at; /* cycle the upstream was last marked absent */
+  long long casc_absent_at;
+  int timed_up_next;      /* first upstream beat of the step still in its FIFO */
+  int casc_up_next;
+  long long timed_up_left; /* cycle the last upstream beat left its FIFO head */
+  long long casc_up_left;
   int lane_full_seen;     /* an overflow has ended the acquisition */
   long long lane_full_cycle;
   /* counters */
@@ -141,6 +147,9 @@ void gdb_tile_start(void *vt, unsigned frame)
   t->short_pending = 0;
   t->timed_valid = 0;
   t->casc_free = LLONG_MIN;
+  t->casc_absent_at = LLONG_MIN;
+  t->casc_up_next = NBEAT;
+  t->casc_up_left = LLONG_MIN;
   t->lane_full_seen = 0;
   t->nsteps = 0;
   t->m = -1;
@@ -611,7 +620,12 @@ static void run_cascade(tile_t *t, const int *up, const int *up_tags, int count)
   if (count) {
     t->ovf_beat = -1;
     t->up_short = -1;
-    if (t->timed_valid) t->casc_free = t->timed_free;
+    if (t->timed_valid) {
+      t->casc_free = t->timed_free;
+      t->casc_absent_at = t->timed_absent_at;
+      t->casc_up_next = t->timed_up_next;
+      t->casc_up_left = t->timed_up_left;
+    }
     t->timed_valid = 0;
   }
   if (t->position != 0 && t->ann_valid && t->ann_frame != frame) t->ann_valid = 0;
@@ -816,6 +830,28 @@ void gdb_tile_up_short(void *vt, int beats) { ((tile_t *)vt)->up_short = beats; 
 /* ---------------------------------------------------------------------------
  * Beat timing of the cascade (datasheet 3.5)
  * ------------------------------------------------------------------------- */
+/* Latencies of interface section 5, in cycles from the nominal cycle of a
+ * local beat and from the take of an upstream beat */
+#define CSC_LOCAL_IN   (-4) /* local beat enters the local FIFO */
+#define CSC_LOCAL_HEAD (-1) /* local beat first at the local FIFO head */
+#define CSC_UP_HEAD    3    /* upstream beat first at the upstream FIFO head */
+
+/* latest cycle up to c in which a beat of up was taken, from beat *next on;
+ * the beats of a step are taken in order */
+static long long up_taken(const long long *up, int *next, long long c, long long last)
+{
+  if (!up) return last;
+  while (*next < NBEAT && up[*next] >= 0 && up[*next] <= c) (*next)++;
+  return *next > 0 && up[*next - 1] > last ? up[*next - 1] : last;
+}
+
+/* beats of a step that entered the local FIFO in cycles up to c */
+static long long local_in(long long nominal0, long long c)
+{
+  long long n = c - (nominal0 + CSC_LOCAL_IN) + 1;
+  return n < 0 ? 0 : n > NBEAT ? NBEAT : n;
+}
+
 int gdb_tile_casc_time(void *vt, const int *up_tags, const gdb_casc_time_t *tm)
 {
   tile_t *t = (tile_t *)vt;
@@ -824,7 +860,9 @@ int gdb_tile_casc_time(void *vt, const int *up_tags, const gdb_casc_time_t *tm)
   int older;
 
   /* whole steps of the local step or an older one */
-  if (t->position == 0 || t->ovf_beat >= 0 || t->up_short >= 0) return -1;
+  if (t->position == 0 || t->ovf_beat >= 0) return -1;
+  for (int i = t->up_short < 0 ? NBEAT : t->up_short; i < NBEAT; i++)
+    if (tm->up[i] >= 0) return -1;
   for (int i = 0; i < NBEAT; i++) {
     const int *g = &up_tags[2 * i];
     if (TAG_FRAME(g[0]) != of || TAG_STEP(g[0]) != os || TAG_BEAT(g[0], g[1]) != (unsigned)i)
@@ -833,34 +871,82 @@ int gdb_tile_casc_time(void *vt, const int *up_tags, const gdb_casc_time_t *tm)
   older = step_older(of, os, frame, step);
   if (!older && (of != frame || os != step)) return -1;
 
-  /* cycle by cycle from the first cycle beat 0 can be at the head */
-  long long c = tm->local0 > t->casc_free ? tm->local0 : t->casc_free;
+  /* Upstream FIFO in take order: the previous step's beats that have not
+   * left its head, this step's, then beat 0 of the next step */
+  int seg = tm->prev_up && t->casc_up_next < NBEAT ? 0 : 1;
+  int idx = seg == 0 ? t->casc_up_next : 0;
+  long long up_left = t->casc_up_left;
+
+  long long c = tm->local0 + CSC_LOCAL_HEAD;
+  if (t->casc_free > c) c = t->casc_free;
   long long head_at = c;
-  int h = 0, u = 0;
+  long long absent_at = t->casc_absent_at;
+  int h = 0, prev_taken = 0, taken = 0;
   while (h < NBEAT) {
     if (c > tm->known) return 0;
 
-    /* upstream head, older beats discarded */
-    while (u < NBEAT && tm->up[u] >= 0 && tm->up[u] <= c && (older || u < h)) u++;
-    int up_here = u < NBEAT && tm->up[u] >= 0 && tm->up[u] <= c;
-    int next_here = u == NBEAT && tm->next_up0 >= 0 && tm->next_up0 <= c;
+    /* last take before this cycle, which ends an absence marked before it */
+    long long last = up_taken(tm->prev_up, &prev_taken, c - 1, LLONG_MIN);
+    last = up_taken(tm->up, &taken, c - 1, last);
+    if (tm->next_up0 >= 0 && tm->next_up0 <= c - 1) last = tm->next_up0;
+    if (last >= absent_at) absent_at = LLONG_MIN;
 
-    /* local FIFO fill, the next step's beats included */
-    long long held = (c - tm->local0 + 1 < NBEAT ? c - tm->local0 + 1 : NBEAT) - h;
-    if (tm->next_local0 >= 0 && c >= tm->next_local0)
-      held += c - tm->next_local0 + 1 < NBEAT ? c - tm->next_local0 + 1 : NBEAT;
+    /* the window of beat 0 is judged again in every cycle it waits */
+    int window = h == 0 && last != LLONG_MIN && last >= c - GDB_CSC_GAP_WINDOW;
+    int wait = absent_at == LLONG_MIN || window;
 
+    /* a stream that stopped inside a step goes on with the next step */
+    if (seg == 0 && tm->prev_up[idx] < 0 && tm->up[0] >= 0 && tm->up[0] <= c) {
+      seg = 1;
+      idx = 0;
+    }
+    if (seg == 1 && tm->up[idx] < 0 && tm->next_up0 >= 0 && tm->next_up0 <= c) seg = 2;
+
+    /* upstream FIFO head and its age against the local head */
+    long long up_cycle = seg == 0 ? tm->prev_up[idx] : seg == 1 ? tm->up[idx] : tm->next_up0;
+    int up_here = up_cycle >= 0 && up_cycle + CSC_UP_HEAD <= c && up_left < c;
+    int up_older = seg == 0 || (seg == 1 && (older || idx < h));
+    int up_same = seg == 1 && !older && idx == h;
+
+    /* expired on the wait limit or the full local FIFO */
+    long long held = local_in(tm->local0, c - 1) - h;
+    if (tm->next_local0 >= 0) held += local_in(tm->next_local0, c - 1);
+    int expired = c - head_at >= GDB_CSC_WAIT || held >= GDB_CSC_WAIT;
+
+    /* decision table of datasheet 3.5, first row that applies */
     int mode = -1;
-    if (up_here && u == h) mode = CASC_PAIRED;
-    else if (up_here || next_here) mode = CASC_ALONE;
-    else if (c - head_at >= GDB_CSC_WAIT || held >= GDB_CSC_WAIT) mode = CASC_COUNTED;
+    if (up_here && up_same) {
+      mode = CASC_PAIRED;
+    } else if (up_here && up_older) {
+      if (expired) mode = CASC_COUNTED;
+    } else if (up_here) {
+      mode = CASC_ALONE;
+    } else if (expired || !wait) {
+      mode = CASC_COUNTED;
+      absent_at = c;
+    }
+
+    /* the upstream head leaves when paired or discarded */
+    if (up_here && (up_same || up_older)) {
+      up_left = c;
+      if (++idx == NBEAT) {
+        seg++;
+        idx = 0;
+      }
+    }
     c++;
     if (mode < 0) continue;
     t->timed[h++] = (signed char)mode;
-    head_at = c > tm->local0 + h ? c : tm->local0 + h;
+    head_at = c > tm->local0 + CSC_LOCAL_HEAD + h ? c : tm->local0 + CSC_LOCAL_HEAD + h;
     if (head_at > c) c = head_at;
   }
+
+  /* the previous step's beats taken must have left by this step's end */
+  if (seg == 0 && tm->prev_up[idx] >= 0) return -1;
   t->timed_free = c;
+  t->timed_absent_at = absent_at;
+  t->timed_up_next = seg == 0 ? 0 : seg == 1 ? idx : NBEAT;
+  t->timed_up_left = up_left;
   t->timed_valid = 1;
   return 1;
 }

@@ -945,6 +945,68 @@ static void test_tile_sat(void)
   gdb_tile_free(t2);
 }
 
+/* A disable and the next start leave no trace in a tail's output (datasheet,
+ * section 2.2): a tile run for 10 steps, disabled and started again matches a
+ * fresh tile with the same tables, beat for beat and sample for sample. A
+ * third tile that is not restarted differs, so the input does leave a trace. */
+static void restart_setup(void *t)
+{
+  static unsigned w[64 * 16];
+  CHECK_EQ(cmd(t, 2, 0, 0, 0, 0, 0, 0, tbl_user, 3072, 0), GDB_ST_OK);
+  CHECK_EQ(cmd(t, 2, 1, 0, 0, 0, 0, 0, tbl_feed, 24576, 0), GDB_ST_OK);
+  for (int i = 0; i < 64 * 16; i++) w[i] = wword(rrange(-20000, 20000), rrange(-20000, 20000));
+  CHECK_EQ(cmd(t, 3, 0, 0, 64, 0x4000, 0, 0, w, 64 * 16, 0), GDB_ST_OK);
+  for (int s = 0; s < 64; s++)
+    CHECK_EQ(map_cmd(t, 0, s, (s * 7) % 256, s * 3, 20000 - 300 * s, 1, 0), GDB_ST_OK);
+}
+
+static void test_tile_restart(void)
+{
+  void *t[3];
+  static int raw[16 * 128 * 2];
+  static int beats[3][1152 * 4], tags[3][1152 * 2], feed[3][2048];
+  unsigned long long saved = rng_state;
+  int diff_control = 0;
+
+  for (int i = 0; i < 3072; i++) tbl_user[i] = (unsigned)rrange(-30000, 30000) & 0x3FFFFu;
+  for (int i = 0; i < 24576; i++) tbl_feed[i] = (unsigned)rrange(-30000, 30000) & 0x3FFFFu;
+  for (int k = 0; k < 3; k++) {
+    t[k] = gdb_tile_new();
+    rng_state = saved;
+    restart_setup(t[k]);
+  }
+
+  /* tiles 0 and 2 run ten steps, tile 0 is disabled and started again */
+  gdb_tile_start(t[0], 0);
+  gdb_tile_start(t[2], 0);
+  for (int m = 0; m < 10; m++) {
+    for (int i = 0; i < 16 * 128 * 2; i++) raw[i] = rrange(-3000, 3000);
+    gdb_tile_step(t[0], raw);
+    gdb_tile_step(t[2], raw);
+  }
+  gdb_tile_disable(t[0]);
+  CHECK_EQ(gdb_tile_next_frame(t[0]), 1);
+  gdb_tile_start(t[0], gdb_tile_next_frame(t[0]));
+  gdb_tile_start(t[1], 1);
+
+  for (int m = 0; m < 30; m++) {
+    for (int i = 0; i < 16 * 128 * 2; i++) raw[i] = rrange(-3000, 3000);
+    for (int k = 0; k < 3; k++) {
+      gdb_tile_step(t[k], raw);
+      gdb_tile_local(t[k], beats[k], tags[k]);
+      gdb_tile_feeder(t[k], feed[k], NULL);
+    }
+    CHECK_EQ(gdb_tile_frame(t[0]), gdb_tile_frame(t[1]));
+    CHECK_EQ(gdb_tile_step_num(t[0]), m);
+    CHECK(memcmp(beats[0], beats[1], sizeof(beats[0])) == 0, "restart step %d: local beats", m);
+    CHECK(memcmp(tags[0], tags[1], sizeof(tags[0])) == 0, "restart step %d: tags", m);
+    CHECK(memcmp(feed[0], feed[1], sizeof(feed[0])) == 0, "restart step %d: feeder", m);
+    if (memcmp(feed[0], feed[2], sizeof(feed[0])) != 0) diff_control++;
+  }
+  CHECK(diff_control >= 20, "tile without restart differs in %d of 30 feeder steps", diff_control);
+  for (int k = 0; k < 3; k++) gdb_tile_free(t[k]);
+}
+
 /* ---------------------------------------------------------------------------
  * 5. Commit scheduler
  * ------------------------------------------------------------------------- */
@@ -1388,26 +1450,28 @@ static void test_casc_alone(void)
   gdb_tile_free(t);
 }
 
-/* One timed step at local0 with the upstream lag cycles behind and the
- * next local step 1,280 cycles later. Returns the local_alone count of the step and the first paired beat. */
-static long long time_step(void *t, long long local0, int lag, int older, long long next_up0,
-                           int *first_paired)
+/* One timed step at local0 with upstream beat b taken at up[b] (-1 never),
+ * prev_up the previous step's, and the next local step 1,280 cycles later.
+ * Returns the local_alone count of the step and the first beat of the
+ * paired run that ends the step (-1 when the last beat leaves alone). */
+static long long time_run(void *t, long long local0, const long long *up,
+                          const long long *prev_up, long long next_up0, int older,
+                          int *first_paired)
 {
   static int raw[16 * 128 * 2];
   static int beats[1152 * 4], tags[1152 * 2], out[1152 * 4], otags[1152 * 2];
-  static long long up[1152];
   gdb_casc_time_t tm;
   long long before = (long long)gdb_tile_counter(t, 31);
   gdb_tile_step(t, raw);
   gdb_tile_local(t, beats, tags);
   if (older)
     for (int b = 0; b < 1152; b++) tags[2 * b] ^= 1;
-  for (int b = 0; b < 1152; b++) up[b] = local0 + lag + b;
   tm.local0 = local0;
   tm.next_local0 = local0 + 1280;
   tm.up = up;
+  tm.prev_up = prev_up;
   tm.next_up0 = next_up0;
-  tm.known = local0 + 1150;
+  tm.known = local0 + 1149;
   CHECK_EQ(gdb_tile_casc_time(t, tags, &tm), 0);
   tm.known = local0 + 100000;
   CHECK_EQ(gdb_tile_casc_time(t, tags, &tm), 1);
@@ -1420,9 +1484,26 @@ static long long time_step(void *t, long long local0, int lag, int older, long l
   return (long long)gdb_tile_counter(t, 31) - before;
 }
 
-/* the wait rule of datasheet 3.5 on beat timing: a lag of 78 pairs every
- * beat, from 79 the local FIFO fills and the 78 beats queued at the step end
- * pair, and from 158 the first of them waits out its 79 cycles */
+/* the same with the upstream lag cycles behind and the previous call's
+ * upstream as prev_up */
+static long long time_step(void *t, long long local0, int lag, int older, long long next_up0,
+                           int *first_paired)
+{
+  static long long up[2][1152];
+  static int cur = 0;
+  static void *last_tile = NULL;
+  const long long *prev = last_tile == t ? up[cur] : NULL;
+  cur ^= 1;
+  last_tile = t;
+  for (int b = 0; b < 1152; b++) up[cur][b] = local0 + lag + b;
+  return time_run(t, local0, up[cur], prev, next_up0, older, first_paired);
+}
+
+/* the wait rule of datasheet 3.5 on beat timing: the local FIFO holds 79
+ * beats from 75 cycles after the nominal cycle of beat 0, and an upstream
+ * beat is at its head 3 cycles after its take (interface section 5). A lag
+ * of 72 pairs every beat, from 73 the FIFO fills and the 78 beats queued at
+ * the step end pair, and from 152 the first of them waits out its 79 cycles */
 static void test_casc_time(void)
 {
   static int raw[16 * 128 * 2];
@@ -1433,17 +1514,20 @@ static void test_casc_time(void)
   void *t = gdb_tile_new();
   CHECK_EQ(cmd(t, 1, 3, 7, 1, 0, 0, 0, NULL, 0, 0), GDB_ST_OK);
   gdb_tile_start(t, 21);
-  CHECK_EQ(time_step(t, 10000, 78, 0, -1, &first), 0);
+  CHECK_EQ(time_step(t, 10000, 72, 0, -1, &first), 0);
   CHECK_EQ(first, 0);
-  CHECK_EQ(time_step(t, 20000, 79, 0, -1, &first), 1074);
+  CHECK_EQ(time_step(t, 20000, 73, 0, -1, &first), 1074);
   CHECK_EQ(first, 1074);
-  CHECK_EQ(time_step(t, 30000, 157, 0, -1, &first), 1074);
+  CHECK_EQ(time_step(t, 30000, 151, 0, -1, &first), 1074);
   CHECK_EQ(first, 1074);
-  CHECK_EQ(time_step(t, 40000, 158, 0, -1, &first), 1075);
+  CHECK_EQ(time_step(t, 40000, 152, 0, -1, &first), 1075);
   CHECK_EQ(first, 1075);
 
-  /* an older step: the next upstream step passes the beats still queued */
-  CHECK_EQ(time_step(t, 50000, 0, 1, 51280, &first), 1075);
+  /* an older step: beat 1,074 waits out the limit after the last upstream
+   * beat is discarded and marks the upstream absent, the 52 behind it that
+   * reach the head up to the next take leave counted, and the next upstream
+   * step passes the rest */
+  CHECK_EQ(time_step(t, 50000, 0, 1, 51280, &first), 1075 + 52);
   CHECK_EQ(first, -1);
 
   /* 236 late: the next local step fills the FIFO behind the queued beats,
@@ -1461,10 +1545,155 @@ static void test_casc_time(void)
   tm.local0 = 80000;
   tm.next_local0 = -1;
   tm.up = up;
+  tm.prev_up = NULL;
   tm.next_up0 = -1;
   tm.known = 90000;
   CHECK_EQ(gdb_tile_casc_time(t, tags, &tm), -1);
   gdb_tile_free(t);
+}
+
+/* The upstream absent rule of datasheet 3.5 on beat timing. The upstream
+ * stops after beat cut of the step at 10,000 (local beat 0 of step n at
+ * 10,000 + 1,280 n). Returns the local_alone counts of that step and of the
+ * next, in which the upstream returns lag cycles behind, and the first
+ * paired beat of the next step. */
+/* A started tile at position 3 and the take cycles of the cut step from
+ * 10,000 and of the next step from next0, or none when next0 is negative */
+static void *cut_tile(long long up[2][1152], int cut, long long next0)
+{
+  void *t = gdb_tile_new();
+  CHECK_EQ(cmd(t, 1, 3, 7, 1, 0, 0, 0, NULL, 0, 0), GDB_ST_OK);
+  gdb_tile_start(t, 21);
+  for (int b = 0; b < 1152; b++) {
+    up[0][b] = b < cut ? 10000 + b : -1;
+    up[1][b] = next0 < 0 ? -1 : next0 + b;
+  }
+  return t;
+}
+
+static void casc_cut(int cut, int lag, long long *alone_cut, long long *alone_next,
+                     int *first)
+{
+  static long long up[2][1152];
+  int unused;
+  void *t = cut_tile(up, cut, 11280 + lag);
+  *alone_cut = time_run(t, 10000, up[0], NULL, -1, 0, &unused);
+  *alone_next = time_run(t, 11280, up[1], up[0], -1, 0, first);
+  gdb_tile_free(t);
+}
+
+/* The same cut with the upstream silent in the next step, whose local beat
+ * 0 must leave in cycle leave: every beat of it leaves alone and counted,
+ * and the last one is decided in leave + 1,151. */
+static void casc_gap(int cut, long long leave)
+{
+  static int raw[16 * 128 * 2];
+  static int beats[1152 * 4], tags[1152 * 2], out[1152 * 4], otags[1152 * 2];
+  static long long up[2][1152];
+  gdb_casc_time_t tm;
+  int unused;
+  void *t = cut_tile(up, cut, -1);
+  CHECK_EQ(time_run(t, 10000, up[0], NULL, -1, 0, &unused), 1152 - cut);
+  long long before = (long long)gdb_tile_counter(t, 31);
+  gdb_tile_step(t, raw);
+  gdb_tile_local(t, beats, tags);
+  tm.local0 = 11280;
+  tm.next_local0 = 12560;
+  tm.up = up[1];
+  tm.prev_up = up[0];
+  tm.next_up0 = -1;
+  tm.known = leave + 1150;
+  CHECK_EQ(gdb_tile_casc_time(t, tags, &tm), 0);
+  tm.known = leave + 1151;
+  CHECK_EQ(gdb_tile_casc_time(t, tags, &tm), 1);
+  gdb_tile_cascade_tags(t, beats, tags, out, otags);
+  CHECK_EQ((long long)gdb_tile_counter(t, 31) - before, 1152);
+  gdb_tile_free(t);
+}
+
+static void test_casc_absent(void)
+{
+  static long long up[4][1152];
+  long long alone, next;
+  int first;
+
+  /* beat 1,100 waits 79 cycles and marks the upstream absent, the 51
+   * behind it leave at once, and a step whose upstream leads pairs whole */
+  void *t = gdb_tile_new();
+  CHECK_EQ(cmd(t, 1, 3, 7, 1, 0, 0, 0, NULL, 0, 0), GDB_ST_OK);
+  gdb_tile_start(t, 21);
+  for (int b = 0; b < 1152; b++) {
+    up[0][b] = b < 1100 ? 10000 + b : -1;
+    up[1][b] = -1;
+    up[2][b] = -1;
+    up[3][b] = 13830 + b;
+  }
+  CHECK_EQ(time_run(t, 10000, up[0], NULL, -1, 0, &first), 52);
+  CHECK_EQ(first, -1);
+
+  /* the next step's beat 0 reaches the head 180 cycles after the last
+   * take, so it waits as usual, and the step after it leaves at once */
+  CHECK_EQ(time_run(t, 11280, up[1], up[0], -1, 0, &first), 1152);
+  CHECK_EQ(time_run(t, 12560, up[2], up[1], -1, 0, &first), 1152);
+  CHECK_EQ(time_run(t, 13840, up[3], up[2], -1, 0, &first), 0);
+  CHECK_EQ(first, 0);
+  gdb_tile_free(t);
+
+  /* the same cut, the upstream back 20 cycles behind two silent steps: the
+   * 22 beats that reach the head up to the cycle of its first take leave
+   * alone */
+  t = gdb_tile_new();
+  CHECK_EQ(cmd(t, 1, 3, 7, 1, 0, 0, 0, NULL, 0, 0), GDB_ST_OK);
+  gdb_tile_start(t, 21);
+  for (int b = 0; b < 1152; b++) up[3][b] = 13860 + b;
+  CHECK_EQ(time_run(t, 10000, up[0], NULL, -1, 0, &first), 52);
+  CHECK_EQ(time_run(t, 11280, up[1], up[0], -1, 0, &first), 1152);
+  CHECK_EQ(time_run(t, 12560, up[2], up[1], -1, 0, &first), 1152);
+  CHECK_EQ(time_run(t, 13840, up[3], up[2], -1, 0, &first), 22);
+  CHECK_EQ(first, 22);
+  gdb_tile_free(t);
+
+  /* the window with the upstream back 40 cycles late (first take 11,320):
+   * beat 0 of that step, at the head from 11,279, leaves at once when the
+   * last take before the cut was 257 cycles before, and in cycle 11,280
+   * when it was 256. The beats behind it leave alone up to 11,320. */
+  casc_cut(1023, 40, &alone, &next, &first);
+  CHECK_EQ(alone, 1152 - 1023);
+  CHECK_EQ(next, 42);
+  CHECK_EQ(first, 42);
+  casc_cut(1024, 40, &alone, &next, &first);
+  CHECK_EQ(alone, 1152 - 1024);
+  CHECK_EQ(next, 41);
+  CHECK_EQ(first, 41);
+
+  /* last take at 11,059 and 11,063: beat 0 leaves on the window in 11,316
+   * and 11,320, and the beats behind it up to 11,320. At 11,064 the take
+   * at 11,320 comes while beat 0 still waits, and the step pairs whole. */
+  casc_cut(1060, 40, &alone, &next, &first);
+  CHECK_EQ(next, 5);
+  CHECK_EQ(first, 5);
+  casc_cut(1064, 40, &alone, &next, &first);
+  CHECK_EQ(next, 1);
+  CHECK_EQ(first, 1);
+  casc_cut(1065, 40, &alone, &next, &first);
+  CHECK_EQ(next, 0);
+  CHECK_EQ(first, 0);
+
+  /* the cycle beat 0 leaves with the upstream silent after the cut: beat
+   * 1,151 follows it by 1,151 cycles. It expires in 11,355, where 79 beats
+   * of its step have entered the local FIFO, before its wait limit. */
+  casc_gap(1023, 11279); /* last take 11,022: at once */
+  casc_gap(1024, 11280); /* 11,023: first cycle outside the window */
+  casc_gap(1060, 11316); /* 11,059 */
+  casc_gap(1098, 11354); /* 11,097: one cycle before it expires */
+  casc_gap(1099, 11355); /* 11,098: window and full FIFO together */
+  casc_gap(1100, 11355); /* 11,099: expires inside the window */
+
+  /* a whole step within the wait never marks the upstream absent */
+  casc_cut(1152, 40, &alone, &next, &first);
+  CHECK_EQ(alone, 0);
+  CHECK_EQ(next, 0);
+  CHECK_EQ(first, 0);
 }
 
 /* counter 18 counts the enabled lanes of the first overflow cycle only, and
@@ -1492,6 +1721,7 @@ static void test_sched(void)
   test_lane_overflow();
   test_casc_alone();
   test_casc_time();
+  test_casc_absent();
   test_sched_rules();
   test_sched_on_time();
   test_sched_late();
@@ -1514,6 +1744,7 @@ int main(void)
   test_tile_sat();
   test_sched();
   test_cut_upstream();
+  test_tile_restart();
   free(tbl_user);
   free(tbl_feed);
   if (fails) {

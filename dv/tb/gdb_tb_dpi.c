@@ -63,7 +63,7 @@ typedef struct {
 /* ----------------------------------------------------------------------------
  * Upstream faults and held observations
  * ------------------------------------------------------------------------- */
-enum { FAULT_TAG = 0, FAULT_OVERFLOW = 1 };
+enum { FAULT_TAG = 0, FAULT_OVERFLOW = 1, FAULT_SHORT = 2 };
 #define MAX_FAULTS 16
 #define PEND 16384
 
@@ -135,6 +135,7 @@ static struct {
   long long dut_steps, hold_from;
   unsigned dut_frame[RING];
   int up_ovf[RING];
+  int up_short[RING];
   /* beat timing of the cascade, when the test gives it */
   int timed;
   long long casc_lat;           /* last element sample to local beat 0 */
@@ -613,6 +614,7 @@ static void run_up_step(long long m)
   memcpy(tb.up_tags[r], up_tags, sizeof(up_tags));
   tb.up_step[r] = m;
   tb.up_ovf[r] = -1;
+  tb.up_short[r] = -1;
   for (int b = 0; b < NBEAT; b++) tb.up_cycle[r][b] = -1;
   for (int k = 0; k < tb.n_faults; k++) {
     if (tb.faults[k].step != m) continue;
@@ -620,6 +622,8 @@ static void run_up_step(long long m)
       int b0 = tb.faults[k].beat < 0 ? 0 : tb.faults[k].beat;
       int b1 = tb.faults[k].beat < 0 ? NBEAT - 1 : tb.faults[k].beat;
       for (int b = b0; b <= b1; b++) tb.up_tags[r][2 * b] ^= tb.faults[k].xor_lo;
+    } else if (tb.faults[k].kind == FAULT_SHORT) {
+      tb.up_short[r] = tb.faults[k].beat;
     } else {
       tb.up_ovf[r] = tb.faults[k].beat;
     }
@@ -654,16 +658,18 @@ static void dut_step_local(long long m)
  * outcome needs cycles still to come. */
 static int dut_step_timed(long long m)
 {
-  int r = (int)(m % RING), rn = (int)((m + 1) % RING);
+  int r = (int)(m % RING), rn = (int)((m + 1) % RING), rp = (int)((m + RING - 1) % RING);
   if (!tb.timed || tb.nup == 0 || tb.up_step[r] != m) return 1;
   if (tb.step_cycle_m[r] != m) return 0;
   gdb_casc_time_t tm;
   tm.local0 = tb.step_cycle[r] + tb.casc_lat;
   tm.next_local0 = tb.step_cycle_m[rn] == m + 1 ? tb.step_cycle[rn] + tb.casc_lat : -1;
   tm.up = tb.up_cycle[r];
+  tm.prev_up = m > 0 && tb.up_step[rp] == m - 1 ? tb.up_cycle[rp] : NULL;
   tm.next_up0 = tb.up_step[rn] == m + 1 ? tb.up_cycle[rn][0] : -1;
   tm.known = tb.known;
   if (tb.up_ovf[r] >= 0) gdb_tile_up_overflow(tb.dut, tb.up_ovf[r]);
+  if (tb.up_short[r] >= 0) gdb_tile_up_short(tb.dut, tb.up_short[r]);
   int st = gdb_tile_casc_time(tb.dut, tb.up_tags[r], &tm);
   if (st < 0) error_msg("upstream step %lld is outside the timed pairing rule", m);
   return st != 0;
@@ -681,6 +687,7 @@ static void dut_step_out(long long m)
   rec->acq = tb.acq;
   rec->frame = tb.dut_frame[r];
   if (have_up && tb.up_ovf[r] >= 0 && !tb.timed) gdb_tile_up_overflow(tb.dut, tb.up_ovf[r]);
+  if (have_up && tb.up_short[r] >= 0 && !tb.timed) gdb_tile_up_short(tb.dut, tb.up_short[r]);
   long long alone_before = (long long)gdb_tile_counter(tb.dut, 31);
   gdb_tile_cascade_tags(tb.dut, have_up ? tb.up_beats[r] : NULL,
                         have_up ? tb.up_tags[r] : NULL, rec->casc, rec->tags);
@@ -1057,8 +1064,9 @@ void tb_model_disable(void)
 }
 
 /* upstream step m: beat with its frame tag XORed (kind 0, beat -1 for every
- * beat of the step) or the beat that finds the skew FIFO full (kind 1, on
- * the chip's model only) */
+ * beat of the step), the beat that finds the skew FIFO full (kind 1, on
+ * the chip's model only) or the number of beats sent of a step cut short
+ * (kind 2, the testbench stops the step there) */
 void tb_up_fault(long long m, int beat, int kind, int xor_lo)
 {
   if (tb.n_faults == MAX_FAULTS) {

@@ -15,6 +15,7 @@
 
   localparam int FaultTag = 0;
   localparam int FaultOverflow = 1;
+  localparam int FaultShort = 2;
 
   localparam int CommitHop = StepCycles / 32;
   localparam int CommitMaps = 64;
@@ -34,6 +35,13 @@
 
   function automatic int up_skew_step(input longint m);
     return up_lead.exists(m) ? -up_lead[m] : 0;
+  endfunction
+
+  // Beats sent of upstream steps cut short
+  int up_cut[longint];
+
+  function automatic bit up_step_ends(input longint m, input int beat);
+    return beat == NumBeats - 1 || (up_cut.exists(m) && beat == up_cut[m] - 1);
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -22,16 +22,27 @@
   localparam int LagPast = 100;
   localparam int LagWithin = 64;
 
-  // Lags around the local wait: up to 78 every beat pairs, and from 79 the
+  // Lags around the local wait: up to 72 every beat pairs, and from 73 the
   // local FIFO fills and only the beats still queued at the step end pair.
-  // The first of those waits 79 cycles at a lag of 157 and leaves alone at
-  // 158. Step 10 k lags by WaitLag[k - 1], and nine steps within the skew
+  // The first of those waits 79 cycles at a lag of 151 and leaves alone at
+  // 152. Step 10 k lags by WaitLag[k - 1], and nine steps within the skew
   // follow it.
   localparam int WaitLags = 16;
-  localparam int WaitSteps = 10 * WaitLags + 10;
   localparam int WaitLag[WaitLags] = '{
       72, 73, 74, 75, 76, 77, 78, 79, 151, 152, 153, 154, 155, 156, 157, 158
   };
+
+  // Upstream steps cut short after WaitCut[k] beats and sent one cycle
+  // late, so their last beat is taken 1,279 - WaitCut[k] cycles before the
+  // next local beat 0 reaches the head. That beat leaves at once from a gap
+  // of 257, one cycle after reaching the head at 256, and 76 cycles after,
+  // with 79 beats in the local FIFO, at 181 and below. The next upstream step
+  // returns CutReturn cycles late, and only a beat 0 that leaves up to its
+  // first take, from a gap of 192 (cut 1,087), changes the pairing.
+  localparam int WaitCuts = 8;
+  localparam int WaitCut[WaitCuts] = '{1022, 1023, 1060, 1087, 1088, 1097, 1098, 1099};
+  localparam int CutReturn = 64;
+  localparam int WaitSteps = 10 * (WaitLags + WaitCuts) + 10;
 
   // ---------------------------------------------------------------------------
   // Step position probe
@@ -265,9 +276,9 @@
   // Upstream steps lagging past the local wait
   // ---------------------------------------------------------------------------
   // The model pairs the cascade beats by their cycles: each upstream beat's
-  // at the cascade input, and each local beat's nominal time at the cascade
-  // output (interface section 5), which holds exactly with every lane
-  // sending a sample each ten cycles. Cycle of beat 0 of each step on both.
+  // take at the cascade input, and each local beat's nominal cycle
+  // (interface section 5), which holds exactly with every lane sending a
+  // sample each ten cycles. Cycle of beat 0 of each step on both.
   longint lag_up_first[longint];
   longint lag_local_first[longint];
 
@@ -375,8 +386,8 @@
     expect_lags(past, lo, hi);
   endtask
 
-  // Position 3, one upstream step at each lag of WaitLag, exactly, every
-  // beat and counter 31 against the model
+  // Position 3, one upstream step at each lag of WaitLag, exactly, then
+  // each cut of WaitCut, every beat and counter 31 against the model
   task automatic test_sched_casc_wait();
     longint named[$];
     int lags[$];
@@ -388,6 +399,16 @@
       up_lead[10*(k+1)] = 1 - WaitLag[k];
       named.push_back(longint'(10 * (k + 1)));
       lags.push_back(WaitLag[k]);
+    end
+
+    // cut step, then its return
+    foreach (WaitCut[k]) begin
+      longint m = longint'(10 * (WaitLags + k + 1));
+      up_cut[m] = WaitCut[k];
+      tb_up_fault(m, WaitCut[k], FaultShort, 0);
+      up_lead[m+1] = 1 - CutReturn;
+      named.push_back(m + 1);
+      lags.push_back(CutReturn);
     end
     foreach (named[k]) expect_alone_after(named[k]);
     finish_run(WaitSteps);
