@@ -256,15 +256,20 @@ module gdb_tb_sva
   // Feeder stream: TLAST every 1,024 samples of an acquisition
   // ---------------------------------------------------------------------------
   logic [$clog2(FeedHop)-1:0] feed_count_q;
+  logic feed_held_q;
 
+  // A disable ends the step without TLAST once the held sample is taken, also
+  // when the enable is set again before it is taken
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       feed_count_q <= '0;
+      feed_held_q  <= 1'b0;
     end else if (feed_tvalid_o && feed_tready_i) begin
-      feed_count_q <= feed_count_q + 1'b1;
-    end else if (!enable_i && !feed_tvalid_o) begin
-      // A disable ends the step without TLAST once the held sample is taken
-      feed_count_q <= '0;
+      feed_count_q <= (!enable_i || feed_held_q) ? '0 : feed_count_q + 1'b1;
+      feed_held_q  <= 1'b0;
+    end else if (!enable_i) begin
+      feed_held_q <= feed_tvalid_o;
+      if (!feed_tvalid_o) feed_count_q <= '0;
     end
   end
 

@@ -207,6 +207,9 @@ module gdb_tb_top;
   longint up_start_cycle[64];
   longint up_stall_cycles = 0;
 
+  // Set by a test while the tile is disabled: the upstream tile stops too
+  bit up_halt = 1'b0;
+
   // Skew of step m against the nominal time, in beats (positive is late)
   function automatic int up_skew(input longint m);
     int sweep[8] = '{0, 32, -32, 16, -16, 24, -24, 0};
@@ -234,14 +237,15 @@ module gdb_tb_top;
   endfunction
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || up_halt) begin
       up_busy = 1'b0;
       up_jobs.delete();
       casc_in_tvalid <= 1'b0;
+      casc_in_tlast <= 1'b0;
     end else begin
       if (casc_in_tvalid && casc_in_tready) begin
         tb_up_taken(up_m, up_beat, cycle);
-        if (up_beat == NumBeats - 1) up_busy = 1'b0;
+        if (up_step_ends(up_m, up_beat)) up_busy = 1'b0;
         else up_beat++;
       end
       // the cascade input never stalls while enabled
@@ -1056,6 +1060,7 @@ module gdb_tb_top;
   `include "gdb_tests_scrub.svh"
   `include "gdb_tests_edge.svh"
   `include "gdb_tests_buserr.svh"
+  `include "gdb_tests_tail.svh"
 
   // ---------------------------------------------------------------------------
   // Main
@@ -1114,6 +1119,7 @@ module gdb_tb_top;
         if (!found) run_scrub_test(test_name, found);
         if (!found) run_edge_test(test_name, found);
         if (!found) run_buserr_test(test_name, found);
+        if (!found) run_tail_test(test_name, found);
         if (!found) fail({"unknown test ", test_name});
       end
     endcase

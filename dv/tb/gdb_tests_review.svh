@@ -139,13 +139,19 @@
   int review_cut_extra = 0;
   gdb_ctag_t review_last_tag;
 
-  // Enable of the chip, probed from the RTL. A netlist has no such probe, so
-  // the cut watch fails there rather than never starting.
+  // Enable of the chip and the beat valid from gdb_csc to gdb_mon, probed
+  // from the RTL. A netlist has no such probe, so the cut watch fails there
+  // rather than never starting.
   logic review_enable;
+  logic review_mon_valid;
+  int review_mon_held = 0;
+  longint review_mon_seen = 0;
 `ifndef GDB_NETLIST
   assign review_enable = u_tile.u_dut.cfg.enable;
+  assign review_mon_valid = u_tile.u_dut.u_csc.mon_valid_o;
 `else
   assign review_enable = 1'b1;
+  assign review_mon_valid = 1'b0;
 `endif
 
   function automatic void review_cut_arm();
@@ -157,6 +163,7 @@
     review_cut_breaks = 0;
     review_cut_extra = 0;
     review_cut_taken_cycle = 0;
+    review_mon_held = 0;
     review_cut_watch = 1'b1;
   endfunction
 
@@ -201,6 +208,13 @@
             end
             review_cut_breaks++;
           end
+          // gdb_mon takes no beat while the held one waits, nor the held one
+          if (review_mon_valid) begin
+            if (review_mon_held == 0) begin
+              fail($sformatf("beat %h passed to gdb_mon while a beat was held", casc_out_tuser));
+            end
+            review_mon_held++;
+          end
           if (casc_out_tvalid && casc_out_tready) begin
             review_cut_state = CutDone;
             review_cut_taken_cycle = cycle;
@@ -218,6 +232,7 @@
       endcase
     end
     if (casc_out_tvalid && casc_out_tready) review_last_tag = casc_out_tuser;
+    if (review_mon_valid && rst_n) review_mon_seen++;
     review_enable_q <= review_enable;
   end
 
@@ -270,9 +285,9 @@
       @(posedge clk);
     end
     if (review_cut_state != CutDone) fail("the held cascade beat was not taken");
-    $display("[%0d] disable at %0d: beat %0d of step %0d %s, taken at %0d", cycle,
-             review_cut_disable_cycle, review_cut_tag.beat, review_cut_tag.step,
-             review_cut_held ? "shown" : "none shown", review_cut_taken_cycle);
+    $display("[%0d] disable at %0d: beat %0d of step %0d %s, taken at %0d, %0d beats to gdb_mon",
+             cycle, review_cut_disable_cycle, review_cut_tag.beat, review_cut_tag.step,
+             review_cut_held ? "shown" : "none shown", review_cut_taken_cycle, review_mon_held);
     if (reenable) begin
       // the new acquisition must start at beat 0, checked by the scoreboard
       review_cut_watch = 1'b0;
@@ -306,6 +321,8 @@
     // The TLAST beat 1,151 is the one held, three beats after beat 1,148
     review_run_to(2, 4, 1148, 1'b1);
     review_cut(300, 1'b1, 3);
+    $display("%0d beats passed to gdb_mon in all", review_mon_seen);
+    if (review_mon_seen == 0) fail("the beat valid to gdb_mon never rose");
     check_counters();
   endtask
 

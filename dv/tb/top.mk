@@ -65,6 +65,9 @@
 #                          151 to 158 cycles, the same checks
 #   lanes-overflow  lanes with counter 18 against the model, which counts the
 #                   lanes of the first overflow cycle of an acquisition
+#   tail-disable  tail of two at full traffic, disabled in mid-step with the
+#               feeder held and enabled while the sample waits, then disabled
+#               with feeder TREADY 4 in 5 and enabled three steps later
 #   buserr      SLVERR and DECERR on ring reads, table reads, status writes
 #               and stats blocks, DECERR and OKAY on mon blocks, control
 #               port SLVERR
@@ -93,7 +96,7 @@ TOP_NAMES  := single mid accuracy jitter onesub clip reset commit lanes mapecc \
               sched-cycle-mid-late sched-casc-lag sched-casc-wait lanes-overflow \
               mon mon7 monrules stats \
               wgterr ports mon-head mon-mid mon-stall casc-disable mapzero \
-              scrub-table scrub-swap buserr
+              scrub-table scrub-swap buserr tail-disable
 TOP_BEACON := mon mon7 monrules mon-head mon-mid mon-stall
 
 # rebuild when any RTL file changes
@@ -109,7 +112,7 @@ $(TOP_BIN): $(TOP_SV) $(TOP_C) $(TOP_SVH) $(TOP_RTL_F) $(TOP_RTL) \
 
 # Tests that fail on the current RTL, each listed in the README's known
 # issues. Their failure is printed and does not stop make test.
-TOP_KNOWN  ?= sched-casc-lag sched-casc-wait
+TOP_KNOWN  ?=
 
 define TOP_TEST_RULE
 .PHONY: test-top-$(1)
