@@ -58,10 +58,8 @@ lint_off -rule MULTIDRIVENPROC -file "*dv/unit/cmd/tb_cmd.sv" -match "*'errors'"
 lint_off -rule VARHIDDEN -file "*dv/tb/common/gdb_cmd_lib.svh" -match "*'frame'"
 lint_off -rule VARHIDDEN -file "*dv/unit/cmd/tb_cmd.sv" -match "*'frame'"
 
-// The cascade unit testbench adds with saturation and ignores the flag, and
-// never checks its upstream TREADY
+// The cascade unit testbench adds with saturation and ignores the flag
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/csc/tb_gdb_csc.sv" -match "*not used: 'dummy'"
-lint_off -rule UNUSEDSIGNAL -file "*dv/unit/csc/tb_gdb_csc.sv" -match "*not used: 'in_tready'"
 
 // The beamformer unit testbench has no scrubber on the scrub port
 lint_off -rule PINCONNECTEMPTY -file "*dv/unit/bfm/tb_gdb_bfm.sv" -match "*'scrub_rsp_o'"
@@ -75,9 +73,6 @@ lint_off -rule VARHIDDEN -file "*dv/unit/fft_a/tb_gdb_fft_a.sv" -match "*'scale'
 // The monitor unit testbench preloads the accumulators by hierarchical
 // assignment
 lint_off -rule MULTIDRIVEN -file "*rtl/mon/gdb_mon_mac.sv" -match "*'sums_q'"
-
-// The scrubber unit testbench does not check the owned flag
-lint_off -rule UNUSEDSIGNAL -file "*dv/unit/scrub/tb_gdb_scrub.sv" -match "*not used: 'owned'"
 
 // The analysis bank testbench passes its raw samples through the model
 // ingress at unit gain, where no sample saturates

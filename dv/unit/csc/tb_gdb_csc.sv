@@ -501,6 +501,32 @@ module tb_gdb_csc;
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Upstream TREADY
+  // ---------------------------------------------------------------------------
+  // High exactly while enabled and out of reset on every position but 0, so an
+  // upstream beat shown in the first disabled cycle is not taken. Flops hold
+  // random values until the first clock edge in reset.
+  bit ready_armed = 1'b0;
+  int unsigned ready_errors = 0;
+  int unsigned ready_high_cycles = 0;
+  int unsigned ready_refused_beats = 0;
+
+  always @(posedge clk) begin
+    logic expected;
+    expected = rst_n && cfg.enable && (cfg.position != '0);
+    if (ready_armed && in_tready !== expected) begin
+      ready_errors++;
+      if (ready_errors < 10) begin
+        $display("UPSTREAM TREADY %b at cycle %0d, expected %b (enable %b, position %0d)",
+                 in_tready, cycle, expected, cfg.enable, cfg.position);
+      end
+    end
+    if (ready_armed && expected) ready_high_cycles++;
+    if (ready_armed && rst_n && in_tvalid && !cfg.enable) ready_refused_beats++;
+    if (!rst_n) ready_armed = 1'b1;
+  end
+
   // Announcement port against the reference, away from step edges
   always @(negedge clk) begin
     if (cfg.enable && order_beat > 10 && order_beat < 1100) begin
@@ -1135,6 +1161,13 @@ module tb_gdb_csc;
     cut_case("enable again while held", 600, 1500, CutEnableAgain, 1000);
     cut_case("reset while held", 300, 100, CutReset, 20);
 
+    $display("upstream TREADY: %0d cycles high, %0d upstream beats shown while disabled, %0d wrong",
+             ready_high_cycles, ready_refused_beats, ready_errors);
+    errors += ready_errors;
+    if (ready_high_cycles == 0 || ready_refused_beats == 0) begin
+      errors++;
+      $display("UPSTREAM TREADY check never saw both values");
+    end
     $display("csc: %0d beats checked, %0d errors", beats_out, errors);
     if (errors == 0) $display("PASS");
     else $display("FAIL");

@@ -57,6 +57,11 @@ module tb_gdb_scrub;
   logic [ShadowAddrW-1:0] scrub_sh_addr;
   logic [ShadowCodeW-1:0] scrub_sh_wdata, scrub_sh_rdata;
   logic owned;
+  logic own_bank = 1'b0;
+  logic [BinW-1:0] own_bin = '0;
+  logic own_set = 1'b0;
+  logic own_clear = 1'b0;
+  logic [BinW-1:0] own_upd_bin = '0;
 
   // Table port rule of gdb_cmd: write-backs take the cycles no other source uses
   assign tbl = cmd_tbl.valid ? cmd_tbl : scrub_tbl;
@@ -117,12 +122,12 @@ module tb_gdb_scrub;
       .scrub_addr_i (scrub_sh_addr),
       .scrub_wdata_i(scrub_sh_wdata),
       .scrub_rdata_o(scrub_sh_rdata),
-      .own_bank_i   (1'b0),
-      .own_bin_i    ('0),
+      .own_bank_i   (own_bank),
+      .own_bin_i    (own_bin),
       .owned_o      (owned),
-      .own_set_i    (1'b0),
-      .own_clear_i  (1'b0),
-      .own_upd_bin_i('0)
+      .own_set_i    (own_set),
+      .own_clear_i  (own_clear),
+      .own_upd_bin_i(own_upd_bin)
   );
 
   // ---------------------------------------------------------------------------
@@ -772,6 +777,64 @@ module tb_gdb_scrub;
     if (row_visits == rows || word_visits == words) fail("scrubber did not resume");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Bin ownership
+  // ---------------------------------------------------------------------------
+  // Only a map claims or releases a bin (datasheet, section 5.2), so the
+  // scrubber's shadow corrections must leave every owned flag as set here.
+  // The command bank follows the ownership bank, as in gdb_cmd.
+  bit owner_model[2][FeedK];
+
+  task automatic own_update(input logic bank, input int unsigned bin, input bit claim);
+    @(negedge clk);
+    cmd_bank    = bank;
+    own_bank    = bank;
+    own_upd_bin = BinW'(bin);
+    own_set     = claim;
+    own_clear   = !claim;
+    @(negedge clk);
+    own_set   = 1'b0;
+    own_clear = 1'b0;
+    owner_model[bank][bin] = claim;
+  endtask
+
+  // Every bin clear, then a random set claimed and part of it released
+  task automatic own_setup();
+    for (int b = 0; b < 2; b++)
+    for (int bin = 0; bin < FeedK; bin++) own_update(1'(b), bin, 1'b0);
+    for (int b = 0; b < 2; b++) begin
+      repeat (300) own_update(1'(b), $urandom_range(FeedK - 1, 0), 1'b1);
+      repeat (60) own_update(1'(b), $urandom_range(FeedK - 1, 0), 1'b0);
+    end
+  endtask
+
+  // The flag of each bin of both banks, read with its address held two cycles
+  task automatic own_check(input string label);
+    int unsigned ones, wrong;
+    ones  = 0;
+    wrong = 0;
+    for (int b = 0; b < 2; b++)
+    for (int bin = 0; bin < FeedK; bin++) begin
+      @(negedge clk);
+      cmd_bank = 1'(b);
+      own_bank = 1'(b);
+      own_bin  = BinW'(bin);
+      repeat (2) @(negedge clk);
+      if (owned !== owner_model[b][bin]) begin
+        if (wrong < 5) begin
+          $display("owned flag of bank %0d bin %0d reads %b, expected %b", b, bin, owned,
+                   owner_model[b][bin]);
+        end
+        wrong++;
+      end
+      if (owner_model[b][bin]) ones++;
+    end
+    $display("ownership %s: %0d of %0d bins owned, %0d flags wrong", label, ones, 2 * FeedK,
+             wrong);
+    if (wrong != 0) fail($sformatf("owned flags %s", label));
+    if (ones == 0 || ones == 2 * FeedK) fail("ownership check saw a single value");
+  endtask
+
   // Cycle watchdog, about fifteen times the length of a passing run
   localparam int unsigned WatchdogCycles = 6_400_000;
 
@@ -785,10 +848,16 @@ module tb_gdb_scrub;
     @(negedge clk);
     rst_n = 1'b1;
     fill();
+    own_setup();
+    own_check("before the scrubber");
     case_sweep();
     case_race();
     case_swap();
     case_rate();
+    @(negedge clk);
+    ctrl.enable = 1'b0;
+    wait_cycles(50);
+    own_check("after the sweeps");
     if (errors == 0) $display("PASS tb_gdb_scrub");
     else $display("FAIL tb_gdb_scrub: %0d errors", errors);
     $finish;
