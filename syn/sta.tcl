@@ -5,22 +5,16 @@
 set root   $::env(GDB_ROOT)
 set top    $::env(SYNTH_TOP)
 set out    $::env(SYNTH_OUT)
-set libdir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 
-# Output-pin timing groups in the ASAP7 SIMPLE library are harmless
-suppress_msg 1212
-
-# Cell libraries first, so their ps unit applies to the constraints
-foreach group {AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz
-               OA_RVT_SS_nldm_211120.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz
-               SEQ_RVT_SS_nldm_220123.lib} {
-  read_liberty $libdir/asap7sc7p5t_$group
-}
-foreach lib [glob $libdir/fakeram*.lib $libdir/fakeregfile*.lib] {
-  read_liberty $lib
+# The netlist as synthesized, or with SYNTH_NETLIST the one of repair.tcl
+set netlist $top
+if {[info exists ::env(SYNTH_NETLIST)]} {
+  set netlist $::env(SYNTH_NETLIST)
 }
 
-read_verilog $out/$top.v
+source $root/syn/libs.tcl
+
+read_verilog $out/$netlist.v
 link_design $top
 
 # Before placement the synchronized reset is one unbuffered net, so the
@@ -47,5 +41,5 @@ report_tns -digits 0
 report_wns -digits 0
 
 set leaf_cells [get_cells -hierarchical -filter is_hierarchical==0 *]
-puts [format "summary %s cells %d wns %.0f ps tns %.0f ps" $top [llength $leaf_cells] \
+puts [format "summary %s cells %d wns %.0f ps tns %.0f ps" $netlist [llength $leaf_cells] \
   [worst_slack -max] [total_negative_slack -max]]
