@@ -88,6 +88,7 @@
 #define GDB_COMMIT_STATUS_CODE(v)  ((v) & 0xFFu)
 #define GDB_COMMIT_STATUS_PENDING  (1u << 8)
 #define GDB_COMMIT_STATUS_BANK     (1u << 9)
+#define GDB_COMMIT_STATUS_APPLIED  (1u << 10)
 
 #define GDB_CHAIN_POSITION(v)      ((v) & 0x7u)
 #define GDB_CHAIN_LENGTH(v)        (((v) >> 4) & 0xFu)

@@ -8,8 +8,10 @@ The register map, the CTRL and STATUS fields, the interrupt causes, the
 counter count, the opcodes and the status codes are read from the document
 and written as C static assertions on the header's macros, which gcc then
 compiles. Every GDB_REG_, GDB_IRQ_, GDB_OP_ and GDB_ST_ name of the header
-must also appear in the document. A table that is missing or has no rows is
-an error.
+must also appear in the document. The field macros of the other registers
+are checked against the bit ranges of the register map through FIELDS, and a
+field macro of the header that FIELDS does not name is an error. A table that
+is missing or has no rows is an error.
 """
 
 import pathlib
@@ -21,6 +23,59 @@ import tempfile
 ROOT = pathlib.Path(__file__).resolve().parents[3]
 DOC = ROOT / "doc/interface.rst"
 HEADER = ROOT / "sw/include/gdb_regs.h"
+
+
+# Field macros of the header by register and bit range of the register map.
+# A mask macro holds the field in place, a bit macro is a one-bit mask, a get
+# macro takes a register value and returns the field, and a put macro takes a
+# field value and returns it in place.
+FIELDS = (
+    ("RING_BASE", 31, 5, "GDB_RING_BASE_MASK", "mask"),
+    ("RING_SIZE", 15, 0, "GDB_RING_INDEX_MASK", "mask"),
+    ("RING_PROD", 15, 0, "GDB_RING_INDEX_MASK", "mask"),
+    ("RING_CONS", 15, 0, "GDB_RING_INDEX_MASK", "mask"),
+    ("COMMIT_STATUS", 7, 0, "GDB_COMMIT_STATUS_CODE", "get"),
+    ("COMMIT_STATUS", 8, 8, "GDB_COMMIT_STATUS_PENDING", "bit"),
+    ("COMMIT_STATUS", 9, 9, "GDB_COMMIT_STATUS_BANK", "bit"),
+    ("COMMIT_STATUS", 10, 10, "GDB_COMMIT_STATUS_APPLIED", "bit"),
+    ("CHAIN", 2, 0, "GDB_CHAIN_POSITION", "get"),
+    ("CHAIN", 7, 4, "GDB_CHAIN_LENGTH", "get"),
+    ("CHAIN", 9, 8, "GDB_CHAIN_ROLE", "get"),
+    ("CHAIN", 24, 16, "GDB_CHAIN_OFFSET", "get"),
+    ("HOP_LATENCY", 8, 0, "GDB_HOP_LATENCY_MASK", "mask"),
+    ("FFT_A_SCALE", 7, 0, "GDB_FFT_A_SCALE_MASK", "mask"),
+    ("FFT_S_SCALE", 10, 0, "GDB_FFT_S_SCALE_MASK", "mask"),
+    ("ECC_INJECT", 5, 0, "GDB_ECC_BIT_A", "put"),
+    ("ECC_INJECT", 13, 8, "GDB_ECC_BIT_B", "put"),
+    ("ECC_INJECT", 16, 16, "GDB_ECC_FLIP_A", "bit"),
+    ("ECC_INJECT", 17, 17, "GDB_ECC_FLIP_B", "bit"),
+    ("ECC_INJECT", 20, 20, "GDB_ECC_WEIGHTS", "bit"),
+    ("ECC_INJECT", 21, 21, "GDB_ECC_MAPS", "bit"),
+    ("ECC_INJECT", 22, 22, "GDB_ECC_SHADOW", "bit"),
+    ("WGT_ERR_LOG", 11, 0, "GDB_ERR_LOG_SLOT", "get"),
+    ("WGT_ERR_LOG", 15, 12, "GDB_ERR_LOG_ELEM", "get"),
+    ("WGT_ERR_LOG", 16, 16, "GDB_ERR_LOG_BANK", "get"),
+    ("WGT_ERR_LOG", 31, 31, "GDB_ERR_LOG_VALID", "bit"),
+    ("MAP_ERR_LOG", 11, 0, "GDB_ERR_LOG_SLOT", "get"),
+    ("MAP_ERR_LOG", 16, 16, "GDB_ERR_LOG_BANK", "get"),
+    ("MAP_ERR_LOG", 31, 31, "GDB_ERR_LOG_VALID", "bit"),
+    ("MON_STATUS", 7, 0, "GDB_MON_STATUS_CODE", "get"),
+    ("MON_STATUS", 8, 8, "GDB_MON_STATUS_BUSY", "bit"),
+    ("SCRUB_CTRL", 0, 0, "GDB_SCRUB_CTRL_ENABLE", "bit"),
+    ("SCRUB_CTRL", 15, 8, "GDB_SCRUB_CTRL_GAP", "put"),
+    ("SCRUB_CTRL", 15, 8, "GDB_SCRUB_CTRL_GAP_OF", "get"),
+    ("SCRUB_ERR_LOG", 11, 0, "GDB_SCRUB_LOG_SLOT", "get"),
+    ("SCRUB_ERR_LOG", 15, 12, "GDB_SCRUB_LOG_ELEM", "get"),
+    ("SCRUB_ERR_LOG", 16, 16, "GDB_SCRUB_LOG_BANK", "get"),
+    ("SCRUB_ERR_LOG", 18, 17, "GDB_SCRUB_LOG_KIND", "get"),
+    ("SCRUB_ERR_LOG", 31, 31, "GDB_SCRUB_LOG_VALID", "bit"),
+)
+
+# Prefixes of field macros, and the macros under them that are no field
+FIELD_PREFIXES = ("RING_", "COMMIT_STATUS_", "CHAIN_", "HOP_LATENCY_", "FFT_A_SCALE_",
+                  "FFT_S_SCALE_", "ECC_", "ERR_LOG_", "MON_STATUS_", "SCRUB_CTRL_",
+                  "SCRUB_LOG_")
+NOT_FIELDS = {"GDB_SCRUB_CTRL_RESET", "GDB_FFT_A_SCALE_RESET", "GDB_FFT_S_SCALE_RESET"}
 
 
 def read_table(text, title):
@@ -73,6 +128,34 @@ def main():
         if base in ("CTRL", "STATUS"):
             for bit, field in re.findall(r"\[(\d+)\] ([A-Z_]+)", fields):
                 check(f"GDB_{base}_{field} == (1u << {bit})", f"{base}.{field}")
+
+    # Fields of the other registers
+    ranges = {}
+    for _offset, name, _access, _reset, fields in read_table(doc, "Register map"):
+        ranges[name.split("[")[0]] = {
+            (int(hi), int(lo if lo else hi))
+            for hi, lo in re.findall(r"\[(\d+)(?::(\d+))?\]", fields)}
+    for reg, hi, lo, macro, kind in FIELDS:
+        bits = f"[{hi}]" if hi == lo else f"[{hi}:{lo}]"
+        if (hi, lo) not in ranges.get(reg, set()):
+            sys.exit(f"check_regs: {reg} {bits} ({macro}) is not a field of the document")
+        mask = (1 << (hi - lo + 1)) - 1
+        what = f"{reg} {bits} {macro}"
+        if kind == "mask":
+            check(f"{macro} == 0x{mask << lo:X}u", what)
+        elif kind == "bit":
+            check(f"{macro} == (1u << {lo})", what)
+        elif kind == "get":
+            check(f"{macro}(0xFFFFFFFFu) == 0x{mask:X}u", what)
+            check(f"{macro}(0x{(mask << lo) ^ 0xFFFFFFFF:X}u) == 0u", what)
+        else:
+            check(f"{macro}(0xFFFFFFFFu) == 0x{mask << lo:X}u", what)
+    mapped = {macro for _reg, _hi, _lo, macro, _kind in FIELDS}
+    unmapped = [name for name in re.findall(r"#define (GDB_[A-Z0-9_]+)", header)
+                if name[4:].startswith(FIELD_PREFIXES) and name not in mapped
+                and name not in NOT_FIELDS and not name.startswith("GDB_REG_")]
+    if unmapped:
+        sys.exit("check_regs: field macros without a register field: " + ", ".join(unmapped))
 
     # Interrupt causes
     bits = []
