@@ -2,8 +2,8 @@
 Goderich-DBF design review findings
 ======================================
 
-The plan was reviewed before design work by working concrete cases through it
-step by step, and a second review of the plan added cases 18 to 21. Each row
+The specification was reviewed before design work by working concrete cases
+through it step by step, and a second review added cases 18 to 21. Each row
 gives the failing case, its severity, the fix in the design or the reason for
 none, and the test or run that covers it. The make target names the run.
 
@@ -117,7 +117,9 @@ The findings and their fixes are listed below.
      - medium
      - chain is refused only past 320 cycles, inside the corner-turn slack of
        about 384 cycles.
-     - test-cmd (chain refusal), test-top-mid
+     - test-cmd (offset 320 accepted, 322 refused), test-ctrn (cascade
+       offsets 137 and 320), test-top-accuracy (position 6 of 7, offset
+       240)
    * - 14
      - pfb_s writes 1,024 samples at one per cycle while the port drains 0.8
        per cycle, a swing of 205, and skew shifts the burst by 64 cycles.

@@ -21,7 +21,13 @@ The units with the hardest internal behaviour have testbenches of their own.
    * - test-model
      - C model
      - rounding and saturation by hand, SECDED columns and errors, both FFTs
-       against a double-precision DFT
+       against a double-precision DFT, a tail disabled and started again
+       against a fresh tile (every beat and feeder sample of 30 steps), the
+       timed cascade pairing worked by hand at lags around the wait limit,
+       after an older step, after an upstream cut with silent steps and a
+       return ahead of and behind the local beats, and on both sides of the
+       256-cycle window, with the cycle in which beat 0 leaves at once, on
+       the window in the first cycle outside it, or on the full local FIFO
    * - test-fft_a
      - gdb_fft_a
      - impulses, tones, random, all 256 schedules, saturation, -131,072 in
@@ -100,10 +106,11 @@ The units with the hardest internal behaviour have testbenches of their own.
        the committed tables, outside make test
    * - test-regs
      - register header
-     - offsets, reset values, CTRL and STATUS bits, interrupt causes, counter
-       count, opcodes and status codes of ``sw/include/gdb_regs.h`` compiled
-       against the tables of the interface document, and every register,
-       interrupt, opcode and status name of the header found there
+     - offsets, reset values, CTRL and STATUS bits, the field macros of the
+       other registers, interrupt causes, counter count, opcodes and status
+       codes of ``sw/include/gdb_regs.h`` compiled against the tables of the
+       interface document, and every register, interrupt, opcode and status
+       name and every field macro of the header found there
    * - test-plan
      - test plan
      - every test target of the makefiles, every formal task and assertion
@@ -124,6 +131,9 @@ gdb_tb_sva into every chip. Those checks start one clock edge after the first
 edge that samples reset low, because a flop reset through a synchronizer that
 powered up low keeps its random value until that edge.
 
+Each test checks every cascade beat, feeder sample and counter against the C
+model. The step counts below are steps of 1,280 cycles.
+
 .. list-table:: Top-level tests
    :header-rows: 1
 
@@ -131,33 +141,42 @@ powered up low keeps its random value until that edge.
      - Cases
    * - test-top-single
      - position 0 of 1, tail, full load of 2,304 beamlets, element input to
-       feeder output
+       feeder output, 52 steps
    * - test-top-mid
-     - mid tile with the upstream model, skew both ways, cascade backpressure
+     - position 3 of 7 with the upstream model of the three tiles before it,
+       upstream skew up to 32 beats both ways, cascade TREADY low one cycle
+       in 64, 30 steps
    * - test-top-accuracy
-     - tail of seven, 112 elements, tones at -12 dBFS, accuracy figure
+     - tail of seven, 112 elements, tones at -12 dBFS from the scenario in
+       ``dv/tests/cases``, 64 steps, then the accuracy figure
    * - test-top-jitter
-     - element jitter and skew, feeder TREADY four cycles in five with
-       upstream skew at its limit
+     - tail of two, element jitter and skew, feeder TREADY four cycles in
+       five with upstream skew at its limit (alternating +64 and -64 beats),
+       30 steps
    * - test-top-onesub
      - all slots on sub-channel 255, then a commit to a bank with a spread
        of slots on sub-channel 0, feeder bin 2,047, bins 0 and 1 from two
        even slots, even and odd slots on the two bin halves
    * - test-top-clip
-     - full-scale clipping on every element with worst-case weights
+     - full-scale clipping on every element with worst-case weights, every
+       saturation counter, 28 steps
    * - test-top-reset
-     - reset in mid-traffic, an AXI4-Lite access in the first cycle after it
+     - reset in mid-traffic nine steps into a run, an AXI4-Lite write in the
+       first cycle after it, a full restart, 30 steps
    * - test-top-commit
-     - commit while disabled, and a commit queued behind a failed wload
+     - 26 steps on each bank around a commit while disabled, then a commit
+       queued behind a wload that ends in SLVERR
    * - test-top-lanes
-     - four enabled lanes, a lane that stops in mid-run
+     - four enabled lanes, then a lane that stops in mid-run, is disabled
+       and realigns
    * - test-top-lanes-overflow
      - the same, with counter 18 against the model, given the cycle in
-       which each lane's seventeenth sample after the stop finds its FIFO
-       full
+       which each lane's seventeenth sample after the stop is accepted and
+       finds its FIFO full
    * - test-top-mapecc
-     - map word double-bit error, repair through the slot shadow, every
-       feeder sample against the model with the slot's bin at zero
+     - map word double-bit error, repair through the slot shadow, re-maps to
+       the same and to a free bin, every feeder sample against the model with
+       the slot's bin at zero
    * - test-top-mapzero
      - a bin written for 30 steps, then 30 steps with a double-bit error in
        its slot's active map word, in which the bin reads zero (the model
@@ -167,11 +186,23 @@ powered up low keeps its random value until that edge.
      - head of two, disable with cascade TREADY low in mid-step (beat held
        with TVALID and data stable for 400 cycles, taken, nothing after it),
        disable with TREADY high, and an enable set again while beat 1,151
-       waits (that beat first, then beat 0 of the new acquisition)
+       waits (that beat first, then beat 0 of the new acquisition), no beat
+       passed to gdb_mon while a beat is held or when it is taken
+   * - test-top-tail-disable
+     - tail of two with all 2,304 slots mapped, disabled in mid-step right
+       after an upstream TLAST beat, once with feeder TREADY held low (the
+       sample shown in the first disabled cycle held unchanged, the enable
+       set again while it waits, then taken) and once with TREADY four
+       cycles in five. After each disable no other feeder sample is shown
+       until sample 0 of step 0 of the next frame number, every feeder
+       sample of the 30 steps after each enable and every counter against
+       the model, cascade input TREADY low in every disabled cycle, cascade
+       output TVALID never raised
    * - test-top-mon
-     - beacon plane wave on a tail of one, sum and difference beams over
-       four frames, every result field against the C model, pointing
-       estimate within 0.02 degrees from the NumPy model
+     - beacon plane wave on a tail of one, sum and difference beams in slots
+       2,300 to 2,302 on sub-channel 12 over four frames, every result field
+       against the C model, pointing estimate of ``dv/py/mon_pointing.py``
+       within 0.02 degrees from the NumPy model
    * - test-top-mon7
      - the same on a tail of seven with the upstream chain model, four
        upstream steps with the degraded flag
@@ -184,16 +215,19 @@ powered up low keeps its random value until that edge.
        step and three cycles in 97, beats counted once when taken. The stall
        is timed from the beat number in the cascade output TUSER: the sink
        drops TREADY from the cycle after beat 1,148 is shown, for four
-       cycles. The test fails unless beat 1,150 waited at least 512 cycles
-       and beat 1,151 at least one cycle with TREADY low
+       cycles. The test fails unless beat 1,150 was shown with TREADY low
+       for at least 512 cycles in all (one per step of the window) and
+       beat 1,151 for at least one cycle
    * - test-top-monrules
      - BAD_FIELD cases of mon and stats, MON_BUSY while a mon is armed and
-       while it integrates, ABORTED by the disable, BUS_ERROR in MON_STATUS
-       for a failed block write, a window across a swap
-       with MAP_MISMATCH, frame numbers across 0xFFFF, a commit for the next
-       frame right behind a mon in mid-frame, on time
+       while it integrates, ABORTED by the disable on a mon whose block
+       write then fails (BUS_ERROR in MON_STATUS), a window across a swap
+       with MAP_MISMATCH (a slot on another sub-channel), frame numbers
+       0xFFFE to 0x0002 across 0xFFFF, a commit for the next frame right
+       behind a mon in mid-frame, on time
    * - test-top-stats
-     - snapshots with and without clear while counters run, no event lost
+     - snapshots with and without clear while the clip, saturation and
+       weight error counters run, no event lost
        across the clear, block against the register reads, BUS_ERROR on the
        block write with the counts kept
    * - test-top-wgterr
@@ -221,7 +255,8 @@ powered up low keeps its random value until that edge.
        a beamformer read. Traffic bit-exact across the swap, both words
        counted once in counter 44 after the next visit, no drop for a table
        write, counter 45, SCRUB_ERR_LOG and SCRUB_DED clear, the
-       corrected-read counters at least 1 and no higher than the model's
+       corrected-read counters at least 1 and no higher than the model's,
+       268 steps
    * - test-top-ports
      - AXI4-Lite reads with RREADY held low, memory read data interleaved
        between IDs, feeder TVALID held until its transfer on disable,
@@ -235,52 +270,63 @@ powered up low keeps its random value until that edge.
        invalid, commit refused, reload), on a status write (RING_ERR_ADDR,
        interrupt, the command executed) and on a stats block with clear
        (every count kept), DECERR and OKAY on mon blocks of windows ended by
-       the disable
+       the disable, each outcome against the model or the interface rule
    * - test-top-sched-head, -mid, -tail
      - commit while enabled at positions 0, 3 and 6 of seven, swap at the
-       first beat of step 0 of the named frame and at the first feeder sample
-       built from it
+       first beat of step 0 of the named frame (frame 42) and at the first
+       feeder sample built from it, 264 steps
    * - test-top-sched-late
-     - commit at the head during step 253 of ``F - 1``, LATE, no change
+     - commit at the head during step 253 of ``F - 1`` (frame 41), LATE, no
+       change
    * - test-top-sched-tagerr-mid, -tail
      - wrong frame tag on upstream beat 0 of step 252, the tile still swaps
    * - test-top-sched-unannounced, -missed
-     - armed without announcement (cancelled), announced without arming
-       (missed, degraded for one frame until the chain agrees)
+     - position 3 armed with the chain silent, so without announcement
+       (cancelled), and a tail not armed while the chain swaps (missed,
+       degraded for one frame until the chain returns to its bank and
+       agrees, 520 steps)
    * - test-top-sched-stranded
      - disable, preset and a past frame each end a commit, then a commit
        swaps
    * - test-top-sched-busy
-     - wload and map to sealed banks refused until COMMIT_DONE
+     - wload and map to sealed banks refused with BANK_BUSY until
+       COMMIT_DONE
    * - test-top-sched-driver
-     - full-bank wload, maps and a commit while traffic runs
+     - tail, full-bank wload, 64 maps and a commit while traffic runs
    * - test-top-sched-edge-head, -mid, -tail
-     - commits around the late limit of the head and the decision point of
-       mid and tail, each outcome one of the two legal ones and changing
-       once with the execution cycle
+     - three commits around the late limit of the head, one per frame, and
+       commits in the last cycles before the decision point of mid and tail,
+       each outcome one of the two legal ones and changing once with the
+       execution cycle
    * - test-top-sched-casc
      - upstream steps of another frame and past the skew FIFO, with and
        without an announcement in flight
    * - test-top-sched-cycle-head-late, -head-ontime
-     - head, commit for ``F`` executed in the cycle the beamformer starts
-       step 252 of ``F - 1`` (LATE) and in the cycle before (swap at ``F``)
+     - head, commit for ``F`` (frame 42) executed in the cycle the
+       beamformer starts step 252 of ``F - 1`` (LATE) and in the cycle before
+       (swap at ``F``)
    * - test-top-sched-cycle-mid, -tail
-     - positions 3 and 6, commit executed in the last cycle of ``F - 1``,
-       the cycle before the decision point, swap at ``F`` with the chain
+     - positions 3 and 6, commit executed in the last cycle of ``F - 1``
+       (frame 41), the cycle before the decision point, swap at ``F`` with
+       the chain
    * - test-top-sched-cycle-mid-late
-     - position 3, commit executed at the decision point of ``F`` (LATE),
-       the chain swaps without it, missed and degraded
+     - position 3, commit executed at the decision point of ``F`` (frame
+       42, LATE), the chain swaps without it, missed and degraded
    * - test-top-sched-casc-lag
-     - upstream steps lagging past the local wait and a step of an older
-       frame, every beat against the model's pairing by beat timing, counter
+     - upstream steps 30 and 252 sent 236 cycles late, so that two steps
+       each lag past the local wait, and a step of an older frame, every
+       beat against the model's pairing by beat timing, counter
        31 after each of them, the announcement latched from the first paired
-       beat of steps 252 to 255 (fails, listed with the known issues)
+       beat of steps 252 to 255
    * - test-top-sched-casc-wait
-     - position 3, upstream steps lagging 72 to 79 cycles (the local FIFO
-       fills from 79) and 151 to 158 cycles (the first beat queued at the
-       step end waits out its 79 cycles from 158), every beat and counter 31
-       after each step against the model (fails, listed with the known
-       issues)
+     - position 3, one upstream step at each lag of 72 to 79 cycles (the
+       local FIFO fills from 73) and of 151 to 158 cycles (the first beat
+       queued at the step end waits out its 79 cycles from 152), then eight
+       steps cut after 1,022
+       to 1,099 beats whose next step returns 64 cycles late, the last take
+       257 to 180 cycles before the next local beat 0 reaches the head, every
+       beat and counter 31 after each lagging or returning step against the
+       model
    * - test-top-chain
      - three real tiles (head, mid, tail) on one element feed, one commit
        swapping all three at the same step, a commit late at the head
@@ -302,7 +348,8 @@ powered up low keeps its random value until that edge.
        test-top-reduced-sched-driver
      - the same tests of single, commit and sched-driver at the reduced
        layout configuration (datasheet section 8), built with GDB_REDUCED
-       against the C model built with it
+       against the C model built with it, in a build of their own
+       (``build/top-reduced``)
 
 The scrubber race tests time their stimulus and count the races from probes
 read hierarchically for timing only: the request (``req_q``), the held row
@@ -491,17 +538,23 @@ ones.
 ===========
 
 Every unit and top-level testbench is built with Verilator line and user
-coverage, and each test run writes its own coverage file. make coverage merges
-the files of the runs with verilator_coverage and sums the lines and branches
-of every file under ``rtl/`` per folder and for the whole design. The target is
-90% of lines and 90% of branches over the design. A missing coverage file, a
-record that does not parse, a shipped file without records, a figure below the
-target and a cover point below without a hit each fail the run, except a
-point named in COV_KNOWN of ``dv/cov/cov.mk``, which is a known issue with its
-reason. The 64-frame
-run (test-top-hitless) is built without coverage, because it is the longest
-run of make test and coverage slows a simulation by 1.1 to 1.8 times in the
-unit tests. The cases it runs are also run by shorter top-level tests.
+coverage, and each test run writes its own coverage file, apart from the
+cases at the end of this paragraph. make coverage merges the files of the runs
+with verilator_coverage and sums the lines and branches of every file under
+``rtl/`` per folder and for the whole design. The target is 90% of lines and
+90% of branches over the design. A missing coverage file, a record that does
+not parse, a shipped file without records, a figure below the target and a
+cover point below without a hit each fail the run, except a point named in
+COV_KNOWN of ``dv/cov/cov.mk``, which is a known issue with its reason. The
+64-frame run (test-top-hitless) is built without coverage, because it is the
+longest run of make test and coverage slows a simulation by 1.1 to 1.8 times
+in the unit tests. test-top-sched-driver runs the same kinds of case with
+coverage (a full-bank wload, maps and a commit while traffic runs), with 64
+maps and one commit in place of 512 maps and 63 commits. The
+reduced-configuration tests are built without coverage as well, and the runs
+of the tests in TOP_KNOWN do not count, because a failing test can stop before
+it writes its file. test-top-chain and test-top-chain-cut run one binary,
+each in a folder of its own, and both coverage files count.
 
 Testbenches, cover modules and the memory macro models are outside the design
 and are not instrumented. Every exclusion is a ``coverage_off`` line with its
@@ -694,8 +747,8 @@ outside CI are not part of the README's test command.
    * - Target
      - Check
    * - lint
-     - Verilator ``-Wall`` and slang with ``-Werror`` on the shipped build, then
-       lint-tb
+     - lint-tb, then Verilator ``-Wall`` and slang with ``-Werror`` on the
+       shipped build
    * - lint-tb
      - the same on every testbench with the sources of its simulation build
        (lint-tb-top, -chain and one per unit testbench), waivers with their
@@ -747,20 +800,38 @@ decision point of a mid and a tail tile exactly, on one seed each.
 The C model pairs cascade beats by their cycles only in
 test-top-sched-casc-lag and test-top-sched-casc-wait. There the testbench
 gives it the cycle in which each upstream beat is taken at the cascade input
-and the nominal output cycle of each local beat (interface document, section
-5), which holds exactly because every lane sends a sample each ten cycles and
-the cascade output is always ready. No latency from the cascade input or the
-beamformer to the heads of the FIFOs is specified, so the model lets an
-upstream beat meet the local beat of the same cycle. The timed pairing does
-not yet apply the upstream absent rule of the datasheet (section 3.5), and
-both tests fail (known issues). The other tests pair by the untimed rules,
-which give every beat exactly while both streams stay within the skew, but
-not counter 31 after an upstream step of an older frame, so counter 31 is not
-compared in test-top-sched-casc. Lags with a break, an overflow or
-backpressure are not run with beat timing.
+and the nominal cycle of each local beat (interface document, section 5),
+which holds exactly because every lane sends a sample each ten cycles and the
+cascade output is always ready. The model adds the latencies of that section
+to the FIFO heads and takes the decisions, the wait limit, the full local FIFO
+and the upstream absent rule cycle by cycle as the datasheet (section 3.5)
+gives them. The other tests pair by the untimed rules, which give every beat
+exactly while both streams stay within the skew, but not counter 31 after an
+upstream step of an older frame, so counter 31 is not compared in
+test-top-sched-casc. Lags with a break, an overflow or backpressure are not
+run with beat timing.
 
-Two cases of the cascade disable are not run at the top level: a monitored
-beat held across the disable (gdb_mon must not take it), and a held beat taken
-by a downstream tile that was itself disabled and is enabled again before the
-upstream tile. The interface document does not say how a tile treats an
-upstream beat other than beat 0 that arrives with no step open.
+test-top-sched-casc-wait cuts eight upstream steps, each followed by a step
+64 cycles behind the local beats. The returning step shows the cycle in which
+the next local beat 0 left only if that beat left by the return's first take,
+65 cycles after it reached the head, which holds for a last take 192 to 257
+cycles before it reached the head. From 182 to 191 cycles the window ends
+after that take, and at 181 and below the beat expires on the full local
+FIFO, so those cuts give the same pairing whether the window is judged once
+or in every cycle. A return later than 72 cycles would fill the local FIFO,
+and none is run after a cut. The last cycles of the window before the beat
+expires, and the silent steps after a cut, are checked by the model's unit
+tests only. A disable inside the window is neither run nor modelled.
+
+One case of the cascade disable is not run at the top level: a held beat
+taken by a downstream tile that was itself disabled and is enabled again
+before the upstream tile. The interface document does not say how a tile
+treats an upstream beat other than beat 0 that arrives with no step open. For
+the same reason test-top-tail-disable clears the enable in the gap after an
+upstream TLAST beat, so no upstream beat is shown in the first disabled cycle.
+
+A monitored beat held across the disable is run in test-top-casc-disable.
+Beat 1,151 (monitor slot 2,302) waits while the enable is set again, and the
+beat valid from gdb_csc to gdb_mon, probed in the RTL, must stay low until the
+held beat has been taken. No mon is armed, so the check is on that valid and
+not on a result block.

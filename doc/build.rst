@@ -1,0 +1,499 @@
+==============================
+Goderich-DBF build and run
+==============================
+
+Every check of the design is a make target of the repository root. The
+simulations are built with Verilator against the C reference model, the proofs
+run in SymbiYosys, and synthesis, timing and layout use Yosys, OpenSTA and the
+OpenROAD flow on ASAP7. The test command is
+
+.. code-block:: text
+
+   make venv && make -j$(nproc) test lint elab formal formal-sva mutants coverage
+
+1. Test command
+===============
+
+The targets of the test command are listed in the following table.
+
+.. list-table:: Targets of the test command
+   :header-rows: 1
+
+   * - Target
+     - Action
+   * - venv
+     - puts NumPy and SciPy into ``build/venv``
+   * - lint
+     - Verilator ``-Wall`` and slang on the shipped build and on every
+       testbench, with the testbench waivers and their reasons in ``dv/lint``
+   * - test
+     - every unit and top-level test, then the measured figures
+   * - elab
+     - reads the design into Yosys and fails on a latch, a combinational
+       loop, or an undriven or multiply driven net
+   * - formal
+     - the SymbiYosys proofs in ``formal/``
+   * - formal-sva
+     - the concurrent-assertion twins of the proofs in Verilator
+   * - mutants
+     - the 40 rows of ``dv/mutants/mutants.tsv`` (deliberate RTL bugs applied
+       to copies of the tree) against their tests
+   * - coverage
+     - the unit and top-level tests, with the coverage file that each run
+       writes merged by verilator_coverage, failing below 90% of lines or
+       branches over ``rtl/`` or on a cover point of the test plan without a
+       hit
+
+The report of make coverage, ``build/cov/report.txt``, gives the figures per
+unit and the tests that hit each point. Every simulation build carries
+``COV_FLAGS``, so make test and make coverage share one build and one run of
+each test. The 64-frame run, the reduced configuration, the proof twins, the
+netlist testbench and the mutant copies are built without it, and
+``make COV_FLAGS= test`` builds everything without it.
+
+The unit tests are listed in the test plan (section 1) and the top-level tests
+in its section 2. make test-plan, part of make test, fails when a test target,
+formal task, assertion twin, check or cover point has no line in the test
+plan, or when a test of TOP_KNOWN or a task of FORMAL_KNOWN is not named in
+the known issues of the README.
+
+A new top-level test is a task in a ``dv/tb/gdb_tests_*.svh`` file, started
+through ``GDB_TB_TEST`` in the dispatch of ``dv/tb/gdb_tb_top.sv`` and named in
+``TOP_NAMES`` of ``dv/tb/top.mk``.
+
+2. Make variables
+=================
+
+The variables below change how the targets build and run. Each can be set on
+the make command line.
+
+.. list-table:: Make variables
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Use
+   * - COV_FLAGS
+     - line and user coverage with the configuration and cover modules of
+       ``dv/cov``
+     - coverage of every simulation build, empty for none
+   * - VSIM_JOBS
+     - unset
+     - compile jobs of each Verilator build, in place of the job slots of
+       make
+   * - VSIM_OPT
+     - ``-O1``
+     - C++ optimisation of the simulation builds
+   * - VSIM_OPT_SLOW
+     - ``-O0``
+     - C++ optimisation of their slow-path code (constructors and the
+       coverage registration)
+   * - VSIM_CPP_LIMIT
+     - 12 MB
+     - largest generated C++ file of the full-size top-level and chain
+       builds
+   * - CCACHE
+     - ccache when make finds it
+     - compiler cache of the simulation builds, kept in ``build/ccache``
+   * - CHAIN1_THREADS
+     - 1
+     - Verilator threads of the 64-frame build
+   * - FORMAL_JOBS
+     - one per core
+     - proof files run at once
+   * - FORMAL_EXCLUDE
+     - empty
+     - proof files left out of make formal
+   * - MUTANT_JOBS
+     - one per core, at most four
+     - mutant tests run at once
+   * - MUTANT_TESTS
+     - the unit tests listed in ``dv/mutants/mutants.mk``
+     - tests whose mutant rows run
+   * - SYNTH_DEFINES
+     - empty
+     - defines for synthesis (GDB_REDUCED for the layout configuration)
+   * - NETLIST_TEST
+     - single
+     - test of make netlist-single
+   * - NETLIST_TESTS
+     - single, commit and sched-driver
+     - tests of make netlist-test after netlist-x
+   * - NETLIST_TB_SRC
+     - the package and the converted netlist
+     - design sources of the netlist testbench
+   * - NETLIST_TB_BLD
+     - ``build/netlist/top``
+     - build folder of the netlist testbench
+
+3. CI script
+============
+
+``bash .ci/run`` runs the test command from a clean clone. It stops when a
+tool of the machine image is missing, and it installs the Python venv module
+and ccache where the machine lacks them. A machine without ccache and without
+a package source still runs every check, with every build compiled without
+the cache. The test command runs as ``make -k -O``, so every target still
+runs after one fails and the output of each job is kept together. At the end
+the script prints each make error line of ``build/ci.log`` with the 25 lines
+before it.
+
+The 64-frame run is the longest job of CI and sets its length on a small
+machine, so ``.ci/run`` names test as the first goal, test names
+test-top-hitless first, and test-top-hitless builds its testbench inside its
+own recipe. make starts the recipe of a target whose prerequisite it has just
+built only on its next pass over the goals, after it has started every other
+job it can reach. With the build as a prerequisite the 64-frame run started
+last.
+
+3.1 Measured run
+----------------
+
+``bash .ci/run`` was run on a clean clone of the release, confined to six of
+the machine's eight cores (taskset), beside a unit layout and the netlist
+tests of the reduced configuration, which shared the same cores. The following
+table gives what it measured with ``/usr/bin/time`` and printed.
+
+.. list-table:: Release CI run
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Result
+     - passed, exit status 0
+   * - Wall time
+     - 36 minutes (2,152 s)
+   * - CPU time, user and system
+     - 159 minutes (9,561 s)
+   * - Peak memory of one process
+     - 7.3 GB
+   * - make mutants
+     - 39 of 40 killed, m38 survived (waived), 1,409 s
+   * - make formal
+     - 14 tasks passed, none known
+   * - make coverage
+     - 96.4% of lines, 93.9% of branches, 103 of 104 cover points
+
+No run on two cores was made after the object cache and the mutant runner
+change. At 159 minutes of CPU time such a run needs about 80 minutes. An
+earlier tree, before those changes and with a hung mutant row that now stops
+at its watchdog, took 60 minutes of wall time and 214 of CPU time on six cores.
+
+4. Simulation builds
+====================
+
+The Verilator build of each testbench takes its compile jobs from the job
+slots of the make that runs it, so ``-j`` bounds every compile at once.
+``VSIM_JOBS`` gives each build a job count of its own instead.
+
+4.1 Generated file size
+-----------------------
+
+The top-level testbench starts every test through ``GDB_TB_TEST``, which runs
+it in a fork of its own. Verilator emits a fork branch as a function of its
+own and then splits the generated C++ into files that compile in parallel. A
+test called directly is inlined into the main block, and with every test
+inlined there one 11 MB file compiled on one core for about 30 minutes. Now
+the largest generated file holds 1.5 MB. The whole build of
+``build/top/Vgdb_tb_top`` (the prerequisite of every ``test-top-*`` target)
+takes about 9 minutes of CPU time with coverage, at ``-O1`` with its slow-path
+code at ``-O0``, where ``-O1`` throughout took about 14 (section 9).
+
+The full-size top-level build and the chain builds fail when a generated C++
+file is larger than ``VSIM_CPP_LIMIT``. The reduced top-level build is not
+checked. With coverage, the coverage registration fills slow-path files of
+7.6 MB (top testbench) and 11 MB (three tiles).
+
+4.2 Optimisation
+----------------
+
+Every simulation build compiles its slow-path code at ``-O0``
+(``VSIM_OPT_SLOW``) and the rest at ``-O1`` (``VSIM_OPT``). The 64-frame build
+(``build/chain/chain1``) sets ``VSIM_OPT := -O2`` for itself, because its run
+takes far longer than its build. The top-level testbench stays at ``-O1``,
+because ``-O2`` did not shorten test-top-single.
+
+The command unit testbench builds at ``-O0`` (``dv/unit/cmd/unit.mk``),
+because its model compiles for minutes and its test runs for seconds. Its
+watchdog ends a hung mutant after 20 ms of simulated time, ten times a passing
+run.
+
+4.3 Object cache
+----------------
+
+Every simulation build compiles through ccache when make finds it, with the
+cache in ``build/ccache``. A clean clone starts with it empty, and builds with
+the same compiler flags share the objects of the runtime library and the C
+model.
+
+The rows of one mutant test run in turn on the copy of the tree of its base
+run and in the same build folder. The generated C++ then carries the same
+paths, and only the files that the mutated line changes are compiled again
+(section 9). In the command unit a mutated line usually renumbers temporaries
+in the model's class header, which every file includes, so its rows still
+compile most of the model. Before each row the simulator binaries of the
+folder are removed, so a row whose build fails is still no kill.
+
+4.4 SECDED table
+----------------
+
+Verilator evaluated the SECDED column table again at every reference inside
+``check_table`` of ``gdb_secded_pkg``. This took about 40 s of CPU time in the
+elaboration of every build and lint holding a SECDED encoder or decoder (the
+beamformer, command and scrubber units, the top-level, reduced and chain
+builds, three proof twins and every mutant row of those units). The function
+now reads a local copy of the table, which holds the same value, and the
+Verilator step of the command unit build went from 43 s to 12 s.
+
+5. Proofs and mutants
+=====================
+
+make formal runs at most one proof file per core (``FORMAL_JOBS``) and make
+mutants one test per core (``MUTANT_JOBS``, at most four). The cascade
+progress, bank change and ownership proofs close in the times given in the
+following table.
+
+.. list-table:: Proof times (make formal)
+   :header-rows: 1
+
+   * - Proof
+     - Method
+     - Time
+   * - cascade progress (``formal/gdb_csc_progress.sby``)
+     - induction at depth 3
+     - about seven minutes
+   * - bank change (``formal/gdb_bank.sby``)
+     - induction at depth 3
+     - under a minute
+   * - feeder bin ownership (``formal/gdb_own.sby``)
+     - induction at depth 2 with bitwuzla, at the reduced configuration
+     - two to four minutes
+
+The proofs' wall-clock limits (20 to 50 minutes) and the mutants' limit of an
+hour per build and run are set far above these times, because CI can run on
+two busy cores. make formal-eqy proves the waived mutant equal to the original
+with eqy and is not part of CI.
+
+6. Synthesis and timing
+=======================
+
+make synth and make synth-<unit> synthesize and time the design on ASAP7
+outside CI, before placement and at the slow corner. OpenSTA first times the
+netlist as synthesized (``sta.log``). ``syn/repair.tcl`` then runs the
+pre-placement round of OpenROAD's ``repair_design`` on it, which buffers
+high-fanout nets by gain and resizes their drivers with the dont_use list of
+the flow, and writes ``<top>_repaired.v`` beside it. The same timing script
+then reports that netlist (``sta_repaired.log``), and both summaries are
+printed. make sta-<unit> repeats both timing steps on the netlist already in
+``build/synth/<unit>``.
+
+The whole tile is mapped one unit at a time, so a net that crosses a unit
+boundary reaches the first report without a buffer tree, and the second shows
+it buffered as a layout would. Without placement the resizer's slew,
+capacitance and wire-length repair has no wires to split (on gdb_csc it found
+slew violations and inserted nothing), and neither figure holds wire delay.
+
+7. Layout
+=========
+
+make pnr lays out the reduced configuration (``GDB_REDUCED`` in ``gdb_pkg``)
+with the stock OpenROAD flow on ASAP7 at 3.125 ns, from ``syn/config.mk`` and
+``syn/gdb_top.sdc``, outside CI. Even reduced, gdb_top holds about a hundred
+real multipliers and is far past the 40,000 cells the flow can route here.
+Each unit is therefore laid out whole as its own top, two at a time, in the
+order gdb_cmd, gdb_csc, gdb_sw, gdb_mon, gdb_ctrn, gdb_ingress, gdb_fft_a,
+gdb_pfb_a, gdb_pfb_s, gdb_bfm, gdb_fft_s. make pnr-<unit> runs one of them
+into ``build/pnr/<unit>``. A unit over 40,000 cells is synthesized and timed
+before placement instead, and counts as a miss.
+
+The constraints give separate minimum and maximum delays to every port of the
+laid-out top. A unit's reset port is timed like its other inputs, buffered
+after placement and checked for recovery and removal at both corners. Only
+the pre-placement runs of make synth cut the synchronized reset, because there
+it is one unbuffered net.
+
+``syn/pnr_check.py`` reads the flow reports of each unit and fails on any of
+the following:
+
+- an unrouted net or a router DRC violation
+- negative setup, hold, recovery or removal slack at the slow (WC) or the
+  fast (BC) corner
+- a writable array left in flops past 4,096 bits
+- a missing report or section
+
+8. Netlist checks
+=================
+
+make netlist-test checks the gate-level netlist of the whole reduced gdb_top,
+in Icarus with the ASAP7 cell models of the platform and in Verilator with the
+cells' Liberty functions, and in both with the macro models of ``dv/macros``.
+It runs netlist-x and then the single, commit and sched-driver tests, which
+need no RTL probe (``NETLIST_TESTS``). None of these targets is part of CI.
+
+8.1 Netlist synthesis
+---------------------
+
+make netlist-synth writes the netlist with ``syn/synth.tcl`` at
+``GDB_REDUCED``, module hierarchy kept, into ``build/netlist/synth``, where a
+synthesis of the full-size tile cannot overwrite it. The flow's own synthesis
+reads the same RTL onto the same libraries but flattens the whole tile first.
+On the reduced tile it did not finish in the time of an earlier release, so it
+is not used here.
+
+8.2 X check
+-----------
+
+make netlist-x starts the netlist from X in Icarus, holds reset for 8 cycles
+and fails on an X or Z on any of the 15 control outputs (every TVALID and
+TREADY, every AXI4 and AXI4-Lite valid and ready output, irq_o) from the last
+reset cycle through the 400 cycles after it. A copy of that testbench that
+never asserts reset failed with 231 unknown samples, so the check does see an
+X on these outputs.
+
+8.3 Netlist tests
+-----------------
+
+make netlist-single runs the single test of the top-level testbench at the
+reduced configuration (test-top-reduced-single) against the C model in
+Verilator, with the netlist in place of the RTL and without the stream
+assertions and cover points, which bind to RTL internals. ``NETLIST_TEST``
+selects another test of the reduced configuration.
+
+Verilator takes the netlist after make netlist-flat, where ``syn/flatten.tcl``
+replaces every cell instance by the cell's function from the ASAP7 Liberty
+files that synthesis mapped onto. It writes gates, flops and assigns inside
+the module hierarchy of the netlist (``build/netlist/flat``). Nothing is
+synthesized again from the RTL, and the memory macros remain black boxes for
+the models of ``dv/macros``. The conversion fails if a cell is left or an
+output is undriven because its Liberty function is missing. Verilator has no
+X, so there every flop and RAM word starts from a random value
+(``+verilator+rand+reset+2``), and the X check is left to Icarus.
+
+9. CPU time
+===========
+
+The CPU times of the parts of CI were measured one target at a time with
+``/usr/bin/time`` under ``nice`` on the shared eight-core machine, and are
+given in the following table.
+
+.. list-table:: CPU time of the parts of CI
+   :header-rows: 1
+
+   * - Part
+     - Target
+     - CPU time
+   * - One-tile chain build, ``-O2`` and slow path ``-O0``
+     - ``build/chain/chain1/Vchain1``
+     - 280 s (236 s with ``-O1`` throughout)
+   * - 64-frame chain, first two frames (969,717 cycles)
+     - test-top-hitless with ``+frames=2``
+     - 40.2 s (53.9 s with ``-O1``)
+   * - 64-frame chain, whole run (21,285,877 cycles), passed
+     - test-top-hitless
+     - 884 s
+   * - One-tile chain, six frames (2,280,437 cycles)
+     - test-top-hitless6
+     - 99 s
+   * - Top-level testbench build with coverage, ``-O1`` and slow path
+       ``-O0``
+     - ``build/top/Vgdb_tb_top``
+     - 518 s (848 s with ``-O1`` throughout)
+   * - Its slow-path file with the coverage registration, one compile job
+     - ``build/top/Vgdb_tb_top``
+     - 52 s (379 s at ``-O1``)
+   * - test-top-single (238,582 cycles), coverage build
+     - test-top-single
+     - 19.4 s (9.6 s without coverage)
+   * - The 46 tests then in ``TOP_NAMES`` (before test-top-sched-casc-wait)
+       with ``make -j4``, three of them then known failures
+       (test-top-scrub-table, -scrub-swap and -sched-casc-lag), and the
+       Python environment. The current 47 were not timed together
+     - ``make venv`` and every test-top-* of ``TOP_NAMES``
+     - 2,005 s
+   * - Lint of the shipped build and every testbench, before the SECDED
+       table change
+     - make lint
+     - 336 s, and 875 s in a run on the loaded machine where slang took
+       628 s for the chain testbench
+   * - The same after it, on the loaded machine
+     - make lint
+     - 396 s, where slang took 105 s for the chain testbench (89 s alone)
+       and 40.6 s for the monitor testbench (0.4 s alone)
+   * - Elaboration in Yosys
+     - make elab
+     - 22 s
+   * - Switch unit build and run, without coverage, ``-O1``
+     - test-sw
+     - 56 s, of which the runtime library is 20 s
+   * - Base run and the eight mutant rows of test-cmd, each row in the base
+       folder through ccache, every row killed but the waived m38
+     - ``make mutants MUTANT_TESTS=test-cmd``
+     - 872 s (193 s for one build and run of the same testbench before the
+       SECDED table change, so about 1,700 s for nine)
+   * - Base runs and the 32 mutant rows of the other ten tests with
+       ``MUTANT_JOBS=2``, every row killed
+     - make mutants with ``MUTANT_TESTS`` of every test but test-cmd
+     - 1,894 s
+   * - Mutant row m05 of test-sw, build and run
+     - test-sw in the folder of its base run
+     - 12.2 s (63.5 s with every object compiled again)
+   * - Verilator lint of the shipped build
+     - make lint (first recipe line)
+     - 37.6 s (77.3 s before the SECDED table change)
+   * - Corner-turn and SECDED proofs
+     - make formal with the other files in ``FORMAL_EXCLUDE``
+     - 61 s
+
+The whole 64-frame run took 15 minutes of CPU time at ``-O2`` on the loaded
+machine, after a build of under 5 minutes. The two-frame figures and the
+one-tile build were not measured again after the SECDED change of section 10.
+Of the targets of CI only make lint and make mutants were run after the SECDED
+table change and the object cache, so the build and test figures above come
+from before them.
+
+10. Simulation speed
+====================
+
+Most of the CPU time of a top-level test goes to evaluating gdb_top, and two
+constructs cost far more under Verilator than their logic.
+
+The control server of the top testbench wakes the test that called it through
+one event (``srv_done_event``). Verilator inlines the task ``srv`` 770 times,
+and a wait on each caller's own request number gave every copy a trigger of
+its own, which was evaluated and polled in every time step.
+
+The SECDED encoders and decoders form each check bit as the parity of the data
+bits under one row of the column table. A conditional XOR over the data bits
+became a chain of one select per data bit in each of the seventy decoders. The
+C model computes its check bits the same way.
+
+The following table gives the CPU time of the earlier and the current
+testbench and RTL, each pair run side by side on the shared machine with
+coverage at ``-O1`` (the chain at ``-O2``), with the same output and verdict in
+both.
+
+.. list-table:: CPU time before and after the speed changes
+   :header-rows: 1
+
+   * - Test
+     - Earlier
+     - Current
+   * - test-top-single
+     - 56.4 s
+     - 19.4 s
+   * - test-top-mid
+     - 24.7 s
+     - 9.5 s
+   * - test-top-sched-head
+     - 86.9 s
+     - 31.6 s
+   * - test-top-hitless6
+     - 108.8 s
+     - 99.1 s
+
+Without coverage, the wait alone took test-top-single from 50.4 s to 14.5 s
+and the parity form of the check bits from 14.5 s to 9.6 s (each run under
+``perf record``). The one-tile chain has no such wait, so its gain comes from
+the SECDED logic and the C model only. What remains is spread over the units.
+The beamformer's weight tables and the scrubber, with their decoders, are
+still the largest share, about 13% of test-top-single without coverage.
