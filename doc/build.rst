@@ -73,6 +73,11 @@ the make command line.
    * - Variable
      - Default
      - Use
+   * - FLOW_HOME
+     - taken from the environment, and set by ``.ci/run`` to the flow's
+       install folder when the environment has none
+     - the OpenROAD flow folder holding ``platforms/asap7``, read for the
+       ASAP7 Liberty files by make elab, synth, pnr and the netlist targets
    * - COV_FLAGS
      - line and user coverage with the configuration and cover modules of
        ``dv/cov``

@@ -15,7 +15,7 @@ bins into a 256 Msps feeder stream. A command engine fetches commands, tables
 and coefficients over an AXI4 manager.
 
 The ports, registers and commands are specified in the interface document, and
-every width, scaling and rounding point in the arithmetic document.
+every width, scaling and rounding point in the fixed-point datapath document.
 
 1. Block diagram
 ================

@@ -3,9 +3,9 @@ Goderich-DBF design review findings
 ======================================
 
 The specification was reviewed before design work by working concrete cases
-through it step by step, and a second review added cases 18 to 21. Each row
-gives the failing case, its severity, the fix in the design or the reason for
-none, and the test or run that covers it. The make target names the run.
+through it step by step. Each row gives the failing case, its severity, the fix
+in the design or the reason for none, and the test or run that covers it. The
+make target names the run.
 
 1. Findings
 ===========
@@ -22,21 +22,22 @@ The findings and their fixes are listed below.
      - Fix
      - Covered by
    * - 1
-     - Slots 0 and 2 (both pipe 0) map to bins 0 and 1. The switch reader needs
-       both bins in one cycle from one single-port RAM, so with even slots on
-       bins 0 to 1,023 every read pair collides.
+     - Slots 0 and 2 (both pipe 0) map to bins 0 and 1,024. The inverse FFT
+       takes bins ``b`` and ``b + 1024`` in one cycle, so with one single-port
+       RAM per switch lane both reads go to the same RAM whenever one pipe
+       owns both bins.
      - high
      - Each switch lane is split into two RAMs on bin bit 10, the bit that
        separates the two bins read together.
-     - test-top-onesub (bins 0 and 1 from even slots, even slots on 0 to
-       1,023)
+     - test-sw (random bin permutation), test-top-single (all 2,048 bins on
+       randomly drawn slots)
    * - 2
      - The inverse FFT emits two samples per cycle into one single-port history
        RAM per transform, 2,048 writes per 1,280-cycle step.
      - high
      - A transform is stored as 1,024 words of 72 bits holding samples ``n``
        and ``n + 1024``, which the inverse FFT emits together.
-     - test-top-single, test-fft_s
+     - test-top-single, test-fft_s, test-pfb_s (back-to-back transforms)
    * - 3
      - Four groups in lockstep need 48 taps per cycle from 12 block banks, four
        reads per single-port bank, and per-element arrays fall under the
@@ -57,7 +58,8 @@ The findings and their fixes are listed below.
      - high
      - The head decides and announces the swap in the cascade tag. Rules in
        datasheet section 5.3.
-     - test-top-sched-head, -mid, -tail, test-top-chain, make formal
+     - test-top-sched-head, test-top-sched-mid, test-top-sched-tail,
+       test-top-chain, make formal
        (gdb_bank_prove)
    * - 6
      - A mon waits for the next frame boundary, so a commit queued behind it
@@ -71,7 +73,8 @@ The findings and their fixes are listed below.
      - high
      - The enable is a request applied when no command accepted under the
        disabled rules still runs, shown by STATUS.ENABLED.
-     - test-cmd
+     - test-cmd (ENABLE set during a feeder pfb load, ENABLED held to its last
+       table write), make formal (gdb_bank_prove, ENABLE set during a wload)
    * - 8
      - A commit pending for frame 1,002 when the counter is preset to 5,000 or
        the datapath is disabled never applies and blocks every later commit.
@@ -93,24 +96,28 @@ The findings and their fixes are listed below.
      - medium
      - Every saturation clamps symmetrically to plus or minus
        ``2^(W-1) - 1``.
-     - test-fft_a, test-top-clip
+     - test-fft_a, test-sw (saturated gains negated by the parity sign),
+       test-top-clip
    * - 11
-     - 16 elements x 128 complex samples per step need 6.4 real products per
-       cycle, which two real multipliers at 16% duty cannot give.
+     - The ingress gain of 16 elements x 128 complex samples per step needs
+       6.4 real products per cycle, which two real multipliers cannot give.
      - medium
      - Two complex multipliers at 80% duty.
-     - test-top-single
+     - test-ingress (random complex gains), test-top-clip (full-scale gain on
+       eight elements), test-top-single
    * - 12
      - About 360 real multipliers put gdb_bfm past 60,000 cells, so no unit
        split brings it under 40,000 cells for layout.
      - medium
      - Dimensions are package parameters, and GDB_REDUCED selects a reduced
        layout configuration (datasheet section 8). Its whole tile is still
-       past 40,000 cells (README known issues).
+       past 40,000 cells, and so are gdb_cmd and gdb_ctrn (README, known
+       issues).
      - test-top-reduced-single, test-top-reduced-commit,
        test-top-reduced-sched-driver, make synth-gdb_top
-       SYNTH_DEFINES=GDB_REDUCED, and make pnr unit by unit at the
-       reduced configuration (not finished)
+       SYNTH_DEFINES=GDB_REDUCED, and make pnr unit by unit at the reduced
+       configuration (gdb_csc, gdb_mon and gdb_ingress laid out, the other
+       units not, README known issues)
    * - 13
      - The offset bound of the bfm's 128 idle cycles refuses a seven-tile
        chain with a hop over 21 cycles.
@@ -131,10 +138,9 @@ The findings and their fixes are listed below.
        before the decision point writes back after the swap.
      - medium
      - A write-back that would meet a beamformer read of that bank is dropped.
-     - test-scrub (a swap during a write-back). test-top-scrub-swap, the same
-       race at the top level, with the standby row read 3 cycles before the
-       decision point, both write-backs dropped and each word corrected once
-       at the next visit
+     - test-scrub (a swap during a write-back), test-top-scrub-swap (standby
+       row read 3 cycles before the decision point, a write-back dropped, both
+       words corrected once at the next visit)
    * - 16
      - A double-bit error in a map word sends the beamlet to a corrupted bin.
      - medium
@@ -160,9 +166,10 @@ The findings and their fixes are listed below.
        the tiles below, which cancel while the others swap.
      - high
      - The head announces over the last four steps of the frame, and a tile
-       latches the announcement from any good beat and forwards it on
-       local-only beats too.
-     - test-csc (latching), test-top-sched-tagerr-mid, -tail
+       latches the announcement from any paired upstream beat of steps 252 to
+       255 and forwards it on local-only and filler beats too.
+     - test-csc (latching), test-top-sched-tagerr-mid,
+       test-top-sched-tagerr-tail
    * - 20
      - A queued commit activates a bank whose wload ended in a bus error after
        1,000 slots.
@@ -176,5 +183,6 @@ The findings and their fixes are listed below.
      - medium
      - gdb_cmd keeps a SECDED-protected slot shadow of valid and bin and uses
        it for ownership and release.
-     - test-cmd, test-top-mapecc, make formal (gdb_own) and make formal-sva
-       (gdb_own_formal_tb)
+     - test-top-mapecc (re-map of the slot to the same and to a free bin),
+       test-cmd (slot shadow errors), make formal (gdb_own) and make
+       formal-sva (gdb_own_formal_tb)

@@ -3,7 +3,7 @@ Goderich-DBF interface
 ==========================
 
 This document fixes what is seen at the ports and registers of ``gdb_top`` and
-between its units. The fixed-point behaviour is in the arithmetic document and
+between its units. The fixed-point behaviour is in the fixed-point datapath document and
 the unit behaviour in the datasheet.
 
 1. Ports

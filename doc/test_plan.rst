@@ -639,7 +639,7 @@ opcode of this release is implemented and an unknown one is BAD_OPCODE.
 ------------
 
 The datapath points cover the cascade cases, the FIFO limits, the edge
-sub-channels and bins, and every saturation point of the arithmetic document.
+sub-channels and bins, and every saturation point of the fixed-point datapath document.
 
 .. list-table:: Datapath cover points
    :header-rows: 1

@@ -46,8 +46,9 @@ $(TOP_BIN) $(CHAIN_BLD)/chain3/Vchain3: $(COV_SRCS)
 
 # The 64-frame run, the reduced configuration, the proofs' assertion twins,
 # the netlist test and the mutant copies run without coverage. The 64-frame
-# run is the longest of make test, and its cases are covered by the shorter
-# top-level tests. The reduced tests are not in COV_RUNS. The cover points name
+# run is the longest of make test, and test-top-sched-driver runs the same
+# kinds of case with coverage, with 64 maps and one commit in place of 512
+# maps and 63 commits. The reduced tests are not in COV_RUNS. The cover points name
 # RTL signals that a netlist does not keep.
 $(CHAIN_BLD)/chain1/Vchain1 $(TOPR_BIN) formal-sva $(NETLIST_TB_BIN): VSIM_EXTRA :=
 mutants: export COV_FLAGS :=

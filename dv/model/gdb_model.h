@@ -21,7 +21,7 @@ extern "C" {
 #endif
 
 /* ---------------------------------------------------------------------------
- * Primitives (arithmetic document, section 1)
+ * Primitives (fixed-point datapath document, section 1)
  * ------------------------------------------------------------------------- */
 
 /* rnd(a, s): a / 2^s, convergent (ties to even). s = 0 returns a. */
@@ -35,7 +35,7 @@ int gdb_ref_sat(long long a, int w, int *count);
 /* S(a, s, w) = sat(rnd(a, s), w). */
 int gdb_ref_rs(long long a, int s, int w, int *count);
 
-/* Twiddle factors (section 1.4): analysis e = 0..255, inverse e = 0..1023. */
+/* Twiddle factors (fixed-point datapath, section 1.4): analysis e = 0..255, inverse e = 0..1023. */
 void gdb_ref_tw_a(int e, int *wi, int *wq);
 void gdb_ref_tw_s(int e, int *wi, int *wq);
 
@@ -43,7 +43,7 @@ void gdb_ref_tw_s(int e, int *wi, int *wq);
 int gdb_ref_bitrev(int v, int bits);
 
 /* ---------------------------------------------------------------------------
- * Analysis FFT unit (sections 4.2, 4.3)
+ * Analysis FFT unit (fixed-point datapath, sections 4.2, 4.3)
  *   in_iq : u[r], r = 0..255 natural order, I,Q interleaved.
  *   scale : FFT_A_SCALE[7:0], bit s = shift of stage s.
  *   step  : step number in the frame (only its parity matters).
@@ -60,7 +60,7 @@ int gdb_ref_fft_a(const int in_iq[2 * GDB_USER_K], int scale, int step,
 int gdb_ref_fft_a_raw(const int in_iq[2 * GDB_USER_K], int scale, int out_iq[2 * GDB_USER_K]);
 
 /* ---------------------------------------------------------------------------
- * Inverse FFT unit (section 8.1)
+ * Inverse FFT unit (fixed-point datapath, section 8.1)
  *   in_iq : V[b], b = 0..2047 natural bin order, I,Q interleaved.
  *   scale : FFT_S_SCALE[10:0].
  *   out_iq: z[n], natural order n = 0..2047.
@@ -71,7 +71,7 @@ int gdb_ref_fft_a_raw(const int in_iq[2 * GDB_USER_K], int scale, int out_iq[2 *
 int gdb_ref_fft_s(const int in_iq[2 * GDB_FEED_K], int scale, int out_iq[2 * GDB_FEED_K]);
 
 /* ---------------------------------------------------------------------------
- * SECDED Hsiao codes (section 9). data_w = 32 (weight, shadow) or 36 (map).
+ * SECDED Hsiao codes (fixed-point datapath, section 9). data_w = 32 (weight, shadow) or 36 (map).
  * Code word: data in [data_w-1:0], check bits in [data_w+6:data_w].
  * decode returns 0 clean, 1 corrected (data or check bit), 2 uncorrectable;
  * *data receives the corrected data (the raw data bits when uncorrectable).
@@ -366,7 +366,7 @@ int gdb_tile_preset_pending(void *t);
  * (computed with no upstream if gdb_tile_cascade was not called).
  * zeroed_bins[b] = 1 marks a feeder bin that a slot of the step's bank owns
  * but that no slot wrote in this step, because the owner's map word had a
- * double-bit error or names another bin. Such a bin is zero (section 7.3),
+ * double-bit error or names another bin. Such a bin is zero (fixed-point datapath, section 7.3),
  * like a bin that no slot owns. */
 void gdb_tile_feeder(void *t, int out[GDB_FEED_HOP * 2], int zeroed_bins[GDB_FEED_K]);
 

@@ -4,9 +4,9 @@
 # -----------------------------------------------------------------------------
 """Designs the two prototypes and writes them as 18-bit integer tables.
 
-The sub-channel response follows the DBF/channelizer resource-allocation
-paper, section on sub-channel filter characteristics: a 125 kHz grid, cut-off
-0.5/T and roll-off 0.5. The whole raised-cosine response is placed in the
+The sub-channel response follows Development of Resource Allocation
+Re-construction Technology (Digital Beam Former and Digital Channelizer),
+section 4: a 125 kHz grid, cut-off 0.5/T and roll-off 0.5. The whole raised-cosine response is placed in the
 analysis prototype (a Kaiser-windowed raised cosine keeps its zero crossings at
 multiples of T, so it stays Nyquist on the 125 kHz grid). The feeder prototype
 is a flat low-pass that passes the raised cosine band (93.75 kHz) untouched and

@@ -102,7 +102,7 @@ def _analysis_index():
 
 
 def analysis(y, h, scale_a, steps=None):
-    """Sub-channel samples X[..., m, k] of arithmetic sections 4.1 to 4.3.
+    """Sub-channel samples X[..., m, k] of the fixed-point datapath, sections 4.1 to 4.3.
 
     y is the ingress output with sample 0 at index 0. Returns steps x 256
     sub-channel samples per batch entry, after the circular-shift correction.
@@ -166,7 +166,7 @@ def switch(c, feeder_bin, gain):
 # Synthesis bank
 # -----------------------------------------------------------------------------
 def synthesis(v_bins, g, scale_s, first_step=0):
-    """Feeder samples f[..., 1024 m + n] of arithmetic sections 8.1 and 8.2.
+    """Feeder samples f[..., 1024 m + n] of the fixed-point datapath, sections 8.1 and 8.2.
 
     v_bins holds every step from acquisition start. Output covers steps
     first_step onward, flattened to samples.

@@ -54,7 +54,7 @@ module tb_gdb_bfm;
   );
 
   // ---------------------------------------------------------------------------
-  // Hsiao code written from the arithmetic specification
+  // Hsiao code written from the fixed-point datapath document
   // ---------------------------------------------------------------------------
   int unsigned columns[56];
 
@@ -187,7 +187,7 @@ module tb_gdb_bfm;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Expected beat, arithmetic section 5
+  // Expected beat, fixed-point datapath section 5
   // ---------------------------------------------------------------------------
   function automatic longint rnd(input longint a, input int s);
     longint q, r;
