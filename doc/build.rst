@@ -27,7 +27,7 @@ The targets of the test command are listed in the following table.
      - Verilator ``-Wall`` and slang on the shipped build and on every
        testbench, with the testbench waivers and their reasons in ``dv/lint``
    * - test
-     - every unit and top-level test, then the measured figures
+     - every unit and top-level test, each printing its own figures
    * - elab
      - reads the design into Yosys and fails on a latch, a combinational
        loop, or an undriven or multiply driven net
@@ -198,8 +198,8 @@ The top-level testbench starts every test through ``GDB_TB_TEST``, which runs
 it in a fork of its own. Verilator emits a fork branch as a function of its
 own and then splits the generated C++ into files that compile in parallel. A
 test called directly is inlined into the main block, and with every test
-inlined there one 11 MB file compiled on one core for about 30 minutes. Now
-the largest generated file holds 1.5 MB. The whole build of
+inlined there one 11 MB file compiled on one core for about 30 minutes.
+Without coverage, the largest generated file now holds 1.5 MB. The whole build of
 ``build/top/Vgdb_tb_top`` (the prerequisite of every ``test-top-*`` target)
 takes about 9 minutes of CPU time with coverage, at ``-O1`` with its slow-path
 code at ``-O0``, where ``-O1`` throughout took about 14 (section 9).
@@ -289,8 +289,8 @@ pre-placement round of OpenROAD's ``repair_design`` on it, which buffers
 high-fanout nets by gain and resizes their drivers with the dont_use list of
 the flow, and writes ``<top>_repaired.v`` beside it. The same timing script
 then reports that netlist (``sta_repaired.log``), and both summaries are
-printed. make sta-<unit> repeats both timing steps on the netlist already in
-``build/synth/<unit>``.
+printed. make sta-<unit> repeats the timing, the repair and the second timing
+on the netlist already in ``build/synth/<unit>``.
 
 The whole tile is mapped one unit at a time, so a net that crosses a unit
 boundary reaches the first report without a buffer tree, and the second shows
@@ -412,7 +412,7 @@ given in the following table.
    * - The 46 tests then in ``TOP_NAMES`` (before test-top-sched-casc-wait)
        with ``make -j4``, three of them then known failures
        (test-top-scrub-table, -scrub-swap and -sched-casc-lag), and the
-       Python environment. The current 47 were not timed together
+       Python environment. The current tests were not timed together
      - ``make venv`` and every test-top-* of ``TOP_NAMES``
      - 2,005 s
    * - Lint of the shipped build and every testbench, before the SECDED

@@ -202,8 +202,8 @@ step, at the cycle of the step's first read, and is carried in the tag. Nothing
 after the beamformer reads the bank register.
 
 The beamformer sum cannot saturate. Each part of a complex product is at most
-2^33 in magnitude, and sixteen of them shifted right by 15 stay below 2^23, so
-counter 21 reads zero by construction.
+2^33 in magnitude, and sixteen of them shifted right by 15 stay at most 2^22,
+below the 24-bit limit, so counter 21 reads zero by construction.
 
 3.5 Cascade
 -----------
@@ -255,7 +255,7 @@ every beat.
    * - Local beat alone
      - A local beat leaves alone, degraded, when the upstream has passed it or
        is discarding its step. Otherwise it waits at the head of the local
-       FIFO. It leaves alone, degraded, and counts as local_alone once it has
+       FIFO. It leaves alone, degraded, and counts in counter 31 once it has
        waited there 79 cycles in which the output could advance, or as soon
        as the local FIFO holds 79 beats. The wait starts when the beat
        reaches the head, so while beats stream in, the full FIFO bounds every
@@ -267,7 +267,7 @@ every beat.
      - A local beat that leaves alone on the wait limit or the full local
        FIFO while the upstream FIFO is empty marks the upstream absent. While
        it is absent, a local beat with no upstream beat in the FIFO leaves
-       alone, degraded, and counts as local_alone as soon as it reaches the
+       alone, degraded, and counts in counter 31 as soon as it reaches the
        head. Beat 0 of a step still waits as usual if an upstream beat was
        taken in the last 256 cycles (twice the idle gap at the end of a
        step), because the upstream is then only between steps. The first

@@ -147,7 +147,7 @@ taken in the 256 cycles before the first local beat of the next step reaches
 the head of the local FIFO, that beat waits again, until its wait limit or
 until 256 cycles have passed since that upstream beat, whichever comes first,
 and its step is late as well. Every local beat sent alone for want of an upstream beat
-counts as local_alone, except those still waiting when the next upstream step
+counts in counter 31, except those still waiting when the next upstream step
 arrives, which leave uncounted. The tail counts each of these steps as
 degraded. The next upstream beat 0 ends the absence, counts one beat error for
 the short step and opens its own step normally, which pairs whole when its
@@ -473,7 +473,9 @@ Reset values are given in hexadecimal. RW1C bits clear where a one is written.
      - MAP_ERR_LOG
      - RW
      - 0
-     - [11:0] slot, [16] bank, [31] valid, cleared by any write
+     - [11:0] slot, [16] bank, [31] valid, cleared by any write. Where a map
+       and a weight word are uncorrectable in one cycle, only the map word is
+       logged
    * - 0x05C
      - RING_ERR_ADDR
      - RO
@@ -522,7 +524,10 @@ disabled rules is still executing, and clears at once when ENABLE is cleared.
 While ENABLED is set the ingress waits for the next frame strobe on every
 enabled lane, then runs, and ACQUIRED shows that it runs. READY is set when
 the reset-time sweep of the weight and map banks has finished. No descriptor
-is fetched before READY.
+is fetched before READY. CMD_BUSY is set while the command ring fetches a
+descriptor, executes one or waits for a status write-back. PRESET_PENDING is
+set by a CTRL write with PRESET_ARM set and clears when a frame start takes
+FRAME_PRESET.
 
 Every frame start (the strobe that starts an acquisition, and every later
 strobe while it runs) numbers the new frame. With PRESET_ARM set it takes
@@ -870,7 +875,7 @@ bus error. The detail field of every other command is zero.
      - map whose slot shadow word is uncorrectable
    * - 0x0D
      - UNSUPPORTED
-     - command not available in this release
+     - reserved, never written by this release
    * - 0x0E
      - RING_ERROR
      - the descriptor fetch failed
@@ -948,7 +953,7 @@ sealed. wload and map to a sealed bank are refused with BANK_BUSY.
 An armed head sets swap and swap_bank ``B`` in the tag of every beat of steps
 252 to 255 of frame ``F - 1`` that its beamformer sends. Every other tile
 takes the announcement latched by its cascade from the upstream beats of steps
-252 to 255 that pair with a local beat (section 4), and the head ignores its
+252 to 255 that pair with a local beat (datasheet, section 3.5), and the head ignores its
 own latched announcement. At the decision point of frame ``G``, the cycle the
 beamformer starts reading step 0 of ``G``, the tile decides as the table below
 gives. An announcement for ``G`` is one latched from beats of frame ``G - 1``
@@ -1119,7 +1124,10 @@ The cascade TUSER is 39 bits.
      - degraded
      - the beat lacks an upstream contribution somewhere in the chain
 
-A step always carries 1,152 beats in slot order, active slots or not.
+A step always carries 1,152 beats in slot order, active slots or not. In the
+reduced configuration (datasheet section 8) a step carries 288 beats, TUSER
+is 37 bits with the beat in [32:24] and bank, swap, swap_bank and degraded in
+bits 33 to 36, and the element ports have four lanes.
 
 5. Step timing
 ==============
@@ -1127,7 +1135,8 @@ A step always carries 1,152 beats in slot order, active slots or not.
 When every lane delivers a sample each ten cycles, the nominal cycle of beat
 ``n`` of a step is ``N + n``, where ``N`` is the cycle in which the last lane's
 sample 127 of that step is accepted plus ``LatStepOut + p * HOP_LATENCY``
-(``LatStepOut`` in gdb_pkg, ``p`` the position). A tile at position ``p``
+(``LatStepOut`` is 1,343 cycles, 371 in the reduced configuration, and ``p``
+is the position). A tile at position ``p``
 therefore starts its beamformer ``p * HOP_LATENCY`` cycles later than the head
 would. Either cascade stream may lead the other by up to 64 beats from
 these nominal times. The skew FIFOs hold 80 beats to cover the FIFO latency
@@ -1342,6 +1351,9 @@ gdb_bfm drops a scrubber write-back that meets a beamformer read of its bank.
      - the scrubber's write-back of a word that a table write reached after
        the scrubber read it is dropped, and the word is visited again
    * - A scrubber write-back and a beamformer read of that bank
+     - the write-back is dropped, and the word is visited again
+   * - A scrubber write-back of a slot shadow word and a command write to
+       that word
      - the write-back is dropped, and the word is visited again
    * - Status write-back, stats block and mon block on the AXI4 write channels
      - the order between them is free, each burst is sent whole

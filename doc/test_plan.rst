@@ -121,7 +121,7 @@ The units with the hardest internal behaviour have testbenches of their own.
 2. Top-level tests
 ==================
 
-The top-level testbench drives sixteen converter-link lanes, an upstream chain
+The top-level testbench drives sixteen element lanes, an upstream chain
 model built from the C model, downstream sinks with TREADY patterns, an AXI4
 memory model with latency, backpressure and error injection, and the control
 path through the command ring. The lane driver and the tile harness (the chip
@@ -334,7 +334,7 @@ model. The step counts below are steps of 1,280 cycles.
    * - test-top-chain-cut
      - head of three disabled in step 252 while its link to the mid is held,
        beat 600 held and taken, the mid's short step and silent steps sent
-       alone and degraded with local_alone and one beat error counted, the
+       alone and degraded with counter 31 and one beat error counted, the
        tail's degraded steps, the head back at the next frame with its beats
        ahead of the mid's (hop latency 48), every beat, feeder sample and
        counter of the three tiles against the model

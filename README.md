@@ -60,9 +60,10 @@ The test command is
 make venv && make -j$(nproc) test lint elab formal formal-sva mutants coverage
 ```
 
-It lints and elaborates the design, runs every unit and top-level test with
-coverage, the SymbiYosys proofs and their assertion twins and the 40 mutants,
-and prints the measured figures. `bash .ci/run` runs it from a clean clone.
+It lints and elaborates the design, runs every unit and top-level test (with
+coverage, except the 64-frame run and the reduced configuration), the
+SymbiYosys proofs and their assertion twins and the 40 mutants, and each test
+prints its own figures. `bash .ci/run` runs it from a clean clone.
 On six of the eight cores of the shared machine, beside a layout and the
 netlist tests, that run passed on a clean clone of the release in 36 minutes
 of wall time and 159 minutes of CPU time. A run on two cores needs about 80
@@ -156,7 +157,7 @@ targets are those of the requirements.
 | Full-bank wload of 2,304 slots at 200 cycles of memory latency | within one frame (327,680 cycles) | 37,281 cycles | `make test` (test-cmd) |
 | Full remap of 2,304 slots and a commit at 200 cycles of memory latency | within one frame (327,680 cycles) | 98,045 cycles | `make test` (test-cmd) |
 | Scrubber sweep of both banks of weights, maps and slot shadow at its highest rate, beamformer reading 1,152 of every 1,280 cycles | within one frame (327,680 cycles) | 14,939 cycles | `make test` (test-scrub) |
-| Worst setup slack per unit at 3.125 ns, slow corner, before placement, as synthesized | 0 ps or more | +798 ps (gdb_csc) to +1,743 ps | `make synth-<unit>` (not in CI) |
+| Worst setup slack per unit at 3.125 ns, slow corner, before placement, as synthesized, before the scheduler, scrubber and monitor were added | 0 ps or more | +798 ps (gdb_csc) to +1,743 ps | `make synth-<unit>` (not in CI) |
 | Worst setup slack after the scheduler, scrubber and monitor, 3.125 ns, slow corner, before placement, as synthesized | 0 ps or more | gdb_bfm +405 ps, gdb_cmd +470 ps, gdb_csc +823 ps, gdb_mon +863 ps, gdb_sw +1,647 ps | `make synth-gdb_bfm`, `synth-gdb_cmd`, `synth-gdb_csc`, `synth-mon`, `synth-gdb_sw` (not in CI) |
 | Worst setup slack of the whole gdb_top at 3.125 ns, slow corner, before placement, reset tree cut, after the pre-placement repair | 0 ps or more | +1,027 ps, total negative slack 0, 1,425,843 cells, of which 164,573 are buffers added by the repair (60,711 cells resized). The worst path lies inside gdb_cmd, from the ring size register to the ring error address register. As synthesized, before the repair: -1,623 ps, total negative slack -1,790 ns, 1,261,270 cells, 230 failing endpoints, every failing path through the unbuffered net at gdb_cmd's table-port output (110 loads in gdb_sw and gdb_bfm), which the repair turns into a tree of four buffers with 31 ps of delay | `make synth` (not in CI). The synthesis (77 minutes) and the first timing (5 minutes) ran as make synth on the RTL before the last change to `gdb_secded_pkg`, which only reads the column table from a local copy at elaboration, and Yosys writes the same netlist of both SECDED coders before and after it at the 32 and 36 data bits the design uses. The repair (20 minutes, 6.2 GB) and the second timing (5 minutes, 5.4 GB) ran `syn/repair.tcl` and `syn/sta.tcl`, the steps make synth now adds, on a copy of that netlist. All on the loaded eight-core machine |
 | Synthesis of the whole reduced gdb_top for the netlist checks, hierarchical, on a loaded machine | none set | 646,046 cells with 113 macros, 140,477 um2, 27 minutes (26 minutes of CPU), 1.5 GB peak memory | `make netlist-synth` (not in CI) |
@@ -165,8 +166,8 @@ targets are those of the requirements.
 | Reduced gdb_top netlist against the C model, tests single, commit and sched-driver | every feeder sample and counter as modelled | single passed, 38,512 cycles, 52 feeder steps and 13,312 samples, 4.3 minutes (4.3 minutes of CPU) in 53 MB. commit passed, 48,523 cycles, 52 feeder steps and 13,312 samples, 5.3 minutes (5.3 minutes of CPU) in 53 MB. sched-driver passed, 100,107 cycles, 264 feeder steps and 67,584 samples, 11.2 minutes (11.2 minutes of CPU) in 56 MB | `make netlist-test` (not in CI) |
 | Planted fault in a copy of the converted netlist, bit 0 of feed_tdata_o stuck at 0, test single | the test fails | on the netlist of the RTL before the upstream absent rule of gdb_csc, the shared FFT input stage and the parity form of the SECDED check bits: failed with 6,193 errors, the first at feeder step 2 sample 208 (seen (0,0), expected (1,0) from the model), make stopped with an error | `make netlist-single` with `NETLIST_TB_BLD` and `NETLIST_TB_SRC` on the copy (not in CI) |
 | Control outputs of the reduced gdb_top netlist known after reset, Icarus from X | every control output known after reset | all 15 known from the last reset cycle on, 6,015 samples (15 outputs over 401 cycles). Compile 1.8 minutes (1.9 minutes of CPU) in 6.8 GB, run 4.0 minutes (3.9 minutes of CPU) in 2.6 GB | `make netlist-x` (not in CI) |
-| Cells per unit at the reduced configuration, flow synthesis | at most 40,000 for a unit laid out whole | gdb_csc 8,076 with 8 macros, gdb_mon 9,508, gdb_ingress 26,973, gdb_sw 38,793 with 8 macros, gdb_cmd 78,950 (worst setup slack before placement -294 ps), gdb_ctrn 156,615 (+1,755 ps before placement) | `make pnr-gdb_csc`, `pnr-gdb_mon`, `pnr-gdb_ingress`, `pnr-gdb_sw`, `pnr-gdb_cmd`, `pnr-gdb_ctrn` (not in CI) |
-| Layout of gdb_csc at the reduced configuration, 3.125 ns, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 8,224 cells and 8 macros synthesized, 10,229 cells placed, 0 unrouted nets, 0 DRC violations; setup +755.7 ps (WC) and +912.9 ps (BC), hold +23.8 ps and +11.0 ps, reset recovery +1,960.3 ps and +2,022.4 ps, removal +52.6 ps and +86.1 ps; 2.3 hours of layout on a loaded machine | `make pnr-gdb_csc` (not in CI) |
+| Cells per unit at the reduced configuration, flow synthesis | at most 40,000 for a unit laid out whole | gdb_csc 8,224 with 8 macros, gdb_mon 9,508, gdb_ingress 26,973, gdb_sw 38,793 with 8 macros, gdb_cmd 78,950 (worst setup slack before placement -294 ps), gdb_ctrn 156,615 (+1,755 ps before placement) | `make pnr-gdb_csc`, `pnr-gdb_mon`, `pnr-gdb_ingress`, `pnr-gdb_sw`, `pnr-gdb_cmd`, `pnr-gdb_ctrn` (not in CI) |
+| Layout of gdb_csc at the reduced configuration, 3.125 ns, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | On the RTL before the upstream absent rule (datasheet section 3.5): 8,224 cells and 8 macros synthesized, 10,229 cells placed, 0 unrouted nets, 0 DRC violations; setup +755.7 ps (WC) and +912.9 ps (BC), hold +23.8 ps and +11.0 ps, reset recovery +1,960.3 ps and +2,022.4 ps, removal +52.6 ps and +86.1 ps; 2.3 hours of layout on a loaded machine | `make pnr-gdb_csc` (not in CI) |
 | Layout of gdb_mon at the reduced configuration, 3.125 ns, WC and BC corners | as above | 9,508 cells synthesized, 9,884 placed, 0 unrouted nets, 0 DRC violations; setup +794.4 ps (WC) and +1,508.3 ps (BC), hold +29.0 ps and +37.9 ps, reset recovery +1,905.6 ps and +2,009.9 ps, removal +38.2 ps and +82.6 ps; 1.9 hours of layout on a loaded machine | `make pnr-gdb_mon` (not in CI) |
 | Layout of gdb_ingress at the reduced configuration, 3.125 ns, WC and BC corners | as above | 26,973 cells and 2 macros synthesized, 28,463 cells placed, 0 unrouted nets, 0 DRC violations; setup +1,176.2 ps (WC) and +1,698.4 ps (BC), hold +56.6 ps and +7.2 ps, reset recovery +1,690.9 ps and +1,923.3 ps, removal +76.3 ps and +75.1 ps; 2.0 hours of layout on a loaded machine | `make pnr-gdb_ingress` (not in CI) |
 | Hitless commit over 64 frames at full load, 2,304 slots, 63 commits on alternating banks, each after a full wload and 512 maps | every commit sample-exact, no sample dropped | 18,881,280 switch beats and 16,783,360 feeder samples match the model, 63 swaps, no drop, every counter as modelled (21.3 M cycles, 23 minutes on a loaded machine with the earlier `-O1` build, 884 s of CPU time with the `-O2` build after the SECDED change) | `make test` (test-top-hitless) |
@@ -204,17 +205,17 @@ missed target with its best figure, or a weakness found by tests or review.
 | Cascade cut step late | weakness | After an upstream cut, the first local beat past the cut waits out the 79-cycle limit, so the rest of the cut step leaves the downstream tile up to 79 cycles late, beyond the 64-beat skew budget of the next tile. A cut less than 256 cycles before the first local beat of the next step reaches the head makes that step late as well, by up to 76 cycles, until the window ends or the local FIFO holds 79 beats. The silent steps after it leave on time by the upstream absent rule (datasheet section 3.5), and the step in which the upstream returns pairs whole when its beats lead the local ones. test-top-chain-cut passes at its hop latency of 48 and, run by hand, at the default of 16, where the tail still paired every beat of the late cut step. |
 | Upstream back behind the local stream | weakness | When an absent upstream returns behind the local stream, the local beats that reach the FIFO head before its first beat is taken leave alone. The untimed pairing of the C model, which the chain tests use, pairs the whole returning step, so a chain test with the upstream behind at its return would differ from it. test-csc runs the case and allows either outcome for the first 48 beats, and in test-top-chain-cut the head's beats lead the mid's. |
 | Cascade proofs | limitation | The progress proof assumes the downstream always ready and a local stream of whole steps in order, with frame and step fixed. Downstream stalls are run in simulation only (test-csc, test-top-mid, test-top-mon-stall). |
-| Port flops | weakness | No assertion can show that a port comes from a flop. The rule for elem_tready_o, m_axi_rready_o and s_axil_arready_o is kept by the direct connections, and the assertions compare each port with its flop. |
+| Port flops | weakness | No assertion can show that a port comes from a flop. That elem_tready_o, m_axi_rready_o and s_axil_arready_o each come from a flop is kept by the direct connections, and the assertions compare each port with its flop. |
 | AXI4-Lite reads | weakness | A read address is taken only while no read data waits, so reads run at one per two cycles. |
 | Scrubber uncorrectable count | weakness | Counter 45 counts an uncorrectable word at every sweep that visits it, so one word left in place is counted about once per sweep. SCRUB_ERR_LOG keeps the first word logged. |
 | Late limit cycle | weakness | The edge tests bracket the late limit in a window of five cycles. The cycle tests (test-top-sched-cycle-*) hit it exactly, on one seed, by timing the doorbell from two hierarchical probes of the beamformer instance (u_bfm.pos_o and u_bfm.sched_i in gdb_top), whose names come from the unit testbenches and are not given in the interface document. |
 | Cascade beat timing | weakness | The C model pairs cascade beats by their cycles, with the FIFO latencies of interface section 5 and the decision cycles of datasheet section 3.5, in test-top-sched-casc-lag and test-top-sched-casc-wait only (test plan, section 6). Both match the chip in every beat and in counter 31 (5,580 and 16,919 at the end). test-top-sched-casc-wait cuts eight upstream steps and returns each in the next step 64 cycles late. After cuts of 1,022, 1,023, 1,060 and 1,087 beats the returning step sends 66, 65, 28 and 1 local beats alone, as worked by hand from the 256-cycle window judged in every cycle, and the chip does the same. A beat 0 that leaves on the window in the 10 cycles before it would expire leaves after the return's first take, so there the window is checked by the model's unit tests only. Silent steps after a cut are also checked there only, and a disable inside the window is neither run nor modelled. The other tests pair by the untimed rules, counter 31 is not compared in test-top-sched-casc, and no lag is run with an upstream break, an overflow or backpressure. |
-| 64-frame run time | weakness | test-top-hitless simulates 21 M cycles of the full gdb_top. Its build is at `-O2`, and the whole run took 884 s of CPU time on a loaded machine. A build with two Verilator threads (CHAIN1_THREADS=2) did not shorten test-top-hitless6 on a loaded machine: it had not finished after 30 minutes, where the one-thread build took 12.4 minutes, and it had used four times the CPU time. No run on an idle machine was made. |
+| 64-frame run time | weakness | test-top-hitless simulates 21 M cycles of the full gdb_top. Its build is at `-O2`, and the whole run took 884 s of CPU time on a loaded machine. A build with two Verilator threads (CHAIN1_THREADS=2) did not shorten test-top-hitless6 on a loaded machine: it had not finished after 30 minutes, where the one-thread build took 12.4 minutes of wall time with its build on a loaded machine, and it had used four times the CPU time. No run on an idle machine was made. |
 | Waived mutant | weakness | Row m38 of the mutant table survives its test and is waived as equivalent. eqy proves the mutated gdb_cmd_fetch equal to the original from reset (`make formal-eqy`, not in CI). |
 | Ownership proof size | limitation | gdb_own proves ownership at the reduced configuration (512 traffic slots, 512 bins) only. At full size (2,048 slots and bins) the same induction with bitwuzla had not finished after 25 minutes on a loaded machine, and with yices after 10. The reduced build has 9-bit bins in 11-bit map and shadow fields, where the full build has none to spare. |
 | Ownership and bank proofs | limitation | The ownership proof runs with the scrubber and ECC injection off, and with every RAM replaced by the harness's copies of two watched slots. A shadow read of any other slot is assumed to return a word whose bin neither watched slot holds, which is the property itself for that pair of slots. The bank proof proves the preset in the cycle of a decision point to depth 12 only, models the ENABLE register, and checks a wload while the command engine waits for its fetch, without the fetch itself. |
 | Scrubber races at the top level | weakness | test-top-scrub-table and test-top-scrub-swap time each race from probes of gdb_cmd_scrub, gdb_bfm_tables and the command's table port (test plan, section 2), so they run on the RTL only and fail at their setup on a netlist. Each drop is hit at one timing, near the middle of its window (test plan, section 2), on seeds 1 to 3. test-top-scrub-table runs its memory without backpressure, because the race is timed from a calibration of the same commands on other rows. Both run as the head of two: with wb_drop tied low in gdb_cmd_scrub the scrubber wrote a stale map word and a stale weight back after the commands, which a tail's feeder output did not show and the head's cascade output did (beats 400 and 600 from step 4 on). |
 | One bin at a tail's feeder output | weakness | A fault confined to one feeder bin can vanish in the synthesis bank. In a copy of the scrubber with its table-write drop tied low, run as a tail in test-top-scrub-table, a stale map word and weight written back after the commands left every feeder sample equal to the model, because the synthesis rounds most of one small bin away, so the scrubber race tests run as the head of two and compare every slot at the cascade output. test-top-mapzero (with a feeder RMS floor of 2 LSB) and test-top-mapecc judge one bin at a tail's feeder output, and whether every one-bin fault of their size shows there was not checked. |
-| Unit testbench checks | limitation | test-csc compares the upstream TREADY in every cycle with the interface rule (high exactly while enabled and out of reset at a position other than 0), and test-scrub reads the owned flag of every feeder bin of both banks before and after the scrubber's sweeps, with bins claimed and released through the ownership inputs as a map does (545 of 4,096 owned). The documents give neither the latency of the owned flag nor the bank input an ownership update takes, so test-scrub holds each bin for two cycles before it reads the flag and drives the command bank and the ownership bank alike. Their lint waivers are removed. |
+| Unit testbench checks | limitation | test-csc compares the upstream TREADY in every cycle with the interface rule (high exactly while enabled and out of reset at a position other than 0), and test-scrub reads the owned flag of every feeder bin of both banks before and after the scrubber's sweeps, with bins claimed and released through the ownership inputs as a map does (545 of 4,096 owned). The documents give neither the latency of the owned flag nor the bank input an ownership update takes, so test-scrub holds each bin for two cycles before it reads the flag and drives the command bank and the ownership bank alike. |
 | Whole-tile synthesis | weakness | The whole gdb_top meets 3.125 ns before placement only after the pre-placement repair (+1,027 ps, figures above). As synthesized it misses by -1,623 ps, because the hierarchical synthesis maps each module apart and builds no buffer tree for a net that leaves one unit and fans out in others. The failing paths start at the reset sweep of gdb_cmd and cross the table arbiter to one AO21x1 at gdb_cmd's table-port output, which drives 110 loads in gdb_sw and gdb_bfm with a slew of 7.6 ns. The repair (OpenROAD `repair_design -pre_placement`) buffers such nets by gain and resizes drivers, as a layout would. Neither figure holds wire delay, so +1,027 ps is optimistic against a layout. The repair links the netlist in OpenROAD's hierarchical mode, which OpenROAD marks as in development. That the repaired netlist is connected as the original was not proved; only that every original cell is still there and that each cell family's count is unchanged apart from the buffers was checked. The units close at 3.125 ns on their own as synthesized (make synth-gdb_bfm, synth-gdb_cmd, synth-gdb_csc, synth-gdb_sw, synth-mon, synth-gdb_fft_a). |
-| Reduced layout size | missed target | The reduced gdb_top is not under the 40,000 cells of one layout. Before technology mapping it holds 524,155 generic gates (make synth-gdb_top SYNTH_DEFINES=GDB_REDUCED, design hierarchy in synth.log), because 109 real multipliers remain: 32 in gdb_bfm, 32 in gdb_fft_s, 16 in gdb_pfb_s, 8 each in gdb_pfb_a, gdb_fft_a and gdb_ingress, 4 in gdb_sw and 1 in gdb_mon. The inverse FFT alone needs four per stage after the first, so no set of dimensions that keeps every unit gets there, and the layout has to go unit by unit. Mapped onto ASAP7 it is 634,076 cells and 138,596 um2 (same target, stat.txt). Its slack was not measured. |
+| Reduced layout size | missed target | The reduced gdb_top is not under the 40,000 cells of one layout. Before technology mapping it holds 524,155 generic gates (make synth-gdb_top SYNTH_DEFINES=GDB_REDUCED, design hierarchy in synth.log), because 109 real multipliers remain: 32 in gdb_bfm, 32 in gdb_fft_s, 16 in gdb_pfb_s, 8 each in gdb_pfb_a, gdb_fft_a and gdb_ingress, 4 in gdb_sw and 1 in gdb_mon. The inverse FFT alone needs four per stage after the first, so no set of dimensions that keeps every unit gets there, and the layout has to go unit by unit. Mapped onto ASAP7 by make netlist-synth it is 646,046 cells and 140,477 um2 (figures above), and the generic gate count comes from an earlier RTL. Its slack was not measured. |
