@@ -106,11 +106,15 @@ The units with the hardest internal behaviour have testbenches of their own.
        the committed tables, outside make test
    * - test-regs
      - register header
-     - offsets, reset values, CTRL and STATUS bits, the field macros of the
-       other registers, interrupt causes, counter count, opcodes and status
-       codes of ``sw/include/gdb_regs.h`` compiled against the tables of the
-       interface document, and every register, interrupt, opcode and status
-       name and every field macro of the header found there
+     - register offsets, array strides and lengths, every reset value the
+       header gives (one is required for each register that does not reset
+       to zero), every field of the register map and its macro in both
+       directions, interrupt causes, counter indices in table order, opcodes,
+       status codes, the words set by each descriptor builder, the status
+       word fields and the member offsets and sizes of the mon and stats
+       blocks of ``sw/include/gdb_regs.h``, built and run against the tables
+       of the interface document, with no header name left unchecked except
+       the constants that the document gives only in its prose
    * - test-plan
      - test plan
      - every test target of the makefiles, every formal task and assertion

@@ -47,6 +47,7 @@
 /* Reset values */
 #define GDB_ID_VALUE               0x47444246u
 #define GDB_VERSION_VALUE          0x00010000u
+#define GDB_CHAIN_RESET            0x00000210u
 #define GDB_FFT_A_SCALE_RESET      0x000000FFu
 #define GDB_FFT_S_SCALE_RESET      0x00000007u
 #define GDB_LANE_ENABLE_RESET      0x0000FFFFu
@@ -57,6 +58,9 @@
 /* -----------------------------------------------------------------------------
  * Register fields
  * -------------------------------------------------------------------------- */
+#define GDB_VERSION_MAJOR(v)       (((v) >> 16) & 0xFFFFu)
+#define GDB_VERSION_MINOR(v)       ((v) & 0xFFFFu)
+
 #define GDB_CTRL_ENABLE            (1u << 0)
 #define GDB_CTRL_PRESET_ARM        (1u << 1)
 #define GDB_CTRL_CNT_CLEAR         (1u << 2)
@@ -98,6 +102,7 @@
 #define GDB_HOP_LATENCY_MASK       0x000001FFu
 #define GDB_FFT_A_SCALE_MASK       0x000000FFu
 #define GDB_FFT_S_SCALE_MASK       0x000007FFu
+#define GDB_LANE_ENABLE_MASK       0x0000FFFFu
 
 #define GDB_ECC_BIT_A(b)           ((uint32_t)(b) & 0x3Fu)
 #define GDB_ECC_BIT_B(b)           (((uint32_t)(b) & 0x3Fu) << 8)
@@ -106,6 +111,8 @@
 #define GDB_ECC_WEIGHTS            (1u << 20)
 #define GDB_ECC_MAPS               (1u << 21)
 #define GDB_ECC_SHADOW             (1u << 22)
+
+#define GDB_BANK_VALID_MASK        0x00000003u
 
 #define GDB_ERR_LOG_SLOT(v)        ((v) & 0xFFFu)
 #define GDB_ERR_LOG_ELEM(v)        (((v) >> 12) & 0xFu)
@@ -129,6 +136,9 @@
 #define GDB_SCRUB_KIND_SHADOW      2u
 
 #define GDB_ELEM_GAIN(i, q)        (((uint32_t)(uint16_t)(q) << 16) | (uint16_t)(i))
+#define GDB_ELEM_GAIN_I(v)         ((v) & 0xFFFFu)
+#define GDB_ELEM_GAIN_Q(v)         (((v) >> 16) & 0xFFFFu)
+#define GDB_ELEM_DELAY_MASK        0x0000007Fu
 #define GDB_ELEM_DELAY_MAX         64u
 
 /* -----------------------------------------------------------------------------

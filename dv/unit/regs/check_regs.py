@@ -2,17 +2,6 @@
 # -----------------------------------------------------------------------------
 # check_regs.py : register header against the interface document
 # -----------------------------------------------------------------------------
-"""Compare sw/include/gdb_regs.h with the tables of doc/interface.rst.
-
-The register map, the CTRL and STATUS fields, the interrupt causes, the
-counter count, the opcodes and the status codes are read from the document
-and written as C static assertions on the header's macros, which gcc then
-compiles. Every GDB_REG_, GDB_IRQ_, GDB_OP_ and GDB_ST_ name of the header
-must also appear in the document. The field macros of the other registers
-are checked against the bit ranges of the register map through FIELDS, and a
-field macro of the header that FIELDS does not name is an error. A table that
-is missing or has no rows is an error.
-"""
 
 import pathlib
 import re
@@ -28,8 +17,12 @@ HEADER = ROOT / "sw/include/gdb_regs.h"
 # Field macros of the header by register and bit range of the register map.
 # A mask macro holds the field in place, a bit macro is a one-bit mask, a get
 # macro takes a register value and returns the field, and a put macro takes a
-# field value and returns it in place.
+# field value and returns it in place ({} marks the argument under test). A
+# max macro holds the upper limit of the field's description, and an enum
+# prefix names the values that the description lists.
 FIELDS = (
+    ("VERSION", 31, 16, "GDB_VERSION_MAJOR", "get"),
+    ("VERSION", 15, 0, "GDB_VERSION_MINOR", "get"),
     ("RING_BASE", 31, 5, "GDB_RING_BASE_MASK", "mask"),
     ("RING_SIZE", 15, 0, "GDB_RING_INDEX_MASK", "mask"),
     ("RING_PROD", 15, 0, "GDB_RING_INDEX_MASK", "mask"),
@@ -45,6 +38,7 @@ FIELDS = (
     ("HOP_LATENCY", 8, 0, "GDB_HOP_LATENCY_MASK", "mask"),
     ("FFT_A_SCALE", 7, 0, "GDB_FFT_A_SCALE_MASK", "mask"),
     ("FFT_S_SCALE", 10, 0, "GDB_FFT_S_SCALE_MASK", "mask"),
+    ("LANE_ENABLE", 15, 0, "GDB_LANE_ENABLE_MASK", "mask"),
     ("ECC_INJECT", 5, 0, "GDB_ECC_BIT_A", "put"),
     ("ECC_INJECT", 13, 8, "GDB_ECC_BIT_B", "put"),
     ("ECC_INJECT", 16, 16, "GDB_ECC_FLIP_A", "bit"),
@@ -52,6 +46,7 @@ FIELDS = (
     ("ECC_INJECT", 20, 20, "GDB_ECC_WEIGHTS", "bit"),
     ("ECC_INJECT", 21, 21, "GDB_ECC_MAPS", "bit"),
     ("ECC_INJECT", 22, 22, "GDB_ECC_SHADOW", "bit"),
+    ("BANK_VALID", 1, 0, "GDB_BANK_VALID_MASK", "mask"),
     ("WGT_ERR_LOG", 11, 0, "GDB_ERR_LOG_SLOT", "get"),
     ("WGT_ERR_LOG", 15, 12, "GDB_ERR_LOG_ELEM", "get"),
     ("WGT_ERR_LOG", 16, 16, "GDB_ERR_LOG_BANK", "get"),
@@ -68,14 +63,55 @@ FIELDS = (
     ("SCRUB_ERR_LOG", 15, 12, "GDB_SCRUB_LOG_ELEM", "get"),
     ("SCRUB_ERR_LOG", 16, 16, "GDB_SCRUB_LOG_BANK", "get"),
     ("SCRUB_ERR_LOG", 18, 17, "GDB_SCRUB_LOG_KIND", "get"),
+    ("SCRUB_ERR_LOG", 18, 17, "GDB_SCRUB_KIND_", "enum"),
     ("SCRUB_ERR_LOG", 31, 31, "GDB_SCRUB_LOG_VALID", "bit"),
+    ("ELEM_GAIN", 15, 0, "GDB_ELEM_GAIN_I", "get"),
+    ("ELEM_GAIN", 31, 16, "GDB_ELEM_GAIN_Q", "get"),
+    ("ELEM_GAIN", 15, 0, "GDB_ELEM_GAIN({}, 0)", "put"),
+    ("ELEM_GAIN", 31, 16, "GDB_ELEM_GAIN(0, {})", "put"),
+    ("ELEM_DELAY", 6, 0, "GDB_ELEM_DELAY_MASK", "mask"),
+    ("ELEM_DELAY", 6, 0, "GDB_ELEM_DELAY_MAX", "max"),
 )
 
-# Prefixes of field macros, and the macros under them that are no field
-FIELD_PREFIXES = ("RING_", "COMMIT_STATUS_", "CHAIN_", "HOP_LATENCY_", "FFT_A_SCALE_",
-                  "FFT_S_SCALE_", "ECC_", "ERR_LOG_", "MON_STATUS_", "SCRUB_CTRL_",
-                  "SCRUB_LOG_")
-NOT_FIELDS = {"GDB_SCRUB_CTRL_RESET", "GDB_FFT_A_SCALE_RESET", "GDB_FFT_S_SCALE_RESET"}
+# Count macro of each array index of the register map
+ARRAY_COUNTS = {"e": "GDB_NUM_ELEM", "i": "GDB_NUM_COUNTERS_REG"}
+
+# Constants that the document gives only in its prose are not checked.
+UNCHECKED = {"GDB_REGS_H", "GDB_NUM_SLOTS", "GDB_NUM_TRAFFIC_SLOTS", "GDB_NUM_BINS",
+             "GDB_USER_COEFS", "GDB_FEED_COEFS", "GDB_WLOAD_BYTES_PER_SLOT",
+             "GDB_MAX_TILES", "GDB_MAX_OFFSET", "GDB_MON_LAST_FIRST_SLOT",
+             "GDB_RESULT_ALIGN"}
+
+PROGRAM = """\
+#include <stddef.h>
+#include <stdio.h>
+#include <string.h>
+#include "gdb_regs.h"
+
+static int checks, failures;
+
+static void check(int ok, const char *what)
+{
+  checks++;
+  if (!ok) {
+    printf("%s\\n", what);
+    failures++;
+  }
+}
+
+static int same(gdb_desc_t desc, const uint32_t *words)
+{
+  return memcmp(desc.word, words, sizeof desc.word) == 0;
+}
+
+int main(void)
+{
+@CHECKS@
+  if (!failures)
+    printf("%d checks passed\\n", checks);
+  return failures != 0;
+}
+"""
 
 
 def read_table(text, title):
@@ -98,22 +134,65 @@ def read_table(text, title):
     return rows[1:]
 
 
+def read_prose(text, pattern):
+    """Integer groups of the first match of pattern in text."""
+    match = re.search(pattern, text)
+    if not match:
+        sys.exit(f"check_regs: '{pattern}' not found")
+    return [int(group) for group in match.groups()]
+
+
+def split_fields(text):
+    """(hi, lo, description) of every bit range of a table cell."""
+    parts = re.split(r"\[(\d+)(?::(\d+))?\]", text)
+    return [(int(hi), int(lo or hi), description.strip(" ,"))
+            for hi, lo, description in zip(parts[1::3], parts[2::3], parts[3::3])]
+
+
 def main():
     doc = DOC.read_text()
     header = HEADER.read_text()
     checks = []
-    named = {"REG": set(), "IRQ": set(), "OP": set(), "ST": set()}
+    checked = set()
 
     def check(expr, what):
-        checks.append(f'_Static_assert({expr}, "{what}");')
+        checks.append(f'  check({expr}, "{what}");')
+        checked.update(re.findall(r"\b(?:GDB|gdb)_\w+", expr))
+
+    def check_field(macro, kind, hi, lo, description, what):
+        mask = (1 << (hi - lo + 1)) - 1
+        call = macro if "{}" in macro else macro + "({})"
+        if kind == "mask":
+            check(f"{macro} == 0x{mask << lo:X}u", what)
+        elif kind == "bit":
+            check(f"{macro} == (1u << {lo})", what)
+        elif kind == "get":
+            check(f"{call.format('0xFFFFFFFFu')} == 0x{mask:X}u", what)
+            check(f"{call.format(f'0x{(mask << lo) ^ 0xFFFFFFFF:X}u')} == 0u", what)
+        elif kind == "put":
+            check(f"{call.format('0xFFFFFFFFu')} == 0x{mask << lo:X}u", what)
+        elif kind == "max":
+            limit = read_prose(description, r"0 to (\d+)")[0]
+            check(f"{macro} == {limit}u", what)
+        else:
+            for value, label in re.findall(r"(\d+) (\w+)", description):
+                check(f"{macro}{label.upper()} == {value}u", f"{what} {label}")
 
     # Register map
-    for offset, name, _access, reset, fields in read_table(doc, "Register map"):
+    regs = read_table(doc, "Register map")
+    ports = read_table(doc, "Control ports")
+    space = 1 << int(next(row[2] for row in ports if "awaddr" in row[0]))
+    fields = {}
+    for number, (offset, name, _access, reset, text) in enumerate(regs):
         base = name.split("[")[0]
-        named["REG"].add(base)
-        array = re.fullmatch(r"(0x[0-9A-Fa-f]+) \+ 4\w", offset)
+        fields[base] = split_fields(text)
+        array = re.fullmatch(r"(0x[0-9A-Fa-f]+) \+ (\d+)(\w)", offset)
         if array:
-            check(f"GDB_REG_{base}(1) == {array.group(1)}u + 4u", f"{name} offset")
+            end = int(regs[number + 1][0].split()[0], 16) if number + 1 < len(regs) else space
+            count = ARRAY_COUNTS[array.group(3)]
+            check(f"GDB_REG_{base}(0) == {array.group(1)}u", f"{name} offset")
+            check(f"GDB_REG_{base}(1) - GDB_REG_{base}(0) == {array.group(2)}u", f"{name} stride")
+            check(f"GDB_REG_{base}({count} - 1u) + 4u <= 0x{end:X}u", f"{name} length")
         else:
             check(f"GDB_REG_{base} == {offset}u", f"{name} offset")
         value = int(reset, 16)
@@ -121,83 +200,144 @@ def main():
             checks.append(f"#ifdef {macro}")
             check(f"{macro} == 0x{value:X}u", f"{name} reset")
             checks.append("#endif")
-        if value and base not in ("CHAIN",):
+        if value:
             checks.append(f"#if !defined(GDB_{base}_RESET) && !defined(GDB_{base}_VALUE)")
             checks.append(f'#error "{name} reset value 0x{value:X} not in the header"')
             checks.append("#endif")
         if base in ("CTRL", "STATUS"):
-            for bit, field in re.findall(r"\[(\d+)\] ([A-Z_]+)", fields):
+            for bit, _lo, description in fields[base]:
+                field = description.split()[0]
                 check(f"GDB_{base}_{field} == (1u << {bit})", f"{base}.{field}")
+    lanes = next(row[2] for row in read_table(doc, "Element ports") if "tvalid" in row[0])
+    check(f"GDB_NUM_ELEM == {lanes}u", "element count")
 
     # Fields of the other registers
-    ranges = {}
-    for _offset, name, _access, _reset, fields in read_table(doc, "Register map"):
-        ranges[name.split("[")[0]] = {
-            (int(hi), int(lo if lo else hi))
-            for hi, lo in re.findall(r"\[(\d+)(?::(\d+))?\]", fields)}
+    missing = {(reg, hi, lo) for reg, items in fields.items() if reg not in ("CTRL", "STATUS")
+               for hi, lo, description in items if description != "read as zero"}
     for reg, hi, lo, macro, kind in FIELDS:
         bits = f"[{hi}]" if hi == lo else f"[{hi}:{lo}]"
-        if (hi, lo) not in ranges.get(reg, set()):
+        found = [text for high, low, text in fields.get(reg, ()) if (high, low) == (hi, lo)]
+        if not found:
             sys.exit(f"check_regs: {reg} {bits} ({macro}) is not a field of the document")
-        mask = (1 << (hi - lo + 1)) - 1
-        what = f"{reg} {bits} {macro}"
-        if kind == "mask":
-            check(f"{macro} == 0x{mask << lo:X}u", what)
-        elif kind == "bit":
-            check(f"{macro} == (1u << {lo})", what)
-        elif kind == "get":
-            check(f"{macro}(0xFFFFFFFFu) == 0x{mask:X}u", what)
-            check(f"{macro}(0x{(mask << lo) ^ 0xFFFFFFFF:X}u) == 0u", what)
-        else:
-            check(f"{macro}(0xFFFFFFFFu) == 0x{mask << lo:X}u", what)
-    mapped = {macro for _reg, _hi, _lo, macro, _kind in FIELDS}
-    unmapped = [name for name in re.findall(r"#define (GDB_[A-Z0-9_]+)", header)
-                if name[4:].startswith(FIELD_PREFIXES) and name not in mapped
-                and name not in NOT_FIELDS and not name.startswith("GDB_REG_")]
-    if unmapped:
-        sys.exit("check_regs: field macros without a register field: " + ", ".join(unmapped))
+        missing.discard((reg, hi, lo))
+        check_field(macro, kind, hi, lo, found[0], f"{reg} {bits} {macro}")
+    if missing:
+        sys.exit("check_regs: register fields without a header macro: "
+                 + ", ".join(f"{reg} [{hi}:{lo}]" for reg, hi, lo in sorted(missing)))
 
     # Interrupt causes
     bits = []
     for bit, name, _when in read_table(doc, "Interrupt causes"):
-        named["IRQ"].add(name)
         bits.append(int(bit))
         check(f"GDB_IRQ_{name} == (1u << {bit})", f"IRQ {name}")
     check(f"GDB_IRQ_ALL == 0x{(1 << (max(bits) + 1)) - 1:X}u", "IRQ_ALL")
 
     # Counters
-    indices = []
-    for index, _counts in read_table(doc, "Counters"):
-        indices += [int(i) for i in re.findall(r"\d+", index)]
+    # The counter table names no counter, so the macros are taken in header order.
+    first, last = read_prose(doc, r"Counters (\d+) to (\d+) are the clip counters")
+    for element in range(last - first + 1):
+        check(f"GDB_CNT_CLIP({element}) == {first + element}u", f"clip counter {element}")
+    indices = [int(index) for row in read_table(doc, "Counters")
+               for index in re.findall(r"\d+", row[0])]
+    names = re.findall(r"#define (GDB_CNT_\w+) ", header)
+    if len(names) != len(indices):
+        sys.exit(f"check_regs: {len(names)} counter macros for {len(indices)} table counters")
+    for name, index in zip(names, indices):
+        check(f"{name} == {index}u", f"counter {name}")
     check(f"GDB_NUM_COUNTERS_REG == {max(indices) + 1}u", "counter count")
 
-    # Opcodes and status codes
-    for row in read_table(doc, "Commands"):
-        name = row[1].upper().replace(" ", "_")
-        named["OP"].add(name)
-        check(f"GDB_OP_{name} == {row[0]}u", f"opcode {name}")
+    # Descriptors
+    length = read_prose(doc, r"(\d+)-byte descriptors")[0]
+    check(f"sizeof(gdb_desc_t) == {length}u && GDB_DESC_BYTES == {length}u", "descriptor size")
+    check(f"GDB_DESC_WORDS == {length // 4}u", "descriptor words")
+    status = read_prose(doc, r"status code into \[(\d+):(\d+)\] and a detail value into "
+                             r"\[(\d+):(\d+)\]")
+    check_field("GDB_DESC_STATUS", "get", *status[:2], "", "descriptor status")
+    check_field("GDB_DESC_DETAIL", "get", *status[2:], "", "descriptor detail")
+    for opcode, command, *cells in read_table(doc, "Commands"):
+        name = command.replace(" ", "_")
+        check(f"GDB_OP_{name.upper()} == {opcode}u", f"opcode {name}")
+        used = []
+        for word, cell in enumerate(cells, 1):
+            if cell:
+                ranges = split_fields(cell) or [(31, 0, cell)]
+                hi, lo, description = ranges[0]
+                used.append((word, ((1 << (hi - lo + 1)) - 1) << lo))
+                # A value list is checked where the header has its family (roles, not sides).
+                choices = re.fullmatch(r"(\w+): (.*)", description)
+                if choices and f"GDB_{choices.group(1).upper()}_" in header:
+                    check_field(f"GDB_{choices.group(1).upper()}_", "enum", hi, lo,
+                                choices.group(2), f"{name} {choices.group(1)}")
+        for argument, (word, mask) in enumerate(used):
+            values = ["0u"] * len(used)
+            values[argument] = "0xFFFFFFFFu"
+            words = [int(opcode, 16)] + [0] * len(cells) + [0]
+            words[word] = mask
+            expected = ", ".join(f"0x{value:X}u" for value in words)
+            check(f"same(gdb_desc_{name}({', '.join(values)}), "
+                  f"(const uint32_t[GDB_DESC_WORDS]){{{expected}}})",
+                  f"gdb_desc_{name} word {word}")
+
+    # Status codes
     for code, name, _meaning in read_table(doc, "Status codes"):
-        named["ST"].add(name)
         check(f"GDB_ST_{name} == {code}u", f"status {name}")
 
-    # Names of the header that the document lacks
-    extra = []
-    for kind, names in named.items():
-        for name in re.findall(rf"#define GDB_{kind}_([A-Z0-9_]+)", header):
-            if name not in names and not (kind == "IRQ" and name == "ALL"):
-                extra.append(f"GDB_{kind}_{name}")
-    if extra:
-        sys.exit("check_regs: not in the document: " + ", ".join(extra))
+    # Result blocks
+    for block in ("mon", "stats"):
+        title = f"{block} result block"
+        struct = f"gdb_{block}_block_t"
+        size = read_prose(doc, rf"list-table:: {title} \((\d+) bytes\)")[0]
+        check(f"sizeof({struct}) == {size}u && GDB_{block.upper()}_BLOCK_BYTES == {size}u",
+              f"{block} block size")
+        body = re.search(rf"typedef struct {{([^}}]*)}} {struct};", header)
+        members = re.findall(r"(\w+)(?:\[[^]]*\])?;", body.group(1) if body else "")
+        for place, content in read_table(doc, title):
+            array = re.fullmatch(r"``(\d+)i`` to ``\1i \+ \d+``", place)
+            if array:
+                stride = int(array.group(1))
+                low, high = read_prose(content, r"(\d+) to (\d+)")
+                start, length = stride * low, stride * (high - low + 1)
+            else:
+                limits = [int(number) for number in re.findall(r"\d+", place)]
+                start, length = limits[0], limits[-1] - limits[0] + 1
+            named = [member for member in members
+                     if re.search(rf"\b({member}|{member.replace('_', ' ')})\b", content)]
+            if len(named) == 1:
+                check(f"offsetof({struct}, {named[0]}) == {start}u && "
+                      f"sizeof((({struct} *)0)->{named[0]}) == {length}u",
+                      f"{block} block {named[0]}")
+            elif content.startswith("["):
+                # The flags byte is named in no row, so only its bits are checked.
+                for bit, _lo, description in split_fields(content):
+                    flags = [flag for flag in
+                             re.findall(rf"#define (GDB_{block.upper()}_FLAG_\w+)", header)
+                             if flag.split("_FLAG_")[1].lower().replace("_", " ") in description]
+                    if len(flags) != 1:
+                        sys.exit(f"check_regs: no flag macro for {block} block '{content}'")
+                    check(f"{flags[0]} == (1u << {bit})", f"{block} block {flags[0]}")
+            elif content != "zero":
+                sys.exit(f"check_regs: no member of {struct} for '{content}'")
 
+    # Names of the header that no check reaches
+    defined = set(re.findall(r"#define (GDB_\w+)", header))
+    defined |= set(re.findall(r"} (gdb_\w+_t);", header) + re.findall(r"(gdb_desc_\w+)\(", header))
+    unchecked = sorted(defined - checked - UNCHECKED)
+    if unchecked:
+        sys.exit("check_regs: not checked against the document: " + ", ".join(unchecked))
+
+    # Build and run
     with tempfile.TemporaryDirectory() as tmp:
         source = pathlib.Path(tmp) / "check_regs.c"
-        source.write_text(f'#include "gdb_regs.h"\n' + "\n".join(checks) + "\n")
-        result = subprocess.run(
-            ["gcc", "-std=c11", "-Wall", "-Werror", "-fsyntax-only",
-             f"-I{HEADER.parent}", str(source)], capture_output=True, text=True)
-    if result.returncode:
-        sys.exit("check_regs: header disagrees with the document\n" + result.stderr)
-    print(f"check_regs: {sum(c.startswith('_Static') for c in checks)} checks passed")
+        source.write_text(PROGRAM.replace("@CHECKS@", "\n".join(checks)))
+        build = subprocess.run(
+            ["gcc", "-std=c11", "-Wall", "-Werror", f"-I{HEADER.parent}", "-o",
+             str(source.with_suffix("")), str(source)], capture_output=True, text=True)
+        if build.returncode:
+            sys.exit("check_regs: header disagrees with the document\n" + build.stderr)
+        run = subprocess.run([str(source.with_suffix(""))], capture_output=True, text=True)
+    if run.returncode:
+        sys.exit("check_regs: header disagrees with the document\n" + run.stdout)
+    print(f"check_regs: {run.stdout.strip()}")
 
 
 if __name__ == "__main__":
