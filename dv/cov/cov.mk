@@ -36,7 +36,7 @@ COV_RUNS  := test-bfm=$(BUILD)/bfm/coverage.dat \
              test-sw=$(BUILD)/sw/coverage.dat \
              $(foreach t,$(filter-out $(TOP_KNOWN),$(TOP_NAMES)),test-top-$(t)=$(TOP_BLD)/$(t)/coverage.dat) \
              test-top-chain=$(CHAIN_BLD)/chain3/chain/coverage.dat \
-             test-top-chain-cut=$(CHAIN_BLD)/chain3/cut/coverage.dat
+             test-top-chain-cut=$(CHAIN_BLD)/chain3/chain-cut/coverage.dat
 COV_TESTS := $(sort $(foreach r,$(COV_RUNS),$(firstword $(subst =, ,$(r)))))
 
 # Binaries whose rules name their sources rebuild when the cover points change

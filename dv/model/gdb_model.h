@@ -273,15 +273,16 @@ typedef struct {
  * while a take came in the GDB_CSC_GAP_WINDOW cycles before the current
  * cycle, judged again in every cycle in which it waits, so it can leave
  * alone before it expires. A disable inside that window is not modelled.
- * An upstream step that stops inside the step goes on with the next step's
- * beat 0. The step must be whole in its tags and of the local step or an
- * older one. Returns 1 when every local beat of the step has been decided by
- * tm->known, 0 when the outcome needs later cycles, -1 when the step is one
- * this rule does not cover (a break, a step ahead, an overflow, a beat taken
- * past the cut of a short step named by gdb_tile_up_short, or upstream
- * beats of the previous step taken and still queued at this step's end). The cycle after the last decision, the
- * absent mark and the upstream FIFO carry over to the next step, and
- * gdb_tile_start clears them. */
+ * An upstream stream that stops inside a step, or is silent for a whole
+ * step, goes on with the next step's beat 0. The step must be whole in its
+ * tags and of the local step or an older one. Returns 1 when every local
+ * beat of the step has been decided by tm->known, 0 when the outcome needs
+ * later cycles, -1 when the step is one this rule does not cover (a break, a
+ * step ahead, an overflow, a beat taken past the cut of a short step named
+ * by gdb_tile_up_short, or upstream beats of the previous step taken and
+ * still queued at this step's end).
+ * The cycle after the last decision, the absent mark and the upstream FIFO
+ * carry over to the next step, and gdb_tile_start clears them. */
 int gdb_tile_casc_time(void *t, const int *up_tags, const gdb_casc_time_t *tm);
 
 /* A sample of lane finds its element FIFO full in cycle (calls in cycle

@@ -24,6 +24,14 @@
 
 typedef unsigned long long u64;
 
+/* Cascade state that one timed step hands to the next */
+typedef struct {
+  long long free;      /* first cycle the next step's beat 0 can be at the head */
+  long long absent_at; /* cycle the upstream was last marked absent */
+  int up_next;         /* first upstream beat of the step still in its FIFO */
+  long long up_left;   /* cycle the last upstream beat left its FIFO head */
+} casc_carry_t;
+
 typedef struct {
   /* registers */
   int reg_gain_i[NE], reg_gain_q[NE], reg_delay[NE];
@@ -90,14 +98,8 @@ typedef struct {
   int short_pending;      /* a short upstream step waits for the next beat 0 */
   signed char timed[NBEAT]; /* decided pairing of the next step, see CASC_* */
   int timed_valid;
-  long long timed_free;   /* first cycle the next step's beat 0 can be at the head */
-  long long casc_free;
-  long long timed_absent_at; /* cycle the upstream was last marked absent */
-  long long casc_absent_at;
-  int timed_up_next;      /* first upstream beat of the step still in its FIFO */
-  int casc_up_next;
-  long long timed_up_left; /* cycle the last upstream beat left its FIFO head */
-  long long casc_up_left;
+  casc_carry_t timed_carry; /* carry of the decided step */
+  casc_carry_t casc_carry;  /* carry of the last step out */
   int lane_full_seen;     /* an overflow has ended the acquisition */
   long long lane_full_cycle;
   /* counters */
@@ -146,10 +148,7 @@ void gdb_tile_start(void *vt, unsigned frame)
   t->up_short = -1;
   t->short_pending = 0;
   t->timed_valid = 0;
-  t->casc_free = LLONG_MIN;
-  t->casc_absent_at = LLONG_MIN;
-  t->casc_up_next = NBEAT;
-  t->casc_up_left = LLONG_MIN;
+  t->casc_carry = (casc_carry_t){LLONG_MIN, LLONG_MIN, NBEAT, LLONG_MIN};
   t->lane_full_seen = 0;
   t->nsteps = 0;
   t->m = -1;
@@ -620,12 +619,7 @@ static void run_cascade(tile_t *t, const int *up, const int *up_tags, int count)
   if (count) {
     t->ovf_beat = -1;
     t->up_short = -1;
-    if (t->timed_valid) {
-      t->casc_free = t->timed_free;
-      t->casc_absent_at = t->timed_absent_at;
-      t->casc_up_next = t->timed_up_next;
-      t->casc_up_left = t->timed_up_left;
-    }
+    if (t->timed_valid) t->casc_carry = t->timed_carry;
     t->timed_valid = 0;
   }
   if (t->position != 0 && t->ann_valid && t->ann_frame != frame) t->ann_valid = 0;
@@ -873,14 +867,15 @@ int gdb_tile_casc_time(void *vt, const int *up_tags, const gdb_casc_time_t *tm)
 
   /* Upstream FIFO in take order: the previous step's beats that have not
    * left its head, this step's, then beat 0 of the next step */
-  int seg = tm->prev_up && t->casc_up_next < NBEAT ? 0 : 1;
-  int idx = seg == 0 ? t->casc_up_next : 0;
-  long long up_left = t->casc_up_left;
+  const casc_carry_t *carry = &t->casc_carry;
+  int seg = tm->prev_up && carry->up_next < NBEAT ? 0 : 1;
+  int idx = seg == 0 ? carry->up_next : 0;
+  long long up_left = carry->up_left;
 
   long long c = tm->local0 + CSC_LOCAL_HEAD;
-  if (t->casc_free > c) c = t->casc_free;
+  if (carry->free > c) c = carry->free;
   long long head_at = c;
-  long long absent_at = t->casc_absent_at;
+  long long absent_at = carry->absent_at;
   int h = 0, prev_taken = 0, taken = 0;
   while (h < NBEAT) {
     if (c > tm->known) return 0;
@@ -900,7 +895,11 @@ int gdb_tile_casc_time(void *vt, const int *up_tags, const gdb_casc_time_t *tm)
       seg = 1;
       idx = 0;
     }
-    if (seg == 1 && tm->up[idx] < 0 && tm->next_up0 >= 0 && tm->next_up0 <= c) seg = 2;
+    if (seg < 2 && (seg == 0 ? tm->prev_up[idx] : tm->up[idx]) < 0 && tm->next_up0 >= 0 &&
+        tm->next_up0 <= c) {
+      seg = 2;
+      idx = 0;
+    }
 
     /* upstream FIFO head and its age against the local head */
     long long up_cycle = seg == 0 ? tm->prev_up[idx] : seg == 1 ? tm->up[idx] : tm->next_up0;
@@ -943,10 +942,7 @@ int gdb_tile_casc_time(void *vt, const int *up_tags, const gdb_casc_time_t *tm)
 
   /* the previous step's beats taken must have left by this step's end */
   if (seg == 0 && tm->prev_up[idx] >= 0) return -1;
-  t->timed_free = c;
-  t->timed_absent_at = absent_at;
-  t->timed_up_next = seg == 0 ? 0 : seg == 1 ? idx : NBEAT;
-  t->timed_up_left = up_left;
+  t->timed_carry = (casc_carry_t){c, absent_at, seg == 0 ? 0 : seg == 1 ? idx : NBEAT, up_left};
   t->timed_valid = 1;
   return 1;
 }

@@ -1552,11 +1552,6 @@ static void test_casc_time(void)
   gdb_tile_free(t);
 }
 
-/* The upstream absent rule of datasheet 3.5 on beat timing. The upstream
- * stops after beat cut of the step at 10,000 (local beat 0 of step n at
- * 10,000 + 1,280 n). Returns the local_alone counts of that step and of the
- * next, in which the upstream returns lag cycles behind, and the first
- * paired beat of the next step. */
 /* A started tile at position 3 and the take cycles of the cut step from
  * 10,000 and of the next step from next0, or none when next0 is negative */
 static void *cut_tile(long long up[2][1152], int cut, long long next0)
@@ -1571,6 +1566,11 @@ static void *cut_tile(long long up[2][1152], int cut, long long next0)
   return t;
 }
 
+/* The upstream absent rule of datasheet 3.5 on beat timing. The upstream
+ * stops after beat cut of the step at 10,000 (local beat 0 of step n at
+ * 10,000 + 1,280 n). Returns the local_alone counts of that step and of the
+ * next, in which the upstream returns lag cycles behind, and the first
+ * paired beat of the next step. */
 static void casc_cut(int cut, int lag, long long *alone_cut, long long *alone_next,
                      int *first)
 {
@@ -1688,6 +1688,13 @@ static void test_casc_absent(void)
   casc_gap(1098, 11354); /* 11,097: one cycle before it expires */
   casc_gap(1099, 11355); /* 11,098: window and full FIFO together */
   casc_gap(1100, 11355); /* 11,099: expires inside the window */
+
+  /* a silent step after the cut: the next step's beat 0, at the upstream
+   * head from 12,403, passes the 104 beats still queued, uncounted */
+  t = cut_tile(up, 1100, -1);
+  CHECK_EQ(time_run(t, 10000, up[0], NULL, -1, 0, &first), 52);
+  CHECK_EQ(time_run(t, 11280, up[1], up[0], 12400, 0, &first), 1048);
+  gdb_tile_free(t);
 
   /* a whole step within the wait never marks the upstream absent */
   casc_cut(1152, 40, &alone, &next, &first);

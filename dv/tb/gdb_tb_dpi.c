@@ -654,6 +654,13 @@ static void dut_step_local(long long m)
   tb.dut_frame[r] = gdb_tile_frame(tb.dut);
 }
 
+/* overflow and cut of the upstream step in ring slot r, for the next cascade */
+static void up_faults(int r)
+{
+  if (tb.up_ovf[r] >= 0) gdb_tile_up_overflow(tb.dut, tb.up_ovf[r]);
+  if (tb.up_short[r] >= 0) gdb_tile_up_short(tb.dut, tb.up_short[r]);
+}
+
 /* Beat timing of step m for the model's cascade. Returns 0 while the
  * outcome needs cycles still to come. */
 static int dut_step_timed(long long m)
@@ -668,8 +675,7 @@ static int dut_step_timed(long long m)
   tm.prev_up = m > 0 && tb.up_step[rp] == m - 1 ? tb.up_cycle[rp] : NULL;
   tm.next_up0 = tb.up_step[rn] == m + 1 ? tb.up_cycle[rn][0] : -1;
   tm.known = tb.known;
-  if (tb.up_ovf[r] >= 0) gdb_tile_up_overflow(tb.dut, tb.up_ovf[r]);
-  if (tb.up_short[r] >= 0) gdb_tile_up_short(tb.dut, tb.up_short[r]);
+  up_faults(r);
   int st = gdb_tile_casc_time(tb.dut, tb.up_tags[r], &tm);
   if (st < 0) error_msg("upstream step %lld is outside the timed pairing rule", m);
   return st != 0;
@@ -686,8 +692,7 @@ static void dut_step_out(long long m)
   rec->step = m;
   rec->acq = tb.acq;
   rec->frame = tb.dut_frame[r];
-  if (have_up && tb.up_ovf[r] >= 0 && !tb.timed) gdb_tile_up_overflow(tb.dut, tb.up_ovf[r]);
-  if (have_up && tb.up_short[r] >= 0 && !tb.timed) gdb_tile_up_short(tb.dut, tb.up_short[r]);
+  if (have_up) up_faults(r);
   long long alone_before = (long long)gdb_tile_counter(tb.dut, 31);
   gdb_tile_cascade_tags(tb.dut, have_up ? tb.up_beats[r] : NULL,
                         have_up ? tb.up_tags[r] : NULL, rec->casc, rec->tags);

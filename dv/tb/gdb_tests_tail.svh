@@ -13,7 +13,6 @@
   localparam int FeedDone = 2;
 
   bit tail_watch = 1'b0;
-  bit tail_enable_q = 1'b0;
   int tail_state = FeedIdle;
   bit tail_held = 1'b0;
   bit tail_held_reenabled = 1'b0;
@@ -27,14 +26,6 @@
   int tail_casc_out_breaks = 0;
   bit tail_casc_out_watch = 1'b0;
   longint out_samples_base = 0;
-
-  // Enable of the chip, probed from the RTL as in the cascade disable test
-  logic tail_enable;
-`ifndef GDB_NETLIST
-  assign tail_enable = u_tile.u_dut.cfg.enable;
-`else
-  assign tail_enable = 1'b1;
-`endif
 
   function automatic void tail_arm();
 `ifdef GDB_NETLIST
@@ -55,7 +46,7 @@
     if (tail_watch && rst_n) begin
       case (tail_state)
         FeedIdle: begin
-          if (tail_enable_q && !tail_enable) begin
+          if (review_enable_q && !review_enable) begin
             tail_disable_cycle = cycle;
             tail_payload = shown;
             tail_held = feed_tvalid;
@@ -79,7 +70,7 @@
             end
             tail_breaks++;
           end
-          if (tail_enable) tail_held_reenabled = 1'b1;
+          if (review_enable) tail_held_reenabled = 1'b1;
           if (feed_tvalid && feed_tready) begin
             tail_state = FeedDone;
             tail_taken_cycle = cycle;
@@ -93,12 +84,11 @@
         end
       endcase
     end
-    tail_enable_q <= tail_enable;
   end
 
   // Cascade input ready only while enabled, cascade output never valid
   always @(posedge clk) begin
-    if (tail_watch && rst_n && !tail_enable && casc_in_tready) begin
+    if (tail_watch && rst_n && !review_enable && casc_in_tready) begin
       if (tail_ready_breaks == 0) fail("casc_in_tready high while ENABLED is low");
       tail_ready_breaks++;
     end

@@ -52,30 +52,32 @@ $(eval $(call CHAIN_BUILD_RULE,chain3,3,$(CHAIN3_THREADS)))
 $(eval $(call CHAIN_BUILD_RULE,chain1,1,$(CHAIN1_THREADS)))
 
 .PHONY: test-top-chain test-top-hitless test-top-hitless6 test-top-chain-cut
-# Each three-tile test runs in a folder of its own, so the two can run at
-# once without overwriting each other's coverage file
+# Every test runs in a folder of its own beside its binary, so tests of one
+# binary can run at once without overwriting each other's coverage file.
+# $(1) test name, $(2) binary, $(3) test plusargs
+define CHAIN_TEST_RUN
+mkdir -p $(CHAIN_BLD)/$(2)/$(1)
+cd $(CHAIN_BLD)/$(2)/$(1) && ../V$(2) $(3) $(CHAIN_RUN) \
+  $(if $(filter $(1),$(TOP_KNOWN)),|| echo "test-top-$(1) FAILED (known issue in the README)")
+endef
+
 test-top-chain: $(CHAIN_BLD)/chain3/Vchain3
-	mkdir -p $(CHAIN_BLD)/chain3/chain
-	cd $(CHAIN_BLD)/chain3/chain && ../Vchain3 +test=chain $(CHAIN_RUN) \
-	  $(if $(filter chain,$(TOP_KNOWN)),|| echo "test-top-chain FAILED (known issue in the README)")
+	$(call CHAIN_TEST_RUN,chain,chain3,+test=chain)
 
 # hop latency 48: the head's beats lead the mid's local beats by about 40
 # cycles when the head returns, close to the skew budget
 test-top-chain-cut: $(CHAIN_BLD)/chain3/Vchain3
-	mkdir -p $(CHAIN_BLD)/chain3/cut
-	cd $(CHAIN_BLD)/chain3/cut && ../Vchain3 +test=cut +hop=48 $(CHAIN_RUN) \
-	  $(if $(filter chain-cut,$(TOP_KNOWN)),|| echo "test-top-chain-cut FAILED (known issue in the README)")
+	$(call CHAIN_TEST_RUN,chain-cut,chain3,+test=cut +hop=48)
 
 # The binary is built inside the recipe, so the build and the 64-frame run
 # hold one job slot from the start. As a prerequisite, make would build it
 # first but start the run only after its first pass over every other target.
 test-top-hitless:
 	$(MAKE) --no-print-directory $(CHAIN_BLD)/chain1/Vchain1
-	cd $(CHAIN_BLD)/chain1 && ./Vchain1 +test=hitless +frames=64 $(CHAIN_RUN) \
-	  $(if $(filter hitless,$(TOP_KNOWN)),|| echo "test-top-hitless FAILED (known issue in the README)")
+	$(call CHAIN_TEST_RUN,hitless,chain1,+test=hitless +frames=64)
 
 test-top-hitless6: $(CHAIN_BLD)/chain1/Vchain1
-	cd $(CHAIN_BLD)/chain1 && ./Vchain1 +test=hitless +frames=6 $(CHAIN_RUN)
+	$(call CHAIN_TEST_RUN,hitless6,chain1,+test=hitless +frames=6)
 
 TOP_TESTS  += test-top-chain test-top-chain-cut test-top-hitless
 LONG_TESTS += test-top-hitless
