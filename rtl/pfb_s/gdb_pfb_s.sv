@@ -34,6 +34,12 @@ module gdb_pfb_s
   // RAM read, tap register, then the six stages of the sum
   localparam int unsigned SideLat = 8;
 
+  // A disable drops the step in flight, so the sample pipeline empties in the
+  // same cycle as the step sequencer and no sample of the step is pushed
+  // after the enable returns.
+  logic flush;
+  assign flush = !enable_i;
+
   // ---------------------------------------------------------------------------
   // Input register
   // ---------------------------------------------------------------------------
@@ -242,6 +248,7 @@ module gdb_pfb_s
   gdb_pfb_s_rot u_rot (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
+      .flush_i (flush),
       .valid_i (read_valid_q),
       .bank_i  (read_bank_q),
       .tap_en_i(read_tap_en_q),
@@ -268,6 +275,7 @@ module gdb_pfb_s
   ) u_sum_re (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
+      .flush_i (flush),
       .valid_i (tap_valid),
       .tap_i   (tap),
       .coef_i  (coef_q),
@@ -281,6 +289,7 @@ module gdb_pfb_s
   ) u_sum_im (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
+      .flush_i (flush),
       .valid_i (tap_valid),
       .tap_i   (tap),
       .coef_i  (coef_q),
@@ -401,5 +410,14 @@ module gdb_pfb_s
   `GDB_ASSERT_STABLE_UNTIL_READY(FeedHeldUntilReady, feed_tvalid_o, feed_tready_i, feed_word,
                                  clk_i, rst_ni)
   `GDB_ASSERT(FeedStopsAfterTaken, (stop_q || !enable_i) && !held |=> !feed_tvalid_o, clk_i, rst_ni)
+
+  // Flush on disable
+  logic idle, quiet;
+
+  assign idle = !busy_q && count_q == '0 && fill_q == '0 && expect_q == '0 && !in_valid_q &&
+      !read_valid_q && !tap_valid && sum_valid == '0 && sum_sat == '0;
+  assign quiet = !read_valid_q && !tap_valid && sum_valid == '0 && sum_sat == '0 && !push;
+
+  `GDB_ASSERT_FLUSH(flush, done, idle, quiet, clk_i, rst_ni)
 
 endmodule

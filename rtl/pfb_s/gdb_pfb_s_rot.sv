@@ -10,6 +10,7 @@ module gdb_pfb_s_rot
 (
     input  logic                                clk_i,
     input  logic                                rst_ni,
+    input  logic                                flush_i,
     input  logic                                valid_i,
     input  logic           [     PfbSBankW-1:0] bank_i,
     input  logic           [      PfbSTaps-1:0] tap_en_i,
@@ -60,6 +61,8 @@ module gdb_pfb_s_rot
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= 1'b0;
+    end else if (flush_i) begin
+      valid_q <= 1'b0;
     end else begin
       valid_q <= valid_i;
     end
@@ -81,5 +84,6 @@ module gdb_pfb_s_rot
   // ---------------------------------------------------------------------------
   `GDB_ASSERT(BankInRange, valid_i |-> bank_i < PfbSBankW'(NumBanks), clk_i, rst_ni)
   `GDB_ASSERT_KNOWN(ValidKnown, valid_q, clk_i, rst_ni)
+  `GDB_ASSERT(FlushToIdle, flush_i |=> !valid_q, clk_i, rst_ni)
 
 endmodule

@@ -12,6 +12,7 @@ module gdb_pfb_s_sum
 ) (
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
+    input  logic                                  flush_i,
     input  logic                                  valid_i,
     input  cplx18_t     [PfbSTaps-1:0]            tap_i,
     input  logic        [PfbSTaps-1:0][CoefW-1:0] coef_i,
@@ -36,6 +37,8 @@ module gdb_pfb_s_sum
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      valid_q <= '0;
+    end else if (flush_i) begin
       valid_q <= '0;
     end else begin
       valid_q <= {valid_q[4:0], valid_i};
@@ -124,6 +127,8 @@ module gdb_pfb_s_sum
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sat_q <= 1'b0;
+    end else if (flush_i) begin
+      sat_q <= 1'b0;
     end else begin
       sat_q <= valid_q[4] && clip;
     end
@@ -148,5 +153,6 @@ module gdb_pfb_s_sum
   `GDB_ASSERT(NoMostNegative, valid_o |-> sample_o != $signed({1'b1, {(FeedW - 1) {1'b0}}}), clk_i,
               rst_ni)
   `GDB_ASSERT(SatOnlyWhenValid, sat_o |-> valid_o, clk_i, rst_ni)
+  `GDB_ASSERT(FlushToIdle, flush_i |=> valid_q == '0 && !sat_q, clk_i, rst_ni)
 
 endmodule

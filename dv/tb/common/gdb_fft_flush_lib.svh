@@ -9,6 +9,8 @@
 // -----------------------------------------------------------------------------
 // Disable driver
 // -----------------------------------------------------------------------------
+`include "gdb_disable_lib.svh"
+
 // Call after the input that cleared the enable. The enable stays clear for
 // off more cycles and is set again with no input shown.
 task automatic end_cut(input int off);
@@ -20,15 +22,6 @@ task automatic end_cut(input int off);
   @(negedge clk);
   in_valid = 1'b0;
   enable   = 1'b1;
-endtask
-
-// Clears the enable for off cycles with no input shown
-task automatic disable_for(input int off);
-  @(negedge clk);
-  in_valid = 1'b0;
-  enable   = 1'b0;
-  repeat (off) @(negedge clk);
-  enable = 1'b1;
 endtask
 
 // -----------------------------------------------------------------------------

@@ -107,6 +107,12 @@ module tb_gdb_pfb_s;
   // ---------------------------------------------------------------------------
   // Drivers
   // ---------------------------------------------------------------------------
+  `include "gdb_disable_lib.svh"
+
+  function automatic void scramble_input();
+    in_pair = gdb_pair_t'({$urandom, $urandom, $urandom, $urandom, $urandom});
+  endfunction
+
   task automatic load_coefs();
     for (int c = 0; c < Coefs; c++) begin
       int pick;
@@ -155,7 +161,7 @@ module tb_gdb_pfb_s;
     for (int c = 0; c < gap; c++) begin
       @(negedge clk);
       in_valid = 1'b0;
-      in_pair  = gdb_pair_t'({$urandom, $urandom, $urandom, $urandom, $urandom});
+      scramble_input();
     end
   endtask
 
@@ -165,6 +171,12 @@ module tb_gdb_pfb_s;
   int ready_pct;
   bit flush_req;
   int transfers;
+
+  // With cut_drop set, the expectations end at the first edge that takes the
+  // enable clear. since_cut counts the edges after the last such edge, and
+  // from the second one no saturation event may follow until it is -1 again.
+  bit cut_drop;
+  int since_cut;
 
   always @(negedge clk) begin
     feed_tready <= ($urandom_range(99, 0) < ready_pct);
@@ -178,7 +190,11 @@ module tb_gdb_pfb_s;
     if (rst_n && feed_tvalid && feed_tready) begin
       transfers <= transfers + 1;
       if (exp_q.size() == 0) begin
-        $display("ERROR: unexpected feeder sample");
+        if (errors < 20) begin
+          $display("ERROR: unexpected feeder sample (%0d, %0d) user %h last %0d at cycle %0d",
+                   int'($signed(feed_tdata[15:0])), int'($signed(feed_tdata[31:16])), feed_tuser,
+                   feed_tlast, cycle);
+        end
         errors++;
       end else begin
         sample_t s;
@@ -198,10 +214,16 @@ module tb_gdb_pfb_s;
         end
       end
     end
-    if (flush_req) begin
+    if (flush_req || (cut_drop && rst_n && !enable)) begin
       exp_q.delete();
       flush_req = 1'b0;
     end
+    if (since_cut >= 1 && evt.sat != 0) begin
+      $display("ERROR: saturation event %0d cycles after a disable", since_cut + 1);
+      errors++;
+    end
+    if (cut_drop && rst_n && !enable) since_cut = 0;
+    else if (since_cut >= 0) since_cut++;
   end
 
   task automatic wait_empty();
@@ -280,6 +302,27 @@ module tb_gdb_pfb_s;
     ready_pct = 90;
   endtask
 
+  // A disable of off cycles in the output of a step, at cycles after its last
+  // input. Nothing of the cut step may follow, and two steps from an empty
+  // history come out exact.
+  task automatic cut_in_output(input int frame, input int step, input int at, input int off);
+    ready_pct = 100;
+    repeat (3) @(negedge clk);
+    drive_transform(frame, step, 1'b0, 17, Hop, at);
+    cut_drop = 1'b1;
+    disable_for(off);
+    repeat (3) @(negedge clk);
+    cut_drop = 1'b0;
+    exp_drop = got_drop;
+    exp_sat = got_sat;
+    first_step = num_steps;
+    drive_transform(frame, step + 1, off % 2 == 0, 17, Hop, 0);
+    since_cut = -1;
+    drive_transform(frame, step + 2, 1'b0, 12);
+    wait_empty();
+    ready_pct = 90;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
@@ -297,6 +340,8 @@ module tb_gdb_pfb_s;
     num_steps = 0;
     first_step = 0;
     flush_req = 1'b0;
+    cut_drop = 1'b0;
+    since_cut = -1;
     transfers = 0;
     ready_pct = 100;
     rst_n = 1'b0;
@@ -382,6 +427,13 @@ module tb_gdb_pfb_s;
       drive_transform(frame, t, t == 0, 12);
     end
     wait_empty();
+
+    $display("case: disables of 1, 2, 3 and 7 cycles in mid-step");
+    frame = 32'h0000_0045;
+    cut_in_output(frame, 0, 300, 1);
+    cut_in_output(frame, 3, 301, 2);
+    cut_in_output(frame, 6, 302, 3);
+    cut_in_output(frame, 9, 303, 7);
     repeat (100) @(negedge clk);
 
     if (exp_q.size() != 0) begin
