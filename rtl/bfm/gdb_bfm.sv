@@ -162,20 +162,20 @@ module gdb_bfm
   logic [FrameW-1:0] frame_ahead;
   gdb_sched_evt_t sched_evt;
 
-  assign head       = (cfg_i.position == '0);
+  assign head = (cfg_i.position == '0);
   assign step_start = enable && run_valid_q && run_beat_q == '0;
-  assign decide     = step_start && run_rdy_q.tag.step == '0;
+  assign decide = step_start && run_rdy_q.tag.step == '0;
 
   // Frames compare as 32-bit serial numbers
   assign frame_ahead = sched_i.frame - run_rdy_q.tag.frame;
-  assign armed_now   = sched_i.armed && sched_i.frame == run_rdy_q.tag.frame;
-  assign armed_past  = sched_i.armed && frame_ahead[FrameW-1];
+  assign armed_now = sched_i.armed && sched_i.frame == run_rdy_q.tag.frame;
+  assign armed_past = sched_i.armed && frame_ahead[FrameW-1];
 
   // The head decides alone, every other tile follows the latched announcement
-  assign announced       = !head && announce_i.valid && announce_i.frame == run_prev_frame_q;
+  assign announced = !head && announce_i.valid && announce_i.frame == run_prev_frame_q;
   assign announce_agrees = announce_i.bank == sched_i.bank;
 
-  assign swap   = decide && armed_now && (head || (announced && announce_agrees));
+  assign swap = decide && armed_now && (head || (announced && announce_agrees));
   assign cancel = decide && ((armed_now && !swap) || armed_past);
   assign missed = decide && announced &&
                   (armed_now ? !announce_agrees : announce_i.bank != cfg_i.active_bank);
@@ -208,10 +208,10 @@ module gdb_bfm
   assign sched_evt.cancelled  = cancel;
   assign sched_evt.missed     = missed;
 
-  assign sched_evt_o = sched_evt;
-  assign pos_o.valid = pos_valid_q;
-  assign pos_o.frame = run_rdy_q.tag.frame;
-  assign pos_o.step  = run_rdy_q.tag.step;
+  assign sched_evt_o          = sched_evt;
+  assign pos_o.valid          = pos_valid_q;
+  assign pos_o.frame          = run_rdy_q.tag.frame;
+  assign pos_o.step           = run_rdy_q.tag.step;
 
   // An armed head announces on every beat of the last steps of frame F - 1
   logic s0_swap;
@@ -557,8 +557,8 @@ module gdb_bfm
   `GDB_ASSERT(MissedAtDecision, missed |-> decide && !head, clk_i, rst_ni)
   `GDB_ASSERT(SwapToStandby, swap |-> sched_i.bank != cfg_i.active_bank, clk_i, rst_ni)
   `GDB_ASSERT(HeadNeverDegraded, head |-> !degraded_q, clk_i, rst_ni)
-  `GDB_ASSERT(BankSteadyInStep, beat_valid_o && beat_o.tag.beat != '0 |-> beat_o.tag.bank == $past(
-              beat_o.tag.bank), clk_i, rst_ni)
+  `GDB_ASSERT(BankSteadyInStep, beat_valid_o && beat_o.tag.beat != '0 |-> beat_o.tag.bank == $past
+                                (beat_o.tag.bank), clk_i, rst_ni)
   `GDB_ASSERT_KNOWN(OutcomeKnown, {swap, cancel, missed}, clk_i, rst_ni)
 
 endmodule
