@@ -38,6 +38,12 @@ module gdb_bfm
   logic enable;
   assign enable = cfg_i.enable;
 
+  // A disable drops the step in flight. Every stage valid clears with it, the
+  // dot products included, so no beat of the step leaves after the enable
+  // returns.
+  logic flush;
+  assign flush = !enable;
+
   // ---------------------------------------------------------------------------
   // Step start: offset cycles after the ready pulse
   // ---------------------------------------------------------------------------
@@ -417,6 +423,7 @@ module gdb_bfm
     gdb_bfm_dot u_dot (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
+        .flush_i(flush),
         .valid_i(s5_valid_q && enable),
         .x_i    (s5_x_q[q]),
         .w_i    (s5_wgt_q[q]),
@@ -560,5 +567,16 @@ module gdb_bfm
   `GDB_ASSERT(BankSteadyInStep, beat_valid_o && beat_o.tag.beat != '0 |-> beat_o.tag.bank == $past
                                 (beat_o.tag.bank), clk_i, rst_ni)
   `GDB_ASSERT_KNOWN(OutcomeKnown, {swap, cancel, missed}, clk_i, rst_ni)
+
+  // Flush on disable
+  logic idle, quiet;
+
+  assign idle = !pend_valid_q && !run_valid_q && run_beat_q == '0 && !pos_valid_q &&
+      !degraded_q && !s1_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q && !s5_valid_q &&
+      dot_valid == '0;
+  assign quiet = !s1_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q && !s5_valid_q &&
+      dot_valid == '0 && !beat_valid_o && evt_d == '0 && !log_d.valid;
+
+  `GDB_ASSERT_FLUSH(flush, start, idle, quiet, clk_i, rst_ni)
 
 endmodule

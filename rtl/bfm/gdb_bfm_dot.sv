@@ -10,6 +10,7 @@ module gdb_bfm_dot
 (
     input  logic                  clk_i,
     input  logic                  rst_ni,
+    input  logic                  flush_i,
     input  logic                  valid_i,
     input  cplx18_t [NumElem-1:0] x_i,
     input  cplx16_t [NumElem-1:0] w_i,
@@ -29,6 +30,8 @@ module gdb_bfm_dot
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      valid_q <= '0;
+    end else if (flush_i) begin
       valid_q <= '0;
     end else begin
       valid_q <= valid_d;
@@ -137,5 +140,6 @@ module gdb_bfm_dot
   `GDB_ASSERT_INIT(QuadsSupported, NumElem % 4 == 0 && (Quads == 4 || Quads == 1))
   `GDB_ASSERT_KNOWN(ValidKnown, valid_o, clk_i, rst_ni)
   `GDB_ASSERT(ResultKnown, valid_o |-> !$isunknown(z_o), clk_i, rst_ni)
+  `GDB_ASSERT(FlushToIdle, flush_i |=> valid_q == '0, clk_i, rst_ni)
 
 endmodule

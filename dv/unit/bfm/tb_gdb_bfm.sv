@@ -13,7 +13,9 @@ module tb_gdb_bfm;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic enable = 1'b0;
   gdb_cfg_t cfg;
+  gdb_cfg_t dut_cfg;
   logic rdy_valid;
   gdb_ctrn_rdy_t rdy;
   logic rd_valid;
@@ -31,10 +33,15 @@ module tb_gdb_bfm;
 
   always #1.5625 clk = !clk;
 
+  always_comb begin
+    dut_cfg        = cfg;
+    dut_cfg.enable = enable;
+  end
+
   gdb_bfm u_dut (
       .clk_i       (clk),
       .rst_ni      (rst_n),
-      .cfg_i       (cfg),
+      .cfg_i       (dut_cfg),
       .rdy_valid_i (rdy_valid),
       .rdy_i       (rdy),
       .rd_valid_o  (rd_valid),
@@ -232,6 +239,28 @@ module tb_gdb_bfm;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // After a disable no beat may leave until the next ready pulse, and no
+  // event from the second edge after the disable. since_cut counts the edges
+  // after the last one that took the enable clear, -1 once a pulse is shown.
+  int since_cut = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && since_cut >= 0 && beat_valid) begin
+      errors++;
+      if (errors < 20) begin
+        $display("CUT: beat %0d of step %0d %0d cycles after a disable", beat.tag.beat,
+                 beat.tag.step, since_cut + 1);
+      end
+    end
+    if (rst_n && since_cut >= 1 && evt != '0) begin
+      errors++;
+      if (errors < 20) $display("CUT: event %p %0d cycles after a disable", evt, since_cut + 1);
+    end
+    if (rst_n && !enable) since_cut = 0;
+    else if (rdy_valid) since_cut = -1;
+    else if (since_cut >= 0) since_cut++;
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       got_wgt_sec += evt.wgt_sec;
@@ -324,6 +353,8 @@ module tb_gdb_bfm;
   // ---------------------------------------------------------------------------
   // Commit scheduler reference, written from the decision point table
   // ---------------------------------------------------------------------------
+  `include "gdb_disable_lib.svh"
+
   // The testbench plays gdb_cmd: one cycle after an outcome it disarms the
   // commit, and after a swap it makes the new bank active.
   logic ref_degraded = 1'b0;
@@ -338,8 +369,10 @@ module tb_gdb_bfm;
     end
   end
 
+  // With cut_at set, the enable clears for off cycles cut_at + 2 cycles after
+  // the step's first read
   task automatic sched_step(input logic [FrameW-1:0] frame, input int unsigned step,
-                            input string name);
+                            input string name, input int cut_at = -1, input int off = 0);
     step_exp_t e;
     bit head, announced, armed_now, armed_past;
     bit swap, cancel, missed;
@@ -413,7 +446,23 @@ module tb_gdb_bfm;
       sched.armed = 1'b0;
     end
     if (cancel) sched.armed = 1'b0;
-    repeat (StepCycles - 130) @(negedge clk);
+    if (cut_at >= 0) begin
+      repeat (cut_at) @(negedge clk);
+      disable_for(off);
+      ref_degraded = 1'b0;
+      // Events of the beats in flight at the disable are counted without
+      // their beats, and a step whose beat 0 had not left is dropped whole
+      repeat (3) @(negedge clk);
+      exp_steps.delete();
+      exp_wgt_sec = got_wgt_sec;
+      exp_wgt_ded = got_wgt_ded;
+      exp_map_sec = got_map_sec;
+      exp_map_ded = got_map_ded;
+      exp_sat     = got_sat;
+      repeat (StepCycles - 130 - cut_at - off - 4) @(negedge clk);
+    end else begin
+      repeat (StepCycles - 130) @(negedge clk);
+    end
   endtask
 
   task automatic sched_arm(input logic bank, input logic [FrameW-1:0] frame);
@@ -507,14 +556,14 @@ module tb_gdb_bfm;
 
     // Disable clears the degraded state and the position
     repeat (150) @(negedge clk);
-    cfg.enable = 1'b0;
+    enable = 1'b0;
     ref_degraded = 1'b0;
     repeat (20) @(negedge clk);
     if (pos.valid) begin
       errors++;
       $display("SCHED: position valid while disabled");
     end
-    cfg.enable = 1'b1;
+    enable = 1'b1;
     sched_announce(1'b0, 1'b0, '0);
     sched_step(32'h0000_0701, 3, "after disable");
 
@@ -537,6 +586,21 @@ module tb_gdb_bfm;
     // Not armed, announcement of the active bank: no change
     sched_announce(1'b1, 1'b0, 16'h0BFF);
     sched_step(32'h0000_0C00, 0, "announcement agrees");
+    sched_drain();
+
+    // Disables of 1, 2, 3 and 7 cycles in mid-step and one with beat 0 in the
+    // dot product, each followed by a step that starts at beat 0
+    sched_announce(1'b0, 1'b0, '0);
+    sched_step(32'h0000_0D00, 10, "cut for 1 cycle", 300, 1);
+    sched_step(32'h0000_0D00, 11, "after the 1-cycle cut");
+    sched_step(32'h0000_0D00, 12, "cut for 2 cycles", 301, 2);
+    sched_step(32'h0000_0D00, 13, "after the 2-cycle cut");
+    sched_step(32'h0000_0D00, 14, "cut for 3 cycles", 302, 3);
+    sched_step(32'h0000_0D00, 15, "after the 3-cycle cut");
+    sched_step(32'h0000_0D00, 16, "cut for 7 cycles", 303, 7);
+    sched_step(32'h0000_0D00, 17, "after the 7-cycle cut");
+    sched_step(32'h0000_0D00, 18, "cut on beat 0", 4, 1);
+    sched_step(32'h0000_0D00, 19, "after the cut on beat 0");
     sched_drain();
 
     if (stray_outcomes != 0) begin
@@ -572,7 +636,7 @@ module tb_gdb_bfm;
     load_bank(1'b1);
 
     // Two steps on bank 1 from halves 0 and 1, offset 0
-    cfg.enable      = 1'b1;
+    enable          = 1'b1;
     cfg.offset      = '0;
     cfg.active_bank = 1'b1;
     step_bank       = 1'b1;

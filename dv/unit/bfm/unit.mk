@@ -4,6 +4,7 @@
 
 BFM_BLD  := $(BUILD)/bfm
 BFM_SRCS := $(GDB_ROOT)/dv/unit/bfm/tb_gdb_bfm.sv
+BFM_INCS := $(GDB_ROOT)/dv/tb/common/gdb_disable_lib.svh
 BFM_RTL  := $(wildcard $(GDB_ROOT)/rtl/bfm/*.sv)
 
 UNIT_TESTS += test-bfm
@@ -14,7 +15,8 @@ test-bfm: $(BFM_BLD)/Vtb_gdb_bfm
 	grep -q '^PASS' $(BFM_BLD)/run.log
 	! grep -q 'Assertion failed' $(BFM_BLD)/run.log
 
-$(BFM_BLD)/Vtb_gdb_bfm: $(BFM_SRCS) $(BFM_RTL)
+$(BFM_BLD)/Vtb_gdb_bfm: $(BFM_SRCS) $(BFM_INCS) $(BFM_RTL)
 	@mkdir -p $(BFM_BLD)
 	$(VERILATOR) $(VSIM_FLAGS) $(BFM_BLD) -f $(GDB_ROOT)/rtl/common.f \
-	  -f $(GDB_ROOT)/rtl/bfm/bfm.f $(BFM_SRCS) --top-module tb_gdb_bfm
+	  -f $(GDB_ROOT)/rtl/bfm/bfm.f +incdir+$(GDB_ROOT)/dv/tb/common $(BFM_SRCS) \
+	  --top-module tb_gdb_bfm
