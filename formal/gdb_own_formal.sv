@@ -403,7 +403,7 @@ module gdb_own_formal
   // Ownership state of the watched bank
   // ---------------------------------------------------------------------------
   logic [1:0] owner_of_watched, lane_ok, busy, holds;
-  logic [NumTraffic-1:0] owner;
+  logic [FeedK-1:0] owner;
   gdb_sw_pkg::gdb_sw_bin_t bin_entry;
   logic exec_bin_pend;
 

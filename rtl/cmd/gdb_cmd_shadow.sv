@@ -44,7 +44,7 @@ module gdb_cmd_shadow
   logic [1:0][ShadowCodeW-1:0] rdata;
   logic                        bank_q;
   logic                        scrub_bank_q;
-  logic [1:0][ NumTraffic-1:0] owner_q;
+  logic [1:0][      FeedK-1:0] owner_q;
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
     logic req, we, cmd, scrub;
