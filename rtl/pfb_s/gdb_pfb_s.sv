@@ -304,8 +304,15 @@ module gdb_pfb_s
   logic [SideLat-1:0] side_last_q;
   logic [SideLat-1:0][FeedTuserW-1:0] side_user_q;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      side_last_q <= '0;
+    end else begin
+      side_last_q <= {side_last_q[SideLat-2:0], last};
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    side_last_q    <= {side_last_q[SideLat-2:0], last};
     side_user_q[0] <= user_q;
     for (int unsigned d = 1; d < SideLat; d++) begin
       side_user_q[d] <= side_user_q[d-1];
