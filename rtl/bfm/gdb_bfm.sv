@@ -79,14 +79,12 @@ module gdb_bfm
     if (!rst_ni) begin
       pend_valid_q <= 1'b0;
       pend_cnt_q   <= '0;
+      pend_q       <= '0;
     end else begin
       pend_valid_q <= pend_valid_d;
       pend_cnt_q   <= pend_cnt_d;
+      pend_q       <= pend_d;
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    pend_q <= pend_d;
   end
 
   // ---------------------------------------------------------------------------
@@ -137,14 +135,21 @@ module gdb_bfm
   logic [CascFrameW-1:0] run_prev_frame_q;
   logic step_bank;
 
-  always_ff @(posedge clk_i) begin
-    run_rdy_q <= run_rdy_d;
-    if (start) begin
-      run_next_frame_q <= start_rdy.tag.frame + 1'b1;
-      run_prev_frame_q <= start_rdy.tag.frame[CascFrameW-1:0] - 1'b1;
-    end
-    if (run_valid_q && run_beat_q == '0) begin
-      run_bank_q <= step_bank;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_rdy_q        <= '0;
+      run_next_frame_q <= '0;
+      run_prev_frame_q <= '0;
+      run_bank_q       <= 1'b0;
+    end else begin
+      run_rdy_q <= run_rdy_d;
+      if (start) begin
+        run_next_frame_q <= start_rdy.tag.frame + 1'b1;
+        run_prev_frame_q <= start_rdy.tag.frame[CascFrameW-1:0] - 1'b1;
+      end
+      if (run_valid_q && run_beat_q == '0) begin
+        run_bank_q <= step_bank;
+      end
     end
   end
 
@@ -223,14 +228,21 @@ module gdb_bfm
   logic s0_swap;
   logic [PipeDepth-1:0] swap_pipe_q, swap_bank_pipe_q, degraded_pipe_q;
 
-  assign s0_swap = head && sched_i.armed && run_rdy_q.tag.step >= StepW'(AnnounceFirstStep) &&
+  assign s0_swap = run_valid_q && head && sched_i.armed &&
+                   run_rdy_q.tag.step >= StepW'(AnnounceFirstStep) &&
                    run_next_frame_q == sched_i.frame;
 
   // Flags travel beside the context down to the beat output
-  always_ff @(posedge clk_i) begin
-    swap_pipe_q      <= {swap_pipe_q[PipeDepth-2:0], s0_swap};
-    swap_bank_pipe_q <= {swap_bank_pipe_q[PipeDepth-2:0], s0_swap && sched_i.bank};
-    degraded_pipe_q  <= {degraded_pipe_q[PipeDepth-2:0], degraded_d};
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      swap_pipe_q      <= '0;
+      swap_bank_pipe_q <= '0;
+      degraded_pipe_q  <= '0;
+    end else begin
+      swap_pipe_q      <= {swap_pipe_q[PipeDepth-2:0], s0_swap};
+      swap_bank_pipe_q <= {swap_bank_pipe_q[PipeDepth-2:0], s0_swap && sched_i.bank};
+      degraded_pipe_q  <= {degraded_pipe_q[PipeDepth-2:0], degraded_d};
+    end
   end
 
   // ---------------------------------------------------------------------------
