@@ -194,8 +194,10 @@ module gdb_cmd_scrub
   // before capture and of the capture cycle already count
   assign hit_now = row_hits(tbl_i, row_bank_q, row_addr_q);
 
-  always_ff @(posedge clk_i) begin
-    if (take) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_q <= '0;
+    end else if (take) begin
       stale_q <= row_hits(tbl_prev_q, rsp_i.bank, rsp_i.addr) |
           row_hits(tbl_i, rsp_i.bank, rsp_i.addr);
     end else begin
@@ -414,8 +416,15 @@ module gdb_cmd_scrub
       sh_wb_bank_q <= sh_rbank_q;
       sh_wb_addr_q <= sh_raddr_q;
       sh_wb_code_q <= sh_code;
-      sh_stale_q   <= cmd_req_i && cmd_we_i && (cmd_bank_i == sh_rbank_q) &&
-                      (cmd_addr_i == sh_raddr_q);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sh_stale_q <= 1'b0;
+    end else if (sh_hold_start) begin
+      sh_stale_q <= cmd_req_i && cmd_we_i && (cmd_bank_i == sh_rbank_q) &&
+                    (cmd_addr_i == sh_raddr_q);
     end else begin
       sh_stale_q <= sh_stale_q || sh_hit;
     end

@@ -81,25 +81,27 @@ module gdb_ctrn
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_cnt_q    <= '0;
-      wr_half_q   <= 1'b0;
-      wr_en_q     <= 1'b0;
-      rdy_valid_q <= 1'b0;
+      wr_cnt_q      <= '0;
+      wr_half_q     <= 1'b0;
+      wr_en_q       <= 1'b0;
+      wr_ram_half_q <= 1'b0;
+      rdy_valid_q   <= 1'b0;
+      rdy_q         <= '0;
     end else begin
-      wr_cnt_q    <= wr_cnt_d;
-      wr_half_q   <= wr_half_d;
-      wr_en_q     <= wr_en_d;
-      rdy_valid_q <= rdy_valid_d;
+      wr_cnt_q      <= wr_cnt_d;
+      wr_half_q     <= wr_half_d;
+      wr_en_q       <= wr_en_d;
+      wr_ram_half_q <= wr_ram_half_d;
+      rdy_valid_q   <= rdy_valid_d;
+      rdy_q         <= rdy_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    wr_tag_q      <= wr_tag_d;
-    rdy_q         <= rdy_d;
-    wr_elem_q     <= wr_elem_d;
-    wr_addr_q     <= wr_addr_d;
-    wr_data_q     <= wr_data_d;
-    wr_ram_half_q <= wr_ram_half_d;
+    wr_tag_q  <= wr_tag_d;
+    wr_elem_q <= wr_elem_d;
+    wr_addr_q <= wr_addr_d;
+    wr_data_q <= wr_data_d;
   end
 
   // The pulse leaves with the last write at the RAM, so a read issued in the
@@ -119,15 +121,16 @@ module gdb_ctrn
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_en_q <= 1'b0;
+      rd_en_q   <= 1'b0;
+      rd_half_q <= 1'b0;
     end else begin
-      rd_en_q <= rd_en_d;
+      rd_en_q   <= rd_en_d;
+      rd_half_q <= rd_i.half;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    rd_half_q <= rd_i.half;
-    rd_sub_q  <= rd_i.sub;
+    rd_sub_q <= rd_i.sub;
     if (rd_en_q) begin
       rd_out_half_q <= rd_half_q;
     end

@@ -72,16 +72,19 @@ module gdb_mon_mac
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mul_valid_q <= 1'b0;
+      mul_acc_q   <= AccPower;
     end else begin
       mul_valid_q <= run_q;
+      if (run_q) begin
+        mul_acc_q <= op.acc;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (run_q) begin
-      mul_acc_q <= op.acc;
-      a_q       <= a_d;
-      b_q       <= b_d;
+      a_q <= a_d;
+      b_q <= b_d;
     end
   end
 
@@ -99,15 +102,18 @@ module gdb_mon_mac
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prod_valid_q <= 1'b0;
+      prod_acc_q   <= AccPower;
     end else begin
       prod_valid_q <= mul_valid_q;
+      if (mul_valid_q) begin
+        prod_acc_q <= mul_acc_q;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (mul_valid_q) begin
-      prod_acc_q <= mul_acc_q;
-      prod_q     <= ProdW'(prod_full);
+      prod_q <= ProdW'(prod_full);
     end
   end
 

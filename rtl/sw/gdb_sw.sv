@@ -301,12 +301,17 @@ module gdb_sw
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (rd_load) begin
-      rd_step_q <= rd_load_step;
-    end
-    if (close_in && !(rd_free && !pend_q)) begin
-      pend_step_q <= close_in_step;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_step_q   <= '0;
+      pend_step_q <= '0;
+    end else begin
+      if (rd_load) begin
+        rd_step_q <= rd_load_step;
+      end
+      if (close_in && !(rd_free && !pend_q)) begin
+        pend_step_q <= close_in_step;
+      end
     end
   end
 
