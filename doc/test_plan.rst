@@ -71,7 +71,9 @@ The units with the hardest internal behaviour have testbenches of their own.
      - gdb_bfm
      - every row of the decision-point table, head announcement on steps 252
        to 255, degraded state until agreement, 16-bit frame wrap, SECDED on
-       the read path
+       the read path, disables of 1, 2, 3 and 7 cycles in mid-step and one
+       while beat 0 is in the dot products, with no beat of the cut step
+       after the enable
    * - test-mon
      - gdb_mon
      - even, odd, 0 and 2,301 first slots, back-to-back windows, bank
@@ -92,7 +94,9 @@ The units with the hardest internal behaviour have testbenches of their own.
        reset
    * - test-ingress, test-pfb_a, test-pfb_s
      - the other units
-     - smoke tests against an independent computation in the testbench
+     - smoke tests against an independent computation in the testbench, and
+       in test-pfb_s disables of 1, 2, 3 and 7 cycles while a step is sent,
+       with no sample of the cut step after the enable
    * - test-py
      - NumPy model
      - flatness and isolation sweeps, confirmed by a shorter C model sweep
