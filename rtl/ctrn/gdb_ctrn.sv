@@ -85,6 +85,7 @@ module gdb_ctrn
       wr_half_q     <= 1'b0;
       wr_en_q       <= 1'b0;
       wr_ram_half_q <= 1'b0;
+      wr_elem_q     <= '0;
       rdy_valid_q   <= 1'b0;
       rdy_q         <= '0;
     end else begin
@@ -92,6 +93,7 @@ module gdb_ctrn
       wr_half_q     <= wr_half_d;
       wr_en_q       <= wr_en_d;
       wr_ram_half_q <= wr_ram_half_d;
+      wr_elem_q     <= wr_elem_d;
       rdy_valid_q   <= rdy_valid_d;
       rdy_q         <= rdy_d;
     end
@@ -99,7 +101,6 @@ module gdb_ctrn
 
   always_ff @(posedge clk_i) begin
     wr_tag_q  <= wr_tag_d;
-    wr_elem_q <= wr_elem_d;
     wr_addr_q <= wr_addr_d;
     wr_data_q <= wr_data_d;
   end
@@ -121,19 +122,20 @@ module gdb_ctrn
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_en_q   <= 1'b0;
-      rd_half_q <= 1'b0;
+      rd_en_q       <= 1'b0;
+      rd_half_q     <= 1'b0;
+      rd_out_half_q <= 1'b0;
     end else begin
       rd_en_q   <= rd_en_d;
       rd_half_q <= rd_i.half;
+      if (rd_en_q) begin
+        rd_out_half_q <= rd_half_q;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     rd_sub_q <= rd_i.sub;
-    if (rd_en_q) begin
-      rd_out_half_q <= rd_half_q;
-    end
   end
 
   // ---------------------------------------------------------------------------
