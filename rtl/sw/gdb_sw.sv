@@ -244,10 +244,14 @@ module gdb_sw
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    close_step_q[0] <= close_step;
-    for (int unsigned d = 1; d < CloseDelay; d++) begin
-      close_step_q[d] <= close_step_q[d-1];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      close_step_q <= '0;
+    end else begin
+      close_step_q[0] <= close_step;
+      for (int unsigned d = 1; d < CloseDelay; d++) begin
+        close_step_q[d] <= close_step_q[d-1];
+      end
     end
   end
 
@@ -337,15 +341,18 @@ module gdb_sw
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lookup_valid_q <= 1'b0;
+      lookup_half_q  <= 1'b0;
     end else begin
       lookup_valid_q <= run && rd_busy_q;
+      if (rd_busy_q) begin
+        lookup_half_q <= rd_step_q.half;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (rd_busy_q) begin
       lookup_addr_q <= rd_count_q;
-      lookup_half_q <= rd_step_q.half;
       lookup_tag_q  <= rd_step_q.tag;
     end
   end
@@ -434,17 +441,21 @@ module gdb_sw
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       data_valid_q <= 1'b0;
+      data_half_q  <= 1'b0;
+      data_entry_q <= '0;
     end else begin
       data_valid_q <= run && lookup_valid_q;
+      if (lookup_valid_q) begin
+        data_half_q  <= lookup_half_q;
+        data_entry_q <= lookup;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (lookup_valid_q) begin
       data_index_q <= lookup_addr_q;
-      data_half_q  <= lookup_half_q;
       data_tag_q   <= lookup_tag_q;
-      data_entry_q <= lookup;
     end
   end
 

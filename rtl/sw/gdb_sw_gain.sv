@@ -39,16 +39,20 @@ module gdb_sw_gain
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mul_valid_q <= 1'b0;
+      mul_half_q  <= 1'b0;
+      mul_bin_q   <= '0;
     end else begin
       mul_valid_q <= valid_i;
+      if (valid_i) begin
+        mul_half_q <= half_i;
+        mul_bin_q  <= bin_i;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      mul_half_q   <= half_i;
       mul_negate_q <= negate_i;
-      mul_bin_q    <= bin_i;
       mul_re_q     <= ProdW'(data_i.i) * ProdW'($signed(gain_i));
       mul_im_q     <= ProdW'(data_i.q) * ProdW'($signed(gain_i));
     end
@@ -73,16 +77,20 @@ module gdb_sw_gain
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rnd_valid_q <= 1'b0;
+      rnd_half_q  <= 1'b0;
+      rnd_bin_q   <= '0;
     end else begin
       rnd_valid_q <= mul_valid_q;
+      if (mul_valid_q) begin
+        rnd_half_q <= mul_half_q;
+        rnd_bin_q  <= mul_bin_q;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (mul_valid_q) begin
-      rnd_half_q   <= mul_half_q;
       rnd_negate_q <= mul_negate_q;
-      rnd_bin_q    <= mul_bin_q;
       rnd_re_q     <= round_prod(mul_re_q);
       rnd_im_q     <= round_prod(mul_im_q);
     end
@@ -118,17 +126,21 @@ module gdb_sw_gain
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_valid_q <= 1'b0;
+      wr_half_q  <= 1'b0;
+      wr_bin_q   <= '0;
       sat_cnt_q  <= '0;
     end else begin
       wr_valid_q <= rnd_valid_q;
       sat_cnt_q  <= rnd_valid_q ? 2'(clip_re) + 2'(clip_im) : 2'd0;
+      if (rnd_valid_q) begin
+        wr_half_q <= rnd_half_q;
+        wr_bin_q  <= rnd_bin_q;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (rnd_valid_q) begin
-      wr_half_q <= rnd_half_q;
-      wr_bin_q  <= rnd_bin_q;
       wr_data_q <= clamped;
     end
   end
