@@ -152,19 +152,23 @@ module gdb_cmd_scrub
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       row_valid_q <= 1'b0;
+      row_bank_q  <= 1'b0;
+      row_addr_q  <= '0;
       tbl_prev_q  <= '0;
     end else begin
       row_valid_q <= take;
       tbl_prev_q  <= tbl_i;
+      if (take) begin
+        row_bank_q <= rsp_i.bank;
+        row_addr_q <= rsp_i.addr;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (take) begin
-      row_bank_q <= rsp_i.bank;
-      row_addr_q <= rsp_i.addr;
-      row_map_q  <= rsp_i.map;
-      row_wgt_q  <= rsp_i.wgt;
+      row_map_q <= rsp_i.map;
+      row_wgt_q <= rsp_i.wgt;
     end
   end
 
@@ -281,9 +285,16 @@ module gdb_cmd_scrub
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_word_q <= '0;
+    end else if (hold_q && !wb_valid_q && pick_valid) begin
+      wb_word_q <= pick;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (hold_q && !wb_valid_q && pick_valid) begin
-      wb_word_q <= pick;
       wb_code_q <= word_is_map(pick) ? TblDataW'(pick_map_code) : TblDataW'(pick_wgt_code);
     end
   end
@@ -407,14 +418,26 @@ module gdb_cmd_scrub
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (sh_read) begin
-      sh_rbank_q <= sh_next_bank_q;
-      sh_raddr_q <= sh_next_addr_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sh_rbank_q   <= 1'b0;
+      sh_raddr_q   <= '0;
+      sh_wb_bank_q <= 1'b0;
+      sh_wb_addr_q <= '0;
+    end else begin
+      if (sh_read) begin
+        sh_rbank_q <= sh_next_bank_q;
+        sh_raddr_q <= sh_next_addr_q;
+      end
+      if (sh_hold_start) begin
+        sh_wb_bank_q <= sh_rbank_q;
+        sh_wb_addr_q <= sh_raddr_q;
+      end
     end
+  end
+
+  always_ff @(posedge clk_i) begin
     if (sh_hold_start) begin
-      sh_wb_bank_q <= sh_rbank_q;
-      sh_wb_addr_q <= sh_raddr_q;
       sh_wb_code_q <= sh_code;
     end
   end
