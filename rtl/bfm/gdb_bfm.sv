@@ -282,13 +282,11 @@ module gdb_bfm
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
+      s1_ctx_q   <= '0;
     end else begin
       s1_valid_q <= run_valid_q && enable;
+      s1_ctx_q   <= s0_ctx;
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    s1_ctx_q <= s0_ctx;
   end
 
   for (genvar q = 0; q < NumPipes; q++) begin : g_map_dec
@@ -313,17 +311,21 @@ module gdb_bfm
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s2_valid_q <= 1'b0;
+      s2_valid_q  <= 1'b0;
+      s2_ctx_q    <= '0;
+      s2_active_q <= '0;
     end else begin
       s2_valid_q <= s1_valid_q && enable;
+      s2_ctx_q   <= s1_ctx_q;
+      for (int unsigned q = 0; q < NumPipes; q++) begin
+        s2_active_q[q] <= map_dec[q].valid && !map_ded[q];
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    s2_ctx_q <= s1_ctx_q;
     for (int unsigned q = 0; q < NumPipes; q++) begin
-      s2_active_q[q] <= map_dec[q].valid && !map_ded[q];
-      s2_map_q[q]    <= map_dec[q];
+      s2_map_q[q] <= map_dec[q];
       s2_map_q[q].valid <= map_dec[q].valid && !map_ded[q];
     end
   end
@@ -348,16 +350,18 @@ module gdb_bfm
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s3_valid_q <= 1'b0;
+      s3_valid_q  <= 1'b0;
+      s3_ctx_q    <= '0;
+      s3_active_q <= '0;
     end else begin
-      s3_valid_q <= s2_valid_q && enable;
+      s3_valid_q  <= s2_valid_q && enable;
+      s3_ctx_q    <= s2_ctx_q;
+      s3_active_q <= s2_active_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    s3_ctx_q    <= s2_ctx_q;
-    s3_map_q    <= s2_map_q;
-    s3_active_q <= s2_active_q;
+    s3_map_q <= s2_map_q;
   end
 
   for (genvar q = 0; q < NumPipes; q++) begin : g_wgt_pipe
@@ -387,13 +391,14 @@ module gdb_bfm
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s4_valid_q <= 1'b0;
+      s4_ctx_q   <= '0;
     end else begin
       s4_valid_q <= s3_valid_q && enable;
+      s4_ctx_q   <= s3_ctx_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    s4_ctx_q <= s3_ctx_q;
     s4_map_q <= s3_map_q;
     for (int unsigned q = 0; q < NumPipes; q++) begin
       for (int unsigned e = 0; e < NumElem; e++) begin
@@ -412,13 +417,14 @@ module gdb_bfm
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s5_valid_q <= 1'b0;
+      s5_ctx_q   <= '0;
     end else begin
       s5_valid_q <= s4_valid_q && enable;
+      s5_ctx_q   <= s4_ctx_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    s5_ctx_q <= s4_ctx_q;
     s5_map_q <= s4_map_q;
     s5_wgt_q <= s4_wgt_q;
     s5_x_q   <= rd_data_i;
@@ -449,11 +455,20 @@ module gdb_bfm
   gdb_bfm_ctx_t [DotLat-1:0] dly_ctx_q;
   gdb_map_t [DotLat-1:0][NumPipes-1:0] dly_map_q;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dly_ctx_q <= '0;
+    end else begin
+      dly_ctx_q[0] <= s5_ctx_q;
+      for (int unsigned d = 1; d < DotLat; d++) begin
+        dly_ctx_q[d] <= dly_ctx_q[d-1];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    dly_ctx_q[0] <= s5_ctx_q;
     dly_map_q[0] <= s5_map_q;
     for (int unsigned d = 1; d < DotLat; d++) begin
-      dly_ctx_q[d] <= dly_ctx_q[d-1];
       dly_map_q[d] <= dly_map_q[d-1];
     end
   end

@@ -29,7 +29,7 @@ module gdb_bfm_tables
   // Table write register
   // ---------------------------------------------------------------------------
   logic tw_valid_q;
-  // The valid bit is taken by the reset flop tw_valid_q
+  // The valid bit is taken by tw_valid_q
   /* verilator lint_off UNUSEDSIGNAL */
   gdb_tbl_wr_t tw_q;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -44,15 +44,13 @@ module gdb_bfm_tables
     if (!rst_ni) begin
       tw_valid_q <= 1'b0;
       tw_scrub_q <= 1'b0;
+      tw_q       <= '0;
     end else begin
       tw_valid_q <= tbl_i.valid && (tbl_i.sweep || tbl_i.target == TblWgt ||
                                     tbl_i.target == TblMap);
       tw_scrub_q <= tbl_i.valid && scrub_req_i.wb;
+      tw_q <= tbl_i;
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    tw_q <= tbl_i;
   end
 
   // A scrubber write-back that meets a beamformer read of its bank is dropped
@@ -71,9 +69,14 @@ module gdb_bfm_tables
   logic map_bank_q;
   logic wgt_bank_q;
 
-  always_ff @(posedge clk_i) begin
-    if (map_re_i) map_bank_q <= map_bank_i;
-    if (|wgt_re_i) wgt_bank_q <= wgt_bank_i;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      map_bank_q <= 1'b0;
+      wgt_bank_q <= 1'b0;
+    end else begin
+      if (map_re_i) map_bank_q <= map_bank_i;
+      if (|wgt_re_i) wgt_bank_q <= wgt_bank_i;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -137,27 +140,25 @@ module gdb_bfm_tables
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      scrub_gap_q  <= '0;
-      scrub_read_q <= 1'b0;
-      wb_done_q    <= 1'b0;
-      wb_dropped_q <= 1'b0;
+      scrub_gap_q        <= '0;
+      scrub_read_q       <= 1'b0;
+      scrub_read_epoch_q <= 1'b0;
+      scrub_read_bank_q  <= 1'b0;
+      scrub_read_addr_q  <= '0;
+      wb_done_q          <= 1'b0;
+      wb_dropped_q       <= 1'b0;
     end else begin
       if (scrub_read) begin
-        scrub_gap_q <= scrub_head.gap;
+        scrub_gap_q        <= scrub_head.gap;
+        scrub_read_epoch_q <= scrub_head.epoch;
+        scrub_read_bank_q  <= scrub_head.bank;
+        scrub_read_addr_q  <= scrub_head.addr;
       end else if (scrub_free) begin
         scrub_gap_q <= scrub_gap_q - 1'b1;
       end
       scrub_read_q <= scrub_read;
       wb_done_q    <= tw_valid_q && tw_scrub_q && !tw_drop;
       wb_dropped_q <= tw_drop;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (scrub_read) begin
-      scrub_read_epoch_q <= scrub_head.epoch;
-      scrub_read_bank_q  <= scrub_head.bank;
-      scrub_read_addr_q  <= scrub_head.addr;
     end
   end
 
