@@ -146,11 +146,19 @@ module gdb_mon
 
   assign sample_done = hit_second && matched;
 
-  always_ff @(posedge clk_i) begin
-    if (hit_first) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_frame_q <= '0;
+      hold_step_q  <= '0;
+    end else if (hit_first) begin
       hold_frame_q <= beat_i.tag.frame;
       hold_step_q  <= beat_i.tag.step;
-      sum_q        <= odd_q ? beat_i.data[1] : beat_i.data[0];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (hit_first) begin
+      sum_q <= odd_q ? beat_i.data[1] : beat_i.data[0];
       if (!odd_q) ew_q <= beat_i.data[1];
     end
     if (hit_second) begin

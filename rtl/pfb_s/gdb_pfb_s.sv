@@ -154,11 +154,19 @@ module gdb_pfb_s
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (done) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rbank_q  <= '0;
+      tap_en_q <= '0;
+    end else if (done) begin
       rbank_q  <= wbank_q;
       tap_en_q <= tap_en_next;
-      user_q   <= {in_q.tag.frame[7:0], in_q.tag.step};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (done) begin
+      user_q <= {in_q.tag.frame[7:0], in_q.tag.step};
     end
   end
 
@@ -225,16 +233,15 @@ module gdb_pfb_s
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_valid_q <= 1'b0;
+      read_valid_q  <= 1'b0;
+      read_bank_q   <= '0;
+      read_tap_en_q <= '0;
     end else begin
       read_valid_q <= enable_i && busy_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (busy_q) begin
-      read_bank_q   <= rbank_q;
-      read_tap_en_q <= tap_en_q;
+      if (busy_q) begin
+        read_bank_q   <= rbank_q;
+        read_tap_en_q <= tap_en_q;
+      end
     end
   end
 
