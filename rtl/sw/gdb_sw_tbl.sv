@@ -41,16 +41,20 @@ module gdb_sw_tbl
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_en_q <= 1'b0;
+      wr_en_q   <= 1'b0;
+      wr_bank_q <= 1'b0;
+      wr_bin_q  <= '0;
     end else begin
       wr_en_q <= wr_en;
+      if (wr_en) begin
+        wr_bank_q <= tbl_i.bank;
+        wr_bin_q  <= tbl_i.addr[BinW-1:0];
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (wr_en) begin
-      wr_bank_q <= tbl_i.bank;
-      wr_bin_q  <= tbl_i.addr[BinW-1:0];
       wr_data_q <= gdb_sw_bin_t'(tbl_i.data[1:0]);
     end
   end
