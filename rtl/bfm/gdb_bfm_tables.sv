@@ -176,7 +176,8 @@ module gdb_bfm_tables
       logic map_re;
       logic map_scrub;
 
-      assign map_we = tw_sweep || (tw_map && tw_q.bank == 1'(unsigned'(b)) && tw_pipe == 1'(unsigned'(q)));
+      assign map_we = tw_sweep ||
+                      (tw_map && tw_q.bank == 1'(unsigned'(b)) && tw_pipe == 1'(unsigned'(q)));
       assign map_re = map_re_i && (map_bank_i == 1'(unsigned'(b)));
       assign map_scrub = scrub_read && (scrub_head.bank == 1'(unsigned'(b)));
 
@@ -201,8 +202,9 @@ module gdb_bfm_tables
         logic wgt_re;
         logic wgt_scrub;
 
-        assign wgt_we = tw_sweep || (tw_wgt && tw_q.bank == 1'(unsigned'(b)) && tw_pipe == 1'(unsigned'(q)) &&
-                                     tw_q.sel == TblSelW'(unsigned'(e)));
+        assign wgt_we = tw_sweep ||
+                        (tw_wgt && tw_q.bank == 1'(unsigned'(b)) && tw_pipe == 1'(unsigned'(q)) &&
+                         tw_q.sel == TblSelW'(unsigned'(e)));
         assign wgt_re = wgt_re_i[q] && (wgt_bank_i == 1'(unsigned'(b)));
         assign wgt_scrub = scrub_read && (scrub_head.bank == 1'(unsigned'(b)));
 
@@ -258,10 +260,12 @@ module gdb_bfm_tables
   `GDB_ASSERT(ScrubQueueRoom, scrub_req_i.valid |-> scrub_queue_ready, clk_i, rst_ni)
   `GDB_ASSERT(ScrubRowInRange, scrub_req_i.valid |-> scrub_req_i.addr < BeatW'(NumBeats), clk_i,
               rst_ni)
-  `GDB_ASSERT(
-      ScrubWriteBackKind,
-      tbl_i.valid && scrub_req_i.wb |-> !tbl_i.sweep && (tbl_i.target == TblWgt || tbl_i.target == TblMap),
-      clk_i, rst_ni)
+  // verilog_format: off
+  `GDB_ASSERT(ScrubWriteBackKind,
+              tbl_i.valid && scrub_req_i.wb |->
+                  !tbl_i.sweep && (tbl_i.target == TblWgt || tbl_i.target == TblMap),
+              clk_i, rst_ni)
+  // verilog_format: on
   `GDB_ASSERT(SlotInRange, tw_map || tw_wgt |-> tw_q.addr < TblAddrW'(NumSlots), clk_i, rst_ni)
   `GDB_ASSERT(SweepInRange, tw_sweep |-> tw_q.addr < TblAddrW'(NumBeats), clk_i, rst_ni)
   `GDB_ASSERT(ElemInRange, tw_wgt |-> tw_q.sel < TblSelW'(NumElem), clk_i, rst_ni)

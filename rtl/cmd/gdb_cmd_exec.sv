@@ -32,15 +32,15 @@ module gdb_cmd_exec
     output logic      [        1:0] bank_valid_o,
 
     // Commit scheduler
-    input  logic                    active_bank_i,
-    input  logic                    commit_pending_i,
-    input  logic                    commit_late_i,
-    input  logic      [        1:0] bank_sealed_i,
-    output logic                    commit_arm_o,
-    output logic                    commit_apply_o,
-    output logic                    commit_late_o,
-    output logic                    commit_bank_o,
-    output logic      [ FrameW-1:0] commit_frame_o,
+    input  logic              active_bank_i,
+    input  logic              commit_pending_i,
+    input  logic              commit_late_i,
+    input  logic [       1:0] bank_sealed_i,
+    output logic              commit_arm_o,
+    output logic              commit_apply_o,
+    output logic              commit_late_o,
+    output logic              commit_bank_o,
+    output logic [FrameW-1:0] commit_frame_o,
 
     // Counter events
     output logic refused_o,
@@ -322,12 +322,14 @@ module gdb_cmd_exec
   logic shadow_sec, shadow_ded;
   // Only the valid and bin fields of the old shadow word are used
   /* verilator lint_off UNUSEDSIGNAL */
-  gdb_shadow_t shadow_old;
+  gdb_shadow_t   shadow_old;
   /* verilator lint_on UNUSEDSIGNAL */
-  gdb_shadow_t shadow_new;
+  gdb_shadow_t   shadow_new;
   gdb_map_word_t map_word;
 
-  assign map_word   = map_pack('{valid: map_valid, user_sub: map_sub, bin: map_bin, gain: map_gain});
+  assign map_word = map_pack(
+      '{valid: map_valid, user_sub: map_sub, bin: map_bin, gain: map_gain}
+  );
   assign shadow_new = '{pad: '0, valid: map_valid, bin: MapBinFieldW'(map_bin)};
   assign shadow_old = gdb_shadow_t'(shadow_data);
 
@@ -362,23 +364,23 @@ module gdb_cmd_exec
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q         <= Idle;
-      desc_q          <= '0;
-      cmd_enabled_q   <= 1'b0;
-      status_q        <= StOk;
-      detail_q        <= '0;
-      position_q      <= '0;
-      length_q        <= 4'd1;
-      role_q          <= RoleTail;
-      offset_q        <= '0;
-      bank_valid_q    <= 2'b11;
-      fail_lo_q       <= '0;
-      fail_hi_q       <= '0;
-      old_valid_q     <= 1'b0;
-      old_bin_q       <= '0;
-      sec_q           <= 1'b0;
-      ded_q           <= 1'b0;
-      owned_q         <= 1'b0;
+      state_q       <= Idle;
+      desc_q        <= '0;
+      cmd_enabled_q <= 1'b0;
+      status_q      <= StOk;
+      detail_q      <= '0;
+      position_q    <= '0;
+      length_q      <= 4'd1;
+      role_q        <= RoleTail;
+      offset_q      <= '0;
+      bank_valid_q  <= 2'b11;
+      fail_lo_q     <= '0;
+      fail_hi_q     <= '0;
+      old_valid_q   <= 1'b0;
+      old_bin_q     <= '0;
+      sec_q         <= 1'b0;
+      ded_q         <= 1'b0;
+      owned_q       <= 1'b0;
     end else begin
       case (state_q)
         Idle: begin
@@ -540,28 +542,28 @@ module gdb_cmd_exec
     refusal = !(status_q inside {StOk, StBusError, StRingError, StPending});
   end
 
-  assign done_o          = (state_q == Finish);
-  assign status_o        = status_q;
-  assign detail_o        = detail_q;
-  assign refused_o       = done_o && refusal;
-  assign shadow_sec_o    = (state_q == MapCheck) && sec_q;
-  assign shadow_ded_o    = (state_q == MapCheck) && ded_q;
+  assign done_o         = (state_q == Finish);
+  assign status_o       = status_q;
+  assign detail_o       = detail_q;
+  assign refused_o      = done_o && refusal;
+  assign shadow_sec_o   = (state_q == MapCheck) && sec_q;
+  assign shadow_ded_o   = (state_q == MapCheck) && ded_q;
 
   // An enabled commit arms the scheduler, a disabled one applies at once
-  assign commit_arm_o    = (state_q == Decode) && (action == ActCommit) && cmd_enabled_q;
-  assign commit_apply_o  = (state_q == Decode) && (action == ActCommit) && !cmd_enabled_q;
-  assign commit_late_o   = (state_q == Decode) && (opcode == OpCommit) && (verdict == StLate);
-  assign commit_bank_o   = bank;
-  assign commit_frame_o  = desc_q[2];
+  assign commit_arm_o   = (state_q == Decode) && (action == ActCommit) && cmd_enabled_q;
+  assign commit_apply_o = (state_q == Decode) && (action == ActCommit) && !cmd_enabled_q;
+  assign commit_late_o  = (state_q == Decode) && (opcode == OpCommit) && (verdict == StLate);
+  assign commit_bank_o  = bank;
+  assign commit_frame_o = desc_q[2];
 
   // A command taken while disabled holds off ENABLED until it has finished
-  assign enable_block_o  = desc_valid_i || (state_q != Idle && !cmd_enabled_q);
+  assign enable_block_o = desc_valid_i || (state_q != Idle && !cmd_enabled_q);
 
-  assign position_o      = position_q;
-  assign length_o        = length_q;
-  assign role_o          = role_q;
-  assign offset_o        = offset_q;
-  assign bank_valid_o    = bank_valid_q;
+  assign position_o     = position_q;
+  assign length_o       = length_q;
+  assign role_o         = role_q;
+  assign offset_o       = offset_q;
+  assign bank_valid_o   = bank_valid_q;
 
   // ---------------------------------------------------------------------------
   // Mon start and stats block

@@ -52,8 +52,9 @@ module gdb_cmd_sched
   assign frame_reached = frames_ahead[FrameW-1] || frames_ahead == '0;
   assign frame_last = frames_ahead == FrameW'(1);
 
-  assign late_o = pos_i.valid && (frame_reached ||
-                                  (head_i && frame_last && pos_i.step >= StepW'(AnnounceFirstStep)));
+  assign late_o = pos_i.valid &&
+                  (frame_reached ||
+                   (head_i && frame_last && pos_i.step >= StepW'(AnnounceFirstStep)));
 
   // ---------------------------------------------------------------------------
   // Armed and applied commit

@@ -5,10 +5,10 @@
 `include "gdb_assert.svh"
 
 module gdb_fifo #(
-    parameter int unsigned Depth = 8,
-    parameter int unsigned Width = 32,
-    localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1,
-    localparam int unsigned CntW = $clog2(Depth + 1)
+    parameter  int unsigned Depth = 8,
+    parameter  int unsigned Width = 32,
+    localparam int unsigned PtrW  = (Depth > 1) ? $clog2(Depth) : 1,
+    localparam int unsigned CntW  = $clog2(Depth + 1)
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
@@ -19,7 +19,7 @@ module gdb_fifo #(
     output logic             out_valid_o,
     input  logic             out_ready_i,
     output logic [Width-1:0] out_data_o,
-    output logic [CntW-1:0]  count_o
+    output logic [ CntW-1:0] count_o
 );
 
   import gdb_ram_pkg::FlopMaxBits;
@@ -89,13 +89,13 @@ module gdb_fifo #(
     // RAM storage with a two-entry output stage
     // -------------------------------------------------------------------------
     logic [PtrW-1:0] wr_ptr_q, rd_ptr_q;
-    logic [CntW-1:0] stored_q;
-    logic            inflight_q;
-    logic [1:0]      out_count_q;
-    logic [Width-1:0] out_q[2];
+    logic [ CntW-1:0] stored_q;
+    logic             inflight_q;
+    logic [      1:0] out_count_q;
+    logic [Width-1:0] out_q       [2];
     logic [Width-1:0] ram_rdata;
-    logic            issue;
-    logic [1:0]      out_count_d;
+    logic             issue;
+    logic [      1:0] out_count_d;
 
     // Keep a read in flight only while the output stage has room for it
     assign issue = (stored_q != '0) && !flush_i &&
@@ -163,7 +163,10 @@ module gdb_fifo #(
   end
 
   `GDB_ASSERT(CountInRange, {1'b0, count_q} <= (CntW + 1)'(Depth), clk_i, rst_ni)
-  `GDB_ASSERT(OutStable, out_valid_o && !out_ready_i && !flush_i |=> out_valid_o &&
-              $stable(out_data_o), clk_i, rst_ni)
+  // verilog_format: off
+  `GDB_ASSERT(OutStable,
+              out_valid_o && !out_ready_i && !flush_i |=> out_valid_o && $stable(out_data_o),
+              clk_i, rst_ni)
+  // verilog_format: on
 
 endmodule

@@ -5,8 +5,8 @@
 `include "gdb_assert.svh"
 
 module gdb_ram_1r1w #(
-    parameter int unsigned Depth = 64,
-    parameter int unsigned Width = 32,
+    parameter  int unsigned Depth = 64,
+    parameter  int unsigned Width = 32,
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
@@ -22,7 +22,7 @@ module gdb_ram_1r1w #(
 
   if (Depth * Width <= FlopMaxBits) begin : g_flop
 
-    logic [Width-1:0] mem_q  [Depth];
+    logic [Width-1:0] mem_q[Depth];
     logic [Width-1:0] rdata_q;
 
     always_ff @(posedge clk_i) begin

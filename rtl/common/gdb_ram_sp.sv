@@ -5,8 +5,8 @@
 `include "gdb_assert.svh"
 
 module gdb_ram_sp #(
-    parameter int unsigned Depth = 256,
-    parameter int unsigned Width = 32,
+    parameter  int unsigned Depth = 256,
+    parameter  int unsigned Width = 32,
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
@@ -21,7 +21,7 @@ module gdb_ram_sp #(
 
   if (Depth * Width <= FlopMaxBits) begin : g_flop
 
-    logic [Width-1:0] mem_q  [Depth];
+    logic [Width-1:0] mem_q[Depth];
     logic [Width-1:0] rdata_q;
 
     always_ff @(posedge clk_i) begin
@@ -47,11 +47,11 @@ module gdb_ram_sp #(
     localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
     localparam int unsigned PadW = Cols * MacroWidth;
 
-    logic [PadW-1:0]       wdata_pad;
-    logic [Rows-1:0][PadW-1:0] rdata_row;
-    logic [RowW-1:0]       row;
-    logic [RowW-1:0]       row_q;
-    logic [MacroAddrW-1:0] macro_addr;
+    logic [      PadW-1:0]           wdata_pad;
+    logic [      Rows-1:0][PadW-1:0] rdata_row;
+    logic [      RowW-1:0]           row;
+    logic [      RowW-1:0]           row_q;
+    logic [MacroAddrW-1:0]           macro_addr;
 
     assign wdata_pad  = PadW'(wdata_i);
     assign macro_addr = MacroAddrW'(addr_i);

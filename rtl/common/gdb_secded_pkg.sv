@@ -9,7 +9,7 @@ package gdb_secded_pkg;
   // Data columns: weight-3 values ascending, then weight-5 values ascending
   function automatic logic [ChkW-1:0] column(input int unsigned bit_index);
     int unsigned found;
-    found = 0;
+    found  = 0;
     column = '0;
     for (int weight = 3; weight <= 5; weight += 2) begin
       for (int value = 0; value < (1 << ChkW); value++) begin

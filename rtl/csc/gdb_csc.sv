@@ -585,10 +585,12 @@ module gdb_csc
   `GDB_ASSERT(AnnounceOnLastSteps, ann_q.valid |-> !seq_active_q || seq_frame_q == ann_q.frame,
               clk_i, rst_ni)
   `GDB_ASSERT(AnnounceOneSource, !(up_announce && loc_announce), clk_i, rst_ni)
-  `GDB_ASSERT(
-      AbsentNoWait,
-      enable && pair_adv && no_wait && loc_match && !head && !up_valid && !discard_here |-> send_alone,
-      clk_i, rst_ni)
+  // verilog_format: off
+  `GDB_ASSERT(AbsentNoWait,
+              enable && pair_adv && no_wait && loc_match && !head && !up_valid && !discard_here
+                  |-> send_alone,
+              clk_i, rst_ni)
+  // verilog_format: on
   `GDB_ASSERT(AbsentEndsOnTake, up_take |=> !absent_q, clk_i, rst_ni)
 
 endmodule

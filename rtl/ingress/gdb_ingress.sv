@@ -389,18 +389,23 @@ module gdb_ingress
   `GDB_ASSERT(StartOnFrameHead,
               vec_valid_o && vec_o.start |-> vec_o.tag.sample == '0 && vec_o.tag.step == '0, clk_i,
               rst_ni)
-  `GDB_ASSERT(
-      VecTagInOrder,
-      vec_valid_o && !vec_o.start && prev_valid_q |-> {vec_o.tag.step, vec_o.tag.sample} == prev_pos_q + 1'b1,
-      clk_i, rst_ni)
+  // verilog_format: off
+  `GDB_ASSERT(VecTagInOrder,
+              vec_valid_o && !vec_o.start && prev_valid_q |->
+                  {vec_o.tag.step, vec_o.tag.sample} == prev_pos_q + 1'b1,
+              clk_i, rst_ni)
+  // verilog_format: on
   `GDB_ASSERT(FrameHeadNumbered, issue && tag_sample == '0 && tag_step == '0 |-> frame_start,
               clk_i, rst_ni)
   `GDB_ASSERT(DisabledLaneEmpty, (push_valid & ~fifo_ready & ~lane_active) == '0, clk_i, rst_ni)
 
   for (genvar e = 0; e < NumElem; e++) begin : g_lane_assert
+    // verilog_format: off
     `GDB_ASSERT(FullDropsSample,
-                push_valid[e] && fifo_count[e] == FifoCntW'(LaneFifoDepth) |-> overflow_lane[e] || !lane_active[e],
+                push_valid[e] && fifo_count[e] == FifoCntW'(LaneFifoDepth) |->
+                    overflow_lane[e] || !lane_active[e],
                 clk_i, rst_ni)
+    // verilog_format: on
     `GDB_ASSERT(FlushOnOverflow, overflow_lane[e] |-> flush[e], clk_i, rst_ni)
   end
   `GDB_ASSERT(PopOnlyValid, (pop & ~head_valid) == '0, clk_i, rst_ni)
