@@ -583,6 +583,56 @@ package gdb_pkg;
   } gdb_scrub_rsp_t;
 
   // ---------------------------------------------------------------------------
+  // Command unit
+  // ---------------------------------------------------------------------------
+  // Execution states
+  typedef enum logic [3:0] {
+    ExecIdle,
+    ExecDecode,
+    ExecFetch,
+    ExecMapRead,
+    ExecMapDecode,
+    ExecMapCheck,
+    ExecMapRelease,
+    ExecMapClaim,
+    ExecMapWrite,
+    ExecStatsWrite,
+    ExecFinish
+  } gdb_cmd_exec_state_e;
+
+  // Action of a checked descriptor
+  typedef enum logic [2:0] {
+    ActNone,
+    ActChain,
+    ActFetchPfb,
+    ActFetchWgt,
+    ActMap,
+    ActCommit,
+    ActMon,
+    ActStats
+  } gdb_cmd_exec_action_e;
+
+  // Prefetched descriptor
+  typedef struct packed {
+    logic             error;
+    logic [6:0][31:0] words;
+  } gdb_cmd_ring_entry_t;
+
+  // Posted status word
+  typedef struct packed {
+    logic [15:0] index;
+    logic [7:0]  status;
+    logic [15:0] detail;
+  } gdb_cmd_ring_status_t;
+
+  // Write burst sources
+  typedef enum logic [1:0] {
+    SrcRing,
+    SrcStats,
+    SrcMon
+  } gdb_cmd_wr_source_e;
+
+  // ---------------------------------------------------------------------------
   // Arithmetic helpers for constants
   // ---------------------------------------------------------------------------
   function automatic logic [SubW-1:0] bitrev_sub(input logic [SubW-1:0] value);

@@ -38,7 +38,7 @@ bind gdb_cmd gdb_cov_cmd u_cov_cmd (
 bind gdb_cmd_exec gdb_cov_exec u_cov_exec (
     .clk_i (clk_i),
     .rst_ni(rst_ni),
-    .busy_i(state_q != Idle)
+    .busy_i(state_q != ExecIdle)
 );
 
 bind gdb_cmd_ring gdb_cov_ring u_cov_ring (

@@ -35,4 +35,12 @@ package gdb_bfm_pkg;
     logic signed [CplxProdW-1:0] i;
   } gdb_bfm_prod_t;
 
+  // Queued scrubber row read
+  typedef struct packed {
+    logic                 epoch;
+    logic                 bank;
+    logic [BeatW-1:0]     addr;
+    logic [ScrubGapW-1:0] gap;
+  } gdb_bfm_scrub_entry_t;
+
 endpackage

@@ -82,14 +82,7 @@ module gdb_bfm_tables
   // ---------------------------------------------------------------------------
   // Scrubber row reads
   // ---------------------------------------------------------------------------
-  typedef struct packed {
-    logic                 epoch;
-    logic                 bank;
-    logic [BeatW-1:0]     addr;
-    logic [ScrubGapW-1:0] gap;
-  } scrub_entry_t;
-
-  scrub_entry_t scrub_in, scrub_head;
+  gdb_bfm_scrub_entry_t scrub_in, scrub_head;
   logic scrub_head_valid, scrub_queue_ready, scrub_free, scrub_read;
   logic [NumBanks-1:0] bank_free;
   logic [ScrubGapW-1:0] scrub_gap_q;
@@ -112,7 +105,7 @@ module gdb_bfm_tables
   // The scrubber holds a credit for every entry, so the queue never refuses
   gdb_fifo #(
       .Depth(ScrubQueueDepth),
-      .Width($bits(scrub_entry_t))
+      .Width($bits(gdb_bfm_scrub_entry_t))
   ) u_scrub_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

@@ -101,31 +101,17 @@ module gdb_cmd_exec
   localparam int unsigned StatsBytes = StatsBlockBeats * AxiStrbW;
   localparam int unsigned PageBytes = 4096;
 
-  typedef enum logic [3:0] {
-    Idle,
-    Decode,
-    Fetch,
-    MapRead,
-    MapDecode,
-    MapCheck,
-    MapRelease,
-    MapClaim,
-    MapWrite,
-    StatsWrite,
-    Finish
-  } state_e;
+  gdb_cmd_exec_state_e                     state_q;
+  logic                [        6:0][31:0] desc_q;
+  logic                                    cmd_enabled_q;
+  logic                [        7:0]       status_q;
+  logic                [       15:0]       detail_q;
 
-  state_e                        state_q;
-  logic      [        6:0][31:0] desc_q;
-  logic                          cmd_enabled_q;
-  logic      [        7:0]       status_q;
-  logic      [       15:0]       detail_q;
-
-  logic      [        2:0]       position_q;
-  logic      [        3:0]       length_q;
-  gdb_role_e                     role_q;
-  logic      [OffsetW-1:0]       offset_q;
-  logic      [        1:0]       bank_valid_q;
+  logic                [        2:0]       position_q;
+  logic                [        3:0]       length_q;
+  gdb_role_e                               role_q;
+  logic                [OffsetW-1:0]       offset_q;
+  logic                [        1:0]       bank_valid_q;
   logic [1:0][13:0] fail_lo_q, fail_hi_q;
 
   logic old_valid_q, sec_q, ded_q, owned_q;
@@ -196,20 +182,9 @@ module gdb_cmd_exec
   // ---------------------------------------------------------------------------
   // Verdict of the checks made before execution
   // ---------------------------------------------------------------------------
-  typedef enum logic [2:0] {
-    ActNone,
-    ActChain,
-    ActFetchPfb,
-    ActFetchWgt,
-    ActMap,
-    ActCommit,
-    ActMon,
-    ActStats
-  } action_e;
-
-  logic    [7:0] verdict;
-  action_e       action;
-  logic          mon_busy;
+  logic                 [7:0] verdict;
+  gdb_cmd_exec_action_e       action;
+  logic                       mon_busy;
 
   // The start pulse covers the cycle before gdb_mon shows MON_BUSY
   assign mon_busy = mon_busy_i || mon_start_o;
@@ -364,7 +339,7 @@ module gdb_cmd_exec
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= Idle;
+      state_q       <= ExecIdle;
       desc_q        <= '0;
       cmd_enabled_q <= 1'b0;
       status_q      <= StOk;
@@ -383,18 +358,18 @@ module gdb_cmd_exec
       owned_q       <= 1'b0;
     end else begin
       case (state_q)
-        Idle: begin
+        ExecIdle: begin
           if (desc_valid_i) begin
             desc_q        <= desc_i;
             cmd_enabled_q <= enabled_i;
-            state_q       <= Decode;
+            state_q       <= ExecDecode;
           end
         end
 
-        Decode: begin
+        ExecDecode: begin
           status_q <= verdict;
           detail_q <= '0;
-          state_q  <= Finish;
+          state_q  <= ExecFinish;
           case (action)
             ActChain: begin
               position_q <= ch_position;
@@ -402,16 +377,16 @@ module gdb_cmd_exec
               role_q     <= gdb_role_e'(ch_role);
               offset_q   <= OffsetW'(ch_offset);
             end
-            ActFetchPfb, ActFetchWgt: state_q <= Fetch;
-            ActMap: state_q <= monitor ? MapWrite : MapRead;
-            ActStats: state_q <= StatsWrite;
+            ActFetchPfb, ActFetchWgt: state_q <= ExecFetch;
+            ActMap: state_q <= monitor ? ExecMapWrite : ExecMapRead;
+            ActStats: state_q <= ExecStatsWrite;
             default: ;
           endcase
         end
 
-        Fetch: begin
+        ExecFetch: begin
           if (fetch_done_i) begin
-            state_q <= Finish;
+            state_q <= ExecFinish;
             if (opcode == OpWload) begin
               detail_q <= 16'(fetch_slots_i);
               if (fetch_error_i) begin
@@ -433,45 +408,45 @@ module gdb_cmd_exec
           end
         end
 
-        MapRead: state_q <= MapDecode;
+        ExecMapRead: state_q <= ExecMapDecode;
 
-        MapDecode: begin
+        ExecMapDecode: begin
           old_valid_q <= shadow_old.valid;
           old_bin_q   <= BinW'(shadow_old.bin);
           sec_q       <= shadow_sec;
           ded_q       <= shadow_ded;
           owned_q     <= owned_i;
-          state_q     <= MapCheck;
+          state_q     <= ExecMapCheck;
         end
 
-        MapCheck: begin
+        ExecMapCheck: begin
           if (ded_q) begin
             status_q <= StShadowEcc;
-            state_q  <= Finish;
+            state_q  <= ExecFinish;
           end else if (map_valid && owned_q && !same_bin) begin
             status_q <= StBinOwned;
-            state_q  <= Finish;
+            state_q  <= ExecFinish;
           end else if (release_old) begin
-            state_q <= MapRelease;
+            state_q <= ExecMapRelease;
           end else if (map_valid) begin
-            state_q <= MapClaim;
+            state_q <= ExecMapClaim;
           end else begin
-            state_q <= MapWrite;
+            state_q <= ExecMapWrite;
           end
         end
 
-        StatsWrite: begin
+        ExecStatsWrite: begin
           if (stats_resp_i) begin
             status_q <= stats_err_i ? StBusError : StOk;
-            state_q  <= Finish;
+            state_q  <= ExecFinish;
           end
         end
 
-        MapRelease: state_q <= map_valid ? MapClaim : MapWrite;
-        MapClaim:   state_q <= MapWrite;
-        MapWrite:   state_q <= Finish;
-        Finish:     state_q <= Idle;
-        default:    state_q <= Idle;
+        ExecMapRelease: state_q <= map_valid ? ExecMapClaim : ExecMapWrite;
+        ExecMapClaim:   state_q <= ExecMapWrite;
+        ExecMapWrite:   state_q <= ExecFinish;
+        ExecFinish:     state_q <= ExecIdle;
+        default:        state_q <= ExecIdle;
       endcase
     end
   end
@@ -479,7 +454,7 @@ module gdb_cmd_exec
   // ---------------------------------------------------------------------------
   // Fetch, shadow and table requests
   // ---------------------------------------------------------------------------
-  assign fetch_start_o = (state_q == Decode) && (action == ActFetchPfb || action == ActFetchWgt);
+  assign fetch_start_o = (state_q == ExecDecode) && (action == ActFetchPfb || action == ActFetchWgt);
   assign fetch_wload_o = (action == ActFetchWgt);
   assign fetch_side_o = desc_q[1][0];
   assign fetch_bank_o = bank;
@@ -489,11 +464,11 @@ module gdb_cmd_exec
   assign fetch_first_o = slot;
 
   logic map_write, inject_map, inject_shadow;
-  assign map_write      = (state_q == MapWrite);
+  assign map_write      = (state_q == ExecMapWrite);
   assign inject_map     = map_write && inject_map_i;
   assign inject_shadow  = map_write && !monitor && inject_shadow_i;
 
-  assign shadow_req_o   = (state_q == MapRead) || (map_write && !monitor);
+  assign shadow_req_o   = (state_q == ExecMapRead) || (map_write && !monitor);
   assign shadow_we_o    = map_write;
   assign shadow_bank_o  = bank;
   assign shadow_addr_o  = slot[ShadowAddrW-1:0];
@@ -501,8 +476,8 @@ module gdb_cmd_exec
   assign inject_used_o  = {inject_shadow, inject_map};
 
   assign own_bin_o      = map_bin;
-  assign own_clear_o    = (state_q == MapRelease);
-  assign own_set_o      = (state_q == MapClaim);
+  assign own_clear_o    = (state_q == ExecMapRelease);
+  assign own_set_o      = (state_q == ExecMapClaim);
   assign own_upd_bin_o  = own_clear_o ? old_bin_q : map_bin;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -512,18 +487,18 @@ module gdb_cmd_exec
       tbl_o      <= '0;
       tbl_o.bank <= bank;
       case (state_q)
-        MapRelease: begin
+        ExecMapRelease: begin
           tbl_o.valid  <= 1'b1;
           tbl_o.target <= TblBin;
           tbl_o.addr   <= TblAddrW'(old_bin_q);
         end
-        MapClaim: begin
+        ExecMapClaim: begin
           tbl_o.valid  <= 1'b1;
           tbl_o.target <= TblBin;
           tbl_o.addr   <= TblAddrW'(map_bin);
           tbl_o.data   <= TblDataW'({slot[0], 1'b1});
         end
-        MapWrite: begin
+        ExecMapWrite: begin
           tbl_o.valid  <= 1'b1;
           tbl_o.target <= TblMap;
           tbl_o.addr   <= TblAddrW'(slot);
@@ -542,22 +517,22 @@ module gdb_cmd_exec
     refusal = !(status_q inside {StOk, StBusError, StRingError, StPending});
   end
 
-  assign done_o         = (state_q == Finish);
+  assign done_o         = (state_q == ExecFinish);
   assign status_o       = status_q;
   assign detail_o       = detail_q;
   assign refused_o      = done_o && refusal;
-  assign shadow_sec_o   = (state_q == MapCheck) && sec_q;
-  assign shadow_ded_o   = (state_q == MapCheck) && ded_q;
+  assign shadow_sec_o   = (state_q == ExecMapCheck) && sec_q;
+  assign shadow_ded_o   = (state_q == ExecMapCheck) && ded_q;
 
   // An enabled commit arms the scheduler, a disabled one applies at once
-  assign commit_arm_o   = (state_q == Decode) && (action == ActCommit) && cmd_enabled_q;
-  assign commit_apply_o = (state_q == Decode) && (action == ActCommit) && !cmd_enabled_q;
-  assign commit_late_o  = (state_q == Decode) && (opcode == OpCommit) && (verdict == StLate);
+  assign commit_arm_o   = (state_q == ExecDecode) && (action == ActCommit) && cmd_enabled_q;
+  assign commit_apply_o = (state_q == ExecDecode) && (action == ActCommit) && !cmd_enabled_q;
+  assign commit_late_o  = (state_q == ExecDecode) && (opcode == OpCommit) && (verdict == StLate);
   assign commit_bank_o  = bank;
   assign commit_frame_o = desc_q[2];
 
   // A command taken while disabled holds off ENABLED until it has finished
-  assign enable_block_o = desc_valid_i || (state_q != Idle && !cmd_enabled_q);
+  assign enable_block_o = desc_valid_i || (state_q != ExecIdle && !cmd_enabled_q);
 
   assign position_o     = position_q;
   assign length_o       = length_q;
@@ -573,8 +548,8 @@ module gdb_cmd_exec
       mon_start_o <= 1'b0;
       mon_cmd_o   <= '0;
     end else begin
-      mon_start_o <= (state_q == Decode) && (action == ActMon);
-      if ((state_q == Decode) && (action == ActMon)) begin
+      mon_start_o <= (state_q == ExecDecode) && (action == ActMon);
+      if ((state_q == ExecDecode) && (action == ActMon)) begin
         mon_cmd_o <= '{
             first_slot: mon_first,
             sub: desc_q[2][SubW-1:0],
@@ -585,14 +560,14 @@ module gdb_cmd_exec
     end
   end
 
-  assign stats_snap_o    = (state_q == Decode) && (action == ActStats);
-  assign stats_clear_o   = stats_clear;
-  assign stats_req_o     = (state_q == StatsWrite);
-  assign stats_addr_o    = stats_addr;
-  assign stats_restore_o = (state_q == StatsWrite) && stats_resp_i && stats_err_i && stats_clear;
+  assign stats_snap_o = (state_q == ExecDecode) && (action == ActStats);
+  assign stats_clear_o = stats_clear;
+  assign stats_req_o = (state_q == ExecStatsWrite);
+  assign stats_addr_o = stats_addr;
+  assign stats_restore_o = (state_q == ExecStatsWrite) && stats_resp_i && stats_err_i && stats_clear;
 
-  `GDB_ASSERT(NoDescriptorWhileBusy, desc_valid_i |-> state_q == Idle, clk_i, rst_ni)
-  `GDB_ASSERT(StatsRespWhileWaiting, stats_resp_i |-> state_q == StatsWrite, clk_i, rst_ni)
+  `GDB_ASSERT(NoDescriptorWhileBusy, desc_valid_i |-> state_q == ExecIdle, clk_i, rst_ni)
+  `GDB_ASSERT(StatsRespWhileWaiting, stats_resp_i |-> state_q == ExecStatsWrite, clk_i, rst_ni)
   `GDB_ASSERT(MonStartOnce, mon_start_o |=> !mon_start_o, clk_i, rst_ni)
 
 endmodule

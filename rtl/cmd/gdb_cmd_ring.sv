@@ -67,17 +67,6 @@ module gdb_cmd_ring
   localparam int unsigned ReadW = $clog2(MaxReads + 1);
   localparam int unsigned PageDesc = 4096 / 32;
 
-  typedef struct packed {
-    logic             error;
-    logic [6:0][31:0] words;
-  } entry_t;
-
-  typedef struct packed {
-    logic [15:0] index;
-    logic [7:0]  status;
-    logic [15:0] detail;
-  } status_t;
-
   function automatic logic [15:0] ring_dist(input logic [15:0] to, input logic [15:0] from,
                                             input logic [15:0] size);
     return (to >= from) ? to - from : to - from + size;
@@ -162,8 +151,8 @@ module gdb_cmd_ring
   // ---------------------------------------------------------------------------
   // Descriptor buffer, allocated at request so every beat finds a place
   // ---------------------------------------------------------------------------
-  entry_t [DescDepth-1:0] entry_q;
-  logic   [DescDepth-1:0] full_q;
+  gdb_cmd_ring_entry_t [DescDepth-1:0] entry_q;
+  logic [DescDepth-1:0] full_q;
   logic [DescPtrW-1:0] fill_q, head_q;
   logic half_q;
   logic issue, head_ready, status_room;
@@ -248,11 +237,11 @@ module gdb_cmd_ring
   // ---------------------------------------------------------------------------
   // Posted status words, written and retired in ring order
   // ---------------------------------------------------------------------------
-  status_t [StatusDepth-1:0] st_q;
+  gdb_cmd_ring_status_t [StatusDepth-1:0] st_q;
   logic [StPtrW-1:0] st_push_q, st_send_q, st_pop_q;
   logic [StCntW-1:0] st_unsent_q;
   logic st_push, fetch_fail;
-  status_t st_new;
+  gdb_cmd_ring_status_t st_new;
 
   assign fetch_fail = issue && entry_q[head_q].error;
   assign st_push    = exec_done_i || fetch_fail;
@@ -298,10 +287,10 @@ module gdb_cmd_ring
     end
   end
 
-  status_t st_send;
+  gdb_cmd_ring_status_t st_send;
   // The detail of a retired word is not needed again
   /* verilator lint_off UNUSEDSIGNAL */
-  status_t st_done;
+  gdb_cmd_ring_status_t st_done;
   /* verilator lint_on UNUSEDSIGNAL */
   assign st_send = st_q[st_send_q];
   assign st_done = st_q[st_pop_q];

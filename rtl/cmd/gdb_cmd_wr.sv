@@ -59,31 +59,25 @@ module gdb_cmd_wr
   localparam logic [1:0] BurstIncr = 2'b01;
   localparam int unsigned IndexW = $clog2(StatsBlockBeats);
 
-  typedef enum logic [1:0] {
-    SrcRing,
-    SrcStats,
-    SrcMon
-  } source_e;
-
   // ---------------------------------------------------------------------------
   // Grant: one burst at a time on AW and W, blocks ahead of status words
   // ---------------------------------------------------------------------------
   logic aw_valid_q, w_valid_q, w_last_q;
   logic stats_flight_q, mon_flight_q;
-  logic    [  AxiIdW-1:0] aw_id_q;
-  logic    [AxiAddrW-1:0] aw_addr_q;
-  logic    [         7:0] aw_len_q;
-  logic    [AxiDataW-1:0] w_data_q;
-  logic    [AxiStrbW-1:0] w_strb_q;
-  logic    [  IndexW-1:0] beat_q;
-  source_e                source_q;
+  logic               [  AxiIdW-1:0] aw_id_q;
+  logic               [AxiAddrW-1:0] aw_addr_q;
+  logic               [         7:0] aw_len_q;
+  logic               [AxiDataW-1:0] w_data_q;
+  logic               [AxiStrbW-1:0] w_strb_q;
+  logic               [  IndexW-1:0] beat_q;
+  gdb_cmd_wr_source_e                source_q;
 
   logic idle, grant, take_stats, take_mon, take_ring;
-  source_e                grant_source;
-  logic    [  IndexW-1:0] last_beat;
-  logic    [  IndexW-1:0] beat_next;
-  logic    [AxiDataW-1:0] beat_data;
-  logic                   w_fire;
+  gdb_cmd_wr_source_e                grant_source;
+  logic               [  IndexW-1:0] last_beat;
+  logic               [  IndexW-1:0] beat_next;
+  logic               [AxiDataW-1:0] beat_data;
+  logic                              w_fire;
 
   assign idle       = !aw_valid_q && !w_valid_q;
   assign take_mon   = idle && mon_req_i && !mon_flight_q;
@@ -103,7 +97,7 @@ module gdb_cmd_wr
   // Beat data
   // ---------------------------------------------------------------------------
   logic [MonBlockBeats-1:0][AxiDataW-1:0] mon_beats;
-  source_e beat_source;
+  gdb_cmd_wr_source_e beat_source;
   assign mon_beats   = mon_block_i;
   assign w_fire      = w_valid_q && m_axi_wready_i;
   assign beat_next   = grant ? '0 : beat_q + IndexW'(1);

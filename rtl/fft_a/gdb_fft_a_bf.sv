@@ -32,11 +32,6 @@ module gdb_fft_a_bf
   localparam int unsigned WordW = DataW + StageSatW;
   localparam logic [PosW-1:0] LastPos = '1;
 
-  typedef struct packed {
-    logic [StageSatW-1:0] sat;
-    lanes_t               data;
-  } word_t;
-
   // ---------------------------------------------------------------------------
   // Control
   // ---------------------------------------------------------------------------
@@ -95,7 +90,7 @@ module gdb_fft_a_bf
   // ---------------------------------------------------------------------------
   // Butterfly
   // ---------------------------------------------------------------------------
-  word_t line_in, line_out;
+  gdb_fft_a_word_t line_in, line_out;
   lanes_t sum, diff;
   logic [NumGroups-1:0][1:0] sum_clip, diff_clip;
 

@@ -33,4 +33,10 @@ package gdb_fft_a_pkg;
   // ---------------------------------------------------------------------------
   typedef cplx18_t [NumGroups-1:0] lanes_t;
 
+  // Feedback delay line word
+  typedef struct packed {
+    logic [StageSatW-1:0] sat;
+    lanes_t               data;
+  } gdb_fft_a_word_t;
+
 endpackage
