@@ -148,7 +148,7 @@ package gdb_pkg;
   typedef struct packed {
     logic signed [ElemInW-1:0] q;
     logic signed [ElemInW-1:0] i;
-  } cplx14_t;
+  } gdb_cplx14_t;
 
   typedef struct packed {
     logic signed [IngW-1:0] q;

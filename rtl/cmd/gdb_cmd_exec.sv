@@ -454,7 +454,8 @@ module gdb_cmd_exec
   // ---------------------------------------------------------------------------
   // Fetch, shadow and table requests
   // ---------------------------------------------------------------------------
-  assign fetch_start_o = (state_q == ExecDecode) && (action == ActFetchPfb || action == ActFetchWgt);
+  assign fetch_start_o = (state_q == ExecDecode) &&
+                         (action == ActFetchPfb || action == ActFetchWgt);
   assign fetch_wload_o = (action == ActFetchWgt);
   assign fetch_side_o = desc_q[1][0];
   assign fetch_bank_o = bank;
@@ -464,6 +465,7 @@ module gdb_cmd_exec
   assign fetch_first_o = slot;
 
   logic map_write, inject_map, inject_shadow;
+  gdb_tbl_wr_t tbl_q;
   assign map_write      = (state_q == ExecMapWrite);
   assign inject_map     = map_write && inject_map_i;
   assign inject_shadow  = map_write && !monitor && inject_shadow_i;
@@ -482,32 +484,34 @@ module gdb_cmd_exec
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tbl_o <= '0;
+      tbl_q <= '0;
     end else begin
-      tbl_o      <= '0;
-      tbl_o.bank <= bank;
+      tbl_q      <= '0;
+      tbl_q.bank <= bank;
       case (state_q)
         ExecMapRelease: begin
-          tbl_o.valid  <= 1'b1;
-          tbl_o.target <= TblBin;
-          tbl_o.addr   <= TblAddrW'(old_bin_q);
+          tbl_q.valid  <= 1'b1;
+          tbl_q.target <= TblBin;
+          tbl_q.addr   <= TblAddrW'(old_bin_q);
         end
         ExecMapClaim: begin
-          tbl_o.valid  <= 1'b1;
-          tbl_o.target <= TblBin;
-          tbl_o.addr   <= TblAddrW'(map_bin);
-          tbl_o.data   <= TblDataW'({slot[0], 1'b1});
+          tbl_q.valid  <= 1'b1;
+          tbl_q.target <= TblBin;
+          tbl_q.addr   <= TblAddrW'(map_bin);
+          tbl_q.data   <= TblDataW'({slot[0], 1'b1});
         end
         ExecMapWrite: begin
-          tbl_o.valid  <= 1'b1;
-          tbl_o.target <= TblMap;
-          tbl_o.addr   <= TblAddrW'(slot);
-          tbl_o.data   <= TblDataW'(inject_map ? map_code ^ inject_mask_i : map_code);
+          tbl_q.valid  <= 1'b1;
+          tbl_q.target <= TblMap;
+          tbl_q.addr   <= TblAddrW'(slot);
+          tbl_q.data   <= TblDataW'(inject_map ? map_code ^ inject_mask_i : map_code);
         end
         default: ;
       endcase
     end
   end
+
+  assign tbl_o = tbl_q;
 
   // ---------------------------------------------------------------------------
   // Outputs
@@ -543,14 +547,17 @@ module gdb_cmd_exec
   // ---------------------------------------------------------------------------
   // Mon start and stats block
   // ---------------------------------------------------------------------------
+  logic         mon_start_q;
+  gdb_mon_cmd_t mon_cmd_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mon_start_o <= 1'b0;
-      mon_cmd_o   <= '0;
+      mon_start_q <= 1'b0;
+      mon_cmd_q   <= '0;
     end else begin
-      mon_start_o <= (state_q == ExecDecode) && (action == ActMon);
+      mon_start_q <= (state_q == ExecDecode) && (action == ActMon);
       if ((state_q == ExecDecode) && (action == ActMon)) begin
-        mon_cmd_o <= '{
+        mon_cmd_q <= '{
             first_slot: mon_first,
             sub: desc_q[2][SubW-1:0],
             frames: desc_q[3][MonFramesW-1:0],
@@ -560,11 +567,15 @@ module gdb_cmd_exec
     end
   end
 
+  assign mon_start_o = mon_start_q;
+  assign mon_cmd_o = mon_cmd_q;
+
   assign stats_snap_o = (state_q == ExecDecode) && (action == ActStats);
   assign stats_clear_o = stats_clear;
   assign stats_req_o = (state_q == ExecStatsWrite);
   assign stats_addr_o = stats_addr;
-  assign stats_restore_o = (state_q == ExecStatsWrite) && stats_resp_i && stats_err_i && stats_clear;
+  assign stats_restore_o = (state_q == ExecStatsWrite) && stats_resp_i && stats_err_i &&
+                           stats_clear;
 
   `GDB_ASSERT(NoDescriptorWhileBusy, desc_valid_i |-> state_q == ExecIdle, clk_i, rst_ni)
   `GDB_ASSERT(StatsRespWhileWaiting, stats_resp_i |-> state_q == ExecStatsWrite, clk_i, rst_ni)

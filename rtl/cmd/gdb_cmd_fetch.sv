@@ -169,6 +169,7 @@ module gdb_cmd_fetch
   logic emit, last_word, unit_end;
   logic [31:0] word;
   logic [WgtCodeW-1:0] code, code_out;
+  gdb_tbl_wr_t tbl_q;
 
   assign unit_beats = wload_q ? CountW'(4) : CountW'(1);
   assign emit       = active_q && (unit_q || (fifo_count >= unit_beats));
@@ -193,9 +194,9 @@ module gdb_cmd_fetch
       beat_q  <= '0;
       slots_q <= '0;
       coef_q  <= '0;
-      tbl_o   <= '0;
+      tbl_q   <= '0;
     end else begin
-      tbl_o.valid <= 1'b0;
+      tbl_q.valid <= 1'b0;
       if (start_i) begin
         unit_q  <= 1'b0;
         word_q  <= '0;
@@ -210,29 +211,33 @@ module gdb_cmd_fetch
         coef_q <= coef_q + 15'd1;
 
         // A wload table holds 16 weight words per slot, of which the tile uses NumElem
-        tbl_o.valid <= !wload_q || ({1'b0, beat_q, word_q} < 5'(NumElem));
-        tbl_o.bank <= wload_q && bank_q;
-        tbl_o.sweep <= 1'b0;
+        tbl_q.valid <= !wload_q || ({1'b0, beat_q, word_q} < 5'(NumElem));
+        tbl_q.bank <= wload_q && bank_q;
+        tbl_q.sweep <= 1'b0;
         if (wload_q) begin
-          tbl_o.target <= TblWgt;
-          tbl_o.addr   <= TblAddrW'(first_slot_q + SlotW'(slots_q));
-          tbl_o.sel    <= TblSelW'({beat_q, word_q});
-          tbl_o.data   <= TblDataW'(code_out);
+          tbl_q.target <= TblWgt;
+          tbl_q.addr   <= TblAddrW'(first_slot_q + SlotW'(slots_q));
+          tbl_q.sel    <= TblSelW'({beat_q, word_q});
+          tbl_q.data   <= TblDataW'(code_out);
         end else begin
-          tbl_o.target <= side_q ? TblPfbS : TblPfbA;
-          tbl_o.addr   <= TblAddrW'(coef_q);
-          tbl_o.sel    <= '0;
-          tbl_o.data   <= TblDataW'(word[CoefW-1:0]);
+          tbl_q.target <= side_q ? TblPfbS : TblPfbA;
+          tbl_q.addr   <= TblAddrW'(coef_q);
+          tbl_q.sel    <= '0;
+          tbl_q.data   <= TblDataW'(word[CoefW-1:0]);
         end
       end
     end
   end
+
+  assign tbl_o = tbl_q;
 
   assign inject_used_o = emit && wload_q && inject_i;
 
   // ---------------------------------------------------------------------------
   // Completion: every request answered and every complete unit written
   // ---------------------------------------------------------------------------
+  logic done_q, failed_q;
+
   assign finish = active_q && !ar_valid_q && outstanding_q == '0 && !unit_q &&
                   (error_q || ar_left_q == '0) &&
                   (fifo_count < unit_beats) && !start_i;
@@ -245,10 +250,10 @@ module gdb_cmd_fetch
       bank_q       <= 1'b0;
       first_slot_q <= '0;
       error_q      <= 1'b0;
-      done_o       <= 1'b0;
-      error_o      <= 1'b0;
+      done_q       <= 1'b0;
+      failed_q     <= 1'b0;
     end else begin
-      done_o <= 1'b0;
+      done_q <= 1'b0;
       if (start_i) begin
         active_q     <= 1'b1;
         wload_q      <= wload_i;
@@ -260,14 +265,16 @@ module gdb_cmd_fetch
         if (r_fire && beat_error) error_q <= 1'b1;
         if (finish) begin
           active_q <= 1'b0;
-          done_o   <= 1'b1;
-          error_o  <= error_q;
+          done_q   <= 1'b1;
+          failed_q <= error_q;
         end
       end
     end
   end
 
   assign busy_o  = active_q;
+  assign done_o  = done_q;
+  assign error_o = failed_q;
   assign slots_o = slots_q;
 
   // ---------------------------------------------------------------------------

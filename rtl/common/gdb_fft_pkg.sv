@@ -15,18 +15,18 @@ package gdb_fft_pkg;
   typedef struct packed {
     logic signed [TwW-1:0] q;
     logic signed [TwW-1:0] i;
-  } tw_t;
+  } gdb_fft_tw_t;
 
   typedef struct packed {
     logic                   clip;
     logic signed [AnaW-1:0] value;
-  } sat18_t;
+  } gdb_fft_sat18_t;
 
   // ---------------------------------------------------------------------------
   // Arithmetic
   // ---------------------------------------------------------------------------
-  function automatic sat18_t clamp18(input logic signed [WideW-1:0] value);
-    sat18_t result;
+  function automatic gdb_fft_sat18_t clamp18(input logic signed [WideW-1:0] value);
+    gdb_fft_sat18_t result;
     if (value > Max18) begin
       result = '{clip: 1'b1, value: AnaW'(Max18)};
     end else if (value < -Max18) begin
@@ -38,7 +38,8 @@ package gdb_fft_pkg;
   endfunction
 
   // S(value, shift, 18) for a butterfly output, shift 0 or 1
-  function automatic sat18_t round_sat_bf(input logic signed [AnaW+1:0] value, input logic shift);
+  function automatic gdb_fft_sat18_t round_sat_bf(input logic signed [AnaW+1:0] value,
+                                                  input logic shift);
     logic signed [WideW-1:0] wide, rounded;
     wide = WideW'(value);
     if (shift) begin
@@ -50,7 +51,7 @@ package gdb_fft_pkg;
   endfunction
 
   // S(value, 16, 18) for a twiddle product
-  function automatic sat18_t round_sat_tw(input logic signed [2*AnaW:0] value);
+  function automatic gdb_fft_sat18_t round_sat_tw(input logic signed [2*AnaW:0] value);
     return clamp18(
         WideW'((value + (2 * AnaW + 1)'(2 ** (TwFrac - 1) - 1) + $signed(
             (2 * AnaW + 1)'(value[TwFrac]))) >>> TwFrac)

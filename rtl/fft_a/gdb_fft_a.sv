@@ -34,7 +34,7 @@ module gdb_fft_a
   // ---------------------------------------------------------------------------
   logic [PosW-1:0] in_pos;
   logic in_first, pipe_valid, pipe_first;
-  lanes_t pipe_data;
+  gdb_fft_a_lanes_t pipe_data;
   logic [FftAStages-1:0] pipe_sched;
   logic tag_valid, tag_pop;
   gdb_stag_t tag_head;
@@ -43,7 +43,7 @@ module gdb_fft_a
   gdb_fft_in #(
       .Stages  (FftAStages),
       .PosW    (PosW),
-      .DataW   ($bits(lanes_t)),
+      .DataW   ($bits(gdb_fft_a_lanes_t)),
       .TagDepth(TagDepth)
   ) u_in (
       .clk_i      (clk_i),
@@ -69,19 +69,19 @@ module gdb_fft_a
   // Pipeline
   // ---------------------------------------------------------------------------
   logic [FftAStages:0] bf_valid, bf_first;
-  lanes_t [FftAStages:0] bf_data;
+  gdb_fft_a_lanes_t [FftAStages:0] bf_data;
   logic [FftAStages:0][FftAStages-1:0] bf_sched;
   logic [NumSat-1:0][StageSatW-1:0] stage_sat;
 
   // Stage s feeds from bf_*[s] and drives bf_*[s+1], rotators sit after odd stages
   logic [NumRot-1:0] rot_valid, rot_first;
-  lanes_t [NumRot-1:0] rot_data;
+  gdb_fft_a_lanes_t [NumRot-1:0] rot_data;
 
   assign bf_sched[0] = pipe_sched;
 
   for (genvar s = 0; s < FftAStages; s++) begin : g_stage
     logic stage_valid, stage_first;
-    lanes_t stage_data;
+    gdb_fft_a_lanes_t stage_data;
 
     if (s % 2 == 0 && s > 0) begin : g_after_rot
       assign stage_valid = rot_valid[s/2-1];

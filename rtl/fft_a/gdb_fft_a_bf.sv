@@ -13,22 +13,22 @@ module gdb_fft_a_bf
     parameter int unsigned Delay  = 128,
     parameter bit          Rotate = 1'b0
 ) (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  logic                    flush_i,
-    input  logic   [FftAStages-1:0] sched_i,
-    output logic   [FftAStages-1:0] sched_o,
-    input  logic                    in_valid_i,
-    input  logic                    in_first_i,
-    input  lanes_t                  in_data_i,
-    output logic                    out_valid_o,
-    output logic                    out_first_o,
-    output lanes_t                  out_data_o,
-    output logic   [ StageSatW-1:0] out_sat_o
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              flush_i,
+    input  logic             [FftAStages-1:0] sched_i,
+    output logic             [FftAStages-1:0] sched_o,
+    input  logic                              in_valid_i,
+    input  logic                              in_first_i,
+    input  gdb_fft_a_lanes_t                  in_data_i,
+    output logic                              out_valid_o,
+    output logic                              out_first_o,
+    output gdb_fft_a_lanes_t                  out_data_o,
+    output logic             [ StageSatW-1:0] out_sat_o
 );
 
   localparam int unsigned PhaseBit = $clog2(Delay);
-  localparam int unsigned DataW = $bits(lanes_t);
+  localparam int unsigned DataW = $bits(gdb_fft_a_lanes_t);
   localparam int unsigned WordW = DataW + StageSatW;
   localparam logic [PosW-1:0] LastPos = '1;
 
@@ -91,34 +91,34 @@ module gdb_fft_a_bf
   // Butterfly
   // ---------------------------------------------------------------------------
   gdb_fft_a_word_t line_in, line_out;
-  lanes_t sum, diff;
+  gdb_fft_a_lanes_t sum, diff;
   logic [NumGroups-1:0][1:0] sum_clip, diff_clip;
 
   for (genvar g = 0; g < NumGroups; g++) begin : g_lane
-    logic signed [AnaW:0] y1_i, y1_q;
-    sat18_t sum_i, sum_q, diff_i, diff_q;
+    logic signed [AnaW:0] y1_re, y1_im;
+    gdb_fft_sat18_t sum_re, sum_im, diff_re, diff_im;
 
     // Multiply by -j without negating in 18 bits
-    assign y1_i = rotate ? (AnaW + 1)'(in_data_i[g].q) : (AnaW + 1)'(in_data_i[g].i);
-    assign y1_q = rotate ? -(AnaW + 1)'(in_data_i[g].i) : (AnaW + 1)'(in_data_i[g].q);
+    assign y1_re = rotate ? (AnaW + 1)'(in_data_i[g].q) : (AnaW + 1)'(in_data_i[g].i);
+    assign y1_im = rotate ? -(AnaW + 1)'(in_data_i[g].i) : (AnaW + 1)'(in_data_i[g].q);
 
-    assign sum_i = round_sat_bf(
-        (AnaW + 2)'(line_out.data[g].i) + (AnaW + 2)'(y1_i), sched_q[Stage]
+    assign sum_re = round_sat_bf(
+        (AnaW + 2)'(line_out.data[g].i) + (AnaW + 2)'(y1_re), sched_q[Stage]
     );
-    assign sum_q = round_sat_bf(
-        (AnaW + 2)'(line_out.data[g].q) + (AnaW + 2)'(y1_q), sched_q[Stage]
+    assign sum_im = round_sat_bf(
+        (AnaW + 2)'(line_out.data[g].q) + (AnaW + 2)'(y1_im), sched_q[Stage]
     );
-    assign diff_i = round_sat_bf(
-        (AnaW + 2)'(line_out.data[g].i) - (AnaW + 2)'(y1_i), sched_q[Stage]
+    assign diff_re = round_sat_bf(
+        (AnaW + 2)'(line_out.data[g].i) - (AnaW + 2)'(y1_re), sched_q[Stage]
     );
-    assign diff_q = round_sat_bf(
-        (AnaW + 2)'(line_out.data[g].q) - (AnaW + 2)'(y1_q), sched_q[Stage]
+    assign diff_im = round_sat_bf(
+        (AnaW + 2)'(line_out.data[g].q) - (AnaW + 2)'(y1_im), sched_q[Stage]
     );
 
-    assign sum[g] = '{q: sum_q.value, i: sum_i.value};
-    assign diff[g] = '{q: diff_q.value, i: diff_i.value};
-    assign sum_clip[g] = {sum_q.clip, sum_i.clip};
-    assign diff_clip[g] = {diff_q.clip, diff_i.clip};
+    assign sum[g] = '{q: sum_im.value, i: sum_re.value};
+    assign diff[g] = '{q: diff_im.value, i: diff_re.value};
+    assign sum_clip[g] = {sum_im.clip, sum_re.clip};
+    assign diff_clip[g] = {diff_im.clip, diff_re.clip};
   end
 
   function automatic logic [StageSatW-1:0] count_clips(input logic [NumGroups-1:0][1:0] clips);
@@ -153,9 +153,10 @@ module gdb_fft_a_bf
   // Output register
   // ---------------------------------------------------------------------------
   logic out_valid_d, out_first_d;
-  logic [StageSatW-1:0] out_sat_d;
-  lanes_t out_data_d;
-  lanes_t out_data_q;
+  logic out_valid_q, out_first_q;
+  logic [StageSatW-1:0] out_sat_d, out_sat_q;
+  gdb_fft_a_lanes_t out_data_d;
+  gdb_fft_a_lanes_t out_data_q;
 
   // Before the first difference of a step is ready the line holds stale words
   assign out_valid_d = advance && (pos_q >= PosW'(Delay) || drain_q);
@@ -171,17 +172,17 @@ module gdb_fft_a_bf
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid_o <= 1'b0;
-      out_first_o <= 1'b0;
-      out_sat_o   <= '0;
+      out_valid_q <= 1'b0;
+      out_first_q <= 1'b0;
+      out_sat_q   <= '0;
     end else if (flush_i) begin
-      out_valid_o <= 1'b0;
-      out_first_o <= 1'b0;
-      out_sat_o   <= '0;
+      out_valid_q <= 1'b0;
+      out_first_q <= 1'b0;
+      out_sat_q   <= '0;
     end else begin
-      out_valid_o <= out_valid_d;
-      out_first_o <= out_first_d;
-      out_sat_o   <= out_sat_d;
+      out_valid_q <= out_valid_d;
+      out_first_q <= out_first_d;
+      out_sat_q   <= out_sat_d;
     end
   end
 
@@ -189,7 +190,10 @@ module gdb_fft_a_bf
     out_data_q <= out_data_d;
   end
 
-  assign out_data_o = out_data_q;
+  assign out_valid_o = out_valid_q;
+  assign out_first_o = out_first_q;
+  assign out_sat_o   = out_sat_q;
+  assign out_data_o  = out_data_q;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -31,12 +31,12 @@ package gdb_fft_a_pkg;
   // ---------------------------------------------------------------------------
   // Types
   // ---------------------------------------------------------------------------
-  typedef cplx18_t [NumGroups-1:0] lanes_t;
+  typedef cplx18_t [NumGroups-1:0] gdb_fft_a_lanes_t;
 
   // Feedback delay line word
   typedef struct packed {
     logic [StageSatW-1:0] sat;
-    lanes_t               data;
+    gdb_fft_a_lanes_t     data;
   } gdb_fft_a_word_t;
 
 endpackage

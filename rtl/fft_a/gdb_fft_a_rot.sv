@@ -11,16 +11,16 @@ module gdb_fft_a_rot
 #(
     parameter int unsigned Pair = 0
 ) (
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
-    input  logic                   flush_i,
-    input  logic                   in_valid_i,
-    input  logic                   in_first_i,
-    input  lanes_t                 in_data_i,
-    output logic                   out_valid_o,
-    output logic                   out_first_o,
-    output lanes_t                 out_data_o,
-    output logic   [StageSatW-1:0] out_sat_o
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             flush_i,
+    input  logic                             in_valid_i,
+    input  logic                             in_first_i,
+    input  gdb_fft_a_lanes_t                 in_data_i,
+    output logic                             out_valid_o,
+    output logic                             out_first_o,
+    output gdb_fft_a_lanes_t                 out_data_o,
+    output logic             [StageSatW-1:0] out_sat_o
 );
 
   localparam int unsigned BlockW = FftALog2 - 2 * Pair;
@@ -68,8 +68,8 @@ module gdb_fft_a_rot
   // ---------------------------------------------------------------------------
   // Twiddle lookup
   // ---------------------------------------------------------------------------
-  tw_t tw;
-  lanes_t data1_q;
+  gdb_fft_tw_t tw;
+  gdb_fft_a_lanes_t data1_q;
 
   gdb_fft_a_twiddle u_twiddle (
       .clk_i (clk_i),
@@ -86,12 +86,12 @@ module gdb_fft_a_rot
   // Products, sums, rounding
   // ---------------------------------------------------------------------------
   logic [NumGroups-1:0][1:0] clip;
-  lanes_t out_data_q;
+  gdb_fft_a_lanes_t out_data_q;
 
   for (genvar g = 0; g < NumGroups; g++) begin : g_lane
     logic signed [ProdW-1:0] ii_q, qq_q, iq_q, qi_q;
     logic signed [ProdW:0] re_q, im_q;
-    sat18_t re_sat, im_sat;
+    gdb_fft_sat18_t re_sat, im_sat;
 
     always_ff @(posedge clk_i) begin
       ii_q <= data1_q[g].i * tw.i;

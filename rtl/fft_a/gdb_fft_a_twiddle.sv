@@ -11,10 +11,10 @@ module gdb_fft_a_twiddle
     input logic clk_i,
     input logic rst_ni,
     input logic [TwAddrW-1:0] addr_i,
-    output tw_t tw_o
+    output gdb_fft_tw_t tw_o
 );
 
-  tw_t tw_d, tw_q;
+  gdb_fft_tw_t tw_d, tw_q;
 
 `ifdef GDB_REDUCED
   always_comb begin

@@ -80,10 +80,10 @@ def write_rom(path, module, package, tables):
         "    input logic clk_i,",
         "    input logic rst_ni,",
         "    input logic [TwAddrW-1:0] addr_i,",
-        "    output tw_t tw_o",
+        "    output gdb_fft_tw_t tw_o",
         ");",
         "",
-        "  tw_t tw_d, tw_q;",
+        "  gdb_fft_tw_t tw_d, tw_q;",
         "",
         "`ifdef GDB_REDUCED",
     ]

@@ -32,7 +32,7 @@ module gdb_fft_s
   // ---------------------------------------------------------------------------
   logic [PosW-1:0] in_pos;
   logic in_first, pipe_valid, pipe_first;
-  pair_data_t pipe_data;
+  gdb_fft_s_pair_data_t pipe_data;
   logic [FftSStages-1:0] pipe_sched;
   logic tag_valid, tag_pop;
   gdb_stag_t tag_head;
@@ -41,7 +41,7 @@ module gdb_fft_s
   gdb_fft_in #(
       .Stages  (FftSStages),
       .PosW    (PosW),
-      .DataW   ($bits(pair_data_t)),
+      .DataW   ($bits(gdb_fft_s_pair_data_t)),
       .TagDepth(TagDepth)
   ) u_in (
       .clk_i      (clk_i),
@@ -69,7 +69,7 @@ module gdb_fft_s
   // Stage s reads stage_*[s] and drives bf_*[s], commutator s re-pairs
   // bf_*[s] on index bit s + 1 into stage_*[s+1]
   logic [FftSStages-1:0] stage_valid, stage_first, bf_valid, bf_first;
-  pair_data_t [FftSStages-1:0] stage_data, bf_data;
+  gdb_fft_s_pair_data_t [FftSStages-1:0] stage_data, bf_data;
   logic [  FftSStages:0][FftSStages-1:0] sched;
   logic [FftSStages-1:0][ StageSatW-1:0] stage_sat;
 

@@ -11,18 +11,18 @@ module gdb_fft_s_bf
 #(
     parameter int unsigned Stage = 1
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  logic                        flush_i,
-    input  logic       [FftSStages-1:0] sched_i,
-    output logic       [FftSStages-1:0] sched_o,
-    input  logic                        in_valid_i,
-    input  logic                        in_first_i,
-    input  pair_data_t                  in_data_i,
-    output logic                        out_valid_o,
-    output logic                        out_first_o,
-    output pair_data_t                  out_data_o,
-    output logic       [ StageSatW-1:0] out_sat_o
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  logic                                  flush_i,
+    input  logic                 [FftSStages-1:0] sched_i,
+    output logic                 [FftSStages-1:0] sched_o,
+    input  logic                                  in_valid_i,
+    input  logic                                  in_first_i,
+    input  gdb_fft_s_pair_data_t                  in_data_i,
+    output logic                                  out_valid_o,
+    output logic                                  out_first_o,
+    output gdb_fft_s_pair_data_t                  out_data_o,
+    output logic                 [ StageSatW-1:0] out_sat_o
 );
 
   localparam int unsigned ProdW = 2 * SynW;
@@ -38,26 +38,26 @@ module gdb_fft_s_bf
   logic [1:0] t_clip;
 
   if (Stage == 0) begin : g_unit
-    sat18_t t_i, t_q;
+    gdb_fft_sat18_t t_re, t_im;
 
     // W(0) is 1.0, so the product reduces to the clamp of S(., 16, 18)
-    assign t_i    = clamp18(WideW'(in_data_i[1].i));
-    assign t_q    = clamp18(WideW'(in_data_i[1].q));
-    assign t      = '{q: t_q.value, i: t_i.value};
-    assign t_clip = {t_q.clip, t_i.clip};
+    assign t_re   = clamp18(WideW'(in_data_i[1].i));
+    assign t_im   = clamp18(WideW'(in_data_i[1].q));
+    assign t      = '{q: t_im.value, i: t_re.value};
+    assign t_clip = {t_im.clip, t_re.clip};
     assign x      = in_data_i[0];
     assign valid  = in_valid_i;
     assign first  = in_valid_i && in_first_i;
   end else begin : g_twiddle
     logic [PosW-1:0] pos_q, pos;
     logic [TwAddrW-1:0] exponent;
-    tw_t tw;
+    gdb_fft_tw_t tw;
     cplx18_t a1_q;
     cplx18_t [BfLatency-2:0] x_q;
     logic signed [ProdW-1:0] ii_q, qq_q, iq_q, qi_q;
     logic signed [ProdW:0] re_q, im_q;
-    sat18_t t_i, t_q;
-    cplx18_t t_q_data;
+    gdb_fft_sat18_t t_re, t_im;
+    cplx18_t twiddled_q;
     logic [1:0] t_clip_q;
 
     // Exponent j * 1024 / 2^Stage with j the low Stage bits of the position
@@ -81,26 +81,26 @@ module gdb_fft_s_bf
         .tw_o  (tw)
     );
 
-    assign t_i = round_sat_tw(re_q);
-    assign t_q = round_sat_tw(im_q);
+    assign t_re = round_sat_tw(re_q);
+    assign t_im = round_sat_tw(im_q);
 
     always_ff @(posedge clk_i) begin
-      a1_q     <= in_data_i[1];
-      x_q[0]   <= in_data_i[0];
-      ii_q     <= a1_q.i * tw.i;
-      qq_q     <= a1_q.q * tw.q;
-      iq_q     <= a1_q.i * tw.q;
-      qi_q     <= a1_q.q * tw.i;
-      re_q     <= (ProdW + 1)'(ii_q) - (ProdW + 1)'(qq_q);
-      im_q     <= (ProdW + 1)'(iq_q) + (ProdW + 1)'(qi_q);
-      t_q_data <= '{q: t_q.value, i: t_i.value};
-      t_clip_q <= {t_q.clip, t_i.clip};
+      a1_q       <= in_data_i[1];
+      x_q[0]     <= in_data_i[0];
+      ii_q       <= a1_q.i * tw.i;
+      qq_q       <= a1_q.q * tw.q;
+      iq_q       <= a1_q.i * tw.q;
+      qi_q       <= a1_q.q * tw.i;
+      re_q       <= (ProdW + 1)'(ii_q) - (ProdW + 1)'(qq_q);
+      im_q       <= (ProdW + 1)'(iq_q) + (ProdW + 1)'(qi_q);
+      twiddled_q <= '{q: t_im.value, i: t_re.value};
+      t_clip_q   <= {t_im.clip, t_re.clip};
       for (int unsigned d = 1; d < BfLatency - 1; d++) begin
         x_q[d] <= x_q[d-1];
       end
     end
 
-    assign t      = t_q_data;
+    assign t      = twiddled_q;
     assign t_clip = valid ? t_clip_q : 2'b00;
     assign x      = x_q[BfLatency-2];
     assign valid  = valid_q[Depth-2];
@@ -112,29 +112,29 @@ module gdb_fft_s_bf
   // ---------------------------------------------------------------------------
   logic [FftSStages-1:0] sched_q;
   logic shift;
-  sat18_t sum_i, sum_q, diff_i, diff_q;
-  pair_data_t out_data_q;
+  gdb_fft_sat18_t sum_re, sum_im, diff_re, diff_im;
+  gdb_fft_s_pair_data_t out_data_q;
   logic [StageSatW-1:0] sat_d, sat_q;
 
   // A step's first butterfly already needs the schedule it latches
-  assign shift  = first ? sched_i[Stage] : sched_q[Stage];
+  assign shift   = first ? sched_i[Stage] : sched_q[Stage];
 
-  assign sum_i  = round_sat_bf((SynW + 2)'(x.i) + (SynW + 2)'(t.i), shift);
-  assign sum_q  = round_sat_bf((SynW + 2)'(x.q) + (SynW + 2)'(t.q), shift);
-  assign diff_i = round_sat_bf((SynW + 2)'(x.i) - (SynW + 2)'(t.i), shift);
-  assign diff_q = round_sat_bf((SynW + 2)'(x.q) - (SynW + 2)'(t.q), shift);
+  assign sum_re  = round_sat_bf((SynW + 2)'(x.i) + (SynW + 2)'(t.i), shift);
+  assign sum_im  = round_sat_bf((SynW + 2)'(x.q) + (SynW + 2)'(t.q), shift);
+  assign diff_re = round_sat_bf((SynW + 2)'(x.i) - (SynW + 2)'(t.i), shift);
+  assign diff_im = round_sat_bf((SynW + 2)'(x.q) - (SynW + 2)'(t.q), shift);
 
   always_comb begin
     sat_d = '0;
     if (valid) begin
-      sat_d = StageSatW'(t_clip[0]) + StageSatW'(t_clip[1]) + StageSatW'(sum_i.clip) +
-          StageSatW'(sum_q.clip) + StageSatW'(diff_i.clip) + StageSatW'(diff_q.clip);
+      sat_d = StageSatW'(t_clip[0]) + StageSatW'(t_clip[1]) + StageSatW'(sum_re.clip) +
+          StageSatW'(sum_im.clip) + StageSatW'(diff_re.clip) + StageSatW'(diff_im.clip);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    out_data_q[0] <= '{q: sum_q.value, i: sum_i.value};
-    out_data_q[1] <= '{q: diff_q.value, i: diff_i.value};
+    out_data_q[0] <= '{q: sum_im.value, i: sum_re.value};
+    out_data_q[1] <= '{q: diff_im.value, i: diff_re.value};
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -10,15 +10,15 @@ module gdb_fft_s_comm
 #(
     parameter int unsigned Delay = 1
 ) (
-    input  logic       clk_i,
-    input  logic       rst_ni,
-    input  logic       flush_i,
-    input  logic       in_valid_i,
-    input  logic       in_first_i,
-    input  pair_data_t in_data_i,
-    output logic       out_valid_o,
-    output logic       out_first_o,
-    output pair_data_t out_data_o
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  logic                 flush_i,
+    input  logic                 in_valid_i,
+    input  logic                 in_first_i,
+    input  gdb_fft_s_pair_data_t in_data_i,
+    output logic                 out_valid_o,
+    output logic                 out_first_o,
+    output gdb_fft_s_pair_data_t out_data_o
 );
 
   localparam int unsigned SwapBit = $clog2(Delay);
@@ -50,7 +50,7 @@ module gdb_fft_s_comm
   // Delay lines
   // ---------------------------------------------------------------------------
   cplx18_t lower_delayed, upper, lower, upper_delayed;
-  pair_data_t out_data_q;
+  gdb_fft_s_pair_data_t out_data_q;
 
   gdb_delay #(
       .Depth(Delay),
@@ -91,6 +91,7 @@ module gdb_fft_s_comm
   logic [PosW-1:0] out_pos_d, out_pos_q;
   logic active_d, active_q;
   logic out_first_d, out_valid_d;
+  logic out_first_q, out_valid_q;
 
   assign out_first_d = pending_q && lag_q == '0;
   assign out_valid_d = out_first_d || active_q;
@@ -126,24 +127,27 @@ module gdb_fft_s_comm
       lag_q       <= '0;
       out_pos_q   <= '0;
       active_q    <= 1'b0;
-      out_valid_o <= 1'b0;
-      out_first_o <= 1'b0;
+      out_valid_q <= 1'b0;
+      out_first_q <= 1'b0;
     end else if (flush_i) begin
       pending_q   <= 1'b0;
       lag_q       <= '0;
       out_pos_q   <= '0;
       active_q    <= 1'b0;
-      out_valid_o <= 1'b0;
-      out_first_o <= 1'b0;
+      out_valid_q <= 1'b0;
+      out_first_q <= 1'b0;
     end else begin
       pending_q   <= pending_d;
       lag_q       <= lag_d;
       out_pos_q   <= out_pos_d;
       active_q    <= active_d;
-      out_valid_o <= out_valid_d;
-      out_first_o <= out_first_d;
+      out_valid_q <= out_valid_d;
+      out_first_q <= out_first_d;
     end
   end
+
+  assign out_valid_o = out_valid_q;
+  assign out_first_o = out_first_q;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -196,13 +196,13 @@ module gdb_ingress
   // ---------------------------------------------------------------------------
   // Issued vector
   // ---------------------------------------------------------------------------
-  cplx14_t   [NumElem-1:0]             raw_q;
-  cplx16_t   [NumElem-1:0]             gain_q;
-  logic      [NumElem-1:0][DelayW-1:0] delay_q;
-  gdb_vtag_t                           vtag_q;
-  logic                                vstart_q;
-  logic      [  HistW-1:0]             vwptr_q;
-  logic      [ DelayW-1:0]             vfill_q;
+  gdb_cplx14_t [NumElem-1:0]             raw_q;
+  cplx16_t     [NumElem-1:0]             gain_q;
+  logic        [NumElem-1:0][DelayW-1:0] delay_q;
+  gdb_vtag_t                             vtag_q;
+  logic                                  vstart_q;
+  logic        [  HistW-1:0]             vwptr_q;
+  logic        [ DelayW-1:0]             vfill_q;
 
   always_ff @(posedge clk_i) begin
     if (issue) begin

@@ -8,20 +8,20 @@ module gdb_ingress_cmul
   import gdb_pkg::*;
   import gdb_ingress_pkg::*;
 (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  logic                    flush_i,
-    input  logic                    in_valid_i,
-    input  logic    [CmulSlotW-1:0] in_slot_i,
-    input  cplx14_t                 in_sample_i,
-    input  logic    [   DelayW-1:0] in_delay_i,
-    input  cplx16_t                 in_gain_i,
-    input  logic    [    HistW-1:0] in_wptr_i,
-    input  logic    [   DelayW-1:0] in_fill_i,
-    output logic                    out_valid_o,
-    output logic    [CmulSlotW-1:0] out_slot_o,
-    output cplx16_t                 out_data_o,
-    output logic    [          1:0] out_sat_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        flush_i,
+    input  logic                        in_valid_i,
+    input  logic        [CmulSlotW-1:0] in_slot_i,
+    input  gdb_cplx14_t                 in_sample_i,
+    input  logic        [   DelayW-1:0] in_delay_i,
+    input  cplx16_t                     in_gain_i,
+    input  logic        [    HistW-1:0] in_wptr_i,
+    input  logic        [   DelayW-1:0] in_fill_i,
+    output logic                        out_valid_o,
+    output logic        [CmulSlotW-1:0] out_slot_o,
+    output cplx16_t                     out_data_o,
+    output logic        [          1:0] out_sat_o
 );
 
   localparam int unsigned RamDepth = ElemPerCmul << HistW;
@@ -58,8 +58,8 @@ module gdb_ingress_cmul
   // Delay line
   // ---------------------------------------------------------------------------
   logic [RamAddrW-1:0] waddr, raddr;
-  logic    [HistW-1:0] rptr;
-  cplx14_t             rdata;
+  logic        [HistW-1:0] rptr;
+  gdb_cplx14_t             rdata;
 
   assign rptr  = in_wptr_i - in_delay_i[HistW-1:0];
   assign waddr = {in_slot_i, in_wptr_i};
@@ -67,7 +67,7 @@ module gdb_ingress_cmul
 
   gdb_ram_1r1w #(
       .Depth(RamDepth),
-      .Width($bits(cplx14_t))
+      .Width($bits(gdb_cplx14_t))
   ) u_delay_ram (
       .clk_i  (clk_i),
       .we_i   (in_valid_i),
@@ -82,7 +82,7 @@ module gdb_ingress_cmul
   // delay takes the sample straight from the input.
   logic    bypass_q;
   logic    zero_q;
-  cplx14_t sample_q;
+  gdb_cplx14_t sample_q;
   cplx16_t gain1_q;
 
   always_ff @(posedge clk_i) begin
@@ -95,7 +95,7 @@ module gdb_ingress_cmul
   // ---------------------------------------------------------------------------
   // Delayed sample select
   // ---------------------------------------------------------------------------
-  cplx14_t delayed_q;
+  gdb_cplx14_t delayed_q;
   cplx16_t gain2_q;
 
   always_ff @(posedge clk_i) begin
@@ -124,11 +124,11 @@ module gdb_ingress_cmul
   // ---------------------------------------------------------------------------
   // Complex sum
   // ---------------------------------------------------------------------------
-  logic signed [SumW-1:0] sum_i_q, sum_q_q;
+  logic signed [SumW-1:0] sum_re_q, sum_im_q;
 
   always_ff @(posedge clk_i) begin
-    sum_i_q <= SumW'(prod_ii_q) - SumW'(prod_qq_q);
-    sum_q_q <= SumW'(prod_iq_q) + SumW'(prod_qi_q);
+    sum_re_q <= SumW'(prod_ii_q) - SumW'(prod_qq_q);
+    sum_im_q <= SumW'(prod_iq_q) + SumW'(prod_qi_q);
   end
 
   // ---------------------------------------------------------------------------
@@ -156,23 +156,23 @@ module gdb_ingress_cmul
     return {clamp, result};
   endfunction
 
-  logic [IngW:0] res_i, res_q;
+  logic [IngW:0] res_re, res_im;
   cplx16_t       out_q;
   logic    [1:0] sat_q;
 
-  assign res_i = round_sat(sum_i_q);
-  assign res_q = round_sat(sum_q_q);
+  assign res_re = round_sat(sum_re_q);
+  assign res_im = round_sat(sum_im_q);
 
   always_ff @(posedge clk_i) begin
-    out_q.i <= $signed(res_i[IngW-1:0]);
-    out_q.q <= $signed(res_q[IngW-1:0]);
+    out_q.i <= $signed(res_re[IngW-1:0]);
+    out_q.q <= $signed(res_im[IngW-1:0]);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sat_q <= '0;
     end else if (valid_q[Stages-2] && !flush_i) begin
-      sat_q <= {res_q[IngW], res_i[IngW]};
+      sat_q <= {res_im[IngW], res_re[IngW]};
     end else begin
       sat_q <= '0;
     end

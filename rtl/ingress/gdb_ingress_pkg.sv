@@ -17,7 +17,7 @@ package gdb_ingress_pkg;
 
   typedef struct packed {
     logic    strobe;
-    cplx14_t x;
+    gdb_cplx14_t x;
   } gdb_ing_lane_t;
 
   typedef enum logic [1:0] {

@@ -38,44 +38,44 @@ module gdb_pfb_a_mac
   // ---------------------------------------------------------------------------
   // Tap products
   // ---------------------------------------------------------------------------
-  logic signed [ProdW-1:0] prod_i_q[UserTaps];
-  logic signed [ProdW-1:0] prod_q_q[UserTaps];
+  logic signed [ProdW-1:0] prod_re_q[UserTaps];
+  logic signed [ProdW-1:0] prod_im_q[UserTaps];
 
   always_ff @(posedge clk_i) begin
     for (int unsigned t = 0; t < UserTaps; t++) begin
-      prod_i_q[t] <= ProdW'(in_data_i[t].i) * ProdW'($signed(in_coef_i[t]));
-      prod_q_q[t] <= ProdW'(in_data_i[t].q) * ProdW'($signed(in_coef_i[t]));
+      prod_re_q[t] <= ProdW'(in_data_i[t].i) * ProdW'($signed(in_coef_i[t]));
+      prod_im_q[t] <= ProdW'(in_data_i[t].q) * ProdW'($signed(in_coef_i[t]));
     end
   end
 
   // ---------------------------------------------------------------------------
   // Partial sums of PartTaps taps
   // ---------------------------------------------------------------------------
-  logic signed [AccW-1:0] part_i_q[NumPart];
-  logic signed [AccW-1:0] part_q_q[NumPart];
+  logic signed [AccW-1:0] part_re_q[NumPart];
+  logic signed [AccW-1:0] part_im_q[NumPart];
 
   always_ff @(posedge clk_i) begin
     for (int unsigned p = 0; p < NumPart; p++) begin
-      logic signed [AccW-1:0] sum_i, sum_q;
-      sum_i = '0;
-      sum_q = '0;
+      logic signed [AccW-1:0] sum_re, sum_im;
+      sum_re = '0;
+      sum_im = '0;
       for (int unsigned t = 0; t < PartTaps; t++) begin
-        sum_i = sum_i + AccW'(prod_i_q[PartTaps*p+t]);
-        sum_q = sum_q + AccW'(prod_q_q[PartTaps*p+t]);
+        sum_re = sum_re + AccW'(prod_re_q[PartTaps*p+t]);
+        sum_im = sum_im + AccW'(prod_im_q[PartTaps*p+t]);
       end
-      part_i_q[p] <= sum_i;
-      part_q_q[p] <= sum_q;
+      part_re_q[p] <= sum_re;
+      part_im_q[p] <= sum_im;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Branch sum
   // ---------------------------------------------------------------------------
-  logic signed [AccW-1:0] sum_i_q, sum_q_q;
+  logic signed [AccW-1:0] sum_re_q, sum_im_q;
 
   always_ff @(posedge clk_i) begin
-    sum_i_q <= (part_i_q[0] + part_i_q[1]) + (part_i_q[2] + part_i_q[3]);
-    sum_q_q <= (part_q_q[0] + part_q_q[1]) + (part_q_q[2] + part_q_q[3]);
+    sum_re_q <= (part_re_q[0] + part_re_q[1]) + (part_re_q[2] + part_re_q[3]);
+    sum_im_q <= (part_im_q[0] + part_im_q[1]) + (part_im_q[2] + part_im_q[3]);
   end
 
   // ---------------------------------------------------------------------------
@@ -103,23 +103,23 @@ module gdb_pfb_a_mac
     return {clamp, result};
   endfunction
 
-  logic [AnaW:0] res_i, res_q;
+  logic [AnaW:0] res_re, res_im;
   cplx18_t       out_q;
   logic    [1:0] sat_q;
 
-  assign res_i = round_sat(sum_i_q);
-  assign res_q = round_sat(sum_q_q);
+  assign res_re = round_sat(sum_re_q);
+  assign res_im = round_sat(sum_im_q);
 
   always_ff @(posedge clk_i) begin
-    out_q.i <= $signed(res_i[AnaW-1:0]);
-    out_q.q <= $signed(res_q[AnaW-1:0]);
+    out_q.i <= $signed(res_re[AnaW-1:0]);
+    out_q.q <= $signed(res_im[AnaW-1:0]);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sat_q <= '0;
     end else begin
-      sat_q <= valid_q[Stages-2] ? {res_q[AnaW], res_i[AnaW]} : 2'b00;
+      sat_q <= valid_q[Stages-2] ? {res_im[AnaW], res_re[AnaW]} : 2'b00;
     end
   end
 
