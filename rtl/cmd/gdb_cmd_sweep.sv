@@ -50,5 +50,7 @@ module gdb_cmd_sweep
   assign done_o         = done_q;
 
   `GDB_ASSERT_INIT(SweepCoversWords, NumTraffic >= NumBeats)
+  `GDB_ASSERT(DoneHolds, done_q |=> done_q, clk_i, rst_ni)
+  `GDB_ASSERT(IndexBounded, index_q <= (ShadowAddrW + 1)'(NumTraffic), clk_i, rst_ni)
 
 endmodule

@@ -51,20 +51,26 @@ module gdb_pfb_a_mac
   // ---------------------------------------------------------------------------
   // Partial sums of PartTaps taps
   // ---------------------------------------------------------------------------
+  logic signed [AccW-1:0] part_re  [NumPart];
+  logic signed [AccW-1:0] part_im  [NumPart];
   logic signed [AccW-1:0] part_re_q[NumPart];
   logic signed [AccW-1:0] part_im_q[NumPart];
 
+  always_comb begin
+    for (int unsigned p = 0; p < NumPart; p++) begin
+      part_re[p] = '0;
+      part_im[p] = '0;
+      for (int unsigned t = 0; t < PartTaps; t++) begin
+        part_re[p] = part_re[p] + AccW'(prod_re_q[PartTaps*p+t]);
+        part_im[p] = part_im[p] + AccW'(prod_im_q[PartTaps*p+t]);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     for (int unsigned p = 0; p < NumPart; p++) begin
-      logic signed [AccW-1:0] sum_re, sum_im;
-      sum_re = '0;
-      sum_im = '0;
-      for (int unsigned t = 0; t < PartTaps; t++) begin
-        sum_re = sum_re + AccW'(prod_re_q[PartTaps*p+t]);
-        sum_im = sum_im + AccW'(prod_im_q[PartTaps*p+t]);
-      end
-      part_re_q[p] <= sum_re;
-      part_im_q[p] <= sum_im;
+      part_re_q[p] <= part_re[p];
+      part_im_q[p] <= part_im[p];
     end
   end
 
