@@ -1,3 +1,7 @@
+// -----------------------------------------------------------------------------
+// common.f : packages, RAM wrappers and helpers shared by every unit
+// -----------------------------------------------------------------------------
+
 +incdir+${GDB_ROOT}/rtl/common
 ${GDB_ROOT}/rtl/gdb_pkg.sv
 ${GDB_ROOT}/rtl/common/gdb_secded_pkg.sv

@@ -633,7 +633,7 @@ package gdb_pkg;
   } gdb_cmd_wr_source_e;
 
   // ---------------------------------------------------------------------------
-  // Arithmetic helpers for constants
+  // Bit reversal
   // ---------------------------------------------------------------------------
   function automatic logic [SubW-1:0] bitrev_sub(input logic [SubW-1:0] value);
     for (int b = 0; b < SubW; b++) bitrev_sub[b] = value[SubW-1-b];

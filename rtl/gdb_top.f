@@ -1,3 +1,7 @@
+// -----------------------------------------------------------------------------
+// gdb_top.f : source list of the tile
+// -----------------------------------------------------------------------------
+
 -f ${GDB_ROOT}/rtl/common.f
 -f ${GDB_ROOT}/rtl/cmd/cmd.f
 -f ${GDB_ROOT}/rtl/ingress/ingress.f

@@ -418,9 +418,7 @@ module gdb_top
   `GDB_ASSERT(TailDrivesNoCascade, cfg.role == RoleTail |-> !casc_out_tvalid_o, clk_i, rst_n)
   `GDB_ASSERT(OnlyTailFeeds, cfg.role != RoleTail |-> !feed_tvalid_o, clk_i, rst_n)
 
-  // Element TREADY is the ready flop of gdb_ingress, wired to the port with no
-  // gate between. Simulation cannot tell a flop from a gate, so that part of
-  // the rule is kept by the port connection of u_ingress.
+  // Element TREADY comes straight from the ready flops of gdb_ingress
   `GDB_ASSERT(ElemReadyOutOfReset, $past(rst_n) |-> elem_tready_o == '1, clk_i, rst_n)
 
   // Feeder stream, also across a disable

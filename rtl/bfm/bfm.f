@@ -1,3 +1,7 @@
+// -----------------------------------------------------------------------------
+// bfm.f : beamformer sources
+// -----------------------------------------------------------------------------
+
 ${GDB_ROOT}/rtl/bfm/gdb_bfm_pkg.sv
 ${GDB_ROOT}/rtl/bfm/gdb_bfm_tables.sv
 ${GDB_ROOT}/rtl/bfm/gdb_bfm_dot.sv

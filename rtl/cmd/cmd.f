@@ -1,3 +1,7 @@
+// -----------------------------------------------------------------------------
+// cmd.f : command unit sources
+// -----------------------------------------------------------------------------
+
 ${GDB_ROOT}/rtl/cmd/gdb_cmd_regs.sv
 ${GDB_ROOT}/rtl/cmd/gdb_cmd_cnt.sv
 ${GDB_ROOT}/rtl/cmd/gdb_cmd_sweep.sv

@@ -695,8 +695,7 @@ module gdb_cmd
   `GDB_ASSERT(ReadsBounded, port_reads_q <= ReadW'(MaxReads), clk_i, rst_ni)
   `GDB_ASSERT(KnownRid, m_axi_rvalid_i |-> m_axi_rid_i inside {RingId, TableId}, clk_i, rst_ni)
 
-  // Port rules: every output toward the tile ports is a flop, and the ready flops
-  // are set from state of the previous cycle (see their own assertions)
+  // AXI and IRQ outputs driven by flops
   `GDB_ASSERT(ArvalidRegistered, $past(rst_ni) |-> m_axi_arvalid_o == $past(ar_valid_d), clk_i,
               rst_ni)
   `GDB_ASSERT(ArvalidFlop, m_axi_arvalid_o == ar_valid_q, clk_i, rst_ni)
@@ -717,6 +716,8 @@ module gdb_cmd
   `GDB_ASSERT(AxilRvalidFlop, s_axil_rvalid_o == u_regs.rvalid_q, clk_i, rst_ni)
   `GDB_ASSERT(AxilRdataFlop, s_axil_rdata_o == u_regs.rdata_q, clk_i, rst_ni)
   `GDB_ASSERT(IrqFlop, irq_o == u_regs.irq_q, clk_i, rst_ni)
+
+  // Sweep and fetch order
   `GDB_ASSERT(FetchIdleBetween, fetch_tbl.valid |-> fetch_busy || $past(fetch_busy), clk_i, rst_ni)
   `GDB_ASSERT(SweepFirst, m_axi_arvalid_o |-> ready, clk_i, rst_ni)
   `GDB_ASSERT(TableAfterSweep, (fetch_tbl.valid || exec_tbl.valid) |-> ready, clk_i, rst_ni)

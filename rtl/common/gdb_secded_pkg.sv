@@ -34,9 +34,8 @@ package gdb_secded_pkg;
   // Evaluated once at elaboration, so simulation never recomputes a column
   localparam logic [NumColumns*ChkW-1:0] Columns = column_table();
 
-  // Rows of the column table: the data bits that feed each check bit. The
-  // table is read from a local copy, because Verilator evaluated Columns
-  // again at every reference here, about 40 s of CPU time per elaboration.
+  // Built from a local copy of the column table, because Verilator re-evaluates Columns at
+  // every reference
   function automatic logic [ChkW-1:0][NumColumns-1:0] check_table();
     logic [NumColumns*ChkW-1:0] columns;
     columns = column_table();

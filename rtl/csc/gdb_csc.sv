@@ -276,12 +276,9 @@ module gdb_csc
   end
   assign loc_pop = send_pair || send_alone || discard_loc;
 
-  // Upstream absent: once a beat has left alone with nothing in the upstream
-  // FIFO, later beats leave without waiting until an upstream beat is taken.
-  // Without it every queued beat waits the limit again, and the output of a
-  // tile whose upstream has stopped stays 79 cycles late. The first beat of a
-  // step still waits unless the upstream is quiet, so an upstream between
-  // steps that lags within the skew budget still pairs.
+  // Once a beat leaves alone with the upstream FIFO empty, later beats skip the wait until an
+  // upstream beat is taken. A step's first beat still waits unless the upstream is quiet, so a
+  // lagging upstream still pairs.
   assign up_take = casc_in_tvalid_i && casc_in_tready_o;
   assign quiet   = quiet_q == QuietW'(QuietCycles);
   assign no_wait = absent_q && (!loc_first || quiet);

@@ -1,1 +1,5 @@
+// -----------------------------------------------------------------------------
+// ctrn.f : corner turn sources
+// -----------------------------------------------------------------------------
+
 ${GDB_ROOT}/rtl/ctrn/gdb_ctrn.sv

@@ -1,3 +1,7 @@
+// -----------------------------------------------------------------------------
+// fft_a.f : analysis FFT sources
+// -----------------------------------------------------------------------------
+
 ${GDB_ROOT}/rtl/fft_a/gdb_fft_a_pkg.sv
 ${GDB_ROOT}/rtl/fft_a/gdb_fft_a_twiddle.sv
 ${GDB_ROOT}/rtl/fft_a/gdb_fft_a_bf.sv

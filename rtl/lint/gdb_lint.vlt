@@ -18,6 +18,3 @@ lint_off -rule SYNCASYNCNET
 
 // One clock drives both ports of the register file models
 lint_off -rule UNUSEDSIGNAL -file "*/dv/macros/gdb_sim_macros.sv"
-
-// The latched swap announcement waits for the commit scheduler, which reads it
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/gdb_top.sv" -match "*announce*"

@@ -265,8 +265,8 @@ module gdb_pfb_a
   logic [CoefRowW-1:0]            coef_row;
   logic [UserTaps-1:0][CoefW-1:0] coef_rdata;
 
-  // Row r of tap t holds h[256 t + p(r)], so the load index maps to row
-  // (127 - n) mod 256.
+  // Row r of tap t holds h[UserK t + p(r)], so the load index n maps to row
+  // (SamplesPerStep - 1 - n) mod UserK.
   assign coef_tap = tbl_i.addr[CoefRowW+:TapSelW];
   assign coef_row = CoefRowW'(SamplesPerStep - 1) - tbl_i.addr[CoefRowW-1:0];
   assign coef_load = tbl_i.valid && (tbl_i.target == TblPfbA) &&
@@ -419,7 +419,7 @@ module gdb_pfb_a
   // Assertions
   // ---------------------------------------------------------------------------
   `GDB_ASSERT(NoReadOnWriteBank, (bank_rd & bank_wr) == '0, clk_i, rst_ni)
-  `GDB_ASSERT(TwelveReads, run_q |-> $countones(bank_rd) == int'(UserTaps), clk_i, rst_ni)
+  `GDB_ASSERT(UserTapsReads, run_q |-> $countones(bank_rd) == int'(UserTaps), clk_i, rst_ni)
   `GDB_ASSERT(TriggerWhenIdle, trig_q |-> !run_q, clk_i, rst_ni)
   `GDB_ASSERT(AcceptWhenIdle, accept |-> !wr_busy_q, clk_i, rst_ni)
   `GDB_ASSERT(SamplesInOrder, accept && !vec_i.start |-> vec_i.tag.sample == wr_off_q + 1'b1,

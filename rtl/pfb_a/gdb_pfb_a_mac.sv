@@ -1,5 +1,5 @@
 // -----------------------------------------------------------------------------
-// gdb_pfb_a_mac.sv : twelve-tap branch sum for one element group
+// gdb_pfb_a_mac.sv : polyphase branch sum for one element group
 // -----------------------------------------------------------------------------
 
 `include "gdb_assert.svh"
