@@ -30,7 +30,7 @@ module gdb_csc_formal
   // The watched beat carries bit 0 of the bin of its first map entry. The map
   // passes the FIFO and both output registers unchanged, and fillers carry
   // a zero map.
-  localparam int unsigned MarkBit = NumPipes * $bits(cplx24_t) + GainW;
+  localparam int unsigned MarkBit = NumPipes * $bits(gdb_cplx24_t) + GainW;
 
   logic                           casc_in_tready;
   logic                           casc_out_tvalid;
@@ -327,7 +327,7 @@ module gdb_csc_formal
     assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q < 8'(WaitBound));
 
 `ifdef FORMAL
-    localparam int unsigned KeyLsb = NumPipes * ($bits(cplx24_t) + $bits(gdb_map_t));
+    localparam int unsigned KeyLsb = NumPipes * ($bits(gdb_cplx24_t) + $bits(gdb_map_t));
     localparam int unsigned KeyW = CascFrameW + StepW + BeatW;
 
     // Local source: the beat after the last one sent

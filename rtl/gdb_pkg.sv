@@ -153,17 +153,17 @@ package gdb_pkg;
   typedef struct packed {
     logic signed [IngW-1:0] q;
     logic signed [IngW-1:0] i;
-  } cplx16_t;
+  } gdb_cplx16_t;
 
   typedef struct packed {
     logic signed [AnaW-1:0] q;
     logic signed [AnaW-1:0] i;
-  } cplx18_t;
+  } gdb_cplx18_t;
 
   typedef struct packed {
     logic signed [CascW-1:0] q;
     logic signed [CascW-1:0] i;
-  } cplx24_t;
+  } gdb_cplx24_t;
 
   // ---------------------------------------------------------------------------
   // Enumerations
@@ -288,10 +288,10 @@ package gdb_pkg;
 
   // One cascade beat: index 0 is the even slot, index 1 the odd slot
   typedef struct packed {
-    logic                    start;
-    gdb_ctag_t               tag;
-    gdb_map_t [NumPipes-1:0] map;
-    cplx24_t [NumPipes-1:0]  data;
+    logic                       start;
+    gdb_ctag_t                  tag;
+    gdb_map_t [NumPipes-1:0]    map;
+    gdb_cplx24_t [NumPipes-1:0] data;
   } gdb_beat_t;
 
   // Swap announcement latched by the cascade
@@ -306,16 +306,16 @@ package gdb_pkg;
   // ---------------------------------------------------------------------------
   // start marks sample 0 of the first step of an acquisition
   typedef struct packed {
-    logic                  start;
-    gdb_vtag_t             tag;
-    cplx16_t [NumElem-1:0] data;
+    logic                      start;
+    gdb_vtag_t                 tag;
+    gdb_cplx16_t [NumElem-1:0] data;
   } gdb_vec_t;
 
   typedef struct packed {
-    gdb_stag_t               tag;
-    logic [ElemW-1:0]        elem;
-    logic [SubW-1:0]         index;
-    cplx18_t [NumGroups-1:0] data;
+    gdb_stag_t                   tag;
+    logic [ElemW-1:0]            elem;
+    logic [SubW-1:0]             index;
+    gdb_cplx18_t [NumGroups-1:0] data;
   } gdb_lane4_t;
 
   typedef struct packed {
@@ -328,12 +328,12 @@ package gdb_pkg;
     logic [NumPipes-1:0][SubW-1:0] sub;
   } gdb_ctrn_rd_t;
 
-  typedef cplx18_t [NumPipes-1:0][NumElem-1:0] gdb_ctrn_data_t;
+  typedef gdb_cplx18_t [NumPipes-1:0][NumElem-1:0] gdb_ctrn_data_t;
 
   typedef struct packed {
-    gdb_stag_t       tag;
-    logic [BinW-2:0] index;
-    cplx18_t [1:0]   data;
+    gdb_stag_t         tag;
+    logic [BinW-2:0]   index;
+    gdb_cplx18_t [1:0] data;
   } gdb_pair_t;
 
   // ---------------------------------------------------------------------------
@@ -342,7 +342,7 @@ package gdb_pkg;
   typedef struct packed {
     logic                           enable;
     logic [NumElem-1:0]             lane_en;
-    cplx16_t [NumElem-1:0]          gain;
+    gdb_cplx16_t [NumElem-1:0]      gain;
     logic [NumElem-1:0][DelayW-1:0] delay;
     logic                           preset_valid;
     logic [FrameW-1:0]              preset_frame;

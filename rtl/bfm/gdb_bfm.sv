@@ -345,7 +345,7 @@ module gdb_bfm
   gdb_bfm_ctx_t s3_ctx_q;
   gdb_map_t [NumPipes-1:0] s3_map_q;
   logic [NumPipes-1:0] s3_active_q;
-  cplx16_t [NumPipes-1:0][NumElem-1:0] wgt_dec;
+  gdb_cplx16_t [NumPipes-1:0][NumElem-1:0] wgt_dec;
   logic [NumPipes-1:0][NumElem-1:0] wgt_sec, wgt_ded;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -383,7 +383,7 @@ module gdb_bfm
   logic s4_valid_q;
   gdb_bfm_ctx_t s4_ctx_q;
   gdb_map_t [NumPipes-1:0] s4_map_q;
-  cplx16_t [NumPipes-1:0][NumElem-1:0] s4_wgt_q;
+  gdb_cplx16_t [NumPipes-1:0][NumElem-1:0] s4_wgt_q;
   logic [NumPipes-1:0] wgt_live;
 
   assign wgt_live = s3_active_q & {NumPipes{s3_valid_q}};
@@ -411,7 +411,7 @@ module gdb_bfm
   logic s5_valid_q;
   gdb_bfm_ctx_t s5_ctx_q;
   gdb_map_t [NumPipes-1:0] s5_map_q;
-  cplx16_t [NumPipes-1:0][NumElem-1:0] s5_wgt_q;
+  gdb_cplx16_t [NumPipes-1:0][NumElem-1:0] s5_wgt_q;
   gdb_ctrn_data_t s5_x_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -434,7 +434,7 @@ module gdb_bfm
   // Dot products
   // ---------------------------------------------------------------------------
   logic [NumPipes-1:0] dot_valid;
-  cplx24_t [NumPipes-1:0] dot_z;
+  gdb_cplx24_t [NumPipes-1:0] dot_z;
   logic [NumPipes-1:0][1:0] dot_sat;
 
   for (genvar q = 0; q < NumPipes; q++) begin : g_dot

@@ -8,15 +8,15 @@ module gdb_bfm_dot
   import gdb_pkg::*;
   import gdb_bfm_pkg::*;
 (
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
-    input  logic                  flush_i,
-    input  logic                  valid_i,
-    input  cplx18_t [NumElem-1:0] x_i,
-    input  cplx16_t [NumElem-1:0] w_i,
-    output logic                  valid_o,
-    output cplx24_t               z_o,
-    output logic    [        1:0] sat_o
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      flush_i,
+    input  logic                      valid_i,
+    input  gdb_cplx18_t [NumElem-1:0] x_i,
+    input  gdb_cplx16_t [NumElem-1:0] w_i,
+    output logic                      valid_o,
+    output gdb_cplx24_t               z_o,
+    output logic        [        1:0] sat_o
 );
 
   localparam int unsigned Lat = 5;
@@ -106,7 +106,7 @@ module gdb_bfm_dot
 
   logic signed [DotW-BfmShift:0] round_i, round_q;
   logic sat_i, sat_q;
-  cplx24_t z_d;
+  gdb_cplx24_t z_d;
 
   assign round_i = round_value(sum_q.i);
   assign round_q = round_value(sum_q.q);

@@ -41,17 +41,17 @@ module gdb_cmd_regs
     output logic enabled_o,
 
     // Configuration
-    output logic    [   NumElem-1:0]             lane_en_o,
-    output cplx16_t [   NumElem-1:0]             gain_o,
-    output logic    [   NumElem-1:0][DelayW-1:0] delay_o,
-    output logic                                 preset_valid_o,
-    output logic    [    FrameW-1:0]             preset_frame_o,
-    output logic    [FftAStages-1:0]             fft_a_scale_o,
-    output logic    [FftSStages-1:0]             fft_s_scale_o,
-    output logic    [   OffsetW-1:0]             hop_latency_o,
-    output logic    [          31:0]             ecc_inject_o,
-    input  logic    [           2:0]             ecc_consume_i,
-    output logic                                 cnt_clear_o,
+    output logic        [   NumElem-1:0]             lane_en_o,
+    output gdb_cplx16_t [   NumElem-1:0]             gain_o,
+    output logic        [   NumElem-1:0][DelayW-1:0] delay_o,
+    output logic                                     preset_valid_o,
+    output logic        [    FrameW-1:0]             preset_frame_o,
+    output logic        [FftAStages-1:0]             fft_a_scale_o,
+    output logic        [FftSStages-1:0]             fft_s_scale_o,
+    output logic        [   OffsetW-1:0]             hop_latency_o,
+    output logic        [          31:0]             ecc_inject_o,
+    input  logic        [           2:0]             ecc_consume_i,
+    output logic                                     cnt_clear_o,
 
     // Ring
     output logic [31:0] ring_base_o,

@@ -463,7 +463,7 @@ module gdb_csc
 
   gdb_beat_t sum_beat;
   logic [NumPipes-1:0][1:0] clip;
-  cplx24_t [NumPipes-1:0] up_term;
+  gdb_cplx24_t [NumPipes-1:0] up_term;
 
   always_comb begin
     sum_beat = pair_q.beat;

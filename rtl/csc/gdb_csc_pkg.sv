@@ -14,8 +14,8 @@ package gdb_csc_pkg;
   localparam int unsigned KeyW = CascFrameW + StepW + BeatW;
 
   typedef struct packed {
-    gdb_ctag_t              tag;
-    cplx24_t [NumPipes-1:0] data;
+    gdb_ctag_t                  tag;
+    gdb_cplx24_t [NumPipes-1:0] data;
   } gdb_csc_up_t;
 
   typedef struct packed {
@@ -25,9 +25,9 @@ package gdb_csc_pkg;
   } gdb_csc_step_t;
 
   typedef struct packed {
-    gdb_beat_t              beat;
-    cplx24_t [NumPipes-1:0] up;
-    logic                   use_up;
+    gdb_beat_t                  beat;
+    gdb_cplx24_t [NumPipes-1:0] up;
+    logic                       use_up;
   } gdb_csc_pair_t;
 
 endpackage

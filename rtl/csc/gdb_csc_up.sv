@@ -28,7 +28,7 @@ module gdb_csc_up
 
   localparam int unsigned CountW = $clog2(CscFifoDepth + 1);
 
-  typedef cplx24_t [NumPipes-1:0] beat_data_t;
+  typedef gdb_cplx24_t [NumPipes-1:0] beat_data_t;
 
   gdb_ctag_t tag;
   logic take;

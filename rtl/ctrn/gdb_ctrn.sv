@@ -25,7 +25,7 @@ module gdb_ctrn
   localparam int unsigned NumHalves = 2;
   localparam int unsigned NumCopies = NumPipes;
   localparam int unsigned Depth = 1 << SubW;
-  localparam int unsigned LaneW = unsigned'($bits(cplx18_t));
+  localparam int unsigned LaneW = unsigned'($bits(gdb_cplx18_t));
   localparam int unsigned WordW = NumGroups * LaneW;
   localparam int unsigned StepWrites = ElemPerGroup * Depth;
   localparam int unsigned WrCntW = $clog2(StepWrites);
@@ -149,7 +149,8 @@ module gdb_ctrn
         logic ram_we;
         logic ram_re;
 
-        assign ram_we = wr_en_q && (wr_ram_half_q == 1'(unsigned'(h))) && (wr_elem_q == ElemW'(unsigned'(i)));
+        assign ram_we = wr_en_q && (wr_ram_half_q == 1'(unsigned'(h))) &&
+            (wr_elem_q == ElemW'(unsigned'(i)));
         assign ram_re = rd_en_q && (rd_half_q == 1'(unsigned'(h)));
 
         gdb_ram_sp #(

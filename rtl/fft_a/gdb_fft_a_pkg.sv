@@ -31,7 +31,7 @@ package gdb_fft_a_pkg;
   // ---------------------------------------------------------------------------
   // Types
   // ---------------------------------------------------------------------------
-  typedef cplx18_t [NumGroups-1:0] gdb_fft_a_lanes_t;
+  typedef gdb_cplx18_t [NumGroups-1:0] gdb_fft_a_lanes_t;
 
   // Feedback delay line word
   typedef struct packed {

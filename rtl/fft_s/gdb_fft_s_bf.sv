@@ -34,7 +34,7 @@ module gdb_fft_s_bf
   // x and t reach the butterfly together in the cycle that valid marks
   logic [Depth-1:0] valid_q, first_q;
   logic valid, first;
-  cplx18_t x, t;
+  gdb_cplx18_t x, t;
   logic [1:0] t_clip;
 
   if (Stage == 0) begin : g_unit
@@ -52,12 +52,12 @@ module gdb_fft_s_bf
     logic [PosW-1:0] pos_q, pos;
     logic [TwAddrW-1:0] exponent;
     gdb_fft_tw_t tw;
-    cplx18_t a1_q;
-    cplx18_t [BfLatency-2:0] x_q;
+    gdb_cplx18_t a1_q;
+    gdb_cplx18_t [BfLatency-2:0] x_q;
     logic signed [ProdW-1:0] ii_q, qq_q, iq_q, qi_q;
     logic signed [ProdW:0] re_q, im_q;
     gdb_fft_sat18_t t_re, t_im;
-    cplx18_t twiddled_q;
+    gdb_cplx18_t twiddled_q;
     logic [1:0] t_clip_q;
 
     // Exponent j * 1024 / 2^Stage with j the low Stage bits of the position

@@ -49,12 +49,12 @@ module gdb_fft_s_comm
   // ---------------------------------------------------------------------------
   // Delay lines
   // ---------------------------------------------------------------------------
-  cplx18_t lower_delayed, upper, lower, upper_delayed;
+  gdb_cplx18_t lower_delayed, upper, lower, upper_delayed;
   gdb_fft_s_pair_data_t out_data_q;
 
   gdb_delay #(
       .Depth(Delay),
-      .Width($bits(cplx18_t))
+      .Width($bits(gdb_cplx18_t))
   ) u_lower (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -68,7 +68,7 @@ module gdb_fft_s_comm
 
   gdb_delay #(
       .Depth(Delay),
-      .Width($bits(cplx18_t))
+      .Width($bits(gdb_cplx18_t))
   ) u_upper (
       .clk_i (clk_i),
       .rst_ni(rst_ni),

@@ -29,6 +29,6 @@ package gdb_fft_s_pkg;
   // ---------------------------------------------------------------------------
   // Types
   // ---------------------------------------------------------------------------
-  typedef cplx18_t [1:0] gdb_fft_s_pair_data_t;
+  typedef gdb_cplx18_t [1:0] gdb_fft_s_pair_data_t;
 
 endpackage

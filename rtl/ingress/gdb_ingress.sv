@@ -197,7 +197,7 @@ module gdb_ingress
   // Issued vector
   // ---------------------------------------------------------------------------
   gdb_cplx14_t [NumElem-1:0]             raw_q;
-  cplx16_t     [NumElem-1:0]             gain_q;
+  gdb_cplx16_t [NumElem-1:0]             gain_q;
   logic        [NumElem-1:0][DelayW-1:0] delay_q;
   gdb_vtag_t                             vtag_q;
   logic                                  vstart_q;
@@ -251,10 +251,10 @@ module gdb_ingress
     end
   end
 
-  logic    [NumCmul-1:0]                cmul_valid;
-  logic    [NumCmul-1:0][CmulSlotW-1:0] cmul_slot;
-  cplx16_t [NumCmul-1:0]                cmul_data;
-  logic    [NumCmul-1:0][          1:0] cmul_sat;
+  logic        [NumCmul-1:0]                cmul_valid;
+  logic        [NumCmul-1:0][CmulSlotW-1:0] cmul_slot;
+  gdb_cplx16_t [NumCmul-1:0]                cmul_data;
+  logic        [NumCmul-1:0][          1:0] cmul_sat;
 
   for (genvar m = 0; m < NumCmul; m++) begin : g_cmul
     logic [$clog2(NumElem)-1:0] elem;

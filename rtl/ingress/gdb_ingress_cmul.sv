@@ -15,12 +15,12 @@ module gdb_ingress_cmul
     input  logic        [CmulSlotW-1:0] in_slot_i,
     input  gdb_cplx14_t                 in_sample_i,
     input  logic        [   DelayW-1:0] in_delay_i,
-    input  cplx16_t                     in_gain_i,
+    input  gdb_cplx16_t                 in_gain_i,
     input  logic        [    HistW-1:0] in_wptr_i,
     input  logic        [   DelayW-1:0] in_fill_i,
     output logic                        out_valid_o,
     output logic        [CmulSlotW-1:0] out_slot_o,
-    output cplx16_t                     out_data_o,
+    output gdb_cplx16_t                 out_data_o,
     output logic        [          1:0] out_sat_o
 );
 
@@ -83,7 +83,7 @@ module gdb_ingress_cmul
   logic    bypass_q;
   logic    zero_q;
   gdb_cplx14_t sample_q;
-  cplx16_t gain1_q;
+  gdb_cplx16_t gain1_q;
 
   always_ff @(posedge clk_i) begin
     bypass_q <= (in_delay_i == '0);
@@ -96,7 +96,7 @@ module gdb_ingress_cmul
   // Delayed sample select
   // ---------------------------------------------------------------------------
   gdb_cplx14_t delayed_q;
-  cplx16_t gain2_q;
+  gdb_cplx16_t gain2_q;
 
   always_ff @(posedge clk_i) begin
     if (zero_q) begin
@@ -157,8 +157,8 @@ module gdb_ingress_cmul
   endfunction
 
   logic [IngW:0] res_re, res_im;
-  cplx16_t       out_q;
-  logic    [1:0] sat_q;
+  gdb_cplx16_t       out_q;
+  logic        [1:0] sat_q;
 
   assign res_re = round_sat(sum_re_q);
   assign res_im = round_sat(sum_im_q);

@@ -141,7 +141,7 @@ module gdb_mon
   // ---------------------------------------------------------------------------
   // Sample capture
   // ---------------------------------------------------------------------------
-  cplx24_t sum_q, ew_q, ns_q;
+  gdb_cplx24_t sum_q, ew_q, ns_q;
   logic sample_done, sample_q;
 
   assign sample_done = hit_second && matched;

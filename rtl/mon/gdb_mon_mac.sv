@@ -12,9 +12,9 @@ module gdb_mon_mac
     input  logic          rst_ni,
     input  logic          clear_i,
     input  logic          sample_i,
-    input  cplx24_t       sum_i,
-    input  cplx24_t       ew_i,
-    input  cplx24_t       ns_i,
+    input  gdb_cplx24_t   sum_i,
+    input  gdb_cplx24_t   ew_i,
+    input  gdb_cplx24_t   ns_i,
     output logic          busy_o,
     output gdb_mon_sums_t sums_o
 );
@@ -47,7 +47,7 @@ module gdb_mon_mac
   // Operand stage
   // ---------------------------------------------------------------------------
   gdb_mon_op_t op;
-  cplx24_t b_src;
+  gdb_cplx24_t b_src;
   logic signed [OpAW-1:0] a_d;
   logic signed [OpBW-1:0] b_d;
 

@@ -27,7 +27,7 @@ module gdb_pfb_a
   localparam int unsigned CountW = ElemW + BranchW;
   localparam int unsigned HistAddrW = ElemW + SampleW;
   localparam int unsigned HistDepth = 1 << HistAddrW;
-  localparam int unsigned WordW = NumGroups * unsigned'($bits(cplx16_t));
+  localparam int unsigned WordW = NumGroups * unsigned'($bits(gdb_cplx16_t));
   localparam int unsigned NumPairs = PfbABanks / 2;
   localparam int unsigned TapW = $clog2(NumPairs);
   localparam int unsigned PairW = $clog2(NumPairs);
@@ -39,22 +39,22 @@ module gdb_pfb_a
   localparam logic [BlockW-1:0] BlockMax = '1;
   localparam logic [SampleW-1:0] LastSample = SampleW'(SamplesPerStep - 1);
 
-  typedef cplx16_t [NumGroups-1:0] hist_word_t;
+  typedef gdb_cplx16_t [NumGroups-1:0] hist_word_t;
 
   // ---------------------------------------------------------------------------
   // History write
   // ---------------------------------------------------------------------------
-  logic                     acq_q;
-  logic                     accept;
-  logic                     wr_busy_q;
-  logic       [  ElemW-1:0] wr_word_q;
-  logic       [SampleW-1:0] wr_off_q;
-  cplx16_t    [NumElem-1:0] wr_data_q;
-  logic       [  BankW-1:0] wr_bank_q;
-  logic       [ BlockW-1:0] blocks_q;
-  gdb_stag_t                step_tag_q;
-  logic                     block_done;
-  hist_word_t               wr_word_data;
+  logic                      acq_q;
+  logic                      accept;
+  logic                      wr_busy_q;
+  logic        [  ElemW-1:0] wr_word_q;
+  logic        [SampleW-1:0] wr_off_q;
+  gdb_cplx16_t [NumElem-1:0] wr_data_q;
+  logic        [  BankW-1:0] wr_bank_q;
+  logic        [ BlockW-1:0] blocks_q;
+  gdb_stag_t                 step_tag_q;
+  logic                      block_done;
+  hist_word_t                wr_word_data;
 
   assign accept     = enable_i && vec_valid_i && (vec_i.start || acq_q);
   assign block_done = wr_busy_q && (wr_word_q == '1) && (wr_off_q == LastSample);
@@ -355,11 +355,11 @@ module gdb_pfb_a
   // ---------------------------------------------------------------------------
   // Filter arithmetic
   // ---------------------------------------------------------------------------
-  cplx18_t [NumGroups-1:0]      mac_data;
-  logic    [NumGroups-1:0][1:0] mac_sat;
+  gdb_cplx18_t [NumGroups-1:0]      mac_data;
+  logic        [NumGroups-1:0][1:0] mac_sat;
 
   for (genvar g = 0; g < NumGroups; g++) begin : g_mac
-    cplx16_t [UserTaps-1:0] group_data;
+    gdb_cplx16_t [UserTaps-1:0] group_data;
 
     for (genvar k = 0; k < UserTaps; k++) begin : g_tap
       assign group_data[k] = sel_data_q[k][g];

@@ -7,13 +7,13 @@
 module gdb_pfb_a_mac
   import gdb_pkg::*;
 (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  logic                              in_valid_i,
-    input  cplx16_t [UserTaps-1:0]            in_data_i,
-    input  logic    [UserTaps-1:0][CoefW-1:0] in_coef_i,
-    output cplx18_t                           out_data_o,
-    output logic    [         1:0]            out_sat_o
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  logic                                  in_valid_i,
+    input  gdb_cplx16_t [UserTaps-1:0]            in_data_i,
+    input  logic        [UserTaps-1:0][CoefW-1:0] in_coef_i,
+    output gdb_cplx18_t                           out_data_o,
+    output logic        [         1:0]            out_sat_o
 );
 
   localparam int unsigned ProdW = IngW + CoefW;
@@ -110,8 +110,8 @@ module gdb_pfb_a_mac
   endfunction
 
   logic [AnaW:0] res_re, res_im;
-  cplx18_t       out_q;
-  logic    [1:0] sat_q;
+  gdb_cplx18_t       out_q;
+  logic        [1:0] sat_q;
 
   assign res_re = round_sat(sum_re_q);
   assign res_im = round_sat(sum_im_q);

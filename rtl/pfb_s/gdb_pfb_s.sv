@@ -249,7 +249,7 @@ module gdb_pfb_s
   // Taps and coefficients
   // ---------------------------------------------------------------------------
   logic tap_valid;
-  cplx18_t [PfbSTaps-1:0] tap;
+  gdb_cplx18_t [PfbSTaps-1:0] tap;
   logic [PfbSTaps-1:0][CoefW-1:0] coef_q;
 
   gdb_pfb_s_rot u_rot (
@@ -275,7 +275,7 @@ module gdb_pfb_s
   // ---------------------------------------------------------------------------
   logic [1:0] sum_valid;
   logic [1:0] sum_sat;
-  cplx16_t sample;
+  gdb_cplx16_t sample;
 
   gdb_pfb_s_sum #(
       .Imag(1'b0)

@@ -18,15 +18,15 @@ package gdb_pfb_s_pkg;
 
   // History word, samples n and n + 1,024 of one transform
   typedef struct packed {
-    cplx18_t upper;
-    cplx18_t lower;
+    gdb_cplx18_t upper;
+    gdb_cplx18_t lower;
   } gdb_pfbs_word_t;
 
   // Feeder FIFO entry
   typedef struct packed {
     logic                  last;
     logic [FeedTuserW-1:0] user;
-    cplx16_t               data;
+    gdb_cplx16_t           data;
   } gdb_feed_word_t;
 
 endpackage

@@ -16,7 +16,7 @@ module gdb_pfb_s_rot
     input  logic           [      PfbSTaps-1:0] tap_en_i,
     input  gdb_pfbs_word_t [PfbSTransforms-1:0] word_i,
     output logic                                valid_o,
-    output cplx18_t        [      PfbSTaps-1:0] tap_o
+    output gdb_cplx18_t    [      PfbSTaps-1:0] tap_o
 );
 
   localparam int unsigned NumBanks = PfbSTransforms;
@@ -28,7 +28,7 @@ module gdb_pfb_s_rot
   // Tap j of step m reads transform m - j from bank (bank_i - j) mod 26. The
   // bank count is even, so the parity of j is bank_i[0] ^ b[0] for bank b, and
   // odd taps take the upper sample n + 1,024.
-  cplx18_t [NumBanks-1:0] pick;
+  gdb_cplx18_t [NumBanks-1:0] pick;
 
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
@@ -39,7 +39,7 @@ module gdb_pfb_s_rot
   // ---------------------------------------------------------------------------
   // Reverse and rotate by the bank of the newest transform
   // ---------------------------------------------------------------------------
-  cplx18_t [Stages:0][NumBanks-1:0] stage;
+  gdb_cplx18_t [Stages:0][NumBanks-1:0] stage;
 
   for (genvar i = 0; i < NumBanks; i++) begin : g_reverse
     assign stage[0][i] = pick[(NumBanks-i)%NumBanks];
@@ -56,7 +56,7 @@ module gdb_pfb_s_rot
   // Tap register with fill mask
   // ---------------------------------------------------------------------------
   logic valid_q;
-  cplx18_t [PfbSTaps-1:0] tap_q;
+  gdb_cplx18_t [PfbSTaps-1:0] tap_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -14,7 +14,7 @@ module gdb_pfb_s_sum
     input  logic                                  rst_ni,
     input  logic                                  flush_i,
     input  logic                                  valid_i,
-    input  cplx18_t     [PfbSTaps-1:0]            tap_i,
+    input  gdb_cplx18_t [PfbSTaps-1:0]            tap_i,
     input  logic        [PfbSTaps-1:0][CoefW-1:0] coef_i,
     output logic                                  valid_o,
     output logic signed [   FeedW-1:0]            sample_o,

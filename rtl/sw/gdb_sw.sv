@@ -25,7 +25,7 @@ module gdb_sw
   localparam int unsigned NumHalves = 2;
   localparam int unsigned NumLanes = NumPipes;
   localparam int unsigned NumParts = 2;
-  localparam int unsigned RamW = $bits(cplx18_t);
+  localparam int unsigned RamW = $bits(gdb_cplx18_t);
   localparam int unsigned IdleLimit = StepCycles;
   localparam int unsigned IdleW = $clog2(IdleLimit + 1);
   localparam int unsigned LastTraffic = NumTrafficBeats - 1;
@@ -459,7 +459,7 @@ module gdb_sw
     end
   end
 
-  cplx18_t [NumParts-1:0] bin_data;
+  gdb_cplx18_t [NumParts-1:0] bin_data;
 
   always_comb begin
     for (int unsigned p = 0; p < NumParts; p++) begin
@@ -502,10 +502,12 @@ module gdb_sw
   `GDB_ASSERT(NoRamConflict, (ram_wr & ram_rd) == '0, clk_i, rst_ni)
 
   // Slot writes at most once per step, in slot order
-  `GDB_ASSERT(
-      BeatOrder,
-      beat_valid_q && open_q && (beat_q.tag.frame == frame_q) && (beat_q.tag.step == step_q) |-> beat_q.tag.beat > last_beat_q,
-      clk_i, rst_ni)
+  // verilog_format: off
+  `GDB_ASSERT(BeatOrder,
+              beat_valid_q && open_q && (beat_q.tag.frame == frame_q) && (beat_q.tag.step == step_q)
+                  |-> beat_q.tag.beat > last_beat_q,
+              clk_i, rst_ni)
+  // verilog_format: on
 
   // Reads of one step and writes of the next sit in different halves
   for (genvar l = 0; l < NumLanes; l++) begin : g_half_check

@@ -8,16 +8,16 @@ module gdb_sw_gain
   import gdb_pkg::*;
   import gdb_sw_pkg::*;
 (
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
-    input  logic                   valid_i,
-    input  logic                   half_i,
-    input  logic       [ BinW-1:0] bin_i,
-    input  logic                   negate_i,
-    input  logic       [GainW-1:0] gain_i,
-    input  cplx24_t                data_i,
-    output gdb_sw_wr_t             wr_o,
-    output logic       [      1:0] sat_o
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    valid_i,
+    input  logic                    half_i,
+    input  logic        [ BinW-1:0] bin_i,
+    input  logic                    negate_i,
+    input  logic        [GainW-1:0] gain_i,
+    input  gdb_cplx24_t             data_i,
+    output gdb_sw_wr_t              wr_o,
+    output logic        [      1:0] sat_o
 );
 
   localparam int unsigned ProdW = CascW + GainW;
@@ -99,7 +99,7 @@ module gdb_sw_gain
   // ---------------------------------------------------------------------------
   // Stage 3: saturation and parity sign
   // ---------------------------------------------------------------------------
-  cplx18_t clamped;
+  gdb_cplx18_t clamped;
   logic clip_re;
   logic clip_im;
 
@@ -120,7 +120,7 @@ module gdb_sw_gain
   logic wr_valid_q;
   logic wr_half_q;
   logic [BinW-1:0] wr_bin_q;
-  cplx18_t wr_data_q;
+  gdb_cplx18_t wr_data_q;
   logic [1:0] sat_cnt_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

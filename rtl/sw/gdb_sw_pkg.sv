@@ -27,7 +27,7 @@ package gdb_sw_pkg;
     logic            valid;
     logic            half;
     logic [BinW-1:0] bin;
-    cplx18_t         data;
+    gdb_cplx18_t     data;
   } gdb_sw_wr_t;
 
 endpackage

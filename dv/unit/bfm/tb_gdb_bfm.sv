@@ -86,7 +86,7 @@ module tb_gdb_bfm;
   // ---------------------------------------------------------------------------
   // Corner-turn model: X[half][element][sub-channel]
   // ---------------------------------------------------------------------------
-  cplx18_t xmem[2][NumElem][Bins];
+  gdb_cplx18_t xmem[2][NumElem][Bins];
   gdb_ctrn_rd_t rd_pipe[CtrnRdLat];
   logic rd_valid_pipe[CtrnRdLat];
 
@@ -111,7 +111,7 @@ module tb_gdb_bfm;
   // ---------------------------------------------------------------------------
   gdb_map_t map_ref[2][NumSlots];
   int unsigned map_fault[2][NumSlots];
-  cplx16_t wgt_ref[2][NumSlots][NumElem];
+  gdb_cplx16_t wgt_ref[2][NumSlots][NumElem];
   int unsigned wgt_fault[2][NumSlots][NumElem];
   int unsigned errors = 0;
   int unsigned exp_wgt_sec, exp_wgt_ded, exp_map_sec, exp_map_ded, exp_sat;
@@ -177,7 +177,7 @@ module tb_gdb_bfm;
       write_table(TblMap, bank, slot, 0, TblDataW'(corrupt(
                   encode(64'(m), MapDataW), map_fault[bank][slot], MapCodeW)));
       for (int e = 0; e < NumElem; e++) begin
-        cplx16_t w;
+        gdb_cplx16_t w;
         w.i = WgtW'($urandom);
         w.q = WgtW'($urandom);
         if (n % 11 == 3) begin
@@ -310,8 +310,8 @@ module tb_gdb_bfm;
       if (map_fault[cur.bank][slot] == 2) exp_map_ded++;
       if (active) begin
         for (int e = 0; e < NumElem; e++) begin
-          cplx18_t x;
-          cplx16_t w;
+          gdb_cplx18_t x;
+          gdb_cplx16_t w;
           x = xmem[cur.half][e][m.user_sub];
           w = wgt_ref[cur.bank][slot][e];
           if (wgt_fault[cur.bank][slot][e] == 1) exp_wgt_sec++;

@@ -151,8 +151,8 @@ module tb_gdb_csc;
     return {frame, step, BeatW'(beat)};
   endfunction
 
-  function automatic cplx24_t random_value();
-    cplx24_t   value;
+  function automatic gdb_cplx24_t random_value();
+    gdb_cplx24_t   value;
     int signed draw;
     draw = $signed($urandom_range(2 * MaxMag, 0)) - $signed(MaxMag);
     value.i = CascW'(draw);

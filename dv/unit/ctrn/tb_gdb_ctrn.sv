@@ -47,7 +47,7 @@ module tb_gdb_ctrn;
   // ---------------------------------------------------------------------------
   // Scoreboard state
   // ---------------------------------------------------------------------------
-  cplx18_t expected[NumSteps][NumElem][Bins];
+  gdb_cplx18_t expected[NumSteps][NumElem][Bins];
   int unsigned errors = 0;
   int unsigned checks = 0;
   int unsigned pulses = 0;
@@ -58,8 +58,8 @@ module tb_gdb_ctrn;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  function automatic cplx18_t random_sample();
-    cplx18_t value;
+  function automatic gdb_cplx18_t random_sample();
+    gdb_cplx18_t value;
     value.i = AnaW'($urandom);
     value.q = AnaW'($urandom);
     return value;

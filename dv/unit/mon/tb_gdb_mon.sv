@@ -95,7 +95,7 @@ module tb_gdb_mon;
   int unsigned resp_delay = 4;
   bit resp_err = 1'b0;
 
-  cplx24_t full_sum, full_ew, full_ns;
+  gdb_cplx24_t full_sum, full_ew, full_ns;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -108,8 +108,8 @@ module tb_gdb_mon;
     return CascW'($urandom);
   endfunction
 
-  function automatic cplx24_t random_cplx();
-    cplx24_t value;
+  function automatic gdb_cplx24_t random_cplx();
+    gdb_cplx24_t value;
     value.i = random_part();
     value.q = random_part();
     return value;
@@ -242,7 +242,7 @@ module tb_gdb_mon;
   bit ref_check;
   bit [2:0] ref_got;
   bit ref_added;
-  cplx24_t ref_value[3];
+  gdb_cplx24_t ref_value[3];
   wide_t ref_power, ref_ew_re, ref_ew_im, ref_ns_re, ref_ns_im;
   longint unsigned ref_samples, ref_degraded;
   bit ref_bank_changed, ref_mismatch, ref_aborted;
@@ -256,7 +256,7 @@ module tb_gdb_mon;
   endfunction
 
   task automatic ref_add_sample();
-    cplx24_t s, e, n;
+    gdb_cplx24_t s, e, n;
     s = ref_value[0];
     e = ref_value[1];
     n = ref_value[2];
