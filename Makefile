@@ -117,7 +117,7 @@ lint: lint-tb
 # -----------------------------------------------------------------------------
 elab:
 	mkdir -p $(BUILD)/elab
-	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
+	ELAB_OUT=$(BUILD)/elab TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
 
 # -----------------------------------------------------------------------------
 # Tests

@@ -23,4 +23,4 @@ yosys proc
 # Latches, loops, undriven and multiply driven nets
 yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
 yosys check -assert
-yosys tee -q -o $root/build/elab/stat.txt stat
+yosys tee -q -o $::env(ELAB_OUT)/stat.txt stat
