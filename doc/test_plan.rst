@@ -206,6 +206,26 @@ model. The step counts below are steps of 1,280 cycles.
        sample of the 30 steps after each enable and every counter against
        the model, cascade input TREADY low in every disabled cycle, cascade
        output TVALID never raised
+   * - test-top-tail-blip
+     - tail of two with all 2,304 slots mapped, ENABLED low for 3, 5 and 8
+       cycles at N - 4, N + 1, N + 576 and N + 1,100 of step 5 (N the
+       nominal cycle of local beat 0) and at feeder samples 2 and 512 of
+       step 1, then for 3 and 8 cycles with feeder TREADY low from before the
+       disable until after the enable, each case in an acquisition of its
+       own. After each pulse no feeder sample follows the one shown in the
+       first disabled cycle until sample 0 of step 0 of the next frame, no
+       beat of the cut frame leaves gdb_bfm or gdb_sw, and every feeder
+       sample of the three steps after the enable (30 after the last case)
+       and every counter match the model
+   * - test-top-head-blip
+     - head of two with all 2,304 slots mapped, the same pulses at N - 30,
+       N - 4, N - 1, N + 1, N + 576, N + 1,151 and N + 1,220 of step 3, then
+       with cascade TREADY low across the enable while beat 0 (N + 3) or a
+       mid-step beat (N + 576) is held. After each pulse no beat follows the
+       held one until beat 0 of step 0 of the next frame, no beat of the
+       cut frame leaves gdb_bfm, every cascade beat of the three steps after
+       the enable (30 after the last case) and every counter match the
+       model, and no beat is passed to gdb_mon while one is held
    * - test-top-mon
      - beacon plane wave on a tail of one, sum and difference beams in slots
        2,300 to 2,302 on sub-channel 12 over four frames, every result field
@@ -837,6 +857,13 @@ before the upstream tile. The interface document does not say how a tile
 treats an upstream beat other than beat 0 that arrives with no step open. For
 the same reason test-top-tail-disable clears the enable in the gap after an
 upstream TLAST beat, so no upstream beat is shown in the first disabled cycle.
+test-top-tail-blip stops the upstream beats two cycles before each disable,
+as an upstream tile disabled first with no beat shown would.
+
+Two CTRL writes driven back to back on the control port leave ENABLED low for
+3 cycles, and no shorter pulse can be made there. The blip tests measure the
+pulse of every spacing of the two writes before they run, print every pulse,
+and run the requested pulses of 1 and 2 cycles as 3.
 
 A monitored beat held across the disable is run in test-top-casc-disable.
 Beat 1,151 (monitor slot 2,302) waits while the enable is set again, and the

@@ -180,8 +180,11 @@
             review_cut_held = casc_out_tvalid;
             if (casc_out_tvalid && !casc_out_tready) begin
               review_cut_state = CutHeld;
-              if (review_cut_tag.beat != review_last_tag.beat + 1'b1 ||
-                  review_cut_tag.step != review_last_tag.step) begin
+              // a held beat 0 follows the last beat of the step before
+              if (review_cut_tag.beat == '0 ?
+                  review_last_tag.beat != BeatW'(NumBeats - 1) :
+                  (review_cut_tag.beat != review_last_tag.beat + 1'b1 ||
+                   review_cut_tag.step != review_last_tag.step)) begin
                 fail($sformatf(
                      "held beat %0d of step %0d follows beat %0d of step %0d",
                      review_cut_tag.beat,

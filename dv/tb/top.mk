@@ -68,6 +68,12 @@
 #   tail-disable  tail of two at full traffic, disabled in mid-step with the
 #               feeder held and enabled while the sample waits, then disabled
 #               with feeder TREADY 4 in 5 and enabled three steps later
+#   tail-blip   tail of two at full traffic, ENABLED low for 1, 2, 3, 5 and 8
+#               cycles (3 at least, the shortest pulse of the control port)
+#               at six points of a step and with the feeder held across the
+#               enable, each in an acquisition of its own
+#   head-blip   head of two, the same pulses at seven points and with the
+#               cascade output held across the enable
 #   buserr      SLVERR and DECERR on ring reads, table reads, status writes
 #               and stats blocks, DECERR and OKAY on mon blocks, control
 #               port SLVERR
@@ -96,7 +102,7 @@ TOP_NAMES  := single mid accuracy jitter onesub clip reset commit lanes mapecc \
               sched-cycle-mid-late sched-casc-lag sched-casc-wait lanes-overflow \
               mon mon7 monrules stats \
               wgterr ports mon-head mon-mid mon-stall casc-disable mapzero \
-              scrub-table scrub-swap buserr tail-disable
+              scrub-table scrub-swap buserr tail-disable tail-blip head-blip
 TOP_BEACON := mon mon7 monrules mon-head mon-mid mon-stall
 
 # rebuild when any RTL file changes
