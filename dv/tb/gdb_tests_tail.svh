@@ -252,7 +252,6 @@
   longint blip_feed_base = 0;
 
   // Enable edges, feeder position and upstream beats
-  logic blip_enable_q = 1'b0;
   longint blip_fall_cycle = -1;
   longint blip_rise_cycle = -1;
   logic [FeedTuserW-1:0] blip_feed_tag = '1;
@@ -273,11 +272,11 @@
       blip_responses++;
       if (u_tile.axil_bresp != 2'b00) blip_bad_responses++;
     end
-    if (rst_n && blip_enable_q && !tail_enable) begin
+    if (rst_n && review_enable_q && !review_enable) begin
       blip_fall_cycle = cycle;
       blip_fall_index = (feed_tuser == blip_feed_tag) ? blip_feed_index + 1 : 0;
     end
-    if (rst_n && !blip_enable_q && tail_enable) blip_rise_cycle = cycle;
+    if (rst_n && !review_enable_q && review_enable) blip_rise_cycle = cycle;
     if (blip_watch && rst_n && !blip_first_seen && (is_tail ? feed_tvalid : casc_out_tvalid)) begin
       blip_first_seen  = 1'b1;
       blip_first_cycle = cycle;
@@ -292,7 +291,6 @@
       blip_up_cycle = cycle;
       blip_up_tag   = casc_in_tuser;
     end
-    blip_enable_q <= tail_enable;
   end
 
   // Outputs of the cut acquisition after its first disabled cycle: beats
@@ -310,7 +308,7 @@
   int blip_sw_stale_index = 0;
 
   always @(posedge clk) begin
-    if (rst_n && blip_enable_q && !tail_enable && blip_unit_fall > cycle) blip_unit_fall = cycle;
+    if (rst_n && review_enable_q && !review_enable && blip_unit_fall > cycle) blip_unit_fall = cycle;
     if (blip_unit_watch && rst_n && cycle > blip_unit_fall) begin
 `ifndef GDB_NETLIST
       if (u_tile.u_dut.u_bfm.beat_valid_o &&
@@ -419,8 +417,8 @@
       fail($sformatf("CTRL writes of the pulse: %0d responses, %0d not OKAY", blip_responses,
                      blip_bad_responses));
     end
-    while (!tail_enable && cycle - t0 < 1000) @(posedge clk);
-    if (!tail_enable) fail("ENABLED did not rise after the pulse");
+    while (!review_enable && cycle - t0 < 1000) @(posedge clk);
+    if (!review_enable) fail("ENABLED did not rise after the pulse");
     dp_enabled = 1'b1;
     @(negedge clk);
   endtask
