@@ -166,8 +166,8 @@ targets are those of the requirements.
 | Reduced gdb_top netlist against the C model, tests single, commit and sched-driver | every feeder sample and counter as modelled | single passed, 38,512 cycles, 52 feeder steps and 13,312 samples, 4.3 minutes (4.3 minutes of CPU) in 53 MB. commit passed, 48,523 cycles, 52 feeder steps and 13,312 samples, 5.3 minutes (5.3 minutes of CPU) in 53 MB. sched-driver passed, 100,107 cycles, 264 feeder steps and 67,584 samples, 11.2 minutes (11.2 minutes of CPU) in 56 MB | `make netlist-test` (not in CI) |
 | Planted fault in a copy of the converted netlist, bit 0 of feed_tdata_o stuck at 0, test single | the test fails | on the netlist of the RTL before the upstream absent rule of gdb_csc, the shared FFT input stage and the parity form of the SECDED check bits: failed with 6,193 errors, the first at feeder step 2 sample 208 (seen (0,0), expected (1,0) from the model), make stopped with an error | `make netlist-single` with `NETLIST_TB_BLD` and `NETLIST_TB_SRC` on the copy (not in CI) |
 | Control outputs of the reduced gdb_top netlist known after reset, Icarus from X | every control output known after reset | all 15 known from the last reset cycle on, 6,015 samples (15 outputs over 401 cycles). Compile 1.8 minutes (1.9 minutes of CPU) in 6.8 GB, run 4.0 minutes (3.9 minutes of CPU) in 2.6 GB | `make netlist-x` (not in CI) |
-| Cells per unit at the reduced configuration, flow synthesis | at most 40,000 for a unit laid out whole | gdb_csc 8,224 with 8 macros, gdb_mon 9,508, gdb_ingress 26,973, gdb_sw 38,793 with 8 macros, gdb_cmd 78,950 (worst setup slack before placement -294 ps), gdb_ctrn 156,615 (+1,755 ps before placement) | `make pnr-gdb_csc`, `pnr-gdb_mon`, `pnr-gdb_ingress`, `pnr-gdb_sw`, `pnr-gdb_cmd`, `pnr-gdb_ctrn` (not in CI) |
-| Layout of gdb_csc at the reduced configuration, 3.125 ns, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | On the RTL before the upstream absent rule (datasheet section 3.5): 8,224 cells and 8 macros synthesized, 10,229 cells placed, 0 unrouted nets, 0 DRC violations; setup +755.7 ps (WC) and +912.9 ps (BC), hold +23.8 ps and +11.0 ps, reset recovery +1,960.3 ps and +2,022.4 ps, removal +52.6 ps and +86.1 ps; 2.3 hours of layout on a loaded machine | `make pnr-gdb_csc` (not in CI) |
+| Cells per unit at the reduced configuration, flow synthesis | at most 40,000 for a unit laid out whole | gdb_csc 8,094 with 8 macros, gdb_mon 9,508, gdb_ingress 26,973, gdb_sw 38,793 with 8 macros, gdb_cmd 78,950 (worst setup slack before placement -294 ps), gdb_ctrn 156,615 (+1,755 ps before placement) | `make pnr-gdb_csc`, `pnr-gdb_mon`, `pnr-gdb_ingress`, `pnr-gdb_sw`, `pnr-gdb_cmd`, `pnr-gdb_ctrn` (not in CI) |
+| Layout of gdb_csc at the reduced configuration, 3.125 ns, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 8,094 cells and 8 macros synthesized, 9,560 cells placed, 0 unrouted nets, 0 DRC violations; setup +789.5 ps (WC) and +932.9 ps (BC), hold +15.9 ps and +22.0 ps, reset recovery +1,862.5 ps and +1,985.5 ps, removal +39.9 ps and +80.4 ps; synthesis 51 s and layout 90 minutes at 4.1 GB peak on a loaded machine, on the RTL with the upstream absent rule and before the reset of its beat registers | `make pnr-gdb_csc` (not in CI) |
 | Layout of gdb_mon at the reduced configuration, 3.125 ns, WC and BC corners | as above | 9,508 cells synthesized, 9,884 placed, 0 unrouted nets, 0 DRC violations; setup +794.4 ps (WC) and +1,508.3 ps (BC), hold +29.0 ps and +37.9 ps, reset recovery +1,905.6 ps and +2,009.9 ps, removal +38.2 ps and +82.6 ps; 1.9 hours of layout on a loaded machine | `make pnr-gdb_mon` (not in CI) |
 | Layout of gdb_ingress at the reduced configuration, 3.125 ns, WC and BC corners | as above | 26,973 cells and 2 macros synthesized, 28,463 cells placed, 0 unrouted nets, 0 DRC violations; setup +1,176.2 ps (WC) and +1,698.4 ps (BC), hold +56.6 ps and +7.2 ps, reset recovery +1,690.9 ps and +1,923.3 ps, removal +76.3 ps and +75.1 ps; 2.0 hours of layout on a loaded machine | `make pnr-gdb_ingress` (not in CI) |
 | Hitless commit over 64 frames at full load, 2,304 slots, 63 commits on alternating banks, each after a full wload and 512 maps | every commit sample-exact, no sample dropped | 18,881,280 switch beats and 16,783,360 feeder samples match the model, 63 swaps, no drop, every counter as modelled (21.3 M cycles, 23 minutes on a loaded machine with the earlier `-O1` build, 884 s of CPU time with the `-O2` build after the SECDED change) | `make test` (test-top-hitless) |
