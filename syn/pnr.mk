@@ -171,6 +171,5 @@ netlist-top-%: $(NETLIST_TB_BIN)
 	@mkdir -p $(NETLIST_TB_BLD)/$*
 	cd $(NETLIST_TB_BLD)/$* && /usr/bin/time -v -o run_time.txt \
 	  $(NETLIST_TB_BIN) +test=$* \
-	  +outdir=$(NETLIST_TB_BLD)/$* +cases=$(TOP_CASES)/reduced \
-	  +verilator+error+limit+100 $(VRUN_FLAGS); \
+	  +outdir=$(NETLIST_TB_BLD)/$* +cases=$(TOP_CASES)/reduced $(VRUN_FLAGS); \
 	  status=$$?; grep -h -E "Elapsed|Maximum resident" run_time.txt; exit $$status

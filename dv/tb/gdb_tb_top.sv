@@ -1125,6 +1125,7 @@ module gdb_tb_top;
     endcase
     tb_pending_flush();
     if (u_tile.u_mem.protocol_errors != 0) fail("memory port rules broken");
+    if (u_tile.u_drv.errors != 0) fail($sformatf("%0d control port errors", u_tile.u_drv.errors));
     if (up_stall_cycles != 0)
       $display("casc_in_tready was low for %0d cycles while enabled", up_stall_cycles);
     $display(

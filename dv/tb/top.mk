@@ -125,7 +125,7 @@ define TOP_TEST_RULE
 test-top-$(1): $(TOP_BIN)
 	@mkdir -p $(TOP_BLD)/$(1)
 	cd $(TOP_BLD)/$(1) && $(TOP_BIN) +test=$(1) +outdir=$(TOP_BLD)/$(1) \
-	  +cases=$(TOP_CASES) +verilator+error+limit+100 $(VRUN_FLAGS) \
+	  +cases=$(TOP_CASES) $(VRUN_FLAGS) \
 	  $(if $(filter $(1),$(TOP_KNOWN)),|| echo "test-top-$(1) FAILED (known issue in the README)")
 endef
 
@@ -138,7 +138,7 @@ test-top-$(1): $(TOP_BIN) $(PY_STAMP)
 	@mkdir -p $(TOP_BLD)/$(1)
 	$(PYTHON) $(GDB_ROOT)/dv/py/mon_pointing.py scenario $(TOP_BLD)/$(1) --tiles $(2)
 	cd $(TOP_BLD)/$(1) && $(TOP_BIN) +test=$(1) +outdir=$(TOP_BLD)/$(1) \
-	  +cases=$(TOP_CASES) +verilator+error+limit+100 $(VRUN_FLAGS); \
+	  +cases=$(TOP_CASES) $(VRUN_FLAGS); \
 	  status=$$$$?; $(if $(3),$(PYTHON) $(GDB_ROOT)/dv/py/mon_pointing.py check \
 	  $(TOP_BLD)/$(1) --tiles $(2) || status=1;) exit $$$$status
 endef
@@ -154,7 +154,7 @@ $(eval $(call TOP_BEACON_RULE,mon-stall,7,))
 test-top-accuracy: $(TOP_BIN) $(PY_STAMP)
 	@mkdir -p $(TOP_BLD)/accuracy
 	cd $(TOP_BLD)/accuracy && $(TOP_BIN) +test=accuracy +outdir=$(TOP_BLD)/accuracy \
-	  +cases=$(TOP_CASES) +verilator+error+limit+100 $(VRUN_FLAGS); \
+	  +cases=$(TOP_CASES) $(VRUN_FLAGS); \
 	  status=$$?; $(PYTHON) $(GDB_ROOT)/dv/py/accuracy.py $(TOP_BLD)/accuracy || status=1; \
 	  exit $$status
 
@@ -182,7 +182,7 @@ define TOPR_TEST_RULE
 test-top-reduced-$(1): $(TOPR_BIN)
 	@mkdir -p $(TOPR_BLD)/$(1)
 	cd $(TOPR_BLD)/$(1) && $(TOPR_BIN) +test=$(1) +outdir=$(TOPR_BLD)/$(1) \
-	  +cases=$(TOPR_CASES) +verilator+error+limit+100 $(VRUN_FLAGS)
+	  +cases=$(TOPR_CASES) $(VRUN_FLAGS)
 endef
 
 $(foreach t,$(TOPR_NAMES),$(eval $(call TOPR_TEST_RULE,$(t))))

@@ -25,7 +25,7 @@ CHAIN_DEPS  := $(CHAIN_SV) $(CHAIN_C) $(CHAIN_TB)/gdb_chain_dpi.svh \
                $(GDB_ROOT)/dv/tb/common/gdb_cmd_lib.svh $(GDB_ROOT)/rtl/gdb_top.f \
                $(wildcard $(GDB_ROOT)/rtl/*.sv $(GDB_ROOT)/rtl/*/*.sv $(GDB_ROOT)/rtl/*/*.svh) \
                $(wildcard $(GDB_ROOT)/dv/model/*.h)
-CHAIN_RUN   := +cases=$(GDB_ROOT)/dv/tests/cases +verilator+error+limit+100 $(VRUN_FLAGS)
+CHAIN_RUN   := +cases=$(GDB_ROOT)/dv/tests/cases $(VRUN_FLAGS)
 
 # Model threads of the chain builds. Two threads did not shorten
 # test-top-hitless6 on a loaded machine (README, known issues).

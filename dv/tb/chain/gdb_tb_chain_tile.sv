@@ -574,6 +574,9 @@ module gdb_tb_chain_tile
     wait (phase_i == PhaseFinish);
     finish();
     check_counters();
+    if (u_tile.u_mem.protocol_errors != 0) fail("memory port rules broken");
+    if (u_tile.u_drv.errors != 0) fail($sformatf("%0d control port errors", u_tile.u_drv.errors));
+    if (cmd_lib_errors != 0) fail($sformatf("%0d command ring errors", cmd_lib_errors));
     finish_done_o = 1'b1;
   end
 endmodule

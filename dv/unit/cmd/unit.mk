@@ -20,6 +20,6 @@ test-cmd:
 	  $(CMD_COMMON)/gdb_axi_mem.sv $(CMD_COMMON)/gdb_axil_drv.sv $(CMD_TB_DIR)/tb_cmd.sv \
 	  $(MODEL_C) -CFLAGS "-I$(GDB_ROOT)/dv/model" -LDFLAGS -lm \
 	  --top-module tb_cmd -o tb_cmd
-	$(BUILD)/cmd/tb_cmd $(VRUN_FLAGS) +verilator+error+limit+100 \
+	$(BUILD)/cmd/tb_cmd $(VRUN_FLAGS) \
 	  +verilator+coverage+file+$(BUILD)/cmd/coverage.dat | tee $(BUILD)/cmd/test.log
 	@grep -q "^1 passed, 0 failed" $(BUILD)/cmd/test.log
