@@ -381,7 +381,9 @@ def main():
         write_run(args.run, x, feeder)
 
     error_db = measure(args.run, args.scenario)
-    return 1 if error_db is None else 0
+    if error_db is None or not error_db <= TARGET_DB:
+        return 1
+    return 0
 
 
 if __name__ == "__main__":

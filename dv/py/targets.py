@@ -6,7 +6,8 @@
 
 The double model is swept densely with the committed prototypes, then a
 shorter sweep of the C model confirms the figures. A missed target is printed
-as MISSED; the exit status is non-zero only when a figure cannot be computed.
+as MISSED, and the exit status is non-zero when a target is missed or a figure
+cannot be computed.
 """
 
 import os
@@ -44,7 +45,13 @@ ISOLATION_SUB = 40
 ISOLATION_SPACING = 8
 
 
+misses = 0
+
+
 def verdict(ok):
+    global misses
+    if not ok:
+        misses += 1
     return "PASS" if ok else "MISSED"
 
 
@@ -252,6 +259,9 @@ def main():
         print(f"targets: cannot compute the figures: {exc!r}")
         return 1
     print(f"sweeps took {time.time() - begin:.0f} s")
+    if misses:
+        print(f"targets: {misses} figures missed")
+        return 1
     return 0
 
 
