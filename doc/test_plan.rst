@@ -559,8 +559,10 @@ copy equal to the original with eqy. It is not part of make formal.
 make mutants applies each of the 40 rows of the mutant table (one-line RTL
 faults drawn with shuf across the units, half in control logic) to a copy of
 the tree and runs the test named in its row. A row counts as killed when its
-test fails after building. make mutants-draw adds rows and keeps the existing
-ones.
+test fails with a verdict of its testbench in the log (an assertion, a FAIL
+line or a cycle watchdog). A build error or a wall-clock timeout is no kill,
+and any other failure, such as a simulator crash, is reported as a crash.
+make mutants-draw adds rows and keeps the existing ones.
 
 4. Coverage
 ===========

@@ -44,13 +44,14 @@ COLUMNS = ["id", "file", "line", "class", "old", "new", "test", "result", "note"
 LEAVE = {"no-build", "gone"}
 HEADER = """\
 # ------------------------------------------------------------------------------
-# mutants.tsv : deliberate RTL bugs for mutation testing
+# mutants.tsv : deliberate test bugs for mutation testing
 # ------------------------------------------------------------------------------
-# Every row is a bug planted on purpose to check that a test catches it. The
-# run applies it to a copy of the repository, never to the product sources.
-# Rows are drawn by draw_mutants.py and only added. A row leaves only when it
-# does not build or its line is gone. A survivor is waived in the note column
-# with "waived:" and a reason, at most two rows.
+# Every row is a deliberate test bug, a one-line fault that checks that its
+# test catches it. The run plants it on a copy of the tree, and no row is ever
+# part of the product sources. Rows are drawn by draw_mutants.py and only
+# added. A row leaves only when it does not build or its line is gone. A
+# survivor is waived in the note column with "waived:" and a reason, at most
+# two rows.
 """
 
 # Fixed operator list, longest token first

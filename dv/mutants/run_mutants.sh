@@ -33,8 +33,18 @@ copy_tree() {
   tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$1/src" -xf -
 }
 
-# A failing test that left a simulator binary behind is a kill. The binaries
-# of the run before are removed first, so a row whose build fails is no kill.
+# Lines by which a testbench gives its failure verdict: an assertion or
+# $error (RTL or testbench), a $fatal such as a cycle watchdog, the FAIL line
+# of a unit or top-level testbench and the summary line of the command
+# testbench. The size check of a build also prints FAIL, followed by a path.
+VERDICT='%(Error|Fatal): .*Assertion failed|^FAIL$|^FAIL tb_gdb_|^FAIL: [^ /]+ (with|watchdog)|^0 passed, 1 failed'
+export VERDICT
+
+# A kill is a failing run whose log holds a testbench verdict. A build error
+# (no simulator binary left) and a wall-clock timeout are no kill, and any
+# other failure, such as a crash of the simulator, is reported as crash. The
+# binaries of the run before are removed first, so a row whose build fails
+# leaves none.
 run_test() {
   local dir=$1 test=$2 log=$3 reuse rc=0
   find "$dir/build" -type f -perm -u+x -delete
@@ -48,10 +58,12 @@ run_test() {
     echo survived
   elif [ "$rc" -eq 124 ] || [ "$rc" -eq 137 ]; then
     echo timeout
-  elif [ -n "$(find "$dir/build" -type f -perm -u+x 2>/dev/null | head -1)" ]; then
+  elif [ -z "$(find "$dir/build" -type f -perm -u+x 2>/dev/null | head -1)" ]; then
+    echo no-build
+  elif grep -Eq "$VERDICT" "$log"; then
     echo killed
   else
-    echo no-build
+    echo crash
   fi
 }
 

@@ -18,11 +18,15 @@ test-ctrn: $(CTRN_BLD)/Vtb_gdb_ctrn
 	$(CTRN_BLD)/Vtb_gdb_ctrn $(VRUN_FLAGS) +offset=0 +violate=1 +verilator+error+limit+10 \
 	  +verilator+coverage+file+$(CTRN_BLD)/violate1.dat \
 	  > $(CTRN_BLD)/violate1.log 2>&1 || true
-	grep -q 'Assertion failed.*ReadNotWriteHalf' $(CTRN_BLD)/violate1.log
+	grep -q 'Assertion failed.*ReadNotWriteHalf' $(CTRN_BLD)/violate1.log || \
+	  { grep -q '^PASS\|^FAIL' $(CTRN_BLD)/violate1.log && \
+	    echo 'FAIL tb_gdb_ctrn: violation 1 not flagged by ReadNotWriteHalf'; exit 1; }
 	$(CTRN_BLD)/Vtb_gdb_ctrn $(VRUN_FLAGS) +offset=0 +violate=2 +verilator+error+limit+10 \
 	  +verilator+coverage+file+$(CTRN_BLD)/violate2.dat \
 	  > $(CTRN_BLD)/violate2.log 2>&1 || true
-	grep -q 'Assertion failed.*NoRewriteBeforeRelease' $(CTRN_BLD)/violate2.log
+	grep -q 'Assertion failed.*NoRewriteBeforeRelease' $(CTRN_BLD)/violate2.log || \
+	  { grep -q '^PASS\|^FAIL' $(CTRN_BLD)/violate2.log && \
+	    echo 'FAIL tb_gdb_ctrn: violation 2 not flagged by NoRewriteBeforeRelease'; exit 1; }
 	@echo "test-ctrn: PASS"
 
 $(CTRN_BLD)/Vtb_gdb_ctrn: $(CTRN_SRCS) $(GDB_ROOT)/rtl/ctrn/gdb_ctrn.sv

@@ -730,6 +730,14 @@ module tb_gdb_mon;
     gen_random_maps = 1'b1;
   endtask
 
+  // Cycle watchdog, about four times the length of a passing run
+  localparam int unsigned WatchdogCycles = 44_000_000;
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $fatal(1, "watchdog: no finish within %0d cycles", WatchdogCycles);
+  end
+
   // ---------------------------------------------------------------------------
   // Cases
   // ---------------------------------------------------------------------------
