@@ -9,7 +9,8 @@ target, every check of CHECKS and every task of formal/*.sby must head a row
 of a list-table in doc/test_plan.rst. A row may name several in its first
 cell, separated by commas, and a name that starts with a hyphen replaces as
 many hyphen-separated words at the end of the first name as it holds
-(test-top-sched-head, -mid gives test-top-sched-mid). Every twin of
+(test-top-sched-head, -mid gives test-top-sched-mid). Every test-* name
+that heads a row must in turn be a make target. Every twin of
 FORMAL_SVA must be named in the plan, and so must every cover property of
 dv/cov, by instance and property as cov_report.py reads them. Every test of
 TOP_KNOWN and every task of FORMAL_KNOWN must be named in the known issues of
@@ -142,6 +143,8 @@ def main():
     wanted.update(formal_tasks())
 
     errors = [f"{name} has no line in the test plan" for name in sorted(wanted - listed)]
+    errors += [f"{name} of the test plan is no make target"
+               for name in sorted(listed - targets) if name.startswith("test-")]
     errors += [f"twin gdb_{name}_formal_tb is not named in the test plan"
                for name in twins if f"gdb_{name}_formal_tb" not in text]
 
