@@ -669,7 +669,8 @@ opcode of this release is implemented and an unknown one is BAD_OPCODE.
 ------------
 
 The datapath points cover the cascade cases, the FIFO limits, the edge
-sub-channels and bins, and every saturation point of the fixed-point datapath document.
+sub-channels and bins, and every saturation point of the fixed-point datapath
+document that stimulus can reach.
 
 .. list-table:: Datapath cover points
    :header-rows: 1
@@ -714,9 +715,6 @@ sub-channels and bins, and every saturation point of the fixed-point datapath do
    * - ``u_cov_fft_a.cp_twiddle0_sat``, ``u_cov_fft_a.cp_twiddle1_sat``,
        ``u_cov_fft_a.cp_twiddle2_sat``
      - analysis FFT saturation in the twiddle steps after pairs 0 to 2
-   * - ``u_cov_bfm.cp_sum_sat``
-     - beamlet sum saturation, which the sum bound of the datasheet (section
-       3.4) rules out, so the point stays at zero and is a known issue
    * - ``u_cov_csc.cp_sum_sat``
      - cascade sum saturation
    * - ``u_cov_sw.cp_gain_sat``
@@ -730,6 +728,11 @@ sub-channels and bins, and every saturation point of the fixed-point datapath do
      - inverse FFT saturation per stage, twiddle included
    * - ``u_cov_pfb_s.cp_output_sat``
      - synthesis output saturation
+
+The beamlet sum cannot saturate (datasheet, section 3.4), so gdb_cov_bfm
+asserts it in place of a cover point. The assertion SumNeverSaturates fails
+every test in which a beamlet sum saturates, in every build that carries the
+cover modules.
 
 4.4 Ports and reset
 -------------------

@@ -13,10 +13,7 @@ COV_MIN   ?= 90
 
 # Cover points of the test plan that no test hits, each a line of the
 # README's known issues. They are reported and do not fail the run.
-# u_cov_bfm.cp_sum_sat cannot be hit. Each part of a product of an 18-bit
-# sample and a 16-bit weight is at most 2^33, so the sum of 16 shifted by 15 is
-# at most 2^22 and never reaches the 24-bit limit (datasheet, section 3.4).
-COV_KNOWN ?= u_cov_bfm.cp_sum_sat
+COV_KNOWN ?=
 
 # test=file pairs, one per run that counts. A test of TOP_KNOWN can stop at
 # $fatal, which writes no coverage file, so its run does not count.

@@ -1,6 +1,8 @@
 // -----------------------------------------------------------------------------
-// gdb_cov_bfm.sv : beamformer decision point and read cover points
+// gdb_cov_bfm.sv : beamformer cover points and sum bound assertion
 // -----------------------------------------------------------------------------
+
+`include "gdb_assert.svh"
 
 module gdb_cov_bfm (
     input logic clk_i,
@@ -100,11 +102,15 @@ module gdb_cov_bfm (
     end
   end
 
-  cp_sum_sat :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) |sat_i);
-
   cp_all_slots_one_sub :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       read_valid_i && read_beat_i == 11'(LastBeat) && beat_same);
+
+  // ---------------------------------------------------------------------------
+  // Beamlet sums
+  // ---------------------------------------------------------------------------
+  // Every sum stays below the 24-bit limit by construction, so a saturation
+  // is a design error and not a case to cover
+  `GDB_ASSERT(SumNeverSaturates, sat_i == '0, clk_i, rst_ni)
 
 endmodule

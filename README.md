@@ -184,7 +184,7 @@ missed target with its best figure, or a weakness found by tests or review.
 
 | Item | Kind | Detail |
 |---|---|---|
-| Cover point at zero | limitation | `u_cov_bfm.cp_sum_sat` (beamformer sum saturation) is listed in COV_KNOWN of `dv/cov/cov.mk`, which make coverage reports without failing. No stimulus can hit it: each part of a product of an 18-bit sample and a 16-bit weight is at most 2^33, so the sum of 16 shifted by 15 is at most 2^22 and never reaches the 24-bit limit (datasheet, section 3.4), and counter 21 reads zero by construction. |
+| Beamformer sum saturation | limitation | No stimulus can saturate the beamformer sum: each part of a product of an 18-bit sample and a 16-bit weight is at most 2^33, so the sum of 16 shifted by 15 is at most 2^22 and never reaches the 24-bit limit (datasheet, section 3.4). The saturation is therefore asserted never to happen (SumNeverSaturates in `dv/cov/gdb_cov_bfm.sv`, in every build with coverage) rather than covered, and counter 21 reads zero by construction. |
 | Coverage gaps | weakness | gdb_fft_a_twiddle.sv holds 130 table entries that no twiddle exponent of the 256-point transform reaches, so fft_a lines stay near 67% without an exclusion. Branches of cmd (88.7%), csc (89.9%), fft_a (85.7%) and mon (86.0%) are below 90% in make coverage, although the design as a whole is at 93.9%. |
 | CI length | missed target | The requirements aim at half an hour for CI with coverage, proofs and mutants, and CI must end well inside 120 minutes on two cores. On six of the eight cores of the shared machine, beside a layout and the netlist tests, `bash .ci/run` on a clean clone of the release passed in 36 minutes of wall time and 159 minutes of CPU time (Goderich-DBF build and run, section 3.1). Half an hour was not shown, and no run on eight idle cores was made. On two cores a run needs about 80 minutes, estimated from the CPU time only, because no run on two cores was made after the object cache and the mutant runner change. Most of the CPU time goes to the top-level testbench build and its 48 tests with coverage, the mutant builds (the command unit's nine at about 100 s each), the proofs and the 64-frame run (15 minutes of CPU). |
 | Coverage registration file | weakness | With coverage, Verilator puts the registration of every coverage point of the three-tile testbench into one slow-path file of 11 MB, which compiled for about 9 minutes on one core at `-O1`, so the three-tile build took 704 s. The top testbench has one such file of 7.6 MB. Slow-path files now compile at `-O0`, and the three-tile build was not timed again. |
