@@ -618,8 +618,11 @@ module tb_gdb_csc;
     end
   endtask
 
+  // Outside the exact phases a step either leaves whole or is dropped whole,
+  // and min_whole is the number of steps that the cascade rules keep
   task automatic finish_phase(input string name, input int unsigned steps, input bit exact,
-                              input bit expect_ovf, input bit expect_alone, input bit expect_drop);
+                              input bit expect_ovf, input bit expect_alone, input bit expect_drop,
+                              input int unsigned min_whole = 0);
     int unsigned errors_at_start;
     int unsigned whole;
     errors_at_start = errors;
@@ -659,6 +662,10 @@ module tb_gdb_csc;
       if (expect_drop && got_step_drop == 0) begin
         errors++;
         $display("%s: no step drop counted", name);
+      end
+      if (whole < min_whole) begin
+        errors++;
+        $display("%s: %0d steps whole, at least %0d expected", name, whole, min_whole);
       end
     end
     $display(
@@ -958,7 +965,9 @@ module tb_gdb_csc;
     run_phase("filler", steps, RoleMid, 1, 0);
     stall_from = cycle + Base + 1600;
     stall_to   = cycle + Base + 1600 + 2 * StepCycles;
-    finish_phase("announcement on filler beats", steps.size(), 0, 0, 0, 1);
+    // Steps 2 and 3 start in the stall with the local FIFO full and may drop.
+    // Step 1 was admitted and is completed with filler beats.
+    finish_phase("announcement on filler beats", steps.size(), 0, 0, 0, 1, 3);
     if (filler_swaps == 0) begin
       errors++;
       $display("filler: no filler beat carried the swap flag");
@@ -1011,8 +1020,9 @@ module tb_gdb_csc;
       s.skew = (i == 1) ? -120 : -20;
       steps.push_back(s);
     end
+    // Without a downstream stall no step drops
     run_phase("overflow", steps, RoleMid, 1, 0);
-    finish_phase("upstream overflow", steps.size(), 0, 1, 0, 0);
+    finish_phase("upstream overflow", steps.size(), 0, 1, 0, 0, steps.size());
 
     // Upstream late by more than the FIFO
     steps.delete();
@@ -1022,7 +1032,7 @@ module tb_gdb_csc;
       steps.push_back(s);
     end
     run_phase("alone", steps, RoleMid, 1, 0);
-    finish_phase("local alone", steps.size(), 0, 0, 1, 0);
+    finish_phase("local alone", steps.size(), 0, 0, 1, 0, steps.size());
 
     // Upstream absent for a step
     steps.delete();
@@ -1034,7 +1044,7 @@ module tb_gdb_csc;
     s = plain_step(800, 2);
     steps.push_back(s);
     run_phase("absent", steps, RoleMid, 1, 0);
-    finish_phase("upstream absent", steps.size(), 0, 0, 1, 0);
+    finish_phase("upstream absent", steps.size(), 0, 0, 1, 0, steps.size());
 
     // Downstream stall past the local FIFO
     steps.delete();
@@ -1045,7 +1055,8 @@ module tb_gdb_csc;
     run_phase("stall", steps, RoleMid, 1, 0);
     stall_from = cycle + Base + 600;
     stall_to   = cycle + Base + 600 + 3 * StepCycles;
-    finish_phase("downstream stall", steps.size(), 0, 0, 0, 1);
+    // Steps 1 to 3 start in the stall and may drop, step 0 is completed
+    finish_phase("downstream stall", steps.size(), 0, 0, 0, 1, 2);
 
     // An upstream step cut by a disable upstream, seen by a tail
     steps.delete();
