@@ -697,12 +697,31 @@ module gdb_tb_top;
     return is_tail ? tb_feed_steps() : tb_casc_steps();
   endfunction
 
+  // Beat 0 of the last two steps against the nominal cycle N of interface
+  // section 5, which leaves gdb_bfm in N - 4 and, on the head with an
+  // always-ready output, the cascade output in N + 1
   function automatic void report_timing();
-    for (int m = 0; m < 2; m++) begin
-      longint nominal = step_last_cycle[m] + longint'(LatStepOut) + longint'(position * hop);
+    longint last = tb_steps_done() - 1;
+    bit exact = u_lanes.jitter_max == 0;
+    for (longint m = last - 1; m <= last; m++) begin
+      longint nominal, bfm_at, casc_at;
+      if (m < 0) continue;
+      nominal = step_last_cycle[6'(m%64)] + longint'(LatStepOut) + longint'(position * hop);
+      bfm_at = bfm_first_cycle[6'(m%64)] - nominal;
+      casc_at = is_tail ? 0 : tb_casc_first_cycle(m) - nominal;
       $display("timing step %0d: bfm beat 0 at nominal %0d, cascade out %0d, upstream in %0d", m,
-               bfm_first_cycle[m] - nominal, is_tail ? 0 : tb_casc_first_cycle(m) - nominal,
-               position > 0 ? up_start_cycle[m] - nominal : 0);
+               bfm_at, casc_at, position > 0 ? up_start_cycle[6'(m%64)] - nominal : 0);
+      // Lane jitter leaves N open, and a netlist has no beamformer port
+`ifndef GDB_NETLIST
+      if (exact && bfm_at != -4) begin
+        fail($sformatf("step %0d: bfm beat 0 at nominal %0d, -4 specified", m, bfm_at));
+      end
+`endif
+      // Only the head's cascade beats wait for nothing, and only with an always-ready output
+      if (exact && position == 0 && !is_tail && casc_ready_mode == 0 && !casc_ready_low &&
+          casc_at != 1) begin
+        fail($sformatf("step %0d: cascade beat 0 at nominal %0d, +1 specified", m, casc_at));
+      end
     end
   endfunction
 
