@@ -36,8 +36,8 @@ The targets of the test command are listed in the following table.
    * - formal-sva
      - the concurrent-assertion twins of the proofs in Verilator
    * - mutants
-     - the 40 rows of ``dv/mutants/mutants.tsv`` (deliberate RTL bugs applied
-       to copies of the tree) against their tests
+     - the 40 rows of ``dv/mutants/mutants.tsv`` (deliberate test bugs in the
+       RTL, applied to copies of the tree) against their tests
    * - coverage
      - the unit and top-level tests, with the coverage file that each run
        writes merged by verilator_coverage, failing below 90% of lines or
