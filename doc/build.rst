@@ -220,8 +220,7 @@ because ``-O2`` did not shorten test-top-single.
 
 The command unit testbench builds at ``-O0`` (``dv/unit/cmd/unit.mk``),
 because its model compiles for minutes and its test runs for seconds. Its
-watchdog ends a hung mutant after 20 ms of simulated time, ten times a passing
-run.
+cycle watchdog ends a hung mutant at ten times the length of a passing run.
 
 4.3 Object cache
 ----------------

@@ -239,6 +239,10 @@ module tb_gdb_bfm;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // About four times a passing run of 66,534 cycles
+  localparam int unsigned WatchdogCycles = 270_000;
+  `include "gdb_tb_watchdog.svh"
+
   // After a disable no beat may leave until the next ready pulse, and no
   // event from the second edge after the disable. since_cut counts the edges
   // after the last one that took the enable clear, -1 once a pulse is shown.

@@ -4,7 +4,8 @@
 
 BFM_BLD  := $(BUILD)/bfm
 BFM_SRCS := $(GDB_ROOT)/dv/unit/bfm/tb_gdb_bfm.sv
-BFM_INCS := $(GDB_ROOT)/dv/tb/common/gdb_disable_lib.svh
+BFM_INCS := $(GDB_ROOT)/dv/tb/common/gdb_disable_lib.svh \
+            $(GDB_ROOT)/dv/tb/common/gdb_tb_watchdog.svh
 BFM_RTL  := $(wildcard $(GDB_ROOT)/rtl/bfm/*.sv)
 
 UNIT_TESTS += test-bfm

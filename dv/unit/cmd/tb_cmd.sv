@@ -1834,13 +1834,8 @@ module tb_cmd;
     $finish;
   end
 
-  // Watchdog at ten times a passing run (about 2 ms), so that a hung
-  // mutant ends soon also in the -O0 build
-  initial begin
-    #(64'd20_000_000);
-    $display("[tb_cmd] timeout");
-    $display("0 passed, 1 failed");
-    $finish;
-  end
+  // Ten times a passing run of 214,365 cycles
+  localparam int unsigned WatchdogCycles = 2_150_000;
+  `include "gdb_tb_watchdog.svh"
 
 endmodule

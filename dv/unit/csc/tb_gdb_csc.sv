@@ -111,6 +111,10 @@ module tb_gdb_csc;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // About four times a passing run of 169,757 cycles
+  localparam int unsigned WatchdogCycles = 680_000;
+  `include "gdb_tb_watchdog.svh"
+
   always @(negedge clk) begin
     local_valid = loc_at.exists(cycle);
     local_beat = local_valid ? loc_at[cycle] : 'x;

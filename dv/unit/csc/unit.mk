@@ -14,7 +14,8 @@ test-csc: $(CSC_BLD)/Vtb_gdb_csc
 	grep -q '^PASS' $(CSC_BLD)/run.log
 	! grep -q 'Assertion failed' $(CSC_BLD)/run.log
 
-$(CSC_BLD)/Vtb_gdb_csc: $(CSC_SRCS) $(CSC_RTL)
+$(CSC_BLD)/Vtb_gdb_csc: $(CSC_SRCS) $(CSC_RTL) $(GDB_ROOT)/dv/tb/common/gdb_tb_watchdog.svh
 	@mkdir -p $(CSC_BLD)
 	$(VERILATOR) $(VSIM_FLAGS) $(CSC_BLD) -f $(GDB_ROOT)/rtl/common.f \
-	  -f $(GDB_ROOT)/rtl/csc/csc.f $(CSC_SRCS) --top-module tb_gdb_csc
+	  -f $(GDB_ROOT)/rtl/csc/csc.f +incdir+$(GDB_ROOT)/dv/tb/common $(CSC_SRCS) \
+	  --top-module tb_gdb_csc

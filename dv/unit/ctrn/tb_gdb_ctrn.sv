@@ -58,6 +58,10 @@ module tb_gdb_ctrn;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // About four times a passing run of 11,740 cycles
+  localparam int unsigned WatchdogCycles = 47_000;
+  `include "gdb_tb_watchdog.svh"
+
   function automatic gdb_cplx18_t random_sample();
     gdb_cplx18_t value;
     value.i = AnaW'($urandom);

@@ -29,7 +29,9 @@ test-ctrn: $(CTRN_BLD)/Vtb_gdb_ctrn
 	    echo 'FAIL tb_gdb_ctrn: violation 2 not flagged by NoRewriteBeforeRelease'; exit 1; }
 	@echo "test-ctrn: PASS"
 
-$(CTRN_BLD)/Vtb_gdb_ctrn: $(CTRN_SRCS) $(GDB_ROOT)/rtl/ctrn/gdb_ctrn.sv
+$(CTRN_BLD)/Vtb_gdb_ctrn: $(CTRN_SRCS) $(GDB_ROOT)/rtl/ctrn/gdb_ctrn.sv \
+                          $(GDB_ROOT)/dv/tb/common/gdb_tb_watchdog.svh
 	@mkdir -p $(CTRN_BLD)
 	$(VERILATOR) $(VSIM_FLAGS) $(CTRN_BLD) -f $(GDB_ROOT)/rtl/common.f \
-	  -f $(GDB_ROOT)/rtl/ctrn/ctrn.f $(CTRN_SRCS) --top-module tb_gdb_ctrn
+	  -f $(GDB_ROOT)/rtl/ctrn/ctrn.f +incdir+$(GDB_ROOT)/dv/tb/common $(CTRN_SRCS) \
+	  --top-module tb_gdb_ctrn

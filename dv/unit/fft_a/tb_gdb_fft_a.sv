@@ -44,6 +44,10 @@ module tb_gdb_fft_a;
   // Cycles count rising edges, the testbench drives and samples on falling ones
   always @(posedge clk) cycle++;
 
+  // About four times a passing run of 374,439 cycles
+  localparam int unsigned WatchdogCycles = 1_500_000;
+  `include "gdb_tb_watchdog.svh"
+
   gdb_fft_a u_dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),

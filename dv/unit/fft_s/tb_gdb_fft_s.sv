@@ -43,6 +43,10 @@ module tb_gdb_fft_s;
   // Cycles count rising edges, the testbench drives and samples on falling ones
   always @(posedge clk) cycle++;
 
+  // About four times a passing run of 4,447,617 cycles
+  localparam int unsigned WatchdogCycles = 18_000_000;
+  `include "gdb_tb_watchdog.svh"
+
   gdb_fft_s u_dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),

@@ -168,6 +168,10 @@ module tb_gdb_ingress;
   logic   [NumElem-1:0] burst_lanes = NumElem'(1 << BurstLane);
   int                   last_sent                              [NumElem];
 
+  // About four times a passing run of 396,770 cycles
+  localparam int unsigned WatchdogCycles = 1_600_000;
+  `include "gdb_tb_watchdog.svh"
+
   always @(negedge clk) begin
     for (int e = 0; e < NumElem; e++) begin
       longint rel;

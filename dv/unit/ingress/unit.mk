@@ -16,6 +16,7 @@ $(BUILD)/ingress/Vtb_gdb_ingress: $(INGRESS_SRCS) $(INGRESS_C) \
                                  $(wildcard $(GDB_ROOT)/rtl/ingress/*.sv) \
                                  $(wildcard $(GDB_ROOT)/rtl/common/*) \
                                  $(GDB_ROOT)/dv/tb/common/gdb_tb_arith.svh \
+                                 $(GDB_ROOT)/dv/tb/common/gdb_tb_watchdog.svh \
                                  $(wildcard $(GDB_ROOT)/dv/model/*.h)
 	@mkdir -p $(BUILD)/ingress
 	$(VERILATOR) $(VSIM_FLAGS) $(BUILD)/ingress --top-module tb_gdb_ingress \

@@ -91,6 +91,10 @@ module tb_gdb_pfb_a;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // About four times a passing run of 108,086 cycles
+  localparam int unsigned WatchdogCycles = 440_000;
+  `include "gdb_tb_watchdog.svh"
+
   `include "gdb_tb_arith.svh"
 
   // u[r] of every element for step m of the running acquisition

@@ -14,6 +14,7 @@ test-pfb_a: $(BUILD)/pfb_a/Vtb_gdb_pfb_a
 
 $(BUILD)/pfb_a/Vtb_gdb_pfb_a: $(PFB_A_SRCS) $(PFB_A_C) $(wildcard $(GDB_ROOT)/rtl/pfb_a/*.sv) \
                              $(GDB_ROOT)/dv/tb/common/gdb_tb_arith.svh \
+                             $(GDB_ROOT)/dv/tb/common/gdb_tb_watchdog.svh \
                              $(wildcard $(GDB_ROOT)/rtl/common/*) \
                              $(wildcard $(GDB_ROOT)/dv/model/*.h)
 	@mkdir -p $(BUILD)/pfb_a
