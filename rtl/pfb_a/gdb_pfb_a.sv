@@ -66,7 +66,6 @@ module gdb_pfb_a
   always_ff @(posedge clk_i) begin
     if (accept) begin
       wr_data_q <= vec_i.data;
-      wr_off_q  <= vec_i.tag.sample;
     end
   end
 
@@ -77,6 +76,7 @@ module gdb_pfb_a
       acq_q      <= 1'b0;
       wr_busy_q  <= 1'b0;
       wr_word_q  <= '0;
+      wr_off_q   <= '0;
       wr_bank_q  <= '0;
       blocks_q   <= '0;
       step_tag_q <= '0;
@@ -89,6 +89,7 @@ module gdb_pfb_a
         acq_q     <= 1'b1;
         wr_busy_q <= 1'b1;
         wr_word_q <= '0;
+        wr_off_q  <= vec_i.tag.sample;
         if (vec_i.start) begin
           blocks_q <= '0;
         end
