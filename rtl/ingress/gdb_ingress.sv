@@ -209,6 +209,16 @@ module gdb_ingress
       for (int unsigned e = 0; e < NumElem; e++) begin
         raw_q[e] <= lane_active[e] ? head[e].x : '0;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vtag_q   <= '0;
+      vstart_q <= 1'b0;
+      vwptr_q  <= '0;
+      vfill_q  <= '0;
+    end else if (issue) begin
       vtag_q.frame  <= frame_start ? next_frame : frame_q;
       vtag_q.step   <= tag_step;
       vtag_q.sample <= tag_sample;
@@ -281,33 +291,39 @@ module gdb_ingress
   // ---------------------------------------------------------------------------
   // Output vector
   // ---------------------------------------------------------------------------
-  gdb_vec_t vec_q;
-  logic     vec_valid_q;
+  gdb_cplx16_t [NumElem-1:0] vec_data_q;
+  gdb_vtag_t                 vec_tag_q;
+  logic                      vec_start_q;
+  logic                      vec_valid_q;
 
-  // The tag is copied on the first element, well before the next issue can
-  // overwrite the issued-vector registers.
   always_ff @(posedge clk_i) begin
     if (cmul_valid[0]) begin
       for (int unsigned m = 0; m < NumCmul; m++) begin
-        vec_q.data[{1'(m), cmul_slot[0]}] <= cmul_data[m];
-      end
-      if (cmul_slot[0] == '0) begin
-        vec_q.tag   <= vtag_q;
-        vec_q.start <= vstart_q;
+        vec_data_q[{1'(m), cmul_slot[0]}] <= cmul_data[m];
       end
     end
   end
 
+  // The tag is copied on the first element, well before the next issue can
+  // overwrite the issued-vector registers.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      vec_tag_q   <= '0;
+      vec_start_q <= 1'b0;
       vec_valid_q <= 1'b0;
     end else begin
+      if (cmul_valid[0] && (cmul_slot[0] == '0)) begin
+        vec_tag_q   <= vtag_q;
+        vec_start_q <= vstart_q;
+      end
       vec_valid_q <= cfg_i.enable && cmul_valid[0] && (cmul_slot[0] == '1);
     end
   end
 
   assign vec_valid_o = vec_valid_q;
-  assign vec_o       = vec_q;
+  assign vec_o.start = vec_start_q;
+  assign vec_o.tag   = vec_tag_q;
+  assign vec_o.data  = vec_data_q;
 
   // ---------------------------------------------------------------------------
   // Ready flops

@@ -35,22 +35,20 @@ module gdb_ingress_cmul
   // Pipeline control
   // ---------------------------------------------------------------------------
   logic [Stages-1:0] valid_d, valid_q;
-  logic [CmulSlotW-1:0] slot_q[Stages];
+  logic [Stages-1:0][CmulSlotW-1:0] slot_q;
 
   assign valid_d = flush_i ? '0 : {valid_q[Stages-2:0], in_valid_i};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
+      slot_q  <= '0;
     end else begin
-      valid_q <= valid_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    slot_q[0] <= in_slot_i;
-    for (int unsigned s = 1; s < Stages; s++) begin
-      slot_q[s] <= slot_q[s-1];
+      valid_q   <= valid_d;
+      slot_q[0] <= in_slot_i;
+      for (int unsigned s = 1; s < Stages; s++) begin
+        slot_q[s] <= slot_q[s-1];
+      end
     end
   end
 
@@ -85,9 +83,17 @@ module gdb_ingress_cmul
   gdb_cplx14_t sample_q;
   gdb_cplx16_t gain1_q;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bypass_q <= 1'b0;
+      zero_q   <= 1'b0;
+    end else begin
+      bypass_q <= (in_delay_i == '0);
+      zero_q   <= (in_delay_i > in_fill_i);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    bypass_q <= (in_delay_i == '0);
-    zero_q   <= (in_delay_i > in_fill_i);
     sample_q <= in_sample_i;
     gain1_q  <= in_gain_i;
   end
