@@ -148,8 +148,12 @@ module gdb_fft_a
   logic last_valid;
   logic [PosW-1:0] last_pos;
   logic negate;
-  gdb_lane4_t out_d, out_q;
+  gdb_lane4_t out_d;
   logic out_valid_q;
+  gdb_stag_t out_tag_q;
+  logic [ElemW-1:0] out_elem_q;
+  logic [SubW-1:0] out_index_q;
+  gdb_cplx18_t [NumGroups-1:0] out_data_q;
 
   assign last_valid = bf_valid[FftAStages];
   assign last_pos   = out_pos_q;
@@ -187,12 +191,27 @@ module gdb_fft_a
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_tag_q   <= '0;
+      out_elem_q  <= '0;
+      out_index_q <= '0;
+    end else begin
+      out_tag_q   <= out_d.tag;
+      out_elem_q  <= out_d.elem;
+      out_index_q <= out_d.index;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    out_q <= out_d;
+    out_data_q <= out_d.data;
   end
 
   assign out_valid_o = out_valid_q;
-  assign out_o       = out_q;
+  assign out_o.tag   = out_tag_q;
+  assign out_o.elem  = out_elem_q;
+  assign out_o.index = out_index_q;
+  assign out_o.data  = out_data_q;
 
   // ---------------------------------------------------------------------------
   // Saturation events

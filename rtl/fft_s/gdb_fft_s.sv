@@ -120,7 +120,10 @@ module gdb_fft_s
 
   logic [PosW-1:0] out_pos_q;
   logic out_valid_q;
-  gdb_pair_t out_d, out_q;
+  gdb_pair_t out_d;
+  gdb_stag_t out_tag_q;
+  logic [BinW-2:0] out_index_q;
+  gdb_fft_s_pair_data_t out_data_q;
 
   assign tag_pop = bf_valid[Last] && out_pos_q == LastPos;
 
@@ -146,12 +149,24 @@ module gdb_fft_s
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_tag_q   <= '0;
+      out_index_q <= '0;
+    end else begin
+      out_tag_q   <= out_d.tag;
+      out_index_q <= out_d.index;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    out_q <= out_d;
+    out_data_q <= out_d.data;
   end
 
   assign out_valid_o = out_valid_q;
-  assign out_o       = out_q;
+  assign out_o.tag   = out_tag_q;
+  assign out_o.index = out_index_q;
+  assign out_o.data  = out_data_q;
 
   // ---------------------------------------------------------------------------
   // Saturation events
