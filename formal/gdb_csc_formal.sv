@@ -86,7 +86,7 @@ module gdb_csc_formal
   assign out_tag      = tail ? sw_beat.tag : gdb_ctag_t'(casc_out_tuser);
   assign in_mark      = local_i[MarkBit];
   assign head_mark    = u_dut.loc[MarkBit];
-  assign pair_mark    = u_dut.pair_q.beat[MarkBit];
+  assign pair_mark    = u_dut.pair_map_q[0].bin[0];
   assign out_mark     = sw_beat[MarkBit];
   assign pair_watched = u_dut.pair_valid_q && pair_mark;
   assign out_watched  = u_dut.out_valid_q && out_mark;

@@ -155,12 +155,20 @@ module gdb_csc
   // Output stages
   // ---------------------------------------------------------------------------
   logic out_valid_q;
-  gdb_beat_t out_q;
+  logic out_start_q;
+  gdb_ctag_t out_tag_q;
+  gdb_map_t [NumPipes-1:0] out_map_q;
+  gdb_cplx24_t [NumPipes-1:0] out_data_q;
   logic out_stale_d, out_stale_q;
   logic out_ready;
   logic out_adv;
   logic pair_valid_q;
-  gdb_csc_pair_t pair_q;
+  logic pair_start_q;
+  gdb_ctag_t pair_tag_q;
+  logic pair_use_up_q;
+  gdb_map_t [NumPipes-1:0] pair_map_q;
+  gdb_cplx24_t [NumPipes-1:0] pair_data_q;
+  gdb_cplx24_t [NumPipes-1:0] pair_up_q;
   logic pair_adv;
 
   assign out_ready = (tail && !out_stale_q) || casc_out_tready_i;
@@ -441,9 +449,23 @@ module gdb_csc
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_start_q  <= 1'b0;
+      pair_tag_q    <= '0;
+      pair_use_up_q <= 1'b0;
+    end else if (pair_adv && fire) begin
+      pair_start_q  <= pair_d.beat.start;
+      pair_tag_q    <= pair_d.beat.tag;
+      pair_use_up_q <= pair_d.use_up;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (pair_adv && fire) begin
-      pair_q <= pair_d;
+      pair_map_q  <= pair_d.beat.map;
+      pair_data_q <= pair_d.beat.data;
+      pair_up_q   <= pair_d.up;
     end
   end
 
@@ -466,11 +488,13 @@ module gdb_csc
   gdb_cplx24_t [NumPipes-1:0] up_term;
 
   always_comb begin
-    sum_beat = pair_q.beat;
+    sum_beat.start = pair_start_q;
+    sum_beat.tag   = pair_tag_q;
+    sum_beat.map   = pair_map_q;
     for (int unsigned q = 0; q < NumPipes; q++) begin
-      up_term[q] = pair_q.use_up ? pair_q.up[q] : '0;
-      sum_beat.data[q].i = sat_sum(pair_q.beat.data[q].i, up_term[q].i, clip[q][0]);
-      sum_beat.data[q].q = sat_sum(pair_q.beat.data[q].q, up_term[q].q, clip[q][1]);
+      up_term[q] = pair_use_up_q ? pair_up_q[q] : '0;
+      sum_beat.data[q].i = sat_sum(pair_data_q[q].i, up_term[q].i, clip[q][0]);
+      sum_beat.data[q].q = sat_sum(pair_data_q[q].q, up_term[q].q, clip[q][1]);
     end
   end
 
@@ -491,6 +515,16 @@ module gdb_csc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      out_start_q <= 1'b0;
+      out_tag_q   <= '0;
+    end else if (out_adv && pair_valid_q) begin
+      out_start_q <= sum_beat.start;
+      out_tag_q   <= sum_beat.tag;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       out_stale_q <= 1'b0;
     end else begin
       out_stale_q <= out_stale_d;
@@ -499,7 +533,8 @@ module gdb_csc
 
   always_ff @(posedge clk_i) begin
     if (out_adv && pair_valid_q) begin
-      out_q <= sum_beat;
+      out_map_q  <= sum_beat.map;
+      out_data_q <= sum_beat.data;
     end
   end
 
@@ -507,11 +542,14 @@ module gdb_csc
   // Ports
   // ---------------------------------------------------------------------------
   assign casc_out_tvalid_o = out_valid_q && (!tail || out_stale_q);
-  assign casc_out_tdata_o  = CascTdataW'(out_q.data);
-  assign casc_out_tuser_o  = out_q.tag;
-  assign casc_out_tlast_o  = out_q.tag.beat == BeatW'(NumBeats - 1);
+  assign casc_out_tdata_o  = CascTdataW'(out_data_q);
+  assign casc_out_tuser_o  = out_tag_q;
+  assign casc_out_tlast_o  = out_tag_q.beat == BeatW'(NumBeats - 1);
   assign sw_valid_o        = out_valid_q && tail && !out_stale_q;
-  assign sw_o              = out_q;
+  assign sw_o.start        = out_start_q;
+  assign sw_o.tag          = out_tag_q;
+  assign sw_o.map          = out_map_q;
+  assign sw_o.data         = out_data_q;
   assign mon_valid_o       = out_valid_q && out_ready && !out_stale_q;
 
   // ---------------------------------------------------------------------------
@@ -558,11 +596,11 @@ module gdb_csc
     end else if (!enable) begin
       order_beat_q <= '0;
     end else if (out_fire && !out_stale_q) begin
-      order_beat_q <= (out_q.tag.beat == BeatW'(NumBeats - 1)) ? '0 : out_q.tag.beat + 1'b1;
+      order_beat_q <= (out_tag_q.beat == BeatW'(NumBeats - 1)) ? '0 : out_tag_q.beat + 1'b1;
     end
   end
 
-  `GDB_ASSERT(SlotOrder, out_fire && !out_stale_q |-> out_q.tag.beat == order_beat_q, clk_i, rst_ni)
+  `GDB_ASSERT(SlotOrder, out_fire && !out_stale_q |-> out_tag_q.beat == order_beat_q, clk_i, rst_ni)
   `GDB_ASSERT(LocalNoOverflowPush, loc_push |-> loc_ready, clk_i, rst_ni)
   `GDB_ASSERT(LocalPopValid, loc_pop |-> loc_valid, clk_i, rst_ni)
   `GDB_ASSERT(CascOutStable,
