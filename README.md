@@ -166,7 +166,7 @@ targets are those of the requirements.
 | Reduced gdb_top netlist against the C model, tests single, commit and sched-driver | every feeder sample and counter as modelled | single passed, 38,512 cycles, 52 feeder steps and 13,312 samples, 4.3 minutes (4.3 minutes of CPU) in 53 MB. commit passed, 48,523 cycles, 52 feeder steps and 13,312 samples, 5.3 minutes (5.3 minutes of CPU) in 53 MB. sched-driver passed, 100,107 cycles, 264 feeder steps and 67,584 samples, 11.2 minutes (11.2 minutes of CPU) in 56 MB | `make netlist-test` (not in CI) |
 | Planted fault in a copy of the converted netlist, bit 0 of feed_tdata_o stuck at 0, test single | the test fails | on the netlist of the RTL before the upstream absent rule of gdb_csc, the shared FFT input stage and the parity form of the SECDED check bits: failed with 6,193 errors, the first at feeder step 2 sample 208 (seen (0,0), expected (1,0) from the model), make stopped with an error | `make netlist-single` with `NETLIST_TB_BLD` and `NETLIST_TB_SRC` on the copy (not in CI) |
 | Control outputs of the reduced gdb_top netlist known after reset, Icarus from X | every control output known after reset | all 15 known from the last reset cycle on, 6,015 samples (15 outputs over 401 cycles). Compile 1.8 minutes (1.9 minutes of CPU) in 6.8 GB, run 4.0 minutes (3.9 minutes of CPU) in 2.6 GB | `make netlist-x` (not in CI) |
-| Cells per unit at the reduced configuration, flow synthesis | at most 40,000 for a unit laid out whole | gdb_csc 8,094 with 8 macros, gdb_mon 9,508, gdb_ingress 26,973, gdb_sw 38,793 with 8 macros, gdb_cmd 78,950 (worst setup slack before placement -294 ps), gdb_ctrn 156,615 (+1,755 ps before placement) | `make pnr-gdb_csc`, `pnr-gdb_mon`, `pnr-gdb_ingress`, `pnr-gdb_sw`, `pnr-gdb_cmd`, `pnr-gdb_ctrn` (not in CI) |
+| Cells per unit at the reduced configuration, flow synthesis | at most 40,000 for a unit laid out whole | gdb_csc 8,094 with 8 macros, gdb_mon 9,508, gdb_ingress 26,973, gdb_sw 38,793 with 8 macros, gdb_cmd 78,950 (worst setup slack before placement -294 ps), gdb_ctrn 156,615 (+1,755 ps before placement), gdb_fft_a 33,673, gdb_pfb_a 41,047, gdb_fft_s 87,198; the last three on the RTL before the renames and register resets of the release | `make pnr-gdb_csc`, `pnr-gdb_mon`, `pnr-gdb_ingress`, `pnr-gdb_sw`, `pnr-gdb_cmd`, `pnr-gdb_ctrn`, `pnr-gdb_fft_a`, `pnr-gdb_pfb_a`, `pnr-gdb_fft_s` (not in CI) |
 | Layout of gdb_csc at the reduced configuration, 3.125 ns, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 8,094 cells and 8 macros synthesized, 9,560 cells placed, 0 unrouted nets, 0 DRC violations; setup +789.5 ps (WC) and +932.9 ps (BC), hold +15.9 ps and +22.0 ps, reset recovery +1,862.5 ps and +1,985.5 ps, removal +39.9 ps and +80.4 ps; synthesis 51 s and layout 90 minutes at 4.1 GB peak on a loaded machine, on the RTL with the upstream absent rule and before the reset of its beat registers | `make pnr-gdb_csc` (not in CI) |
 | Layout of gdb_mon at the reduced configuration, 3.125 ns, WC and BC corners | as above | 9,508 cells synthesized, 9,884 placed, 0 unrouted nets, 0 DRC violations; setup +794.4 ps (WC) and +1,508.3 ps (BC), hold +29.0 ps and +37.9 ps, reset recovery +1,905.6 ps and +2,009.9 ps, removal +38.2 ps and +82.6 ps; 1.9 hours of layout on a loaded machine | `make pnr-gdb_mon` (not in CI) |
 | Layout of gdb_ingress at the reduced configuration, 3.125 ns, WC and BC corners | as above | 26,973 cells and 2 macros synthesized, 28,463 cells placed, 0 unrouted nets, 0 DRC violations; setup +1,176.2 ps (WC) and +1,698.4 ps (BC), hold +56.6 ps and +7.2 ps, reset recovery +1,690.9 ps and +1,923.3 ps, removal +76.3 ps and +75.1 ps; 2.0 hours of layout on a loaded machine | `make pnr-gdb_ingress` (not in CI) |
@@ -184,7 +184,7 @@ missed target with its best figure, or a weakness found by tests or review.
 
 | Item | Kind | Detail |
 |---|---|---|
-| Beamformer sum saturation | limitation | No stimulus can saturate the beamformer sum: each part of a product of an 18-bit sample and a 16-bit weight is at most 2^33, so the sum of 16 shifted by 15 is at most 2^22 and never reaches the 24-bit limit (datasheet, section 3.4). The saturation is therefore asserted never to happen (SumNeverSaturates in `dv/cov/gdb_cov_bfm.sv`, in every build with coverage) rather than covered, and counter 21 reads zero by construction. |
+| Beamformer sum saturation | limitation | No stimulus can saturate the beamformer sum: each part of a product of an 18-bit sample and a 16-bit weight is at most 2^33, so the sum of 16 shifted by 15 is at most 2^22 and never reaches the 24-bit limit (datasheet, section 3.4). The saturation is therefore asserted never to happen (SumNeverSaturates in `dv/cov/gdb_cov_bfm.sv`, in every build with coverage) rather than covered, and counter 21 reads zero by construction. The 64-frame run, the reduced configuration and the mutant copies are built without coverage, so they do not check it. |
 | Coverage gaps | weakness | gdb_fft_a_twiddle.sv holds 130 table entries that no twiddle exponent of the 256-point transform reaches, so fft_a lines stay near 67% without an exclusion. Branches of cmd (88.7%), csc (89.9%), fft_a (85.7%) and mon (86.0%) are below 90% in make coverage, although the design as a whole is at 93.9%. |
 | CI length | missed target | The requirements aim at half an hour for CI with coverage, proofs and mutants, and CI must end well inside 120 minutes on two cores. On six of the eight cores of the shared machine, beside a layout and the netlist tests, `bash .ci/run` on a clean clone of the release passed in 36 minutes of wall time and 159 minutes of CPU time (Goderich-DBF build and run, section 3.1). Half an hour was not shown, and no run on eight idle cores was made. On two cores a run needs about 80 minutes, estimated from the CPU time only, because no run on two cores was made after the object cache and the mutant runner change. Most of the CPU time goes to the top-level testbench build and its 48 tests with coverage, the mutant builds (the command unit's nine at about 100 s each), the proofs and the 64-frame run (15 minutes of CPU). |
 | Coverage registration file | weakness | With coverage, Verilator puts the registration of every coverage point of the three-tile testbench into one slow-path file of 11 MB, which compiled for about 9 minutes on one core at `-O1`, so the three-tile build took 704 s. The top testbench has one such file of 7.6 MB. Slow-path files now compile at `-O0`, and the three-tile build was not timed again. |
