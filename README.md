@@ -170,6 +170,7 @@ targets are those of the requirements.
 | Layout of gdb_csc at the reduced configuration, 3.125 ns, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 8,094 cells and 8 macros synthesized, 9,560 cells placed, 0 unrouted nets, 0 DRC violations; setup +789.5 ps (WC) and +932.9 ps (BC), hold +15.9 ps and +22.0 ps, reset recovery +1,862.5 ps and +1,985.5 ps, removal +39.9 ps and +80.4 ps; synthesis 51 s and layout 90 minutes at 4.1 GB peak on a loaded machine, on the RTL with the upstream absent rule and before the reset of its beat registers | `make pnr-gdb_csc` (not in CI) |
 | Layout of gdb_mon at the reduced configuration, 3.125 ns, WC and BC corners | as above | 9,508 cells synthesized, 9,884 placed, 0 unrouted nets, 0 DRC violations; setup +794.4 ps (WC) and +1,508.3 ps (BC), hold +29.0 ps and +37.9 ps, reset recovery +1,905.6 ps and +2,009.9 ps, removal +38.2 ps and +82.6 ps; 1.9 hours of layout on a loaded machine | `make pnr-gdb_mon` (not in CI) |
 | Layout of gdb_ingress at the reduced configuration, 3.125 ns, WC and BC corners | as above | 26,973 cells and 2 macros synthesized, 28,463 cells placed, 0 unrouted nets, 0 DRC violations; setup +1,176.2 ps (WC) and +1,698.4 ps (BC), hold +56.6 ps and +7.2 ps, reset recovery +1,690.9 ps and +1,923.3 ps, removal +76.3 ps and +75.1 ps; 2.0 hours of layout on a loaded machine | `make pnr-gdb_ingress` (not in CI) |
+| Layout of gdb_fft_a at the reduced configuration, 3.125 ns, WC and BC corners | as above | 33,673 cells synthesized, 33,288 placed, 0 unrouted nets, 0 DRC violations; setup +1,150.4 ps (WC) and +1,877.5 ps (BC), hold +59.5 ps and +27.7 ps, reset recovery +1,836.8 ps and +1,999.5 ps, removal +75.3 ps and +97.4 ps; synthesis 4.5 minutes and layout about 1.9 hours at 10.5 GB peak in detailed routing, on a loaded machine and on the RTL before the renames and register resets of the release | `make pnr-gdb_fft_a` (not in CI) |
 | Hitless commit over 64 frames at full load, 2,304 slots, 63 commits on alternating banks, each after a full wload and 512 maps | every commit sample-exact, no sample dropped | 18,881,280 switch beats and 16,783,360 feeder samples match the model, 63 swaps, no drop, every counter as modelled (21.3 M cycles, 23 minutes on a loaded machine with the earlier `-O1` build, 884 s of CPU time with the `-O2` build after the SECDED change) | `make test` (test-top-hitless) |
 | Mutants killed of the 40 drawn | all, at most two waived | 39 of 40 killed, m38 survived and is waived as equivalent (proved with eqy). Rows m01 and m16 left the table when the package dimensions replaced their lines, and m44 and m45 were drawn in their places | `make mutants` in the release CI run (Goderich-DBF build and run, section 3.1) (1,409 s), `make formal-eqy` |
 | SymbiYosys proofs (FIFO flop and RAM builds, SECDED, corner-turn halves, switch writes, cascade step integrity, cascade head-wait bound of 80 cycles, cascade local beats once and in order, exclusive feeder bin ownership, bank change only at the armed frame with one outcome per commit) | proved | 14 proof tasks of the 9 files passed, none listed as known: the preset task of the bank proof without a failure to depth 12 (bounded), cascade progress, cascade order and bank change by induction at depth 3, ownership at the reduced configuration by induction at depth 2 with bitwuzla | `make formal` in the release CI run (Goderich-DBF build and run, section 3.1) |
@@ -188,7 +189,7 @@ missed target with its best figure, or a weakness found by tests or review.
 | Coverage gaps | weakness | gdb_fft_a_twiddle.sv holds 130 table entries that no twiddle exponent of the 256-point transform reaches, so fft_a lines stay near 67% without an exclusion. Branches of cmd (88.7%), csc (89.9%), fft_a (85.7%) and mon (86.0%) are below 90% in make coverage, although the design as a whole is at 93.9%. |
 | CI length | missed target | The requirements aim at half an hour for CI with coverage, proofs and mutants, and CI must end well inside 120 minutes on two cores. On six of the eight cores of the shared machine, beside a layout and the netlist tests, `bash .ci/run` on a clean clone of the release passed in 36 minutes of wall time and 159 minutes of CPU time (Goderich-DBF build and run, section 3.1). Half an hour was not shown, and no run on eight idle cores was made. On two cores a run needs about 80 minutes, estimated from the CPU time only, because no run on two cores was made after the object cache and the mutant runner change. Most of the CPU time goes to the top-level testbench build and its 48 tests with coverage, the mutant builds (the command unit's nine at about 100 s each), the proofs and the 64-frame run (15 minutes of CPU). |
 | Coverage registration file | weakness | With coverage, Verilator puts the registration of every coverage point of the three-tile testbench into one slow-path file of 11 MB, which compiled for about 9 minutes on one core at `-O1`, so the three-tile build took 704 s. The top testbench has one such file of 7.6 MB. Slow-path files now compile at `-O0`, and the three-tile build was not timed again. |
-| make pnr | missed target | Three units have a finished layout at the reduced configuration, each passing every check of `syn/pnr_check.py` (gdb_csc, gdb_mon and gdb_ingress, figures above). gdb_csc took three attempts: the first stopped at clock-tree hold repair (buffer limit, hold -82 ps into its FIFO macros, because the minimum input delay left out the partner's clock tree), the second was stopped in routing, the third finished. gdb_sw (38,793 cells, 8 macros) failed twice: the first run was stopped in macro placement, and the second reached detailed routing after 90 minutes of layout, with a worst setup slack of +1,210 ps at the slow corner after global routing and no slew, capacitance or fanout violation, and was ended there when the machine ran out of memory (the router held 11.6 GB beside other jobs). gdb_ingress passed at its first attempt. gdb_cmd (78,950 cells) and gdb_ctrn (156,615 cells, its corner-turn storage in flops at this configuration) are over the cell limit, and gdb_fft_a, gdb_pfb_a, gdb_pfb_s, gdb_bfm and gdb_fft_s were not laid out, because one layout takes about two hours and up to 12 GB on the shared machine. The recovery and removal figures of the first gdb_mon report read 0.0, because the report script printed path slack in seconds; it now prints ps, and the reports above were written by the corrected script. |
+| make pnr | missed target | Four units have a finished layout at the reduced configuration, each passing every check of `syn/pnr_check.py` (gdb_csc, gdb_mon, gdb_ingress and gdb_fft_a, figures above). gdb_csc passed on its third attempt and again on the RTL with the upstream absent rule, after a first attempt stopped at clock-tree hold repair (buffer limit, hold -82 ps into its FIFO macros, because the minimum input delay left out the partner's clock tree) and a second was stopped in routing. gdb_fft_a passed on its second attempt, after the first was killed for memory in detailed routing beside other jobs. gdb_sw (38,793 cells, 8 macros) failed twice: the first run was stopped in macro placement, and the second reached detailed routing after 90 minutes of layout, with a worst setup slack of +1,210 ps at the slow corner after global routing and no slew, capacitance or fanout violation, and was ended there when the machine ran out of memory (the router held 11.6 GB beside other jobs). gdb_ingress passed at its first attempt. gdb_cmd (78,950 cells), gdb_ctrn (156,615 cells, its corner-turn storage in flops at this configuration), gdb_pfb_a (41,047 cells, +1,332 ps before placement) and gdb_fft_s (87,198 cells, +1,418 ps before placement) are over the cell limit, and gdb_pfb_s and gdb_bfm were not laid out, because one layout takes about two hours and up to 12 GB on a machine shared with other jobs. |
 | gdb_cmd layout size | missed target | At the reduced configuration gdb_cmd synthesizes to 78,950 cells (make pnr-gdb_cmd), over the 40,000-cell limit for layout, so it is not laid out. Before placement its worst setup slack at the slow corner is -294 ps (total -364 ns), from input port bfm_pos_i[11] to counter flop u_cnt.count_q[1026], through 11 logic levels and a chain of 34 buffers that spreads one decoded event to the counters. |
 | Unit boundary hold | weakness | The minimum input delay of a unit (150 ps) assumes the partner flop sits behind a clock tree of about 100 ps insertion delay, as in these layouts. Hold across unit boundaries is only as good as that assumption until the units are placed together. |
 | Macro timing views | weakness | The fakeram and fakeregfile macros have one timing view, which both the slow and the fast corner use. |
