@@ -116,8 +116,8 @@ The findings and their fixes are listed below.
      - test-top-reduced-single, test-top-reduced-commit,
        test-top-reduced-sched-driver, make synth-gdb_top
        SYNTH_DEFINES=GDB_REDUCED, and make pnr unit by unit at the reduced
-       configuration (gdb_csc, gdb_mon and gdb_ingress laid out, the other
-       units not, README known issues)
+       configuration (gdb_csc, gdb_mon, gdb_ingress and gdb_fft_a laid
+       out, the other units not, README known issues)
    * - 13
      - The offset bound of the bfm's 128 idle cycles refuses a seven-tile
        chain with a hop over 21 cycles.
