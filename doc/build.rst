@@ -155,9 +155,9 @@ last.
 ----------------
 
 ``bash .ci/run`` was run on a clean clone of the release, confined to six of
-the machine's eight cores (taskset), beside a unit layout and the netlist
-tests of the reduced configuration, which shared the same cores. The following
-table gives what it measured with ``/usr/bin/time`` and printed.
+the machine's eight cores (taskset), beside a run of the same script on the
+other two cores. The following table gives what it measured with
+``/usr/bin/time`` and printed.
 
 .. list-table:: Release CI run
    :header-rows: 1
@@ -167,22 +167,23 @@ table gives what it measured with ``/usr/bin/time`` and printed.
    * - Result
      - passed, exit status 0
    * - Wall time
-     - 36 minutes (2,152 s)
+     - 33 minutes (1,997 s)
    * - CPU time, user and system
-     - 159 minutes (9,561 s)
+     - 174 minutes (10,418 s)
    * - Peak memory of one process
      - 7.3 GB
    * - make mutants
-     - 39 of 40 killed, m38 survived (waived), 1,409 s
+     - 39 of 40 killed, m38 survived (waived), 1,269 s
    * - make formal
      - 14 tasks passed, none known
    * - make coverage
-     - 96.4% of lines, 93.9% of branches, 103 of 104 cover points
+     - 96.6% of lines, 94.0% of branches, 103 of 103 cover points
 
-No run on two cores was made after the object cache and the mutant runner
-change. At 159 minutes of CPU time such a run needs about 80 minutes. An
-earlier tree, before those changes and with a hung mutant row that now stops
-at its watchdog, took 60 minutes of wall time and 214 of CPU time on six cores.
+The run on two cores was made on a clean clone of the tree seven commits
+before the release, without the last register resets and the unit testbench
+watchdogs. It passed in 88 minutes (5,260 s) of wall time with 174 minutes of
+CPU time and 7.3 GB peak memory, and its mutants took 2,262 s. No run on
+eight idle cores was made.
 
 4. Simulation builds
 ====================
@@ -448,12 +449,12 @@ given in the following table.
      - make formal with the other files in ``FORMAL_EXCLUDE``
      - 61 s
 
-The whole 64-frame run took 15 minutes of CPU time at ``-O2`` on the loaded
-machine, after a build of under 5 minutes. The two-frame figures and the
-one-tile build were not measured again after the SECDED change of section 10.
-Of the targets of CI only make lint and make mutants were run after the SECDED
-table change and the object cache, so the build and test figures above come
-from before them.
+The whole 64-frame run took 967 s of CPU time at ``-O2`` in the release CI
+run of section 3.1, after a build of under 5 minutes. The two-frame figures and
+the one-tile build were not measured again after the parity form of the SECDED
+check bits (section 10). The other figures of this table were measured before
+the local SECDED table copy (section 4.4) and the object cache, and section 3.1
+gives the whole CI run after them.
 
 10. Simulation speed
 ====================

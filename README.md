@@ -64,10 +64,11 @@ It lints and elaborates the design, runs every unit and top-level test (with
 coverage, except the 64-frame run and the reduced configuration), the
 SymbiYosys proofs and their assertion twins and the 40 mutants, and each test
 prints its own figures. `bash .ci/run` runs it from a clean clone.
-On six of the eight cores of the shared machine, beside a layout and the
-netlist tests, that run passed on a clean clone of the release in 36 minutes
-of wall time and 159 minutes of CPU time. A run on two cores needs about 80
-minutes, estimated from the CPU time.
+On six of the eight cores of the machine, beside a two-core run on the other
+two, that run passed on a clean clone of the release in 33 minutes of wall
+time and 174 minutes of CPU time. On two cores a clean clone of the tree seven
+commits before the release (before the last register resets and the unit
+testbench watchdogs) passed in 88 minutes.
 
 The following targets are not part of CI.
 
@@ -171,11 +172,11 @@ targets are those of the requirements.
 | Layout of gdb_mon at the reduced configuration, 3.125 ns, WC and BC corners | as above | 9,508 cells synthesized, 9,884 placed, 0 unrouted nets, 0 DRC violations; setup +794.4 ps (WC) and +1,508.3 ps (BC), hold +29.0 ps and +37.9 ps, reset recovery +1,905.6 ps and +2,009.9 ps, removal +38.2 ps and +82.6 ps; 1.9 hours of layout on a loaded machine | `make pnr-gdb_mon` (not in CI) |
 | Layout of gdb_ingress at the reduced configuration, 3.125 ns, WC and BC corners | as above | 26,973 cells and 2 macros synthesized, 28,463 cells placed, 0 unrouted nets, 0 DRC violations; setup +1,176.2 ps (WC) and +1,698.4 ps (BC), hold +56.6 ps and +7.2 ps, reset recovery +1,690.9 ps and +1,923.3 ps, removal +76.3 ps and +75.1 ps; 2.0 hours of layout on a loaded machine | `make pnr-gdb_ingress` (not in CI) |
 | Layout of gdb_fft_a at the reduced configuration, 3.125 ns, WC and BC corners | as above | 33,673 cells synthesized, 33,288 placed, 0 unrouted nets, 0 DRC violations; setup +1,150.4 ps (WC) and +1,877.5 ps (BC), hold +59.5 ps and +27.7 ps, reset recovery +1,836.8 ps and +1,999.5 ps, removal +75.3 ps and +97.4 ps; synthesis 4.5 minutes and layout about 1.9 hours at 10.5 GB peak in detailed routing, on a loaded machine and on the RTL before the renames and register resets of the release | `make pnr-gdb_fft_a` (not in CI) |
-| Hitless commit over 64 frames at full load, 2,304 slots, 63 commits on alternating banks, each after a full wload and 512 maps | every commit sample-exact, no sample dropped | 18,881,280 switch beats and 16,783,360 feeder samples match the model, 63 swaps, no drop, every counter as modelled (21.3 M cycles, 23 minutes on a loaded machine with the earlier `-O1` build, 884 s of CPU time with the `-O2` build after the SECDED change) | `make test` (test-top-hitless) |
-| Mutants killed of the 40 drawn | all, at most two waived | 39 of 40 killed, m38 survived and is waived as equivalent (proved with eqy). Rows m01 and m16 left the table when the package dimensions replaced their lines, and m44 and m45 were drawn in their places | `make mutants` in the release CI run (Goderich-DBF build and run, section 3.1) (1,409 s), `make formal-eqy` |
+| Hitless commit over 64 frames at full load, 2,304 slots, 63 commits on alternating banks, each after a full wload and 512 maps | every commit sample-exact, no sample dropped | 18,881,280 switch beats and 16,783,360 feeder samples match the model, 63 swaps, no drop, every counter as modelled (21.3 M cycles, 23 minutes on a loaded machine with the earlier `-O1` build, 967 s of CPU time with the `-O2` build in the release CI run) | `make test` (test-top-hitless) |
+| Mutants killed of the 40 drawn | all, at most two waived | 39 of 40 killed, m38 survived and is waived as equivalent (proved with eqy). Rows m01 and m16 left the table when the package dimensions replaced their lines, and m44 and m45 were drawn in their places | `make mutants` in the release CI run (Goderich-DBF build and run, section 3.1) (1,269 s), `make formal-eqy` (on the release RTL, 547 partitions) |
 | SymbiYosys proofs (FIFO flop and RAM builds, SECDED, corner-turn halves, switch writes, cascade step integrity, cascade head-wait bound of 80 cycles, cascade local beats once and in order, exclusive feeder bin ownership, bank change only at the armed frame with one outcome per commit) | proved | 14 proof tasks of the 9 files passed, none listed as known: the preset task of the bank proof without a failure to depth 12 (bounded), cascade progress, cascade order and bank change by induction at depth 3, ownership at the reduced configuration by induction at depth 2 with bitwuzla | `make formal` in the release CI run (Goderich-DBF build and run, section 3.1) |
-| Line and branch coverage of `rtl/`, every unit test and every top-level test | 90% of lines, 90% of branches | 96.4% of lines (4,178 of 4,333), 93.9% of branches (20,698 of 22,034); lowest unit fft_a with 67.3% of lines, lowest branches fft_a with 85.7% and mon with 86.0% | `make coverage` in the release CI run (Goderich-DBF build and run, section 3.1) |
-| Test-plan cover points hit, same runs | all 104 | 103 of 104; u_cov_bfm.cp_sum_sat cannot be hit (known issues) | `make coverage` in the release CI run (Goderich-DBF build and run, section 3.1) |
+| Line and branch coverage of `rtl/`, every unit test and every top-level test | 90% of lines, 90% of branches | 96.6% of lines (4,338 of 4,493), 94.0% of branches (21,322 of 22,671); lowest unit fft_a with 68.1% of lines, lowest branches fft_a with 85.8%, mon with 86.3% and cmd with 88.8% | `make coverage` in the release CI run (Goderich-DBF build and run, section 3.1) |
+| Test-plan cover points hit, same runs | every cover point of the test plan | 103 of 103; the beamformer sum saturation, which no stimulus can reach, is an assertion instead (known issues) | `make coverage` in the release CI run (Goderich-DBF build and run, section 3.1) |
 | Simulation time with coverage against without, CPU seconds | none set | test-scrub 10.7 s against 5.8 s, test-mon 27.5 s against 21.7 s, test-csc 0.66 s against 0.61 s | test-scrub, test-mon, test-csc built with and without `COV_FLAGS` |
 
 ## Known issues
@@ -186,8 +187,8 @@ missed target with its best figure, or a weakness found by tests or review.
 | Item | Kind | Detail |
 |---|---|---|
 | Beamformer sum saturation | limitation | No stimulus can saturate the beamformer sum: each part of a product of an 18-bit sample and a 16-bit weight is at most 2^33, so the sum of 16 shifted by 15 is at most 2^22 and never reaches the 24-bit limit (datasheet, section 3.4). The saturation is therefore asserted never to happen (SumNeverSaturates in `dv/cov/gdb_cov_bfm.sv`, in every build with coverage) rather than covered, and counter 21 reads zero by construction. The 64-frame run, the reduced configuration and the mutant copies are built without coverage, so they do not check it. |
-| Coverage gaps | weakness | gdb_fft_a_twiddle.sv holds 130 table entries that no twiddle exponent of the 256-point transform reaches, so fft_a lines stay near 67% without an exclusion. Branches of cmd (88.7%), csc (89.9%), fft_a (85.7%) and mon (86.0%) are below 90% in make coverage, although the design as a whole is at 93.9%. |
-| CI length | missed target | The requirements aim at half an hour for CI with coverage, proofs and mutants, and CI must end well inside 120 minutes on two cores. On six of the eight cores of the shared machine, beside a layout and the netlist tests, `bash .ci/run` on a clean clone of the release passed in 36 minutes of wall time and 159 minutes of CPU time (Goderich-DBF build and run, section 3.1). Half an hour was not shown, and no run on eight idle cores was made. On two cores a run needs about 80 minutes, estimated from the CPU time only, because no run on two cores was made after the object cache and the mutant runner change. Most of the CPU time goes to the top-level testbench build and its 48 tests with coverage, the mutant builds (the command unit's nine at about 100 s each), the proofs and the 64-frame run (15 minutes of CPU). |
+| Coverage gaps | weakness | gdb_fft_a_twiddle.sv holds 130 table entries that no twiddle exponent of the 256-point transform reaches, so fft_a lines stay near 68% without an exclusion. Branches of cmd (88.8%), fft_a (85.8%) and mon (86.3%) are below 90% in make coverage, although the design as a whole is at 94.0%. |
+| CI length | missed target | The requirements aim at half an hour for CI with coverage, proofs and mutants, and CI must end well inside 120 minutes on two cores. On six of the eight cores, beside a two-core run on the other two, `bash .ci/run` on a clean clone of the release passed in 33 minutes of wall time and 174 minutes of CPU time (Goderich-DBF build and run, section 3.1). On two cores a clean clone seven commits before the release passed in 88 minutes with the same CPU time, inside the 120 minutes. Half an hour was not shown, because no run on eight idle cores was made. Most of the CPU time goes to the top-level testbench build and its 50 tests with coverage, the mutant builds, the proofs and the 64-frame run (16 minutes of CPU). |
 | Coverage registration file | weakness | With coverage, Verilator puts the registration of every coverage point of the three-tile testbench into one slow-path file of 11 MB, which compiled for about 9 minutes on one core at `-O1`, so the three-tile build took 704 s. The top testbench has one such file of 7.6 MB. Slow-path files now compile at `-O0`, and the three-tile build was not timed again. |
 | make pnr | missed target | Four units have a finished layout at the reduced configuration, each passing every check of `syn/pnr_check.py` (gdb_csc, gdb_mon, gdb_ingress and gdb_fft_a, figures above). gdb_csc passed on its third attempt and again on the RTL with the upstream absent rule, after a first attempt stopped at clock-tree hold repair (buffer limit, hold -82 ps into its FIFO macros, because the minimum input delay left out the partner's clock tree) and a second was stopped in routing. gdb_fft_a passed on its second attempt, after the first was killed for memory in detailed routing beside other jobs. gdb_sw (38,793 cells, 8 macros) failed twice: the first run was stopped in macro placement, and the second reached detailed routing after 90 minutes of layout, with a worst setup slack of +1,210 ps at the slow corner after global routing and no slew, capacitance or fanout violation, and was ended there when the machine ran out of memory (the router held 11.6 GB beside other jobs). gdb_ingress passed at its first attempt. gdb_cmd (78,950 cells), gdb_ctrn (156,615 cells, its corner-turn storage in flops at this configuration), gdb_pfb_a (41,047 cells, +1,332 ps before placement) and gdb_fft_s (87,198 cells, +1,418 ps before placement) are over the cell limit, and gdb_pfb_s and gdb_bfm were not laid out, because one layout takes about two hours and up to 12 GB on a machine shared with other jobs. |
 | gdb_cmd layout size | missed target | At the reduced configuration gdb_cmd synthesizes to 78,950 cells (make pnr-gdb_cmd), over the 40,000-cell limit for layout, so it is not laid out. Before placement its worst setup slack at the slow corner is -294 ps (total -364 ns), from input port bfm_pos_i[11] to counter flop u_cnt.count_q[1026], through 11 logic levels and a chain of 34 buffers that spreads one decoded event to the counters. |
@@ -212,7 +213,7 @@ missed target with its best figure, or a weakness found by tests or review.
 | Scrubber uncorrectable count | weakness | Counter 45 counts an uncorrectable word at every sweep that visits it, so one word left in place is counted about once per sweep. SCRUB_ERR_LOG keeps the first word logged. |
 | Late limit cycle | weakness | The edge tests bracket the late limit in a window of five cycles. The cycle tests (test-top-sched-cycle-*) hit it exactly, on one seed, by timing the doorbell from two hierarchical probes of the beamformer instance (u_bfm.pos_o and u_bfm.sched_i in gdb_top), whose names come from the unit testbenches and are not given in the interface document. |
 | Cascade beat timing | weakness | The C model pairs cascade beats by their cycles, with the FIFO latencies of interface section 5 and the decision cycles of datasheet section 3.5, in test-top-sched-casc-lag and test-top-sched-casc-wait only (test plan, section 6). Both match the chip in every beat and in counter 31 (5,580 and 16,919 at the end). test-top-sched-casc-wait cuts eight upstream steps and returns each in the next step 64 cycles late. After cuts of 1,022, 1,023, 1,060 and 1,087 beats the returning step sends 66, 65, 28 and 1 local beats alone, as worked by hand from the 256-cycle window judged in every cycle, and the chip does the same. A beat 0 that leaves on the window in the 10 cycles before it would expire leaves after the return's first take, so there the window is checked by the model's unit tests only. Silent steps after a cut are also checked there only, and a disable inside the window is neither run nor modelled. The other tests pair by the untimed rules, counter 31 is not compared in test-top-sched-casc, and no lag is run with an upstream break, an overflow or backpressure. |
-| 64-frame run time | weakness | test-top-hitless simulates 21 M cycles of the full gdb_top. Its build is at `-O2`, and the whole run took 884 s of CPU time on a loaded machine. A build with two Verilator threads (CHAIN1_THREADS=2) did not shorten test-top-hitless6 on a loaded machine: it had not finished after 30 minutes, where the one-thread build took 12.4 minutes of wall time with its build on a loaded machine, and it had used four times the CPU time. No run on an idle machine was made. |
+| 64-frame run time | weakness | test-top-hitless simulates 21 M cycles of the full gdb_top. Its build is at `-O2`, and the run took 967 s of CPU time in the release CI run. A build with two Verilator threads (CHAIN1_THREADS=2) did not shorten test-top-hitless6 on a loaded machine: it had not finished after 30 minutes, where the one-thread build took 12.4 minutes of wall time with its build on a loaded machine, and it had used four times the CPU time. No run on an idle machine was made. |
 | Waived mutant | weakness | Row m38 of the mutant table survives its test and is waived as equivalent. eqy proves the mutated gdb_cmd_fetch equal to the original from reset (`make formal-eqy`, not in CI). |
 | Ownership proof size | limitation | gdb_own proves ownership at the reduced configuration (512 traffic slots, 512 bins) only. At full size (2,048 slots and bins) the same induction with bitwuzla had not finished after 25 minutes on a loaded machine, and with yices after 10. The reduced build has 9-bit bins in 11-bit map and shadow fields, where the full build has none to spare. |
 | Ownership and bank proofs | limitation | The ownership proof runs with the scrubber and ECC injection off, and with every RAM replaced by the harness's copies of two watched slots. A shadow read of any other slot is assumed to return a word whose bin neither watched slot holds, which is the property itself for that pair of slots. The bank proof proves the preset in the cycle of a decision point to depth 12 only, models the ENABLE register, and checks a wload while the command engine waits for its fetch, without the fetch itself. |
