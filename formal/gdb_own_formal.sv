@@ -245,35 +245,21 @@ module gdb_own_formal
   // ---------------------------------------------------------------------------
   // The RAMs are stateless in the proof, so the harness keeps the shadow and
   // map words of the watched slots from the writes it sees at their ports.
-  typedef enum logic [3:0] {
-    Idle,
-    Decode,
-    Fetch,
-    MapRead,
-    MapDecode,
-    MapCheck,
-    MapRelease,
-    MapClaim,
-    MapWrite,
-    StatsWrite,
-    Finish
-  } exec_state_e;
+  gdb_cmd_exec_state_e                              exec_state;
+  logic                                             exec_bank;
+  logic                [SlotW-1:0]                  exec_slot;
+  logic                                             exec_map_valid;
+  logic                [ BinW-1:0]                  exec_map_bin;
+  logic                [      1:0]                  exec_watch;
 
-  exec_state_e                              exec_state;
-  logic                                     exec_bank;
-  logic        [SlotW-1:0]                  exec_slot;
-  logic                                     exec_map_valid;
-  logic        [ BinW-1:0]                  exec_map_bin;
-  logic        [      1:0]                  exec_watch;
+  logic                [      1:0]                  shadow_seen_q;
+  logic                [      1:0][ShadowCodeW-1:0] shadow_word_q;
+  logic                [      1:0]                  map_seen_q;
+  logic                [      1:0][   MapCodeW-1:0] map_word_q;
+  logic                [      1:0]                  read_watch_q;
+  logic                                             read_other_q;
 
-  logic        [      1:0]                  shadow_seen_q;
-  logic        [      1:0][ShadowCodeW-1:0] shadow_word_q;
-  logic        [      1:0]                  map_seen_q;
-  logic        [      1:0][   MapCodeW-1:0] map_word_q;
-  logic        [      1:0]                  read_watch_q;
-  logic                                     read_other_q;
-
-  assign exec_state     = exec_state_e'(u_exec.state_q);
+  assign exec_state     = u_exec.state_q;
   assign exec_bank      = u_exec.bank;
   assign exec_slot      = u_exec.slot;
   assign exec_map_valid = u_exec.map_valid;
@@ -428,7 +414,7 @@ module gdb_own_formal
     gdb_sw_pkg::gdb_sw_bin_t entry;
     assign entry = bin_table(shadow[w].bin);
     // Between release and the shadow write the slot's own bin may be free
-    assign busy[w] = exec_watch[w] && exec_state inside {MapClaim, MapWrite};
+    assign busy[w] = exec_watch[w] && exec_state inside {ExecMapClaim, ExecMapWrite};
     assign holds[w] = shadow_seen_q[w] && shadow[w].valid;
     assign owner_of_watched[w] = owner[shadow[w].bin];
     assign lane_ok[w] = entry.valid && entry.lane == watch_slot_i[w][0];
@@ -471,8 +457,8 @@ module gdb_own_formal
       assume (watch_bin_i == watch_bin_q);
     end
     assume (watch_slot_i[0] != watch_slot_i[1]);
-    if (desc_valid_i) assume (ready && exec_state == Idle);
-    if (stats_resp_i) assume (exec_state == StatsWrite);
+    if (desc_valid_i) assume (ready && exec_state == ExecIdle);
+    if (stats_resp_i) assume (exec_state == ExecStatsWrite);
     if (r_valid_i) assume (bursts_q != '0);
     if (read_watch_q[0]) assume (shadow_rdata == shadow_word_q[0]);
     if (read_watch_q[1]) assume (shadow_rdata == shadow_word_q[1]);
@@ -522,25 +508,25 @@ module gdb_own_formal
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !exec_tbl.valid || (!exec_tbl.sweep && exec_tbl.bank == exec_bank &&
       ((exec_tbl.target == TblBin && exec_tbl.addr < TblAddrW'(FeedK) &&
-        exec_state inside {MapClaim, MapWrite}) ||
-       (exec_tbl.target == TblMap && exec_state == Finish))));
+        exec_state inside {ExecMapClaim, ExecMapWrite}) ||
+       (exec_tbl.target == TblMap && exec_state == ExecFinish))));
 
   // Bin writes on their way hold the release or the claim of the command
   ExecBinWrite :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(exec_tbl.valid && exec_tbl.target == TblBin) ||
-      ((exec_state == MapWrite && exec_map_valid) ?
+      ((exec_state == ExecMapWrite && exec_map_valid) ?
        (exec_tbl.addr == TblAddrW'(exec_map_bin) && exec_tbl.data[1:0] == {exec_slot[0], 1'b1}) :
        (exec_tbl.addr == TblAddrW'(u_exec.old_bin_q) && exec_tbl.data[1:0] == 2'b00)));
 
   BinWritePipe :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !u_bins.wr_en_q || (u_bins.wr_bank_q == exec_bank && (
-      (exec_state == MapWrite && u_bins.wr_bin_q == u_exec.old_bin_q &&
+      (exec_state == ExecMapWrite && u_bins.wr_bin_q == u_exec.old_bin_q &&
        u_bins.wr_data_q == 2'b00) ||
-      (exec_state == Finish && exec_map_valid && u_bins.wr_bin_q == exec_map_bin &&
+      (exec_state == ExecFinish && exec_map_valid && u_bins.wr_bin_q == exec_map_bin &&
        u_bins.wr_data_q == {exec_slot[0], 1'b1}) ||
-      (exec_state == Finish && !exec_map_valid && u_bins.wr_bin_q == u_exec.old_bin_q &&
+      (exec_state == ExecFinish && !exec_map_valid && u_bins.wr_bin_q == u_exec.old_bin_q &&
        u_bins.wr_data_q == 2'b00))));
 
   LoadTableWrite :
@@ -583,7 +569,7 @@ module gdb_own_formal
 
   OldWordCaptured :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(exec_state inside {MapCheck, MapRelease, MapClaim, MapWrite}) ||
+      !(exec_state inside {[ExecMapCheck : ExecMapWrite]}) ||
       ((!exec_watch[0] || !shadow_seen_q[0] || (!u_exec.ded_q &&
         u_exec.old_valid_q == shadow[0].valid && u_exec.old_bin_q == shadow[0].bin)) &&
        (!exec_watch[1] || !shadow_seen_q[1] || (!u_exec.ded_q &&
@@ -591,7 +577,7 @@ module gdb_own_formal
 
   OtherOldWord :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(exec_state inside {MapCheck, MapRelease, MapClaim} &&
+      !(exec_state inside {[ExecMapCheck : ExecMapClaim]} &&
         exec_bank == watch_bank_i && exec_watch == 2'b00 && !u_exec.ded_q &&
         u_exec.old_valid_q) ||
       ((!holds[0] || u_exec.old_bin_q != shadow[0].bin) &&
@@ -599,35 +585,35 @@ module gdb_own_formal
 
   ReadTracked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (exec_state != MapDecode || (read_watch_q == exec_watch &&
+      (exec_state != ExecMapDecode || (read_watch_q == exec_watch &&
         read_other_q == (exec_bank == watch_bank_i && exec_watch == 2'b00))) &&
-      (!(exec_state inside {MapRead, MapDecode, MapCheck, MapRelease, MapClaim}) ||
+      (!(exec_state inside {[ExecMapRead : ExecMapClaim]}) ||
        !u_exec.monitor));
 
   OwnedCaptured :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      exec_state != MapCheck || exec_bank != watch_bank_i ||
+      exec_state != ExecMapCheck || exec_bank != watch_bank_i ||
       u_exec.owned_q == owner[exec_map_bin]);
 
   ClaimOfFreeBin :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       exec_bank != watch_bank_i ||
-      !((exec_state == MapRelease && exec_map_valid) || exec_state == MapClaim) ||
+      !((exec_state == ExecMapRelease && exec_map_valid) || exec_state == ExecMapClaim) ||
       !owner[exec_map_bin] || u_exec.same_bin);
 
   // Map states follow the checks of MapCheck
   ExecMapStates :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (exec_state != Fetch || u_exec.opcode inside {OpPfbLoad, OpWload}) &&
-      (exec_state != StatsWrite || u_exec.opcode == OpStats) &&
-      (!(exec_state inside {MapRead, MapDecode, MapCheck, MapRelease, MapClaim, MapWrite}) ||
+      (exec_state != ExecFetch || u_exec.opcode inside {OpPfbLoad, OpWload}) &&
+      (exec_state != ExecStatsWrite || u_exec.opcode == OpStats) &&
+      (!(exec_state inside {[ExecMapRead : ExecMapWrite]}) ||
        u_exec.opcode == OpMap) &&
-      (!(exec_state inside {MapRead, MapDecode, MapCheck, MapRelease, MapClaim}) ||
+      (!(exec_state inside {[ExecMapRead : ExecMapClaim]}) ||
        !u_exec.monitor) &&
-      (!(exec_state inside {MapRelease, MapClaim, MapWrite}) || u_exec.monitor ||
+      (!(exec_state inside {[ExecMapRelease : ExecMapWrite]}) || u_exec.monitor ||
        (!u_exec.ded_q && (!exec_map_valid || !u_exec.owned_q || u_exec.same_bin))) &&
-      (exec_state != MapRelease || u_exec.release_old) &&
-      (exec_state != MapClaim || exec_map_valid));
+      (exec_state != ExecMapRelease || u_exec.release_old) &&
+      (exec_state != ExecMapClaim || exec_map_valid));
 
   // Which table writes a map has in flight, from its state and outcome
   logic map_done, map_release, map_claim, map_bin_write;
@@ -638,25 +624,26 @@ module gdb_own_formal
 
   ExecTablePending :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (!(exec_state inside {MapRead, MapDecode, MapCheck, MapRelease, MapClaim, MapWrite}) ||
+      (!(exec_state inside {[ExecMapRead : ExecMapWrite]}) ||
        status == StOk) &&
-      (exec_state != MapClaim || exec_tbl.valid == map_release) &&
-      (exec_state != MapWrite || exec_tbl.valid == map_bin_write) &&
-      (exec_state != Finish || exec_tbl.valid == map_done) &&
-      (exec_state != MapWrite || u_bins.wr_en_q == (map_release && map_claim)) &&
-      (exec_state != Finish || u_bins.wr_en_q == (map_done && map_bin_write)));
+      (exec_state != ExecMapClaim || exec_tbl.valid == map_release) &&
+      (exec_state != ExecMapWrite || exec_tbl.valid == map_bin_write) &&
+      (exec_state != ExecFinish || exec_tbl.valid == map_done) &&
+      (exec_state != ExecMapWrite || u_bins.wr_en_q == (map_release && map_claim)) &&
+      (exec_state != ExecFinish || u_bins.wr_en_q == (map_done && map_bin_write)));
 
   // The bitmap has taken the release and the claim of the running map
   OwnerUpdated :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       exec_bank != watch_bank_i ||
-      (!(exec_state inside {MapClaim, MapWrite} && map_release) || !owner[u_exec.old_bin_q]) &&
-      (!(exec_state == MapWrite && map_claim) || owner[exec_map_bin]));
+      (!(exec_state inside {ExecMapClaim, ExecMapWrite} && map_release) ||
+       !owner[u_exec.old_bin_q]) &&
+      (!(exec_state == ExecMapWrite && map_claim) || owner[exec_map_bin]));
 
   // No other watched slot holds the bin a map claims
   ClaimNotHeld :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      exec_bank != watch_bank_i || !(exec_state inside {MapRelease, MapClaim, MapWrite}) ||
+      exec_bank != watch_bank_i || !(exec_state inside {[ExecMapRelease : ExecMapWrite]}) ||
       !map_claim ||
       ((exec_watch[0] || !holds[0] || shadow[0].bin != exec_map_bin) &&
        (exec_watch[1] || !holds[1] || shadow[1].bin != exec_map_bin)));
@@ -667,7 +654,7 @@ module gdb_own_formal
 
   FetchInLoad :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(fetch_busy || fetch_tbl.valid || fetch_done) || exec_state == Fetch);
+      !(fetch_busy || fetch_tbl.valid || fetch_done) || exec_state == ExecFetch);
 
   FetchState :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -675,7 +662,7 @@ module gdb_own_formal
 
   SweepAlone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ready || (exec_state == Idle && !exec_tbl.valid && !fetch_busy && !fetch_tbl.valid &&
+      ready || (exec_state == ExecIdle && !exec_tbl.valid && !fetch_busy && !fetch_tbl.valid &&
       (!tw_valid || tw.sweep) && !u_bins.wr_en_q));
 
   BurstCount :
@@ -709,14 +696,14 @@ module gdb_own_formal
 
   MapWriteReachesRamSva :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      exec_state == MapWrite && exec_watch[0] |-> ##3 map_word_q[0] == $past(
+      exec_state == ExecMapWrite && exec_watch[0] |-> ##3 map_word_q[0] == $past(
       exec_tbl.data[MapCodeW-1:0], 2
   ));
 
   OwnedRefusedSva :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      exec_state == MapCheck && exec_map_valid && u_exec.owned_q && !u_exec.same_bin &&
-      !u_exec.ded_q |=> exec_state == Finish && status == StBinOwned);
+      exec_state == ExecMapCheck && exec_map_valid && u_exec.owned_q && !u_exec.same_bin &&
+      !u_exec.ded_q |=> exec_state == ExecFinish && status == StBinOwned);
 
 `endif
 
