@@ -160,7 +160,7 @@ targets are those of the requirements.
 | Scrubber sweep of both banks of weights, maps and slot shadow at its highest rate, beamformer reading 1,152 of every 1,280 cycles | within one frame (327,680 cycles) | 14,939 cycles | `make test` (test-scrub) |
 | Worst setup slack per unit at 3.125 ns, slow corner, before placement, as synthesized, before the scheduler, scrubber and monitor were added | 0 ps or more | +798 ps (gdb_csc) to +1,743 ps | `make synth-<unit>` (not in CI) |
 | Worst setup slack after the scheduler, scrubber and monitor, 3.125 ns, slow corner, before placement, as synthesized | 0 ps or more | gdb_bfm +405 ps, gdb_cmd +470 ps, gdb_csc +823 ps, gdb_mon +863 ps, gdb_sw +1,647 ps | `make synth-gdb_bfm`, `synth-gdb_cmd`, `synth-gdb_csc`, `synth-mon`, `synth-gdb_sw` (not in CI) |
-| Worst setup slack of the whole gdb_top at 3.125 ns, slow corner, before placement, reset tree cut, after the pre-placement repair | 0 ps or more | +1,027 ps, total negative slack 0, 1,425,843 cells, of which 164,573 are buffers added by the repair (60,711 cells resized). The worst path lies inside gdb_cmd, from the ring size register to the ring error address register. As synthesized, before the repair: -1,623 ps, total negative slack -1,790 ns, 1,261,270 cells, 230 failing endpoints, every failing path through the unbuffered net at gdb_cmd's table-port output (110 loads in gdb_sw and gdb_bfm), which the repair turns into a tree of four buffers with 31 ps of delay | `make synth` (not in CI). The synthesis (77 minutes) and the first timing (5 minutes) ran as make synth on the RTL before the last change to `gdb_secded_pkg`, which only reads the column table from a local copy at elaboration, and Yosys writes the same netlist of both SECDED coders before and after it at the 32 and 36 data bits the design uses. The repair (20 minutes, 6.2 GB) and the second timing (5 minutes, 5.4 GB) ran `syn/repair.tcl` and `syn/sta.tcl`, the steps make synth now adds, on a copy of that netlist. All on the loaded eight-core machine |
+| Worst setup slack of the whole gdb_top at 3.125 ns, slow corner, before placement, reset tree cut, after the pre-placement repair | 0 ps or more | +1,027 ps, total negative slack 0, 1,425,843 cells, of which 164,573 are buffers added by the repair (60,711 cells resized). The worst path lies inside gdb_cmd, from the ring size register to the ring error address register. As synthesized, before the repair: -1,623 ps, total negative slack -1,790 ns, 1,261,270 cells, 230 failing endpoints, every failing path through the unbuffered net at gdb_cmd's table-port output (110 loads in gdb_sw and gdb_bfm), which the repair turns into a tree of four buffers with 31 ps of delay | `make synth` (not in CI). The synthesis (77 minutes) and the first timing (5 minutes) ran as make synth on an earlier RTL of the release: before the local copy of the SECDED column table (Yosys writes the same netlist of both SECDED coders before and after it), and before the flush of the beamformer dot products and the synthesis bank pipeline on a disable and the asynchronous resets added to control registers of every unit, which were not synthesized at full size. The repair (20 minutes, 6.2 GB) and the second timing (5 minutes, 5.4 GB) ran `syn/repair.tcl` and `syn/sta.tcl`, the steps make synth now adds, on a copy of that netlist. All on the loaded eight-core machine |
 | Synthesis of the whole reduced gdb_top for the netlist checks, hierarchical, on a loaded machine | none set | 646,046 cells with 113 macros, 140,477 um2, 27 minutes (26 minutes of CPU), 1.5 GB peak memory | `make netlist-synth` (not in CI) |
 | Conversion of that netlist for Verilator, every cell replaced by its Liberty function | none set | 6.4 minutes (6.2 minutes of CPU), 6.3 GB peak memory. The earlier netlist gave 1,631,411 gates and flops (88,470 flops) and 113 macros in 90 MB of Verilog | `make netlist-flat` (not in CI) |
 | Verilator model of the converted netlist with the top-level testbench | none set | Verilator 11.6 minutes (11.8 minutes of CPU) at 9.2 GB peak memory, then the C++ compile at -O0 in 6.7 minutes (12.9 minutes of CPU) at 2.8 GB | `make netlist-single` (not in CI) |
@@ -190,11 +190,11 @@ missed target with its best figure, or a weakness found by tests or review.
 | Coverage gaps | weakness | gdb_fft_a_twiddle.sv holds 130 table entries that no twiddle exponent of the 256-point transform reaches, so fft_a lines stay near 68% without an exclusion. Branches of cmd (88.8%), fft_a (85.8%) and mon (86.3%) are below 90% in make coverage, although the design as a whole is at 94.0%. |
 | CI length | missed target | The requirements aim at half an hour for CI with coverage, proofs and mutants, and CI must end well inside 120 minutes on two cores. On six of the eight cores, beside a two-core run on the other two, `bash .ci/run` on a clean clone of the release passed in 33 minutes of wall time and 174 minutes of CPU time (Goderich-DBF build and run, section 3.1). On two cores a clean clone seven commits before the release passed in 88 minutes with the same CPU time, inside the 120 minutes. Half an hour was not shown, because no run on eight idle cores was made. Most of the CPU time goes to the top-level testbench build and its 50 tests with coverage, the mutant builds, the proofs and the 64-frame run (16 minutes of CPU). |
 | Coverage registration file | weakness | With coverage, Verilator puts the registration of every coverage point of the three-tile testbench into one slow-path file of 11 MB, which compiled for about 9 minutes on one core at `-O1`, so the three-tile build took 704 s. The top testbench has one such file of 7.6 MB. Slow-path files now compile at `-O0`, and the three-tile build was not timed again. |
-| make pnr | missed target | Four units have a finished layout at the reduced configuration, each passing every check of `syn/pnr_check.py` (gdb_csc, gdb_mon, gdb_ingress and gdb_fft_a, figures above). gdb_csc passed on its third attempt and again on the RTL with the upstream absent rule, after a first attempt stopped at clock-tree hold repair (buffer limit, hold -82 ps into its FIFO macros, because the minimum input delay left out the partner's clock tree) and a second was stopped in routing. gdb_fft_a passed on its second attempt, after the first was killed for memory in detailed routing beside other jobs. gdb_sw (38,793 cells, 8 macros) failed twice: the first run was stopped in macro placement, and the second reached detailed routing after 90 minutes of layout, with a worst setup slack of +1,210 ps at the slow corner after global routing and no slew, capacitance or fanout violation, and was ended there when the machine ran out of memory (the router held 11.6 GB beside other jobs). gdb_ingress passed at its first attempt. gdb_cmd (78,950 cells), gdb_ctrn (156,615 cells, its corner-turn storage in flops at this configuration), gdb_pfb_a (41,047 cells, +1,332 ps before placement) and gdb_fft_s (87,198 cells, +1,418 ps before placement) are over the cell limit, and gdb_pfb_s and gdb_bfm were not laid out, because one layout takes about two hours and up to 12 GB on a machine shared with other jobs. |
+| make pnr | missed target | Four units have a finished layout at the reduced configuration, each passing every check of `syn/pnr_check.py` (gdb_csc, gdb_mon, gdb_ingress and gdb_fft_a, figures above). gdb_csc passed on its third attempt and again on the RTL with the upstream absent rule, after a first attempt stopped at clock-tree hold repair (buffer limit, hold -82 ps into its FIFO macros, because the minimum input delay left out the partner's clock tree) and a second was stopped in routing. gdb_fft_a passed on its second attempt, after the first was killed for memory in detailed routing beside other jobs. gdb_sw (38,793 cells, 8 macros) failed twice: the first run was stopped in macro placement, and the second reached detailed routing after 90 minutes of layout, with a worst setup slack of +1,210 ps at the slow corner after global routing and no slew, capacitance or fanout violation, and was ended there when the machine ran out of memory (the router held 11.6 GB beside other jobs). gdb_ingress passed at its first attempt. gdb_cmd (78,950 cells), gdb_ctrn (156,615 cells, its corner-turn storage in flops at this configuration), gdb_pfb_a (41,047 cells, +1,332 ps before placement) and gdb_fft_s (87,198 cells, +1,418 ps before placement) are over the cell limit, and gdb_pfb_s and gdb_bfm were not laid out, because one layout takes about two hours and up to 12 GB on a machine shared with other jobs. Every layout above was run on RTL before the asynchronous resets added to control registers in the release and was not repeated. |
 | gdb_cmd layout size | missed target | At the reduced configuration gdb_cmd synthesizes to 78,950 cells (make pnr-gdb_cmd), over the 40,000-cell limit for layout, so it is not laid out. Before placement its worst setup slack at the slow corner is -294 ps (total -364 ns), from input port bfm_pos_i[11] to counter flop u_cnt.count_q[1026], through 11 logic levels and a chain of 34 buffers that spreads one decoded event to the counters. |
 | Unit boundary hold | weakness | The minimum input delay of a unit (150 ps) assumes the partner flop sits behind a clock tree of about 100 ps insertion delay, as in these layouts. Hold across unit boundaries is only as good as that assumption until the units are placed together. |
 | Macro timing views | weakness | The fakeram and fakeregfile macros have one timing view, which both the slow and the fast corner use. |
-| make netlist-test | limitation | The netlist of the whole reduced gdb_top runs against the C model in three tests only, the single, commit and sched-driver tests that the RTL also runs at the reduced configuration (figures above). Verilator could not take the netlist with the ASAP7 cell models of the platform (one module instance per cell, still converting after 40 minutes at 6.7 GB), so `syn/flatten.tcl` first replaces every cell by its function from the slow-corner Liberty files. That those functions agree with the cell Verilog models that netlist-x uses was not checked cell by cell. One planted fault was run on the netlist (a stuck output bit, figures above), and the power of these tests to find subtler faults rests on the RTL mutants. A full run takes about an hour on a loaded machine before the first test (synthesis, conversion, Verilator and compile) and about 21 minutes more for the three tests, and the model is compiled at -O0. Before the whole tile, the hierarchical gdb_csc and gdb_ctrn netlists were converted on their own with the whole unit flattened, and each passed the single test with the other units as RTL (`NETLIST_TB_SRC`). The netlist of the whole tile and its tests (figures above) were made from the release RTL before its last change to `gdb_secded_pkg`, which only reads the column table from a local copy at elaboration. The unit netlists of gdb_csc and gdb_ctrn and the planted fault were run on an earlier RTL and not repeated. |
+| make netlist-test | limitation | The netlist of the whole reduced gdb_top runs against the C model in three tests only, the single, commit and sched-driver tests that the RTL also runs at the reduced configuration (figures above). Verilator could not take the netlist with the ASAP7 cell models of the platform (one module instance per cell, still converting after 40 minutes at 6.7 GB), so `syn/flatten.tcl` first replaces every cell by its function from the slow-corner Liberty files. That those functions agree with the cell Verilog models that netlist-x uses was not checked cell by cell. One planted fault was run on the netlist (a stuck output bit, figures above), and the power of these tests to find subtler faults rests on the RTL mutants. A full run takes about an hour on a loaded machine before the first test (synthesis, conversion, Verilator and compile) and about 21 minutes more for the three tests, and the model is compiled at -O0. Before the whole tile, the hierarchical gdb_csc and gdb_ctrn netlists were converted on their own with the whole unit flattened, and each passed the single test with the other units as RTL (`NETLIST_TB_SRC`). The netlist of the whole tile and its tests (figures above) were made from an earlier RTL, before the local copy of the SECDED column table, the flush of the beamformer dot products and the synthesis bank pipeline on a disable, and the register resets and renames of the release, and were not repeated. The unit netlists of gdb_csc and gdb_ctrn and the planted fault were run on an earlier RTL and not repeated. |
 | Netlist tests that probe the RTL | limitation | In a netlist build (`GDB_NETLIST`) the probes of the beamformer, the enable and the scrubber row are left out. test-top-casc-disable, -tail-disable, -scrub-table and -scrub-swap then fail as soon as they need a probe, the edge and cycle tests find no step timing, and the beamformer timing print stays zero. |
 | Unwritten RAM words in the X check | weakness | The macro models fill every word with random values at time zero, so netlist-x cannot see an X read from a word that was never written. Its 15 outputs are checked with every input idle, for 400 cycles after reset. |
 | Lane enabled in mid-run | weakness | The lane joins alignment only at the next realignment. |
@@ -220,5 +220,5 @@ missed target with its best figure, or a weakness found by tests or review.
 | Scrubber races at the top level | weakness | test-top-scrub-table and test-top-scrub-swap time each race from probes of gdb_cmd_scrub, gdb_bfm_tables and the command's table port (test plan, section 2), so they run on the RTL only and fail at their setup on a netlist. Each drop is hit at one timing, near the middle of its window (test plan, section 2), on seeds 1 to 3. test-top-scrub-table runs its memory without backpressure, because the race is timed from a calibration of the same commands on other rows. Both run as the head of two: with wb_drop tied low in gdb_cmd_scrub the scrubber wrote a stale map word and a stale weight back after the commands, which a tail's feeder output did not show and the head's cascade output did (beats 400 and 600 from step 4 on). |
 | One bin at a tail's feeder output | weakness | A fault confined to one feeder bin can vanish in the synthesis bank. In a copy of the scrubber with its table-write drop tied low, run as a tail in test-top-scrub-table, a stale map word and weight written back after the commands left every feeder sample equal to the model, because the synthesis rounds most of one small bin away, so the scrubber race tests run as the head of two and compare every slot at the cascade output. test-top-mapzero (with a feeder RMS floor of 2 LSB) and test-top-mapecc judge one bin at a tail's feeder output, and whether every one-bin fault of their size shows there was not checked. |
 | Unit testbench checks | limitation | test-csc compares the upstream TREADY in every cycle with the interface rule (high exactly while enabled and out of reset at a position other than 0), and test-scrub reads the owned flag of every feeder bin of both banks before and after the scrubber's sweeps, with bins claimed and released through the ownership inputs as a map does (545 of 4,096 owned). The documents give neither the latency of the owned flag nor the bank input an ownership update takes, so test-scrub holds each bin for two cycles before it reads the flag and drives the command bank and the ownership bank alike. |
-| Whole-tile synthesis | weakness | The whole gdb_top meets 3.125 ns before placement only after the pre-placement repair (+1,027 ps, figures above). As synthesized it misses by -1,623 ps, because the hierarchical synthesis maps each module apart and builds no buffer tree for a net that leaves one unit and fans out in others. The failing paths start at the reset sweep of gdb_cmd and cross the table arbiter to one AO21x1 at gdb_cmd's table-port output, which drives 110 loads in gdb_sw and gdb_bfm with a slew of 7.6 ns. The repair (OpenROAD `repair_design -pre_placement`) buffers such nets by gain and resizes drivers, as a layout would. Neither figure holds wire delay, so +1,027 ps is optimistic against a layout. The repair links the netlist in OpenROAD's hierarchical mode, which OpenROAD marks as in development. That the repaired netlist is connected as the original was not proved; only that every original cell is still there and that each cell family's count is unchanged apart from the buffers was checked. The units close at 3.125 ns on their own as synthesized (make synth-gdb_bfm, synth-gdb_cmd, synth-gdb_csc, synth-gdb_sw, synth-mon, synth-gdb_fft_a). |
+| Whole-tile synthesis | weakness | The whole gdb_top meets 3.125 ns before placement only after the pre-placement repair (+1,027 ps, figures above). As synthesized it misses by -1,623 ps, because the hierarchical synthesis maps each module apart and builds no buffer tree for a net that leaves one unit and fans out in others. The failing paths start at the reset sweep of gdb_cmd and cross the table arbiter to one AO21x1 at gdb_cmd's table-port output, which drives 110 loads in gdb_sw and gdb_bfm with a slew of 7.6 ns. The repair (OpenROAD `repair_design -pre_placement`) buffers such nets by gain and resizes drivers, as a layout would. Neither figure holds wire delay, so +1,027 ps is optimistic against a layout. The repair links the netlist in OpenROAD's hierarchical mode, which OpenROAD marks as in development. That the repaired netlist is connected as the original was not proved; only that every original cell is still there and that each cell family's count is unchanged apart from the buffers was checked. The units close at 3.125 ns on their own as synthesized (make synth-gdb_bfm, synth-gdb_cmd, synth-gdb_csc, synth-gdb_sw, synth-mon, synth-gdb_fft_a). The full-size figures come from an RTL before the disable flushes and the control register resets of the release, because a whole-tile synthesis takes over 80 minutes and was not repeated. |
 | Reduced layout size | missed target | The reduced gdb_top is not under the 40,000 cells of one layout. Before technology mapping it holds 524,155 generic gates (make synth-gdb_top SYNTH_DEFINES=GDB_REDUCED, design hierarchy in synth.log), because 109 real multipliers remain: 32 in gdb_bfm, 32 in gdb_fft_s, 16 in gdb_pfb_s, 8 each in gdb_pfb_a, gdb_fft_a and gdb_ingress, 4 in gdb_sw and 1 in gdb_mon. The inverse FFT alone needs four per stage after the first, so no set of dimensions that keeps every unit gets there, and the layout has to go unit by unit. Mapped onto ASAP7 by make netlist-synth it is 646,046 cells and 140,477 um2 (figures above), and the generic gate count comes from an earlier RTL. Its slack was not measured. |
