@@ -209,6 +209,7 @@ missed target with its best figure, or a weakness found by tests or review.
 | Upstream back behind the local stream | weakness | When an absent upstream returns behind the local stream, the local beats that reach the FIFO head before its first beat is taken leave alone. The untimed pairing of the C model, which the chain tests use, pairs the whole returning step, so a chain test with the upstream behind at its return would differ from it. test-csc runs the case and allows either outcome for the first 48 beats, and in test-top-chain-cut the head's beats lead the mid's. |
 | Cascade proofs | limitation | The progress proof assumes the downstream always ready and a local stream of whole steps in order, with frame and step fixed. Downstream stalls are run in simulation only (test-csc, test-top-mid, test-top-mon-stall). |
 | Port flops | weakness | No assertion can show that a port comes from a flop. That elem_tready_o, m_axi_rready_o and s_axil_arready_o each come from a flop is kept by the direct connections, and the assertions compare each port with its flop. |
+| Registers without reset | weakness | Control registers (valids, states, counts, pointers, banks, halves, steps and selects) are reset in every unit. The read row selects inside the RAM wrappers, the tag and index of the switch output register and the beat register at the switch input have no reset, like the data registers, because each is read only beside a valid that is reset. |
 | AXI4-Lite reads | weakness | A read address is taken only while no read data waits, so reads run at one per two cycles. |
 | Scrubber uncorrectable count | weakness | Counter 45 counts an uncorrectable word at every sweep that visits it, so one word left in place is counted about once per sweep. SCRUB_ERR_LOG keeps the first word logged. |
 | Late limit cycle | weakness | The edge tests bracket the late limit in a window of five cycles. The cycle tests (test-top-sched-cycle-*) hit it exactly, on one seed, by timing the doorbell from two hierarchical probes of the beamformer instance (u_bfm.pos_o and u_bfm.sched_i in gdb_top), whose names come from the unit testbenches and are not given in the interface document. |
