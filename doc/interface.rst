@@ -1033,9 +1033,11 @@ a write.
 
 stats writes a snapshot of every counter to the result address with AWID 1.
 An unaligned address or a block that would cross a 4 kB boundary is
-BAD_FIELD. All counters are taken in one cycle. With the clear bit set, every
-counter takes in that same cycle only the events of that cycle, so no event
-is lost. The descriptor's status is
+BAD_FIELD. All counters are taken in one cycle. The counters take their events
+one cycle late, so the snapshot holds the events up to two cycles before it.
+With the clear bit set, every counter starts again from the events of the
+snapshot cycle and the cycle before, so no event is lost. The descriptor's
+status is
 written after the block's write response: OK, or BUS_ERROR on SLVERR or
 DECERR, in which case each counter gets its snapshot value added back
 (saturating), as if no clear had happened.
@@ -1357,7 +1359,7 @@ gdb_bfm drops a scrubber write-back that meets a beamformer read of its bank.
      - the write-back is dropped, and the word is visited again
    * - Status write-back, stats block and mon block on the AXI4 write channels
      - the order between them is free, each burst is sent whole
-   * - stats with clear and a counted event in one cycle
+   * - stats with clear and a counted event in one cycle, or one cycle earlier
      - the event is counted after the clear
    * - A step anywhere in the analysis or synthesis chain when ENABLED clears
      - dropped by every unit at the end of that cycle, and the first step

@@ -39,6 +39,10 @@ module gdb_bfm_tables
   logic [WordAddrW-1:0] tw_addr;
   logic tw_drop;
   logic [NumBanks-1:0] bfm_busy;
+  logic port_write;
+
+  assign port_write = tbl_i.valid && (tbl_i.sweep || tbl_i.target == TblWgt ||
+                                      tbl_i.target == TblMap);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -46,8 +50,7 @@ module gdb_bfm_tables
       tw_scrub_q <= 1'b0;
       tw_q       <= '0;
     end else begin
-      tw_valid_q <= tbl_i.valid && (tbl_i.sweep || tbl_i.target == TblWgt ||
-                                    tbl_i.target == TblMap);
+      tw_valid_q <= port_write;
       tw_scrub_q <= tbl_i.valid && scrub_req_i.wb;
       tw_q <= tbl_i;
     end
@@ -119,12 +122,17 @@ module gdb_bfm_tables
       .count_o    (scrub_queue_count)
   );
 
-  // Bank use in this cycle
+  // Bank use in this cycle. A write on the table port holds off the row read
+  // as well, so that the scrubber sees every write that lands after its read
+  // from the cycle it reads.
+  logic [NumBanks-1:0] port_busy;
+
   for (genvar b = 0; b < NumBanks; b++) begin : g_busy
     assign bfm_busy[b] = (map_re_i && map_bank_i == 1'(unsigned'(b))) ||
                          ((|wgt_re_i) && wgt_bank_i == 1'(unsigned'(b)));
-    assign bank_free[b] = !bfm_busy[b] && !(tw_valid_q && (tw_q.sweep ||
-                                                           tw_q.bank == 1'(unsigned'(b))));
+    assign port_busy[b] = port_write && (tbl_i.sweep || tbl_i.bank == 1'(unsigned'(b)));
+    assign bank_free[b] = !bfm_busy[b] && !port_busy[b] &&
+                          !(tw_valid_q && (tw_q.sweep || tw_q.bank == 1'(unsigned'(b))));
   end
 
   // GAP free cycles pass unused after each row read

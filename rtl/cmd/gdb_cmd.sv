@@ -668,7 +668,20 @@ module gdb_cmd
       .tbl_o  (cmd_tbl)
   );
 
-  assign tbl_o = cmd_tbl.valid ? cmd_tbl : scrub_tbl;
+  // Every unit takes its table writes from this register
+  gdb_tbl_wr_t tbl_d, tbl_q;
+
+  assign tbl_d = cmd_tbl.valid ? cmd_tbl : scrub_tbl;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tbl_q <= '0;
+    end else begin
+      tbl_q <= tbl_d;
+    end
+  end
+
+  assign tbl_o = tbl_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -716,6 +729,8 @@ module gdb_cmd
   `GDB_ASSERT(AxilRvalidFlop, s_axil_rvalid_o == u_regs.rvalid_q, clk_i, rst_ni)
   `GDB_ASSERT(AxilRdataFlop, s_axil_rdata_o == u_regs.rdata_q, clk_i, rst_ni)
   `GDB_ASSERT(IrqFlop, irq_o == u_regs.irq_q, clk_i, rst_ni)
+  `GDB_ASSERT(TableFlop, tbl_o == tbl_q, clk_i, rst_ni)
+  `GDB_ASSERT(ScrubMarkFlop, scrub_req_o.wb == u_scrub.wb_mark_q, clk_i, rst_ni)
 
   // Sweep and fetch order
   `GDB_ASSERT(FetchIdleBetween, fetch_tbl.valid |-> fetch_busy || $past(fetch_busy), clk_i, rst_ni)

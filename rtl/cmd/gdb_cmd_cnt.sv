@@ -46,42 +46,101 @@ module gdb_cmd_cnt
   logic [NumCounters-1:0][CntW-1:0] snap_q;
   logic [NumCounters-1:0][CntW-1:0] base;
 
+  // ---------------------------------------------------------------------------
+  // Event register
+  // ---------------------------------------------------------------------------
+  // CNT_CLEAR is delayed with the events, so it still loses exactly the events
+  // of its own cycle. The stats snapshot is not delayed, so the events of its
+  // cycle and of the cycle before are counted after its clear.
+  gdb_ing_evt_t ing_evt_q;
+  gdb_pfba_evt_t pfba_evt_q;
+  gdb_ffta_evt_t ffta_evt_q;
+  gdb_bfm_evt_t bfm_evt_q;
+  gdb_csc_evt_t csc_evt_q;
+  gdb_sw_evt_t sw_evt_q;
+  gdb_ffts_evt_t ffts_evt_q;
+  gdb_pfbs_evt_t pfbs_evt_q;
+  gdb_scrub_evt_t scrub_evt_q;
+  logic refused_q, late_q, cancelled_q, missed_q, shadow_sec_q, shadow_ded_q;
+  logic clear_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ing_evt_q    <= '0;
+      pfba_evt_q   <= '0;
+      ffta_evt_q   <= '0;
+      bfm_evt_q    <= '0;
+      csc_evt_q    <= '0;
+      sw_evt_q     <= '0;
+      ffts_evt_q   <= '0;
+      pfbs_evt_q   <= '0;
+      scrub_evt_q  <= '0;
+      refused_q    <= 1'b0;
+      late_q       <= 1'b0;
+      cancelled_q  <= 1'b0;
+      missed_q     <= 1'b0;
+      shadow_sec_q <= 1'b0;
+      shadow_ded_q <= 1'b0;
+      clear_q      <= 1'b0;
+    end else begin
+      ing_evt_q    <= ing_evt_i;
+      pfba_evt_q   <= pfba_evt_i;
+      ffta_evt_q   <= ffta_evt_i;
+      bfm_evt_q    <= bfm_evt_i;
+      csc_evt_q    <= csc_evt_i;
+      sw_evt_q     <= sw_evt_i;
+      ffts_evt_q   <= ffts_evt_i;
+      pfbs_evt_q   <= pfbs_evt_i;
+      scrub_evt_q  <= scrub_evt_i;
+      refused_q    <= refused_i;
+      late_q       <= late_i;
+      cancelled_q  <= cancelled_i;
+      missed_q     <= missed_i;
+      shadow_sec_q <= shadow_sec_i;
+      shadow_ded_q <= shadow_ded_i;
+      clear_q      <= clear_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Counters
+  // ---------------------------------------------------------------------------
   // Increment per counter
   always_comb begin
     inc = '0;
     for (int e = 0; e < NumElem; e++) begin
-      inc[e] = IncW'(ing_evt_i.clip[e]);
+      inc[e] = IncW'(ing_evt_q.clip[e]);
     end
-    inc[CntIngGainSat]   = IncW'(ing_evt_i.gain_sat);
-    inc[CntIngMisalign]  = IncW'(ing_evt_i.misalign);
-    inc[CntIngOverflow]  = IncW'(unsigned'($countones(ing_evt_i.overflow)));
-    inc[CntPfbASat]      = IncW'(pfba_evt_i.sat);
-    inc[CntFftASat]      = IncW'(ffta_evt_i.sat);
-    inc[CntBfmSat]       = IncW'(bfm_evt_i.sat);
-    inc[CntWgtSec]       = IncW'(bfm_evt_i.wgt_sec);
-    inc[CntWgtDed]       = IncW'(bfm_evt_i.wgt_ded);
-    inc[CntMapSec]       = IncW'(bfm_evt_i.map_sec);
-    inc[CntMapDed]       = IncW'(bfm_evt_i.map_ded);
-    inc[CntCscSat]       = IncW'(csc_evt_i.sat);
-    inc[CntCscTagErr]    = IncW'(csc_evt_i.tag_err);
-    inc[CntCscBankErr]   = IncW'(csc_evt_i.bank_err);
-    inc[CntCscBeatErr]   = IncW'(csc_evt_i.beat_err);
-    inc[CntCscSkewOvf]   = IncW'(csc_evt_i.skew_ovf);
-    inc[CntCscAlone]     = IncW'(csc_evt_i.local_alone);
-    inc[CntCscStepDrop]  = IncW'(csc_evt_i.step_drop);
-    inc[CntCscDegraded]  = IncW'(csc_evt_i.degraded_step);
-    inc[CntSwSat]        = IncW'(sw_evt_i.sat);
-    inc[CntFftSSat]      = IncW'(ffts_evt_i.sat);
-    inc[CntPfbSSat]      = IncW'(pfbs_evt_i.sat);
-    inc[CntFeedDrop]     = IncW'(pfbs_evt_i.drop);
-    inc[CntCmdRefused]   = IncW'(refused_i);
-    inc[CntCmdLate]      = IncW'(late_i);
-    inc[CntCmdCancelled] = IncW'(cancelled_i);
-    inc[CntCmdMissed]    = IncW'(missed_i);
-    inc[CntShadowSec]    = IncW'(shadow_sec_i);
-    inc[CntShadowDed]    = IncW'(shadow_ded_i);
-    inc[CntScrubSec]     = IncW'(scrub_evt_i.sec);
-    inc[CntScrubDed]     = IncW'(scrub_evt_i.ded);
+    inc[CntIngGainSat]   = IncW'(ing_evt_q.gain_sat);
+    inc[CntIngMisalign]  = IncW'(ing_evt_q.misalign);
+    inc[CntIngOverflow]  = IncW'(unsigned'($countones(ing_evt_q.overflow)));
+    inc[CntPfbASat]      = IncW'(pfba_evt_q.sat);
+    inc[CntFftASat]      = IncW'(ffta_evt_q.sat);
+    inc[CntBfmSat]       = IncW'(bfm_evt_q.sat);
+    inc[CntWgtSec]       = IncW'(bfm_evt_q.wgt_sec);
+    inc[CntWgtDed]       = IncW'(bfm_evt_q.wgt_ded);
+    inc[CntMapSec]       = IncW'(bfm_evt_q.map_sec);
+    inc[CntMapDed]       = IncW'(bfm_evt_q.map_ded);
+    inc[CntCscSat]       = IncW'(csc_evt_q.sat);
+    inc[CntCscTagErr]    = IncW'(csc_evt_q.tag_err);
+    inc[CntCscBankErr]   = IncW'(csc_evt_q.bank_err);
+    inc[CntCscBeatErr]   = IncW'(csc_evt_q.beat_err);
+    inc[CntCscSkewOvf]   = IncW'(csc_evt_q.skew_ovf);
+    inc[CntCscAlone]     = IncW'(csc_evt_q.local_alone);
+    inc[CntCscStepDrop]  = IncW'(csc_evt_q.step_drop);
+    inc[CntCscDegraded]  = IncW'(csc_evt_q.degraded_step);
+    inc[CntSwSat]        = IncW'(sw_evt_q.sat);
+    inc[CntFftSSat]      = IncW'(ffts_evt_q.sat);
+    inc[CntPfbSSat]      = IncW'(pfbs_evt_q.sat);
+    inc[CntFeedDrop]     = IncW'(pfbs_evt_q.drop);
+    inc[CntCmdRefused]   = IncW'(refused_q);
+    inc[CntCmdLate]      = IncW'(late_q);
+    inc[CntCmdCancelled] = IncW'(cancelled_q);
+    inc[CntCmdMissed]    = IncW'(missed_q);
+    inc[CntShadowSec]    = IncW'(shadow_sec_q);
+    inc[CntShadowDed]    = IncW'(shadow_ded_q);
+    inc[CntScrubSec]     = IncW'(scrub_evt_q.sec);
+    inc[CntScrubDed]     = IncW'(scrub_evt_q.ded);
   end
 
   // Saturating add, with the snapshot added back on a restore
@@ -97,14 +156,16 @@ module gdb_cmd_cnt
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
-    end else if (clear_i) begin
+    end else if (clear_q) begin
       count_q <= '0;
     end else begin
       count_q <= count_d;
     end
   end
 
-  // Snapshot
+  // ---------------------------------------------------------------------------
+  // Snapshot and register read
+  // ---------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       snap_q <= '0;
@@ -119,7 +180,7 @@ module gdb_cmd_cnt
 
   for (genvar c = 0; c < NumCounters; c++) begin : g_mono
     `GDB_ASSERT(NeverDecrease,
-                !clear_i && !(snap_i && snap_clear_i) |=> count_q[c] >= $past(count_q[c]), clk_i,
+                !clear_q && !(snap_i && snap_clear_i) |=> count_q[c] >= $past(count_q[c]), clk_i,
                 rst_ni)
   end
   `GDB_ASSERT(NoRestoreWithSnap, !(restore_i && snap_i), clk_i, rst_ni)

@@ -309,9 +309,20 @@ module gdb_cmd_scrub
     tbl_o.data   = wb_code_q;
   end
 
+  // The mark leaves with the write-back through the table port register
+  logic wb_mark_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_mark_q <= 1'b0;
+    end else begin
+      wb_mark_q <= wb_grant;
+    end
+  end
+
   always_comb begin
     req_o    = req_q;
-    req_o.wb = wb_grant && !wb_drop;
+    req_o.wb = wb_mark_q;
   end
 
   // ---------------------------------------------------------------------------
@@ -553,7 +564,8 @@ module gdb_cmd_scrub
   `GDB_ASSERT(NoRowInHold, hold_q |-> !row_valid_q, clk_i, rst_ni)
   `GDB_ASSERT(WriteBackResults, wb_out_q <= 2'd2, clk_i, rst_ni)
   `GDB_ASSERT(ResultExpected, rsp_i.wb_done || rsp_i.wb_dropped |-> wb_out_q != '0, clk_i, rst_ni)
-  `GDB_ASSERT(WriteBackLast, tbl_o.valid && tbl_i.valid |-> !req_o.wb, clk_i, rst_ni)
+  `GDB_ASSERT(WriteBackLast, wb_valid_q && tbl_i.valid |=> !req_o.wb, clk_i, rst_ni)
+  `GDB_ASSERT(GrantNotDropped, !(wb_grant && wb_drop), clk_i, rst_ni)
   `GDB_ASSERT(ShadowYields, shadow_req_o |-> !cmd_req_i, clk_i, rst_ni)
   `GDB_ASSERT_KNOWN(EvtKnown, evt_o, clk_i, rst_ni)
 

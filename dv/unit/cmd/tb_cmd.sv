@@ -1537,6 +1537,8 @@ module tb_cmd;
     @(negedge clk_i);
     ing_evt.clip[1] = 1'b0;
     hold_event = 1'b0;
+    // the last event is still in the counters' input register
+    @(negedge clk_i);
     u_drv.peek(GDB_REG_COUNTER + 12'd4, after);
     data = u_mem.read32(ResultBase + 32'h100 + 32'd4);
     check(data != 0 && after != 0, $sformatf("event both sides of the snapshot: %0d, %0d", data,

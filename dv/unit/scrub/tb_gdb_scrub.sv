@@ -63,8 +63,12 @@ module tb_gdb_scrub;
   logic own_clear = 1'b0;
   logic [BinW-1:0] own_upd_bin = '0;
 
-  // Table port rule of gdb_cmd: write-backs take the cycles no other source uses
-  assign tbl = cmd_tbl.valid ? cmd_tbl : scrub_tbl;
+  // Table port of gdb_cmd: write-backs take the cycles no other source uses,
+  // and the port is a register
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tbl <= '0;
+    else tbl <= cmd_tbl.valid ? cmd_tbl : scrub_tbl;
+  end
 
   gdb_cmd_scrub u_scrub (
       .clk_i         (clk),
@@ -558,26 +562,31 @@ module tb_gdb_scrub;
   word_t race_word;
   logic race_armed = 1'b0;
   logic race_written = 1'b0;
+  logic race_on_port = 1'b0;
   int unsigned race_before = 0;
   int unsigned race_after = 0;
 
-  // Write-backs of the race word ahead of the command write, and after it
+  // Write-backs of the race word ahead of the command write, and after it. A
+  // table write is compared on the port register, a cycle after the command.
   always @(posedge clk) begin
-    logic hit;
-    hit = 1'b0;
+    logic hit, after;
+    hit   = 1'b0;
+    after = race_on_port;
     if (race_armed) begin
       if (race_word.kind == ScrubShadow) begin
         hit = scrub_sh_req && scrub_sh_we && scrub_sh_bank == race_word.bank &&
               scrub_sh_addr == ShadowAddrW'(race_word.addr);
+        after = race_written;
       end else begin
-        hit = req.wb && scrub_tbl.bank == race_word.bank &&
-              scrub_tbl.addr == TblAddrW'(2 * race_word.addr + race_word.pipe) &&
-              (race_word.kind == ScrubMap ? scrub_tbl.target == TblMap :
-               scrub_tbl.target == TblWgt && scrub_tbl.sel == TblSelW'(race_word.elem));
+        hit = req.wb && tbl.bank == race_word.bank &&
+              tbl.addr == TblAddrW'(2 * race_word.addr + race_word.pipe) &&
+              (race_word.kind == ScrubMap ? tbl.target == TblMap :
+               tbl.target == TblWgt && tbl.sel == TblSelW'(race_word.elem));
       end
     end
-    if (hit && !race_written) race_before <= race_before + 1;
-    if (hit && race_written) race_after <= race_after + 1;
+    if (hit && !after) race_before <= race_before + 1;
+    if (hit && after) race_after <= race_after + 1;
+    race_on_port <= race_written;
   end
 
   task automatic case_race();
