@@ -45,17 +45,21 @@ def literal(value, width):
     return f"{width}'sd{value}"
 
 
-def case_block(entries, addr_width):
-    labels = [f"{addr_width}'d{e}:" for e in range(len(entries))] + ["default:"]
+def value(wi, wq):
+    return f"'{{q: {literal(wq, 18)}, i: {literal(wi, 18)}}}"
+
+
+def case_block(entries, addr_width, default="'0", note=()):
+    """entries holds (address, (wi, wq)) pairs, default the value of every other address."""
+    labels = [f"{addr_width}'d{e}:" for e, _ in entries] + ["default:"]
     column = max(len(label) for label in labels) + 1
-    lines = [
-        "  always_comb begin",
-        "    case (addr_i)",
-    ]
-    for label, (wi, wq) in zip(labels, entries):
-        lines.append(f"      {label:<{column}}tw_d = '{{q: {literal(wq, 18)}, i: {literal(wi, 18)}}};")
+    lines = ["  always_comb begin"]
+    lines += [f"    // {text}" for text in note]
+    lines.append("    case (addr_i)")
+    for label, (_, (wi, wq)) in zip(labels, entries):
+        lines.append(f"      {label:<{column}}tw_d = {value(wi, wq)};")
     lines += [
-        f"      {labels[-1]:<{column}}tw_d = '0;",
+        f"      {labels[-1]:<{column}}tw_d = {default};",
         "    endcase",
         "  end",
     ]
@@ -63,7 +67,7 @@ def case_block(entries, addr_width):
 
 
 def write_rom(path, module, package, tables):
-    """tables maps a configuration name to (entries, address width)."""
+    """tables maps a configuration name to the arguments of case_block."""
     name = os.path.basename(path)
     rule = "// " + "-" * 77
     lines = [
@@ -87,9 +91,9 @@ def write_rom(path, module, package, tables):
         "",
         "`ifdef GDB_REDUCED",
     ]
-    lines += case_block(*tables["reduced"])
+    lines += case_block(**tables["reduced"])
     lines.append("`else")
-    lines += case_block(*tables["full"])
+    lines += case_block(**tables["full"])
     lines += [
         "`endif",
         "",
@@ -108,18 +112,47 @@ def write_rom(path, module, package, tables):
         handle.write("\n".join(lines))
 
 
+def exponents(points):
+    """Twiddle exponents n3 * (n1 + 2 * n2) * 4^P that the analysis FFT forms."""
+    found = set()
+    pair = 0
+    while 4 ** (pair + 1) <= points:
+        quarter = points // 4 ** (pair + 1)
+        for multiple in range(4):
+            for n3 in range(quarter):
+                found.add(n3 * multiple * 4 ** pair)
+        pair += 1
+    return sorted(found)
+
+
+# The analysis ROM holds only the exponents the transform forms. Exponent 0
+# is the default item, so every other address reads W^0.
+ANALYSIS_NOTE = ("Only exponents the transform forms are stored. Exponent 0 is the",
+                 "default item, so every item of the ROM is reachable.")
+
+
+def analysis_table(points):
+    width = int(math.log2(points))
+    stored = [(e, analysis(e, points)) for e in exponents(points) if e != 0]
+    if any(e >= 1 << width for e, _ in stored):
+        sys.exit(f"analysis exponent does not fit {width} bits")
+    return {"entries": stored, "addr_width": width, "default": value(*analysis(0, points)),
+            "note": ANALYSIS_NOTE}
+
+
 def main():
     limit = 1 << 17
     analysis_tables = {}
     inverse_tables = {}
     for config, user_k, feed_k in CONFIGS:
-        analysis_tables[config] = ([analysis(e, user_k) for e in range(user_k)],
-                                   int(math.log2(user_k)))
-        inverse_tables[config] = ([inverse(e, feed_k) for e in range(feed_k // 2)],
-                                  int(math.log2(feed_k)) - 1)
+        analysis_tables[config] = analysis_table(user_k)
+        inverse_tables[config] = {
+            "entries": list(enumerate(inverse(e, feed_k) for e in range(feed_k // 2))),
+            "addr_width": int(math.log2(feed_k)) - 1,
+        }
     for tables in (analysis_tables, inverse_tables):
-        for entries, _ in tables.values():
-            for wi, wq in entries:
+        for table in tables.values():
+            for _, (wi, wq) in table["entries"]:
                 if not (-limit < wi < limit and -limit < wq < limit):
                     sys.exit(f"twiddle ({wi}, {wq}) does not fit 18 bits")
     write_rom(os.path.join(ROOT, "rtl/fft_a/gdb_fft_a_twiddle.sv"), "gdb_fft_a_twiddle",
