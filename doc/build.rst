@@ -40,15 +40,15 @@ The targets of the test command are listed in the following table.
        RTL, applied to copies of the tree) against their tests
    * - coverage
      - the unit and top-level tests, with the coverage file that each run
-       writes merged by verilator_coverage, failing below 90% of lines or
-       branches over ``rtl/`` or on a cover point of the test plan without a
-       hit
+       writes merged by verilator_coverage, failing when a unit of ``rtl/``
+       is below 90% of lines or of branches (section 1.1) or on a cover
+       point of the test plan without a hit
 
 The report of make coverage, ``build/cov/report.txt``, gives the figures per
-unit and the tests that hit each point. Every simulation build carries
-``COV_FLAGS``, so make test and make coverage share one build and one run of
-each test. The 64-frame run, the reduced configuration, the proof twins, the
-netlist testbench and the mutant copies are built without it, and
+unit (section 1.1) and the tests that hit each point. Every simulation build
+carries ``COV_FLAGS``, so make test and make coverage share one build and one
+run of each test. The 64-frame run, the reduced configuration, the proof
+twins, the netlist testbench and the mutant copies are built without it, and
 ``make COV_FLAGS= test`` builds everything without it.
 
 The unit tests are listed in the test plan (section 1) and the top-level tests
@@ -60,6 +60,56 @@ the known issues of the README.
 A new top-level test is a task in a ``dv/tb/gdb_tests_*.svh`` file, started
 through ``GDB_TB_TEST`` in the dispatch of ``dv/tb/gdb_tb_top.sv`` and named in
 ``TOP_NAMES`` of ``dv/tb/top.mk``.
+
+1.1 Coverage per unit
+---------------------
+
+make coverage merges the coverage files of the runs into
+``build/cov/merged.dat``, and ``dv/cov/cov_report.py`` sums that file per
+unit. A unit is a folder of ``rtl/`` (the shared cells of ``rtl/common`` are
+one), or a file at the top of ``rtl/`` with records of its own. A new folder
+is a unit without a change to the report, and it fails until a test with
+coverage reaches it. Every unit must reach 90% of lines and 90% of branches
+(COV_MIN) after the exclusions below.
+
+Lines and branches are counted once per source location, not per instance.
+A line is covered when any instance executes it in any run, as in the lcov
+output of verilator_coverage. The branches are both arms of every ``if`` and
+conditional operator and every case item, and a branch is covered when any
+instance takes it in any run. A unit's figure therefore does not depend on
+how many copies of it a testbench holds (three tiles in the chain
+testbench), and a branch that is constant in one parameter set of a module
+counts once with the instances that take it. The lcov file
+``build/cov/merged.info`` is still written for viewers, but it counts every
+point of a line that has more than one point as a branch, once per instance,
+and its branch figures are not those of the report.
+
+The run fails when a unit is below the limit, when a folder of ``rtl/`` with
+a SystemVerilog file has no records, when a coverage file is missing or a
+record does not parse, or when an exclusion matches no point or its point is
+hit. The report prints one row per unit with its lines, branches and
+exclusions, then the design as a whole.
+
+Testbenches, cover modules and the memory macro models are not instrumented
+(``coverage_off`` lines of ``dv/cov/gdb_cov.vlt``). A line or branch of
+``rtl/`` that no stimulus can reach is excluded in ``dv/cov/cov_exclude.txt``,
+one block of four fields per exclusion. The fields are the file, a text found
+on exactly one of its lines, the branch comment (``if``, ``else``,
+``cond_then``, ``cond_else``) or nothing for the whole line with every branch
+on it, and the reason. Because the line is found by its text, an exclusion
+follows its line when the file is edited, and it fails when the text goes.
+The following table lists the exclusions.
+
+.. list-table:: Coverage exclusions
+   :header-rows: 1
+
+   * - File
+     - Point
+     - Reason
+   * - ``rtl/cmd/gdb_cmd_exec.sv``
+     - default item of the state case
+     - reset and every transition assign one of the eleven named states, so
+       the codes 11 to 15 of the four-bit state never occur
 
 2. Make variables
 =================

@@ -3,13 +3,15 @@
 # -----------------------------------------------------------------------------
 # Every simulation build carries COV_FLAGS, so each unit and top-level test
 # writes its own coverage.dat. make coverage merges them with
-# verilator_coverage and fails below 90% of lines or branches over rtl/, or on
-# a cover point of the test plan with no hit.
+# verilator_coverage and fails when a unit of rtl/ is below 90% of lines or
+# branches after the exclusions of COV_EXCLUDE, or on a cover point of the
+# test plan with no hit.
 
-COV_BLD   := $(BUILD)/cov
-COV_SRCS  := $(GDB_ROOT)/dv/cov/gdb_cov.vlt $(wildcard $(GDB_ROOT)/dv/cov/gdb_cov_*.sv)
-COV_PLAN  := $(GDB_ROOT)/doc/test_plan.rst
-COV_MIN   ?= 90
+COV_BLD     := $(BUILD)/cov
+COV_SRCS    := $(GDB_ROOT)/dv/cov/gdb_cov.vlt $(wildcard $(GDB_ROOT)/dv/cov/gdb_cov_*.sv)
+COV_PLAN    := $(GDB_ROOT)/doc/test_plan.rst
+COV_EXCLUDE := $(GDB_ROOT)/dv/cov/cov_exclude.txt
+COV_MIN     ?= 90
 
 # Cover points of the test plan that no test hits, each a line of the
 # README's known issues. They are reported and do not fail the run.
@@ -60,6 +62,7 @@ coverage-report:
 	rm -f $(COV_BLD)/merged.dat $(COV_BLD)/merged.info
 	verilator_coverage --write $(COV_BLD)/merged.dat $(foreach r,$(COV_RUNS),$(lastword $(subst =, ,$(r))))
 	verilator_coverage --write-info $(COV_BLD)/merged.info $(COV_BLD)/merged.dat
-	python3 $(GDB_ROOT)/dv/cov/cov_report.py --info $(COV_BLD)/merged.info \
-	  --plan $(COV_PLAN) --min $(COV_MIN) --rtl $(GDB_ROOT)/rtl --known "$(COV_KNOWN)" $(COV_RUNS) \
+	python3 $(GDB_ROOT)/dv/cov/cov_report.py --dat $(COV_BLD)/merged.dat \
+	  --exclude $(COV_EXCLUDE) --plan $(COV_PLAN) --min $(COV_MIN) --rtl $(GDB_ROOT)/rtl \
+	  --known "$(COV_KNOWN)" $(COV_RUNS) \
 	  >$(COV_BLD)/report.txt; status=$$?; cat $(COV_BLD)/report.txt; exit $$status
