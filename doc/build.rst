@@ -111,6 +111,12 @@ The following table lists the exclusions.
      - reset and every transition assign one of the eleven named states, so
        the codes 11 to 15 of the four-bit state never occur
 
+Verilator 5.052 leaves out the counter of an ``if`` arm that ends in a
+``return``, so that arm reads zero however often it runs. The bank wrap of
+``next_row`` in ``rtl/cmd/gdb_cmd_scrub.sv``, which every scrubber sweep of
+test-scrub takes, is such an arm. It is left as a miss and not excluded,
+because it is reachable.
+
 2. Make variables
 =================
 

@@ -66,7 +66,8 @@ The units with the hardest internal behaviour have testbenches of their own.
        (late limit, arming, sealed banks, completion, cancel on disable,
        preset and a past frame), mon and stats acceptance and refusals, stats
        clear and add-back, prefetch with the producer index moved, full
-       remap time
+       remap time, failed wloads that widen a bank's failed range below and
+       above, release of a slot without a bin
    * - test-bfm
      - gdb_bfm
      - every row of the decision-point table, head announcement on steps 252
@@ -570,12 +571,14 @@ make mutants-draw adds rows and keeps the existing ones.
 Every unit and top-level testbench is built with Verilator line and user
 coverage, and each test run writes its own coverage file, apart from the
 cases at the end of this paragraph. make coverage merges the files of the runs
-with verilator_coverage and sums the lines and branches of every file under
-``rtl/`` per folder and for the whole design. The target is 90% of lines and
-90% of branches over the design. A missing coverage file, a record that does
-not parse, a shipped file without records, a figure below the target and a
-cover point below without a hit each fail the run, except a point named in
-COV_KNOWN of ``dv/cov/cov.mk``, which is a known issue with its reason. The
+with verilator_coverage and sums the lines and branches of ``rtl/`` per unit,
+counting every source line and branch once over all its instances. The target
+is 90% of lines and 90% of branches in every unit, the shared cells of
+``rtl/common`` included (Goderich-DBF build and run, section 1.1). A missing
+coverage file, a record that does not parse, a unit without records, a unit
+below the target, an exclusion that no longer holds and a cover point below
+without a hit each fail the run, except a point named in COV_KNOWN of
+``dv/cov/cov.mk``, which is a known issue with its reason. The
 64-frame run (test-top-hitless) is built without coverage, because it is the
 longest run of make test and coverage slows a simulation by 1.1 to 1.8 times
 in the unit tests. test-top-sched-driver runs the same kinds of case with
@@ -587,9 +590,9 @@ it writes its file. test-top-chain and test-top-chain-cut run one binary,
 each in a folder of its own, and both coverage files count.
 
 Testbenches, cover modules and the memory macro models are outside the design
-and are not instrumented. Every exclusion is a ``coverage_off`` line with its
-reason in one Verilator configuration file in ``dv/cov``. No reachable logic of
-``rtl/`` is excluded.
+and are not instrumented. Logic of ``rtl/`` that no stimulus can reach is
+excluded with its reason in ``dv/cov/cov_exclude.txt``, and no reachable logic
+is excluded.
 
 The cover points are cover properties in modules of ``dv/cov`` that are bound
 into the units, so the RTL is unchanged and a point counts in the unit

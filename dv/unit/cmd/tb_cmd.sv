@@ -535,6 +535,11 @@ module tb_cmd;
     u_drv.write_check(GDB_REG_FFT_S_SCALE, 32'hFFFF_FFFF);
     reg_expect(GDB_REG_FFT_S_SCALE, 32'h7FF, '1, "FFT_S_SCALE field");
     check(cfg.fft_s_scale == 11'h7FF, "cfg fft_s_scale");
+    u_drv.write_check(GDB_REG_FFT_A_SCALE, 32'hFFFF_FF5A);
+    reg_expect(GDB_REG_FFT_A_SCALE, 32'h5A, '1, "FFT_A_SCALE field");
+    check(cfg.fft_a_scale == 8'h5A, "cfg fft_a_scale");
+    u_drv.write_check(GDB_REG_FFT_A_SCALE, 32'h0000_00FF);
+    check(cfg.fft_a_scale == 8'hFF, "cfg fft_a_scale restored");
     u_drv.write_check(GDB_REG_LANE_ENABLE, 32'h0000_00F0);
     check(cfg.lane_en == 16'h00F0, "cfg lane_en");
 
@@ -685,6 +690,7 @@ module tb_cmd;
     run_map(1'b0, 10, 5, 200, 16'h3333, 1'b1, "map move to free bin");
     run_map(1'b0, 12, 6, 100, 16'h1111, 1'b1, "map released bin");
     run_map(1'b0, 10, 5, 200, 16'h3333, 1'b0, "map release");
+    run_map(1'b0, 10, 5, 200, 16'h3333, 1'b0, "map release of a free slot");
     run_map(1'b0, 11, 7, 100, 16'h4444, 1'b1, "map odd slot on owned bin");
     run_map(1'b1, 11, 7, 100, 16'h4444, 1'b1, "map other bank");
     run_map(1'b0, 2050, 9, 100, 16'h5555, 1'b1, "monitor slot");
@@ -783,6 +789,45 @@ module tb_cmd;
     check(exp_q.size() == 0, "cover loads written");
     cmd_run(cmd_desc_commit(1'b0, 32'd6), GDB_ST_OK, detail, 0, "commit bank 0");
     active_m = 1'b0;
+  endtask
+
+  // Failed wloads to an invalid bank widen its failed range
+  task automatic wload_fail(input int unsigned first, input int unsigned count,
+                            input int unsigned bad_slot, input string what);
+    logic [31:0] table_q[$];
+    logic [15:0] detail;
+    logic [31:0] bad_addr;
+    int unsigned mark;
+    fill_table(WloadBase, count * NumElem, table_q);
+    expect_wload(1'b1, first, count, table_q);
+    mark = tbl_matched;
+    bad_addr = WloadBase + 32'(bad_slot - first) * 32'd64 + 32'd16;
+    u_mem.set_error_range(bad_addr, bad_addr + 32'd16, 1'b1, 1'b0, 2'b10);
+    cmd_run(cmd_desc_wload(1'b1, first, count, WloadBase), GDB_ST_BUS_ERROR, detail,
+            bad_slot - first, what);
+    expect_partial(mark, (bad_slot - first) * NumElem, what);
+    u_mem.clear_errors();
+    reg_expect(GDB_REG_BANK_VALID, 32'h1, '1, {what, ": bank 1 invalid"});
+  endtask
+
+  task automatic wload_cover(input int unsigned first, input int unsigned count,
+                             input logic [31:0] valid, input string what);
+    logic [31:0] table_q[$];
+    logic [15:0] detail;
+    fill_table(WloadBase, count * NumElem, table_q);
+    expect_wload(1'b1, first, count, table_q);
+    cmd_run(cmd_desc_wload(1'b1, first, count, WloadBase), GDB_ST_OK, detail, count, what);
+    check(exp_q.size() == 0, {what, ": table writes"});
+    reg_expect(GDB_REG_BANK_VALID, valid, '1, what);
+  endtask
+
+  task automatic test_bus_error_widen();
+    wload_fail(200, 64, 220, "first failure, slots 200 to 263");
+    wload_fail(150, 60, 151, "second failure below, slots 150 to 209");
+    wload_fail(250, 50, 290, "third failure above, slots 250 to 299");
+    wload_cover(150, 149, 32'h1, "cover to slot 298");
+    wload_cover(160, 140, 32'h1, "cover from slot 160");
+    wload_cover(150, 150, 32'h3, "cover slots 150 to 299");
   endtask
 
   // One SLVERR beat inside a table burst, the beats after it OKAY
@@ -1029,6 +1074,8 @@ module tb_cmd;
     check(data[8:4] == 5'b11011, $sformatf("event interrupts %h", data));
     u_drv.write_check(GDB_REG_WGT_ERR_LOG, 32'h0);
     reg_expect(GDB_REG_WGT_ERR_LOG, 32'h0, '1, "WGT_ERR_LOG cleared");
+    u_drv.write_check(GDB_REG_MAP_ERR_LOG, 32'h0);
+    reg_expect(GDB_REG_MAP_ERR_LOG, 32'h0, '1, "MAP_ERR_LOG cleared");
     u_drv.write_check(GDB_REG_IRQ_STATUS, 32'h1FF);
     u_drv.write_check(GDB_REG_CTRL, 32'h4);
     reg_expect(GDB_REG_CTRL, 32'h0, 32'h4, "CNT_CLEAR reads 0");
@@ -1805,6 +1852,7 @@ module tb_cmd;
     test_map();
     test_commit();
     test_bus_error_wload();
+    test_bus_error_widen();
     test_bus_error_beat();
     test_ring_errors();
     test_misc_commands();

@@ -187,7 +187,7 @@ missed target with its best figure, or a weakness found by tests or review.
 | Item | Kind | Detail |
 |---|---|---|
 | Beamformer sum saturation | limitation | No stimulus can saturate the beamformer sum: each part of a product of an 18-bit sample and a 16-bit weight is at most 2^33, so the sum of 16 shifted by 15 is at most 2^22 and never reaches the 24-bit limit (datasheet, section 3.4). The saturation is therefore asserted never to happen (SumNeverSaturates in `dv/cov/gdb_cov_bfm.sv`, in every build with coverage) rather than covered, and counter 21 reads zero by construction. The 64-frame run, the reduced configuration and the mutant copies are built without coverage, so they do not check it. |
-| Coverage gaps | weakness | gdb_fft_a_twiddle.sv holds 130 table entries that no twiddle exponent of the 256-point transform reaches, so fft_a lines stay near 68% without an exclusion. Branches of cmd (88.8%), fft_a (85.8%) and mon (86.3%) are below 90% in make coverage, although the design as a whole is at 94.0%. |
+| Coverage per unit | weakness | make coverage now requires 90% of lines and 90% of branches in every unit of `rtl/`, each source line and branch counted once over all its instances, with the unreachable logic excluded in `dv/cov/cov_exclude.txt` (Goderich-DBF build and run, section 1.1). The analysis twiddle ROM now holds only the 127 exponents that the 256-point transform forms (31 at the reduced configuration), so no fft_a line is unreachable. The whole make coverage has not been run under the new rule, and the coverage figures of the release run above predate it. On test-cmd, test-scrub, test-fft_a and test-mon with test-top-single, -mon-head, -buserr and -commit, cmd reached 100% of lines and 99.8% of branches, fft_a and mon 100% of both. The earlier branch figures of cmd (88.8%), fft_a (85.8%) and mon (86.3%) were read from the lcov file of verilator_coverage, which counts every point of a line with more than one point as a branch, once per instance, so the three tiles of the chain testbench weighed three times. |
 | CI length | missed target | The requirements aim at half an hour for CI with coverage, proofs and mutants, and CI must end well inside 120 minutes on two cores. On six of the eight cores, beside a two-core run on the other two, `bash .ci/run` on a clean clone of the release passed in 33 minutes of wall time and 174 minutes of CPU time (Goderich-DBF build and run, section 3.1). On two cores a clean clone seven commits before the release passed in 88 minutes with the same CPU time, inside the 120 minutes. Half an hour was not shown, because no run on eight idle cores was made. Most of the CPU time goes to the top-level testbench build and its 50 tests with coverage, the mutant builds, the proofs and the 64-frame run (16 minutes of CPU). |
 | Coverage registration file | weakness | With coverage, Verilator puts the registration of every coverage point of the three-tile testbench into one slow-path file of 11 MB, which compiled for about 9 minutes on one core at `-O1`, so the three-tile build took 704 s. The top testbench has one such file of 7.6 MB. Slow-path files now compile at `-O0`, and the three-tile build was not timed again. |
 | make pnr | missed target | Four units have a finished layout at the reduced configuration, each passing every check of `syn/pnr_check.py` (gdb_csc, gdb_mon, gdb_ingress and gdb_fft_a, figures above). gdb_csc passed on its third attempt and again on the RTL with the upstream absent rule, after a first attempt stopped at clock-tree hold repair (buffer limit, hold -82 ps into its FIFO macros, because the minimum input delay left out the partner's clock tree) and a second was stopped in routing. gdb_fft_a passed on its second attempt, after the first was killed for memory in detailed routing beside other jobs. gdb_sw (38,793 cells, 8 macros) failed twice: the first run was stopped in macro placement, and the second reached detailed routing after 90 minutes of layout, with a worst setup slack of +1,210 ps at the slow corner after global routing and no slew, capacitance or fanout violation, and was ended there when the machine ran out of memory (the router held 11.6 GB beside other jobs). gdb_ingress passed at its first attempt. gdb_cmd (78,950 cells), gdb_ctrn (156,615 cells, its corner-turn storage in flops at this configuration), gdb_pfb_a (41,047 cells, +1,332 ps before placement) and gdb_fft_s (87,198 cells, +1,418 ps before placement) are over the cell limit, and gdb_pfb_s and gdb_bfm were not laid out, because one layout takes about two hours and up to 12 GB on a machine shared with other jobs. Every layout above was run on RTL before the asynchronous resets added to control registers in the release and was not repeated. |
