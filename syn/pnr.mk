@@ -43,6 +43,17 @@ pnr:
 	python3 $(GDB_ROOT)/syn/pnr_check.py $(PNR_DIR) $(PNR_UNITS) > $(PNR_DIR)/summary.txt; \
 	  status=$$?; cat $(PNR_DIR)/summary.txt; exit $$status
 
+# The flow's synthesis alone, for the cell count of a unit. A later pnr-% of
+# the same unit finds its netlist up to date.
+pnr-synth-%:
+	@test -f $(FLOW_HOME)/Makefile || { echo "pnr: FLOW_HOME has no flow" >&2; exit 1; }
+	mkdir -p $(PNR_DIR)/$*
+	cd $(PNR_DIR)/$* && /usr/bin/time -f "synthesis %e s" -o time.txt \
+	  $(ORFS) WORK_HOME=$(PNR_DIR)/$* DESIGN_NAME=$* NUM_CORES=$(PNR_CORES) synth
+	@cat $(PNR_DIR)/$*/time.txt
+	@awk '$$NF == "cells" || /macro|fakeram|fakeregfile/' \
+	  $(PNR_DIR)/$*/reports/asap7/$*/base/synth_stat.txt
+
 # A unit over the cell limit gets the slack of its synthesized netlist from
 # sta.tcl instead of a layout, and the check lists it as a miss.
 pnr-%:
