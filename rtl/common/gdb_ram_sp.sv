@@ -5,9 +5,10 @@
 `include "gdb_assert.svh"
 
 module gdb_ram_sp #(
-    parameter  int unsigned Depth = 256,
-    parameter  int unsigned Width = 32,
-    localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+    parameter  int unsigned Depth   = 256,
+    parameter  int unsigned Width   = 32,
+    parameter  bit          OnMacro = 1'b0,
+    localparam int unsigned AddrW   = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
     input  logic             req_i,
@@ -19,7 +20,8 @@ module gdb_ram_sp #(
 
   import gdb_ram_pkg::*;
 
-  if (Depth * Width <= FlopMaxBits) begin : g_flop
+  // OnMacro puts an array on macros whatever its size
+  if (!OnMacro && (Depth * Width <= FlopMaxBits)) begin : g_flop
 
     logic [Width-1:0] mem_q[Depth];
     logic [Width-1:0] rdata_q;

@@ -141,6 +141,8 @@ module gdb_ctrn
   // ---------------------------------------------------------------------------
   // RAMs: half x copy x element index
   // ---------------------------------------------------------------------------
+  // The RAMs sit on macros even where they would fit under the flop limit,
+  // because the 16 arrays of the reduced configuration would be 36,864 flops.
   word_t ram_rdata[NumHalves][NumCopies][ElemPerGroup];
 
   for (genvar h = 0; h < NumHalves; h++) begin : g_half
@@ -154,8 +156,9 @@ module gdb_ctrn
         assign ram_re = rd_en_q && (rd_half_q == 1'(unsigned'(h)));
 
         gdb_ram_sp #(
-            .Depth(Depth),
-            .Width(WordW)
+            .Depth  (Depth),
+            .Width  (WordW),
+            .OnMacro(1'b1)
         ) u_ram (
             .clk_i  (clk_i),
             .req_i  (ram_we || ram_re),
