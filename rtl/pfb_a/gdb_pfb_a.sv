@@ -279,9 +279,11 @@ module gdb_pfb_a
 
     assign coef_wr = coef_load && (coef_tap == Tap);
 
+    // Macros in every configuration, to keep the reduced tables out of flops
     gdb_ram_sp #(
-        .Depth(UserK),
-        .Width(CoefW)
+        .Depth  (UserK),
+        .Width  (CoefW),
+        .OnMacro(1'b1)
     ) u_coef (
         .clk_i  (clk_i),
         .req_i  (coef_wr || run_q),
