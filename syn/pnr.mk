@@ -7,12 +7,63 @@
 # layout takes it unit by unit, most control logic first, and a unit over
 # PNR_MAX_CELLS is synthesized and timed but not laid out.
 PNR_DEFINES   ?= GDB_REDUCED
-PNR_UNITS     ?= gdb_cmd gdb_csc gdb_sw gdb_mon gdb_ctrn gdb_ingress gdb_fft_a gdb_pfb_a \
-                 gdb_pfb_s gdb_bfm gdb_fft_s
+PNR_UNITS     ?= $(PNR_PIECES_gdb_cmd) gdb_csc gdb_sw gdb_mon gdb_ctrn gdb_ingress gdb_fft_a \
+                 gdb_pfb_a gdb_pfb_s gdb_bfm $(PNR_PIECES_gdb_fft_s)
 PNR_MAX_CELLS ?= 40000
 PNR_JOBS      ?= 2
 PNR_CORES     ?= 3
 PNR_DIR       := $(BUILD)/pnr
+
+# -----------------------------------------------------------------------------
+# Units laid out by sub-module
+# -----------------------------------------------------------------------------
+# gdb_cmd and gdb_fft_s are over the cell limit even reduced, so each of their
+# sub-module instances is laid out as a top of its own, named
+# <unit>.<instance>. PNR_TOP_<piece> gives the module and the parameters that
+# the unit sets on that instance at the reduced configuration. The logic of
+# the unit's own file is not laid out.
+PNR_PIECES_gdb_cmd := gdb_cmd.regs gdb_cmd.cnt gdb_cmd.scrub gdb_cmd.sweep gdb_cmd.shadow \
+                      gdb_cmd.ring gdb_cmd.wr gdb_cmd.exec gdb_cmd.sched gdb_cmd.fetch
+
+PNR_TOP_gdb_cmd.regs   := gdb_cmd_regs
+PNR_TOP_gdb_cmd.cnt    := gdb_cmd_cnt
+PNR_TOP_gdb_cmd.scrub  := gdb_cmd_scrub
+PNR_TOP_gdb_cmd.sweep  := gdb_cmd_sweep
+PNR_TOP_gdb_cmd.shadow := gdb_cmd_shadow
+PNR_TOP_gdb_cmd.ring   := gdb_cmd_ring
+PNR_TOP_gdb_cmd.wr     := gdb_cmd_wr
+PNR_TOP_gdb_cmd.exec   := gdb_cmd_exec
+PNR_TOP_gdb_cmd.sched  := gdb_cmd_sched
+PNR_TOP_gdb_cmd.fetch  := gdb_cmd_fetch
+
+# Stage s of the inverse FFT is bf<s>, and the commutator after it comm<s>
+# with a delay of 2^s. The input stage takes the widths of gdb_fft_s_pkg for
+# the 512-point transform.
+PNR_PIECES_gdb_fft_s := gdb_fft_s.in $(addprefix gdb_fft_s.bf,0 1 2 3 4 5 6 7 8) \
+                        $(addprefix gdb_fft_s.comm,0 1 2 3 4 5 6 7)
+
+PNR_TOP_gdb_fft_s.in    := gdb_fft_in Stages 9 PosW 8 DataW 72 TagDepth 3
+PNR_TOP_gdb_fft_s.bf0   := gdb_fft_s_bf Stage 0
+PNR_TOP_gdb_fft_s.bf1   := gdb_fft_s_bf Stage 1
+PNR_TOP_gdb_fft_s.bf2   := gdb_fft_s_bf Stage 2
+PNR_TOP_gdb_fft_s.bf3   := gdb_fft_s_bf Stage 3
+PNR_TOP_gdb_fft_s.bf4   := gdb_fft_s_bf Stage 4
+PNR_TOP_gdb_fft_s.bf5   := gdb_fft_s_bf Stage 5
+PNR_TOP_gdb_fft_s.bf6   := gdb_fft_s_bf Stage 6
+PNR_TOP_gdb_fft_s.bf7   := gdb_fft_s_bf Stage 7
+PNR_TOP_gdb_fft_s.bf8   := gdb_fft_s_bf Stage 8
+PNR_TOP_gdb_fft_s.comm0 := gdb_fft_s_comm Delay 1
+PNR_TOP_gdb_fft_s.comm1 := gdb_fft_s_comm Delay 2
+PNR_TOP_gdb_fft_s.comm2 := gdb_fft_s_comm Delay 4
+PNR_TOP_gdb_fft_s.comm3 := gdb_fft_s_comm Delay 8
+PNR_TOP_gdb_fft_s.comm4 := gdb_fft_s_comm Delay 16
+PNR_TOP_gdb_fft_s.comm5 := gdb_fft_s_comm Delay 32
+PNR_TOP_gdb_fft_s.comm6 := gdb_fft_s_comm Delay 64
+PNR_TOP_gdb_fft_s.comm7 := gdb_fft_s_comm Delay 128
+
+# Module and parameters of a unit or piece
+pnr_top    = $(or $(firstword $(PNR_TOP_$(1))),$(1))
+pnr_params = $(wordlist 2,$(words $(PNR_TOP_$(1))),$(PNR_TOP_$(1)))
 
 NETLIST_DIR     := $(BUILD)/netlist
 NETLIST_SYNTH   := $(NETLIST_DIR)/synth
@@ -31,6 +82,11 @@ VVP      ?= vvp
 ORFS = $(MAKE) -j1 -S --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(GDB_ROOT)/syn/config.mk GDB_DEFINES="$(PNR_DEFINES)"
 
+# The flow on one unit or piece, whose name is also the folder name of the
+# flow's results and reports
+PNR_FLOW = $(ORFS) WORK_HOME=$(PNR_DIR)/$(1) DESIGN_NAME=$(call pnr_top,$(1)) \
+  DESIGN_NICKNAME=$(1) VERILOG_TOP_PARAMS="$(call pnr_params,$(1))" NUM_CORES=$(PNR_CORES)
+
 .PHONY: pnr netlist-test netlist-synth netlist-flat netlist-x netlist-single
 
 # -----------------------------------------------------------------------------
@@ -43,15 +99,15 @@ pnr:
 	python3 $(GDB_ROOT)/syn/pnr_check.py $(PNR_DIR) $(PNR_UNITS) > $(PNR_DIR)/summary.txt; \
 	  status=$$?; cat $(PNR_DIR)/summary.txt; exit $$status
 
-# The flow's synthesis alone, for the cell count of a unit. A later pnr-% of
-# the same unit finds its netlist up to date.
+# The flow's synthesis alone, for the cell count of a unit or piece. A later
+# pnr-% of the same name finds its netlist up to date.
 pnr-synth-%:
 	@test -f $(FLOW_HOME)/Makefile || { echo "pnr: FLOW_HOME has no flow" >&2; exit 1; }
 	mkdir -p $(PNR_DIR)/$*
 	cd $(PNR_DIR)/$* && /usr/bin/time -f "synthesis %e s" -o time.txt \
-	  $(ORFS) WORK_HOME=$(PNR_DIR)/$* DESIGN_NAME=$* NUM_CORES=$(PNR_CORES) synth
+	  $(call PNR_FLOW,$*) synth
 	@cat $(PNR_DIR)/$*/time.txt
-	@awk '$$NF == "cells" || /macro|fakeram|fakeregfile/' \
+	@awk '$$NF == "cells" || /fakeram|fakeregfile/' \
 	  $(PNR_DIR)/$*/reports/asap7/$*/base/synth_stat.txt
 
 # A unit over the cell limit gets the slack of its synthesized netlist from
@@ -60,23 +116,22 @@ pnr-%:
 	@test -f $(FLOW_HOME)/Makefile || { echo "pnr: FLOW_HOME has no flow" >&2; exit 1; }
 	mkdir -p $(PNR_DIR)/$*
 	cd $(PNR_DIR)/$* && /usr/bin/time -f "synthesis %e s" -o time.txt \
-	  $(ORFS) WORK_HOME=$(PNR_DIR)/$* DESIGN_NAME=$* NUM_CORES=$(PNR_CORES) synth
+	  $(call PNR_FLOW,$*) synth
 	cd $(PNR_DIR)/$* && \
 	  cells=$$(awk '$$NF == "cells" {print $$1; exit}' reports/asap7/$*/base/synth_stat.txt); \
 	  test -n "$$cells" || { echo "pnr-$*: no cell count" >&2; exit 1; }; \
 	  if [ "$$cells" -gt $(PNR_MAX_CELLS) ]; then \
 	    echo "cells $$cells limit $(PNR_MAX_CELLS)" > oversize.txt; \
 	    ln -sf results/asap7/$*/base/1_2_yosys.v $*.v; \
-	    SYNTH_TOP=$* SYNTH_OUT=$(PNR_DIR)/$* $(STA) -no_init -no_splash -exit \
-	      $(GDB_ROOT)/syn/sta.tcl > sta.log; \
+	    SYNTH_TOP=$(call pnr_top,$*) SYNTH_NETLIST=$* SYNTH_OUT=$(PNR_DIR)/$* \
+	      $(STA) -no_init -no_splash -exit $(GDB_ROOT)/syn/sta.tcl > sta.log; \
 	  else \
 	    rm -f oversize.txt; \
 	    /usr/bin/time -a -f "layout %e s" -o time.txt \
-	      $(ORFS) WORK_HOME=$(PNR_DIR)/$* DESIGN_NAME=$* NUM_CORES=$(PNR_CORES) finish; \
+	      $(call PNR_FLOW,$*) finish; \
 	  fi; \
 	  python3 $(GDB_ROOT)/syn/pnr_check.py $(PNR_DIR) $*
 
-# -----------------------------------------------------------------------------
 # Gate-level netlist
 # -----------------------------------------------------------------------------
 # The netlist comes from syn/synth.tcl with the module hierarchy kept, not from
