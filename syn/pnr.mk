@@ -8,7 +8,7 @@
 # PNR_MAX_CELLS is synthesized and timed but not laid out.
 PNR_DEFINES   ?= GDB_REDUCED
 PNR_UNITS     ?= $(PNR_PIECES_gdb_cmd) gdb_csc gdb_sw gdb_mon gdb_ctrn gdb_ingress gdb_fft_a \
-                 gdb_pfb_a gdb_pfb_s gdb_bfm $(PNR_PIECES_gdb_fft_s)
+                 gdb_pfb_a gdb_pfb_s $(PNR_PIECES_gdb_bfm) $(PNR_PIECES_gdb_fft_s)
 PNR_MAX_CELLS ?= 40000
 PNR_JOBS      ?= 2
 PNR_CORES     ?= 3
@@ -17,11 +17,12 @@ PNR_DIR       := $(BUILD)/pnr
 # -----------------------------------------------------------------------------
 # Units laid out by sub-module
 # -----------------------------------------------------------------------------
-# gdb_cmd and gdb_fft_s are over the cell limit even reduced, so each of their
-# sub-module instances is laid out as a top of its own, named
+# gdb_cmd, gdb_bfm and gdb_fft_s are over the cell limit even reduced, so each
+# of their sub-module instances is laid out as a top of its own, named
 # <unit>.<instance>. PNR_TOP_<piece> gives the module and the parameters that
 # the unit sets on that instance at the reduced configuration. The logic of
-# the unit's own file is not laid out.
+# the unit's own file is not laid out, and neither are the sub-modules
+# without a clock (SECDED coders, the table port arbiter).
 PNR_PIECES_gdb_cmd := gdb_cmd.regs gdb_cmd.cnt gdb_cmd.scrub gdb_cmd.sweep gdb_cmd.shadow \
                       gdb_cmd.ring gdb_cmd.wr gdb_cmd.exec gdb_cmd.sched gdb_cmd.fetch
 
@@ -35,6 +36,13 @@ PNR_TOP_gdb_cmd.wr     := gdb_cmd_wr
 PNR_TOP_gdb_cmd.exec   := gdb_cmd_exec
 PNR_TOP_gdb_cmd.sched  := gdb_cmd_sched
 PNR_TOP_gdb_cmd.fetch  := gdb_cmd_fetch
+
+# The two dot products of gdb_bfm are the same module without parameters, so
+# one layout stands for both.
+PNR_PIECES_gdb_bfm := gdb_bfm.tables gdb_bfm.dot
+
+PNR_TOP_gdb_bfm.tables := gdb_bfm_tables
+PNR_TOP_gdb_bfm.dot    := gdb_bfm_dot
 
 # Stage s of the inverse FFT is bf<s>, and the commutator after it comm<s>
 # with a delay of 2^s. The input stage takes the widths of gdb_fft_s_pkg for
