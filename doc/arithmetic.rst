@@ -104,8 +104,8 @@ on I and Q, with the complex product of section 1.3. A gain of 1.0 therefore
 scales the 14-bit input by four into the 16-bit range. Saturations add to the
 ingress gain saturation counter.
 
-Delay and gain registers are sampled at each frame strobe and hold for the
-whole frame, starting with its sample 0.
+Delay and gain come from the active calibration set (interface section 2.5),
+which changes only at a frame start, from its sample 0.
 
 4. Analysis bank
 ================
@@ -177,10 +177,40 @@ Because of symmetric saturation the negation is exact. Sub-channel ``k`` is
 centred at ``k * 125 kHz`` for ``k < 128`` and at ``(k - 256) * 125 kHz``
 otherwise, relative to the element's band centre.
 
-4.4 Corner turn
+4.4 Fine delay
+--------------
+
+The fine delay ``d`` of element ``e`` (signed, -256 to 255) comes from the
+calibration set that the step's tag names. For sub-channel ``k`` the signed
+index is ``c = k`` for ``k < K / 2`` and ``c = k - K`` otherwise, with
+``K = 256`` (64 in the reduced configuration). The phase index is
+
+``p = (-c * d * 65536 / (256 K)) mod 65536``
+
+which is an integer for both configurations (a factor of 1 at ``K = 256`` and
+4 at ``K = 64``). With ``p = 16384 q + 256 h + l`` (``q`` 0 to 3, ``h`` 0 to
+63, ``l`` 0 to 255) and ``R`` of section 1.4, the two table factors are
+
+``A(h) = (R(65536 cos(2 pi h / 256)), R(65536 sin(2 pi h / 256)))``
+
+``B(l) = (R(65536 cos(2 pi l / 65536)), R(65536 sin(2 pi l / 65536)))``
+
+Their exact complex product is rounded to ``u = (rnd(., 16), rnd(., 16))`` on
+I and Q, without saturation (every value lies within plus or minus 65,537).
+The factor ``v`` is ``u`` turned by ``q`` quarter turns: ``(ui, uq)`` for
+``q = 0``, ``(-uq, ui)`` for 1, ``(-ui, -uq)`` for 2 and ``(uq, -ui)`` for 3.
+The output is
+
+``Z[k] = S(X[k] * v, 16, 18)``
+
+on I and Q, with the exact complex product of section 1.3. Saturations add to
+the fine delay counter. For ``d = 0``, ``p = 0`` and ``v = (65536, 0)``, so
+``Z = X`` exactly.
+
+4.5 Corner turn
 ---------------
 
-The corner turn stores ``X`` unchanged, 18-bit I and Q.
+The corner turn stores ``Z`` unchanged, 18-bit I and Q.
 
 5. Beamformer
 =============
@@ -203,7 +233,7 @@ decodes no weights.
 For an active slot with user sub-channel ``k`` and weights ``w[e]`` (signed
 16-bit I and Q, 15 fraction bits), each decoded with the (39,32) code:
 
-``z = S( sum over e = 0..15 of X_e[k] * w[e], 15, 24)``
+``z = S( sum over e = 0..15 of Z_e[k] * w[e], 15, 24)``
 
 with exact complex products (18 x 16 bits) and an exact sum. A weight with a
 double-bit error contributes zero and adds to the weight uncorrectable counter.

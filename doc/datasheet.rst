@@ -161,7 +161,8 @@ previous vector, so a step never lasts less than 1,280 cycles. A disabled lane
 zeros. A strobe out of place on any enabled lane, a missing strobe at a frame
 start, or a sample that finds its FIFO full is counted and makes the ingress
 acquire again at the next strobe. Delay (0 to 64 samples) and complex gain
-are sampled at each frame start.
+come from the active calibration set, which changes only at an adoption
+(section 3.8).
 
 FIFO overflows are counted only while an acquisition runs, and the cycle of
 the first overflow ends it. Counter 18 therefore counts the enabled lanes
@@ -290,6 +291,10 @@ every beat.
        beats.
    * - Bank mismatch
      - Counted at most once per output step.
+   * - Calibration set mismatch
+     - A paired beat whose upstream set bit differs from the tile's own leaves
+       with the degraded flag set and the tile's own set bit. Counted at most
+       once per output step.
    * - Swap announcement
      - Latched from a paired upstream beat of steps 252 to 255 with the swap
        flag set (on the head from its own beat of those steps), applied to
@@ -501,6 +506,45 @@ The table below gives the outcome of the cases that meet in the unit.
    * - A frame preset moves the frame numbers back inside the window
      - the steps count again, and the window closes when the sample count
        reaches ``256 N``, which keeps the sums inside their widths
+
+3.8 Fine delay
+--------------
+
+Each element has a fine delay ``d`` from -256 to 255 in units of 1/256 sample
+(0.12 ns), beside its integer delay ``n``, so its total delay is
+``n + d / 256`` samples. The fine delay calibrates path delay differences
+between elements across the whole band. It is applied as a phase per
+sub-channel between the analysis FFT and the corner turn, because a delay of
+``t`` samples turns sub-channel ``k`` by ``exp(-j 2 pi k t / 256)``. gdb_fdly
+turns sub-channel ``k`` of element ``e`` by ``-k d / 65536`` turns, with ``k``
+the signed frequency index of the bin (-128 to 127). The phase is exact at
+every sub-channel centre, and a fine delay of zero passes every sample
+unchanged. The rounding of the rotation is given in the fixed-point datapath
+document.
+
+Four rotators, one per FFT lane, each make one complex product per sample
+at the FFT's rate, so gdb_fdly adds no buffering and a fixed latency of 8
+cycles. It holds the fine delays of both calibration sets and selects them by
+the set bit in each sample's tag, so the integer and fine delays of one frame
+always come from the same set.
+
+A phase cannot delay the envelope inside one sub-channel. The residual at a
+frequency ``f`` from the sub-channel centre is a phase error of
+``2 pi f d / (256 x 32 MHz)``, at most 0.009 rad at the edge of the roll-off
+band (93.75 kHz) for half a sample. The beam weights therefore see the same
+array on every sub-channel to that limit.
+
+Software writes the standby calibration set, then writes CAL_ADOPT, naming a
+frame or the next frame start (interface section 2.5). The adoption is not
+hitless. The analysis prototype spans 24 steps, so the sub-channel outputs
+settle over the 24 steps after the frame start of the adoption, and the tail's
+synthesis bank adds about 24 more steps at the feeder output, about 48 in all.
+In a chain, every tile must adopt at the same frame. Software names a frame a
+few frames ahead on every tile. A tile that adopts a frame later than the one
+before it is caught by gdb_csc, which compares the set bit of the upstream
+beat with its own, counts the mismatch and sets the degraded flag (section
+3.5). An adoption named too late on one tile is refused there, never taken a
+frame late, so the chain stays split until software adopts again.
 
 4. Memories
 ===========
@@ -757,8 +801,8 @@ The two configurations are compared below.
      - 512 samples
      - 128 samples
    * - Cascade TUSER
-     - 39 bits
-     - 37 bits (9-bit beat number)
+     - 40 bits
+     - 38 bits (9-bit beat number)
    * - Arrays on macros
      - more than 4,096 bits
      - more than 3,072 bits

@@ -500,21 +500,46 @@ Reset values are given in hexadecimal. RW1C bits clear where a one is written.
      - [11:0] slot (traffic slot for a shadow word), [15:12] element,
        [16] bank, [18:17] kind (0 weight, 1 map, 2 shadow), [31] valid,
        cleared by any write
+   * - 0x06C
+     - CAL_FRAME
+     - RW
+     - 0
+     - frame ``F`` named by the next CAL_ADOPT write with NEXT clear
+   * - 0x070
+     - CAL_ADOPT
+     - WO
+     - 0
+     - [0] NEXT. A write adopts the standby calibration set, at the frame
+       start of frame CAL_FRAME (NEXT clear) or at the next frame start (NEXT
+       set). Reads as zero
+   * - 0x074
+     - CAL_STATUS
+     - RO
+     - 0
+     - [7:0] outcome of the last CAL_ADOPT write (PENDING, OK, LATE,
+       CANCELLED or CAL_BUSY), [8] ADOPT_PENDING, [9] ACTIVE_SET,
+       [10] IN_FLIGHT
    * - 0x080 + 4e
      - ELEM_GAIN[e]
      - RW
      - 00004000
-     - [15:0] I, [31:16] Q, 14 fraction bits
+     - standby gain, [15:0] I, [31:16] Q, 14 fraction bits
    * - 0x0C0 + 4e
      - ELEM_DELAY[e]
      - RW
      - 0
-     - [6:0] delay in samples, 0 to 64
+     - standby delay, [6:0] delay in samples, 0 to 64
    * - 0x100 + 4i
      - COUNTER[i]
      - RO
      - 0
      - counter ``i`` of section 2.3
+   * - 0x1C0 + 4e
+     - ELEM_FDELAY[e]
+     - RW
+     - 0
+     - standby fine delay, [8:0] signed, in 1/256 sample, -256 to 255.
+       Bits [31:9] are ignored and read as zero
 
 2.1 Control and status
 ----------------------
@@ -542,6 +567,10 @@ value other than zero that is not below RING_SIZE, or one with a bit of
 SLVERR and are ignored.
 
 CNT_CLEAR clears every counter in one cycle. An event in that cycle is lost.
+
+ELEM_GAIN, ELEM_DELAY and ELEM_FDELAY hold the standby calibration set, and
+reads return the standby values. The datapath runs on the active set, which
+changes only by an adoption (section 2.5).
 
 ECC_INJECT arms one fault per kind. The next code word written of each kind
 whose bit (20 weights, 21 maps, 22 shadow) is set gets bit A flipped when
@@ -581,7 +610,7 @@ code word flips nothing, and the sweep after reset is never flipped.
      - a descriptor fetch or status write-back fails
    * - 7
      - CASC_ERROR
-     - the cascade counts a tag, bank, beat or skew error
+     - the cascade counts a tag, bank, beat, skew or calibration set error
    * - 8
      - FEED_DROP
      - a feeder sample is dropped
@@ -591,6 +620,13 @@ code word flips nothing, and the sweep after reset is never flipped.
    * - 10
      - SCRUB_DED
      - the scrubber finds an uncorrectable word
+   * - 11
+     - CAL_DONE
+     - an adoption copies the standby calibration set into the active set
+   * - 12
+     - CAL_ERROR
+     - a CAL_ADOPT write is refused (LATE or CAL_BUSY), or a pending adoption
+       is cancelled
 
 2.3 Counters
 ------------
@@ -654,6 +690,10 @@ Counters 0 to 15 are the clip counters of elements 0 to 15. The others follow.
      - slot shadow words corrected, uncorrectable
    * - 44, 45
      - words corrected and uncorrectable words found by the scrubber
+   * - 46
+     - fine delay saturations
+   * - 47
+     - cascade calibration set mismatches
 
 2.4 Scrubber
 ------------
@@ -730,6 +770,64 @@ after a dropped write-back does not report its uncorrectable words a second
 time. Where several uncorrectable words are found in one cycle, SCRUB_ERR_LOG
 takes the first in the order map words, weight words of pipe 0 and pipe 1 by
 element, shadow word.
+
+2.5 Calibration adoption
+------------------------
+
+The element calibration is the gain, integer delay and fine delay of every
+element. It has an active set, which the datapath uses, and a standby set,
+which software writes through ELEM_GAIN, ELEM_DELAY and ELEM_FDELAY. A write
+of CAL_ADOPT is the only way to change the active set. The ingress decides
+every adoption. At an adoption it copies the whole standby set into the active
+set, from sample 0 of the frame that starts, and toggles the calibration set
+bit (ACTIVE_SET). Every vector carries the set bit in its tag from that sample
+on, gdb_fdly selects the fine delays of that set by the bit, and the bit
+reaches the cascade TUSER (section 4). Reset makes set 0 active, with every
+gain 1.0 (0x4000) and every delay and fine delay zero in both sets.
+
+The outcome of a CAL_ADOPT write is given below. ``N`` is FRAME_COUNT, and
+``F - N`` is taken as a signed 32-bit difference.
+
+.. list-table:: CAL_ADOPT outcomes
+   :header-rows: 1
+
+   * - Condition at the write
+     - Outcome
+   * - ADOPT_PENDING or IN_FLIGHT set
+     - refused, CAL_BUSY, CAL_ERROR raised, nothing else changes
+   * - ENABLED clear
+     - adopted at once, OK, CAL_DONE raised
+   * - ENABLED set, NEXT set
+     - PENDING, adopted at the next frame start
+   * - ENABLED and ACQUIRED set, NEXT clear, ``F - N <= 0``
+     - refused, LATE, CAL_ERROR raised
+   * - ENABLED set, NEXT clear, otherwise
+     - PENDING, judged at each frame start
+
+At each frame start a pending adoption is judged in the order below, with
+``N`` the number of the frame that starts.
+
+.. list-table:: Pending adoption at a frame start
+   :header-rows: 1
+
+   * - Condition
+     - Outcome
+   * - the frame start takes FRAME_PRESET
+     - cancelled, CANCELLED, CAL_ERROR raised
+   * - NEXT set, or ``N = F``
+     - adopted, OK, CAL_DONE raised
+   * - ``F - N < 0``
+     - refused, LATE, CAL_ERROR raised, never adopted a frame late
+   * - otherwise
+     - stays pending
+
+Clearing ENABLED cancels a pending adoption (CANCELLED, CAL_ERROR raised), and
+a reset removes it. An adoption while ENABLED is set sets IN_FLIGHT, which
+clears when gdb_fdly emits the first sample of the new set, or when ENABLED
+clears. Until then the fine delays of the old set are still in use, so a
+further CAL_ADOPT write is refused. CAL_STATUS [7:0] takes the code of the
+latest write or outcome, so a CAL_BUSY refusal shows there while an earlier
+adoption is still pending, and its outcome replaces it.
 
 3. Command ring
 ===============
@@ -866,7 +964,8 @@ bus error. The detail field of every other command is zero.
      - commit to the bank already active
    * - 0x0A
      - LATE
-     - commit too late for its frame
+     - commit too late for its frame, or CAL_ADOPT naming a frame already
+       started
    * - 0x0B
      - BANK_INVALID
      - commit to a bank whose last weight load failed
@@ -881,7 +980,8 @@ bus error. The detail field of every other command is zero.
      - the descriptor fetch failed
    * - 0x0F
      - CANCELLED
-     - COMMIT_STATUS only: an armed commit was cancelled
+     - COMMIT_STATUS and CAL_STATUS only: an armed commit or a pending
+       adoption was cancelled
    * - 0x10
      - MON_BUSY
      - mon while another mon is armed, integrating or writing its result
@@ -892,6 +992,10 @@ bus error. The detail field of every other command is zero.
      - MAP_MISMATCH
      - mon result only: a monitored slot was inactive or on another
        sub-channel at a checked step
+   * - 0x13
+     - CAL_BUSY
+     - CAL_STATUS only: CAL_ADOPT written while an adoption was pending or
+       in flight
 
 3.4 Command rules
 -----------------
@@ -1087,14 +1191,12 @@ to 65,535.
    * - Bytes
      - Content
    * - ``4i`` to ``4i + 3``
-     - counter ``i`` of section 2.3, 0 to 45
-   * - 184 to 191
-     - zero
+     - counter ``i`` of section 2.3, 0 to 47
 
 4. Cascade tag
 ==============
 
-The cascade TUSER is 39 bits.
+The cascade TUSER is 40 bits.
 
 .. list-table:: Cascade TUSER
    :header-rows: 1
@@ -1122,12 +1224,16 @@ The cascade TUSER is 39 bits.
      - bank announced by the swap flag
    * - [38]
      - degraded
-     - the beat lacks an upstream contribution somewhere in the chain
+     - the beat lacks an upstream contribution somewhere in the chain, or
+       two tiles of the chain used different calibration sets
+   * - [39]
+     - cal
+     - calibration set of the tile that sent the beat (section 2.5)
 
 A step always carries 1,152 beats in slot order, active slots or not. In the
 reduced configuration (datasheet section 8) a step carries 288 beats, TUSER
-is 37 bits with the beat in [32:24] and bank, swap, swap_bank and degraded in
-bits 33 to 36, and the element ports have four lanes.
+is 38 bits with the beat in [32:24] and bank, swap, swap_bank, degraded and
+cal in bits 33 to 37, and the element ports have four lanes.
 
 5. Step timing
 ==============
@@ -1135,8 +1241,8 @@ bits 33 to 36, and the element ports have four lanes.
 When every lane delivers a sample each ten cycles, the nominal cycle of beat
 ``n`` of a step is ``N + n``, where ``N`` is the cycle in which the last lane's
 sample 127 of that step is accepted plus ``LatStepOut + p * HOP_LATENCY``
-(``LatStepOut`` is 1,343 cycles, 371 in the reduced configuration, and ``p``
-is the position). A tile at position ``p``
+(``LatStepOut`` is 1,351 cycles, 379 in the reduced configuration, of which
+``FdlyLat`` = 8 are the fine delay, and ``p`` is the position). A tile at position ``p``
 therefore starts its beamformer ``p * HOP_LATENCY`` cycles later than the head
 would. Either cascade stream may lead the other by up to 64 beats from
 these nominal times. The skew FIFOs hold 80 beats to cover the FIFO latency
@@ -1196,10 +1302,29 @@ ready. The receiving unit takes every valid beat.
      - 1,024 consecutive cycles per step, element index 0 to 3 outer, branch
        ``r`` 0 to 255 inner, lane ``g`` holds element ``4g + elem``
    * - gdb_fft_a
-     - gdb_ctrn
+     - gdb_fdly
      - ``gdb_lane4_t``
      - same order as the input, ``index`` is the output position ``i``, bin
        ``bitrev8(i)``, corrected
+   * - gdb_fdly
+     - gdb_ctrn
+     - ``gdb_lane4_t``
+     - every input beat ``FdlyLat`` (8) cycles later, same order, tag and
+       index, data rotated
+   * - gdb_cmd
+     - gdb_ingress
+     - ``gdb_cal_req_t``
+     - one pulse per CAL_ADOPT write that is not refused as CAL_BUSY
+   * - gdb_ingress
+     - gdb_cmd, gdb_fdly
+     - ``gdb_cal_evt_t``
+     - outcome pulses, at most one per cycle, and the active set as a level.
+       gdb_fdly copies the standby fine delays into the new set in the cycle
+       of ``adopted``
+   * - gdb_fdly
+     - gdb_cmd
+     - output valid and its tag's set bit, ``gdb_fdly_evt_t``
+     - every output beat
    * - gdb_ctrn
      - gdb_bfm
      - ``gdb_ctrn_rdy_t`` pulse, ``gdb_ctrn_rd_t`` request, ``gdb_ctrn_data_t``
@@ -1334,8 +1459,17 @@ gdb_bfm drops a scrubber write-back that meets a beamformer read of its bank.
    * - A map of a slot to the bin it already owns
      - accepted, the bin stays claimed
    * - Register writes while the ring runs
-     - take effect at once, except gain and delay (next frame strobe), the FFT
-       schedules (next step at the unit) and HOP_LATENCY (read by chain only)
+     - take effect at once, except the standby calibration set (at its
+       adoption), the FFT schedules (next step at the unit) and HOP_LATENCY
+       (read by chain only)
+   * - A CAL_ADOPT write that reaches the ingress in the cycle of a frame
+       start
+     - the frame start sees no pending adoption. A named frame equal to the
+       frame that starts is then late
+   * - A CAL_ADOPT write in the cycle ENABLED clears
+     - judged as written while ENABLED is set, then cancelled if pending
+   * - An adoption and a write of the standby set in one cycle
+     - the adoption copies the value before the write
    * - ENABLE set while a command accepted under the disabled rules runs
      - ENABLED rises when that command has finished
    * - A commit in the cycle of its late limit

@@ -72,6 +72,7 @@ package gdb_pkg;
   localparam int unsigned IngW = 16;
   localparam int unsigned GainW = 16;
   localparam int unsigned DelayW = 7;
+  localparam int unsigned FdlyW = 9;
   localparam int unsigned AnaW = 18;
   localparam int unsigned CoefW = 18;
   localparam int unsigned TwW = 18;
@@ -120,12 +121,13 @@ package gdb_pkg;
   // Fixed latencies between units
   // ---------------------------------------------------------------------------
   localparam int unsigned CtrnRdLat = 2;
+  localparam int unsigned FdlyLat = 8;
 
   // Last sample of a step at the element port to the head's first beat
 `ifdef GDB_REDUCED
-  localparam int unsigned LatStepOut = 371;
+  localparam int unsigned LatStepOut = 371 + FdlyLat;
 `else
-  localparam int unsigned LatStepOut = 1343;
+  localparam int unsigned LatStepOut = 1343 + FdlyLat;
 `endif
 
   // ---------------------------------------------------------------------------
@@ -203,7 +205,8 @@ package gdb_pkg;
     StCancelled   = 8'h0F,
     StMonBusy     = 8'h10,
     StAborted     = 8'h11,
-    StMapMismatch = 8'h12
+    StMapMismatch = 8'h12,
+    StCalBusy     = 8'h13
   } gdb_status_e;
 
   typedef enum logic [2:0] {
@@ -217,14 +220,17 @@ package gdb_pkg;
   // ---------------------------------------------------------------------------
   // Tags
   // ---------------------------------------------------------------------------
+  // cal is the calibration set in use, toggled at each adoption
   typedef struct packed {
-    logic [FrameW-1:0] frame;
-    logic [StepW-1:0] step;
+    logic               cal;
+    logic [FrameW-1:0]  frame;
+    logic [StepW-1:0]   step;
     logic [SampleW-1:0] sample;
   } gdb_vtag_t;
 
   // start marks the first step of an acquisition
   typedef struct packed {
+    logic              cal;
     logic              start;
     logic [FrameW-1:0] frame;
     logic [StepW-1:0]  step;
@@ -232,6 +238,7 @@ package gdb_pkg;
 
   // Cascade TUSER, frame in the low bits
   typedef struct packed {
+    logic                  cal;
     logic                  degraded;
     logic                  swap_bank;
     logic                  swap;
@@ -344,6 +351,7 @@ package gdb_pkg;
     logic [NumElem-1:0]             lane_en;
     gdb_cplx16_t [NumElem-1:0]      gain;
     logic [NumElem-1:0][DelayW-1:0] delay;
+    logic [NumElem-1:0][FdlyW-1:0]  fdelay;
     logic                           preset_valid;
     logic [FrameW-1:0]              preset_frame;
     logic [FftAStages-1:0]          fft_a_scale;
@@ -354,6 +362,25 @@ package gdb_pkg;
     logic [OffsetW-1:0]             offset;
     logic                           active_bank;
   } gdb_cfg_t;
+
+  // ---------------------------------------------------------------------------
+  // Element calibration adoption
+  // ---------------------------------------------------------------------------
+  // Adopt request from gdb_cmd, one cycle per accepted CAL_ADOPT write
+  typedef struct packed {
+    logic              valid;
+    logic              next;
+    logic [FrameW-1:0] frame;
+  } gdb_cal_req_t;
+
+  // Adoption outcome pulses from gdb_ingress, and the set in use as a level
+  typedef struct packed {
+    logic accepted;
+    logic adopted;
+    logic late;
+    logic cancelled;
+    logic set;
+  } gdb_cal_evt_t;
 
   // ---------------------------------------------------------------------------
   // Table port from gdb_cmd
@@ -386,6 +413,8 @@ package gdb_pkg;
 
   typedef struct packed {logic [6:0] sat;} gdb_ffta_evt_t;
 
+  typedef struct packed {logic [3:0] sat;} gdb_fdly_evt_t;
+
   typedef struct packed {
     logic [2:0] sat;
     logic [5:0] wgt_sec;
@@ -412,6 +441,7 @@ package gdb_pkg;
     logic       local_alone;
     logic       step_drop;
     logic       degraded_step;
+    logic       cal_err;
   } gdb_csc_evt_t;
 
   typedef struct packed {logic [2:0] sat;} gdb_sw_evt_t;
@@ -456,10 +486,12 @@ package gdb_pkg;
     CntShadowSec    = 6'd42,
     CntShadowDed    = 6'd43,
     CntScrubSec     = 6'd44,
-    CntScrubDed     = 6'd45
+    CntScrubDed     = 6'd45,
+    CntFdlySat      = 6'd46,
+    CntCscCalErr    = 6'd47
   } gdb_cnt_e;
 
-  localparam int unsigned NumCounters = 46;
+  localparam int unsigned NumCounters = 48;
 
   // ---------------------------------------------------------------------------
   // AXI4 write IDs
