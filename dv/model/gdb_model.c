@@ -177,6 +177,64 @@ int gdb_ref_fft_a(const int in_iq[2 * GDB_USER_K], int scale, int step,
 }
 
 /* ---------------------------------------------------------------------------
+ * Fine delay (4.4)
+ * ------------------------------------------------------------------------- */
+#define FDLY_COARSE 64
+#define FDLY_FINE   256
+
+static int fdly_init = 0;
+static int fdly_a_i[FDLY_COARSE], fdly_a_q[FDLY_COARSE];
+static int fdly_b_i[FDLY_FINE], fdly_b_q[FDLY_FINE];
+
+static void fdly_build(void)
+{
+  if (fdly_init) return;
+  const double pi = 3.14159265358979323846;
+  for (int h = 0; h < FDLY_COARSE; h++) {
+    fdly_a_i[h] = (int)round(65536.0 * cos(2.0 * pi * h / 256.0));
+    fdly_a_q[h] = (int)round(65536.0 * sin(2.0 * pi * h / 256.0));
+  }
+  for (int l = 0; l < FDLY_FINE; l++) {
+    fdly_b_i[l] = (int)round(65536.0 * cos(2.0 * pi * l / 65536.0));
+    fdly_b_q[l] = (int)round(65536.0 * sin(2.0 * pi * l / 65536.0));
+  }
+  fdly_init = 1;
+}
+
+void gdb_model_fdly_factor(int sub, int fdelay, int *vi, int *vq)
+{
+  fdly_build();
+  int c = sub < GDB_USER_K / 2 ? sub : sub - GDB_USER_K;
+  int p = ((-c * fdelay * (65536 / (256 * GDB_USER_K))) % 65536 + 65536) % 65536;
+  int q = p >> 14;
+  int h = (p >> 8) & (FDLY_COARSE - 1);
+  int l = p & (FDLY_FINE - 1);
+
+  long long pi = (long long)fdly_a_i[h] * fdly_b_i[l] - (long long)fdly_a_q[h] * fdly_b_q[l];
+  long long pq = (long long)fdly_a_i[h] * fdly_b_q[l] + (long long)fdly_a_q[h] * fdly_b_i[l];
+  int ui = gdb_ref_rnd(pi, 16);
+  int uq = gdb_ref_rnd(pq, 16);
+
+  switch (q) {
+  case 0: *vi = ui;  *vq = uq;  break;
+  case 1: *vi = -uq; *vq = ui;  break;
+  case 2: *vi = -ui; *vq = -uq; break;
+  default: *vi = uq; *vq = -ui; break;
+  }
+}
+
+void gdb_model_fdly(int32_t xi, int32_t xq, int sub, int fdelay, int32_t *zi, int32_t *zq,
+                    int *sat_count)
+{
+  int vi, vq;
+  int cnt = 0;
+  gdb_model_fdly_factor(sub, fdelay, &vi, &vq);
+  *zi = gdb_ref_rs((long long)xi * vi - (long long)xq * vq, 16, 18, &cnt);
+  *zq = gdb_ref_rs((long long)xi * vq + (long long)xq * vi, 16, 18, &cnt);
+  if (sat_count) *sat_count = cnt;
+}
+
+/* ---------------------------------------------------------------------------
  * Inverse FFT (8.1)
  * ------------------------------------------------------------------------- */
 int gdb_ref_fft_s(const int in_iq[2 * GDB_FEED_K], int scale, int out_iq[2 * GDB_FEED_K])

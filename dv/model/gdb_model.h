@@ -16,6 +16,8 @@
 
 #include "gdb_dims.h"
 
+#include <stdint.h>
+
 #ifdef __cplusplus
 extern "C" {
 #endif
@@ -58,6 +60,22 @@ int gdb_ref_fft_a(const int in_iq[2 * GDB_USER_K], int scale, int step,
 
 /* Same transform without the correction, output in position order. */
 int gdb_ref_fft_a_raw(const int in_iq[2 * GDB_USER_K], int scale, int out_iq[2 * GDB_USER_K]);
+
+/* ---------------------------------------------------------------------------
+ * Fine delay rotation (fixed-point datapath, section 4.4)
+ *   xi, xq   : X[k] of natural sub-channel sub (0..GDB_USER_K-1), 18-bit.
+ *   fdelay   : signed fine delay, -256..255 (1/256 sample).
+ *   zi, zq   : Z[k] = S(X[k] * v, 16, 18).
+ *   sat_count: set (not accumulated) to the clamped components, 0..2; may
+ *              be NULL.
+ * v turns sub-channel c (signed index) by -c * fdelay / (256 K) turns, so a
+ * positive fine delay turns positive sub-channels clockwise. fdelay = 0 gives
+ * v = (65536, 0) and Z = X. gdb_model_fdly_factor gives v itself, 17-bit
+ * I and Q with 16 fraction bits.
+ * ------------------------------------------------------------------------- */
+void gdb_model_fdly(int32_t xi, int32_t xq, int sub, int fdelay, int32_t *zi, int32_t *zq,
+                    int *sat_count);
+void gdb_model_fdly_factor(int sub, int fdelay, int *vi, int *vq);
 
 /* ---------------------------------------------------------------------------
  * Inverse FFT unit (fixed-point datapath, section 8.1)

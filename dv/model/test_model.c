@@ -410,6 +410,117 @@ static void test_fft_s(void)
 }
 
 /* ---------------------------------------------------------------------------
+ * Fine delay rotation (fixed-point datapath, section 4.4)
+ * ------------------------------------------------------------------------- */
+static int signed_sub(int sub) { return sub < GDB_USER_K / 2 ? sub : sub - GDB_USER_K; }
+static int natural_sub(int c) { return c < 0 ? c + GDB_USER_K : c; }
+
+static void fdly_expect(int xi, int xq, int sub, int fdelay, int ei, int eq, int esat)
+{
+  int32_t zi, zq;
+  int sat = -1;
+  gdb_model_fdly(xi, xq, sub, fdelay, &zi, &zq, &sat);
+  CHECK(zi == ei && zq == eq && sat == esat,
+        "fdly (%d,%d) sub %d d %d = (%d,%d) sat %d, expected (%d,%d) sat %d", xi, xq, sub,
+        fdelay, zi, zq, sat, ei, eq, esat);
+}
+
+static void test_fdly(void)
+{
+  /* zero delay passes every value */
+  int zero_bad = 0;
+  for (int sub = 0; sub < GDB_USER_K; sub++) {
+    for (int n = 0; n < 64; n++) {
+      int xi = n < 4 ? (n & 1 ? 131071 : -131071) : rrange(-131071, 131071);
+      int xq = n < 4 ? (n & 2 ? 131071 : -131071) : rrange(-131071, 131071);
+      int32_t zi, zq;
+      int sat;
+      gdb_model_fdly(xi, xq, sub, 0, &zi, &zq, &sat);
+      if (zi != xi || zq != xq || sat != 0) zero_bad++;
+    }
+  }
+  CHECK_EQ(zero_bad, 0);
+
+  /* exact turns: c = -K/2 and d = 128 is a quarter turn, d = -256 a half */
+  int half = natural_sub(-GDB_USER_K / 2);
+  for (int n = 0; n < 32; n++) {
+    int xi = rrange(-131071, 131071);
+    int xq = rrange(-131071, 131071);
+    fdly_expect(xi, xq, half, 128, -xq, xi, 0);
+    fdly_expect(xi, xq, half, -256, -xi, -xq, 0);
+  }
+
+  /* eighth turns: -c d / (256 K) = +1/8 at c = -K/4, d = 128, and -1/8 at c = K/4 */
+  int vi, vq;
+  int eighth = (int)round(65536.0 * cos(PI / 4));
+  gdb_model_fdly_factor(natural_sub(-GDB_USER_K / 4), 128, &vi, &vq);
+  CHECK_EQ(vi, eighth);
+  CHECK_EQ(vq, eighth);
+  gdb_model_fdly_factor(GDB_USER_K / 4, 128, &vi, &vq);
+  CHECK_EQ(vi, eighth);
+  CHECK_EQ(vq, -eighth);
+  fdly_expect(100000, 0, natural_sub(-GDB_USER_K / 4), 128,
+              gdb_ref_rnd(100000LL * eighth, 16), gdb_ref_rnd(100000LL * eighth, 16), 0);
+  fdly_expect(100000, 0, GDB_USER_K / 4, 128,
+              gdb_ref_rnd(100000LL * eighth, 16), gdb_ref_rnd(-100000LL * eighth, 16), 0);
+
+  /* one LSB of the fine table: p = 1 at K = 256 */
+  if (GDB_USER_K == 256) {
+    gdb_model_fdly_factor(natural_sub(-1), 1, &vi, &vq);
+    CHECK_EQ(vi, 65536);
+    CHECK_EQ(vq, (int)round(65536.0 * sin(2.0 * PI / 65536.0)));
+  }
+
+  /* accuracy against double precision. The factor is within 2 LSB of
+   * 2^-16 (two table roundings and one product rounding), so a sample
+   * below 2^14 in magnitude lands within 1 LSB of the exact rotation. */
+  double factor_err = 0.0;
+  double small_err = 0.0;
+  double full_err = 0.0;
+  for (int sub = 0; sub < GDB_USER_K; sub++) {
+    int c = signed_sub(sub);
+    for (int d = -256; d < 256; d++) {
+      double turn = -2.0 * PI * c * d / (256.0 * GDB_USER_K);
+      gdb_model_fdly_factor(sub, d, &vi, &vq);
+      factor_err = fmax(factor_err, hypot(vi - 65536.0 * cos(turn), vq - 65536.0 * sin(turn)));
+      for (int n = 0; n < 2; n++) {
+        int limit = n ? 92681 : 11585;
+        int xi = rrange(-limit, limit);
+        int xq = rrange(-limit, limit);
+        int32_t zi, zq;
+        int sat;
+        gdb_model_fdly(xi, xq, sub, d, &zi, &zq, &sat);
+        double ri = xi * cos(turn) - xq * sin(turn);
+        double rq = xi * sin(turn) + xq * cos(turn);
+        double err = fmax(fabs(zi - ri), fabs(zq - rq));
+        if (n)
+          full_err = fmax(full_err, err);
+        else
+          small_err = fmax(small_err, err);
+        CHECK(sat == 0, "fdly sub %d d %d saturated below full scale", sub, d);
+      }
+    }
+  }
+  CHECK(factor_err <= 2.0, "fdly factor error %.3f LSB", factor_err);
+  CHECK(small_err <= 1.0, "fdly error %.3f LSB below 2^14", small_err);
+  CHECK(full_err <= 0.5 + 92681.0 * sqrt(2.0) * 2.0 / 65536.0,
+        "fdly error %.3f LSB below full scale", full_err);
+
+  /* full scale: a 1/8 turn of (max, max) clamps one component */
+  int full = 131071;
+  int big = gdb_ref_rnd(2LL * full * eighth, 16);
+  CHECK(big > full, "rotated full scale %d fits", big);
+  fdly_expect(full, full, GDB_USER_K / 4, 128, full, 0, 1);
+  fdly_expect(full, full, natural_sub(-GDB_USER_K / 4), 128, 0, full, 1);
+  fdly_expect(-full, -full, GDB_USER_K / 4, 128, -full, 0, 1);
+  fdly_expect(-131072, -131072, 0, 0, -full, -full, 2);
+  fdly_expect(-131072, -131072, half, -256, full, full, 2);
+  int32_t zi, zq;
+  gdb_model_fdly(full, full, GDB_USER_K / 4, 128, &zi, &zq, NULL);
+  CHECK_EQ(zi, full);
+}
+
+/* ---------------------------------------------------------------------------
  * 4. Tile model
  * ------------------------------------------------------------------------- */
 static unsigned *tbl_user;
@@ -1745,6 +1856,7 @@ int main(void)
   test_secded();
   test_fft_a();
   test_fft_s();
+  test_fdly();
   test_tile_impulse();
   test_tile_tone();
   test_tile_cmd_ecc();
