@@ -55,8 +55,9 @@
 #define GDB_STEPS       256  /* steps per frame */
 
 /* Upper word of a cascade tag: beat bits above 8, then bank, swap, swap
- * bank and degraded */
+ * bank, degraded and cal */
 #define GDB_TAG_HI_BANK (GDB_BEAT_W - 8)
-#define GDB_TAG_HI_MASK ((1u << (GDB_TAG_HI_BANK + 4)) - 1u)
+#define GDB_TAG_HI_CAL  (GDB_TAG_HI_BANK + 4)
+#define GDB_TAG_HI_MASK ((1u << (GDB_TAG_HI_BANK + 5)) - 1u)
 
 #endif

@@ -107,7 +107,7 @@ int gdb_ref_secded_check(unsigned long long data, int data_w);
  * ------------------------------------------------------------------------- */
 
 /* Counter indices: see the interface document, section 2.3, and gdb_pkg gdb_cnt_e. */
-#define GDB_NUM_COUNTERS 46
+#define GDB_NUM_COUNTERS 48
 
 /* Status codes (gdb_pkg gdb_status_e) */
 #define GDB_ST_PENDING      0x00
@@ -126,12 +126,15 @@ int gdb_ref_secded_check(unsigned long long data, int data_w);
 #define GDB_ST_UNSUPPORTED  0x0D
 #define GDB_ST_RING_ERROR   0x0E
 #define GDB_ST_CANCELLED    0x0F
+#define GDB_ST_CAL_BUSY     0x13
 
 /* Commit scheduler constants (interface document, section 3.4, and gdb_pkg) */
 #define GDB_ANNOUNCE_FIRST_STEP 252 /* head announces in steps 252 to 255 */
 #define GDB_COMMIT_DONE_STEPS   2   /* completion at step 2 of the swap frame */
 #define GDB_IRQ_COMMIT_DONE     (1u << 2)
 #define GDB_IRQ_COMMIT_CANCEL   (1u << 3)
+#define GDB_IRQ_CAL_DONE        (1u << 11)
+#define GDB_IRQ_CAL_ERROR       (1u << 12)
 
 void *gdb_tile_new(void);
 void gdb_tile_free(void *t);
@@ -144,11 +147,82 @@ void gdb_tile_free(void *t);
 void gdb_tile_reset(void *t);
 
 /* AXI4-Lite write (full 32-bit word, all strobes). Modelled: ELEM_GAIN,
- * ELEM_DELAY (values > 64 ignored), LANE_ENABLE, FFT_A_SCALE, FFT_S_SCALE,
- * HOP_LATENCY, ECC_INJECT, CTRL.CNT_CLEAR (clears every counter). Gain and
- * delay are latched at the next frame start (gdb_tile_start and every step 0
- * of a frame); the other registers take effect at the next gdb_tile_step. */
+ * ELEM_DELAY (values > 64 ignored), ELEM_FDELAY, CAL_FRAME, CAL_ADOPT,
+ * LANE_ENABLE, FFT_A_SCALE, FFT_S_SCALE, HOP_LATENCY, ECC_INJECT, FRAME_PRESET,
+ * IRQ_STATUS and CTRL (CNT_CLEAR clears every counter, PRESET_ARM, ENABLE).
+ * ELEM_GAIN, ELEM_DELAY and ELEM_FDELAY write the standby calibration set,
+ * which reaches the datapath only through CAL_ADOPT (see the calibration
+ * adoption below). A caller that set gain or delay before gdb_tile_start now
+ * writes CAL_ADOPT after them, which adopts at once while disabled. The other
+ * registers take effect at the next gdb_tile_step.
+ * A CTRL write with ENABLE set marks the tile enabled; one with ENABLE clear
+ * after that acts as gdb_tile_disable. */
 void gdb_tile_write_reg(void *t, int offset, unsigned value);
+
+/* ---------------------------------------------------------------------------
+ * Calibration adoption (interface document 2.5)
+ *
+ * The tile is enabled from a CTRL write with ENABLE set or from
+ * gdb_tile_start, whichever comes first, until gdb_tile_disable (or a CTRL
+ * write with ENABLE clear). It is acquired from gdb_tile_start until
+ * gdb_tile_disable or the first overflow that gdb_tile_lane_full reports.
+ * FRAME_COUNT is the frame of the step in progress (gdb_tile_frame).
+ *
+ * Frame starts are gdb_tile_start and every gdb_tile_step of step 0 after
+ * the first. A pending adoption is judged there after the frame number is
+ * taken: cancelled when the start takes FRAME_PRESET, adopted with NEXT or
+ * when the frame is CAL_FRAME, refused LATE when CAL_FRAME is past, else it
+ * stays pending. An adoption copies the standby gain, delay and fine delay
+ * of every element into the active set and toggles ACTIVE_SET. Ingress gain
+ * and delay come from the active set from sample 0 of that frame, the step's
+ * tag carries the set bit (cascade TUSER bit 39, 37 reduced, bit
+ * GDB_TAG_HI_BANK + 4 of tags[i*2+1]), and the fine delay of the step is
+ * that of the set its tag names.
+ *
+ * IN_FLIGHT: an adoption while enabled sets it, and it clears at the end of
+ * the gdb_tile_step that rotates the first step of the new set, or at
+ * gdb_tile_disable. An adoption at a step 0 inside gdb_tile_step is
+ * therefore never seen in flight between calls, and one at gdb_tile_start
+ * is in flight until the first gdb_tile_step. A caller that needs the
+ * chip's window (from the frame start until gdb_fdly emits the first sample
+ * of the new set, about one step) must judge CAL_BUSY in that window itself.
+ *
+ * Readings of the interface document for the calibration adoption:
+ *  - CAL_FRAME is taken at the CAL_ADOPT write, so a later CAL_FRAME write
+ *    leaves a pending adoption alone. The standby set is copied at the
+ *    adoption, so writes between CAL_ADOPT and the frame start are adopted.
+ *  - a CAL_BUSY refusal changes only CAL_STATUS[7:0] and raises CAL_ERROR.
+ *  - an adoption while disabled never sets IN_FLIGHT.
+ *  - a frame start of a new acquisition without a disable (gdb_tile_start
+ *    again) judges a pending adoption like any other frame start.
+ *  - LATE and CANCELLED outcomes of an adoption count in no counter.
+ *  - ELEM_FDELAY of an element past GDB_NE is ignored, as ELEM_GAIN is, and
+ *    bits [31:9] are ignored.
+ *  - the calibration set mismatch compares paired beats only, never on the
+ *    head. Its degraded beats count in 33 on the tail but not in 31, and a
+ *    step with a bank and a set mismatch counts both.
+ *  - CASC_ERROR (IRQ bit 7) is not modelled, as for the other cascade
+ *    errors.
+ * ------------------------------------------------------------------------- */
+
+/* CAL_ADOPT judged against the chip's ACQUIRED and FRAME_COUNT at the write,
+ * for a caller whose model runs behind the chip: frame starts of the model
+ * numbered up to frame_count (32-bit serial compare) are taken as passed
+ * before the write, so a pending adoption is first judged at the next one.
+ * A frame start that takes FRAME_PRESET ends the skip. Other offsets are
+ * written as by gdb_tile_write_reg. */
+void gdb_tile_write_reg_at(void *t, int offset, unsigned value, int acquired,
+                           unsigned frame_count);
+
+/* CAL_STATUS: [7:0] outcome of the last CAL_ADOPT write or adoption
+ * (PENDING, OK, LATE, CANCELLED or CAL_BUSY), [8] ADOPT_PENDING,
+ * [9] ACTIVE_SET, [10] IN_FLIGHT. */
+unsigned gdb_tile_cal_status(void *t);
+/* set bit of the last step's tag */
+int gdb_tile_cal_set(void *t);
+/* active calibration of element elem (any pointer may be NULL) */
+void gdb_tile_cal_active(void *t, int elem, int *gain_i, int *gain_q, int *delay,
+                         int *fdelay);
 
 /* Execute one descriptor (desc[0..7], word 7 = status word, not checked).
  * table_words: the 32-bit words the command reads from memory (pfb load:
@@ -192,7 +266,8 @@ int gdb_tile_cmd(void *t, const unsigned desc[8], const unsigned *table_words,
 int gdb_tile_cmd_detail(void *t);
 
 /* Acquisition start: all histories zero (ingress, analysis, synthesis, switch
- * buffer), frame number of step 0, gain and delay latched. */
+ * buffer), frame number of step 0. It is the frame start of that frame, at
+ * which FRAME_PRESET and a pending adoption are judged. */
 void gdb_tile_start(void *t, unsigned frame);
 
 /* One step: raw 14-bit I and Q of element e, sample s at (e*128+s)*2 (+0 I,
@@ -205,9 +280,10 @@ void gdb_tile_step(void *t, const int raw_iq[GDB_NE * GDB_USER_M * 2]);
 
 /* Local beats of the last step: beats[i*4 + 0..3] = I0,Q0,I1,Q1 (slot 2i,
  * slot 2i+1), 24-bit signed. tags[i*2+0] = cascade TUSER [31:0],
- * tags[i*2+1] = TUSER [38:32], as the beamformer sends them: the head sets
- * swap and swap_bank in steps 252 to 255 of the frame before an armed
- * commit's frame, and a degraded tile sets degraded. */
+ * tags[i*2+1] = TUSER [39:32] ([37:32] reduced), as the beamformer sends
+ * them: the head sets swap and swap_bank in steps 252 to 255 of the frame
+ * before an armed commit's frame, a degraded tile sets degraded, and cal is
+ * the step's calibration set. */
 void gdb_tile_local(void *t, int beats[GDB_NBEAT * 4], int tags[GDB_NBEAT * 2]);
 
 /* Cascade output of the last step: sat(local + upstream, 24). upstream is
@@ -232,6 +308,9 @@ void gdb_tile_cascade(void *t, const int *upstream, int out[GDB_NBEAT * 4]);
  *     limit; a step that breaks or overflows is discarded and counts none;
  *   - a paired beat adds, copies the upstream degraded flag, and an upstream
  *     bank other than the local one counts one bank mismatch (28) per step;
+ *   - a paired beat whose upstream cal bit differs from the local one is
+ *     degraded and keeps the local cal bit, and the step counts one
+ *     calibration set mismatch (47);
  *   - a paired upstream beat of steps 252 to 255 with swap set latches the
  *     announcement (bank, 16-bit frame of the local step); the head ignores
  *     its latch, so only tiles at other positions latch here. The latch is
@@ -239,7 +318,7 @@ void gdb_tile_cascade(void *t, const int *upstream, int out[GDB_NBEAT * 4]);
  *     when a step of another frame starts at the output;
  *   - on the tail every output step holding a degraded beat counts once (33).
  * out_tags: swap and swap_bank from the latch (from the beamformer on the
- * head), degraded as above, the rest as the local tag. up_tags NULL gives the
+ * head), degraded as above, the rest (cal included) as the local tag. up_tags NULL gives the
  * behaviour of gdb_tile_cascade. After gdb_tile_casc_time has decided the
  * step, its pairing and local_alone count replace the untimed ones above. */
 void gdb_tile_cascade_tags(void *t, const int *upstream, const int *up_tags,
@@ -359,8 +438,9 @@ int gdb_tile_cmd_at(void *t, const unsigned desc[8], const unsigned *table_words
                     int pos_step);
 
 /* ENABLED clears: an armed commit is cancelled, an applied one completes
- * (the old bank has left the flushed datapath), the degraded state, the
- * announcement latch and the beamformer position clear. */
+ * (the old bank has left the flushed datapath), a pending adoption is
+ * cancelled (CANCELLED, CAL_ERROR), IN_FLIGHT, ACQUIRED, the degraded state,
+ * the announcement latch and the beamformer position clear. */
 void gdb_tile_disable(void *t);
 
 /* COMMIT_STATUS: [7:0] outcome (PENDING, OK or CANCELLED), [8] pending (armed
@@ -370,8 +450,8 @@ void gdb_tile_disable(void *t);
 unsigned gdb_tile_commit_status(void *t);
 unsigned gdb_tile_commit_frame(void *t);
 int gdb_tile_degraded(void *t);
-/* COMMIT_DONE and COMMIT_CANCEL bits of IRQ_STATUS raised since reset or
- * the last clearing write */
+/* COMMIT_DONE, COMMIT_CANCEL, CAL_DONE and CAL_ERROR bits of IRQ_STATUS
+ * raised since reset or the last clearing write */
 unsigned gdb_tile_irq(void *t);
 /* banks refused with BANK_BUSY besides the active one, bit per bank */
 int gdb_tile_sealed(void *t);
@@ -391,6 +471,7 @@ void gdb_tile_feeder(void *t, int out[GDB_FEED_HOP * 2], int zeroed_bins[GDB_FEE
 
 /* Counter value (interface document, section 2.3), 32-bit saturating. Counters modelled:
  * 0-15 clip, 16 ingress gain sat, 19 pfb_a sat, 20 fft_a sat, 21 bfm sat,
+ * 46 fine delay sat, 47 cascade calibration set mismatches,
  * 22-25 weight/map corrected/uncorrectable, 26 cascade sat, 34 switch sat,
  * 35 inverse FFT sat, 36 synthesis sat, 38 refused commands,
  * 42-43 shadow corrected/uncorrectable, and from the scheduler and the
@@ -402,8 +483,10 @@ void gdb_tile_feeder(void *t, int out[GDB_FEED_HOP * 2], int zeroed_bins[GDB_FEE
 unsigned long long gdb_tile_counter(void *t, int index);
 
 /* Helpers */
-/* corner-turn content of the last step: X_e[k] (corrected, 18-bit) */
+/* corner-turn content of the last step: Z_e[k] (after fine delay, 18-bit) */
 void gdb_tile_user_sub_sample(void *t, int elem, int sub, int *i, int *q);
+/* analysis FFT output of the last step: X_e[k] (corrected, 18-bit) */
+void gdb_tile_fft_sub_sample(void *t, int elem, int sub, int *i, int *q);
 /* branch output u[r] of element e of the last step (analysis filter out) */
 void gdb_tile_pfb_sample(void *t, int elem, int r, int *i, int *q);
 /* ingress output y of element e, sample s (0..127) of the last step */

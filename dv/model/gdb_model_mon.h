@@ -16,7 +16,7 @@ extern "C" {
 
 #define GDB_MON_BLOCK_BYTES   96
 #define GDB_STATS_BLOCK_BYTES 192
-#define GDB_STATS_COUNTERS    46
+#define GDB_STATS_COUNTERS    48
 
 /* Monitor states */
 enum { GDB_MON_IDLE = 0, GDB_MON_ARMED = 1, GDB_MON_OPEN = 2, GDB_MON_DONE = 3 };
@@ -34,7 +34,7 @@ int gdb_mon_check(const unsigned desc[8], int busy);
 void gdb_mon_arm(void *m, int first_slot, int sub, int frames);
 
 /* One beat leaving the cascade adder, in order.
- *   tag_lo, tag_hi : cascade TUSER [31:0] and [38:32]
+ *   tag_lo, tag_hi : cascade TUSER [31:0] and [39:32]
  *   map0, map1     : decoded map data of the even and odd slot as carried by
  *                    the beat ({valid, user_sub, bin, gain}, 36 bits), valid
  *                    taken as clear for an uncorrectable word
@@ -60,7 +60,7 @@ unsigned gdb_mon_degraded(void *m);
 int gdb_mon_status(void *m);
 unsigned gdb_mon_first_frame(void *m);
 
-/* Stats block of 46 counters (interface section 3.5). */
+/* Stats block of 48 counters (interface section 3.5). */
 void gdb_stats_block(const unsigned counters[GDB_STATS_COUNTERS],
                      unsigned char block[GDB_STATS_BLOCK_BYTES]);
 

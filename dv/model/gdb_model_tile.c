@@ -34,7 +34,7 @@ typedef struct {
 
 typedef struct {
   /* registers */
-  int reg_gain_i[NE], reg_gain_q[NE], reg_delay[NE];
+  int reg_gain_i[NE], reg_gain_q[NE], reg_delay[NE], reg_fdelay[NE]; /* standby set */
   unsigned lane_en, fft_a_scale, fft_s_scale, hop_latency, ecc_inject;
   /* chain */
   int position, length, role, offset;
@@ -55,12 +55,26 @@ typedef struct {
   unsigned last_frame;  /* frame number of the last step run */
   long long nsteps;     /* steps run since start */
   long long m;          /* absolute index of the last step */
-  int lat_gain_i[NE], lat_gain_q[NE], lat_delay[NE];
+  /* calibration adoption */
+  int act_gain_i[NE], act_gain_q[NE], act_delay[NE];
+  int fdelay[2][NE];      /* fine delays of both sets */
+  int cal_set;            /* ACTIVE_SET */
+  int ctrl_enable;        /* CTRL.ENABLE as last written */
+  int enabled, acquired;
+  unsigned cal_frame;     /* CAL_FRAME */
+  int cal_pending, cal_next;
+  unsigned cal_target;    /* frame named by the pending adoption */
+  int cal_in_flight;
+  int cal_outcome;        /* CAL_STATUS[7:0] */
+  int cal_skip;           /* frame starts up to cal_skip_frame were passed */
+  unsigned cal_skip_frame;
+  int step_set;           /* set bit of the last step */
   int xi[NE][XH], xq[NE][XH];
   int yi[NE][YH], yq[NE][YH];
   /* last step */
   int u[NE][2 * UK];
   int X[NE][2 * UK];       /* X_e[k], natural k, I,Q */
+  int Z[NE][2 * UK];       /* after fine delay */
   int beats[NBEAT * 4];
   int tags[NBEAT * 2];
   int slot_st[NSLOT];   /* map decode status of the step: 0,1,2 */
@@ -91,7 +105,7 @@ typedef struct {
   int announce_step;      /* head: swap flag on the beats of this step */
   int ann_valid, ann_bank;
   unsigned ann_frame;     /* 16-bit frame of the beats it was latched from */
-  unsigned irq;           /* COMMIT_DONE and COMMIT_CANCEL, sticky */
+  unsigned irq;           /* COMMIT_DONE, COMMIT_CANCEL, CAL_DONE, CAL_ERROR */
   int out_tags[NBEAT * 2];
   int ovf_beat;           /* upstream beat of the next step that overflows */
   int up_short;           /* upstream beats of the next step, -1 for all */
@@ -130,15 +144,11 @@ void *gdb_tile_new(void)
 void gdb_tile_free(void *t) { free(t); }
 
 static void sched_cancel(tile_t *t);
+static void cal_frame_start(tile_t *t, unsigned frame, int preset);
 
-void gdb_tile_start(void *vt, unsigned frame)
+/* histories and cascade state of a new acquisition */
+static void acq_clear(tile_t *t, unsigned frame)
 {
-  tile_t *t = (tile_t *)vt;
-  if (t->preset_armed) {
-    frame = t->frame_preset;
-    t->preset_armed = 0;
-    if (t->armed) sched_cancel(t);
-  }
   t->frame0 = frame;
   t->cur_frame = frame;
   t->pos_valid = 0;
@@ -163,6 +173,21 @@ void gdb_tile_start(void *vt, unsigned frame)
   t->feed_done = 1;
 }
 
+void gdb_tile_start(void *vt, unsigned frame)
+{
+  tile_t *t = (tile_t *)vt;
+  int preset = t->preset_armed;
+  if (preset) {
+    frame = t->frame_preset;
+    t->preset_armed = 0;
+    if (t->armed) sched_cancel(t);
+  }
+  acq_clear(t, frame);
+  t->enabled = 1;
+  t->acquired = 1;
+  cal_frame_start(t, frame, preset);
+}
+
 void gdb_tile_reset(void *vt)
 {
   tile_t *t = (tile_t *)vt;
@@ -171,8 +196,7 @@ void gdb_tile_reset(void *vt)
   t->up_short = -1;
   for (int e = 0; e < NE; e++) {
     t->reg_gain_i[e] = 0x4000;
-    t->reg_gain_q[e] = 0;
-    t->reg_delay[e] = 0;
+    t->act_gain_i[e] = 0x4000;
   }
   t->lane_en = (1u << NE) - 1u;
   t->fft_a_scale = (1u << GDB_FFT_A_STAGES) - 1u;
@@ -187,7 +211,91 @@ void gdb_tile_reset(void *vt)
     for (int k = 0; k < NBIN; k++) t->bin_owner[b][k] = -1;
   t->active_bank = 0;
   t->bank_valid[0] = t->bank_valid[1] = 1;
-  gdb_tile_start(t, 0);
+  acq_clear(t, 0);
+}
+
+/* ---------------------------------------------------------------------------
+ * Calibration adoption (interface document, section 2.5)
+ * ------------------------------------------------------------------------- */
+static int frame_diff(unsigned a, unsigned b);
+
+static void cal_adopted(tile_t *t)
+{
+  for (int e = 0; e < NE; e++) {
+    t->act_gain_i[e] = t->reg_gain_i[e];
+    t->act_gain_q[e] = t->reg_gain_q[e];
+    t->act_delay[e] = t->reg_delay[e];
+  }
+  t->cal_set ^= 1;
+  memcpy(t->fdelay[t->cal_set], t->reg_fdelay, sizeof(t->reg_fdelay));
+  t->cal_pending = 0;
+  t->cal_outcome = GDB_ST_OK;
+  t->cal_in_flight = t->enabled;
+  t->irq |= GDB_IRQ_CAL_DONE;
+}
+
+static void cal_refused(tile_t *t, int status)
+{
+  t->cal_pending = 0;
+  t->cal_outcome = status;
+  t->irq |= GDB_IRQ_CAL_ERROR;
+}
+
+static void cal_adopt(tile_t *t, unsigned next)
+{
+  if (t->cal_pending || t->cal_in_flight) {
+    t->cal_outcome = GDB_ST_CAL_BUSY;
+    t->irq |= GDB_IRQ_CAL_ERROR;
+    return;
+  }
+  if (!t->enabled) {
+    cal_adopted(t);
+    return;
+  }
+  if (!next && t->acquired && frame_diff(t->cal_frame, t->cur_frame) <= 0) {
+    cal_refused(t, GDB_ST_LATE);
+    return;
+  }
+  t->cal_pending = 1;
+  t->cal_next = (int)next;
+  t->cal_target = t->cal_frame;
+  t->cal_outcome = GDB_ST_PENDING;
+  t->cal_skip = 0;
+}
+
+/* a pending adoption at the start of frame n, after the frame number */
+static void cal_frame_start(tile_t *t, unsigned n, int preset)
+{
+  if (!t->cal_pending) return;
+  if (t->cal_skip) {
+    if (!preset && frame_diff(n, t->cal_skip_frame) <= 0) return;
+    t->cal_skip = 0;
+  }
+  if (preset)
+    cal_refused(t, GDB_ST_CANCELLED);
+  else if (t->cal_next || n == t->cal_target)
+    cal_adopted(t);
+  else if (frame_diff(t->cal_target, n) < 0)
+    cal_refused(t, GDB_ST_LATE);
+}
+
+unsigned gdb_tile_cal_status(void *vt)
+{
+  tile_t *t = (tile_t *)vt;
+  return (unsigned)t->cal_outcome | ((unsigned)t->cal_pending << 8) |
+         ((unsigned)t->cal_set << 9) | ((unsigned)t->cal_in_flight << 10);
+}
+
+int gdb_tile_cal_set(void *vt) { return ((tile_t *)vt)->step_set; }
+
+void gdb_tile_cal_active(void *vt, int elem, int *gain_i, int *gain_q, int *delay, int *fdelay)
+{
+  tile_t *t = (tile_t *)vt;
+  int e = elem % NE;
+  if (gain_i) *gain_i = t->act_gain_i[e];
+  if (gain_q) *gain_q = t->act_gain_q[e];
+  if (delay) *delay = t->act_delay[e];
+  if (fdelay) *fdelay = t->fdelay[t->cal_set][e];
 }
 
 void gdb_tile_write_reg(void *vt, int offset, unsigned value)
@@ -196,6 +304,16 @@ void gdb_tile_write_reg(void *vt, int offset, unsigned value)
   if (offset == 0x008) {
     if (value & 4u) memset(t->cnt, 0, sizeof(t->cnt));
     if (value & 2u) t->preset_armed = 1;
+    if (value & 1u) {
+      t->ctrl_enable = 1;
+      t->enabled = 1;
+    } else if (t->ctrl_enable) {
+      gdb_tile_disable(t);
+    }
+  } else if (offset == 0x06C) {
+    t->cal_frame = value;
+  } else if (offset == 0x070) {
+    cal_adopt(t, value & 1u);
   } else if (offset == 0x02C) {
     t->frame_preset = value;
   } else if (offset == 0x020) {
@@ -220,6 +338,31 @@ void gdb_tile_write_reg(void *vt, int offset, unsigned value)
     if (e >= NE) return;
     unsigned d = value & 0x7F;
     if (d <= 64) t->reg_delay[e] = (int)d;
+  } else if (offset >= 0x1C0 && offset < 0x200 && (offset & 3) == 0) {
+    int e = (offset - 0x1C0) >> 2;
+    if (e >= NE) return;
+    t->reg_fdelay[e] = sext(value & 0x1FF, 9);
+  }
+}
+
+void gdb_tile_write_reg_at(void *vt, int offset, unsigned value, int acquired,
+                           unsigned frame_count)
+{
+  tile_t *t = (tile_t *)vt;
+  if (offset != 0x070) {
+    gdb_tile_write_reg(vt, offset, value);
+    return;
+  }
+  int was_acquired = t->acquired;
+  unsigned was_frame = t->cur_frame;
+  t->acquired = acquired;
+  t->cur_frame = frame_count;
+  cal_adopt(t, value & 1u);
+  t->acquired = was_acquired;
+  t->cur_frame = was_frame;
+  if (t->cal_pending && acquired) {
+    t->cal_skip = 1;
+    t->cal_skip_frame = frame_count;
   }
 }
 
@@ -330,6 +473,11 @@ void gdb_tile_disable(void *vt)
   tile_t *t = (tile_t *)vt;
   if (t->armed) sched_cancel(t);
   if (t->applied) sched_complete(t);
+  if (t->cal_pending) cal_refused(t, GDB_ST_CANCELLED);
+  t->cal_in_flight = 0;
+  t->ctrl_enable = 0;
+  t->enabled = 0;
+  t->acquired = 0;
   t->degraded = 0;
   t->ann_valid = 0;
   t->announce_step = 0;
@@ -549,6 +697,7 @@ static void run_switch_synth(tile_t *t);
 #define TAG_SWAP(hi) (((unsigned)(hi) >> (TAG_HI_BANK + 1)) & 1u)
 #define TAG_SWAP_BANK(hi) (((unsigned)(hi) >> (TAG_HI_BANK + 2)) & 1u)
 #define TAG_DEGRADED(hi) (((unsigned)(hi) >> (TAG_HI_BANK + 3)) & 1u)
+#define TAG_CAL(hi) (((unsigned)(hi) >> (TAG_HI_BANK + 4)) & 1u)
 
 /* outcome of a local beat under the beat timing */
 #define CASC_ALONE 0
@@ -570,7 +719,7 @@ static void run_cascade(tile_t *t, const int *up, const int *up_tags, int count)
   int sat = 0;
   int use_up = up && t->position != 0;
   int paired_to = use_up ? NBEAT : 0;
-  int tag_err = 0, beat_err = 0, bank_err = 0, any_degraded = 0, alone = 0;
+  int tag_err = 0, beat_err = 0, bank_err = 0, cal_err = 0, any_degraded = 0, alone = 0;
   unsigned frame = TAG_FRAME(t->tags[0]), step = TAG_STEP(t->tags[0]);
   if (use_up && up_tags) {
     unsigned of = TAG_FRAME(up_tags[0]), os = TAG_STEP(up_tags[0]);
@@ -637,6 +786,10 @@ static void run_cascade(tile_t *t, const int *up, const int *up_tags, int count)
         int uh = up_tags[2 * b + 1];
         degraded |= (int)TAG_DEGRADED(uh);
         if (TAG_BANK(uh) != TAG_BANK(hi)) bank_err = 1;
+        if (TAG_CAL(uh) != TAG_CAL(hi)) {
+          degraded = 1;
+          cal_err = 1;
+        }
         if (TAG_SWAP(uh) && step >= GDB_ANNOUNCE_FIRST_STEP) {
           t->ann_valid = 1;
           t->ann_bank = (int)TAG_SWAP_BANK(uh);
@@ -660,6 +813,7 @@ static void run_cascade(tile_t *t, const int *up, const int *up_tags, int count)
   cnt_add(t, 28, bank_err);
   cnt_add(t, 29, beat_err);
   cnt_add(t, 31, alone);
+  cnt_add(t, 47, cal_err);
   if (t->role == 2) cnt_add(t, 33, any_degraded);
 }
 
@@ -685,23 +839,19 @@ void gdb_tile_step(void *vt, const int raw_iq[NE * UM * 2])
   t->m = m;
   int sim = (int)(m & 255);
   if (sim == 0 && m > 0) {
-    if (t->preset_armed) {
+    int preset = t->preset_armed;
+    if (preset) {
       t->cur_frame = t->frame_preset;
       t->preset_armed = 0;
       if (t->armed) sched_cancel(t);
     } else {
       t->cur_frame++;
     }
+    cal_frame_start(t, t->cur_frame, preset);
   }
   t->started = 1;
   t->last_frame = t->cur_frame;
-  if (sim == 0) {
-    for (int e = 0; e < NE; e++) {
-      t->lat_gain_i[e] = t->reg_gain_i[e];
-      t->lat_gain_q[e] = t->reg_gain_q[e];
-      t->lat_delay[e] = t->reg_delay[e];
-    }
-  }
+  t->step_set = t->cal_set;
   /* ingress */
   int gsat = 0;
   for (int e = 0; e < NE; e++) {
@@ -717,20 +867,20 @@ void gdb_tile_step(void *vt, const int raw_iq[NE * UM * 2])
       }
       t->xi[e][n % XH] = xi;
       t->xq[e][n % XH] = xq;
-      long long nd = n - t->lat_delay[e];
+      long long nd = n - t->act_delay[e];
       long long di = 0, dq = 0;
       if (nd >= 0) {
         di = t->xi[e][nd % XH];
         dq = t->xq[e][nd % XH];
       }
-      long long gi = t->lat_gain_i[e], gq = t->lat_gain_q[e];
+      long long gi = t->act_gain_i[e], gq = t->act_gain_q[e];
       t->yi[e][n % YH] = gdb_ref_rs(di * gi - dq * gq, 12, 16, &gsat);
       t->yq[e][n % YH] = gdb_ref_rs(di * gq + dq * gi, 12, 16, &gsat);
     }
   }
   cnt_add(t, 16, gsat);
-  /* analysis filter and FFT */
-  int psat = 0, fsat = 0;
+  /* analysis filter, FFT and fine delay */
+  int psat = 0, fsat = 0, dsat = 0;
   for (int e = 0; e < NE; e++) {
     for (int r = 0; r < UK; r++) {
       int p = (UM - 1 - r) & (UK - 1);
@@ -753,9 +903,20 @@ void gdb_tile_step(void *vt, const int raw_iq[NE * UM * 2])
       t->X[e][2 * k] = out[2 * i];
       t->X[e][2 * k + 1] = out[2 * i + 1];
     }
+    int fdelay = t->fdelay[t->step_set][e];
+    for (int k = 0; k < UK; k++) {
+      int32_t zi, zq;
+      int sat;
+      gdb_model_fdly(t->X[e][2 * k], t->X[e][2 * k + 1], k, fdelay, &zi, &zq, &sat);
+      t->Z[e][2 * k] = zi;
+      t->Z[e][2 * k + 1] = zq;
+      dsat += sat;
+    }
   }
+  t->cal_in_flight = 0;
   cnt_add(t, 19, psat);
   cnt_add(t, 20, fsat);
+  cnt_add(t, 46, dsat);
   /* beamformer */
   unsigned frame = t->cur_frame;
   sched_step_start(t, frame, sim);
@@ -784,7 +945,7 @@ void gdb_tile_step(void *vt, const int raw_iq[NE * UM * 2])
         }
         long long wi = sext((unsigned)(wd & 0xFFFF), 16);
         long long wq = sext((unsigned)((wd >> 16) & 0xFFFF), 16);
-        long long xi = t->X[e][2 * k], xq = t->X[e][2 * k + 1];
+        long long xi = t->Z[e][2 * k], xq = t->Z[e][2 * k + 1];
         ai += xi * wi - xq * wq;
         aq += xi * wq + xq * wi;
       }
@@ -800,7 +961,8 @@ void gdb_tile_step(void *vt, const int raw_iq[NE * UM * 2])
     t->tags[2 * i + 1] = (int)(((unsigned)i >> 8) | ((unsigned)B << TAG_HI_BANK) |
                                ((unsigned)t->announce_step << (TAG_HI_BANK + 1)) |
                                ((unsigned)(t->announce_step & t->arm_bank) << (TAG_HI_BANK + 2)) |
-                               ((unsigned)t->degraded << (TAG_HI_BANK + 3)));
+                               ((unsigned)t->degraded << (TAG_HI_BANK + 3)) |
+                               ((unsigned)t->step_set << (TAG_HI_BANK + 4)));
   }
   cnt_add(t, 21, bsat);
   cnt_add(t, 22, wsec);
@@ -955,6 +1117,7 @@ void gdb_tile_lane_full(void *vt, int lane, long long cycle)
   if (!t->lane_full_seen) {
     t->lane_full_seen = 1;
     t->lane_full_cycle = cycle;
+    t->acquired = 0;
   }
   if (cycle == t->lane_full_cycle) cnt_add(t, 18, 1);
 }
@@ -1069,6 +1232,13 @@ unsigned long long gdb_tile_counter(void *vt, int index)
  * Helpers
  * ------------------------------------------------------------------------- */
 void gdb_tile_user_sub_sample(void *vt, int elem, int sub, int *i, int *q)
+{
+  tile_t *t = (tile_t *)vt;
+  *i = t->Z[elem % NE][2 * (sub & (UK - 1))];
+  *q = t->Z[elem % NE][2 * (sub & (UK - 1)) + 1];
+}
+
+void gdb_tile_fft_sub_sample(void *vt, int elem, int sub, int *i, int *q)
 {
   tile_t *t = (tile_t *)vt;
   *i = t->X[elem % NE][2 * (sub & (UK - 1))];

@@ -691,7 +691,10 @@ static void test_tile_impulse(void)
   gdb_tile_write_reg(t, 0x0C0 + 4 * 5, 3);
   gdb_tile_write_reg(t, 0x0C0 + 4 * 6, 65); /* ignored */
   gdb_tile_write_reg(t, 0x080 + 4 * 5, 0x40000000u);
+  gdb_tile_write_reg(t, 0x070, 1); /* CAL_ADOPT NEXT, still enabled */
+  CHECK_EQ(gdb_tile_cal_status(t), 0x100);
   gdb_tile_start(t, 0xFFFF);
+  CHECK_EQ(gdb_tile_cal_status(t), 0x601);
   memset(raw, 0, sizeof(raw));
   raw[(5 * 128 + 0) * 2] = 1000;
   raw[(6 * 128 + 0) * 2] = 1000;
@@ -1116,6 +1119,248 @@ static void test_tile_restart(void)
   }
   CHECK(diff_control >= 20, "tile without restart differs in %d of 30 feeder steps", diff_control);
   for (int k = 0; k < 3; k++) gdb_tile_free(t[k]);
+}
+
+/* ---------------------------------------------------------------------------
+ * Calibration adoption and fine delay through the tile
+ * ------------------------------------------------------------------------- */
+#define REG_CTRL       0x008
+#define REG_IRQ_STATUS 0x020
+#define REG_PRESET     0x02C
+#define REG_CAL_FRAME  0x06C
+#define REG_CAL_ADOPT  0x070
+#define REG_GAIN(e)    (0x080 + 4 * (e))
+#define REG_DELAY(e)   (0x0C0 + 4 * (e))
+#define REG_FDELAY(e)  (0x1C0 + 4 * (e))
+
+#define CAL_PENDING   (1u << 8)
+#define CAL_SET       (1u << 9)
+#define CAL_IN_FLIGHT (1u << 10)
+
+static int cal_tag_set(const int *tags, int beat)
+{
+  return (tags[2 * beat + 1] >> GDB_TAG_HI_CAL) & 1;
+}
+
+/* Z of every element and sub-channel against the rotation of X, and the
+ * saturations of the step */
+static long long cal_check_rotation(void *t, const int *fdelay, const char *what)
+{
+  long long sats = 0;
+  int bad = 0;
+  for (int e = 0; e < GDB_NE; e++) {
+    for (int k = 0; k < GDB_USER_K; k++) {
+      int xi, xq, zi, zq, sat;
+      int32_t ei, eq;
+      gdb_tile_fft_sub_sample(t, e, k, &xi, &xq);
+      gdb_tile_user_sub_sample(t, e, k, &zi, &zq);
+      gdb_model_fdly(xi, xq, k, fdelay[e], &ei, &eq, &sat);
+      if (zi != ei || zq != eq) bad++;
+      sats += sat;
+    }
+  }
+  CHECK(bad == 0, "%s: %d sub-channel samples not rotated by their fine delay", what, bad);
+  return sats;
+}
+
+static void cal_random_step(void *t, int *raw, int amp)
+{
+  for (int i = 0; i < GDB_NE * GDB_USER_M * 2; i++) raw[i] = rrange(-amp, amp) & 0x3FFF;
+  gdb_tile_step(t, raw);
+}
+
+static void cal_run_to(void *t, int *raw, unsigned frame, int step)
+{
+  for (int guard = 0; guard < 1200; guard++) {
+    if (gdb_tile_frame(t) == frame && gdb_tile_step_num(t) == step) return;
+    cal_random_step(t, raw, 100);
+  }
+  CHECK(0, "tile never reached frame %u step %d", frame, step);
+}
+
+static void test_tile_cal(void)
+{
+  void *t = gdb_tile_new();
+  static int raw[16 * 128 * 2];
+  static int beats[1152 * 4], tags[1152 * 2];
+  int fd_a[GDB_NE], fd_b[GDB_NE], fd_zero[GDB_NE];
+  int gi, gq, dl, fd;
+
+  /* reset state */
+  CHECK_EQ(gdb_tile_cal_status(t), 0);
+  for (int e = 0; e < GDB_NE; e++) {
+    gdb_tile_cal_active(t, e, &gi, &gq, &dl, &fd);
+    CHECK(gi == 0x4000 && gq == 0 && dl == 0 && fd == 0, "reset calibration of element %d", e);
+    fd_zero[e] = 0;
+    fd_a[e] = e * 34 - 256;
+    fd_b[e] = 255 - e * 29;
+  }
+
+  /* adopted at once while disabled, never in flight */
+  for (int e = 0; e < GDB_NE; e++)
+    gdb_tile_write_reg(t, REG_FDELAY(e), 0xFFFFFE00u | ((unsigned)fd_a[e] & 0x1FFu));
+  gdb_tile_write_reg(t, REG_GAIN(2), 0x00002000u);
+  gdb_tile_write_reg(t, REG_DELAY(2), 5);
+  gdb_tile_cal_active(t, 2, &gi, &gq, &dl, &fd);
+  CHECK(gi == 0x4000 && dl == 0 && fd == 0, "standby written, active unchanged");
+  gdb_tile_write_reg(t, REG_CAL_ADOPT, 0);
+  CHECK_EQ(gdb_tile_cal_status(t), CAL_SET | GDB_ST_OK);
+  CHECK_EQ(gdb_tile_irq(t), GDB_IRQ_CAL_DONE);
+  gdb_tile_write_reg(t, REG_IRQ_STATUS, GDB_IRQ_CAL_DONE);
+  CHECK_EQ(gdb_tile_irq(t), 0);
+  gdb_tile_cal_active(t, 2, &gi, &gq, &dl, &fd);
+  CHECK(gi == 0x2000 && gq == 0 && dl == 5 && fd == fd_a[2], "adopted element 2: %d %d %d %d",
+        gi, gq, dl, fd);
+  gdb_tile_write_reg(t, REG_GAIN(2), 0x00004000u);
+  gdb_tile_write_reg(t, REG_DELAY(2), 0);
+
+  /* prototype tap 0 only, so the FFT sees the input of the step */
+  for (int i = 0; i < 3072; i++) tbl_user[i] = i < 256 ? 65536u : 0u;
+  CHECK_EQ(cmd(t, 2, 0, 0, 0, 0, 0, 0, tbl_user, 3072, 0), GDB_ST_OK);
+
+  /* the set bit and the fine delays of set 1 from the first step */
+  gdb_tile_start(t, 10);
+  cal_random_step(t, raw, 4000);
+  gdb_tile_local(t, beats, tags);
+  CHECK(cal_tag_set(tags, 0) == 1 && cal_tag_set(tags, 1151) == 1, "set bit of set 1");
+  CHECK_EQ(gdb_tile_cal_set(t), 1);
+  long long sats = cal_check_rotation(t, fd_a, "set 1");
+  CHECK_EQ(sats, 0);
+  CHECK_EQ(gdb_tile_counter(t, 46), 0);
+
+  /* fine delay saturations: full-scale FFT outputs turned off the axes */
+  gdb_tile_write_reg(t, 0x040, 0);
+  cal_random_step(t, raw, 8191);
+  sats = cal_check_rotation(t, fd_a, "unscaled FFT");
+  CHECK(sats > 0, "no fine delay saturation at full scale");
+  CHECK_EQ(gdb_tile_counter(t, 46), sats);
+  gdb_tile_write_reg(t, 0x040, (1u << GDB_FFT_A_STAGES) - 1u);
+
+  /* named frame: late at the write for F - N <= 0 */
+  cal_run_to(t, raw, 10, 5);
+  gdb_tile_write_reg(t, REG_CAL_FRAME, 10);
+  gdb_tile_write_reg(t, REG_CAL_ADOPT, 0);
+  CHECK_EQ(gdb_tile_cal_status(t), CAL_SET | GDB_ST_LATE);
+  CHECK_EQ(gdb_tile_irq(t), GDB_IRQ_CAL_ERROR);
+  gdb_tile_write_reg(t, REG_CAL_FRAME, 9);
+  gdb_tile_write_reg(t, REG_CAL_ADOPT, 0);
+  CHECK_EQ(gdb_tile_cal_status(t), CAL_SET | GDB_ST_LATE);
+
+  /* pending for frame 12, a second write refused, standby copied at the start */
+  gdb_tile_write_reg(t, REG_IRQ_STATUS, 0xFFFFFFFFu);
+  gdb_tile_write_reg(t, REG_CAL_FRAME, 12);
+  gdb_tile_write_reg(t, REG_CAL_ADOPT, 0);
+  CHECK_EQ(gdb_tile_cal_status(t), CAL_PENDING | CAL_SET | GDB_ST_PENDING);
+  gdb_tile_write_reg(t, REG_CAL_ADOPT, 1);
+  CHECK_EQ(gdb_tile_cal_status(t), CAL_PENDING | CAL_SET | GDB_ST_CAL_BUSY);
+  CHECK_EQ(gdb_tile_irq(t), GDB_IRQ_CAL_ERROR);
+  for (int e = 0; e < GDB_NE; e++) gdb_tile_write_reg(t, REG_FDELAY(e), (unsigned)fd_b[e]);
+  cal_run_to(t, raw, 11, 255);
+  CHECK_EQ(gdb_tile_cal_status(t), CAL_PENDING | CAL_SET | GDB_ST_CAL_BUSY);
+  gdb_tile_local(t, beats, tags);
+  CHECK_EQ(cal_tag_set(tags, 0), 1);
+  cal_check_rotation(t, fd_a, "frame 11 step 255");
+  cal_random_step(t, raw, 4000);
+  CHECK_EQ(gdb_tile_frame(t), 12);
+  CHECK_EQ(gdb_tile_cal_status(t), GDB_ST_OK);
+  CHECK_EQ(gdb_tile_irq(t), GDB_IRQ_CAL_ERROR | GDB_IRQ_CAL_DONE);
+  gdb_tile_local(t, beats, tags);
+  CHECK(cal_tag_set(tags, 0) == 0 && cal_tag_set(tags, 1151) == 0, "set bit of set 0");
+  cal_check_rotation(t, fd_b, "frame 12 step 0");
+
+  /* NEXT: adopted at the next frame start */
+  cal_run_to(t, raw, 12, 7);
+  for (int e = 0; e < GDB_NE; e++) gdb_tile_write_reg(t, REG_FDELAY(e), (unsigned)fd_a[e]);
+  gdb_tile_write_reg(t, REG_CAL_ADOPT, 1);
+  CHECK_EQ(gdb_tile_cal_status(t), CAL_PENDING | GDB_ST_PENDING);
+  cal_run_to(t, raw, 13, 0);
+  CHECK_EQ(gdb_tile_cal_status(t), CAL_SET | GDB_ST_OK);
+  cal_check_rotation(t, fd_a, "NEXT at frame 13");
+
+  /* a frame start that takes FRAME_PRESET cancels */
+  gdb_tile_write_reg(t, REG_IRQ_STATUS, 0xFFFFFFFFu);
+  gdb_tile_write_reg(t, REG_CAL_FRAME, 20);
+  gdb_tile_write_reg(t, REG_CAL_ADOPT, 0);
+  gdb_tile_write_reg(t, REG_PRESET, 20);
+  gdb_tile_write_reg(t, REG_CTRL, 2);
+  cal_run_to(t, raw, 20, 0);
+  CHECK_EQ(gdb_tile_cal_status(t), CAL_SET | GDB_ST_CANCELLED);
+  CHECK_EQ(gdb_tile_irq(t), GDB_IRQ_CAL_ERROR);
+
+  /* the model behind the chip: frame 21 has started on the chip */
+  cal_run_to(t, raw, 20, 255);
+  gdb_tile_write_reg_at(t, REG_CAL_ADOPT, 1, 1, 21);
+  CHECK_EQ(gdb_tile_cal_status(t), CAL_PENDING | CAL_SET | GDB_ST_PENDING);
+  cal_random_step(t, raw, 100);
+  CHECK_EQ(gdb_tile_cal_status(t), CAL_PENDING | CAL_SET | GDB_ST_PENDING);
+  cal_run_to(t, raw, 22, 0);
+  CHECK_EQ(gdb_tile_cal_status(t), GDB_ST_OK);
+  gdb_tile_write_reg_at(t, REG_CAL_FRAME, 22, 1, 22);
+  gdb_tile_write_reg_at(t, REG_CAL_ADOPT, 0, 1, 22);
+  CHECK_EQ(gdb_tile_cal_status(t), GDB_ST_LATE);
+
+  /* clearing ENABLE cancels, in flight from an adoption at the start */
+  gdb_tile_write_reg(t, REG_CTRL, 1);
+  gdb_tile_write_reg(t, REG_CAL_FRAME, 30);
+  gdb_tile_write_reg(t, REG_CAL_ADOPT, 0);
+  CHECK_EQ(gdb_tile_cal_status(t), CAL_PENDING | GDB_ST_PENDING);
+  gdb_tile_write_reg(t, REG_IRQ_STATUS, 0xFFFFFFFFu);
+  gdb_tile_write_reg(t, REG_CTRL, 0);
+  CHECK_EQ(gdb_tile_cal_status(t), GDB_ST_CANCELLED);
+  CHECK_EQ(gdb_tile_irq(t), GDB_IRQ_CAL_ERROR);
+
+  /* enabled before the acquisition: judged at its first frame start */
+  gdb_tile_write_reg(t, REG_CTRL, 1);
+  gdb_tile_write_reg(t, REG_CAL_FRAME, 5);
+  gdb_tile_write_reg(t, REG_CAL_ADOPT, 0);
+  CHECK_EQ(gdb_tile_cal_status(t), CAL_PENDING | GDB_ST_PENDING);
+  gdb_tile_start(t, 7);
+  CHECK_EQ(gdb_tile_cal_status(t), GDB_ST_LATE);
+  gdb_tile_disable(t);
+  gdb_tile_write_reg(t, REG_CTRL, 1);
+  gdb_tile_write_reg(t, REG_CAL_FRAME, 7);
+  for (int e = 0; e < GDB_NE; e++) gdb_tile_write_reg(t, REG_FDELAY(e), 0);
+  gdb_tile_write_reg(t, REG_CAL_ADOPT, 0);
+  gdb_tile_start(t, 7);
+  CHECK_EQ(gdb_tile_cal_status(t), CAL_IN_FLIGHT | CAL_SET | GDB_ST_OK);
+  gdb_tile_write_reg(t, REG_CAL_ADOPT, 1);
+  CHECK_EQ(gdb_tile_cal_status(t), CAL_IN_FLIGHT | CAL_SET | GDB_ST_CAL_BUSY);
+  cal_random_step(t, raw, 4000);
+  CHECK_EQ(gdb_tile_cal_status(t), CAL_SET | GDB_ST_CAL_BUSY);
+  cal_check_rotation(t, fd_zero, "zero fine delays");
+  gdb_tile_write_reg(t, REG_CTRL, 0);
+  CHECK_EQ(gdb_tile_cal_status(t), CAL_SET | GDB_ST_CAL_BUSY);
+  gdb_tile_free(t);
+
+  /* cascade: a paired beat of the other set is degraded, once per step */
+  void *c[2];
+  static int out0[1152 * 4], tags0[1152 * 2], out1[1152 * 4], tags1[1152 * 2];
+  for (int i = 0; i < 2; i++) {
+    c[i] = gdb_tile_new();
+    gdb_tile_write_reg(c[i], 0x03C, 40);
+    CHECK_EQ(cmd(c[i], 1, (unsigned)i, 2, i == 0 ? 0u : 2u, 0, 0, 0, NULL, 0, 0), GDB_ST_OK);
+  }
+  gdb_tile_write_reg(c[0], REG_CAL_ADOPT, 0);
+  for (int i = 0; i < 2; i++) gdb_tile_start(c[i], 3);
+  memset(raw, 0, sizeof(raw));
+  for (int m = 0; m < 3; m++) {
+    gdb_tile_step(c[0], raw);
+    gdb_tile_step(c[1], raw);
+    gdb_tile_cascade_tags(c[0], NULL, NULL, out0, tags0);
+    gdb_tile_cascade_tags(c[1], out0, tags0, out1, tags1);
+    int deg = 0, set = 0;
+    for (int b = 0; b < 1152; b++) {
+      deg += (tags1[2 * b + 1] >> (GDB_TAG_HI_BANK + 3)) & 1;
+      set += cal_tag_set(tags1, b);
+    }
+    CHECK(cal_tag_set(tags0, 0) == 1, "head set bit");
+    CHECK(deg == 1152 && set == 0, "step %d: %d degraded, %d with set 1", m, deg, set);
+    CHECK_EQ(gdb_tile_counter(c[1], 47), m + 1);
+    CHECK_EQ(gdb_tile_counter(c[1], 33), m + 1);
+    CHECK_EQ(gdb_tile_counter(c[1], 31), 0);
+  }
+  CHECK_EQ(gdb_tile_counter(c[0], 47), 0);
+  for (int i = 0; i < 2; i++) gdb_tile_free(c[i]);
 }
 
 /* ---------------------------------------------------------------------------
@@ -1861,6 +2106,7 @@ int main(void)
   test_tile_tone();
   test_tile_cmd_ecc();
   test_tile_sat();
+  test_tile_cal();
   test_sched();
   test_cut_upstream();
   test_tile_restart();
