@@ -7,6 +7,11 @@
 accuracy.py RUN reads RUN/elements.txt and RUN/feeder.txt as dumped by the
 testbench. accuracy.py --c-model RUN first writes those two files from the C
 reference model, which is bit-exact to the chip, and then measures them.
+
+A scenario with fine delays holds inputs advanced by d / 256 samples, which
+the fine delays d realign. With --aligned the output is measured against the
+double model of the inputs without that advance and without fine delays, so
+the figure includes the realignment itself.
 """
 
 import argparse
@@ -36,6 +41,8 @@ TARGET_DB = -60.0
 
 REG_FFT_A_SCALE = 0x040
 REG_FFT_S_SCALE = 0x044
+REG_CAL_ADOPT = 0x070
+REG_ELEM_FDELAY = 0x1C0
 OP_CHAIN = 0x01
 OP_PFB_LOAD = 0x02
 OP_WLOAD = 0x03
@@ -43,7 +50,7 @@ OP_MAP = 0x04
 ST_OK = 0x01
 CNT_NAMES = {16: "ingress gain", 19: "analysis filter", 20: "analysis FFT",
              21: "beamformer", 26: "cascade", 34: "switch gain",
-             35: "inverse FFT", 36: "synthesis"}
+             35: "inverse FFT", 36: "synthesis", 46: "fine delay"}
 
 
 # -----------------------------------------------------------------------------
@@ -139,6 +146,12 @@ class CTile:
             np.real(w).astype(np.int64) & 0xFFFF)
         self.cmd([OP_WLOAD, bank, 0, gf.NUM_SLOTS, 0], words.reshape(-1))
 
+    def fine_delays(self, fdelay):
+        """Writes the standby fine delays and adopts them, at once while disabled."""
+        for lane, value in enumerate(fdelay):
+            self.write_reg(REG_ELEM_FDELAY + 4 * lane, int(value) & 0x1FF)
+        self.write_reg(REG_CAL_ADOPT, 0)
+
     def map(self, slot, user_sub, feeder_bin, gain, bank=0):
         self.cmd([OP_MAP, bank, slot, user_sub, feeder_bin, gain & 0xFFFF, 1])
 
@@ -179,7 +192,8 @@ def run_c_chain(config, x, steps):
     """Feeder samples of the tail of a chain of tiles, one row per step.
 
     config: dict with scale_a, scale_s, slots [(slot, sub, bin, gain)],
-    weights (2304, elements) complex, user and feed coefficients.
+    weights (2304, elements) complex, user and feed coefficients, and
+    optionally fdelay, one fine delay per element.
     x: (elements, samples) complex integers, elements a multiple of 16.
     """
     tiles_n = x.shape[0] // gf.ELEM_PER_TILE
@@ -194,6 +208,8 @@ def run_c_chain(config, x, steps):
             tile.map(slot, sub, fbin, gain)
         tile.write_reg(REG_FFT_A_SCALE, config["scale_a"])
         tile.write_reg(REG_FFT_S_SCALE, config["scale_s"])
+        if "fdelay" in config:
+            tile.fine_delays(config["fdelay"][lanes])
         tile.start(0)
         tiles.append(tile)
 
@@ -218,7 +234,7 @@ def run_c_chain(config, x, steps):
 # Scenario
 # -----------------------------------------------------------------------------
 def read_scenario(path):
-    scen = {"tones": {}, "phases": {}, "slots": [], "weights": {}}
+    scen = {"tones": {}, "phases": {}, "slots": [], "weights": {}, "fdelay": {}}
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             fields = line.split()
@@ -238,6 +254,11 @@ def read_scenario(path):
             elif key == "weight":
                 slot, elem, wi, wq = (int(a) for a in args[:4])
                 scen["weights"][(slot, elem)] = complex(wi, wq)
+            elif key == "fdelay":
+                elem, value = int(args[0]), int(args[1])
+                if not -256 <= value <= 255:
+                    raise ValueError(f"{path}:{number}: fine delay {value} out of range")
+                scen["fdelay"][elem] = value
             else:
                 raise ValueError(f"{path}:{number}: unknown record {key}")
     for key in ("scale_a", "steps"):
@@ -250,21 +271,49 @@ def round_half_away(v):
     return np.sign(v) * np.floor(np.abs(v) + 0.5)
 
 
-def element_inputs(scen, samples):
-    """x_e[n] of the scenario, I and Q rounded and clamped to 14 bits."""
-    n = np.arange(samples)
-    x = np.zeros((NUM_ELEM, samples), dtype=np.complex128)
-    for t, (freq, amp) in scen["tones"].items():
-        arg = 2.0 * np.pi * freq * n / gf.FS_IN
-        for e in range(NUM_ELEM):
-            x[e] += amp * np.exp(1j * (arg + scen["phases"].get((t, e), 0.0)))
+def quantize(x):
+    """I and Q rounded and clamped to 14 bits."""
     re = np.clip(round_half_away(x.real), -ELEM_MAX, ELEM_MAX)
     im = np.clip(round_half_away(x.imag), -ELEM_MAX, ELEM_MAX)
     return re + 1j * im
 
 
+def scenario_elements(scen):
+    """Elements of the scenario, whole tiles, seven tiles when none is named."""
+    named = [e for _, e in scen["phases"]] + [e for _, e in scen["weights"]]
+    named += list(scen["fdelay"])
+    if not named:
+        return NUM_ELEM
+    tiles = max(named) // gf.ELEM_PER_TILE + 1
+    return tiles * gf.ELEM_PER_TILE
+
+
+def scenario_fdelay(scen):
+    fdelay = np.zeros(scenario_elements(scen), dtype=np.int64)
+    for e, value in scen["fdelay"].items():
+        fdelay[e] = value
+    return fdelay
+
+
+def element_inputs(scen, samples, aligned=False):
+    """x_e[n] of the scenario, quantized. aligned removes the advance that the
+    fine delays realign."""
+    n = np.arange(samples)
+    fdelay = scenario_fdelay(scen)
+    x = np.zeros((fdelay.size, samples), dtype=np.complex128)
+    for t, (freq, amp) in scen["tones"].items():
+        arg = 2.0 * np.pi * freq * n / gf.FS_IN
+        for e in range(fdelay.size):
+            phase = scen["phases"].get((t, e), 0.0)
+            if aligned:
+                phase -= gf.fine_delay_phase(freq, fdelay[e])
+            x[e] += amp * np.exp(1j * (arg + phase))
+    return quantize(x)
+
+
 def scenario_config(scen):
-    weights = np.zeros((gf.NUM_SLOTS, NUM_ELEM), dtype=np.complex128)
+    fdelay = scenario_fdelay(scen)
+    weights = np.zeros((gf.NUM_SLOTS, fdelay.size), dtype=np.complex128)
     for (slot, elem), w in scen["weights"].items():
         weights[slot, elem] = w
     return {
@@ -272,17 +321,20 @@ def scenario_config(scen):
         "scale_s": scen["scale_s"],
         "slots": scen["slots"],
         "weights": weights,
+        "fdelay": fdelay,
         "user": gf.read_coefs(USER_FILE, gf.USER_COEFS),
         "feed": gf.read_coefs(FEED_FILE, gf.FEED_COEFS),
     }
 
 
-def run_float(config, x, steps, first_step):
+def run_float(config, x, steps, first_step, fine=True):
+    """Double model of the chain, with the fine delays of config when fine is set."""
     slots = [s for s in config["slots"] if s[0] < gf.NUM_TRAFFIC]
     weights = config["weights"][[s[0] for s in slots]]
+    fdelay = config.get("fdelay", 0) if fine else 0
     out = gf.chain(x, config["user"], config["feed"], config["scale_a"],
                    config["scale_s"], [s[1:] for s in slots], weights, steps,
-                   first_step)
+                   first_step, elem_fdelay=fdelay)
     return out.reshape(steps - first_step, gf.FEED_HOP)
 
 
@@ -324,18 +376,19 @@ def write_run(folder, x, feeder):
 # -----------------------------------------------------------------------------
 # Measurement
 # -----------------------------------------------------------------------------
-def measure(folder, scenario_path):
+def measure(folder, scenario_path, aligned=False):
     scen = read_scenario(scenario_path)
     steps = scen["steps"]
     samples = steps * gf.USER_M
     config = scenario_config(scen)
     x = element_inputs(scen, samples)
+    num_elem = x.shape[0]
 
     # elements the testbench dumped replace the computed ones
     dumped = read_elements(os.path.join(folder, "elements.txt"), samples)
     mismatched = 0
     for e, (row, count) in dumped.items():
-        if not 0 <= e < NUM_ELEM:
+        if not 0 <= e < num_elem:
             raise ValueError(f"element {e} out of range")
         count = min(count, samples)
         mismatched += int(np.count_nonzero(row[:count] != x[e, :count]))
@@ -350,7 +403,11 @@ def measure(folder, scenario_path):
               f"({missing} samples missing)")
         return None
 
-    ref = run_float(config, x, steps, WARMUP_STEPS)
+    if aligned:
+        ref = run_float(config, element_inputs(scen, samples, aligned=True), steps,
+                        WARMUP_STEPS, fine=False)
+    else:
+        ref = run_float(config, x, steps, WARMUP_STEPS)
     err = np.sum(np.abs(window - ref) ** 2)
     sig = np.sum(np.abs(ref) ** 2)
     error_db = 10.0 * np.log10(err / sig)
@@ -358,7 +415,9 @@ def measure(folder, scenario_path):
     print(f"compared steps {WARMUP_STEPS} to {steps - 1}, "
           f"reference level {level:.1f} dBFS per component")
     verdict = "PASS" if error_db <= TARGET_DB else "MISSED"
-    print(f"tail output error against the double-precision model: {error_db:.1f} dB "
+    against = "the realigned double-precision model" if aligned else \
+        "the double-precision model"
+    print(f"tail output error against {against}: {error_db:.1f} dB "
           f"(target <= {TARGET_DB:.0f} dB) {verdict}")
     return error_db
 
@@ -369,6 +428,9 @@ def main():
     parser.add_argument("--scenario", default=SCENARIO)
     parser.add_argument("--c-model", action="store_true",
                         help="write the run folder from the C model first")
+    parser.add_argument("--aligned", action="store_true",
+                        help="measure against the inputs without the advance that the "
+                             "fine delays realign")
     args = parser.parse_args()
 
     if args.c_model:
@@ -380,7 +442,7 @@ def main():
             f"{name} {count}" for name, count in saturations.items()) or "none"))
         write_run(args.run, x, feeder)
 
-    error_db = measure(args.run, args.scenario)
+    error_db = measure(args.run, args.scenario, args.aligned)
     if error_db is None or not error_db <= TARGET_DB:
         return 1
     return 0

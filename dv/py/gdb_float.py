@@ -136,6 +136,22 @@ def analysis(y, h, scale_a, steps=None):
     return np.where(parity == 1, -a, a)
 
 
+def fine_delay(x_sub, fdelay):
+    """Sub-channel samples turned by the fine delays, fixed-point datapath section 4.4.
+
+    Sub-channel c of an element with fine delay d turns by
+    exp(-j 2 pi c d / (256 K)), a delay of d / 256 samples at the sub-channel
+    centre. x_sub has shape (elements, steps, K) or (steps, K), and fdelay is
+    a scalar or one value per element.
+    """
+    x_sub = np.asarray(x_sub, dtype=np.complex128)
+    d = np.asarray(fdelay, dtype=np.float64)
+    k = np.arange(USER_K)
+    c = np.where(k < USER_K // 2, k, k - USER_K)
+    turn = np.exp(-2j * np.pi * np.multiply.outer(d, c) / (256.0 * USER_K))
+    return x_sub * turn[..., None, :]
+
+
 # -----------------------------------------------------------------------------
 # Beamformer, cascade and switch
 # -----------------------------------------------------------------------------
@@ -198,21 +214,52 @@ def synthesis(v_bins, g, scale_s, first_step=0):
 # Whole chain
 # -----------------------------------------------------------------------------
 def chain(x, h, g, scale_a, scale_s, slots, weights, steps, first_step=0,
-          elem_gain=16384 + 0j, elem_delay=0):
+          elem_gain=16384 + 0j, elem_delay=0, elem_fdelay=0):
     """Element input to feeder output for one cascade of tiles.
 
     x: raw element samples (elements, samples), complex, from sample 0.
     slots: list of (user_sub, feeder_bin, gain) for traffic slots.
     weights: (slots, elements) complex integers.
+    elem_fdelay: fine delay of every element, a scalar or one per element.
     """
     y = ingress(x, elem_gain, elem_delay)
-    x_sub = analysis(y, h, scale_a, steps)
+    x_sub = fine_delay(analysis(y, h, scale_a, steps), elem_fdelay)
     user_sub = [s[0] for s in slots]
     feeder_bin = [s[1] for s in slots]
     gain = [s[2] for s in slots]
     c = beamform(x_sub, user_sub, weights)
     v_bins = switch(c, feeder_bin, gain)
     return synthesis(v_bins, g, scale_s, first_step)
+
+
+# -----------------------------------------------------------------------------
+# Element stimulus
+# -----------------------------------------------------------------------------
+def delayed_tones(freqs, amps, phases, delays, samples):
+    """Tones x_e[n] = sum over t of a_t exp(j (2 pi f_t (n - t_e) / FS_IN + phi_te)).
+
+    freqs and amps hold one value per tone, phases is (tones, elements) in
+    radians and delays holds t_e in samples, fractions included. A sum of
+    tones is band-limited, so the delay is exact at every sample. Returns
+    (elements, samples) complex values, unrounded.
+    """
+    freqs = np.asarray(freqs, dtype=np.float64)
+    amps = np.asarray(amps, dtype=np.float64)
+    phases = np.asarray(phases, dtype=np.float64)
+    delays = np.asarray(delays, dtype=np.float64)
+    n = np.arange(samples)
+    x = np.zeros((delays.size, samples), dtype=np.complex128)
+    for t in range(freqs.size):
+        for e in range(delays.size):
+            arg = 2.0 * np.pi * freqs[t] * (n - delays[e]) / FS_IN + phases[t, e]
+            x[e] += amps[t] * np.exp(1j * arg)
+    return x
+
+
+def fine_delay_phase(freq, fdelay):
+    """Phase of a tone at freq advanced by fdelay / 256 samples, which the fine
+    delay fdelay realigns."""
+    return 2.0 * np.pi * freq * (np.asarray(fdelay, dtype=np.float64) / 256.0) / FS_IN
 
 
 # -----------------------------------------------------------------------------

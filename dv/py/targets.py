@@ -7,9 +7,11 @@
 The double model is swept densely with the committed prototypes, then a
 shorter sweep of the C model confirms the figures. A missed target is printed
 as MISSED, and the exit status is non-zero when a target is missed or a figure
-cannot be computed.
+cannot be computed. --fine-delay D runs both sweeps with the fine delay D on
+every element, which turns each sub-channel and leaves the magnitudes alone.
 """
 
+import argparse
 import os
 import sys
 import time
@@ -44,6 +46,7 @@ ISOLATION_DB = -55.0
 ISOLATION_SUB = 40
 ISOLATION_SPACING = 8
 
+fine_delay = 0
 
 misses = 0
 
@@ -91,7 +94,7 @@ def float_run(h, g, freqs, subs, bins):
     for lo in range(0, len(freqs), BATCH):
         x = tone_inputs(freqs[lo:lo + BATCH])
         y = gf.ingress(x)
-        x_sub = gf.analysis(y, h, SCALE_A, STEPS)
+        x_sub = gf.fine_delay(gf.analysis(y, h, SCALE_A, STEPS), fine_delay)
         c = x_sub[..., subs] * (UNITY * 2.0 ** -gf.BFM_SHIFT)
         v_bins = gf.switch(c, bins, np.full(len(subs), UNITY))
         out.append(gf.synthesis(v_bins, g, SCALE_S, WARMUP_STEPS))
@@ -172,7 +175,8 @@ def c_run(h, g, freqs, slot_list):
         weights[slot, lane] = UNITY
         slots.append((slot, sub, fbin, UNITY))
     config = {"scale_a": SCALE_A, "scale_s": SCALE_S, "slots": slots,
-              "weights": weights, "user": h, "feed": g}
+              "weights": weights, "user": h, "feed": g,
+              "fdelay": np.full(gf.ELEM_PER_TILE, fine_delay)}
     out, saturations = accuracy.run_c_chain(config, x, STEPS)
     return out[WARMUP_STEPS:].reshape(-1), saturations
 
@@ -224,8 +228,18 @@ def c_isolation(h, g):
 # Report
 # -----------------------------------------------------------------------------
 def main():
+    global fine_delay
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--fine-delay", type=int, default=0,
+                        help="fine delay of every element, -256 to 255")
+    args = parser.parse_args()
+    if not -256 <= args.fine_delay <= 255:
+        parser.error("the fine delay lies in -256 to 255")
+    fine_delay = args.fine_delay
     begin = time.time()
     try:
+        if fine_delay:
+            print(f"fine delay {fine_delay} on every element")
         h = gf.read_coefs(accuracy.USER_FILE, gf.USER_COEFS)
         g = gf.read_coefs(accuracy.FEED_FILE, gf.FEED_COEFS)
 
