@@ -27,7 +27,11 @@ The units with the hardest internal behaviour have testbenches of their own.
        after an older step, after an upstream cut with silent steps and a
        return ahead of and behind the local beats, and on both sides of the
        256-cycle window, with the cycle in which beat 0 leaves at once, on
-       the window in the first cycle outside it, or on the full local FIFO
+       the window in the first cycle outside it, or on the full local FIFO,
+       the fine delay rotation (zero delay on every sub-channel, exact
+       quarter, half and eighth turns, error against double precision,
+       saturation at full scale), every calibration adoption outcome, the set
+       bit in the tags and a calibration set mismatch in a chain of two
    * - test-fft_a
      - gdb_fft_a
      - impulses, tones, random, all 256 schedules, saturation, -131,072 in
@@ -100,6 +104,11 @@ The units with the hardest internal behaviour have testbenches of their own.
    * - test-py
      - NumPy model
      - flatness and isolation sweeps, confirmed by a shorter C model sweep
+   * - test-py-fdly
+     - NumPy and C models
+     - the one-tile fractional delay scenario realigned by the fine delays in
+       both models (and far off without them), and the accuracy scenario
+       with a fine delay on every element through the C model
    * - test-py-accuracy
      - C model
      - the accuracy scenario run through the C model instead of the chip and

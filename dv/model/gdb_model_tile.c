@@ -353,6 +353,7 @@ void gdb_tile_write_reg_at(void *vt, int offset, unsigned value, int acquired,
     gdb_tile_write_reg(vt, offset, value);
     return;
   }
+  int busy = t->cal_pending || t->cal_in_flight;
   int was_acquired = t->acquired;
   unsigned was_frame = t->cur_frame;
   t->acquired = acquired;
@@ -360,7 +361,7 @@ void gdb_tile_write_reg_at(void *vt, int offset, unsigned value, int acquired,
   cal_adopt(t, value & 1u);
   t->acquired = was_acquired;
   t->cur_frame = was_frame;
-  if (t->cal_pending && acquired) {
+  if (!busy && t->cal_pending && acquired) {
     t->cal_skip = 1;
     t->cal_skip_frame = frame_count;
   }

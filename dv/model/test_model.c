@@ -1291,8 +1291,10 @@ static void test_tile_cal(void)
   cal_run_to(t, raw, 20, 255);
   gdb_tile_write_reg_at(t, REG_CAL_ADOPT, 1, 1, 21);
   CHECK_EQ(gdb_tile_cal_status(t), CAL_PENDING | CAL_SET | GDB_ST_PENDING);
+  gdb_tile_write_reg_at(t, REG_CAL_ADOPT, 1, 1, 25);
+  CHECK_EQ(gdb_tile_cal_status(t), CAL_PENDING | CAL_SET | GDB_ST_CAL_BUSY);
   cal_random_step(t, raw, 100);
-  CHECK_EQ(gdb_tile_cal_status(t), CAL_PENDING | CAL_SET | GDB_ST_PENDING);
+  CHECK_EQ(gdb_tile_cal_status(t), CAL_PENDING | CAL_SET | GDB_ST_CAL_BUSY);
   cal_run_to(t, raw, 22, 0);
   CHECK_EQ(gdb_tile_cal_status(t), GDB_ST_OK);
   gdb_tile_write_reg_at(t, REG_CAL_FRAME, 22, 1, 22);
