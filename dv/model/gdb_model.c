@@ -1,5 +1,5 @@
 /* -----------------------------------------------------------------------------
- * gdb_model.c : primitives, FFTs and SECDED of the reference model
+ * gdb_model.c : primitives, FFTs, fine delay and SECDED of the model
  * -----------------------------------------------------------------------------
  */
 #include "gdb_model.h"

@@ -5,9 +5,10 @@
  * Every function is DPI-C friendly: int, unsigned, long long, int arrays and
  * void* handles. Complex arrays are I,Q interleaved (I at even index).
  *
- * Sources: dv/model/gdb_model.c (primitives, FFTs, SECDED; self-contained,
- * enough for the FFT unit testbenches) and dv/model/gdb_model_tile.c (tile
- * model and commit scheduler). Compile every dv/model/gdb_model*.c with -lm.
+ * Sources: dv/model/gdb_model.c (primitives, FFTs, fine delay, SECDED;
+ * self-contained, enough for the FFT unit testbenches) and
+ * dv/model/gdb_model_tile.c (tile model, commit scheduler and calibration
+ * adoption). Compile every dv/model/gdb_model*.c with -lm.
  * Not thread-safe.
  * -----------------------------------------------------------------------------
  */

@@ -1163,6 +1163,8 @@ static long long cal_check_rotation(void *t, const int *fdelay, const char *what
   return sats;
 }
 
+static int sext14(int v) { return ((v & 0x3FFF) ^ 0x2000) - 0x2000; }
+
 static void cal_random_step(void *t, int *raw, int amp)
 {
   for (int i = 0; i < GDB_NE * GDB_USER_M * 2; i++) raw[i] = rrange(-amp, amp) & 0x3FFF;
@@ -1255,13 +1257,35 @@ static void test_tile_cal(void)
   CHECK_EQ(gdb_tile_cal_status(t), CAL_PENDING | CAL_SET | GDB_ST_CAL_BUSY);
   CHECK_EQ(gdb_tile_irq(t), GDB_IRQ_CAL_ERROR);
   for (int e = 0; e < GDB_NE; e++) gdb_tile_write_reg(t, REG_FDELAY(e), (unsigned)fd_b[e]);
+  gdb_tile_write_reg(t, REG_GAIN(3), 0x00002000u);
+  gdb_tile_write_reg(t, REG_DELAY(3), 2);
   cal_run_to(t, raw, 11, 255);
   CHECK_EQ(gdb_tile_cal_status(t), CAL_PENDING | CAL_SET | GDB_ST_CAL_BUSY);
   gdb_tile_local(t, beats, tags);
   CHECK_EQ(cal_tag_set(tags, 0), 1);
   cal_check_rotation(t, fd_a, "frame 11 step 255");
+  int old_in[2][2];
+  for (int s = 0; s < 2; s++) {
+    int vi, vq;
+    gdb_tile_ingress_sample(t, 3, 126 + s, &vi, &vq);
+    CHECK(vi == 4 * sext14(raw[(3 * 128 + 126 + s) * 2]) &&
+              vq == 4 * sext14(raw[(3 * 128 + 126 + s) * 2 + 1]),
+          "old gain and delay at frame 11 step 255");
+    old_in[s][0] = sext14(raw[(3 * 128 + 126 + s) * 2]);
+    old_in[s][1] = sext14(raw[(3 * 128 + 126 + s) * 2 + 1]);
+  }
   cal_random_step(t, raw, 4000);
   CHECK_EQ(gdb_tile_frame(t), 12);
+  int ingress_bad = 0;
+  for (int s = 0; s < 128; s++) {
+    int vi, vq;
+    int xi = s < 2 ? old_in[s][0] : sext14(raw[(3 * 128 + s - 2) * 2]);
+    int xq = s < 2 ? old_in[s][1] : sext14(raw[(3 * 128 + s - 2) * 2 + 1]);
+    gdb_tile_ingress_sample(t, 3, s, &vi, &vq);
+    if (vi != 2 * xi || vq != 2 * xq) ingress_bad++;
+  }
+  CHECK(ingress_bad == 0, "%d samples without the new gain and delay from sample 0",
+        ingress_bad);
   CHECK_EQ(gdb_tile_cal_status(t), GDB_ST_OK);
   CHECK_EQ(gdb_tile_irq(t), GDB_IRQ_CAL_ERROR | GDB_IRQ_CAL_DONE);
   gdb_tile_local(t, beats, tags);
