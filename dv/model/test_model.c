@@ -410,6 +410,117 @@ static void test_fft_s(void)
 }
 
 /* ---------------------------------------------------------------------------
+ * Fine delay rotation (fixed-point datapath, section 4.4)
+ * ------------------------------------------------------------------------- */
+static int signed_sub(int sub) { return sub < GDB_USER_K / 2 ? sub : sub - GDB_USER_K; }
+static int natural_sub(int c) { return c < 0 ? c + GDB_USER_K : c; }
+
+static void fdly_expect(int xi, int xq, int sub, int fdelay, int ei, int eq, int esat)
+{
+  int32_t zi, zq;
+  int sat = -1;
+  gdb_model_fdly(xi, xq, sub, fdelay, &zi, &zq, &sat);
+  CHECK(zi == ei && zq == eq && sat == esat,
+        "fdly (%d,%d) sub %d d %d = (%d,%d) sat %d, expected (%d,%d) sat %d", xi, xq, sub,
+        fdelay, zi, zq, sat, ei, eq, esat);
+}
+
+static void test_fdly(void)
+{
+  /* zero delay passes every value */
+  int zero_bad = 0;
+  for (int sub = 0; sub < GDB_USER_K; sub++) {
+    for (int n = 0; n < 64; n++) {
+      int xi = n < 4 ? (n & 1 ? 131071 : -131071) : rrange(-131071, 131071);
+      int xq = n < 4 ? (n & 2 ? 131071 : -131071) : rrange(-131071, 131071);
+      int32_t zi, zq;
+      int sat;
+      gdb_model_fdly(xi, xq, sub, 0, &zi, &zq, &sat);
+      if (zi != xi || zq != xq || sat != 0) zero_bad++;
+    }
+  }
+  CHECK_EQ(zero_bad, 0);
+
+  /* exact turns: c = -K/2 and d = 128 is a quarter turn, d = -256 a half */
+  int half = natural_sub(-GDB_USER_K / 2);
+  for (int n = 0; n < 32; n++) {
+    int xi = rrange(-131071, 131071);
+    int xq = rrange(-131071, 131071);
+    fdly_expect(xi, xq, half, 128, -xq, xi, 0);
+    fdly_expect(xi, xq, half, -256, -xi, -xq, 0);
+  }
+
+  /* eighth turns: -c d / (256 K) = +1/8 at c = -K/4, d = 128, and -1/8 at c = K/4 */
+  int vi, vq;
+  int eighth = (int)round(65536.0 * cos(PI / 4));
+  gdb_model_fdly_factor(natural_sub(-GDB_USER_K / 4), 128, &vi, &vq);
+  CHECK_EQ(vi, eighth);
+  CHECK_EQ(vq, eighth);
+  gdb_model_fdly_factor(GDB_USER_K / 4, 128, &vi, &vq);
+  CHECK_EQ(vi, eighth);
+  CHECK_EQ(vq, -eighth);
+  fdly_expect(100000, 0, natural_sub(-GDB_USER_K / 4), 128,
+              gdb_ref_rnd(100000LL * eighth, 16), gdb_ref_rnd(100000LL * eighth, 16), 0);
+  fdly_expect(100000, 0, GDB_USER_K / 4, 128,
+              gdb_ref_rnd(100000LL * eighth, 16), gdb_ref_rnd(-100000LL * eighth, 16), 0);
+
+  /* one LSB of the fine table: p = 1 at K = 256 */
+  if (GDB_USER_K == 256) {
+    gdb_model_fdly_factor(natural_sub(-1), 1, &vi, &vq);
+    CHECK_EQ(vi, 65536);
+    CHECK_EQ(vq, (int)round(65536.0 * sin(2.0 * PI / 65536.0)));
+  }
+
+  /* accuracy against double precision. The factor is within 2 LSB of
+   * 2^-16 (two table roundings and one product rounding), so a sample
+   * below 2^14 in magnitude lands within 1 LSB of the exact rotation. */
+  double factor_err = 0.0;
+  double small_err = 0.0;
+  double full_err = 0.0;
+  for (int sub = 0; sub < GDB_USER_K; sub++) {
+    int c = signed_sub(sub);
+    for (int d = -256; d < 256; d++) {
+      double turn = -2.0 * PI * c * d / (256.0 * GDB_USER_K);
+      gdb_model_fdly_factor(sub, d, &vi, &vq);
+      factor_err = fmax(factor_err, hypot(vi - 65536.0 * cos(turn), vq - 65536.0 * sin(turn)));
+      for (int n = 0; n < 2; n++) {
+        int limit = n ? 92681 : 11585;
+        int xi = rrange(-limit, limit);
+        int xq = rrange(-limit, limit);
+        int32_t zi, zq;
+        int sat;
+        gdb_model_fdly(xi, xq, sub, d, &zi, &zq, &sat);
+        double ri = xi * cos(turn) - xq * sin(turn);
+        double rq = xi * sin(turn) + xq * cos(turn);
+        double err = fmax(fabs(zi - ri), fabs(zq - rq));
+        if (n)
+          full_err = fmax(full_err, err);
+        else
+          small_err = fmax(small_err, err);
+        CHECK(sat == 0, "fdly sub %d d %d saturated below full scale", sub, d);
+      }
+    }
+  }
+  CHECK(factor_err <= 2.0, "fdly factor error %.3f LSB", factor_err);
+  CHECK(small_err <= 1.0, "fdly error %.3f LSB below 2^14", small_err);
+  CHECK(full_err <= 0.5 + 92681.0 * sqrt(2.0) * 2.0 / 65536.0,
+        "fdly error %.3f LSB below full scale", full_err);
+
+  /* full scale: a 1/8 turn of (max, max) clamps one component */
+  int full = 131071;
+  int big = gdb_ref_rnd(2LL * full * eighth, 16);
+  CHECK(big > full, "rotated full scale %d fits", big);
+  fdly_expect(full, full, GDB_USER_K / 4, 128, full, 0, 1);
+  fdly_expect(full, full, natural_sub(-GDB_USER_K / 4), 128, 0, full, 1);
+  fdly_expect(-full, -full, GDB_USER_K / 4, 128, -full, 0, 1);
+  fdly_expect(-131072, -131072, 0, 0, -full, -full, 2);
+  fdly_expect(-131072, -131072, half, -256, full, full, 2);
+  int32_t zi, zq;
+  gdb_model_fdly(full, full, GDB_USER_K / 4, 128, &zi, &zq, NULL);
+  CHECK_EQ(zi, full);
+}
+
+/* ---------------------------------------------------------------------------
  * 4. Tile model
  * ------------------------------------------------------------------------- */
 static unsigned *tbl_user;
@@ -580,7 +691,10 @@ static void test_tile_impulse(void)
   gdb_tile_write_reg(t, 0x0C0 + 4 * 5, 3);
   gdb_tile_write_reg(t, 0x0C0 + 4 * 6, 65); /* ignored */
   gdb_tile_write_reg(t, 0x080 + 4 * 5, 0x40000000u);
+  gdb_tile_write_reg(t, 0x070, 1); /* CAL_ADOPT NEXT, still enabled */
+  CHECK_EQ(gdb_tile_cal_status(t), 0x100);
   gdb_tile_start(t, 0xFFFF);
+  CHECK_EQ(gdb_tile_cal_status(t), 0x601);
   memset(raw, 0, sizeof(raw));
   raw[(5 * 128 + 0) * 2] = 1000;
   raw[(6 * 128 + 0) * 2] = 1000;
@@ -1005,6 +1119,274 @@ static void test_tile_restart(void)
   }
   CHECK(diff_control >= 20, "tile without restart differs in %d of 30 feeder steps", diff_control);
   for (int k = 0; k < 3; k++) gdb_tile_free(t[k]);
+}
+
+/* ---------------------------------------------------------------------------
+ * Calibration adoption and fine delay through the tile
+ * ------------------------------------------------------------------------- */
+#define REG_CTRL       0x008
+#define REG_IRQ_STATUS 0x020
+#define REG_PRESET     0x02C
+#define REG_CAL_FRAME  0x06C
+#define REG_CAL_ADOPT  0x070
+#define REG_GAIN(e)    (0x080 + 4 * (e))
+#define REG_DELAY(e)   (0x0C0 + 4 * (e))
+#define REG_FDELAY(e)  (0x1C0 + 4 * (e))
+
+#define CAL_PENDING   (1u << 8)
+#define CAL_SET       (1u << 9)
+#define CAL_IN_FLIGHT (1u << 10)
+
+static int cal_tag_set(const int *tags, int beat)
+{
+  return (tags[2 * beat + 1] >> GDB_TAG_HI_CAL) & 1;
+}
+
+/* Z of every element and sub-channel against the rotation of X, and the
+ * saturations of the step */
+static long long cal_check_rotation(void *t, const int *fdelay, const char *what)
+{
+  long long sats = 0;
+  int bad = 0;
+  for (int e = 0; e < GDB_NE; e++) {
+    for (int k = 0; k < GDB_USER_K; k++) {
+      int xi, xq, zi, zq, sat;
+      int32_t ei, eq;
+      gdb_tile_fft_sub_sample(t, e, k, &xi, &xq);
+      gdb_tile_user_sub_sample(t, e, k, &zi, &zq);
+      gdb_model_fdly(xi, xq, k, fdelay[e], &ei, &eq, &sat);
+      if (zi != ei || zq != eq) bad++;
+      sats += sat;
+    }
+  }
+  CHECK(bad == 0, "%s: %d sub-channel samples not rotated by their fine delay", what, bad);
+  return sats;
+}
+
+static int sext14(int v) { return ((v & 0x3FFF) ^ 0x2000) - 0x2000; }
+
+static void cal_random_step(void *t, int *raw, int amp)
+{
+  for (int i = 0; i < GDB_NE * GDB_USER_M * 2; i++) raw[i] = rrange(-amp, amp) & 0x3FFF;
+  gdb_tile_step(t, raw);
+}
+
+static void cal_run_to(void *t, int *raw, unsigned frame, int step)
+{
+  for (int guard = 0; guard < 1200; guard++) {
+    if (gdb_tile_frame(t) == frame && gdb_tile_step_num(t) == step) return;
+    cal_random_step(t, raw, 100);
+  }
+  CHECK(0, "tile never reached frame %u step %d", frame, step);
+}
+
+static void test_tile_cal(void)
+{
+  void *t = gdb_tile_new();
+  static int raw[16 * 128 * 2];
+  static int beats[1152 * 4], tags[1152 * 2];
+  int fd_a[GDB_NE], fd_b[GDB_NE], fd_zero[GDB_NE];
+  int gi, gq, dl, fd;
+
+  /* reset state */
+  CHECK_EQ(gdb_tile_cal_status(t), 0);
+  for (int e = 0; e < GDB_NE; e++) {
+    gdb_tile_cal_active(t, e, &gi, &gq, &dl, &fd);
+    CHECK(gi == 0x4000 && gq == 0 && dl == 0 && fd == 0, "reset calibration of element %d", e);
+    fd_zero[e] = 0;
+    fd_a[e] = e * 34 - 256;
+    fd_b[e] = 255 - e * 29;
+  }
+
+  /* adopted at once while disabled, never in flight */
+  for (int e = 0; e < GDB_NE; e++)
+    gdb_tile_write_reg(t, REG_FDELAY(e), 0xFFFFFE00u | ((unsigned)fd_a[e] & 0x1FFu));
+  gdb_tile_write_reg(t, REG_GAIN(2), 0x00002000u);
+  gdb_tile_write_reg(t, REG_DELAY(2), 5);
+  gdb_tile_cal_active(t, 2, &gi, &gq, &dl, &fd);
+  CHECK(gi == 0x4000 && dl == 0 && fd == 0, "standby written, active unchanged");
+  gdb_tile_write_reg(t, REG_CAL_ADOPT, 0);
+  CHECK_EQ(gdb_tile_cal_status(t), CAL_SET | GDB_ST_OK);
+  CHECK_EQ(gdb_tile_irq(t), GDB_IRQ_CAL_DONE);
+  gdb_tile_write_reg(t, REG_IRQ_STATUS, GDB_IRQ_CAL_DONE);
+  CHECK_EQ(gdb_tile_irq(t), 0);
+  gdb_tile_cal_active(t, 2, &gi, &gq, &dl, &fd);
+  CHECK(gi == 0x2000 && gq == 0 && dl == 5 && fd == fd_a[2], "adopted element 2: %d %d %d %d",
+        gi, gq, dl, fd);
+  gdb_tile_write_reg(t, REG_GAIN(2), 0x00004000u);
+  gdb_tile_write_reg(t, REG_DELAY(2), 0);
+
+  /* prototype tap 0 only, so the FFT sees the input of the step */
+  for (int i = 0; i < 3072; i++) tbl_user[i] = i < 256 ? 65536u : 0u;
+  CHECK_EQ(cmd(t, 2, 0, 0, 0, 0, 0, 0, tbl_user, 3072, 0), GDB_ST_OK);
+
+  /* the set bit and the fine delays of set 1 from the first step */
+  gdb_tile_start(t, 10);
+  cal_random_step(t, raw, 4000);
+  gdb_tile_local(t, beats, tags);
+  CHECK(cal_tag_set(tags, 0) == 1 && cal_tag_set(tags, 1151) == 1, "set bit of set 1");
+  CHECK_EQ(gdb_tile_cal_set(t), 1);
+  long long sats = cal_check_rotation(t, fd_a, "set 1");
+  CHECK_EQ(sats, 0);
+  CHECK_EQ(gdb_tile_counter(t, 46), 0);
+
+  /* fine delay saturations: full-scale FFT outputs turned off the axes */
+  gdb_tile_write_reg(t, 0x040, 0);
+  cal_random_step(t, raw, 8191);
+  sats = cal_check_rotation(t, fd_a, "unscaled FFT");
+  CHECK(sats > 0, "no fine delay saturation at full scale");
+  CHECK_EQ(gdb_tile_counter(t, 46), sats);
+  gdb_tile_write_reg(t, 0x040, (1u << GDB_FFT_A_STAGES) - 1u);
+
+  /* named frame: late at the write for F - N <= 0 */
+  cal_run_to(t, raw, 10, 5);
+  gdb_tile_write_reg(t, REG_CAL_FRAME, 10);
+  gdb_tile_write_reg(t, REG_CAL_ADOPT, 0);
+  CHECK_EQ(gdb_tile_cal_status(t), CAL_SET | GDB_ST_LATE);
+  CHECK_EQ(gdb_tile_irq(t), GDB_IRQ_CAL_ERROR);
+  gdb_tile_write_reg(t, REG_CAL_FRAME, 9);
+  gdb_tile_write_reg(t, REG_CAL_ADOPT, 0);
+  CHECK_EQ(gdb_tile_cal_status(t), CAL_SET | GDB_ST_LATE);
+
+  /* pending for frame 12, a second write refused, standby copied at the start */
+  gdb_tile_write_reg(t, REG_IRQ_STATUS, 0xFFFFFFFFu);
+  gdb_tile_write_reg(t, REG_CAL_FRAME, 12);
+  gdb_tile_write_reg(t, REG_CAL_ADOPT, 0);
+  CHECK_EQ(gdb_tile_cal_status(t), CAL_PENDING | CAL_SET | GDB_ST_PENDING);
+  gdb_tile_write_reg(t, REG_CAL_ADOPT, 1);
+  CHECK_EQ(gdb_tile_cal_status(t), CAL_PENDING | CAL_SET | GDB_ST_CAL_BUSY);
+  CHECK_EQ(gdb_tile_irq(t), GDB_IRQ_CAL_ERROR);
+  for (int e = 0; e < GDB_NE; e++) gdb_tile_write_reg(t, REG_FDELAY(e), (unsigned)fd_b[e]);
+  gdb_tile_write_reg(t, REG_GAIN(3), 0x00002000u);
+  gdb_tile_write_reg(t, REG_DELAY(3), 2);
+  cal_run_to(t, raw, 11, 255);
+  CHECK_EQ(gdb_tile_cal_status(t), CAL_PENDING | CAL_SET | GDB_ST_CAL_BUSY);
+  gdb_tile_local(t, beats, tags);
+  CHECK_EQ(cal_tag_set(tags, 0), 1);
+  cal_check_rotation(t, fd_a, "frame 11 step 255");
+  int old_in[2][2];
+  for (int s = 0; s < 2; s++) {
+    int vi, vq;
+    gdb_tile_ingress_sample(t, 3, 126 + s, &vi, &vq);
+    CHECK(vi == 4 * sext14(raw[(3 * 128 + 126 + s) * 2]) &&
+              vq == 4 * sext14(raw[(3 * 128 + 126 + s) * 2 + 1]),
+          "old gain and delay at frame 11 step 255");
+    old_in[s][0] = sext14(raw[(3 * 128 + 126 + s) * 2]);
+    old_in[s][1] = sext14(raw[(3 * 128 + 126 + s) * 2 + 1]);
+  }
+  cal_random_step(t, raw, 4000);
+  CHECK_EQ(gdb_tile_frame(t), 12);
+  int ingress_bad = 0;
+  for (int s = 0; s < 128; s++) {
+    int vi, vq;
+    int xi = s < 2 ? old_in[s][0] : sext14(raw[(3 * 128 + s - 2) * 2]);
+    int xq = s < 2 ? old_in[s][1] : sext14(raw[(3 * 128 + s - 2) * 2 + 1]);
+    gdb_tile_ingress_sample(t, 3, s, &vi, &vq);
+    if (vi != 2 * xi || vq != 2 * xq) ingress_bad++;
+  }
+  CHECK(ingress_bad == 0, "%d samples without the new gain and delay from sample 0",
+        ingress_bad);
+  CHECK_EQ(gdb_tile_cal_status(t), GDB_ST_OK);
+  CHECK_EQ(gdb_tile_irq(t), GDB_IRQ_CAL_ERROR | GDB_IRQ_CAL_DONE);
+  gdb_tile_local(t, beats, tags);
+  CHECK(cal_tag_set(tags, 0) == 0 && cal_tag_set(tags, 1151) == 0, "set bit of set 0");
+  cal_check_rotation(t, fd_b, "frame 12 step 0");
+
+  /* NEXT: adopted at the next frame start */
+  cal_run_to(t, raw, 12, 7);
+  for (int e = 0; e < GDB_NE; e++) gdb_tile_write_reg(t, REG_FDELAY(e), (unsigned)fd_a[e]);
+  gdb_tile_write_reg(t, REG_CAL_ADOPT, 1);
+  CHECK_EQ(gdb_tile_cal_status(t), CAL_PENDING | GDB_ST_PENDING);
+  cal_run_to(t, raw, 13, 0);
+  CHECK_EQ(gdb_tile_cal_status(t), CAL_SET | GDB_ST_OK);
+  cal_check_rotation(t, fd_a, "NEXT at frame 13");
+
+  /* a frame start that takes FRAME_PRESET cancels */
+  gdb_tile_write_reg(t, REG_IRQ_STATUS, 0xFFFFFFFFu);
+  gdb_tile_write_reg(t, REG_CAL_FRAME, 20);
+  gdb_tile_write_reg(t, REG_CAL_ADOPT, 0);
+  gdb_tile_write_reg(t, REG_PRESET, 20);
+  gdb_tile_write_reg(t, REG_CTRL, 2);
+  cal_run_to(t, raw, 20, 0);
+  CHECK_EQ(gdb_tile_cal_status(t), CAL_SET | GDB_ST_CANCELLED);
+  CHECK_EQ(gdb_tile_irq(t), GDB_IRQ_CAL_ERROR);
+
+  /* the model behind the chip: frame 21 has started on the chip */
+  cal_run_to(t, raw, 20, 255);
+  gdb_tile_write_reg_at(t, REG_CAL_ADOPT, 1, 1, 21);
+  CHECK_EQ(gdb_tile_cal_status(t), CAL_PENDING | CAL_SET | GDB_ST_PENDING);
+  gdb_tile_write_reg_at(t, REG_CAL_ADOPT, 1, 1, 25);
+  CHECK_EQ(gdb_tile_cal_status(t), CAL_PENDING | CAL_SET | GDB_ST_CAL_BUSY);
+  cal_random_step(t, raw, 100);
+  CHECK_EQ(gdb_tile_cal_status(t), CAL_PENDING | CAL_SET | GDB_ST_CAL_BUSY);
+  cal_run_to(t, raw, 22, 0);
+  CHECK_EQ(gdb_tile_cal_status(t), GDB_ST_OK);
+  gdb_tile_write_reg_at(t, REG_CAL_FRAME, 22, 1, 22);
+  gdb_tile_write_reg_at(t, REG_CAL_ADOPT, 0, 1, 22);
+  CHECK_EQ(gdb_tile_cal_status(t), GDB_ST_LATE);
+
+  /* clearing ENABLE cancels, in flight from an adoption at the start */
+  gdb_tile_write_reg(t, REG_CTRL, 1);
+  gdb_tile_write_reg(t, REG_CAL_FRAME, 30);
+  gdb_tile_write_reg(t, REG_CAL_ADOPT, 0);
+  CHECK_EQ(gdb_tile_cal_status(t), CAL_PENDING | GDB_ST_PENDING);
+  gdb_tile_write_reg(t, REG_IRQ_STATUS, 0xFFFFFFFFu);
+  gdb_tile_write_reg(t, REG_CTRL, 0);
+  CHECK_EQ(gdb_tile_cal_status(t), GDB_ST_CANCELLED);
+  CHECK_EQ(gdb_tile_irq(t), GDB_IRQ_CAL_ERROR);
+
+  /* enabled before the acquisition: judged at its first frame start */
+  gdb_tile_write_reg(t, REG_CTRL, 1);
+  gdb_tile_write_reg(t, REG_CAL_FRAME, 5);
+  gdb_tile_write_reg(t, REG_CAL_ADOPT, 0);
+  CHECK_EQ(gdb_tile_cal_status(t), CAL_PENDING | GDB_ST_PENDING);
+  gdb_tile_start(t, 7);
+  CHECK_EQ(gdb_tile_cal_status(t), GDB_ST_LATE);
+  gdb_tile_disable(t);
+  gdb_tile_write_reg(t, REG_CTRL, 1);
+  gdb_tile_write_reg(t, REG_CAL_FRAME, 7);
+  for (int e = 0; e < GDB_NE; e++) gdb_tile_write_reg(t, REG_FDELAY(e), 0);
+  gdb_tile_write_reg(t, REG_CAL_ADOPT, 0);
+  gdb_tile_start(t, 7);
+  CHECK_EQ(gdb_tile_cal_status(t), CAL_IN_FLIGHT | CAL_SET | GDB_ST_OK);
+  gdb_tile_write_reg(t, REG_CAL_ADOPT, 1);
+  CHECK_EQ(gdb_tile_cal_status(t), CAL_IN_FLIGHT | CAL_SET | GDB_ST_CAL_BUSY);
+  cal_random_step(t, raw, 4000);
+  CHECK_EQ(gdb_tile_cal_status(t), CAL_SET | GDB_ST_CAL_BUSY);
+  cal_check_rotation(t, fd_zero, "zero fine delays");
+  gdb_tile_write_reg(t, REG_CTRL, 0);
+  CHECK_EQ(gdb_tile_cal_status(t), CAL_SET | GDB_ST_CAL_BUSY);
+  gdb_tile_free(t);
+
+  /* cascade: a paired beat of the other set is degraded, once per step */
+  void *c[2];
+  static int out0[1152 * 4], tags0[1152 * 2], out1[1152 * 4], tags1[1152 * 2];
+  for (int i = 0; i < 2; i++) {
+    c[i] = gdb_tile_new();
+    gdb_tile_write_reg(c[i], 0x03C, 40);
+    CHECK_EQ(cmd(c[i], 1, (unsigned)i, 2, i == 0 ? 0u : 2u, 0, 0, 0, NULL, 0, 0), GDB_ST_OK);
+  }
+  gdb_tile_write_reg(c[0], REG_CAL_ADOPT, 0);
+  for (int i = 0; i < 2; i++) gdb_tile_start(c[i], 3);
+  memset(raw, 0, sizeof(raw));
+  for (int m = 0; m < 3; m++) {
+    gdb_tile_step(c[0], raw);
+    gdb_tile_step(c[1], raw);
+    gdb_tile_cascade_tags(c[0], NULL, NULL, out0, tags0);
+    gdb_tile_cascade_tags(c[1], out0, tags0, out1, tags1);
+    int deg = 0, set = 0;
+    for (int b = 0; b < 1152; b++) {
+      deg += (tags1[2 * b + 1] >> (GDB_TAG_HI_BANK + 3)) & 1;
+      set += cal_tag_set(tags1, b);
+    }
+    CHECK(cal_tag_set(tags0, 0) == 1, "head set bit");
+    CHECK(deg == 1152 && set == 0, "step %d: %d degraded, %d with set 1", m, deg, set);
+    CHECK_EQ(gdb_tile_counter(c[1], 47), m + 1);
+    CHECK_EQ(gdb_tile_counter(c[1], 33), m + 1);
+    CHECK_EQ(gdb_tile_counter(c[1], 31), 0);
+  }
+  CHECK_EQ(gdb_tile_counter(c[0], 47), 0);
+  for (int i = 0; i < 2; i++) gdb_tile_free(c[i]);
 }
 
 /* ---------------------------------------------------------------------------
@@ -1745,10 +2127,12 @@ int main(void)
   test_secded();
   test_fft_a();
   test_fft_s();
+  test_fdly();
   test_tile_impulse();
   test_tile_tone();
   test_tile_cmd_ecc();
   test_tile_sat();
+  test_tile_cal();
   test_sched();
   test_cut_upstream();
   test_tile_restart();
