@@ -7,6 +7,7 @@
 -f ${GDB_ROOT}/rtl/ingress/ingress.f
 -f ${GDB_ROOT}/rtl/pfb_a/pfb_a.f
 -f ${GDB_ROOT}/rtl/fft_a/fft_a.f
+-f ${GDB_ROOT}/rtl/fdly/fdly.f
 -f ${GDB_ROOT}/rtl/ctrn/ctrn.f
 -f ${GDB_ROOT}/rtl/bfm/bfm.f
 -f ${GDB_ROOT}/rtl/csc/csc.f

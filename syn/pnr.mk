@@ -8,7 +8,7 @@
 # PNR_MAX_CELLS is synthesized and timed but not laid out.
 PNR_DEFINES   ?= GDB_REDUCED
 PNR_UNITS     ?= gdb_cmd gdb_csc gdb_sw gdb_mon gdb_ctrn gdb_ingress gdb_fft_a gdb_pfb_a \
-                 gdb_pfb_s gdb_bfm gdb_fft_s
+                 gdb_pfb_s gdb_bfm gdb_fft_s gdb_fdly
 PNR_MAX_CELLS ?= 40000
 PNR_JOBS      ?= 2
 PNR_CORES     ?= 3

@@ -80,6 +80,19 @@ bind gdb_fft_a gdb_cov_fft_a u_cov_fft_a (
     .sat_i (stage_sat)
 );
 
+bind gdb_fdly gdb_cov_fdly u_cov_fdly (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .enable_i   (enable_i),
+    .in_valid_i (in_valid_i),
+    .in_cal_i   (in_i.tag.cal),
+    .in_sub_i   (sub),
+    .delay_i    (delay),
+    .adopted_i  (cal_i.adopted),
+    .adopt_set_i(cal_i.set),
+    .clip_i     (clip)
+);
+
 bind gdb_bfm gdb_cov_bfm u_cov_bfm (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),

@@ -1,0 +1,32 @@
+# -----------------------------------------------------------------------------
+# dv/unit/fdly/unit.mk : fine delay unit test, full and reduced
+# -----------------------------------------------------------------------------
+
+FDLY_BLD  := $(BUILD)/fdly
+FDLY_SRCS := $(GDB_ROOT)/dv/unit/fdly/tb_gdb_fdly.sv
+FDLY_DEPS := $(FDLY_SRCS) $(MODEL_C) $(wildcard $(GDB_ROOT)/rtl/fdly/*.sv) \
+             $(wildcard $(GDB_ROOT)/rtl/common/*) $(wildcard $(GDB_ROOT)/dv/model/*.h) \
+             $(GDB_ROOT)/rtl/gdb_pkg.sv $(GDB_ROOT)/dv/tb/common/gdb_tb_watchdog.svh
+
+# $(1) build folder, $(2) Verilator defines, $(3) C defines
+define FDLY_BUILD
+@mkdir -p $(1)
+$(VERILATOR) $(VSIM_FLAGS) $(1) --top-module tb_gdb_fdly $(2) \
+  -f $(GDB_ROOT)/rtl/common.f -f $(GDB_ROOT)/rtl/fdly/fdly.f +incdir+$(GDB_ROOT)/dv/tb/common \
+  $(FDLY_SRCS) $(MODEL_C) -CFLAGS "-I$(GDB_ROOT)/dv/model -D_DEFAULT_SOURCE $(3)" -LDFLAGS -lm
+endef
+
+UNIT_TESTS += test-fdly
+
+.PHONY: test-fdly
+test-fdly: $(FDLY_BLD)/Vtb_gdb_fdly $(FDLY_BLD)/reduced/Vtb_gdb_fdly
+	$(FDLY_BLD)/Vtb_gdb_fdly $(VRUN_FLAGS) +verilator+coverage+file+$(FDLY_BLD)/coverage.dat
+	$(FDLY_BLD)/reduced/Vtb_gdb_fdly $(VRUN_FLAGS)
+
+$(FDLY_BLD)/Vtb_gdb_fdly: $(FDLY_DEPS)
+	$(call FDLY_BUILD,$(FDLY_BLD))
+
+# The reduced build runs without coverage, like the reduced top-level tests
+$(FDLY_BLD)/reduced/Vtb_gdb_fdly: VSIM_EXTRA :=
+$(FDLY_BLD)/reduced/Vtb_gdb_fdly: $(FDLY_DEPS)
+	$(call FDLY_BUILD,$(FDLY_BLD)/reduced,+define+GDB_REDUCED,-DGDB_REDUCED)
