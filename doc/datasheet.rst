@@ -528,6 +528,36 @@ cycles. It holds the fine delays of both calibration sets and selects them by
 the set bit in each sample's tag, so the integer and fine delays of one frame
 always come from the same set.
 
+Each rotator is a pipeline of eight registers, listed below. The factor
+``v`` is built from the sub-channel and the fine delay in the first five
+stages while the sample waits, and the tag, element and index follow in a
+register chain beside the data. Only stage 1 reads the fine delay sets, so an
+adoption changes no sample already in the pipeline. Clearing ENABLED drops
+every sample in the pipeline and keeps both sets.
+
+.. list-table:: Fine delay pipeline
+   :header-rows: 1
+
+   * - Stage
+     - Register contents
+   * - 1
+     - phase index ``p`` from ``-c d``, the sample
+   * - 2
+     - ``A(h)`` and ``B(l)``, the quarter ``q``
+   * - 3
+     - the products of ``A(h)`` with the sine of ``B(l)`` and with 65,536 less
+       its cosine
+   * - 4
+     - the exact complex product ``A B``
+   * - 5
+     - ``v``, rounded and turned by ``q``
+   * - 6
+     - the real products of ``X`` and ``v``
+   * - 7
+     - the exact complex product ``X v``
+   * - 8
+     - ``Z`` after rounding and saturation, the saturation count
+
 A phase cannot delay the envelope inside one sub-channel. The residual at a
 frequency ``f`` from the sub-channel centre is a phase error of
 ``2 pi f d / (256 x 32 MHz)``, at most 0.009 rad at the edge of the roll-off

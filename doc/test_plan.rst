@@ -34,6 +34,16 @@ The units with the hardest internal behaviour have testbenches of their own.
        an odd bin of an odd step, disables in mid-input (40 cycles and one
        cycle), on the first and on the last input, with output in flight and
        in an idle gap, each followed by steps checked at the usual latency
+   * - test-fdly
+     - gdb_fdly
+     - every sub-channel of every element at fine delays -256, -1, 0, 1 and
+       255, random delays and samples, full-scale samples that clamp I, Q or
+       both, both sets after reset, adoptions in an idle cycle, on the last
+       beat of a step and while disabled, a standby set that changes in every
+       cycle between adoptions, disables of one, two and five cycles in mid-step, on the
+       first beat and with beats in flight, random gaps, adoptions and
+       disables, each beat against the C model, at full size and built again
+       with GDB_REDUCED (coverage from the full build only)
    * - test-fft_s
      - gdb_fft_s
      - impulses in bins 0, 1, 1,023, 1,024 and 2,047, tones, random, all
@@ -715,6 +725,16 @@ document that stimulus can reach.
    * - ``u_cov_fft_a.cp_twiddle0_sat``, ``u_cov_fft_a.cp_twiddle1_sat``,
        ``u_cov_fft_a.cp_twiddle2_sat``
      - analysis FFT saturation in the twiddle steps after pairs 0 to 2
+   * - ``u_cov_fdly.cp_output_sat``, ``u_cov_fdly.cp_output_sat_both``
+     - fine delay saturation, and a sample whose I and Q both clamp
+   * - ``u_cov_fdly.cp_set0_used``, ``u_cov_fdly.cp_set1_used``
+     - samples on each fine delay set
+   * - ``u_cov_fdly.cp_adopt_set0``, ``u_cov_fdly.cp_adopt_set1``,
+       ``u_cov_fdly.cp_adopt_in_flight``
+     - adoption into each set, and in a cycle with a sample of the old set
+   * - ``u_cov_fdly.cp_quarter0``, ``u_cov_fdly.cp_quarter1``,
+       ``u_cov_fdly.cp_quarter2``, ``u_cov_fdly.cp_quarter3``
+     - fine delay rotation in each quarter turn
    * - ``u_cov_csc.cp_sum_sat``
      - cascade sum saturation
    * - ``u_cov_sw.cp_gain_sat``

@@ -30,6 +30,8 @@ LINT_SRC_csc     := $(LINT_TB_RTL) -f $(GDB_ROOT)/rtl/csc/csc.f $(LINT_TB_UNIT)/
 LINT_TOP_csc     := tb_gdb_csc
 LINT_SRC_ctrn    := $(LINT_TB_RTL) -f $(GDB_ROOT)/rtl/ctrn/ctrn.f $(LINT_TB_UNIT)/ctrn/tb_gdb_ctrn.sv
 LINT_TOP_ctrn    := tb_gdb_ctrn
+LINT_SRC_fdly    := $(LINT_TB_RTL) -f $(GDB_ROOT)/rtl/fdly/fdly.f $(LINT_TB_UNIT)/fdly/tb_gdb_fdly.sv
+LINT_TOP_fdly    := tb_gdb_fdly
 LINT_SRC_fft_a   := $(LINT_TB_RTL) -f $(GDB_ROOT)/rtl/fft_a/fft_a.f $(LINT_TB_UNIT)/fft_a/tb_gdb_fft_a.sv
 LINT_TOP_fft_a   := tb_gdb_fft_a
 LINT_SRC_fft_s   := $(LINT_TB_RTL) -f $(GDB_ROOT)/rtl/fft_s/fft_s.f $(LINT_TB_UNIT)/fft_s/tb_gdb_fft_s.sv
@@ -48,7 +50,7 @@ LINT_TOP_scrub   := tb_gdb_scrub
 LINT_SRC_sw      := $(LINT_TB_RTL) -f $(GDB_ROOT)/rtl/sw/sw.f $(LINT_TB_UNIT)/sw/tb_gdb_sw.sv
 LINT_TOP_sw      := tb_gdb_sw
 
-LINT_TB_NAMES := top chain bfm cmd csc ctrn fft_a fft_s ingress mon pfb_a pfb_s scrub sw
+LINT_TB_NAMES := top chain bfm cmd csc ctrn fdly fft_a fft_s ingress mon pfb_a pfb_s scrub sw
 
 .PHONY: lint-tb $(addprefix lint-tb-,$(LINT_TB_NAMES))
 lint-tb: $(addprefix lint-tb-,$(LINT_TB_NAMES))

@@ -18,6 +18,15 @@ package gdb_fdly_pkg;
   localparam int unsigned TurnW = (FdlyW - 1) + SubW;
   localparam int unsigned PhaseShift = PhaseW - TurnW;
 
+  // B(l) as its sine and its cosine below 1.0, both non-negative
+  localparam int unsigned FineSinW = 11;
+  localparam int unsigned FineDeficitW = 5;
+
+  typedef struct packed {
+    logic [FineSinW-1:0]     sin;
+    logic [FineDeficitW-1:0] deficit;
+  } gdb_fdly_fine_t;
+
   // ---------------------------------------------------------------------------
   // Products
   // ---------------------------------------------------------------------------

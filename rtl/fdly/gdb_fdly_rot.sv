@@ -64,7 +64,8 @@ module gdb_fdly_rot
   logic [QuarterW-1:0] quarter;
   logic [CoarseW-1:0] coarse;
   logic [FineW-1:0] fine;
-  gdb_fft_tw_t coarse_factor, fine_factor;
+  gdb_fft_tw_t coarse_factor;
+  gdb_fdly_fine_t fine_factor;
   logic [QuarterW-1:0] quarter2_q, quarter3_q, quarter4_q;
 
   assign {quarter, coarse, fine} = phase_q;
@@ -90,16 +91,29 @@ module gdb_fdly_rot
   // ---------------------------------------------------------------------------
   // Stages 3 and 4: table product
   // ---------------------------------------------------------------------------
-  logic signed [ProdW-1:0] ab_ii_q, ab_qq_q, ab_iq_q, ab_qi_q;
+  // B(l).i is 65536 less a deficit of at most 20, so A * B(l).i is taken as A
+  // shifted by 16 less A times the deficit, which keeps the multipliers narrow.
+  localparam int unsigned SinProdW = TwW + FineSinW + 1;
+  localparam int unsigned DeficitProdW = TwW + FineDeficitW + 1;
+
+  logic signed [FineSinW:0] fine_sin;
+  logic signed [FineDeficitW:0] fine_deficit;
+  logic signed [DeficitProdW-1:0] ab_ii_q, ab_qi_q;
+  logic signed [SinProdW-1:0] ab_qq_q, ab_iq_q;
+  gdb_fft_tw_t coarse3_q;
   logic signed [SumW-1:0] ab_re_q, ab_im_q;
 
+  assign fine_sin     = $signed({1'b0, fine_factor.sin});
+  assign fine_deficit = $signed({1'b0, fine_factor.deficit});
+
   always_ff @(posedge clk_i) begin
-    ab_ii_q <= coarse_factor.i * fine_factor.i;
-    ab_qq_q <= coarse_factor.q * fine_factor.q;
-    ab_iq_q <= coarse_factor.i * fine_factor.q;
-    ab_qi_q <= coarse_factor.q * fine_factor.i;
-    ab_re_q <= SumW'(ab_ii_q) - SumW'(ab_qq_q);
-    ab_im_q <= SumW'(ab_iq_q) + SumW'(ab_qi_q);
+    ab_ii_q   <= coarse_factor.i * fine_deficit;
+    ab_qi_q   <= coarse_factor.q * fine_deficit;
+    ab_qq_q   <= coarse_factor.q * fine_sin;
+    ab_iq_q   <= coarse_factor.i * fine_sin;
+    coarse3_q <= coarse_factor;
+    ab_re_q   <= (SumW'(coarse3_q.i) <<< TwFrac) - SumW'(ab_ii_q) - SumW'(ab_qq_q);
+    ab_im_q   <= SumW'(ab_iq_q) + (SumW'(coarse3_q.q) <<< TwFrac) - SumW'(ab_qi_q);
   end
 
   // ---------------------------------------------------------------------------
@@ -157,12 +171,14 @@ module gdb_fdly_rot
   localparam logic signed [TwW-1:0] One = TwW'(2 ** TwFrac);
 
   `GDB_ASSERT_INIT(StagesMatchLatency, Stages == FdlyLat)
-  `GDB_ASSERT_INIT(PhaseScale, TurnW + PhaseShift == PhaseW && PhaseShift <= 2)
+  `GDB_ASSERT_INIT(PhaseScale, TurnW <= PhaseW)
   `GDB_ASSERT_KNOWN(ValidKnown, in_valid_i, clk_i, rst_ni)
-  `GDB_ASSERT(
-      UnitRange,
-      valid_q[4] |-> unit_i <= FactorMax && unit_i >= -FactorMax && unit_q <= FactorMax && unit_q >= -FactorMax,
-      clk_i, rst_ni)
+
+  logic unit_in_range;
+  assign unit_in_range = unit_i <= FactorMax && unit_i >= -FactorMax &&
+      unit_q <= FactorMax && unit_q >= -FactorMax;
+
+  `GDB_ASSERT(UnitRange, valid_q[4] |-> unit_in_range, clk_i, rst_ni)
   `GDB_ASSERT(ZeroPhaseIsOne,
               valid_q[1] && phase_q == '0 ##4 valid_q[5] |-> factor_q.i == One && factor_q.q == '0,
               clk_i, rst_ni)

@@ -13,6 +13,9 @@ COARSE = 64
 FINE = 256
 TIE_MARGIN = 1e-6
 WIDTH = 18
+# B(l) is stored as its sine and as the deficit 65536 - cosine, which are small
+SIN_WIDTH = 11
+DEFICIT_WIDTH = 5
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 SCRIPT = "rtl/fdly/gen_fdly_tables.py"
 OUTPUT = "rtl/fdly/gdb_fdly_tables.sv"
@@ -40,21 +43,31 @@ def literal(value):
     return f"{WIDTH}'sd{value}"
 
 
-def case_block(select, target, entries, addr_width):
+def case_block(select, target, entries, addr_width, item):
     labels = [f"{addr_width}'d{e}:" for e in range(len(entries))] + ["default:"]
     column = max(len(label) for label in labels) + 1
     lines = [
         "  always_comb begin",
         f"    case ({select})",
     ]
-    for label, (wi, wq) in zip(labels, entries):
-        lines.append(f"      {label:<{column}}{target} = '{{q: {literal(wq)}, i: {literal(wi)}}};")
+    for label, entry in zip(labels, entries):
+        lines.append(f"      {label:<{column}}{target} = {item(entry)};")
     lines += [
         f"      {labels[-1]:<{column}}{target} = '0;",
         "    endcase",
         "  end",
     ]
     return lines
+
+
+def coarse_item(entry):
+    wi, wq = entry
+    return f"'{{q: {literal(wq)}, i: {literal(wi)}}}"
+
+
+def fine_item(entry):
+    wi, wq = entry
+    return f"'{{sin: {SIN_WIDTH}'d{wq}, deficit: {DEFICIT_WIDTH}'d{ONE - wi}}}"
 
 
 def write_tables(path, coarse, fine):
@@ -76,17 +89,17 @@ def write_tables(path, coarse, fine):
         "    input logic [CoarseW-1:0] coarse_i,",
         "    input logic [FineW-1:0] fine_i,",
         "    output gdb_fft_tw_t coarse_o,",
-        "    output gdb_fft_tw_t fine_o",
+        "    output gdb_fdly_fine_t fine_o",
         ");",
         "",
         "  gdb_fft_tw_t coarse_d, coarse_q;",
-        "  gdb_fft_tw_t fine_d, fine_q;",
+        "  gdb_fdly_fine_t fine_d, fine_q;",
         "",
         "  // A(h)",
     ]
-    lines += case_block("coarse_i", "coarse_d", coarse, 6)
+    lines += case_block("coarse_i", "coarse_d", coarse, 6, coarse_item)
     lines += ["", "  // B(l)"]
-    lines += case_block("fine_i", "fine_d", fine, 8)
+    lines += case_block("fine_i", "fine_d", fine, 8, fine_item)
     lines += [
         "",
         "  always_ff @(posedge clk_i) begin",
@@ -114,6 +127,9 @@ def main():
     for wi, wq in coarse + fine:
         if not (-limit < wi < limit and -limit < wq < limit):
             sys.exit(f"factor ({wi}, {wq}) does not fit {WIDTH} bits")
+    for wi, wq in fine:
+        if not (0 <= wq < 1 << SIN_WIDTH and 0 <= ONE - wi < 1 << DEFICIT_WIDTH):
+            sys.exit(f"fine factor ({wi}, {wq}) does not fit its fields")
     write_tables(os.path.join(ROOT, OUTPUT), coarse, fine)
 
 

@@ -117,8 +117,8 @@ gdb_fdly u_dut (
         im = rand_range(300);
       end
       DataFull: begin
-        re = $urandom_range(1) ? Full : -Full;
-        im = $urandom_range(1) ? Full : -Full;
+        re = $urandom_range(1) != 0 ? Full : -Full;
+        im = $urandom_range(1) != 0 ? Full : -Full;
       end
       DataCorner: begin
         // Most negative code, zero and full scale on either component
@@ -345,7 +345,7 @@ gdb_fdly u_dut (
     for (int n = 0; n < 4; n++) begin
       for (int e = 0; e < NumElem; e++) standby[e] = rand_delay();
       adopt_idle(standby);
-      send_step($sformatf("random %0d", n), n % 2 ? DataSmall : DataRandom, 1);
+      send_step($sformatf("random %0d", n), n % 2 != 0 ? DataSmall : DataRandom, 1);
     end
 
     // Full scale, clamped whenever the turn is off the axes
@@ -387,14 +387,15 @@ gdb_fdly u_dut (
     // FdlyLat cycles apart, so no beat of the set being written is in flight.
     last_adopt = 0;
     for (int n = 0; n < 2 * int'(StepLen); n++) begin
-      int pick = $urandom_range(99);
+      int pick;
+      pick = $urandom_range(99);
       if (pick < 3 && n - last_adopt > int'(FdlyLat)) begin
         last_adopt = n;
         for (int e = 0; e < NumElem; e++) standby[e] = rand_delay();
         drive("random adopt", 1'b1, $urandom_range(ElemPerGroup - 1), $urandom_range(UserK - 1),
               DataRandom, 1'b1, 1'b1, standby);
       end else if (pick < 5) begin
-        drive("random disable", $urandom_range(1), 0, 0, DataRandom, 1'b0);
+        drive("random disable", $urandom_range(1) != 0, 0, 0, DataRandom, 1'b0);
       end else begin
         drive("random", pick < 70, $urandom_range(ElemPerGroup - 1), $urandom_range(UserK - 1),
               data_e'($urandom_range(3)));
