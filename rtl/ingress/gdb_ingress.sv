@@ -14,6 +14,7 @@ module gdb_ingress
     /* verilator lint_off UNUSEDSIGNAL */
     input  gdb_cfg_t                                   cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  gdb_cal_req_t                               cal_req_i,
     input  logic         [NumElem-1:0]                 elem_tvalid_i,
     output logic         [NumElem-1:0]                 elem_tready_o,
     input  logic         [NumElem-1:0][ElemTdataW-1:0] elem_tdata_i,
@@ -23,6 +24,7 @@ module gdb_ingress
     output logic                                       acquired_o,
     output logic         [ FrameW-1:0]                 frame_o,
     output logic                                       preset_done_o,
+    output gdb_cal_evt_t                               cal_o,
     output gdb_ing_evt_t                               evt_o
 );
 
@@ -33,6 +35,7 @@ module gdb_ingress
   localparam logic signed [ElemInW-1:0] ClipHigh = 2 ** (ElemInW - 1) - 1;
   localparam logic [GapW-1:0] GapMin = GapW'(CyclesPerSample - 1);
   localparam logic [DelayW-1:0] FillMax = '1;
+  localparam gdb_cplx16_t GainOne = '{q: '0, i: IngW'(16'h4000)};
 
   // ---------------------------------------------------------------------------
   // Ready
@@ -194,15 +197,110 @@ module gdb_ingress
   end
 
   // ---------------------------------------------------------------------------
-  // Issued vector
+  // Calibration adoption
   // ---------------------------------------------------------------------------
-  gdb_cplx14_t [NumElem-1:0]             raw_q;
   gdb_cplx16_t [NumElem-1:0]             gain_q;
   logic        [NumElem-1:0][DelayW-1:0] delay_q;
-  gdb_vtag_t                             vtag_q;
-  logic                                  vstart_q;
-  logic        [  HistW-1:0]             vwptr_q;
-  logic        [ DelayW-1:0]             vfill_q;
+  logic                                  set_q;
+  logic                                  enabled_q;
+  logic                                  pending_q;
+  logic                                  pending_next_q;
+  logic        [ FrameW-1:0]             pending_frame_q;
+  logic        [        3:0]             outcome_q;
+
+  logic                                  judged_enabled;
+  logic                                  req_acquired;
+  logic                                  req_past_run;
+  logic                                  req_past_start;
+  logic                                  req_late;
+  logic                                  req_adopt;
+  logic                                  req_accept;
+  logic                                  req_cancel;
+  logic                                  start_due;
+  logic                                  start_cancel;
+  logic                                  start_adopt;
+  logic                                  start_late;
+  logic                                  disable_cancel;
+  logic                                  adopt;
+  logic        [ FrameW-1:0]             req_ahead_run;
+  logic        [ FrameW-1:0]             req_ahead_start;
+  logic        [ FrameW-1:0]             pending_ahead;
+
+  // A request is judged after a frame start in its own cycle, so that frame
+  // start never sees it and a named frame equal to the new one is late. In
+  // the first cycle with ENABLED low a request is still judged as enabled.
+  assign judged_enabled = cfg_i.enable || enabled_q;
+  assign req_acquired = (state_q == IngRun) || frame_start;
+  assign req_ahead_run = cal_req_i.frame - frame_q;
+  assign req_ahead_start = cal_req_i.frame - next_frame;
+  assign req_past_run = req_ahead_run[FrameW-1] || (req_ahead_run == '0);
+  assign req_past_start = req_ahead_start[FrameW-1] || (req_ahead_start == '0);
+
+  assign req_late = cal_req_i.valid && judged_enabled && !cal_req_i.next && req_acquired &&
+      (frame_start ? req_past_start : req_past_run);
+  assign req_adopt = cal_req_i.valid && !judged_enabled;
+  assign req_accept = cal_req_i.valid && cfg_i.enable && !req_late;
+  assign req_cancel = cal_req_i.valid && enabled_q && !cfg_i.enable && !req_late;
+
+  // Pending adoption at a frame start
+  assign pending_ahead = pending_frame_q - next_frame;
+  assign start_due = pending_next_q || (pending_ahead == '0);
+  assign start_cancel = pending_q && frame_start && cfg_i.preset_valid;
+  assign start_adopt = pending_q && frame_start && !cfg_i.preset_valid && start_due;
+  assign start_late = pending_q && frame_start && !cfg_i.preset_valid && !start_due &&
+      pending_ahead[FrameW-1];
+  assign disable_cancel = pending_q && !cfg_i.enable;
+
+  assign adopt = req_adopt || start_adopt;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gain_q          <= {NumElem{GainOne}};
+      delay_q         <= '0;
+      set_q           <= 1'b0;
+      enabled_q       <= 1'b0;
+      pending_q       <= 1'b0;
+      pending_next_q  <= 1'b0;
+      pending_frame_q <= '0;
+      outcome_q       <= '0;
+    end else begin
+      enabled_q <= cfg_i.enable;
+
+      // Active set, from sample 0 of the frame that starts
+      if (adopt) begin
+        gain_q  <= cfg_i.gain;
+        delay_q <= cfg_i.delay;
+        set_q   <= !set_q;
+      end
+
+      if (req_accept) begin
+        pending_q       <= 1'b1;
+        pending_next_q  <= cal_req_i.next;
+        pending_frame_q <= cal_req_i.frame;
+      end else if (start_cancel || start_adopt || start_late || disable_cancel) begin
+        pending_q <= 1'b0;
+      end
+
+      outcome_q <= {
+        req_accept, adopt, req_late || start_late, req_cancel || start_cancel || disable_cancel
+      };
+    end
+  end
+
+  assign cal_o.accepted  = outcome_q[3];
+  assign cal_o.adopted   = outcome_q[2];
+  assign cal_o.late      = outcome_q[1];
+  assign cal_o.cancelled = outcome_q[0];
+  assign cal_o.set       = set_q;
+
+  // ---------------------------------------------------------------------------
+  // Issued vector
+  // ---------------------------------------------------------------------------
+  gdb_cplx14_t [NumElem-1:0] raw_q;
+  gdb_vtag_t                 vtag_q;
+  logic                      vstart_q;
+  logic        [  HistW-1:0] vwptr_q;
+  logic        [ DelayW-1:0] vfill_q;
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
@@ -219,23 +317,13 @@ module gdb_ingress
       vwptr_q  <= '0;
       vfill_q  <= '0;
     end else if (issue) begin
+      vtag_q.cal    <= set_q ^ adopt;
       vtag_q.frame  <= frame_start ? next_frame : frame_q;
       vtag_q.step   <= tag_step;
       vtag_q.sample <= tag_sample;
       vstart_q      <= start_go;
       vwptr_q       <= wptr_q;
       vfill_q       <= tag_fill;
-    end
-  end
-
-  // Gain and delay hold for the whole frame
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gain_q  <= '0;
-      delay_q <= '0;
-    end else if (frame_start) begin
-      gain_q  <= cfg_i.gain;
-      delay_q <= cfg_i.delay;
     end
   end
 
@@ -387,16 +475,19 @@ module gdb_ingress
   // Sample and step of the previous vector of this acquisition
   logic                     prev_valid_q;
   logic [StepW+SampleW-1:0] prev_pos_q;
+  logic                     prev_cal_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prev_valid_q <= 1'b0;
       prev_pos_q   <= '0;
+      prev_cal_q   <= 1'b0;
     end else if (state_q != IngRun) begin
       prev_valid_q <= 1'b0;
     end else if (vec_valid_o) begin
       prev_valid_q <= 1'b1;
       prev_pos_q   <= {vec_o.tag.step, vec_o.tag.sample};
+      prev_cal_q   <= vec_o.tag.cal;
     end
   end
 
@@ -413,6 +504,12 @@ module gdb_ingress
   // verilog_format: on
   `GDB_ASSERT(FrameHeadNumbered, issue && tag_sample == '0 && tag_step == '0 |-> frame_start,
               clk_i, rst_ni)
+  // verilog_format: off
+  `GDB_ASSERT(SetOnlyAtFrameHead,
+              vec_valid_o && !vec_o.start && prev_valid_q &&
+                  {vec_o.tag.step, vec_o.tag.sample} != '0 |-> vec_o.tag.cal == prev_cal_q,
+              clk_i, rst_ni)
+  // verilog_format: on
   `GDB_ASSERT(DisabledLaneEmpty, (push_valid & ~fifo_ready & ~lane_active) == '0, clk_i, rst_ni)
 
   for (genvar e = 0; e < NumElem; e++) begin : g_lane_assert
@@ -430,6 +527,14 @@ module gdb_ingress
   `GDB_ASSERT(SlotsMatch, cmul_valid[0] |-> cmul_slot[0] == cmul_slot[1], clk_i, rst_ni)
   `GDB_ASSERT(ReadyAfterFirstCycle, $past(rst_ni) |-> elem_tready_o == '1, clk_i, rst_ni)
   `GDB_ASSERT_KNOWN(VecValidKnown, vec_valid_o, clk_i, rst_ni)
+
+  // Calibration adoption
+  `GDB_ASSERT(OneCalOutcome, $onehot0(outcome_q), clk_i, rst_ni)
+  `GDB_ASSERT(SetTogglesOnAdopt, cal_o.set != $past(cal_o.set) |-> cal_o.adopted, clk_i, rst_ni)
+  `GDB_ASSERT(AdoptOnlyAtFrameStart, adopt |-> frame_start || !judged_enabled, clk_i, rst_ni)
+  `GDB_ASSERT(PendingOnlyEnabled, pending_q |-> enabled_q, clk_i, rst_ni)
+  `GDB_ASSERT(NoRequestWhilePending, cal_req_i.valid |-> !pending_q, clk_i, rst_ni)
+  `GDB_ASSERT_KNOWN(CalKnown, cal_o, clk_i, rst_ni)
   `GDB_ASSERT_KNOWN(StateKnown, state_q, clk_i, rst_ni)
 
 endmodule

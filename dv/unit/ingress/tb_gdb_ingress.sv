@@ -30,6 +30,9 @@ module tb_gdb_ingress;
   localparam logic [FrameW-1:0] PresetFrame = 32'hFFFF_FFFE;
   localparam int ModelSteps = 4;
   localparam int ModelVectors = ModelSteps * SamplesPerStep;
+  // Calibration sets: two drawn at random and the reset values
+  localparam int NumSets = 3;
+  localparam int SetReset = 2;
 
   // ---------------------------------------------------------------------------
   // C model
@@ -69,6 +72,8 @@ module tb_gdb_ingress;
   logic                                       acquired;
   logic         [ FrameW-1:0]                 frame;
   logic                                       preset_done;
+  gdb_cal_req_t                               cal_req;
+  gdb_cal_evt_t                               cal;
   gdb_ing_evt_t                               evt;
 
   always #5 clk = ~clk;
@@ -77,6 +82,7 @@ module tb_gdb_ingress;
       .clk_i        (clk),
       .rst_ni       (rst_n),
       .cfg_i        (cfg),
+      .cal_req_i    (cal_req),
       .elem_tvalid_i(tvalid),
       .elem_tready_o(tready),
       .elem_tdata_i (tdata),
@@ -86,6 +92,7 @@ module tb_gdb_ingress;
       .acquired_o   (acquired),
       .frame_o      (frame),
       .preset_done_o(preset_done),
+      .cal_o        (cal),
       .evt_o        (evt)
   );
 
@@ -98,9 +105,9 @@ module tb_gdb_ingress;
   longint accepted[   NumElem] [NumSamples];
   int     skew    [   NumElem];
   int     phase   [   NumElem];
-  int     gain_i  [         2] [   NumElem];
-  int     gain_q  [         2] [   NumElem];
-  int     delay   [         2] [   NumElem];
+  int     gain_i  [   NumSets] [   NumElem];
+  int     gain_q  [   NumSets] [   NumElem];
+  int     delay   [   NumSets] [   NumElem];
 
   function automatic int draw_sample();
     case ($urandom_range(
@@ -136,11 +143,16 @@ module tb_gdb_ingress;
     for (int e = 0; e < NumElem; e++) begin
       skew[e]  = $urandom_range(0, 2);
       phase[e] = $urandom_range(0, CyclesPerSample - 1);
-      for (int c = 0; c < 2; c++) begin
+      for (int c = 0; c < SetReset; c++) begin
         gain_i[c][e] = draw_gain();
         gain_q[c][e] = draw_gain();
         delay[c][e]  = (e == 0) ? 0 : (e == 1) ? MaxDelay : $urandom_range(0, MaxDelay);
       end
+      // Set 1 swaps the extreme delays of elements 0 and 1
+      if (e < 2) delay[1][e] = MaxDelay - delay[0][e];
+      gain_i[SetReset][e] = 16384;
+      gain_q[SetReset][e] = 0;
+      delay[SetReset][e]  = 0;
     end
     for (int e = 0; e < NumElem; e++) begin
       if (MultiLanes[e]) begin
@@ -212,9 +224,14 @@ module tb_gdb_ingress;
   // ---------------------------------------------------------------------------
   // Checker
   // ---------------------------------------------------------------------------
+  // Expected active set and set bit of the first frame and of the later ones
   typedef struct {
     int                k0;
     logic [FrameW-1:0] frame;
+    int                set0;
+    bit                cal0;
+    int                set1;
+    bit                cal1;
   } acq_t;
 
   int   dut_i               [NumElem] [ModelVectors];
@@ -239,12 +256,31 @@ module tb_gdb_ingress;
   int   preset_pulses = 0;
   int   last_k = -1;
 
-  function automatic int epoch_of(int k);
-    return (k < CfgChange) ? 0 : 1;
+  // Calibration outcomes seen on cal_o
+  typedef enum int {
+    CalNone,
+    CalAccepted,
+    CalAdopted,
+    CalLate,
+    CalCancelled
+  } cal_kind_e;
+
+  int        cal_count            [CalCancelled+1];
+  cal_kind_e cal_last = CalNone;
+  longint    cal_last_cycle = -1;
+  longint    cal_adopt_cycle = -1;
+  bit        cal_set_prev = 1'b0;
+
+  function automatic cal_kind_e cal_kind();
+    if (cal.accepted) return CalAccepted;
+    if (cal.adopted) return CalAdopted;
+    if (cal.late) return CalLate;
+    if (cal.cancelled) return CalCancelled;
+    return CalNone;
   endfunction
 
   task automatic check_vector();
-    int k, frame_start_k, epoch, frame_index;
+    int k, set, frame_index;
     longint last;
     gdb_vtag_t tag;
     if (!vec.start && !acq_valid) return;
@@ -263,8 +299,8 @@ module tb_gdb_ingress;
     k = acq.k0 + n_vec;
     last_k = k;
     frame_index = n_vec / FrameSamples;
-    frame_start_k = acq.k0 + frame_index * FrameSamples;
-    epoch = epoch_of(frame_start_k);
+    set = (frame_index == 0) ? acq.set0 : acq.set1;
+    tag.cal = (frame_index == 0) ? acq.cal0 : acq.cal1;
     tag.frame = acq.frame + FrameW'(frame_index);
     tag.step = StepW'((n_vec / SamplesPerStep) % StepsPerFrame);
     tag.sample = SampleW'(n_vec % SamplesPerStep);
@@ -297,12 +333,20 @@ module tb_gdb_ingress;
       errors++;
     end
 
+    // An adoption at a frame start lies between its strobe and its first vector
+    if ((k == SecondFrame || k == MultiStrobe) && (cal_adopt_cycle <= last ||
+                                                   cal_adopt_cycle >= cycle)) begin
+      $display("ERROR: vector %0d: adoption in cycle %0d, strobe taken %0d, vector %0d", k,
+               cal_adopt_cycle, last, cycle);
+      errors++;
+    end
+
     for (int e = 0; e < NumElem; e++) begin
       int xi, xq, d, yi, yq;
       longint pi, pq;
       xi = 0;
       xq = 0;
-      d  = delay[epoch][e];
+      d  = delay[set][e];
       if (cfg.lane_en[e]) begin
         if (x_i[e][k] == -8192 || x_i[e][k] == 8191 || x_q[e][k] == -8192 || x_q[e][k] == 8191)
           clip_exp[e]++;
@@ -311,8 +355,8 @@ module tb_gdb_ingress;
           xq = x_q[e][k-d];
         end
       end
-      pi = longint'(xi) * gain_i[epoch][e] - longint'(xq) * gain_q[epoch][e];
-      pq = longint'(xi) * gain_q[epoch][e] + longint'(xq) * gain_i[epoch][e];
+      pi = longint'(xi) * gain_i[set][e] - longint'(xq) * gain_q[set][e];
+      pq = longint'(xi) * gain_q[set][e] + longint'(xq) * gain_i[set][e];
       yi = sat(rnd(pi, IngShift), IngW, sat_exp);
       yq = sat(rnd(pq, IngShift), IngW, sat_exp);
       if (int'(vec.data[e].i) != yi || int'(vec.data[e].q) != yq) begin
@@ -344,6 +388,21 @@ module tb_gdb_ingress;
         preset_pulses++;
         cfg.preset_valid <= 1'b0;
       end
+      if (cal_kind() != CalNone) begin
+        cal_count[cal_kind()]++;
+        cal_last = cal_kind();
+        cal_last_cycle = cycle;
+        if (cal.adopted) cal_adopt_cycle = cycle;
+      end
+      if ($countones({cal.accepted, cal.adopted, cal.late, cal.cancelled}) > 1) begin
+        $display("ERROR: several calibration outcomes in cycle %0d: %p", cycle, cal);
+        errors++;
+      end
+      if (cal.set != cal_set_prev && !cal.adopted) begin
+        $display("ERROR: set bit changed without an adoption in cycle %0d", cycle);
+        errors++;
+      end
+      cal_set_prev = cal.set;
       if (vec_valid) begin
         vectors++;
         check_vector();
@@ -366,6 +425,8 @@ module tb_gdb_ingress;
       end
       rst_seen = 1'b0;
       rst_held = 1'b1;
+      // Reset makes set 0 active
+      cal_set_prev = 1'b0;
     end
   end
 
@@ -427,11 +488,49 @@ module tb_gdb_ingress;
     while (cycle < 10 + longint'(k) * CyclesPerSample) @(negedge clk);
   endtask
 
-  task automatic set_epoch(int c);
+  // Standby set written through ELEM_GAIN and ELEM_DELAY
+  task automatic set_standby(int c);
     for (int e = 0; e < NumElem; e++) begin
       cfg.gain[e].i = IngW'(gain_i[c][e]);
       cfg.gain[e].q = IngW'(gain_q[c][e]);
       cfg.delay[e]  = DelayW'(delay[c][e]);
+    end
+  endtask
+
+  // One request, with its outcome in the next cycle
+  task automatic cal_request(bit next, logic [FrameW-1:0] target, cal_kind_e wanted, string what);
+    cal_req = '{valid: 1'b1, next: next, frame: target};
+    @(negedge clk);
+    cal_req = '0;
+    if (cal_kind() != wanted) begin
+      $display("ERROR: %s: outcome %s, expected %s", what, cal_kind().name(), wanted.name());
+      errors++;
+    end
+  endtask
+
+  // A request in the cycle of the next frame start
+  task automatic cal_request_at_frame_start(bit next, logic [FrameW-1:0] target, cal_kind_e wanted,
+                                            string what);
+    do begin
+      @(negedge clk);
+      #1;
+    end while (!dut.frame_start);
+    cal_request(next, target, wanted, what);
+  endtask
+
+  // Outcome of a pending adoption decided at a frame start since cycle since
+  task automatic cal_expect_last(cal_kind_e wanted, longint since, string what);
+    if (cal_last != wanted || cal_last_cycle < since) begin
+      $display("ERROR: %s: last outcome %s in cycle %0d, expected %s after cycle %0d", what,
+               cal_last.name(), cal_last_cycle, wanted.name(), since);
+      errors++;
+    end
+  endtask
+
+  task automatic cal_expect_set(bit set, string what);
+    if (cal.set != set) begin
+      $display("ERROR: %s: set bit %0b, expected %0b", what, cal.set, set);
+      errors++;
     end
   endtask
 
@@ -459,19 +558,22 @@ module tb_gdb_ingress;
   endtask
 
   initial begin
+    longint mark;
     for (int e = 0; e < NumElem; e++) begin
       clip_exp[e] = 0;
       clip_got[e] = 0;
     end
+    for (int c = 0; c <= CalCancelled; c++) cal_count[c] = 0;
     cfg = '0;
     cfg.lane_en = '1;
     cfg.lane_en[OffLane] = 1'b0;
+    cal_req = '0;
     tvalid = '0;
     tuser = '0;
     tdata = '0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
-    set_epoch(0);
+    set_standby(0);
     driving = 1'b1;
 
     // Samples before the enable and before the strobe are dropped
@@ -480,16 +582,36 @@ module tb_gdb_ingress;
       $display("ERROR: output while disabled");
       errors++;
     end
-    acq_list.push_back('{k0: FirstStrobe, frame: '0});
+
+    // While disabled an adoption takes effect at once, whatever the frame
+    cal_expect_set(1'b0, "set after reset");
+    cal_request(1'b0, 32'd5, CalAdopted, "adopt while disabled");
+    cal_expect_set(1'b1, "set after the adoption while disabled");
+    acq_list.push_back('{k0: FirstStrobe, frame: '0, set0: 0, cal0: 1'b1, set1: 1, cal1: 1'b0
+                       });
     cfg.enable = 1'b1;
 
-    // New gain and delay wait for the next frame
+    // The first frame start does not see a request of its own cycle
+    cal_request_at_frame_start(1'b0, 32'd0, CalLate, "frame 0 named at its frame start");
+
+    // Standby writes alone change nothing, frames already started are late
     wait_sample(CfgChange);
-    set_epoch(1);
+    set_standby(1);
     if (!acquired) begin
       $display("ERROR: not acquired after the first strobe");
       errors++;
     end
+    cal_request(1'b0, 32'd0, CalLate, "current frame");
+    cal_request(1'b0, 32'hFFFF_FFFF, CalLate, "frame before the current one");
+    cal_request(1'b1, 32'd0, CalAccepted, "next frame start");
+    mark = cycle;
+
+    // Adopted at the next frame start, then a named frame waits
+    wait_sample(SecondFrame + 200);
+    cal_expect_last(CalAdopted, mark, "adoption at the next frame start");
+    cal_expect_set(1'b0, "set after the second adoption");
+    cal_request(1'b0, 32'd3, CalAccepted, "frame 3");
+    mark = cycle;
 
     // Preset, then an early strobe on every lane restarts with it
     wait_sample(PresetAt);
@@ -497,9 +619,11 @@ module tb_gdb_ingress;
       $display("ERROR: frame count %0d, expected 1", frame);
       errors++;
     end
+    set_standby(0);
     cfg.preset_valid = 1'b1;
     cfg.preset_frame = PresetFrame;
-    acq_list.push_back('{k0: EarlyStrobe, frame: PresetFrame});
+    acq_list.push_back('{k0: EarlyStrobe, frame: PresetFrame, set0: 1, cal0: 1'b0, set1: 1,
+                       cal1: 1'b0});
 
     // Overflow on one lane stops the run until the next strobe
     wait_sample(BurstAt);
@@ -508,21 +632,29 @@ module tb_gdb_ingress;
                misalign_got, preset_pulses);
       errors++;
     end
+    cal_expect_last(CalCancelled, mark, "adoption at a preset frame start");
     burst_base  = last_sent[burst_ref] + 1;
     burst_acq   = EarlyStrobe;
     burst_cycle = cycle + 3;
-    acq_list.push_back('{k0: RestartStrobe, frame: PresetFrame + 1});
+    acq_list.push_back('{k0: RestartStrobe, frame: PresetFrame + 1, set0: 1, cal0: 1'b0,
+                       set1: 1, cal1: 1'b0});
     wait_sample(BurstAt + 50);
     if (acquired || overflow_got != 1 || overflow_widest != 1) begin
       $display("ERROR: overflow %0d, acquired %0b", overflow_got, acquired);
       errors++;
     end
 
+    // Not acquired, so a frame already past waits and is late at the restart
+    cal_request(1'b0, PresetFrame, CalAccepted, "past frame while not acquired");
+    mark = cycle;
+
     // Stop the lanes and drain
     wait_sample(LastSample);
     driving = 1'b0;
     repeat (60) @(negedge clk);
     check_counts(LastSample, 1, 1);
+    cal_expect_last(CalLate, mark, "past frame at the restart");
+    cal_expect_set(1'b0, "set after the late adoption");
 
     // Resume with a gap in the streams, then reset in mid-traffic. Vectors
     // across the gap are not checked. Numbering starts again at 0.
@@ -546,12 +678,19 @@ module tb_gdb_ingress;
     sat_got = 0;
     misalign_got = 0;
     overflow_got = 0;
-    acq_list.push_back('{k0: ResetStrobe, frame: '0});
+    acq_list.push_back('{k0: ResetStrobe, frame: '0, set0: SetReset, cal0: 1'b0,
+                       set1: SetReset, cal1: 1'b0});
+
+    // Frame 1 waits over the frame start of frame 0
+    repeat (8) @(negedge clk);
+    mark = cycle;
+    cal_request(1'b0, 32'd1, CalAccepted, "frame 1 after reset");
     wait_sample(ResetStrobe + 20);
     if (!acquired || frame != '0) begin
       $display("ERROR: after reset acquired %0b frame %0h", acquired, frame);
       errors++;
     end
+    cal_expect_last(CalAccepted, mark, "frame 1 still pending at frame 0");
 
     // Three lanes overflow in the same cycle and count three
     wait_sample(MultiAt);
@@ -561,7 +700,8 @@ module tb_gdb_ingress;
     overflow_widest = 0;
     burst_lanes = MultiLanes;
     burst_cycle = cycle + 3;
-    acq_list.push_back('{k0: MultiStrobe, frame: FrameW'(1)});
+    acq_list.push_back('{k0: MultiStrobe, frame: FrameW'(1), set0: 0, cal0: 1'b1, set1: 0,
+                       cal1: 1'b1});
     wait_sample(MultiAt + 50);
     if (acquired || overflow_got != $countones(
             MultiLanes
@@ -573,12 +713,38 @@ module tb_gdb_ingress;
       errors++;
     end
 
+    // Adopted at frame 1, then a pending adoption is cancelled by the disable
+    wait_sample(MultiStrobe + 100);
+    cal_expect_last(CalAdopted, mark, "adoption at frame 1");
+    cal_expect_set(1'b1, "set after the named adoption");
+    cal_request(1'b1, 32'd0, CalAccepted, "next frame start before the disable");
+    mark = cycle;
+
     // Stop the lanes, drain, then disable
     wait_sample(FinalSample);
     driving = 1'b0;
     repeat (60) @(negedge clk);
     cfg.enable = 1'b0;
     repeat (20) @(negedge clk);
+    cal_expect_last(CalCancelled, mark, "pending adoption at the disable");
+
+    // A request in the cycle ENABLED clears is judged as enabled, then cancelled
+    cfg.enable = 1'b1;
+    repeat (20) @(negedge clk);
+    cfg.enable = 1'b0;
+    cal_request(1'b1, 32'd0, CalCancelled, "request in the cycle ENABLED clears");
+    repeat (4) @(negedge clk);
+    cal_expect_set(1'b1, "set after the cancelled adoptions");
+    cal_request(1'b1, 32'd0, CalAdopted, "second adoption while disabled");
+    cal_expect_set(1'b0, "set after the second adoption while disabled");
+    @(negedge clk);
+    if (cal_count[CalAccepted] != 5 || cal_count[CalAdopted] != 4 || cal_count[CalLate] != 4 ||
+        cal_count[CalCancelled] != 3) begin
+      $display("ERROR: outcomes accepted %0d adopted %0d late %0d cancelled %0d, expected 5 4 4 3",
+               cal_count[CalAccepted], cal_count[CalAdopted], cal_count[CalLate],
+               cal_count[CalCancelled]);
+      errors++;
+    end
     check_counts(FinalSample, 0, $countones(MultiLanes));
     if (acq_list.size() != 0) begin
       $display("ERROR: %0d acquisitions never started", acq_list.size());
