@@ -79,6 +79,7 @@ module gdb_cmd
     input gdb_ing_evt_t  ing_evt_i,
     input gdb_pfba_evt_t pfba_evt_i,
     input gdb_ffta_evt_t ffta_evt_i,
+    input gdb_fdly_evt_t fdly_evt_i,
     input gdb_bfm_evt_t  bfm_evt_i,
     input gdb_csc_evt_t  csc_evt_i,
     input gdb_sw_evt_t   sw_evt_i,
@@ -100,7 +101,13 @@ module gdb_cmd
     input  gdb_mon_block_t                mon_block_i,
     output logic                          mon_wr_done_o,
     output logic                          mon_wr_err_o,
-    input  logic                          mon_done_i
+    input  logic                          mon_done_i,
+
+    // Calibration adoption
+    output gdb_cal_req_t cal_req_o,
+    input  gdb_cal_evt_t cal_evt_i,
+    input  logic         fdly_valid_i,
+    input  logic         fdly_cal_i
 );
 
   localparam int unsigned ShadowAddrW = $clog2(NumTraffic);
@@ -109,7 +116,7 @@ module gdb_cmd
   localparam logic [2:0] Size16 = 3'd4;
   localparam logic [1:0] BurstIncr = 2'b01;
   localparam int unsigned MaxReads = 4;
-  localparam int unsigned NumIrq = 11;
+  localparam int unsigned NumIrq = 13;
   localparam int unsigned ReadW = $clog2(MaxReads + 1);
 
   // ---------------------------------------------------------------------------
@@ -197,6 +204,10 @@ module gdb_cmd
   logic                fetch_inject_used;
   logic [         1:0] exec_inject_used;
 
+  logic cal_adopt, cal_next, cal_done, cal_error;
+  logic [FrameW-1:0] cal_frame;
+  logic [      10:0] cal_status;
+
   // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
@@ -227,6 +238,7 @@ module gdb_cmd
       .lane_en_o      (cfg_o.lane_en),
       .gain_o         (cfg_o.gain),
       .delay_o        (cfg_o.delay),
+      .fdelay_o       (cfg_o.fdelay),
       .preset_valid_o (cfg_o.preset_valid),
       .preset_frame_o (cfg_o.preset_frame),
       .fft_a_scale_o  (cfg_o.fft_a_scale),
@@ -254,6 +266,10 @@ module gdb_cmd
       .bank_valid_i   (bank_valid),
       .ded_log_i,
       .mon_stat_i,
+      .cal_adopt_o    (cal_adopt),
+      .cal_next_o     (cal_next),
+      .cal_frame_o    (cal_frame),
+      .cal_status_i   (cal_status),
       .scrub_ctrl_o   (scrub_ctrl),
       .scrub_log_i    (scrub_log),
       .irq_set_i      (irq_set),
@@ -270,10 +286,13 @@ module gdb_cmd
   assign cfg_o.active_bank = active_bank;
 
   assign irq_set = {
+    cal_error,
+    cal_done,
     scrub_log.valid,
     mon_done_i,
     pfbs_evt_i.drop,
-    csc_evt_i.tag_err || csc_evt_i.bank_err || csc_evt_i.beat_err || csc_evt_i.skew_ovf,
+    csc_evt_i.tag_err || csc_evt_i.bank_err || csc_evt_i.beat_err || csc_evt_i.skew_ovf ||
+        csc_evt_i.cal_err,
     ring_err,
     bfm_evt_i.map_ded != '0,
     bfm_evt_i.wgt_ded != '0,
@@ -293,6 +312,7 @@ module gdb_cmd
       .ing_evt_i,
       .pfba_evt_i,
       .ffta_evt_i,
+      .fdly_evt_i,
       .bfm_evt_i,
       .csc_evt_i,
       .sw_evt_i,
@@ -311,6 +331,25 @@ module gdb_cmd
       .snap_o      (stats_snapshot),
       .index_i     (cnt_index),
       .data_o      (cnt_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Calibration adoption
+  // ---------------------------------------------------------------------------
+  gdb_cmd_cal u_cal (
+      .clk_i,
+      .rst_ni,
+      .enabled_i(enabled),
+      .adopt_i  (cal_adopt),
+      .next_i   (cal_next),
+      .frame_i  (cal_frame),
+      .req_o    (cal_req_o),
+      .evt_i    (cal_evt_i),
+      .fdly_valid_i,
+      .fdly_cal_i,
+      .status_o (cal_status),
+      .done_o   (cal_done),
+      .error_o  (cal_error)
   );
 
   // ---------------------------------------------------------------------------
@@ -439,7 +478,7 @@ module gdb_cmd
   // ---------------------------------------------------------------------------
   // Write channels
   // ---------------------------------------------------------------------------
-  assign stats_words = {{(StatsBlockBeats * 4 - NumCounters) {CntW'(0)}}, stats_snapshot};
+  assign stats_words = $bits(stats_words)'(stats_snapshot);
 
   gdb_cmd_wr u_wr (
       .clk_i,

@@ -14,6 +14,7 @@ module gdb_cmd_cnt
     input gdb_ing_evt_t   ing_evt_i,
     input gdb_pfba_evt_t  pfba_evt_i,
     input gdb_ffta_evt_t  ffta_evt_i,
+    input gdb_fdly_evt_t  fdly_evt_i,
     input gdb_bfm_evt_t   bfm_evt_i,
     input gdb_csc_evt_t   csc_evt_i,
     input gdb_sw_evt_t    sw_evt_i,
@@ -82,6 +83,8 @@ module gdb_cmd_cnt
     inc[CntShadowDed]    = IncW'(shadow_ded_i);
     inc[CntScrubSec]     = IncW'(scrub_evt_i.sec);
     inc[CntScrubDed]     = IncW'(scrub_evt_i.ded);
+    inc[CntFdlySat]      = IncW'(fdly_evt_i.sat);
+    inc[CntCscCalErr]    = IncW'(csc_evt_i.cal_err);
   end
 
   // Saturating add, with the snapshot added back on a restore

@@ -7,7 +7,7 @@
 module gdb_cmd_regs
   import gdb_pkg::*;
 #(
-    parameter int unsigned NumIrq = 11
+    parameter int unsigned NumIrq = 13
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -44,6 +44,7 @@ module gdb_cmd_regs
     output logic        [   NumElem-1:0]             lane_en_o,
     output gdb_cplx16_t [   NumElem-1:0]             gain_o,
     output logic        [   NumElem-1:0][DelayW-1:0] delay_o,
+    output logic        [   NumElem-1:0][ FdlyW-1:0] fdelay_o,
     output logic                                     preset_valid_o,
     output logic        [    FrameW-1:0]             preset_frame_o,
     output logic        [FftAStages-1:0]             fft_a_scale_o,
@@ -75,6 +76,12 @@ module gdb_cmd_regs
     input logic          [       1:0] bank_valid_i,
     input gdb_ded_log_t               ded_log_i,
     input gdb_mon_stat_t              mon_stat_i,
+
+    // Calibration adoption
+    output logic              cal_adopt_o,
+    output logic              cal_next_o,
+    output logic [FrameW-1:0] cal_frame_o,
+    input  logic [      10:0] cal_status_i,
 
     // Scrubber
     output gdb_scrub_ctrl_t scrub_ctrl_o,
@@ -119,9 +126,14 @@ module gdb_cmd_regs
   localparam logic [9:0] RegMonStatus = 10'h060 >> 2;
   localparam logic [9:0] RegScrubCtrl = 10'h064 >> 2;
   localparam logic [9:0] RegScrubErrLog = 10'h068 >> 2;
+  localparam logic [9:0] RegCalFrame = 10'h06C >> 2;
+  localparam logic [9:0] RegCalAdopt = 10'h070 >> 2;
+  localparam logic [9:0] RegCalStatus = 10'h074 >> 2;
   localparam logic [9:0] RegGainBase = 10'h080 >> 2;
   localparam logic [9:0] RegDelayBase = 10'h0C0 >> 2;
   localparam logic [9:0] RegCntBase = 10'h100 >> 2;
+  localparam logic [9:0] RegFdelayBase = 10'h1C0 >> 2;
+  localparam logic [9:0] RegFdelayLast = RegFdelayBase + 10'(NumElem - 1);
 
   localparam logic [31:0] IdValue = 32'h4744_4246;
   localparam logic [31:0] VersionValue = 32'h0001_0000;
@@ -159,6 +171,8 @@ module gdb_cmd_regs
   logic [31:0] wgt_err_log_q, map_err_log_q, ring_err_addr_q;
   logic [NumElem-1:0][      31:0] gain_q;
   logic [NumElem-1:0][DelayW-1:0] delay_q;
+  logic [NumElem-1:0][ FdlyW-1:0] fdelay_q;
+  logic [       31:0]             cal_frame_q;
 
   // ---------------------------------------------------------------------------
   // Write channel
@@ -206,8 +220,10 @@ module gdb_cmd_regs
       RegLaneEnable: wr_old = 32'(lane_en_q);
       RegEccInject: wr_old = ecc_inject_q;
       RegScrubCtrl: wr_old = scrub_ctrl_q;
+      RegCalFrame: wr_old = cal_frame_q;
       [RegGainBase : RegGainBase + 10'(NumElem - 1)]: wr_old = gain_q[wr_word[3:0]];
       [RegDelayBase : RegDelayBase + 10'(NumElem - 1)]: wr_old = 32'(delay_q[wr_word[3:0]]);
+      [RegFdelayBase : RegFdelayLast]: wr_old = 32'(fdelay_q[wr_word[3:0]]);
       default: wr_old = '0;
     endcase
   end
@@ -218,7 +234,9 @@ module gdb_cmd_regs
     case (wr_word) inside
       RegCtrl, RegIrqStatus, RegIrqEnable, RegFramePreset, RegHopLatency,
       RegFftAScale, RegFftSScale, RegLaneEnable, RegEccInject, RegWgtErrLog,
-      RegMapErrLog, RegScrubCtrl, RegScrubErrLog, [RegGainBase : RegGainBase + 10'(NumElem - 1)]:
+      RegMapErrLog, RegScrubCtrl, RegScrubErrLog, RegCalFrame, RegCalAdopt,
+      [RegGainBase : RegGainBase + 10'(NumElem - 1)],
+      [RegFdelayBase : RegFdelayLast]:
       wr_ok = 1'b1;
       RegRingBase, RegRingSize: wr_ok = !ring_busy_i;
       RegRingProd:
@@ -231,6 +249,8 @@ module gdb_cmd_regs
   logic wr_apply;
   assign wr_apply = wr_fire && wr_ok;
   assign ring_cfg_wr_o = wr_apply && (wr_word == RegRingBase || wr_word == RegRingSize);
+  assign cal_adopt_o = wr_apply && (wr_word == RegCalAdopt);
+  assign cal_next_o = wr_new[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -296,9 +316,11 @@ module gdb_cmd_regs
       scrub_ctrl_q    <= 32'h0000_0001;
       scrub_err_log_q <= '0;
       irq_q           <= 1'b0;
+      cal_frame_q     <= '0;
       for (int e = 0; e < NumElem; e++) begin
-        gain_q[e]  <= 32'h0000_4000;
-        delay_q[e] <= '0;
+        gain_q[e]   <= 32'h0000_4000;
+        delay_q[e]  <= '0;
+        fdelay_q[e] <= '0;
       end
     end else begin
       cnt_clear_q <= 1'b0;
@@ -369,9 +391,11 @@ module gdb_cmd_regs
           RegMapErrLog: map_err_log_q <= '0;
           RegScrubCtrl: scrub_ctrl_q <= wr_new & ScrubCtrlMask;
           RegScrubErrLog: scrub_err_log_q <= '0;
+          RegCalFrame: cal_frame_q <= wr_new;
           [RegGainBase : RegGainBase + 10'(NumElem - 1)]: gain_q[wr_word[3:0]] <= wr_new;
           [RegDelayBase : RegDelayBase + 10'(NumElem - 1)]:
           delay_q[wr_word[3:0]] <= wr_new[DelayW-1:0];
+          [RegFdelayBase : RegFdelayLast]: fdelay_q[wr_word[3:0]] <= wr_new[FdlyW-1:0];
           default: ;
         endcase
       end
@@ -437,9 +461,13 @@ module gdb_cmd_regs
       RegMonStatus:                                     rd_data = 32'(mon_stat_i);
       RegScrubCtrl:                                     rd_data = scrub_ctrl_q;
       RegScrubErrLog:                                   rd_data = scrub_err_log_q;
+      RegCalFrame:                                      rd_data = cal_frame_q;
+      RegCalAdopt:                                      rd_data = '0;
+      RegCalStatus:                                     rd_data = 32'(cal_status_i);
       [RegGainBase : RegGainBase + 10'(NumElem - 1)]:   rd_data = gain_q[rd_word[3:0]];
       [RegDelayBase : RegDelayBase + 10'(NumElem - 1)]: rd_data = 32'(delay_q[rd_word[3:0]]);
       [RegCntBase : RegCntBase + 10'(NumCounters - 1)]: rd_data = cnt_data_i;
+      [RegFdelayBase : RegFdelayLast]:                  rd_data = 32'(fdelay_q[rd_word[3:0]]);
       default:                                          rd_ok = 1'b0;
     endcase
   end
@@ -477,6 +505,8 @@ module gdb_cmd_regs
   assign lane_en_o      = lane_en_q;
   assign gain_o         = gain_q;
   assign delay_o        = delay_q;
+  assign fdelay_o       = fdelay_q;
+  assign cal_frame_o    = cal_frame_q;
   assign preset_valid_o = preset_arm_q;
   assign preset_frame_o = frame_preset_q;
   assign fft_a_scale_o  = fft_a_scale_q;

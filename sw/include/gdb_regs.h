@@ -37,12 +37,16 @@
 #define GDB_REG_MON_STATUS         0x060u
 #define GDB_REG_SCRUB_CTRL         0x064u
 #define GDB_REG_SCRUB_ERR_LOG      0x068u
+#define GDB_REG_CAL_FRAME          0x06Cu
+#define GDB_REG_CAL_ADOPT          0x070u
+#define GDB_REG_CAL_STATUS         0x074u
 #define GDB_REG_ELEM_GAIN(e)       (0x080u + 4u * (uint32_t)(e))
 #define GDB_REG_ELEM_DELAY(e)      (0x0C0u + 4u * (uint32_t)(e))
 #define GDB_REG_COUNTER(i)         (0x100u + 4u * (uint32_t)(i))
+#define GDB_REG_ELEM_FDELAY(e)     (0x1C0u + 4u * (uint32_t)(e))
 
 #define GDB_NUM_ELEM               16u
-#define GDB_NUM_COUNTERS_REG       46u
+#define GDB_NUM_COUNTERS_REG       48u
 
 /* Reset values */
 #define GDB_ID_VALUE               0x47444246u
@@ -87,7 +91,9 @@
 #define GDB_IRQ_FEED_DROP          (1u << 8)
 #define GDB_IRQ_MON_DONE           (1u << 9)
 #define GDB_IRQ_SCRUB_DED          (1u << 10)
-#define GDB_IRQ_ALL                0x000007FFu
+#define GDB_IRQ_CAL_DONE           (1u << 11)
+#define GDB_IRQ_CAL_ERROR          (1u << 12)
+#define GDB_IRQ_ALL                0x00001FFFu
 
 #define GDB_COMMIT_STATUS_CODE(v)  ((v) & 0xFFu)
 #define GDB_COMMIT_STATUS_PENDING  (1u << 8)
@@ -135,11 +141,21 @@
 #define GDB_SCRUB_KIND_MAP         1u
 #define GDB_SCRUB_KIND_SHADOW      2u
 
+#define GDB_CAL_ADOPT_NEXT         (1u << 0)
+#define GDB_CAL_STATUS_CODE(v)     ((v) & 0xFFu)
+#define GDB_CAL_STATUS_PENDING     (1u << 8)
+#define GDB_CAL_STATUS_ACTIVE_SET  (1u << 9)
+#define GDB_CAL_STATUS_IN_FLIGHT   (1u << 10)
+
 #define GDB_ELEM_GAIN(i, q)        (((uint32_t)(uint16_t)(q) << 16) | (uint16_t)(i))
 #define GDB_ELEM_GAIN_I(v)         ((v) & 0xFFFFu)
 #define GDB_ELEM_GAIN_Q(v)         (((v) >> 16) & 0xFFFFu)
 #define GDB_ELEM_DELAY_MASK        0x0000007Fu
 #define GDB_ELEM_DELAY_MAX         64u
+#define GDB_ELEM_FDELAY_MASK       0x000001FFu
+#define GDB_ELEM_FDELAY(d)         ((uint32_t)(d) & 0x1FFu)
+#define GDB_ELEM_FDELAY_MIN        (-256)
+#define GDB_ELEM_FDELAY_MAX        255
 
 /* -----------------------------------------------------------------------------
  * Counters
@@ -175,6 +191,8 @@
 #define GDB_CNT_SHADOW_DED         43u
 #define GDB_CNT_SCRUB_SEC          44u
 #define GDB_CNT_SCRUB_DED          45u
+#define GDB_CNT_FDLY_SAT           46u
+#define GDB_CNT_CSC_CAL_ERR        47u
 
 /* -----------------------------------------------------------------------------
  * Command descriptor: eight little-endian words, word 7 the status word
@@ -217,6 +235,7 @@ typedef struct {
 #define GDB_ST_MON_BUSY            0x10u
 #define GDB_ST_ABORTED             0x11u
 #define GDB_ST_MAP_MISMATCH        0x12u
+#define GDB_ST_CAL_BUSY            0x13u
 
 #define GDB_ROLE_HEAD              0u
 #define GDB_ROLE_MID               1u
@@ -256,7 +275,6 @@ typedef struct {
 
 typedef struct {
   uint32_t counter[GDB_NUM_COUNTERS_REG];
-  uint32_t pad[2];
 } gdb_stats_block_t;
 
 /* Word layouts per command (unused words and bits are zero) */

@@ -21,6 +21,12 @@ module tb_cmd;
   localparam logic [11:0] RegScrubErrLog = 12'h068;
   localparam int unsigned IrqMonDone     = 9;
   localparam int unsigned IrqScrubDed    = 10;
+  localparam logic [11:0] RegCalFrame    = 12'h06C;
+  localparam logic [11:0] RegCalAdopt    = 12'h070;
+  localparam logic [11:0] RegCalStatus   = 12'h074;
+  localparam logic [11:0] RegElemFdelay  = 12'h1C0;
+  localparam int unsigned IrqCalDone     = 11;
+  localparam int unsigned IrqCalError    = 12;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -60,6 +66,7 @@ module tb_cmd;
   gdb_ing_evt_t           ing_evt = '0;
   gdb_pfba_evt_t          pfba_evt = '0;
   gdb_ffta_evt_t          ffta_evt = '0;
+  gdb_fdly_evt_t          fdly_evt = '0;
   gdb_bfm_evt_t           bfm_evt = '0;
   gdb_csc_evt_t           csc_evt = '0;
   gdb_sw_evt_t            sw_evt = '0;
@@ -79,6 +86,10 @@ module tb_cmd;
   logic [AxiAddrW-1:0]    mon_wr_addr = '0;
   gdb_mon_block_t         mon_block = '0;
   logic                   mon_done = 1'b0;
+  gdb_cal_req_t           cal_req;
+  gdb_cal_evt_t           cal_evt = '0;
+  logic                   fdly_valid = 1'b0;
+  logic                   fdly_cal = 1'b0;
 
   gdb_cmd u_dut (
     .clk_i           (clk_i),
@@ -140,6 +151,7 @@ module tb_cmd;
     .ing_evt_i       (ing_evt),
     .pfba_evt_i      (pfba_evt),
     .ffta_evt_i      (ffta_evt),
+    .fdly_evt_i      (fdly_evt),
     .bfm_evt_i       (bfm_evt),
     .csc_evt_i       (csc_evt),
     .sw_evt_i        (sw_evt),
@@ -157,7 +169,11 @@ module tb_cmd;
     .mon_block_i     (mon_block),
     .mon_wr_done_o   (mon_wr_done),
     .mon_wr_err_o    (mon_wr_err),
-    .mon_done_i      (mon_done)
+    .mon_done_i      (mon_done),
+    .cal_req_o       (cal_req),
+    .cal_evt_i       (cal_evt),
+    .fdly_valid_i    (fdly_valid),
+    .fdly_cal_i      (fdly_cal)
   );
 
   gdb_axi_mem u_mem (
@@ -510,6 +526,11 @@ module tb_cmd;
     reg_expect(GDB_REG_BANK_VALID, 32'h3, '1, "BANK_VALID");
     reg_expect(GDB_REG_ELEM_GAIN + 12'd60, 32'h4000, '1, "ELEM_GAIN[15]");
     reg_expect(GDB_REG_COUNTER + 12'd4 * 12'd43, 32'h0, '1, "COUNTER[43]");
+    reg_expect(GDB_REG_COUNTER + 12'd4 * 12'd47, 32'h0, '1, "COUNTER[47]");
+    reg_expect(RegCalFrame, 32'h0, '1, "CAL_FRAME");
+    reg_expect(RegCalAdopt, 32'h0, '1, "CAL_ADOPT");
+    reg_expect(RegCalStatus, 32'h0, '1, "CAL_STATUS");
+    reg_expect(RegElemFdelay + 12'(4 * (NumElem - 1)), 32'h0, '1, "last ELEM_FDELAY");
 
     // Read-only and unmapped
     u_drv.write_check(GDB_REG_ID, 32'h1, 2'b10);
@@ -518,9 +539,10 @@ module tb_cmd;
     u_drv.write_check(GDB_REG_CHAIN, 32'h1, 2'b10);
     u_drv.write_check(GDB_REG_COUNTER, 32'h1, 2'b10);
     u_drv.write_check(RegMonStatus, 32'h1, 2'b10);
-    u_drv.read_check(12'h06C, 32'h0, '1, 2'b10);
-    u_drv.write_check(12'h06C, 32'h1, 2'b10);
-    u_drv.read_check(12'h1B8, 32'h0, '1, 2'b10);
+    u_drv.read_check(12'h078, 32'h0, '1, 2'b10);
+    u_drv.write_check(12'h07C, 32'h1, 2'b10);
+    u_drv.write_check(RegCalStatus, 32'h1, 2'b10);
+    u_drv.read_check(12'h200, 32'h0, '1, 2'b10);
     u_drv.read_check(12'hFFC, 32'h0, '1, 2'b10);
     reg_expect(GDB_REG_ID, 32'h4744_4246, '1, "ID after write");
 
@@ -532,6 +554,28 @@ module tb_cmd;
     u_drv.write_check(GDB_REG_ELEM_GAIN + 12'd4, 32'hAABB_CCDD, 2'b00, 4'b0101);
     reg_expect(GDB_REG_ELEM_GAIN + 12'd4, 32'h00BB_40DD, '1, "strobed gain");
     check(cfg.gain[1].i == 16'h40DD && cfg.gain[1].q == 16'h00BB, "cfg gain");
+
+    // Fine delay: nine bits kept, the rest read as zero
+    u_drv.write_check(RegElemFdelay + 12'd4, 32'hFFFF_FF00);
+    reg_expect(RegElemFdelay + 12'd4, 32'h0000_0100, '1, "ELEM_FDELAY[1] -256");
+    check(cfg.fdelay[1] == 9'h100, "cfg fdelay -256");
+    u_drv.write_check(RegElemFdelay + 12'(4 * (NumElem - 1)), 32'h0000_00FF);
+    reg_expect(RegElemFdelay + 12'(4 * (NumElem - 1)), 32'h0000_00FF, '1, "last ELEM_FDELAY");
+    check(cfg.fdelay[NumElem-1] == 9'h0FF, "cfg fdelay 255");
+    u_drv.write_check(RegElemFdelay + 12'd4, 32'h1234_5601, 2'b00, 4'b0010);
+    reg_expect(RegElemFdelay + 12'd4, 32'h0, '1, "strobed fine delay");
+    check(cfg.fdelay[1] == 9'h000, "cfg fdelay strobed");
+    if (NumElem < 16) begin
+      // The reduced tile has no registers for elements past its own
+      u_drv.write_check(RegElemFdelay + 12'(4 * NumElem), 32'h1, 2'b10);
+      u_drv.read_check(RegElemFdelay + 12'(4 * NumElem), 32'h0, '1, 2'b10);
+      u_drv.write_check(GDB_REG_ELEM_GAIN + 12'(4 * NumElem), 32'h1, 2'b10);
+    end
+
+    // CAL_FRAME holds the frame, CAL_STATUS is read-only
+    u_drv.write_check(RegCalFrame, 32'hDEAD_BEEF);
+    reg_expect(RegCalFrame, 32'hDEAD_BEEF, '1, "CAL_FRAME");
+    u_drv.write_check(RegCalFrame, 32'h0);
     u_drv.write_check(GDB_REG_FFT_S_SCALE, 32'hFFFF_FFFF);
     reg_expect(GDB_REG_FFT_S_SCALE, 32'h7FF, '1, "FFT_S_SCALE field");
     check(cfg.fft_s_scale == 11'h7FF, "cfg fft_s_scale");
@@ -986,9 +1030,10 @@ module tb_cmd;
     ing_evt  = '{clip: 16'h8001, gain_sat: 3'd4, misalign: 1'b1, overflow: 1'b1};
     pfba_evt = '{sat: 4'd8};
     ffta_evt = '{sat: 7'd100};
+    fdly_evt = '{sat: 4'd9};
     bfm_evt  = '{sat: 3'd3, wgt_sec: 6'd32, wgt_ded: 6'd1, map_sec: 2'd2, map_ded: 2'd1};
     csc_evt  = '{sat: 3'd4, tag_err: 1'b1, bank_err: 1'b0, beat_err: 1'b0, skew_ovf: 1'b0,
-                 local_alone: 1'b1, step_drop: 1'b1, degraded_step: 1'b1};
+                 local_alone: 1'b1, step_drop: 1'b1, degraded_step: 1'b1, cal_err: 1'b1};
     sw_evt   = '{sat: 3'd2};
     ffts_evt = '{sat: 7'd127};
     pfbs_evt = '{sat: 2'd2, drop: 1'b1};
@@ -1000,6 +1045,7 @@ module tb_cmd;
     ing_evt  = '0;
     pfba_evt = '0;
     ffta_evt = '0;
+    fdly_evt = '0;
     bfm_evt  = '0;
     csc_evt  = '0;
     sw_evt   = '0;
@@ -1023,6 +1069,8 @@ module tb_cmd;
     reg_expect(GDB_REG_COUNTER + 12'd4 * 12'd35, 32'd254, '1, "fft_s sat");
     reg_expect(GDB_REG_COUNTER + 12'd4 * 12'd36, 32'd4, '1, "pfb_s sat");
     reg_expect(GDB_REG_COUNTER + 12'd4 * 12'd37, 32'd2, '1, "feed drop");
+    reg_expect(GDB_REG_COUNTER + 12'd4 * 12'd46, 32'd18, '1, "fine delay sat");
+    reg_expect(GDB_REG_COUNTER + 12'd4 * 12'd47, 32'd2, '1, "csc cal err");
     reg_expect(GDB_REG_WGT_ERR_LOG, 32'h8001_904D, '1, "WGT_ERR_LOG first error");
     reg_expect(GDB_REG_MAP_ERR_LOG, 32'h8000_0063, '1, "MAP_ERR_LOG");
     u_drv.peek(GDB_REG_IRQ_STATUS, data);
@@ -1424,6 +1472,126 @@ module tb_cmd;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Calibration adoption: the testbench plays the ingress and gdb_fdly
+  // ---------------------------------------------------------------------------
+  int unsigned  cal_reqs = 0;
+  gdb_cal_req_t cal_req_last = '0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && cal_req.valid) begin
+      cal_reqs++;
+      cal_req_last = cal_req;
+    end
+  end
+
+  task automatic cal_outcome(input string kind);
+    @(negedge clk_i);
+    case (kind)
+      "accepted":  cal_evt.accepted = 1'b1;
+      "adopted": begin
+        cal_evt.adopted = 1'b1;
+        cal_evt.set     = !cal_evt.set;
+      end
+      "late":      cal_evt.late = 1'b1;
+      "cancelled": cal_evt.cancelled = 1'b1;
+      default:     check(1'b0, {"unknown outcome ", kind});
+    endcase
+    @(negedge clk_i);
+    cal_evt.accepted  = 1'b0;
+    cal_evt.adopted   = 1'b0;
+    cal_evt.late      = 1'b0;
+    cal_evt.cancelled = 1'b0;
+  endtask
+
+  // A CAL_ADOPT write, and the request it sends when it is not refused
+  task automatic cal_adopt(input bit next, input bit refused, input string what);
+    int unsigned reqs = cal_reqs;
+    u_drv.write_check(RegCalAdopt, 32'(next));
+    @(negedge clk_i);
+    if (refused) begin
+      check(cal_reqs == reqs, {what, ": no request after a refusal"});
+    end else begin
+      check(cal_reqs == reqs + 1 && cal_req_last.next == next,
+            $sformatf("%s: %0d requests, next %0b", what, cal_reqs - reqs, cal_req_last.next));
+    end
+  endtask
+
+  task automatic cal_status_expect(input logic [7:0] code, input bit pending, input bit in_flight,
+                                   input string what);
+    reg_expect(RegCalStatus, {21'b0, in_flight, cal_evt.set, pending, code}, '1, what);
+  endtask
+
+  task automatic cal_irq_expect(input bit done, input bit error, input string what);
+    logic [31:0] data;
+    u_drv.peek(GDB_REG_IRQ_STATUS, data);
+    check(data[IrqCalDone] == done && data[IrqCalError] == error,
+          $sformatf("%s: IRQ_STATUS %h", what, data));
+    u_drv.write_check(GDB_REG_IRQ_STATUS, 32'h1800);
+  endtask
+
+  task automatic test_cal();
+    // Disabled: the request carries CAL_FRAME and the ingress adopts at once
+    u_drv.write_check(RegCalFrame, 32'h8000_0005);
+    cal_adopt(1'b0, 1'b0, "adopt while disabled");
+    check(cal_req_last.frame == 32'h8000_0005, "request carries CAL_FRAME");
+    cal_outcome("adopted");
+    cal_status_expect(GDB_ST_OK, 1'b0, 1'b0, "adopted while disabled");
+    cal_irq_expect(1'b1, 1'b0, "CAL_DONE while disabled");
+
+    // Pending, then a refused write that shows CAL_BUSY until the outcome
+    set_enable(1'b1);
+    cal_adopt(1'b1, 1'b0, "adopt at the next frame start");
+    cal_outcome("accepted");
+    cal_status_expect(GDB_ST_PENDING, 1'b1, 1'b0, "pending");
+    cal_irq_expect(1'b0, 1'b0, "no interrupt while pending");
+    cal_adopt(1'b0, 1'b1, "adopt while pending");
+    cal_status_expect(8'h13, 1'b1, 1'b0, "CAL_BUSY while pending");
+    cal_irq_expect(1'b0, 1'b1, "CAL_ERROR on CAL_BUSY");
+    cal_outcome("adopted");
+    cal_status_expect(GDB_ST_OK, 1'b0, 1'b1, "adopted while enabled");
+    cal_irq_expect(1'b1, 1'b0, "CAL_DONE while enabled");
+
+    // In flight until a fine delay sample of the new set
+    cal_adopt(1'b1, 1'b1, "adopt while in flight");
+    cal_status_expect(8'h13, 1'b0, 1'b1, "CAL_BUSY while in flight");
+    cal_irq_expect(1'b0, 1'b1, "CAL_ERROR on CAL_BUSY in flight");
+    @(negedge clk_i);
+    fdly_cal = !cal_evt.set;
+    fdly_valid = 1'b1;
+    repeat (3) @(negedge clk_i);
+    fdly_valid = 1'b0;
+    cal_status_expect(8'h13, 1'b0, 1'b1, "in flight over samples of the old set");
+    fdly_cal = cal_evt.set;
+    @(negedge clk_i);
+    cal_status_expect(8'h13, 1'b0, 1'b1, "in flight without a valid sample");
+    fdly_valid = 1'b1;
+    @(negedge clk_i);
+    fdly_valid = 1'b0;
+    cal_status_expect(8'h13, 1'b0, 1'b0, "in flight cleared by the new set");
+
+    // Late and cancelled
+    cal_adopt(1'b0, 1'b0, "adopt a past frame");
+    cal_outcome("late");
+    cal_status_expect(GDB_ST_LATE, 1'b0, 1'b0, "late");
+    cal_irq_expect(1'b0, 1'b1, "CAL_ERROR on LATE");
+    cal_adopt(1'b0, 1'b0, "adopt a later frame");
+    cal_outcome("accepted");
+    cal_outcome("cancelled");
+    cal_status_expect(8'h0F, 1'b0, 1'b0, "cancelled");
+    cal_irq_expect(1'b0, 1'b1, "CAL_ERROR on CANCELLED");
+
+    // The disable ends IN_FLIGHT
+    cal_adopt(1'b1, 1'b0, "adopt before the disable");
+    cal_outcome("accepted");
+    cal_outcome("adopted");
+    cal_status_expect(GDB_ST_OK, 1'b0, 1'b1, "in flight before the disable");
+    set_enable(1'b0);
+    cal_status_expect(GDB_ST_OK, 1'b0, 1'b0, "in flight cleared by the disable");
+    cal_irq_expect(1'b1, 1'b0, "CAL_DONE before the disable");
+    reg_expect(RegCalAdopt, 32'h0, '1, "CAL_ADOPT reads zero");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Counter model for the stats block
   // ---------------------------------------------------------------------------
   logic [31:0] cnt_m[NumCounters];
@@ -1444,10 +1612,11 @@ module tb_cmd;
     ing_evt  = '{clip: 16'h8001, gain_sat: 3'(scale), misalign: 1'b1, overflow: 16'h0005};
     pfba_evt = '{sat: 4'(scale)};
     ffta_evt = '{sat: 7'(scale + 60)};
+    fdly_evt = '{sat: 4'(scale + 2)};
     bfm_evt  = '{sat: 3'(scale), wgt_sec: 6'(scale + 7), wgt_ded: 6'd1, map_sec: 2'd2,
                  map_ded: 2'd1};
     csc_evt  = '{sat: 3'd4, tag_err: 1'b1, bank_err: 1'b1, beat_err: 1'b1, skew_ovf: 1'b1,
-                 local_alone: 1'b1, step_drop: 1'b1, degraded_step: 1'b1};
+                 local_alone: 1'b1, step_drop: 1'b1, degraded_step: 1'b1, cal_err: 1'b1};
     sw_evt   = '{sat: 3'd2};
     ffts_evt = '{sat: 7'd127};
     pfbs_evt = '{sat: 2'd2, drop: 1'b1};
@@ -1455,6 +1624,7 @@ module tb_cmd;
     ing_evt  = '0;
     pfba_evt = '0;
     ffta_evt = '0;
+    fdly_evt = '0;
     bfm_evt  = '0;
     csc_evt  = '0;
     sw_evt   = '0;
@@ -1478,6 +1648,8 @@ module tb_cmd;
     cnt_m[35] += 127;
     cnt_m[36] += 2;
     cnt_m[37] += 1;
+    cnt_m[46] += 32'(4'(scale + 2));
+    cnt_m[47] += 1;
   endtask
 
   function automatic bit stats_block_matches(input logic [31:0] addr, input string what);
@@ -1818,6 +1990,7 @@ module tb_cmd;
     test_wload_time();
     test_remap_time();
     test_counters();
+    test_cal();
     test_reset_mid_command();
 
     repeat (50) @(negedge clk_i);

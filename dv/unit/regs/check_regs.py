@@ -18,8 +18,9 @@ HEADER = ROOT / "sw/include/gdb_regs.h"
 # A mask macro holds the field in place, a bit macro is a one-bit mask, a get
 # macro takes a register value and returns the field, and a put macro takes a
 # field value and returns it in place ({} marks the argument under test). A
-# max macro holds the upper limit of the field's description, and an enum
-# prefix names the values that the description lists.
+# max macro holds the upper limit of the field's description, a range prefix
+# names the _MIN and _MAX limits of a signed field, and an enum prefix names
+# the values that the description lists.
 FIELDS = (
     ("VERSION", 31, 16, "GDB_VERSION_MAJOR", "get"),
     ("VERSION", 15, 0, "GDB_VERSION_MINOR", "get"),
@@ -71,6 +72,14 @@ FIELDS = (
     ("ELEM_GAIN", 31, 16, "GDB_ELEM_GAIN(0, {})", "put"),
     ("ELEM_DELAY", 6, 0, "GDB_ELEM_DELAY_MASK", "mask"),
     ("ELEM_DELAY", 6, 0, "GDB_ELEM_DELAY_MAX", "max"),
+    ("CAL_ADOPT", 0, 0, "GDB_CAL_ADOPT_NEXT", "bit"),
+    ("CAL_STATUS", 7, 0, "GDB_CAL_STATUS_CODE", "get"),
+    ("CAL_STATUS", 8, 8, "GDB_CAL_STATUS_PENDING", "bit"),
+    ("CAL_STATUS", 9, 9, "GDB_CAL_STATUS_ACTIVE_SET", "bit"),
+    ("CAL_STATUS", 10, 10, "GDB_CAL_STATUS_IN_FLIGHT", "bit"),
+    ("ELEM_FDELAY", 8, 0, "GDB_ELEM_FDELAY_MASK", "mask"),
+    ("ELEM_FDELAY", 8, 0, "GDB_ELEM_FDELAY", "put"),
+    ("ELEM_FDELAY", 8, 0, "GDB_ELEM_FDELAY", "range"),
 )
 
 # Count macro of each array index of the register map
@@ -174,6 +183,9 @@ def main():
         elif kind == "max":
             limit = read_prose(description, r"0 to (\d+)")[0]
             check(f"{macro} == {limit}u", what)
+        elif kind == "range":
+            low, high = read_prose(description, r"(-?\d+) to (-?\d+)")
+            check(f"{macro}_MIN == {low} && {macro}_MAX == {high}", what)
         else:
             for value, label in re.findall(r"(\d+) (\w+)", description):
                 check(f"{macro}{label.upper()} == {value}u", f"{what} {label}")
@@ -213,7 +225,7 @@ def main():
 
     # Fields of the other registers
     missing = {(reg, hi, lo) for reg, items in fields.items() if reg not in ("CTRL", "STATUS")
-               for hi, lo, description in items if description != "read as zero"}
+               for hi, lo, description in items if not description.endswith("read as zero")}
     for reg, hi, lo, macro, kind in FIELDS:
         bits = f"[{hi}]" if hi == lo else f"[{hi}:{lo}]"
         found = [text for high, low, text in fields.get(reg, ()) if (high, low) == (hi, lo)]
