@@ -334,7 +334,7 @@ module tb_gdb_ingress;
     end
 
     // An adoption at a frame start lies between its strobe and its first vector
-    if ((k == SecondFrame || k == MultiStrobe) && (cal_adopt_cycle <= last ||
+    if ((k == FirstStrobe || k == MultiStrobe) && (cal_adopt_cycle <= last ||
                                                    cal_adopt_cycle >= cycle)) begin
       $display("ERROR: vector %0d: adoption in cycle %0d, strobe taken %0d, vector %0d", k,
                cal_adopt_cycle, last, cycle);
@@ -436,8 +436,8 @@ module tb_gdb_ingress;
     ing_model_init();
     ing_model_reg('h048, int'(cfg.lane_en));
     for (int e = 0; e < NumElem; e++) begin
-      ing_model_reg('h080 + 4 * e, {gain_q[0][e][15:0], gain_i[0][e][15:0]});
-      ing_model_reg('h0C0 + 4 * e, delay[0][e]);
+      ing_model_reg('h080 + 4 * e, {gain_q[1][e][15:0], gain_i[1][e][15:0]});
+      ing_model_reg('h0C0 + 4 * e, delay[1][e]);
     end
     ing_model_start(0);
     for (int m = 0; m < ModelSteps; m++) begin
@@ -587,29 +587,33 @@ module tb_gdb_ingress;
     cal_expect_set(1'b0, "set after reset");
     cal_request(1'b0, 32'd5, CalAdopted, "adopt while disabled");
     cal_expect_set(1'b1, "set after the adoption while disabled");
-    acq_list.push_back('{k0: FirstStrobe, frame: '0, set0: 0, cal0: 1'b1, set1: 1, cal1: 1'b0
-                       });
-    cfg.enable = 1'b1;
 
-    // The first frame start does not see a request of its own cycle
-    cal_request_at_frame_start(1'b0, 32'd0, CalLate, "frame 0 named at its frame start");
+    // Enabled and not yet acquired, set 1 is adopted at the first frame start
+    cfg.enable = 1'b1;
+    set_standby(1);
+    acq_list.push_back('{k0: FirstStrobe, frame: '0, set0: 1, cal0: 1'b0, set1: 1, cal1: 1'b0
+                       });
+    repeat (2) @(negedge clk);
+    mark = cycle;
+    cal_request(1'b1, 32'd0, CalAccepted, "next frame start before the first strobe");
 
     // Standby writes alone change nothing, frames already started are late
     wait_sample(CfgChange);
-    set_standby(1);
     if (!acquired) begin
       $display("ERROR: not acquired after the first strobe");
       errors++;
     end
+    cal_expect_last(CalAdopted, mark, "adoption at the first frame start");
+    cal_expect_set(1'b0, "set after the first frame start");
+    set_standby(0);
     cal_request(1'b0, 32'd0, CalLate, "current frame");
     cal_request(1'b0, 32'hFFFF_FFFF, CalLate, "frame before the current one");
-    cal_request(1'b1, 32'd0, CalAccepted, "next frame start");
-    mark = cycle;
 
-    // Adopted at the next frame start, then a named frame waits
+    // The frame start of frame 1 does not see a request of its own cycle
+    cal_request_at_frame_start(1'b0, 32'd1, CalLate, "frame 1 named at its frame start");
+
+    // A named frame waits
     wait_sample(SecondFrame + 200);
-    cal_expect_last(CalAdopted, mark, "adoption at the next frame start");
-    cal_expect_set(1'b0, "set after the second adoption");
     cal_request(1'b0, 32'd3, CalAccepted, "frame 3");
     mark = cycle;
 
@@ -619,7 +623,6 @@ module tb_gdb_ingress;
       $display("ERROR: frame count %0d, expected 1", frame);
       errors++;
     end
-    set_standby(0);
     cfg.preset_valid = 1'b1;
     cfg.preset_frame = PresetFrame;
     acq_list.push_back('{k0: EarlyStrobe, frame: PresetFrame, set0: 1, cal0: 1'b0, set1: 1,
