@@ -120,6 +120,10 @@ module gdb_top
   gdb_lane4_t                    pfba_out;
   logic                          ffta_valid;
   gdb_lane4_t                    ffta_out;
+  logic                          fdly_valid;
+  gdb_lane4_t                    fdly_out;
+  gdb_cal_req_t                  cal_req;
+  gdb_cal_evt_t                  cal_evt;
 
   logic                          ctrn_rdy_valid;
   gdb_ctrn_rdy_t                 ctrn_rdy;
@@ -139,6 +143,7 @@ module gdb_top
   gdb_ing_evt_t                  ing_evt;
   gdb_pfba_evt_t                 pfba_evt;
   gdb_ffta_evt_t                 ffta_evt;
+  gdb_fdly_evt_t                 fdly_evt;
   gdb_bfm_evt_t                  bfm_evt;
   gdb_csc_evt_t                  csc_evt;
   gdb_sw_evt_t                   sw_evt;
@@ -224,6 +229,7 @@ module gdb_top
       .ing_evt_i       (ing_evt),
       .pfba_evt_i      (pfba_evt),
       .ffta_evt_i      (ffta_evt),
+      .fdly_evt_i      (fdly_evt),
       .bfm_evt_i       (bfm_evt),
       .csc_evt_i       (csc_evt),
       .sw_evt_i        (sw_evt),
@@ -241,7 +247,11 @@ module gdb_top
       .mon_block_i     (mon_block),
       .mon_wr_done_o   (mon_wr_done),
       .mon_wr_err_o    (mon_wr_err),
-      .mon_done_i      (mon_done)
+      .mon_done_i      (mon_done),
+      .cal_req_o       (cal_req),
+      .cal_evt_i       (cal_evt),
+      .fdly_valid_i    (fdly_valid),
+      .fdly_cal_i      (fdly_out.tag.cal)
   );
 
   // ---------------------------------------------------------------------------
@@ -251,6 +261,7 @@ module gdb_top
       .clk_i        (clk_i),
       .rst_ni       (rst_n),
       .cfg_i        (cfg),
+      .cal_req_i    (cal_req),
       .elem_tvalid_i(elem_tvalid_i),
       .elem_tready_o(elem_tready_o),
       .elem_tdata_i (elem_tdata_i),
@@ -260,6 +271,7 @@ module gdb_top
       .acquired_o   (acquired),
       .frame_o      (frame),
       .preset_done_o(preset_done),
+      .cal_o        (cal_evt),
       .evt_o        (ing_evt)
   );
 
@@ -287,6 +299,19 @@ module gdb_top
       .evt_o      (ffta_evt)
   );
 
+  gdb_fdly u_fdly (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .enable_i   (cfg.enable),
+      .fdelay_i   (cfg.fdelay),
+      .cal_i      (cal_evt),
+      .in_valid_i (ffta_valid),
+      .in_i       (ffta_out),
+      .out_valid_o(fdly_valid),
+      .out_o      (fdly_out),
+      .evt_o      (fdly_evt)
+  );
+
   // ---------------------------------------------------------------------------
   // Beamforming and cascade
   // ---------------------------------------------------------------------------
@@ -294,8 +319,8 @@ module gdb_top
       .clk_i      (clk_i),
       .rst_ni     (rst_n),
       .enable_i   (cfg.enable),
-      .in_valid_i (ffta_valid),
-      .in_i       (ffta_out),
+      .in_valid_i (fdly_valid),
+      .in_i       (fdly_out),
       .rdy_valid_o(ctrn_rdy_valid),
       .rdy_o      (ctrn_rdy),
       .rd_valid_i (ctrn_rd_valid),
