@@ -14,6 +14,7 @@ module gdb_cmd_cnt
     input gdb_ing_evt_t   ing_evt_i,
     input gdb_pfba_evt_t  pfba_evt_i,
     input gdb_ffta_evt_t  ffta_evt_i,
+    input gdb_fdly_evt_t  fdly_evt_i,
     input gdb_bfm_evt_t   bfm_evt_i,
     input gdb_csc_evt_t   csc_evt_i,
     input gdb_sw_evt_t    sw_evt_i,
@@ -55,6 +56,7 @@ module gdb_cmd_cnt
   gdb_ing_evt_t ing_evt_q;
   gdb_pfba_evt_t pfba_evt_q;
   gdb_ffta_evt_t ffta_evt_q;
+  gdb_fdly_evt_t fdly_evt_q;
   gdb_bfm_evt_t bfm_evt_q;
   gdb_csc_evt_t csc_evt_q;
   gdb_sw_evt_t sw_evt_q;
@@ -69,6 +71,7 @@ module gdb_cmd_cnt
       ing_evt_q    <= '0;
       pfba_evt_q   <= '0;
       ffta_evt_q   <= '0;
+      fdly_evt_q   <= '0;
       bfm_evt_q    <= '0;
       csc_evt_q    <= '0;
       sw_evt_q     <= '0;
@@ -86,6 +89,7 @@ module gdb_cmd_cnt
       ing_evt_q    <= ing_evt_i;
       pfba_evt_q   <= pfba_evt_i;
       ffta_evt_q   <= ffta_evt_i;
+      fdly_evt_q   <= fdly_evt_i;
       bfm_evt_q    <= bfm_evt_i;
       csc_evt_q    <= csc_evt_i;
       sw_evt_q     <= sw_evt_i;
@@ -141,6 +145,8 @@ module gdb_cmd_cnt
     inc[CntShadowDed]    = IncW'(shadow_ded_q);
     inc[CntScrubSec]     = IncW'(scrub_evt_q.sec);
     inc[CntScrubDed]     = IncW'(scrub_evt_q.ded);
+    inc[CntFdlySat]      = IncW'(fdly_evt_q.sat);
+    inc[CntCscCalErr]    = IncW'(csc_evt_q.cal_err);
   end
 
   // Saturating add, with the snapshot added back on a restore
