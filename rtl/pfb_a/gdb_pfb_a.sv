@@ -94,6 +94,7 @@ module gdb_pfb_a
           blocks_q <= '0;
         end
         if (vec_i.tag.sample == '0) begin
+          step_tag_q.cal   <= vec_i.tag.cal;
           step_tag_q.start <= vec_i.start;
           step_tag_q.frame <= vec_i.tag.frame;
           step_tag_q.step  <= vec_i.tag.step;

@@ -188,11 +188,17 @@ module tb_gdb_pfb_a;
   int frame_num = 7;
   int step_num = 250;
 
+  // The set bit changes only at frame starts, here at every one
+  function automatic logic cal_of(int frame);
+    return 1'(frame);
+  endfunction
+
   // One vector every ten cycles, tags from the caller
   task automatic send_vector(int n, int sample, bit start, int shift);
     @(negedge clk);
     vec_valid      = 1'b1;
     vec.start      = start;
+    vec.tag.cal    = cal_of(frame_num);
     vec.tag.frame  = FrameW'(frame_num);
     vec.tag.step   = StepW'(step_num);
     vec.tag.sample = SampleW'(sample);
@@ -235,6 +241,7 @@ module tb_gdb_pfb_a;
     for (int s = 0; s < SamplesPerStep; s++) begin
       send_vector(SamplesPerStep * m + s, s, first && (s == 0), shift);
       if (s == 0) begin
+        st.tag.cal   = cal_of(frame_num);
         st.tag.start = first;
         st.tag.frame = FrameW'(frame_num);
         st.tag.step  = StepW'(step_num);
