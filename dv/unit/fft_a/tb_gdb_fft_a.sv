@@ -139,6 +139,10 @@ module tb_gdb_fft_a;
   logic [FrameW-1:0] frame_num = 32'd7;
   bit first_step = 1'b1;
 
+  // The set bit flips at every step, faster than any adoption, so a tag that
+  // leaves with the wrong step is caught
+  bit cal_set = 1'b0;
+
   function automatic void scramble_input();
     in_lane = gdb_lane4_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
   endfunction
@@ -153,7 +157,7 @@ module tb_gdb_fft_a;
     int out_buf[2*Points];
     rec.name = name;
     rec.scale = sched;
-    rec.tag = '{start: first_step, frame: frame_num, step: step_num};
+    rec.tag = '{cal: cal_set, start: first_step, frame: frame_num, step: step_num};
     rec.expect_sat = 0;
     rec.seen_sat = 0;
     rec.cut = 1'b0;
@@ -168,6 +172,7 @@ module tb_gdb_fft_a;
       end
     end
     first_step = 1'b0;
+    cal_set = !cal_set;
     if (step_num == 8'd255) frame_num++;
     step_num++;
 

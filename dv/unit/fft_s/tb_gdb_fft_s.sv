@@ -137,6 +137,10 @@ module tb_gdb_fft_s;
   logic [FrameW-1:0] frame_num = 32'd1000;
   bit first_step = 1'b1;
 
+  // The set bit flips at every step, faster than any adoption, so a tag that
+  // leaves with the wrong step is caught
+  bit cal_set = 1'b0;
+
   function automatic void scramble_input();
     in_pair = gdb_pair_t'({$urandom, $urandom, $urandom, $urandom});
   endfunction
@@ -149,7 +153,7 @@ module tb_gdb_fft_s;
     step_rec rec = new();
     int out_buf[2*Points];
     rec.name = name;
-    rec.tag = '{start: first_step, frame: frame_num, step: step_num};
+    rec.tag = '{cal: cal_set, start: first_step, frame: frame_num, step: step_num};
     rec.expect_sat = gdb_ref_fft_s(stim, sched, out_buf);
     rec.expect_iq = out_buf;
     rec.seen_sat = 0;
@@ -158,6 +162,7 @@ module tb_gdb_fft_s;
     // Events of steps closer than the latency overlap and are compared together
     rec.joined = gap < int'(IsoGap);
     first_step = 1'b0;
+    cal_set = !cal_set;
     if (step_num == 8'd255) frame_num++;
     step_num++;
 
