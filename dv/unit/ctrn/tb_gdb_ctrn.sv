@@ -69,6 +69,16 @@ module tb_gdb_ctrn;
     return value;
   endfunction
 
+  // A frame every four steps, with the set bit toggled at each frame start
+  function automatic gdb_stag_t step_tag(input int unsigned step);
+    gdb_stag_t tag;
+    tag.frame = 32'h0001_0000 + step / 4;
+    tag.cal   = tag.frame[0];
+    tag.start = (step == 0);
+    tag.step  = StepW'(step);
+    return tag;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Writer: the analysis FFT order, position order shuffled per element index
   // ---------------------------------------------------------------------------
@@ -79,12 +89,10 @@ module tb_gdb_ctrn;
       order.shuffle();
       for (int p = 0; p < Bins; p++) begin
         @(negedge clk);
-        in_valid          = 1'b1;
-        in_lane.tag.start = (step == 0);
-        in_lane.tag.frame = 32'h0001_0000 + step / 4;
-        in_lane.tag.step  = StepW'(step);
-        in_lane.elem      = 2'(elem);
-        in_lane.index     = StepW'(order[p]);
+        in_valid      = 1'b1;
+        in_lane.tag   = step_tag(step);
+        in_lane.elem  = 2'(elem);
+        in_lane.index = StepW'(order[p]);
         for (int g = 0; g < NumGroups; g++) begin
           in_lane.data[g] = random_sample();
           expected[step][ElemPerGroup*g+elem][bitrev_sub(SubW'(order[p]))] = in_lane.data[g];
@@ -186,9 +194,9 @@ module tb_gdb_ctrn;
       int unsigned step;
       step = pulses;
       pulses++;
-      if (rdy.half !== 1'(step % 2) || rdy.tag.step !== StepW'(step)) begin
+      if (rdy.half !== 1'(step % 2) || rdy.tag !== step_tag(step)) begin
         errors++;
-        $display("BAD PULSE %0d: half %0d step %0d", step, rdy.half, rdy.tag.step);
+        $display("BAD PULSE %0d: half %0d tag %p", step, rdy.half, rdy.tag);
       end
       fork
         automatic int unsigned fork_step = step;
