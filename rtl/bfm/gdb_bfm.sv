@@ -154,6 +154,7 @@ module gdb_bfm
   end
 
   // The bank is taken at the step's first read and held for the step
+  assign s0_ctx.cal   = run_rdy_q.tag.cal;
   assign s0_ctx.start = run_rdy_q.tag.start;
   assign s0_ctx.frame = run_rdy_q.tag.frame[CascFrameW-1:0];
   assign s0_ctx.step  = run_rdy_q.tag.step;
@@ -496,6 +497,7 @@ module gdb_bfm
 
   assign beat_valid_o         = dot_valid[0] && enable;
   assign beat_o.start         = out_ctx.start;
+  assign beat_o.tag.cal       = out_ctx.cal;
   assign beat_o.tag.degraded  = sched_degraded;
   assign beat_o.tag.swap_bank = sched_swap_bank;
   assign beat_o.tag.swap      = sched_swap;
@@ -593,6 +595,8 @@ module gdb_bfm
   `GDB_ASSERT(HeadNeverDegraded, head |-> !degraded_q, clk_i, rst_ni)
   `GDB_ASSERT(BankSteadyInStep, beat_valid_o && beat_o.tag.beat != '0 |-> beat_o.tag.bank == $past
                                 (beat_o.tag.bank), clk_i, rst_ni)
+  `GDB_ASSERT(CalSteadyInStep, beat_valid_o && beat_o.tag.beat != '0 |-> beat_o.tag.cal == $past
+                               (beat_o.tag.cal), clk_i, rst_ni)
   `GDB_ASSERT_KNOWN(OutcomeKnown, {swap, cancel, missed}, clk_i, rst_ni)
 
   // Flush on disable

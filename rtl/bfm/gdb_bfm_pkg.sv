@@ -17,6 +17,7 @@ package gdb_bfm_pkg;
 
   // Step context carried down the pipeline with every beat
   typedef struct packed {
+    logic                  cal;
     logic                  start;
     logic [CascFrameW-1:0] frame;
     logic [StepW-1:0]      step;

@@ -219,6 +219,7 @@ module tb_gdb_bfm;
 
   // Expected tag of every step, in the order the steps are started
   typedef struct {
+    logic                  cal;
     logic [CascFrameW-1:0] frame;
     logic [StepW-1:0]      step;
     logic                  half;
@@ -295,7 +296,8 @@ module tb_gdb_bfm;
     beats_seen++;
     if (beat.tag.bank !== cur.bank || beat.tag.swap !== cur.swap ||
         beat.tag.degraded !== cur.degraded || (cur.swap && beat.tag.swap_bank !== cur.swap_bank) ||
-        beat.tag.frame !== cur.frame || beat.tag.step !== cur.step) begin
+        beat.tag.frame !== cur.frame || beat.tag.step !== cur.step ||
+        beat.tag.cal !== cur.cal) begin
       errors++;
       if (errors < 20) $display("TAG beat %0d: %p, expected %p", b, beat.tag, cur);
     end
@@ -373,6 +375,11 @@ module tb_gdb_bfm;
     end
   end
 
+  // The set bit toggles at every frame start
+  function automatic logic cal_of(input logic [FrameW-1:0] frame);
+    return frame[0];
+  endfunction
+
   // With cut_at set, the enable clears for off cycles cut_at + 2 cycles after
   // the step's first read
   task automatic sched_step(input logic [FrameW-1:0] frame, input int unsigned step,
@@ -409,6 +416,7 @@ module tb_gdb_bfm;
     if (missed) ref_degraded = 1'b1;
     else if (step == 0 && announced && announce.bank == bank) ref_degraded = 1'b0;
 
+    e.cal       = cal_of(frame);
     e.frame     = CascFrameW'(frame);
     e.step      = StepW'(step);
     e.half      = next_half;
@@ -424,6 +432,7 @@ module tb_gdb_bfm;
     old_pos       = pos;
     rdy_valid     = 1'b1;
     rdy.half      = next_half;
+    rdy.tag.cal   = cal_of(frame);
     rdy.tag.start = 1'b0;
     rdy.tag.frame = frame;
     rdy.tag.step  = StepW'(step);
@@ -647,10 +656,11 @@ module tb_gdb_bfm;
     for (int s = 0; s < 2; s++) begin
       repeat (20) @(negedge clk);
       if (s == 1) cfg.offset = OffsetW'(MaxOffset);
-      exp_steps.push_back('{frame: 16'h1234, step: StepW'(7 + s), half: 1'(s), bank: step_bank,
-                            swap: 1'b0, swap_bank: 1'b0, degraded: 1'b0});
+      exp_steps.push_back('{cal: 1'(s), frame: 16'h1234, step: StepW'(7 + s), half: 1'(s),
+                            bank: step_bank, swap: 1'b0, swap_bank: 1'b0, degraded: 1'b0});
       rdy_valid     = 1'b1;
       rdy.half      = 1'(s);
+      rdy.tag.cal   = 1'(s);
       rdy.tag.start = 1'b0;
       rdy.tag.frame = 32'h0005_1234;
       rdy.tag.step  = StepW'(7 + s);
