@@ -68,6 +68,7 @@ module gdb_sw
   logic defer_d, defer_q;
   logic half_d, half_q;
   logic bank_d, bank_q;
+  logic cal_d, cal_q;
   logic start_d, start_q;
   logic [CascFrameW-1:0] frame_d, frame_q;
   logic [StepW-1:0] step_d, step_q;
@@ -99,12 +100,17 @@ module gdb_sw
   assign open_step = '{
           half: half_q,
           bank: bank_q,
-          tag: '{start: start_q, frame: FrameW'(frame_q), step: step_q}
+          tag: '{cal: cal_q, start: start_q, frame: FrameW'(frame_q), step: step_q}
       };
   assign next_step = '{
           half: !half_q,
           bank: beat_q.tag.bank,
-          tag: '{start: beat_q.start, frame: FrameW'(beat_q.tag.frame), step: beat_q.tag.step}
+          tag: '{
+              cal: beat_q.tag.cal,
+              start: beat_q.start,
+              frame: FrameW'(beat_q.tag.frame),
+              step: beat_q.tag.step
+          }
       };
 
   always_comb begin
@@ -113,6 +119,7 @@ module gdb_sw
     defer_d     = 1'b0;
     half_d      = half_q;
     bank_d      = bank_q;
+    cal_d       = cal_q;
     start_d     = start_q;
     frame_d     = frame_q;
     step_d      = step_q;
@@ -132,6 +139,7 @@ module gdb_sw
       open_d      = 1'b1;
       half_d      = !half_q;
       bank_d      = beat_q.tag.bank;
+      cal_d       = beat_q.tag.cal;
       start_d     = beat_q.start;
       frame_d     = beat_q.tag.frame;
       step_d      = beat_q.tag.step;
@@ -171,6 +179,7 @@ module gdb_sw
       defer_q     <= 1'b0;
       half_q      <= 1'b0;
       bank_q      <= 1'b0;
+      cal_q       <= 1'b0;
       start_q     <= 1'b0;
       frame_q     <= '0;
       step_q      <= '0;
@@ -187,6 +196,7 @@ module gdb_sw
       defer_q     <= defer_d;
       half_q      <= half_d;
       bank_q      <= bank_d;
+      cal_q       <= cal_d;
       start_q     <= start_d;
       frame_q     <= frame_d;
       step_q      <= step_d;

@@ -117,6 +117,7 @@ module tb_gdb_sw;
   // Expected steps
   // ---------------------------------------------------------------------------
   typedef struct {
+    bit cal;
     bit start;
     int frame;
     int step;
@@ -153,6 +154,9 @@ module tb_gdb_sw;
     int value_pct;
     bit pushed;
     pushed = 1'b0;
+    // The set bit flips between neighbouring steps, faster than any adoption,
+    // so a tag taken from the wrong step is caught
+    e.cal = 1'(frame ^ step);
     e.start = start;
     e.frame = frame & 16'hffff;
     e.step = step;
@@ -184,6 +188,7 @@ module tb_gdb_sw;
       beat_valid = 1'b1;
       beat = '0;
       beat.start = start;
+      beat.tag.cal = e.cal;
       beat.tag.frame = CascFrameW'(frame);
       beat.tag.step = StepW'(step);
       beat.tag.beat = BeatW'(i);
@@ -297,9 +302,9 @@ module tb_gdb_sw;
           errors++;
         end
         if (out.tag.start != cur.start || out.tag.frame != FrameW'(cur.frame) ||
-            out.tag.step != StepW'(cur.step)) begin
-          $display("ERROR: tag %p, expected start %0d frame %0d step %0d", out.tag, cur.start,
-                   cur.frame, cur.step);
+            out.tag.step != StepW'(cur.step) || out.tag.cal != cur.cal) begin
+          $display("ERROR: tag %p, expected start %0d frame %0d step %0d cal %0d", out.tag,
+                   cur.start, cur.frame, cur.step, cur.cal);
           errors++;
         end
         for (int p = 0; p < 2; p++) begin
