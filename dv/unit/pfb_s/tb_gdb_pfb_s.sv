@@ -136,8 +136,11 @@ module tb_gdb_pfb_s;
                                  int gap = StepCycles - Hop);
     int m;
     int lim;
+    bit cal;
     m   = num_steps;
     lim = (1 << amp) - 1;
+    // The feeder ignores the set bit, so it is random per step
+    cal = 1'($urandom);
     for (int k = 0; k < Points; k++) begin
       zi[m][k] = $urandom_range(2 * lim, 0) - lim;
       zq[m][k] = $urandom_range(2 * lim, 0) - lim;
@@ -147,6 +150,7 @@ module tb_gdb_pfb_s;
       @(negedge clk);
       in_valid = 1'b1;
       in_pair = '0;
+      in_pair.tag.cal = cal;
       in_pair.tag.start = start;
       in_pair.tag.frame = FrameW'(frame);
       in_pair.tag.step = StepW'(step);
