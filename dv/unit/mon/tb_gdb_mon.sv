@@ -184,6 +184,7 @@ module tb_gdb_mon;
       next.tag.swap      = 1'($urandom);
       next.tag.swap_bank = 1'($urandom);
       next.tag.degraded  = $urandom_range(0, 99) < gen_degraded_pct;
+      next.tag.cal       = 1'($urandom);
       for (int unsigned p = 0; p < NumPipes; p++) begin
         slot = 2 * b + p;
         role = int'(slot) - int'(gen_first_slot);
