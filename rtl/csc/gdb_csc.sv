@@ -183,9 +183,11 @@ module gdb_csc
   logic [StepW-1:0] seq_step_d, seq_step_q;
   logic [BeatW-1:0] seq_beat_d, seq_beat_q;
   logic seq_bank_d, seq_bank_q;
+  logic seq_cal_d, seq_cal_q;
   logic seq_start_d, seq_start_q;
   logic seq_degraded_d, seq_degraded_q;
   logic seq_bank_err_d, seq_bank_err_q;
+  logic seq_cal_err_d, seq_cal_err_q;
   gdb_announce_t ann_d, ann_q;
 
   logic [KeyW-1:0] loc_key, up_key, key_diff;
@@ -201,7 +203,8 @@ module gdb_csc
   logic quiet;
   logic no_wait;
   logic fire, send_pair, send_alone, send_filler, discard_loc;
-  logic count_alone, count_bank_err, count_degraded;
+  logic count_alone, count_bank_err, count_cal_err, count_degraded;
+  logic cal_mismatch;
   logic up_announce, loc_announce;
   gdb_beat_t beat;
   gdb_csc_pair_t pair_d;
@@ -326,6 +329,9 @@ module gdb_csc
   assign loc_announce = (send_pair || send_alone) && loc.tag.swap && head &&
                         loc.tag.step >= StepW'(AnnounceFirstStep);
 
+  // A paired beat keeps the local set bit and is degraded when the sets differ
+  assign cal_mismatch = send_pair && up.tag.cal != loc.tag.cal;
+
   // Outgoing beat and its tag
   always_comb begin
     beat = loc;
@@ -336,9 +342,10 @@ module gdb_csc
       beat.tag.step  = seq_step_q;
       beat.tag.beat  = seq_beat_q;
       beat.tag.bank  = seq_bank_q;
+      beat.tag.cal   = seq_cal_q;
     end
     beat.tag.degraded = beat.tag.degraded || send_filler || (send_alone && !head) ||
-                        (send_pair && up.tag.degraded);
+                        (send_pair && up.tag.degraded) || cal_mismatch;
     if (loc.tag.swap && !send_filler) begin
       beat.tag.swap      = 1'b1;
       beat.tag.swap_bank = loc.tag.swap_bank;
@@ -365,12 +372,15 @@ module gdb_csc
     seq_step_d     = seq_step_q;
     seq_beat_d     = seq_beat_q;
     seq_bank_d     = seq_bank_q;
+    seq_cal_d      = seq_cal_q;
     seq_start_d    = seq_start_q;
     seq_degraded_d = seq_degraded_q;
     seq_bank_err_d = seq_bank_err_q;
+    seq_cal_err_d  = seq_cal_err_q;
     ann_d          = ann_q;
     lost_clear     = 1'b0;
     count_bank_err = 1'b0;
+    count_cal_err  = 1'b0;
     count_degraded = 1'b0;
     if (!enable) begin
       seq_active_d = 1'b0;
@@ -381,15 +391,21 @@ module gdb_csc
         seq_frame_d    = loc.tag.frame;
         seq_step_d     = loc.tag.step;
         seq_bank_d     = loc.tag.bank;
+        seq_cal_d      = loc.tag.cal;
         seq_start_d    = loc.start;
         seq_degraded_d = 1'b0;
         seq_bank_err_d = 1'b0;
+        seq_cal_err_d  = 1'b0;
         if (ann_q.frame != loc.tag.frame) ann_d.valid = 1'b0;
       end
       seq_beat_d = beat.tag.beat + 1'b1;
       if (send_pair && up.tag.bank != loc.tag.bank) begin
         count_bank_err = !seq_bank_err_d;
         seq_bank_err_d = 1'b1;
+      end
+      if (cal_mismatch) begin
+        count_cal_err = !seq_cal_err_d;
+        seq_cal_err_d = 1'b1;
       end
       if (up_announce) begin
         ann_d.valid = 1'b1;
@@ -417,9 +433,11 @@ module gdb_csc
       seq_step_q     <= '0;
       seq_beat_q     <= '0;
       seq_bank_q     <= 1'b0;
+      seq_cal_q      <= 1'b0;
       seq_start_q    <= 1'b0;
       seq_degraded_q <= 1'b0;
       seq_bank_err_q <= 1'b0;
+      seq_cal_err_q  <= 1'b0;
       ann_q          <= '0;
     end else begin
       seq_active_q   <= seq_active_d;
@@ -427,9 +445,11 @@ module gdb_csc
       seq_step_q     <= seq_step_d;
       seq_beat_q     <= seq_beat_d;
       seq_bank_q     <= seq_bank_d;
+      seq_cal_q      <= seq_cal_d;
       seq_start_q    <= seq_start_d;
       seq_degraded_q <= seq_degraded_d;
       seq_bank_err_q <= seq_bank_err_d;
+      seq_cal_err_q  <= seq_cal_err_d;
       ann_q          <= ann_d;
     end
   end
@@ -565,6 +585,7 @@ module gdb_csc
     evt_d.sat           = sum_fire ? 3'(unsigned'($countones(clip))) : '0;
     evt_d.tag_err       = up_tag_err;
     evt_d.bank_err      = count_bank_err;
+    evt_d.cal_err       = count_cal_err;
     evt_d.beat_err      = up_beat_err;
     evt_d.skew_ovf      = up_skew_ovf;
     evt_d.local_alone   = count_alone;
@@ -620,6 +641,10 @@ module gdb_csc
   `GDB_ASSERT(AnnounceOnLastSteps, ann_q.valid |-> !seq_active_q || seq_frame_q == ann_q.frame,
               clk_i, rst_ni)
   `GDB_ASSERT(AnnounceOneSource, !(up_announce && loc_announce), clk_i, rst_ni)
+  `GDB_ASSERT(CalMismatchDegraded,
+              cal_mismatch |-> beat.tag.degraded && beat.tag.cal == loc.tag.cal, clk_i, rst_ni)
+  `GDB_ASSERT(CalErrOncePerStep,
+              count_cal_err |-> cal_mismatch && !(seq_active_q && seq_cal_err_q), clk_i, rst_ni)
   // verilog_format: off
   `GDB_ASSERT(AbsentNoWait,
               enable && pair_adv && no_wait && loc_match && !head && !up_valid && !discard_here

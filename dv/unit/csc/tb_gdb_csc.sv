@@ -44,6 +44,8 @@ module tb_gdb_csc;
     logic                  up_swap_bank;
     logic                  up_degraded;
     logic                  loc_swap;
+    logic                  loc_cal;
+    logic                  up_cal;
     int unsigned           either_beats;
     int unsigned           late_limit;
   } step_t;
@@ -143,11 +145,14 @@ module tb_gdb_csc;
   int unsigned beats_out = 0;
   int unsigned filler_swaps = 0;
   int unsigned alone_swaps = 0;
+  int unsigned filler_beats = 0;
+  bit cal_split = 1'b0;
 
   // Expected and observed event totals
   int unsigned
       exp_sat, exp_tag_err, exp_beat_err, exp_bank_err, exp_degraded_step, exp_alone, exp_alone_min;
-  int unsigned got_sat, got_tag_err, got_beat_err, got_bank_err, got_skew_ovf;
+  int unsigned exp_cal_err, exp_cal_err_min;
+  int unsigned got_sat, got_tag_err, got_beat_err, got_bank_err, got_skew_ovf, got_cal_err;
   int unsigned got_alone, got_step_drop, got_degraded_step;
 
   function automatic key_t make_key(input logic [CascFrameW-1:0] frame,
@@ -190,9 +195,13 @@ module tb_gdb_csc;
     int unsigned up_cycle;
     int signed up_start;
     bit broken;
-    up_start = int'(start) + s.skew;
-    up_cycle = up_start;
-    broken   = 1'b0;
+    bit any_pair, any_either;
+    up_start   = int'(start) + s.skew;
+    up_cycle   = up_start;
+    broken     = 1'b0;
+    any_pair   = 1'b0;
+    any_either = 1'b0;
+    if (s.loc_cal != s.up_cal) cal_split = 1'b1;
     step_keys.push_back(make_key(s.frame, s.step, 0));
     for (int unsigned j = 0; j < NumBeats; j++) begin
       gdb_beat_t lb;
@@ -207,6 +216,7 @@ module tb_gdb_csc;
       lb.tag.bank = s.bank;
       lb.tag.swap = s.loc_swap;
       lb.tag.swap_bank = s.loc_swap;
+      lb.tag.cal = s.loc_cal;
       for (int q = 0; q < NumPipes; q++) begin
         lb.map[q] = gdb_map_t'($urandom);
         lb.map[q].bin = BinW'($urandom);
@@ -222,6 +232,7 @@ module tb_gdb_csc;
       ub.tag.swap = s.up_swap;
       ub.tag.swap_bank = s.up_swap_bank;
       ub.tag.degraded = s.up_degraded && (j % 7 == 3);
+      ub.tag.cal = s.up_cal;
       for (int q = 0; q < NumPipes; q++) ub.data[q] = random_value();
 
       // Upstream stream with its fault
@@ -256,11 +267,18 @@ module tb_gdb_csc;
       if (s.fault == FaultExtra && j > s.fault_beat) ref_mode[key] = ModeAlone;
       if (s.fault == FaultExtra && j > s.fault_beat) ref_up.delete(key);
       if (j < s.either_beats && ref_mode[key] == ModePair) ref_mode[key] = ModeEither;
+      if (ref_mode[key] == ModePair) any_pair = 1'b1;
+      if (ref_mode[key] == ModeEither) any_either = 1'b1;
     end
     if (exact && !head_role) begin
       if (s.fault == FaultWrongFrame) exp_tag_err++;
       if (s.fault == FaultMissing || s.fault == FaultExtra) exp_beat_err++;
       if (s.bank != s.up_bank) exp_bank_err++;
+      // Set mismatch: once for an output step with at least one pair
+      if (s.loc_cal != s.up_cal) begin
+        if (any_pair) exp_cal_err_min++;
+        if (any_pair || any_either) exp_cal_err++;
+      end
       // A cut step counts its beat error at the next upstream beat 0. Its local
       // beats past the cut leave alone, counted unless the next upstream step
       // has arrived first, which leaves at most a FIFO of them uncounted.
@@ -405,7 +423,9 @@ module tb_gdb_csc;
         sq = sat_add(lb.data[q].q, ub.data[q].q, dummy);
         if (ob.data[q].i !== si || ob.data[q].q !== sq) pair_ok = 1'b0;
       end
-      if (ob.tag.degraded !== (lb.tag.degraded | ub.tag.degraded)) pair_ok = 1'b0;
+      // A pair of two calibration sets is degraded
+      if (ob.tag.degraded !== (lb.tag.degraded | ub.tag.degraded | (lb.tag.cal ^ ub.tag.cal)))
+        pair_ok = 1'b0;
     end
     alone_ok = (ob.data == lb.data) && (ob.tag.degraded === !head_role_now);
     filler_match = (ob.data == '0) && ob.tag.degraded && (!tail_role || ob.map == '0);
@@ -460,6 +480,7 @@ module tb_gdb_csc;
     end
     exp_swap = lb.tag.swap || (ann_valid && ann_frame == ob.tag.frame);
     exp_swap_bank = lb.tag.swap ? lb.tag.swap_bank : ann_bank;
+    if (filler_match && !pair_ok && !alone_ok) filler_beats++;
     if (filler_match && !pair_ok && !alone_ok && ob.tag.swap) filler_swaps++;
     if (!pair_ok && !(ref_mode[key] == ModeAny && filler_match) && ob.tag.swap) alone_swaps++;
     if (ob.tag.swap !== exp_swap || (exp_swap && ob.tag.swap_bank !== exp_swap_bank)) begin
@@ -480,6 +501,11 @@ module tb_gdb_csc;
       errors++;
       $display("BANK at %h", key);
     end
+    // Paired, local-only and filler beats all carry the local set bit
+    if (ob.tag.cal !== lb.tag.cal) begin
+      errors++;
+      if (errors < 20) $display("CAL at %h: got %0d, expected %0d", key, ob.tag.cal, lb.tag.cal);
+    end
     if (tail_role && !(filler_ok && filler_match) && (ob.map !== lb.map || ob.start !== lb.start)) begin
       errors++;
       $display("MAP at %h", key);
@@ -498,6 +524,7 @@ module tb_gdb_csc;
       got_tag_err += evt.tag_err;
       got_beat_err += evt.beat_err;
       got_bank_err += evt.bank_err;
+      got_cal_err += evt.cal_err;
       got_skew_ovf += evt.skew_ovf;
       got_alone += evt.local_alone;
       got_step_drop += evt.step_drop;
@@ -559,6 +586,8 @@ module tb_gdb_csc;
     s.up_swap_bank = 1'b0;
     s.up_degraded = 1'b0;
     s.loc_swap = 1'b0;
+    s.loc_cal = 1'b0;
+    s.up_cal = 1'b0;
     s.either_beats = 0;
     s.late_limit = 0;
     return s;
@@ -579,6 +608,8 @@ module tb_gdb_csc;
     exp_tag_err = 0;
     exp_beat_err = 0;
     exp_bank_err = 0;
+    exp_cal_err = 0;
+    exp_cal_err_min = 0;
     exp_degraded_step = 0;
     exp_alone = 0;
     exp_alone_min = 0;
@@ -586,6 +617,7 @@ module tb_gdb_csc;
     got_tag_err = 0;
     got_beat_err = 0;
     got_bank_err = 0;
+    got_cal_err = 0;
     got_skew_ovf = 0;
     got_alone = 0;
     got_step_drop = 0;
@@ -593,6 +625,8 @@ module tb_gdb_csc;
     ann_valid = 1'b0;
     filler_swaps = 0;
     alone_swaps = 0;
+    filler_beats = 0;
+    cal_split = 1'b0;
     order_beat = '0;
     stall_from = 0;
     stall_to = 0;
@@ -654,7 +688,17 @@ module tb_gdb_csc;
             got_bank_err, exp_bank_err, got_skew_ovf, got_alone, exp_alone_min, exp_alone,
             got_step_drop, got_degraded_step, exp_degraded_step);
       end
+      if (got_cal_err < exp_cal_err_min || got_cal_err > exp_cal_err) begin
+        errors++;
+        $display("%s: %0d calibration set mismatches counted, expected %0d to %0d", name,
+                 got_cal_err, exp_cal_err_min, exp_cal_err);
+      end
     end else begin
+      // At most one count per output step, and one at least once a split step pairs
+      if (cal_split ? (got_cal_err == 0 || got_cal_err > steps) : (got_cal_err != 0)) begin
+        errors++;
+        $display("%s: %0d calibration set mismatches counted", name, got_cal_err);
+      end
       if (expect_ovf && got_skew_ovf == 0) begin
         errors++;
         $display("%s: no skew overflow counted", name);
@@ -673,9 +717,10 @@ module tb_gdb_csc;
       end
     end
     $display(
-        "%-28s steps %0d whole %0d sat %0d tag %0d beat %0d bank %0d ovf %0d alone %0d drop %0d degraded %0d : %s",
-        name, steps, whole, got_sat, got_tag_err, got_beat_err, got_bank_err, got_skew_ovf,
-        got_alone, got_step_drop, got_degraded_step, (errors == errors_at_start) ? "ok" : "FAIL");
+        "%-28s steps %0d whole %0d sat %0d tag %0d beat %0d bank %0d cal %0d ovf %0d alone %0d drop %0d degraded %0d : %s",
+        name, steps, whole, got_sat, got_tag_err, got_beat_err, got_bank_err, got_cal_err,
+        got_skew_ovf, got_alone, got_step_drop, got_degraded_step,
+        (errors == errors_at_start) ? "ok" : "FAIL");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1166,6 +1211,65 @@ module tb_gdb_csc;
       end
       run_phase("older", steps, RoleMid, 3, 1);
       finish_phase($sformatf("older step, skew %0d", older_skews[k]), steps.size(), 1, 0, 0, 0);
+    end
+
+    // Calibration sets split across a frame start. The upstream tile adopts
+    // a frame early, then the local tile adopts and the upstream misses it.
+    // Split steps count once, the broken one only while it still pairs.
+    steps.delete();
+    for (int i = 253; i < 256; i++) begin
+      s = plain_step(1099, i);
+      s.up_cal = (i >= 254);
+      s.up_swap = (i >= 254);
+      s.up_swap_bank = 1'b1;
+      if (i == 255) s.skew = -30;
+      steps.push_back(s);
+    end
+    for (int i = 0; i < 5; i++) begin
+      s = plain_step(1100, i);
+      s.loc_cal = 1'b1;
+      s.up_cal = (i == 0 || i == 4);
+      if (i == 1) begin
+        s.fault = FaultMissing;
+        s.fault_beat = 400;
+        s.skew = 30;
+      end
+      if (i == 2) s.up_degraded = 1'b1;
+      if (i == 3) begin
+        s.fault = FaultWrongFrame;
+        s.fault_beat = 0;
+      end
+      steps.push_back(s);
+    end
+    run_phase("calibration set", steps, RoleMid, 2, 1);
+    finish_phase("calibration set split", steps.size(), 1, 0, 0, 0);
+
+    // Every pairing of set bits at the tail, with the largest skews
+    steps.delete();
+    for (int i = 0; i < 4; i++) begin
+      s = plain_step(1200, 20 + i);
+      s.loc_cal = (i >= 2);
+      s.up_cal = (i == 1 || i == 2);
+      s.skew = (i % 2 == 0) ? -64 : 64;
+      steps.push_back(s);
+    end
+    run_phase("calibration set, tail", steps, RoleTail, 3, 1);
+    finish_phase("calibration set at the tail", steps.size(), 1, 0, 0, 0);
+
+    // Filler beats of a split step after a downstream stall keep the local set
+    steps.delete();
+    for (int i = 0; i < 5; i++) begin
+      s = plain_step(1300, i);
+      s.loc_cal = 1'b1;
+      steps.push_back(s);
+    end
+    run_phase("calibration set, filler", steps, RoleMid, 1, 0);
+    stall_from = cycle + Base + 1600;
+    stall_to   = cycle + Base + 1600 + 2 * StepCycles;
+    finish_phase("calibration set on fillers", steps.size(), 0, 0, 0, 1, 3);
+    if (filler_beats == 0) begin
+      errors++;
+      $display("calibration set, filler: no filler beat seen");
     end
 
     // Disable with the downstream TREADY low
