@@ -21,6 +21,10 @@
 #define LANE_BUF 8192
 #define MAX_ERRORS_SHOWN 12
 
+/* Upper word of a cascade tag as compared: beat bits above 8, bank, swap,
+ * swap bank, degraded and the calibration set */
+#define TAG_HI_MASK ((1u << (GDB_TAG_HI_BANK + 5)) - 1u)
+
 typedef unsigned long long u64;
 
 #ifdef __cplusplus
@@ -903,10 +907,10 @@ static int casc_check(int i0, int q0, int i1, int q1, int tag_lo, int tag_hi,
     error_msg("cascade step %lld beat %d: data (%d,%d,%d,%d) expected (%d,%d,%d,%d)",
               s->step, beat, got[0], got[1], got[2], got[3], e[0], e[1], e[2], e[3]);
   if ((unsigned)tag_lo != (unsigned)s->tags[b * 2] ||
-      ((unsigned)tag_hi & GDB_TAG_HI_MASK) != ((unsigned)s->tags[b * 2 + 1] & GDB_TAG_HI_MASK))
+      ((unsigned)tag_hi & TAG_HI_MASK) != ((unsigned)s->tags[b * 2 + 1] & TAG_HI_MASK))
     error_msg("cascade step %lld beat %d: tag %02x_%08x expected %02x_%08x",
-              s->step, beat, (unsigned)tag_hi & GDB_TAG_HI_MASK, (unsigned)tag_lo,
-              (unsigned)s->tags[b * 2 + 1] & GDB_TAG_HI_MASK, (unsigned)s->tags[b * 2]);
+              s->step, beat, (unsigned)tag_hi & TAG_HI_MASK, (unsigned)tag_lo,
+              (unsigned)s->tags[b * 2 + 1] & TAG_HI_MASK, (unsigned)s->tags[b * 2]);
   if (last != (beat == NBEAT - 1))
     error_msg("cascade step %lld beat %d: TLAST %d", s->step, beat, last);
   s->casc_next = beat + 1;

@@ -28,8 +28,12 @@ module gdb_tb_top;
   localparam int unsigned RegEccInject = 'h04C;
   localparam int unsigned RegBankValid = 'h050;
   localparam int unsigned RegMapErrLog = 'h058;
+  localparam int unsigned RegCalFrame = 'h06C;
+  localparam int unsigned RegCalAdopt = 'h070;
+  localparam int unsigned RegCalStatus = 'h074;
   localparam int unsigned RegElemGain = 'h080;
   localparam int unsigned RegCounter = 'h100;
+  localparam int unsigned RegElemFdelay = 'h1C0;
 
   localparam int unsigned StatusEnabled = 0;
   localparam int unsigned StatusReady = 1;
@@ -396,6 +400,11 @@ module gdb_tb_top;
   task automatic reg_wr(input int unsigned addr, input int unsigned data);
     srv(SrvWrite, addr, data);
     tb_model_reg(int'(addr), int'(data));
+  endtask
+
+  // Adopts the standby calibration set, at once while disabled
+  task automatic cal_adopt(input bit next = 1'b1);
+    reg_wr(RegCalAdopt, 32'(next));
   endtask
 
   task automatic reg_rd(input int unsigned addr, output int unsigned data);
@@ -912,6 +921,7 @@ module gdb_tb_top;
     reg_wr(RegFftAScale, 0);
     reg_wr(RegFftSScale, 0);
     for (int e = 0; e < NumElem / 2; e++) reg_wr(RegElemGain + 4 * e, 32'h7FFF_7FFF);
+    cal_adopt();
     enable_and_run(28, 0);
     finish_run(28);
     check_counters();

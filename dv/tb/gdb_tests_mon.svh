@@ -530,6 +530,7 @@
     reg_wr(RegFftAScale, 0);
     reg_wr(RegFftSScale, 0);
     for (int e = 0; e < NumElem / 2; e++) reg_wr(RegElemGain + 4 * e, 32'h7FFF_7FFF);
+    cal_adopt();
 
     // status words and blocks answered out of ID order
     u_tile.u_mem.id_interleave = 1'b1;

@@ -18,6 +18,9 @@
 #define RING 64
 #define MAX_SHOWN 16
 
+/* beat [10:8], bank, swap, swap bank, degraded and cal of a tag's upper word */
+#define TAG_HI_MASK 0xFFu
+
 typedef unsigned long long u64;
 
 #ifdef __cplusplus
@@ -448,12 +451,13 @@ int ch_check_beat(int k, int i0, int q0, int i1, int q1, int tag_lo, int tag_hi,
               "(%d,%d,%d,%d)",
               k, r->m, r->frame, r->step, beat, got[0], got[1], got[2], got[3], e[0], e[1],
               e[2], e[3]);
-  unsigned ehi = (unsigned)r->tags[k][b * 2 + 1] & 0x7F;
+  unsigned ehi = (unsigned)r->tags[k][b * 2 + 1] & TAG_HI_MASK;
   unsigned elo = (unsigned)r->tags[k][b * 2];
-  if ((unsigned)tag_lo != elo || ((unsigned)tag_hi & 0x7F) != ehi)
+  if ((unsigned)tag_lo != elo || ((unsigned)tag_hi & TAG_HI_MASK) != ehi)
     error_kind(ERR_TAG, "tile %d step %lld (frame %u step %d) beat %d: tag %02x_%08x expected "
-              "%02x_%08x (bank [3], swap [4], swap_bank [5], degraded [6] of the high part)",
-              k, r->m, r->frame, r->step, beat, (unsigned)tag_hi & 0x7F, (unsigned)tag_lo,
+              "%02x_%08x (bank [3], swap [4], swap_bank [5], degraded [6], cal [7] of the "
+              "high part)",
+              k, r->m, r->frame, r->step, beat, (unsigned)tag_hi & TAG_HI_MASK, (unsigned)tag_lo,
               ehi, elo);
   if (last != (beat == NBEAT - 1))
     error_msg("tile %d step %lld beat %d: TLAST %d", k, r->m, beat, last);

@@ -280,7 +280,7 @@ module gdb_tb_chain_tile
             32'(sw_beat.data[1].i),
             32'(sw_beat.data[1].q),
             sw_tag[31:0],
-            32'(sw_tag[38:32]),
+            32'(sw_tag[CascTuserW-1:32]),
             32'(sw_beat.tag.beat == BeatW'(NumBeats - 1))
         ));
         if (sw_beat.tag.beat == '0) begin
@@ -306,7 +306,7 @@ module gdb_tb_chain_tile
             32'(signed'(casc_out_tdata_o[71:48])),
             32'(signed'(casc_out_tdata_o[95:72])),
             casc_out_tuser_o[31:0],
-            32'(casc_out_tuser_o[38:32]),
+            32'(casc_out_tuser_o[CascTuserW-1:32]),
             32'(casc_out_tlast_o)
         ));
         if (out_tag.beat == '0) begin
