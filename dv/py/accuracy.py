@@ -36,6 +36,8 @@ TARGET_DB = -60.0
 
 REG_FFT_A_SCALE = 0x040
 REG_FFT_S_SCALE = 0x044
+REG_CAL_ADOPT = 0x070
+REG_ELEM_FDELAY = 0x1C0
 OP_CHAIN = 0x01
 OP_PFB_LOAD = 0x02
 OP_WLOAD = 0x03
@@ -194,6 +196,11 @@ def run_c_chain(config, x, steps):
             tile.map(slot, sub, fbin, gain)
         tile.write_reg(REG_FFT_A_SCALE, config["scale_a"])
         tile.write_reg(REG_FFT_S_SCALE, config["scale_s"])
+        fdelay = config["fdelay"][lanes]
+        if np.any(fdelay):
+            for lane, value in enumerate(fdelay):
+                tile.write_reg(REG_ELEM_FDELAY + 4 * lane, int(value) & 0x1FF)
+            tile.write_reg(REG_CAL_ADOPT, 1)
         tile.start(0)
         tiles.append(tile)
 
@@ -218,7 +225,7 @@ def run_c_chain(config, x, steps):
 # Scenario
 # -----------------------------------------------------------------------------
 def read_scenario(path):
-    scen = {"tones": {}, "phases": {}, "slots": [], "weights": {}}
+    scen = {"tones": {}, "phases": {}, "slots": [], "weights": {}, "fdelays": {}}
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             fields = line.split()
@@ -238,6 +245,8 @@ def read_scenario(path):
             elif key == "weight":
                 slot, elem, wi, wq = (int(a) for a in args[:4])
                 scen["weights"][(slot, elem)] = complex(wi, wq)
+            elif key == "fdelay":
+                scen["fdelays"][int(args[0])] = int(args[1])
             else:
                 raise ValueError(f"{path}:{number}: unknown record {key}")
     for key in ("scale_a", "steps"):
@@ -267,7 +276,11 @@ def scenario_config(scen):
     weights = np.zeros((gf.NUM_SLOTS, NUM_ELEM), dtype=np.complex128)
     for (slot, elem), w in scen["weights"].items():
         weights[slot, elem] = w
+    fdelay = np.zeros(NUM_ELEM, dtype=np.int64)
+    for elem, value in scen["fdelays"].items():
+        fdelay[elem] = value
     return {
+        "fdelay": fdelay,
         "scale_a": scen["scale_a"],
         "scale_s": scen["scale_s"],
         "slots": scen["slots"],
@@ -277,12 +290,27 @@ def scenario_config(scen):
     }
 
 
+def fine_delay(x_sub, fdelay):
+    """Sub-channel samples turned by the fine delays, fixed-point datapath section 4.4."""
+    k = np.arange(gf.USER_K)
+    c = np.where(k < gf.USER_K // 2, k, k - gf.USER_K)
+    turns = -np.outer(np.asarray(fdelay, dtype=np.float64), c) / (256.0 * gf.USER_K)
+    return x_sub * np.exp(2j * np.pi * turns)[:, None, :]
+
+
 def run_float(config, x, steps, first_step):
     slots = [s for s in config["slots"] if s[0] < gf.NUM_TRAFFIC]
     weights = config["weights"][[s[0] for s in slots]]
-    out = gf.chain(x, config["user"], config["feed"], config["scale_a"],
-                   config["scale_s"], [s[1:] for s in slots], weights, steps,
-                   first_step)
+    if not np.any(config["fdelay"]):
+        out = gf.chain(x, config["user"], config["feed"], config["scale_a"],
+                       config["scale_s"], [s[1:] for s in slots], weights, steps,
+                       first_step)
+        return out.reshape(steps - first_step, gf.FEED_HOP)
+    x_sub = gf.analysis(gf.ingress(x), config["user"], config["scale_a"], steps)
+    x_sub = fine_delay(x_sub, config["fdelay"])
+    c = gf.beamform(x_sub, [s[1] for s in slots], weights)
+    v_bins = gf.switch(c, [s[2] for s in slots], [s[3] for s in slots])
+    out = gf.synthesis(v_bins, config["feed"], config["scale_s"], first_step)
     return out.reshape(steps - first_step, gf.FEED_HOP)
 
 
@@ -341,6 +369,9 @@ def measure(folder, scenario_path):
         mismatched += int(np.count_nonzero(row[:count] != x[e, :count]))
         x[e, :count] = row[:count]
     print(f"elements dumped {len(dumped)}, samples differing from the scenario {mismatched}")
+    if np.any(config["fdelay"]):
+        print(f"fine delays on {int(np.count_nonzero(config['fdelay']))} elements, "
+              f"{int(np.min(config['fdelay']))} to {int(np.max(config['fdelay']))} / 256 sample")
 
     chip = read_feeder(os.path.join(folder, "feeder.txt"), steps)
     window = chip[WARMUP_STEPS:]
