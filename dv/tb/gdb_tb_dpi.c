@@ -128,6 +128,7 @@ static struct {
   int scen_steps, scen_a_scale, scen_s_scale;
   int scen_nslots;
   int scen_slot[NSLOT][4];
+  int scen_fdelay[112];
   /* dumps */
   FILE *f_elem, *f_feed;
   /* signal levels of the expectations */
@@ -355,6 +356,7 @@ int tb_scenario(const char *path)
   }
   memset(&tb.tones, 0, sizeof(tb.tones));
   tb.scen_nslots = 0;
+  memset(tb.scen_fdelay, 0, sizeof(tb.scen_fdelay));
   tb.scen_steps = 0;
   tb.scen_a_scale = 0xFF;
   tb.scen_s_scale = 0x7;
@@ -415,6 +417,12 @@ int tb_scenario(const char *path)
         if (tile == tb.position) tb.tbl[TBL_WGT_A][s * WPS + e % NE] = w;
         else if (tile < tb.nup) tb.up_wgt[tile][s * WPS + e % NE] = w;
       } else bad++;
+    } else if (!strcmp(key, "fdelay")) {
+      int e, d;
+      if (sscanf(line, "%*s %d %d", &e, &d) == 2 && e >= 0 && e < 112 && d >= -256 &&
+          d <= 255)
+        tb.scen_fdelay[e] = d;
+      else bad++;
     } else bad++;
   }
   fclose(f);
@@ -430,6 +438,19 @@ int tb_scen_a_scale(void) { return tb.scen_a_scale; }
 int tb_scen_s_scale(void) { return tb.scen_s_scale; }
 int tb_scen_nslots(void) { return tb.scen_nslots; }
 int tb_scen_slot(int i, int field) { return tb.scen_slot[i][field & 3]; }
+int tb_scen_fdelay(int e) { return (e >= 0 && e < 112) ? tb.scen_fdelay[e] : 0; }
+
+/* standby fine delays of the scenario on every tile model, each with its
+ * own elements; the chip's lanes are written by the testbench */
+void tb_scen_fdelay_models(void)
+{
+  for (int l = 0; l < NE; l++) {
+    gdb_tile_write_reg(tb.dut, 0x1C0 + 4 * l,
+                       (unsigned)tb.scen_fdelay[tb.position * NE + l] & 0x1FFu);
+    for (int u = 0; u < tb.nup; u++)
+      gdb_tile_write_reg(tb.up[u], 0x1C0 + 4 * l, (unsigned)tb.scen_fdelay[u * NE + l] & 0x1FFu);
+  }
+}
 
 /* ----------------------------------------------------------------------------
  * Setup
@@ -540,6 +561,18 @@ int tb_model_cmd(int w0, int w1, int w2, int w3, int w4, int w5, int w6,
   }
   return st | (detail << 16);
 }
+
+/* the same, judged against the chip's ACQUIRED and FRAME_COUNT at the write,
+ * for a write while the model runs behind the chip */
+void tb_model_reg_at(int offset, int value, int acquired, int frame_count)
+{
+  gdb_tile_write_reg_at(tb.dut, offset, (unsigned)value, acquired, (unsigned)frame_count);
+  for (int u = 0; u < tb.nup; u++)
+    gdb_tile_write_reg_at(tb.up[u], offset, (unsigned)value, acquired, (unsigned)frame_count);
+}
+
+int tb_model_cal_status(void) { return (int)gdb_tile_cal_status(tb.dut); }
+int tb_model_frame(void) { return (int)gdb_tile_frame(tb.dut); }
 
 long long tb_model_counter(int idx)
 {
@@ -863,6 +896,106 @@ void tb_casc_tick(long long cycle)
 }
 
 /* ----------------------------------------------------------------------------
+ * Beamlets captured at the cascade output
+ * ------------------------------------------------------------------------- */
+#define CAP_STEPS 64
+#define CAP_SLOTS 256
+
+static struct {
+  int on, first, count;
+  int val[CAP_STEPS][CAP_SLOTS][2];
+  int ref[CAP_STEPS][CAP_SLOTS][2];
+  unsigned char seen[CAP_STEPS][CAP_SLOTS];
+} cap;
+
+/* slots first to first + count - 1 of every step from now on */
+void tb_cap_start(int first, int count)
+{
+  memset(cap.val, 0, sizeof(cap.val));
+  memset(cap.seen, 0, sizeof(cap.seen));
+  cap.on = 1;
+  cap.first = first;
+  cap.count = count < 0 ? 0 : (count > CAP_SLOTS ? CAP_SLOTS : count);
+}
+
+static void cap_beat(long long m, int beat, const int got[4])
+{
+  if (!cap.on || m < 0 || m >= CAP_STEPS) return;
+  for (int p = 0; p < 2; p++) {
+    int k = 2 * beat + p - cap.first;
+    if (k < 0 || k >= cap.count) continue;
+    cap.val[m][k][0] = got[2 * p];
+    cap.val[m][k][1] = got[2 * p + 1];
+    cap.seen[m][k] = 1;
+  }
+}
+
+/* the capture of this run becomes the reference of the next */
+void tb_cap_keep(void) { memcpy(cap.ref, cap.val, sizeof(cap.ref)); }
+
+/* slot samples of steps m0 to m1 missing or differing from the reference */
+long long tb_cap_diff(int m0, int m1)
+{
+  long long n = 0;
+  for (int m = m0; m <= m1 && m < CAP_STEPS; m++)
+    for (int k = 0; k < cap.count; k++)
+      if (!cap.seen[m][k] || cap.val[m][k][0] != cap.ref[m][k][0] ||
+          cap.val[m][k][1] != cap.ref[m][k][1])
+        n++;
+  return n;
+}
+
+/* sums of z_a conj(z_b) and of both powers over steps m0 to m1; returns the
+ * number of steps missing */
+static int cap_sums(int a, int b, int m0, int m1, double *re, double *im, double *pa,
+                    double *pb)
+{
+  int missing = 0;
+  *re = *im = *pa = *pb = 0;
+  a -= cap.first;
+  b -= cap.first;
+  if (a < 0 || b < 0 || a >= cap.count || b >= cap.count) return m1 - m0 + 1;
+  for (int m = m0; m <= m1 && m < CAP_STEPS; m++) {
+    if (!cap.seen[m][a] || !cap.seen[m][b]) {
+      missing++;
+      continue;
+    }
+    double ai = cap.val[m][a][0], aq = cap.val[m][a][1];
+    double bi = cap.val[m][b][0], bq = cap.val[m][b][1];
+    *re += ai * bi + aq * bq;
+    *im += aq * bi - ai * bq;
+    *pa += ai * ai + aq * aq;
+    *pb += bi * bi + bq * bq;
+  }
+  return missing;
+}
+
+/* phase of slot a against slot b in degrees, -180 to 180 */
+double tb_cap_phase(int a, int b, int m0, int m1)
+{
+  double re, im, pa, pb;
+  if (cap_sums(a, b, m0, m1, &re, &im, &pa, &pb)) error_msg("slots %d, %d not captured", a, b);
+  return atan2(im, re) * 180.0 / M_PI;
+}
+
+/* amplitude of slot a against slot b in dB */
+double tb_cap_gain_db(int a, int b, int m0, int m1)
+{
+  double re, im, pa, pb;
+  if (cap_sums(a, b, m0, m1, &re, &im, &pa, &pb)) error_msg("slots %d, %d not captured", a, b);
+  return (pa > 0 && pb > 0) ? 10.0 * log10(pa / pb) : -999.0;
+}
+
+/* RMS magnitude of a slot in LSB */
+double tb_cap_level(int a, int m0, int m1)
+{
+  double re, im, pa, pb;
+  int missing = cap_sums(a, a, m0, m1, &re, &im, &pa, &pb);
+  int n = m1 - m0 + 1 - missing;
+  return n > 0 ? sqrt(pa / n) : 0;
+}
+
+/* ----------------------------------------------------------------------------
  * Scoreboards
  * ------------------------------------------------------------------------- */
 static step_rec_t *find_step(unsigned frame, unsigned step, unsigned frame_mask)
@@ -903,6 +1036,7 @@ static int casc_check(int i0, int q0, int i1, int q1, int tag_lo, int tag_hi,
   const int *e = &s->casc[b * 4];
   int got[4] = {sext((unsigned)i0, 24), sext((unsigned)q0, 24),
                 sext((unsigned)i1, 24), sext((unsigned)q1, 24)};
+  cap_beat(s->step, b, got);
   if (got[0] != e[0] || got[1] != e[1] || got[2] != e[2] || got[3] != e[3])
     error_msg("cascade step %lld beat %d: data (%d,%d,%d,%d) expected (%d,%d,%d,%d)",
               s->step, beat, got[0], got[1], got[2], got[3], e[0], e[1], e[2], e[3]);

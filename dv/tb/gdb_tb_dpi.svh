@@ -16,6 +16,8 @@ import "DPI-C" function int tb_scen_a_scale();
 import "DPI-C" function int tb_scen_s_scale();
 import "DPI-C" function int tb_scen_nslots();
 import "DPI-C" function int tb_scen_slot(input int i, input int field);
+import "DPI-C" function int tb_scen_fdelay(input int e);
+import "DPI-C" function void tb_scen_fdelay_models();
 
 // Reference model
 import "DPI-C" function void tb_model_reg(input int offset, input int value);
@@ -23,6 +25,10 @@ import "DPI-C" function int tb_model_cmd(input int w0, input int w1, input int w
                                          input int w4, input int w5, input int w6,
                                          input int tbl_id, input int tbl_avail,
                                          input int enabled, input int mirror);
+import "DPI-C" function void tb_model_reg_at(input int offset, input int value,
+                                             input int acquired, input int frame_count);
+import "DPI-C" function int tb_model_cal_status();
+import "DPI-C" function int tb_model_frame();
 import "DPI-C" function longint tb_model_counter(input int idx);
 import "DPI-C" function void tb_model_lane_full(input int lane, input longint cycle);
 import "DPI-C" function int tb_model_bank_valid();
@@ -87,6 +93,15 @@ import "DPI-C" function int tb_model_sealed();
 import "DPI-C" function int tb_up_active_bank(input int u);
 import "DPI-C" function void tb_pending_flush();
 import "DPI-C" function int tb_pending();
+
+// Beamlets at the cascade output
+import "DPI-C" function void tb_cap_start(input int first, input int count);
+import "DPI-C" function void tb_cap_keep();
+import "DPI-C" function longint tb_cap_diff(input int m0, input int m1);
+import "DPI-C" function real tb_cap_phase(input int a, input int b, input int m0, input int m1);
+import "DPI-C" function real tb_cap_gain_db(input int a, input int b, input int m0,
+                                            input int m1);
+import "DPI-C" function real tb_cap_level(input int a, input int m0, input int m1);
 
 // Dumps
 import "DPI-C" function void tb_dump_open(input string dir);

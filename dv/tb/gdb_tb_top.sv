@@ -833,13 +833,13 @@ module gdb_tb_top;
     check_counters();
   endtask
 
-  task automatic test_accuracy();
+  task automatic test_accuracy(input string scenario, input bit fine = 1'b0);
     int steps;
     position = 6;
     chain_length = 7;
     hop = 40;
     tb_init(position, chain_length, seed, StimRandom, 0);
-    steps = tb_scenario({cases_dir, "/accuracy_scenario.txt"});
+    steps = tb_scenario({cases_dir, "/", scenario});
     if (steps <= 0) fail("accuracy scenario holds no steps");
     tb_dump_open(out_dir);
     chip_reset();
@@ -848,6 +848,20 @@ module gdb_tb_top;
     setup_pfb();
     reg_wr(RegFftAScale, tb_scen_a_scale());
     reg_wr(RegFftSScale, tb_scen_s_scale());
+    // every tile model takes the fine delays of its own elements
+    if (fine) begin
+      int nonzero = 0;
+      for (int e = 0; e < NumElem; e++) begin
+        int value = tb_scen_fdelay(position * NumElem + e);
+        srv(SrvWrite, RegElemFdelay + 4 * e, value & 'h1FF);
+        reg_expect(RegElemFdelay + 4 * e, 32'hFFFF_FFFF, value & 'h1FF, "standby fine delay");
+        if (value != 0) nonzero++;
+      end
+      if (nonzero != NumElem) fail($sformatf("%0d lanes without a fine delay", NumElem - nonzero));
+      tb_scen_fdelay_models();
+      cal_adopt();
+      reg_expect(RegCalStatus, 32'h3FF, 32'h201, "CAL_STATUS after the adoption");
+    end
     setup_weights(0, 0, 2, 1'b0);
     for (int i = 0; i < tb_scen_nslots(); i++) begin
       map_slot(0, tb_scen_slot(i, 0), tb_scen_slot(i, 1), tb_scen_slot(i, 2), tb_scen_slot(i, 3));
@@ -1090,6 +1104,7 @@ module gdb_tb_top;
   `include "gdb_tests_edge.svh"
   `include "gdb_tests_buserr.svh"
   `include "gdb_tests_tail.svh"
+  `include "gdb_tests_cal.svh"
 
   // ---------------------------------------------------------------------------
   // Main
@@ -1105,6 +1120,7 @@ module gdb_tb_top;
       "single":   watchdog = 3_000_000;
       "onesub":   watchdog = 4_000_000;
       "accuracy": watchdog = 3_000_000;
+      "accuracy-fdly": watchdog = 3_000_000;
       default:    watchdog = 1_500_000;
     endcase
     is_tail = 1'b1;
@@ -1127,7 +1143,8 @@ module gdb_tb_top;
         is_tail = 1'b0;
         `GDB_TB_TEST(test_mid())
       end
-      "accuracy": `GDB_TB_TEST(test_accuracy())
+      "accuracy": `GDB_TB_TEST(test_accuracy("accuracy_scenario.txt"))
+      "accuracy-fdly": `GDB_TB_TEST(test_accuracy("accuracy_fdly_scenario.txt", 1'b1))
       "jitter":   `GDB_TB_TEST(test_jitter())
       "onesub":   `GDB_TB_TEST(test_onesub())
       "clip":     `GDB_TB_TEST(test_clip())
@@ -1149,6 +1166,7 @@ module gdb_tb_top;
         if (!found) run_edge_test(test_name, found);
         if (!found) run_buserr_test(test_name, found);
         if (!found) run_tail_test(test_name, found);
+        if (!found) run_cal_test(test_name, found);
         if (!found) fail({"unknown test ", test_name});
       end
     endcase
