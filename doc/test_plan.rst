@@ -157,6 +157,10 @@ model. The step counts below are steps of 1,280 cycles.
    * - test-top-accuracy
      - tail of seven, 112 elements, tones at -12 dBFS from the scenario in
        ``dv/tests/cases``, 64 steps, then the accuracy figure
+   * - test-top-accuracy-fdly
+     - the accuracy test with a link delay of up to one sample on each of
+       the 112 elements and the fine delays that cancel it, adopted on every
+       tile, measured against the NumPy model with the same fine delays
    * - test-top-jitter
      - tail of two, element jitter and skew, feeder TREADY four cycles in
        five with upstream skew at its limit (alternating +64 and -64 beats),
@@ -366,12 +370,40 @@ model. The step counts below are steps of 1,280 cycles.
        tail's degraded steps, the head back at the next frame with its beats
        ahead of the mid's (hop latency 48), every beat, feeder sample and
        counter of the three tiles against the model
+   * - test-top-chain-cal
+     - three real tiles, each with its own standby gains, delays and fine
+       delays, written with a first write of ELEM_FDELAY in the first cycle
+       after the reset. Every tile adopts at a named frame (CAL_BUSY while
+       pending, no set mismatch), a named frame in progress is LATE on every
+       tile, then the head keeps its set while the mid and tail adopt at the
+       next frame, so the mid counts one set mismatch per step and the tail
+       counts degraded steps. A pending adoption is cancelled by the
+       disable. CAL_STATUS, CAL_DONE and CAL_ERROR after each case, every
+       beat, feeder sample and counter against the model
    * - test-top-hitless
      - tail of one at full load for 64 frames, a commit at every frame
        boundary after a full wload and 512 maps, every switch beat and
        feeder sample and every counter against the model
    * - test-top-hitless6
      - the same over six frames, for a quick look, outside make test
+   * - test-top-cal-rules
+     - head of two, each CAL_ADOPT outcome of the interface document:
+       adopted at once while disabled, NEXT at the acquisition start,
+       CAL_BUSY while pending and while IN_FLIGHT, LATE for the frame in
+       progress and a past one, a named next frame adopted at its step 0
+       (set bit of every cascade step checked at the port), cancelled by a
+       disable and by a frame start that takes FRAME_PRESET, removed by a
+       reset. Standby writes without an adoption, ELEM_FDELAY and CAL_FRAME
+       written in the first cycle after a reset, CAL_STATUS and the
+       interrupts against the interface rules and the model
+   * - test-top-fdly-align
+     - head of two, eight tones at sub-channel centres through converter
+       links with fractional delays (``dv/py/gen_fdly_scenario.py``), each
+       slot one element on one sub-channel. Without fine delays the phases
+       must spread beyond 0.5 degrees, standby fine delays without an
+       adoption must leave every beamlet unchanged, and the adopted fine
+       delays must bring every element within 0.5 degrees and 0.05 dB of
+       element 0 at every sub-channel, every beat against the model
    * - test-top-reduced-single, test-top-reduced-commit,
        test-top-reduced-sched-driver
      - the same tests of single, commit and sched-driver at the reduced
@@ -875,3 +907,10 @@ Beat 1,151 (monitor slot 2,302) waits while the enable is set again, and the
 beat valid from gdb_csc to gdb_mon, probed in the RTL, must stay low until the
 held beat has been taken. No mon is armed, so the check is on that valid and
 not on a result block.
+
+A CAL_ADOPT write that reaches the ingress in the cycle of a frame start is
+not run. The ports give the cycle in which the strobe sample is accepted, but
+not the cycle in which the ingress takes it as a frame start, so the write
+cannot be aimed at that cycle without a probe. The preset and the reset with
+an adoption pending are run on one tile in test-top-cal-rules, and only the
+disable is run on the chain of three tiles.

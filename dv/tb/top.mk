@@ -77,6 +77,15 @@
 #   buserr      SLVERR and DECERR on ring reads, table reads, status writes
 #               and stats blocks, DECERR and OKAY on mon blocks, control
 #               port SLVERR
+#   cal-rules   head of 2, CAL_ADOPT while disabled, NEXT and a named frame
+#               while enabled, CAL_BUSY while pending and in flight, LATE,
+#               cancelled by a disable and by a preset, removed by a reset,
+#               register writes in the first cycle after each reset
+#   fdly-align  head of 2, fdly_align_scenario.txt, single-element beamlets on
+#               eight sub-channels without, with standby and with adopted
+#               fine delays, phase and amplitude against element 0
+#   accuracy-fdly  accuracy with link delays and fine delays on all 112
+#               elements, accuracy_fdly_scenario.txt, then accuracy.py
 # +skew_mode=N, +casc_ready=N and +feed_ready=N in the run flags override the
 # upstream skew pattern (3: -32, 4: +32, 5: +64, 6: -64 beats) and the TREADY
 # patterns (0 always ready, 1 low 1 in 64, 2 high 4 in 5).
@@ -102,7 +111,8 @@ TOP_NAMES  := single mid accuracy jitter onesub clip reset commit lanes mapecc \
               sched-cycle-mid-late sched-casc-lag sched-casc-wait lanes-overflow \
               mon mon7 monrules stats \
               wgterr ports mon-head mon-mid mon-stall casc-disable mapzero \
-              scrub-table scrub-swap buserr tail-disable tail-blip head-blip
+              scrub-table scrub-swap buserr tail-disable tail-blip head-blip \
+              cal-rules fdly-align
 TOP_BEACON := mon mon7 monrules mon-head mon-mid mon-stall
 
 # rebuild when any RTL file changes
@@ -158,7 +168,16 @@ test-top-accuracy: $(TOP_BIN) $(PY_STAMP)
 	  status=$$?; $(PYTHON) $(GDB_ROOT)/dv/py/accuracy.py $(TOP_BLD)/accuracy || status=1; \
 	  exit $$status
 
-TOP_TESTS += $(addprefix test-top-,$(TOP_NAMES))
+.PHONY: test-top-accuracy-fdly
+test-top-accuracy-fdly: $(TOP_BIN) $(PY_STAMP)
+	@mkdir -p $(TOP_BLD)/accuracy-fdly
+	cd $(TOP_BLD)/accuracy-fdly && $(TOP_BIN) +test=accuracy-fdly \
+	  +outdir=$(TOP_BLD)/accuracy-fdly +cases=$(TOP_CASES) $(VRUN_FLAGS); \
+	  status=$$?; $(PYTHON) $(GDB_ROOT)/dv/py/accuracy.py $(TOP_BLD)/accuracy-fdly \
+	  --scenario $(TOP_CASES)/accuracy_fdly_scenario.txt || status=1; \
+	  exit $$status
+
+TOP_TESTS += $(addprefix test-top-,$(TOP_NAMES)) test-top-accuracy-fdly
 
 # -----------------------------------------------------------------------------
 # Reduced layout configuration (GDB_REDUCED): the same testbench, RTL and

@@ -9,6 +9,9 @@
 # hitless6  the same over six frames, for a quick look
 # cut       head disabled in step 252 while the link to the mid is held, the
 #           mid's short and silent steps, the head back at the next frame
+# cal       every tile adopts its standby calibration at a named frame, a
+#           late adoption, then the head keeps its set while the mid and tail
+#           adopt, and a pending adoption cancelled by the disable
 # The port assertions of the top testbench are bound into every tile. Reset
 # falls before the first clock edge, so that the chips' own assertions never
 # see the random power-up state, and the bound checks start one edge after the
@@ -51,7 +54,7 @@ $(CHAIN_BLD)/chain1/Vchain1: VSIM_OPT := -O2
 $(eval $(call CHAIN_BUILD_RULE,chain3,3,$(CHAIN3_THREADS)))
 $(eval $(call CHAIN_BUILD_RULE,chain1,1,$(CHAIN1_THREADS)))
 
-.PHONY: test-top-chain test-top-hitless test-top-hitless6 test-top-chain-cut
+.PHONY: test-top-chain test-top-hitless test-top-hitless6 test-top-chain-cut test-top-chain-cal
 # Every test runs in a folder of its own beside its binary, so tests of one
 # binary can run at once without overwriting each other's coverage file.
 # $(1) test name, $(2) binary, $(3) test plusargs
@@ -69,6 +72,9 @@ test-top-chain: $(CHAIN_BLD)/chain3/Vchain3
 test-top-chain-cut: $(CHAIN_BLD)/chain3/Vchain3
 	$(call CHAIN_TEST_RUN,chain-cut,chain3,+test=cut +hop=48)
 
+test-top-chain-cal: $(CHAIN_BLD)/chain3/Vchain3
+	$(call CHAIN_TEST_RUN,chain-cal,chain3,+test=cal)
+
 # The binary is built inside the recipe, so the build and the 64-frame run
 # hold one job slot from the start. As a prerequisite, make would build it
 # first but start the run only after its first pass over every other target.
@@ -79,5 +85,5 @@ test-top-hitless:
 test-top-hitless6: $(CHAIN_BLD)/chain1/Vchain1
 	$(call CHAIN_TEST_RUN,hitless6,chain1,+test=hitless +frames=6)
 
-TOP_TESTS  += test-top-chain test-top-chain-cut test-top-hitless
+TOP_TESTS  += test-top-chain test-top-chain-cut test-top-chain-cal test-top-hitless
 LONG_TESTS += test-top-hitless

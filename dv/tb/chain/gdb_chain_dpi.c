@@ -294,6 +294,7 @@ void ch_disable(void)
 int ch_commit_status(int tile) { return (int)gdb_tile_commit_status(ch.tile[tile]); }
 int ch_commit_frame(int tile) { return (int)gdb_tile_commit_frame(ch.tile[tile]); }
 int ch_commit_irq(int tile) { return (int)gdb_tile_irq(ch.tile[tile]); }
+int ch_cal_status(int tile) { return (int)gdb_tile_cal_status(ch.tile[tile]); }
 int ch_active_bank(int tile) { return gdb_tile_active_bank(ch.tile[tile]); }
 int ch_bank_valid(int tile) { return gdb_tile_bank_valid(ch.tile[tile]); }
 int ch_chain(int tile) { return gdb_tile_chain(ch.tile[tile]); }

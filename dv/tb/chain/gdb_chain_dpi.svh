@@ -21,6 +21,7 @@ import "DPI-C" function void ch_disable();
 import "DPI-C" function int ch_commit_status(input int tile);
 import "DPI-C" function int ch_commit_frame(input int tile);
 import "DPI-C" function int ch_commit_irq(input int tile);
+import "DPI-C" function int ch_cal_status(input int tile);
 import "DPI-C" function int ch_active_bank(input int tile);
 import "DPI-C" function int ch_bank_valid(input int tile);
 import "DPI-C" function int ch_chain(input int tile);

@@ -153,6 +153,7 @@ module gdb_tb_chain;
         .cycle_i          (cycle),
         .chain_test_i     (test_name == "chain"),
         .cut_test_i       (test_name == "cut"),
+        .cal_test_i       (test_name == "cal"),
         .hop_i            (hop),
         .frames_i         (frames),
         .nmaps_i          (nmaps),
@@ -252,6 +253,7 @@ module gdb_tb_chain;
     void'($value$plusargs("hop=%d", hop));
     for (int l = 0; l < NumElem; l++) u_lanes.lane_skew[l] = l % 3;
     total_steps = (test_name == "chain") ? 2 * StepsPerFrame + 8
+                : (test_name == "cal") ? 2 * StepsPerFrame + 40
                 : (test_name == "cut") ? StepsPerFrame + 24
                 : longint'(frames) * StepsPerFrame + 6;
     watchdog = 3_000_000 + total_steps * StepCycles * 11 / 10;
@@ -312,6 +314,18 @@ module gdb_tb_chain;
         if (ch_swaps(t) != 1)
           fail($sformatf("tile %0d swapped %0d times, once planned", t, ch_swaps(t)));
       end
+    end else if (test_name == "cal") begin
+      for (int t = 0; t < NumTiles; t++) begin
+        $display("tile %0d: %0d calibration set mismatches, %0d degraded steps", t,
+                 ch_counter(t, 47), ch_counter(t, 33));
+        if (ch_swaps(t) != 0) fail($sformatf("tile %0d swapped banks without a commit", t));
+      end
+      // The head keeps its set at the last frame, so only the mid sees
+      // another set upstream and only the tail counts degraded steps
+      if (ch_counter(0, 47) != 0 || ch_counter(2, 47) != 0 || ch_counter(1, 47) == 0) begin
+        fail("calibration set mismatches modelled on another tile than the mid");
+      end
+      if (ch_counter(2, 33) == 0) fail("no degraded step modelled at the tail");
     end else if (test_name == "cut") begin
       if (ch_steps_due(0) != total_steps - (StepsPerFrame - CutStep - 1)) begin
         fail($sformatf("head due in %0d steps", ch_steps_due(0)));

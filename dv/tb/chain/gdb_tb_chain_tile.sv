@@ -13,6 +13,7 @@ module gdb_tb_chain_tile
     input  longint                                       cycle_i,
     input  bit                                           chain_test_i,
     input  bit                                           cut_test_i,
+    input  bit                                           cal_test_i,
     input  int                                           hop_i,
     input  int                                           frames_i,
     input  int                                           nmaps_i,
@@ -67,7 +68,13 @@ module gdb_tb_chain_tile
   localparam logic [11:0] RegChain = 12'h038;
   localparam logic [11:0] RegHopLatency = 12'h03C;
   localparam logic [11:0] RegBankValid = 12'h050;
+  localparam logic [11:0] RegCalFrame = 12'h06C;
+  localparam logic [11:0] RegCalAdopt = 12'h070;
+  localparam logic [11:0] RegCalStatus = 12'h074;
+  localparam logic [11:0] RegElemGain = 12'h080;
+  localparam logic [11:0] RegElemDelay = 12'h0C0;
   localparam logic [11:0] RegCounter = 12'h100;
+  localparam logic [11:0] RegElemFdelay = 12'h1C0;
 
   localparam int StatusEnabled = 0;
   localparam int StatusReady = 1;
@@ -440,7 +447,7 @@ module gdb_tb_chain_tile
   // Script of this tile's software
   // -------------------------------------------------------------------------
   task automatic setup();
-    int maps = (chain_test_i || cut_test_i) ? nmaps_i : NumSlots;
+    int maps = (chain_test_i || cut_test_i || cal_test_i) ? nmaps_i : NumSlots;
     wait_status(StatusReady, 1'b1, 50_000);
     cmd_ring_init(RingBase, RingEntries);
     write_reg(RegIrqEnable, 32'hC);
@@ -539,7 +546,87 @@ module gdb_tb_chain_tile
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Calibration adoption across the chain
+  // ---------------------------------------------------------------------------
+  localparam logic [31:0] CalStatusMask = 32'h3FF;
+  localparam logic [31:0] IrqCalBoth = 32'h1800;
+  localparam int CalErrCounter = 47;
+
+  // CAL_STATUS, the calibration interrupts and counter 47 against the model
+  task automatic check_cal_state(input string what, input bit with_counter = 1'b1);
+    logic [31:0] data;
+    reg_read(RegCalStatus, data);
+    $display("[%0d] tile %0d: %s: CAL_STATUS %03h, model %03h", cycle_i, Index, what,
+             data & CalStatusMask, ch_cal_status(Index) & CalStatusMask);
+    if (((data ^ ch_cal_status(Index)) & CalStatusMask) != '0) begin
+      fail($sformatf("%s: CAL_STATUS %03h, model %03h", what, data & CalStatusMask,
+                     ch_cal_status(Index) & CalStatusMask));
+    end
+    reg_expect(RegIrqStatus, IrqCalBoth, ch_commit_irq(Index), {what, ": CAL_DONE and CAL_ERROR"});
+    // the chip counts a step when it leaves, so the count is compared only
+    // where no mismatch can be in flight
+    if (with_counter) begin
+      reg_expect(RegCounter + 12'(4 * CalErrCounter), 32'hFFFF_FFFF,
+                 ch_counter(Index, CalErrCounter), {what, ": counter 47"});
+    end
+    write_reg(RegIrqStatus, IrqCalBoth);
+  endtask
+
+  // Standby gain, delay and fine delay of every lane, different on every tile
+  task automatic cal_standby(input int salt, input bit fine_only);
+    for (int e = 0; e < NumElem; e++) begin
+      logic [15:0] gain_i = 16'(16384 - 131 * ((e + salt) % 5));
+      logic [15:0] gain_q = 16'(173 * ((e * 5 + salt) % 7) - 500);
+      logic [31:0] fine = 32'((e * 53 + salt * 89 + 17) % 512);
+      if (!fine_only) begin
+        write_reg(RegElemGain + 12'(4 * e), {gain_q, gain_i});
+        write_reg(RegElemDelay + 12'(4 * e), 32'((e + salt) % 4));
+        reg_expect(RegElemGain + 12'(4 * e), 32'hFFFF_FFFF, {gain_q, gain_i}, "standby gain");
+      end
+      write_reg(RegElemFdelay + 12'(4 * e), fine);
+      reg_expect(RegElemFdelay + 12'(4 * e), 32'hFFFF_FFFF, fine, "standby fine delay");
+    end
+  endtask
+
+  task automatic cal_adopt_frame(input int unsigned frame);
+    write_reg(RegCalFrame, frame);
+    write_reg(RegCalAdopt, 32'h0);
+  endtask
+
+  // Every tile adopts at frame preset + 1, a late adoption changes nothing,
+  // then the head keeps its set while the others adopt at preset + 2
+  task automatic run_cal();
+    wait_model_step(20 + 6 * Index);
+    cal_standby(Index, 1'b0);
+    cal_adopt_frame(preset_i + 1);
+    check_cal_state("named frame pending");
+    write_reg(RegCalAdopt, 32'h1);
+    check_cal_state("CAL_ADOPT while pending");
+
+    wait_model_step(StepsPerFrame + 12);
+    wait_output_step(StepsPerFrame + 6);
+    check_cal_state("every tile adopted");
+
+    wait_model_step(StepsPerFrame + 20 + 6 * Index);
+    cal_adopt_frame(preset_i + 1);
+    check_cal_state("named frame in progress");
+    if (Index != 0) begin
+      cal_standby(Index + 7, 1'b1);
+      cal_adopt_frame(preset_i + 2);
+      check_cal_state("named frame pending, head not adopting");
+    end
+
+    wait_model_step(2 * StepsPerFrame + 30);
+    wait_output_step(2 * StepsPerFrame + 24);
+    check_cal_state("chain split between the sets", 1'b0);
+    cal_adopt_frame(preset_i + 6);
+    check_cal_state("pending before the disable", 1'b0);
+  endtask
+
   task automatic finish();
+    // the model takes the disable of this tile with the write
+    if (cal_test_i) ch_reg(Index, int'(RegCtrl), 0);
     reg_write(RegCtrl, 32'h0);
     running = 1'b0;
     wait_status(StatusEnabled, 1'b0, 10_000);
@@ -561,6 +648,19 @@ module gdb_tb_chain_tile
 
   initial begin : script
     started = -1;
+    // a write in the first cycle after the reset, read back once ready
+    if (cal_test_i) begin
+      logic [1:0] resp;
+      logic [31:0] value = 32'hCAFE_FF00 | 32'(23 * (Index + 1));
+      @(posedge rst_ni);
+      u_tile.u_drv.write(RegElemFdelay + 12'(4 * Index), value, resp);
+      if (resp != 2'b00) fail("ELEM_FDELAY write in the first cycle after reset refused");
+      ch_reg(Index, int'(RegElemFdelay) + 4 * Index, int'(value));
+      reg_expect(RegElemFdelay + 12'(4 * Index), 32'hFFFF_FFFF, value & 32'h1FF,
+                 "ELEM_FDELAY written at reset release");
+      $display("[%0d] tile %0d: ELEM_FDELAY[%0d] written at reset release reads %03h", cycle_i,
+               Index, Index, value & 32'h1FF);
+    end
     wait (phase_i == PhaseSetup && rst_ni && cycle_i > 40);
     setup();
     setup_done_o = 1'b1;
@@ -569,10 +669,12 @@ module gdb_tb_chain_tile
     enabled_o = 1'b1;
     wait (phase_i == PhaseRun);
     if (chain_test_i) run_chain();
+    else if (cal_test_i) run_cal();
     else if (!cut_test_i) run_hitless();
     script_done_o = 1'b1;
     wait (phase_i == PhaseFinish);
     finish();
+    if (cal_test_i) check_cal_state("disabled while pending");
     check_counters();
     if (u_tile.u_mem.protocol_errors != 0) fail("memory port rules broken");
     if (u_tile.u_drv.errors != 0) fail($sformatf("%0d control port errors", u_tile.u_drv.errors));
