@@ -28,8 +28,12 @@ module gdb_tb_top;
   localparam int unsigned RegEccInject = 'h04C;
   localparam int unsigned RegBankValid = 'h050;
   localparam int unsigned RegMapErrLog = 'h058;
+  localparam int unsigned RegCalFrame = 'h06C;
+  localparam int unsigned RegCalAdopt = 'h070;
+  localparam int unsigned RegCalStatus = 'h074;
   localparam int unsigned RegElemGain = 'h080;
   localparam int unsigned RegCounter = 'h100;
+  localparam int unsigned RegElemFdelay = 'h1C0;
 
   localparam int unsigned StatusEnabled = 0;
   localparam int unsigned StatusReady = 1;
@@ -396,6 +400,11 @@ module gdb_tb_top;
   task automatic reg_wr(input int unsigned addr, input int unsigned data);
     srv(SrvWrite, addr, data);
     tb_model_reg(int'(addr), int'(data));
+  endtask
+
+  // Adopts the standby calibration set, at once while disabled
+  task automatic cal_adopt(input bit next = 1'b1);
+    reg_wr(RegCalAdopt, 32'(next));
   endtask
 
   task automatic reg_rd(input int unsigned addr, output int unsigned data);
@@ -824,13 +833,13 @@ module gdb_tb_top;
     check_counters();
   endtask
 
-  task automatic test_accuracy();
+  task automatic test_accuracy(input string scenario, input bit fine = 1'b0);
     int steps;
     position = 6;
     chain_length = 7;
     hop = 40;
     tb_init(position, chain_length, seed, StimRandom, 0);
-    steps = tb_scenario({cases_dir, "/accuracy_scenario.txt"});
+    steps = tb_scenario({cases_dir, "/", scenario});
     if (steps <= 0) fail("accuracy scenario holds no steps");
     tb_dump_open(out_dir);
     chip_reset();
@@ -839,6 +848,20 @@ module gdb_tb_top;
     setup_pfb();
     reg_wr(RegFftAScale, tb_scen_a_scale());
     reg_wr(RegFftSScale, tb_scen_s_scale());
+    // every tile model takes the fine delays of its own elements
+    if (fine) begin
+      int nonzero = 0;
+      for (int e = 0; e < NumElem; e++) begin
+        int value = tb_scen_fdelay(position * NumElem + e);
+        srv(SrvWrite, RegElemFdelay + 4 * e, value & 'h1FF);
+        reg_expect(RegElemFdelay + 4 * e, 32'hFFFF_FFFF, value & 'h1FF, "standby fine delay");
+        if (value != 0) nonzero++;
+      end
+      if (nonzero != NumElem) fail($sformatf("%0d lanes without a fine delay", NumElem - nonzero));
+      tb_scen_fdelay_models();
+      cal_adopt();
+      reg_expect(RegCalStatus, 32'h3FF, 32'h201, "CAL_STATUS after the adoption");
+    end
     setup_weights(0, 0, 2, 1'b0);
     for (int i = 0; i < tb_scen_nslots(); i++) begin
       map_slot(0, tb_scen_slot(i, 0), tb_scen_slot(i, 1), tb_scen_slot(i, 2), tb_scen_slot(i, 3));
@@ -912,6 +935,7 @@ module gdb_tb_top;
     reg_wr(RegFftAScale, 0);
     reg_wr(RegFftSScale, 0);
     for (int e = 0; e < NumElem / 2; e++) reg_wr(RegElemGain + 4 * e, 32'h7FFF_7FFF);
+    cal_adopt();
     enable_and_run(28, 0);
     finish_run(28);
     check_counters();
@@ -1080,6 +1104,7 @@ module gdb_tb_top;
   `include "gdb_tests_edge.svh"
   `include "gdb_tests_buserr.svh"
   `include "gdb_tests_tail.svh"
+  `include "gdb_tests_cal.svh"
 
   // ---------------------------------------------------------------------------
   // Main
@@ -1095,6 +1120,9 @@ module gdb_tb_top;
       "single":   watchdog = 3_000_000;
       "onesub":   watchdog = 4_000_000;
       "accuracy": watchdog = 3_000_000;
+      "accuracy-fdly": watchdog = 3_000_000;
+      "cal-rules": watchdog = 4_000_000;
+      "fdly-align": watchdog = 2_500_000;
       default:    watchdog = 1_500_000;
     endcase
     is_tail = 1'b1;
@@ -1117,7 +1145,8 @@ module gdb_tb_top;
         is_tail = 1'b0;
         `GDB_TB_TEST(test_mid())
       end
-      "accuracy": `GDB_TB_TEST(test_accuracy())
+      "accuracy": `GDB_TB_TEST(test_accuracy("accuracy_scenario.txt"))
+      "accuracy-fdly": `GDB_TB_TEST(test_accuracy("accuracy_fdly_scenario.txt", 1'b1))
       "jitter":   `GDB_TB_TEST(test_jitter())
       "onesub":   `GDB_TB_TEST(test_onesub())
       "clip":     `GDB_TB_TEST(test_clip())
@@ -1139,6 +1168,7 @@ module gdb_tb_top;
         if (!found) run_edge_test(test_name, found);
         if (!found) run_buserr_test(test_name, found);
         if (!found) run_tail_test(test_name, found);
+        if (!found) run_cal_test(test_name, found);
         if (!found) fail({"unknown test ", test_name});
       end
     endcase
