@@ -186,3 +186,83 @@ The findings and their fixes are listed below.
      - test-top-mapecc (re-map of the slot to the same and to a free bin),
        test-cmd (slot shadow errors), make formal (gdb_own) and make
        formal-sva (gdb_own_formal_tb)
+
+2. Fine delay findings
+======================
+
+The fine delay and its calibration adoption were reviewed in the same way
+before their design work. The findings are listed below.
+
+.. list-table:: Fine delay review findings
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 22
+     - A commit re-points a beam at frame 40,960 and new fine delays are
+       written on all seven tiles. The weights swap at 40,960, each tile takes
+       its delays at its own next strobe, and the tail adds sums made with two
+       sets of delays.
+     - high
+     - The fine delay is element calibration, kept apart from the weights,
+       and its adoption is keyed to a named frame and checked along the chain
+       (rows 25 and 26).
+     - test-top-chain-cal, test-top-cal-rules
+   * - 23
+     - The phase is taken from the FFT output position. Position 3 carries bin
+       192, which is sub-channel -64, and the position gives a phase 47
+       degrees off at d = 128.
+     - medium
+     - The phase comes from the signed frequency index of the bin each sample
+       carries.
+     - test-fdly (every sub-channel of both configurations against the C
+       model), test-top-fdly-align
+   * - 24
+     - An adoption for frame 100 is named during frame 105. The ingress takes
+       the set at the strobe of 106, and the rotators wait for frame 100,
+       which never comes, so new integer delays run with old fine delays.
+     - high
+     - The ingress alone decides and toggles the calibration set bit in the
+       tag. The rotators hold both fine delay sets and select by the bit. A
+       named frame already past is refused as LATE, and a preset, a disable
+       or a reset cancels a pending adoption.
+     - test-ingress, test-fdly (set selection), test-top-cal-rules,
+       test-top-chain-cal
+   * - 25
+     - Seven tiles are armed for frame F, and the strobe of F falls between the
+       writes to tiles 2 and 3. Tiles 0 to 2 adopt at F and the others at
+       F + 1, and the sum mixes two calibrations for 256 steps without a flag.
+     - medium
+     - A late adoption is refused, never taken a frame late. The set bit
+       travels in the cascade tag, and gdb_csc counts a mismatch with the
+       upstream and sets the degraded flag.
+     - test-csc, test-top-chain-cal (one tile left on the old set)
+   * - 26
+     - A delay of t samples turns bin k by exp(-j 2 pi k t / K), so a phase of
+       +k d / 65,536 turns is an advance. n = 3 and d = 64, meant as 3.25
+       samples, give 2.75.
+     - medium
+     - The rotator turns sub-channel k by -k d / (256 K) turns, so the delay is
+       n + d / 256 samples.
+     - test-model (phase of known cases), test-py-fdly (realignment of
+       delayed tones), test-top-fdly-align
+   * - 27
+     - Set A is active, software writes set B, a strobe passes, then software
+       names F. The tile takes B at once and swaps back to A at F.
+     - medium
+     - The calibration registers are a standby copy, and a CAL_ADOPT write is
+       the only trigger.
+     - test-ingress, test-top-cal-rules (writes without an adoption change
+       nothing)
+   * - 28
+     - The settling after an adoption was given as twelve steps, but the
+       3,072-tap prototype spans 24 steps of 128 samples and the synthesis
+       bank adds about 24 more.
+     - low
+     - The datasheet states 24 steps at the sub-channel outputs and about 48
+       at the feeder.
+     - datasheet section 3.8. No test measures the settling length.
