@@ -665,7 +665,8 @@ word address (34 code words). A shadow visit reads one word. The tables and the
 shadow are walked side by side, bank 0 before bank 1 and in address order.
 
 A row is read only in a cycle in which the beamformer reads neither table of
-that bank and no table write goes to that bank. In the active bank these are
+that bank and no table write to that bank is on the table port or at the RAMs.
+In the active bank these are
 the idle cycles of each step, and the standby bank is free in nearly every
 cycle. A shadow word is read in a cycle without a command access to the
 shadow. After each visit, GAP free cycles (SCRUB_CTRL [15:8]) are left unused.
@@ -690,11 +691,13 @@ reaches the word after the scrubber read it or when it would meet a beamformer
 read of its bank, and a shadow write-back is dropped when a command write
 reaches the word first (section 7). The row or word is then visited again.
 
-Both table drops can be reached from the ports. A row read in cycle ``R``
-is decoded in ``R + 2``, and its corrected words go to the table port one
-at a time from ``R + 4``, each in a cycle without another table write and
-each reaching the RAMs one cycle later. The outcome for the first corrected
-word of the row is listed below.
+Both table drops can be reached from the ports. The table port is the output
+register of gdb_cmd, and a write on it reaches the RAMs one cycle later. A row
+read in cycle ``R`` is decoded in ``R + 2``. Its corrected words are taken into
+the port register one at a time from ``R + 4``, each in a cycle in which no
+command table write is taken, so they are on the table port from ``R + 5`` and
+reach the RAMs from ``R + 6``. The outcome for the first corrected word of the
+row is listed below, with the command table writes counted on the table port.
 
 .. list-table:: Table write-back against other accesses, row read in cycle R
    :header-rows: 1
@@ -703,14 +706,14 @@ word of the row is listed below.
      - Cycle on the table port or at the RAMs
      - Outcome
    * - Command table write to the word
-     - ``R`` to ``R + 2``
+     - ``R + 1`` to ``R + 3``
      - no write-back, row visited again
    * - Command table write to the word
-     - ``R + 3``, or later while the write-back still waits for a free
+     - ``R + 4``, or later while the write-back still waits for a free
        cycle of the table port
      - write-back dropped, row visited again
    * - Beamformer read of the bank
-     - the cycle the write-back reaches the RAMs, ``R + 5``
+     - the cycle the write-back reaches the RAMs, ``R + 6``
      - write-back dropped, row visited again
 
 A wload writes one word in every cycle, so once it has started no write-back
@@ -719,7 +722,7 @@ is dropped. A remap writes two bin table entries in the cycles before its map
 word, which also hold off a write-back. Because the scrubber reads a bank only
 in a cycle in which no table write goes to it, a row is read just before the
 command's first write to that bank or between two commands. The beamformer
-drops the first write-back of a row read in the last five idle cycles before a
+drops the first write-back of a row read in the last six idle cycles before a
 step reads the bank. In the active bank this can happen before any step, and a
 standby row read just before the decision point that activates its bank meets
 step 0 of the new bank.
@@ -1033,11 +1036,9 @@ a write.
 
 stats writes a snapshot of every counter to the result address with AWID 1.
 An unaligned address or a block that would cross a 4 kB boundary is
-BAD_FIELD. All counters are taken in one cycle. The counters take their events
-one cycle late, so the snapshot holds the events up to two cycles before it.
-With the clear bit set, every counter starts again from the events of the
-snapshot cycle and the cycle before, so no event is lost. The descriptor's
-status is
+BAD_FIELD. All counters are taken in one cycle. With the clear bit set, every
+counter takes in that same cycle only the events of that cycle, so no event
+is lost. The descriptor's status is
 written after the block's write response: OK, or BUS_ERROR on SLVERR or
 DECERR, in which case each counter gets its snapshot value added back
 (saturating), as if no clear had happened.
@@ -1317,7 +1318,9 @@ The bin tables are cleared by reset.
 
 The sources of the table port are served in the order sweep, fetch, exec and
 scrubber, and the scrubber writes only in a cycle that no other source uses.
-gdb_bfm drops a scrubber write-back that meets a beamformer read of its bank.
+The chosen write is registered in gdb_cmd, so every unit takes it from a flop
+one cycle after its source offered it. gdb_bfm drops a scrubber write-back
+that meets a beamformer read of its bank.
 
 7. Requests that meet
 =====================
@@ -1359,7 +1362,7 @@ gdb_bfm drops a scrubber write-back that meets a beamformer read of its bank.
      - the write-back is dropped, and the word is visited again
    * - Status write-back, stats block and mon block on the AXI4 write channels
      - the order between them is free, each burst is sent whole
-   * - stats with clear and a counted event in one cycle, or one cycle earlier
+   * - stats with clear and a counted event in one cycle
      - the event is counted after the clear
    * - A step anywhere in the analysis or synthesis chain when ENABLED clears
      - dropped by every unit at the end of that cycle, and the first step

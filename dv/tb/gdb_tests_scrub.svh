@@ -5,7 +5,7 @@
   // ---------------------------------------------------------------------------
   // Probes
   // ---------------------------------------------------------------------------
-  // The probes of gdb_cmd_scrub, gdb_bfm_tables and the command's table port
+  // The probes of gdb_cmd_scrub, gdb_bfm_tables and the table port of gdb_cmd
   // time the stimulus and count the races, and never give an expected value.
   // They are sampled at the falling edge, after the registers have settled.
   int scrub_sent_bank = -1;
@@ -88,9 +88,9 @@
         end
       end
 
-      // weight and map writes of the command to bank 1
-      write = u_tile.u_dut.u_cmd.cmd_tbl;
-      if (write.valid && !write.sweep && write.bank &&
+      // weight and map writes of the command to bank 1 on the table port
+      write = u_tile.u_dut.u_cmd.tbl_o;
+      if (write.valid && !u_tile.u_dut.u_cmd.scrub_req_o.wb && !write.sweep && write.bank &&
           (write.target == TblWgt || write.target == TblMap)) begin
         if (int'(write.addr) >= lead_lo && int'(write.addr) <= lead_hi) begin
           if (lead_first < 0) lead_first = cycle;
@@ -263,8 +263,8 @@
   localparam int ScrubMapRow = 400;
   localparam int ScrubWloadRow = 600;
   localparam int ScrubLeadRows = 4;
-  localparam int MapRaceLead = 4;
-  localparam int WloadRaceLead = 3;
+  localparam int MapRaceLead = 5;
+  localparam int WloadRaceLead = 4;
 
   task automatic scrub_lead(input int row);
     cmd_push(OpWload, 1, 2 * row, 2 * ScrubLeadRows, WgtAddr[1] + 64 * 2 * row, 0, 0, TblWgtA + 1);
@@ -468,8 +468,8 @@
              cycle, bank1_free, watch_read, bank1_busy);
     $display("[%0d] %0d write-backs of row 0 dropped for beamformer reads, first at %0d", cycle,
              watch_bfm_drops, watch_drop_first);
-    if (watch_read < 0 || watch_read >= bank1_busy || watch_read < bank1_busy - 5) begin
-      fail($sformatf("row 0 of bank 1 read at %0d, not within 5 cycles before the swap at %0d",
+    if (watch_read < 0 || watch_read >= bank1_busy || watch_read < bank1_busy - 6) begin
+      fail($sformatf("row 0 of bank 1 read at %0d, not within 6 cycles before the swap at %0d",
                      watch_read, bank1_busy));
     end
     if (watch_bfm_drops == 0) fail("no write-back of row 0 was dropped at the swap");

@@ -122,9 +122,9 @@ module gdb_bfm_tables
       .count_o    (scrub_queue_count)
   );
 
-  // Bank use in this cycle. A write on the table port holds off the row read
-  // as well, so that the scrubber sees every write that lands after its read
-  // from the cycle it reads.
+  // Bank use in this cycle. A write on the table port also holds off a row
+  // read, because it would land after the read and the scrubber tracks the
+  // command's writes only from the cycle of the read on.
   logic [NumBanks-1:0] port_busy;
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_busy

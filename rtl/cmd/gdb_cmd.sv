@@ -441,6 +441,20 @@ module gdb_cmd
   // ---------------------------------------------------------------------------
   assign stats_words = {{(StatsBlockBeats * 4 - NumCounters) {CntW'(0)}}, stats_snapshot};
 
+  // The counters take the snapshot a cycle after the request, so the block
+  // write waits for it
+  logic stats_snap_q, stats_block_req;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stats_snap_q <= 1'b0;
+    end else begin
+      stats_snap_q <= stats_snap;
+    end
+  end
+
+  assign stats_block_req = stats_req && !stats_snap_q;
+
   gdb_cmd_wr u_wr (
       .clk_i,
       .rst_ni,
@@ -451,7 +465,7 @@ module gdb_cmd
       .ring_strb_i  (st_strb),
       .ring_resp_o  (st_resp),
       .ring_err_o   (st_err),
-      .stats_req_i  (stats_req),
+      .stats_req_i  (stats_block_req),
       .stats_addr_i (stats_addr),
       .stats_block_i(stats_words),
       .stats_resp_o (stats_resp),

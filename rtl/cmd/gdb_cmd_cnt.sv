@@ -49,9 +49,9 @@ module gdb_cmd_cnt
   // ---------------------------------------------------------------------------
   // Event register
   // ---------------------------------------------------------------------------
-  // CNT_CLEAR is delayed with the events, so it still loses exactly the events
-  // of its own cycle. The stats snapshot is not delayed, so the events of its
-  // cycle and of the cycle before are counted after its clear.
+  // The events, CNT_CLEAR and the stats controls are all delayed by this
+  // register, so every cycle relation between them holds as at the ports. The
+  // snapshot is taken one cycle after snap_i.
   gdb_ing_evt_t ing_evt_q;
   gdb_pfba_evt_t pfba_evt_q;
   gdb_ffta_evt_t ffta_evt_q;
@@ -62,7 +62,7 @@ module gdb_cmd_cnt
   gdb_pfbs_evt_t pfbs_evt_q;
   gdb_scrub_evt_t scrub_evt_q;
   logic refused_q, late_q, cancelled_q, missed_q, shadow_sec_q, shadow_ded_q;
-  logic clear_q;
+  logic clear_q, snap_pulse_q, snap_clear_q, restore_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -82,6 +82,9 @@ module gdb_cmd_cnt
       shadow_sec_q <= 1'b0;
       shadow_ded_q <= 1'b0;
       clear_q      <= 1'b0;
+      snap_pulse_q <= 1'b0;
+      snap_clear_q <= 1'b0;
+      restore_q    <= 1'b0;
     end else begin
       ing_evt_q    <= ing_evt_i;
       pfba_evt_q   <= pfba_evt_i;
@@ -99,6 +102,9 @@ module gdb_cmd_cnt
       shadow_sec_q <= shadow_sec_i;
       shadow_ded_q <= shadow_ded_i;
       clear_q      <= clear_i;
+      snap_pulse_q <= snap_i;
+      snap_clear_q <= snap_i && snap_clear_i;
+      restore_q    <= restore_i;
     end
   end
 
@@ -146,9 +152,9 @@ module gdb_cmd_cnt
   // Saturating add, with the snapshot added back on a restore
   always_comb begin
     for (int c = 0; c < NumCounters; c++) begin
-      base[c] = (snap_i && snap_clear_i) ? '0 : count_q[c];
+      base[c] = snap_clear_q ? '0 : count_q[c];
       sum[c]     = (CntW + 2)'(base[c]) + (CntW + 2)'(inc[c]) +
-                   (restore_i ? (CntW + 2)'(snap_q[c]) : '0);
+                   (restore_q ? (CntW + 2)'(snap_q[c]) : '0);
       count_d[c] = (sum[c][CntW+1:CntW] != '0) ? '1 : sum[c][CntW-1:0];
     end
   end
@@ -169,7 +175,7 @@ module gdb_cmd_cnt
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       snap_q <= '0;
-    end else if (snap_i) begin
+    end else if (snap_pulse_q) begin
       snap_q <= count_q;
     end
   end
@@ -179,10 +185,10 @@ module gdb_cmd_cnt
   assign data_o = (index_i < 6'(NumCounters)) ? count_q[index_i] : '0;
 
   for (genvar c = 0; c < NumCounters; c++) begin : g_mono
-    `GDB_ASSERT(NeverDecrease,
-                !clear_q && !(snap_i && snap_clear_i) |=> count_q[c] >= $past(count_q[c]), clk_i,
+    `GDB_ASSERT(NeverDecrease, !clear_q && !snap_clear_q |=> count_q[c] >= $past(count_q[c]), clk_i,
                 rst_ni)
   end
   `GDB_ASSERT(NoRestoreWithSnap, !(restore_i && snap_i), clk_i, rst_ni)
+  `GDB_ASSERT(ClearWithSnap, snap_clear_q |-> snap_pulse_q, clk_i, rst_ni)
 
 endmodule
