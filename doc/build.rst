@@ -66,7 +66,7 @@ through ``GDB_TB_TEST`` in the dispatch of ``dv/tb/gdb_tb_top.sv`` and named in
 
 make coverage merges the coverage files of the runs into
 ``build/cov/merged.dat``, and ``dv/cov/cov_report.py`` sums that file per
-unit. A unit is a folder of ``rtl/`` (the shared cells of ``rtl/common`` are
+unit. A unit is a folder of ``rtl/`` (the shared cells of ``rtl/common`` form
 one), or a file at the top of ``rtl/`` with records of its own. A new folder
 is a unit without a change to the report, and it fails until a test with
 coverage reaches it. Every unit must reach 90% of lines and 90% of branches
@@ -95,8 +95,8 @@ Testbenches, cover modules and the memory macro models are not instrumented
 ``rtl/`` that no stimulus can reach is excluded in ``dv/cov/cov_exclude.txt``,
 one block of four fields per exclusion. The fields are the file, a text found
 on exactly one of its lines, the branch comment (``if``, ``else``,
-``cond_then``, ``cond_else``) or nothing for the whole line with every branch
-on it, and the reason. Because the line is found by its text, an exclusion
+``cond_then``, ``cond_else`` or ``case``) or nothing for the whole line with
+every branch on it, and the reason. Because the line is found by its text, an exclusion
 follows its line when the file is edited, and it fails when the text goes.
 The following table lists the exclusions.
 

@@ -186,12 +186,11 @@ def main():
     exclusions = read_exclusions(args.exclude, rtl)
     errors = apply_exclusions(exclusions, lines, branches)
     units = defaultdict(lambda: [0, 0, 0, 0])
-    for (rel, _), hits in lines.items():
-        units[unit_of(os.path.join(rtl, rel), rtl)][0] += hits > 0
-        units[unit_of(os.path.join(rtl, rel), rtl)][1] += 1
-    for (rel, *_), hits in branches.items():
-        units[unit_of(os.path.join(rtl, rel), rtl)][2] += hits > 0
-        units[unit_of(os.path.join(rtl, rel), rtl)][3] += 1
+    for column, table in ((0, lines), (2, branches)):
+        for (rel, *_), hits in table.items():
+            figures = units[unit_of(os.path.join(rtl, rel), rtl)]
+            figures[column] += hits > 0
+            figures[column + 1] += 1
     excluded = defaultdict(int)
     for block in exclusions:
         excluded[unit_of(os.path.join(rtl, block["rel"]), rtl)] += 1
