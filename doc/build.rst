@@ -305,11 +305,16 @@ make pnr lays out the reduced configuration (``GDB_REDUCED`` in ``gdb_pkg``)
 with the stock OpenROAD flow on ASAP7 at 3.125 ns, from ``syn/config.mk`` and
 ``syn/gdb_top.sdc``, outside CI. Even reduced, gdb_top holds about a hundred
 real multipliers and is far past the 40,000 cells the flow can route here.
-Each unit is therefore laid out whole as its own top, two at a time, in the
-order gdb_cmd, gdb_csc, gdb_sw, gdb_mon, gdb_ctrn, gdb_ingress, gdb_fft_a,
-gdb_pfb_a, gdb_pfb_s, gdb_bfm, gdb_fft_s. make pnr-<unit> runs one of them
-into ``build/pnr/<unit>``. A unit over 40,000 cells is synthesized and timed
-before placement instead, and counts as a miss.
+Each unit under that limit is therefore laid out whole as its own top, and
+gdb_cmd, gdb_bfm and gdb_fft_s, which are over it, are laid out by their
+sub-modules (section 7.1). The list ``PNR_UNITS`` holds every unit and piece,
+run two at a time in the order of the gdb_cmd pieces, gdb_csc, gdb_sw,
+gdb_mon, gdb_ctrn, gdb_ingress, gdb_fft_a, gdb_pfb_a, gdb_pfb_s, the gdb_bfm
+pieces and the gdb_fft_s pieces, and make pnr fails when any one of them
+fails. make pnr-<name> runs one unit or piece into ``build/pnr/<name>``, and
+make pnr-synth-<name> runs only its synthesis and prints the cell count. A
+unit or piece over 40,000 cells is synthesized and timed before placement
+instead, and counts as a miss.
 
 The constraints give separate minimum and maximum delays to every port of the
 laid-out top. A unit's reset port is timed like its other inputs, buffered
@@ -325,6 +330,61 @@ the following:
   fast (BC) corner
 - a writable array left in flops past 4,096 bits
 - a missing report or section
+
+7.1 Layout by sub-module
+------------------------
+
+A piece is one sub-module instance of a unit, laid out as a top of its own
+and named ``<unit>.<instance>``. The flow reads the whole RTL with the piece's
+module as ``DESIGN_NAME`` and, through ``VERILOG_TOP_PARAMS``, the parameters
+that the unit gives that instance at the reduced configuration
+(``PNR_TOP_<piece>`` in ``syn/pnr.mk``). A module synthesized as top takes its
+declared defaults, so these values must follow ``gdb_fft_s_pkg`` when the
+reduced dimensions change. The ports of a piece are constrained like those of
+a unit.
+
+The pieces of the three split units are listed in the following table.
+
+.. list-table:: Pieces of the units laid out by sub-module
+   :header-rows: 1
+
+   * - Unit
+     - Pieces
+     - Module
+     - Parameters
+   * - gdb_cmd
+     - gdb_cmd.regs, .cnt, .scrub, .sweep, .shadow, .ring, .wr, .exec,
+       .sched, .fetch
+     - gdb_cmd_<piece>
+     - none
+   * - gdb_bfm
+     - gdb_bfm.tables
+     - gdb_bfm_tables
+     - none
+   * - gdb_bfm
+     - gdb_bfm.dot
+     - gdb_bfm_dot
+     - none
+   * - gdb_fft_s
+     - gdb_fft_s.in
+     - gdb_fft_in
+     - Stages 9, PosW 8, DataW 72, TagDepth 3
+   * - gdb_fft_s
+     - gdb_fft_s.bf0 to gdb_fft_s.bf8
+     - gdb_fft_s_bf
+     - Stage 0 to 8
+   * - gdb_fft_s
+     - gdb_fft_s.comm0 to gdb_fft_s.comm7
+     - gdb_fft_s_comm
+     - Delay 2^s for comm<s>, 1 to 128
+
+The two dot products of gdb_bfm are the same netlist, so gdb_bfm.dot stands
+for both. Some logic of a split unit is in no piece and is not laid out: the
+logic of the unit's own file (pipeline and output registers, event and status
+wiring), and the modules there without a clock, which are the SECDED
+decoders of gdb_bfm and the table port arbiter of gdb_cmd. Timing across a
+piece boundary rests on the port constraints, as it does across a unit
+boundary.
 
 8. Netlist checks
 =================

@@ -761,7 +761,7 @@ The two configurations are compared below.
      - 37 bits (9-bit beat number)
    * - Arrays on macros
      - more than 4,096 bits
-     - more than 3,072 bits
+     - more than 3,072 bits, the corner-turn and analysis coefficient RAMs
 
 The analysis FFT pairs its stages as radix-2^2, so K must be an even power of
 two, and 64 is the smallest that leaves the corner turn and the cascade their

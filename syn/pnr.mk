@@ -21,8 +21,8 @@ PNR_DIR       := $(BUILD)/pnr
 # of their sub-module instances is laid out as a top of its own, named
 # <unit>.<instance>. PNR_TOP_<piece> gives the module and the parameters that
 # the unit sets on that instance at the reduced configuration. The logic of
-# the unit's own file is not laid out, and neither are the sub-modules
-# without a clock (SECDED coders, the table port arbiter).
+# the unit's own file is not laid out, and neither are the sub-modules there
+# without a clock (the SECDED decoders of gdb_bfm, the table port arbiter).
 PNR_PIECES_gdb_cmd := gdb_cmd.regs gdb_cmd.cnt gdb_cmd.scrub gdb_cmd.sweep gdb_cmd.shadow \
                       gdb_cmd.ring gdb_cmd.wr gdb_cmd.exec gdb_cmd.sched gdb_cmd.fetch
 
@@ -69,6 +69,12 @@ PNR_TOP_gdb_fft_s.comm5 := gdb_fft_s_comm Delay 32
 PNR_TOP_gdb_fft_s.comm6 := gdb_fft_s_comm Delay 64
 PNR_TOP_gdb_fft_s.comm7 := gdb_fft_s_comm Delay 128
 
+# gdb_ctrn holds 32 small macros and gdb_bfm.tables 60 beside few cells, so
+# at the default utilization their macros and halos would fill most of the
+# core. Both get a larger core.
+PNR_UTILIZATION_gdb_ctrn       := 20
+PNR_UTILIZATION_gdb_bfm.tables := 25
+
 # Module and parameters of a unit or piece
 pnr_top    = $(or $(firstword $(PNR_TOP_$(1))),$(1))
 pnr_params = $(wordlist 2,$(words $(PNR_TOP_$(1))),$(PNR_TOP_$(1)))
@@ -93,7 +99,8 @@ ORFS = $(MAKE) -j1 -S --no-print-directory -f $(FLOW_HOME)/Makefile \
 # The flow on one unit or piece, whose name is also the folder name of the
 # flow's results and reports
 PNR_FLOW = $(ORFS) WORK_HOME=$(PNR_DIR)/$(1) DESIGN_NAME=$(call pnr_top,$(1)) \
-  DESIGN_NICKNAME=$(1) VERILOG_TOP_PARAMS="$(call pnr_params,$(1))" NUM_CORES=$(PNR_CORES)
+  DESIGN_NICKNAME=$(1) VERILOG_TOP_PARAMS="$(call pnr_params,$(1))" NUM_CORES=$(PNR_CORES) \
+  $(if $(PNR_UTILIZATION_$(1)),CORE_UTILIZATION=$(PNR_UTILIZATION_$(1)))
 
 .PHONY: pnr netlist-test netlist-synth netlist-flat netlist-x netlist-single
 

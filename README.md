@@ -141,7 +141,10 @@ radix-2^2 stage pairs and needs an even number of stages. Four taps per branch
 is the smallest count the tap adder trees take, and every tap costs two real
 multipliers in gdb_pfb_a and four in gdb_pfb_s. Arrays of more than 3,072
 bits are put on macros in this configuration, so the ten analysis history
-banks and the two ingress delay lines do not become 47,000 flops.
+banks and the two ingress delay lines do not become 47,000 flops. The 16
+corner-turn RAMs (64 x 36 bits) and the four analysis coefficient RAMs (64 x
+18 bits) are smaller, but go on macros in both configurations, because in
+flops they took gdb_ctrn to 156,615 cells and gdb_pfb_a to 41,047.
 
 ## Measured results
 
