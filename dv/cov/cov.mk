@@ -40,7 +40,7 @@ COV_TESTS := $(sort $(foreach r,$(COV_RUNS),$(firstword $(subst =, ,$(r)))))
 # Binaries whose rules name their sources rebuild when the cover points change
 $(BUILD)/bfm/Vtb_gdb_bfm $(BUILD)/csc/Vtb_gdb_csc $(BUILD)/ctrn/Vtb_gdb_ctrn \
 $(BUILD)/mon/Vtb_gdb_mon $(BUILD)/ingress/Vtb_gdb_ingress $(BUILD)/pfb_a/Vtb_gdb_pfb_a \
-$(BUILD)/fdly/Vtb_gdb_fdly \
+$(BUILD)/fdly/full/Vtb_gdb_fdly \
 $(TOP_BIN) $(CHAIN_BLD)/chain3/Vchain3: $(COV_SRCS)
 
 # The 64-frame run, the reduced configuration, the proofs' assertion twins,

@@ -8,7 +8,9 @@ FDLY_DEPS := $(FDLY_SRCS) $(MODEL_C) $(wildcard $(GDB_ROOT)/rtl/fdly/*.sv) \
              $(wildcard $(GDB_ROOT)/rtl/common/*) $(wildcard $(GDB_ROOT)/dv/model/*.h) \
              $(GDB_ROOT)/rtl/gdb_pkg.sv $(GDB_ROOT)/dv/tb/common/gdb_tb_watchdog.svh
 
-# $(1) build folder, $(2) Verilator defines, $(3) C defines
+# $(1) build folder, $(2) Verilator defines, $(3) C defines. The two builds sit
+# in sibling folders, because the make of a build inside the other's folder
+# linked the other's C model objects.
 define FDLY_BUILD
 @mkdir -p $(1)
 $(VERILATOR) $(VSIM_FLAGS) $(1) --top-module tb_gdb_fdly $(2) \
@@ -19,12 +21,12 @@ endef
 UNIT_TESTS += test-fdly
 
 .PHONY: test-fdly
-test-fdly: $(FDLY_BLD)/Vtb_gdb_fdly $(FDLY_BLD)/reduced/Vtb_gdb_fdly
-	$(FDLY_BLD)/Vtb_gdb_fdly $(VRUN_FLAGS) +verilator+coverage+file+$(FDLY_BLD)/coverage.dat
+test-fdly: $(FDLY_BLD)/full/Vtb_gdb_fdly $(FDLY_BLD)/reduced/Vtb_gdb_fdly
+	$(FDLY_BLD)/full/Vtb_gdb_fdly $(VRUN_FLAGS) +verilator+coverage+file+$(FDLY_BLD)/coverage.dat
 	$(FDLY_BLD)/reduced/Vtb_gdb_fdly $(VRUN_FLAGS)
 
-$(FDLY_BLD)/Vtb_gdb_fdly: $(FDLY_DEPS)
-	$(call FDLY_BUILD,$(FDLY_BLD))
+$(FDLY_BLD)/full/Vtb_gdb_fdly: $(FDLY_DEPS)
+	$(call FDLY_BUILD,$(FDLY_BLD)/full)
 
 # The reduced build runs without coverage, like the reduced top-level tests
 $(FDLY_BLD)/reduced/Vtb_gdb_fdly: VSIM_EXTRA :=
