@@ -36,7 +36,7 @@ The targets of the test command are listed in the following table.
    * - formal-sva
      - the concurrent-assertion twins of the proofs in Verilator
    * - mutants
-     - the 40 rows of ``dv/mutants/mutants.tsv`` (deliberate test bugs in the
+     - the 42 rows of ``dv/mutants/mutants.tsv`` (deliberate test bugs in the
        RTL, applied to copies of the tree) against their tests
    * - coverage
      - the unit and top-level tests, with the coverage file that each run
@@ -307,9 +307,9 @@ with the stock OpenROAD flow on ASAP7 at 3.125 ns, from ``syn/config.mk`` and
 real multipliers and is far past the 40,000 cells the flow can route here.
 Each unit is therefore laid out whole as its own top, two at a time, in the
 order gdb_cmd, gdb_csc, gdb_sw, gdb_mon, gdb_ctrn, gdb_ingress, gdb_fft_a,
-gdb_pfb_a, gdb_pfb_s, gdb_bfm, gdb_fft_s. make pnr-<unit> runs one of them
-into ``build/pnr/<unit>``. A unit over 40,000 cells is synthesized and timed
-before placement instead, and counts as a miss.
+gdb_pfb_a, gdb_pfb_s, gdb_bfm, gdb_fft_s, gdb_fdly. make pnr-<unit> runs one of
+them into ``build/pnr/<unit>``. A unit over 40,000 cells is synthesized and
+timed before placement instead, and counts as a miss.
 
 The constraints give separate minimum and maximum delays to every port of the
 laid-out top. A unit's reset port is timed like its other inputs, buffered

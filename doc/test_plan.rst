@@ -566,9 +566,10 @@ unchanged).
 make formal-eqy applies mutant m38 to a copy of gdb_cmd_fetch and proves the
 copy equal to the original with eqy. It is not part of make formal.
 
-make mutants applies each of the 40 rows of the mutant table (one-line RTL
+make mutants applies each of the 42 rows of the mutant table (one-line RTL
 faults drawn with shuf across the units, half in control logic) to a copy of
-the tree and runs the test named in its row. A row counts as killed when its
+the tree and runs the test named in its row. The two rows of gdb_fdly are its
+share of a draw of forty rows over every unit, and both are datapath rows. A row counts as killed when its
 test fails with a verdict of its testbench in the log (an assertion, a FAIL
 line or a cycle watchdog). A build error or a wall-clock timeout is no kill,
 and any other failure, such as a simulator crash, is reported as a crash.
