@@ -43,8 +43,8 @@ module tb_gdb_fdly;
   // Cycles count rising edges, the testbench drives and samples on falling ones
   always @(posedge clk) cycle++;
 
-  // About four times a passing run at full size
-  localparam int unsigned WatchdogCycles = 400_000;
+  // About four times a passing run of 31,815 cycles at full size
+  localparam int unsigned WatchdogCycles = 130_000;
   `include "gdb_tb_watchdog.svh"
 
 gdb_fdly u_dut (
@@ -414,8 +414,8 @@ gdb_fdly u_dut (
     foreach (edge_hits[j]) begin
       if (edge_hits[j] == 0) fail($sformatf("delay %0d never used", EdgeDelays[j]));
     end
-    $display("fdly: %0d beats checked, %0d dropped, %0d saturations, %0d adoptions", checked,
-             dropped, sat_total, adoptions);
+    $display("fdly: %0d beats checked, %0d dropped, %0d saturations, %0d adoptions, %0d cycles",
+             checked, dropped, sat_total, adoptions, cycle);
     if (errors != 0) $fatal(1, "fdly: FAIL with %0d errors", errors);
     $display("fdly: PASS");
     $finish;
