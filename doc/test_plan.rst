@@ -43,7 +43,10 @@ The units with the hardest internal behaviour have testbenches of their own.
        cycle between adoptions, disables of one, two and five cycles in mid-step, on the
        first beat and with beats in flight, random gaps, adoptions and
        disables, each beat against the C model, at full size and built again
-       with GDB_REDUCED (coverage from the full build only)
+       with GDB_REDUCED (coverage from the full build only), and two runs
+       with an adoption into the set of the sample at the input and an
+       adoption that leaves the set bit unchanged, each of which must fail its
+       assertion (AdoptNotInFlight, AdoptToggles)
    * - test-fft_s
      - gdb_fft_s
      - impulses in bins 0, 1, 1,023, 1,024 and 2,047, tones, random, all

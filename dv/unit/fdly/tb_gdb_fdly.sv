@@ -256,6 +256,33 @@ gdb_fdly u_dut (
   endtask
 
   // ---------------------------------------------------------------------------
+  // Interface violations, each of which must fail its assertion
+  // ---------------------------------------------------------------------------
+  int violation = 0;
+
+  // 1: an adoption writes the set of the sample shown in the same cycle.
+  // 2: an adoption pulse that leaves the set bit unchanged.
+  task automatic violate(input int kind);
+    int standby[NumElem];
+    for (int e = 0; e < NumElem; e++) standby[e] = rand_delay();
+    drive("before the violation", 1'b1, 0, 5, DataRandom);
+    if (kind == 2) idle(FdlyLat + 1);
+    @(negedge clk);
+    in_valid = kind == 1;
+    in_lane.tag.cal = !cur_set;
+    cal.adopted = 1'b1;
+    cal.set = kind == 1 ? !cur_set : cur_set;
+    for (int e = 0; e < NumElem; e++) fdelay[e] = FdlyW'(standby[e]);
+    @(negedge clk);
+    in_valid = 1'b0;
+    cal = '0;
+    cal.set = cur_set;
+    repeat (FdlyLat + 4) @(negedge clk);
+    $display("fdly: violation %0d driven", kind);
+    $finish;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Monitor
   // ---------------------------------------------------------------------------
   always @(negedge clk) begin
@@ -333,6 +360,7 @@ gdb_fdly u_dut (
     // Both sets are zero after reset
     send_step("zero after reset", DataRandom, 3);
     send_step("zero corners", DataCorner, 0);
+    if ($value$plusargs("violate=%d", violation)) violate(violation);
 
     // Edge delays, every element on each of them and every sub-channel
     for (int j = 0; j < NumEdge; j++) begin

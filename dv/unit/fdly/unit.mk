@@ -18,12 +18,23 @@ $(VERILATOR) $(VSIM_FLAGS) $(1) --top-module tb_gdb_fdly $(2) \
   $(FDLY_SRCS) $(MODEL_C) -CFLAGS "-I$(GDB_ROOT)/dv/model -D_DEFAULT_SOURCE $(3)" -LDFLAGS -lm
 endef
 
+# Run $(1) breaks the adoption rule that assertion $(2) checks, and must fail it
+define FDLY_VIOLATE
+$(FDLY_BLD)/full/Vtb_gdb_fdly $(VRUN_FLAGS) +violate=$(1) +verilator+error+limit+10 \
+  +verilator+coverage+file+$(FDLY_BLD)/violate$(1).dat > $(FDLY_BLD)/violate$(1).log 2>&1 || true
+grep -q 'Assertion failed.*$(2)' $(FDLY_BLD)/violate$(1).log || \
+  { echo 'FAIL tb_gdb_fdly: violation $(1) not flagged by $(2)'; exit 1; }
+endef
+
 UNIT_TESTS += test-fdly
 
 .PHONY: test-fdly
 test-fdly: $(FDLY_BLD)/full/Vtb_gdb_fdly $(FDLY_BLD)/reduced/Vtb_gdb_fdly
 	$(FDLY_BLD)/full/Vtb_gdb_fdly $(VRUN_FLAGS) +verilator+coverage+file+$(FDLY_BLD)/coverage.dat
 	$(FDLY_BLD)/reduced/Vtb_gdb_fdly $(VRUN_FLAGS)
+	$(call FDLY_VIOLATE,1,AdoptNotInFlight)
+	$(call FDLY_VIOLATE,2,AdoptToggles)
+	@echo "test-fdly: PASS"
 
 $(FDLY_BLD)/full/Vtb_gdb_fdly: $(FDLY_DEPS)
 	$(call FDLY_BUILD,$(FDLY_BLD)/full)
