@@ -36,7 +36,7 @@ The targets of the test command are listed in the following table.
    * - formal-sva
      - the concurrent-assertion twins of the proofs in Verilator
    * - mutants
-     - the 40 rows of ``dv/mutants/mutants.tsv`` (deliberate test bugs in the
+     - the 42 rows of ``dv/mutants/mutants.tsv`` (deliberate test bugs in the
        RTL, applied to copies of the tree) against their tests
    * - coverage
      - the unit and top-level tests, with the coverage file that each run
@@ -366,7 +366,7 @@ gdb_cmd, gdb_bfm and gdb_fft_s, which are over it, are laid out by their
 sub-modules (section 7.1). The list ``PNR_UNITS`` holds every unit and piece,
 run two at a time in the order of the gdb_cmd pieces, gdb_csc, gdb_sw,
 gdb_mon, gdb_ctrn, gdb_ingress, gdb_fft_a, gdb_pfb_a, gdb_pfb_s, the gdb_bfm
-pieces and the gdb_fft_s pieces, and make pnr fails when any one of them
+pieces, the gdb_fft_s pieces and gdb_fdly, and make pnr fails when any one of them
 fails. make pnr-<name> runs one unit or piece into ``build/pnr/<name>``, and
 make pnr-synth-<name> runs only its synthesis and prints the cell count. A
 unit or piece over 40,000 cells is synthesized and timed before placement

@@ -47,7 +47,10 @@ The units with the hardest internal behaviour have testbenches of their own.
        cycle between adoptions, disables of one, two and five cycles in mid-step, on the
        first beat and with beats in flight, random gaps, adoptions and
        disables, each beat against the C model, at full size and built again
-       with GDB_REDUCED (coverage from the full build only)
+       with GDB_REDUCED (coverage from the full build only), and two runs
+       with an adoption into the set of the sample at the input and an
+       adoption that leaves the set bit unchanged, each of which must fail its
+       assertion (AdoptNotInFlight, AdoptToggles)
    * - test-fft_s
      - gdb_fft_s
      - impulses in bins 0, 1, 1,023, 1,024 and 2,047, tones, random, all
@@ -608,9 +611,10 @@ unchanged).
 make formal-eqy applies mutant m38 to a copy of gdb_cmd_fetch and proves the
 copy equal to the original with eqy. It is not part of make formal.
 
-make mutants applies each of the 40 rows of the mutant table (one-line RTL
+make mutants applies each of the 42 rows of the mutant table (one-line RTL
 faults drawn with shuf across the units, half in control logic) to a copy of
-the tree and runs the test named in its row. A row counts as killed when its
+the tree and runs the test named in its row. The two rows of gdb_fdly are its
+share of a draw of forty rows over every unit, and both are datapath rows. A row counts as killed when its
 test fails with a verdict of its testbench in the log (an assertion, a FAIL
 line or a cycle watchdog). A build error or a wall-clock timeout is no kill,
 and any other failure, such as a simulator crash, is reported as a crash.

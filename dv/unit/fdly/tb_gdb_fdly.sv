@@ -43,8 +43,8 @@ module tb_gdb_fdly;
   // Cycles count rising edges, the testbench drives and samples on falling ones
   always @(posedge clk) cycle++;
 
-  // About four times a passing run at full size
-  localparam int unsigned WatchdogCycles = 400_000;
+  // About four times a passing run of 31,815 cycles at full size
+  localparam int unsigned WatchdogCycles = 130_000;
   `include "gdb_tb_watchdog.svh"
 
 gdb_fdly u_dut (
@@ -256,6 +256,33 @@ gdb_fdly u_dut (
   endtask
 
   // ---------------------------------------------------------------------------
+  // Interface violations, each of which must fail its assertion
+  // ---------------------------------------------------------------------------
+  int violation = 0;
+
+  // 1: an adoption writes the set of the sample shown in the same cycle.
+  // 2: an adoption pulse that leaves the set bit unchanged.
+  task automatic violate(input int kind);
+    int standby[NumElem];
+    for (int e = 0; e < NumElem; e++) standby[e] = rand_delay();
+    drive("before the violation", 1'b1, 0, 5, DataRandom);
+    if (kind == 2) idle(FdlyLat + 1);
+    @(negedge clk);
+    in_valid = kind == 1;
+    in_lane.tag.cal = !cur_set;
+    cal.adopted = 1'b1;
+    cal.set = kind == 1 ? !cur_set : cur_set;
+    for (int e = 0; e < NumElem; e++) fdelay[e] = FdlyW'(standby[e]);
+    @(negedge clk);
+    in_valid = 1'b0;
+    cal = '0;
+    cal.set = cur_set;
+    repeat (FdlyLat + 4) @(negedge clk);
+    $display("fdly: violation %0d driven", kind);
+    $finish;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Monitor
   // ---------------------------------------------------------------------------
   always @(negedge clk) begin
@@ -333,6 +360,7 @@ gdb_fdly u_dut (
     // Both sets are zero after reset
     send_step("zero after reset", DataRandom, 3);
     send_step("zero corners", DataCorner, 0);
+    if ($value$plusargs("violate=%d", violation)) violate(violation);
 
     // Edge delays, every element on each of them and every sub-channel
     for (int j = 0; j < NumEdge; j++) begin
@@ -414,8 +442,8 @@ gdb_fdly u_dut (
     foreach (edge_hits[j]) begin
       if (edge_hits[j] == 0) fail($sformatf("delay %0d never used", EdgeDelays[j]));
     end
-    $display("fdly: %0d beats checked, %0d dropped, %0d saturations, %0d adoptions", checked,
-             dropped, sat_total, adoptions);
+    $display("fdly: %0d beats checked, %0d dropped, %0d saturations, %0d adoptions, %0d cycles",
+             checked, dropped, sat_total, adoptions, cycle);
     if (errors != 0) $fatal(1, "fdly: FAIL with %0d errors", errors);
     $display("fdly: PASS");
     $finish;
