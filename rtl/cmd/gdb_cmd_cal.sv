@@ -44,7 +44,6 @@ module gdb_cmd_cal
   assign req_o.next = next_i;
   assign req_o.frame = frame_i;
 
-  // A refusal is the latest event of its cycle, so it wins over an outcome
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q   <= 1'b0;
@@ -66,6 +65,7 @@ module gdb_cmd_cal
         in_flight_q <= 1'b0;
       end
 
+      // A refusal is the latest event of its cycle, so it wins over an outcome
       if (refuse) begin
         code_q <= StCalBusy;
       end else if (evt_i.accepted) begin
