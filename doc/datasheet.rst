@@ -583,10 +583,10 @@ count, so no output depends on an unwritten word.
      - 2 banks x 2 pipes x 1,152 x 43
    * - Cascade local FIFO
      - csc
-     - 80 x 208 (beat with tag and map fields)
+     - 80 x 209 (beat with tag and map fields)
    * - Cascade upstream FIFO
      - csc
-     - 80 x 135 (beat with tag)
+     - 80 x 136 (beat with tag)
    * - Slot shadow
      - cmd
      - 2 banks x 2,048 x 39
