@@ -385,7 +385,8 @@ read hierarchically for timing only: the request (``req_q``), the held row
 (``u_dut.u_cmd.u_scrub``), the row read, queue head and gap counter of
 gdb_bfm_tables (``scrub_read``, ``scrub_head``, ``scrub_head_valid``,
 ``scrub_gap_q``) and its bank use (``bfm_busy``), the command's table writes
-(``u_dut.u_cmd.cmd_tbl``) and the beamformer position (``u_bfm.pos_o``). A
+on the table port (``u_dut.u_cmd.tbl_o`` without the write-backs that
+``scrub_req_o.wb`` marks) and the beamformer position (``u_bfm.pos_o``). A
 write-back dropped for a table write is ``wb_drop``, or ``hold_q`` with a bit
 of ``pending_q & hit_now`` set, and one dropped for a beamformer read is
 ``rsp_i.wb_dropped``. These are the conditions of the cover points
@@ -411,9 +412,9 @@ eight slots of bank 1 that writes in every cycle. The scrubber is released
 while the lead writes and reads the row GAP + 2 cycles after the lead's last
 write. A calibration of the same commands on other rows, with the scrubber
 stopped, measures the distance from that write to the command's first write
-to the row, and GAP puts the read 4 cycles before the map word of the remap
-(drop window 3 to 6 cycles) and 3 cycles before the first word of the wload
-(window 0 to 6 cycles). The memory runs without backpressure in this test,
+to the row, and GAP puts the read 5 cycles before the map word of the remap
+(drop window 4 to 7 cycles) and 4 cycles before the first word of the wload
+(window 1 to 7 cycles), all counted on the table port. The memory runs without backpressure in this test,
 so that the calibration and the race see the same command timing.
 
 In test-top-scrub-swap the scrubber is stopped with row 1,150 of bank 0 as
@@ -421,7 +422,7 @@ its last read, before the datapath is enabled, and released while step 255
 of frame 41 reads bank 0. Row 1,151 waits at the head of the queue and is
 read in the first idle cycle, and GAP, set from the idle run between the two
 steps before, puts the read of row 0 of bank 1 3 cycles before step 0 of
-frame 42 reads bank 1 (window 1 to 5 cycles).
+frame 42 reads bank 1 (window 1 to 6 cycles).
 
 The cycle tests time their doorbells from two ports of the beamformer
 instance inside ``gdb_top``, read hierarchically for timing only:
@@ -504,7 +505,8 @@ dimensions from the package. The bank proof runs at full size and the
 ownership proof at the reduced configuration (512 traffic slots and 512 feeder
 bins), where its induction closes in minutes. The ownership harness joins
 gdb_cmd_exec, gdb_cmd_shadow, gdb_cmd_sweep, gdb_cmd_fetch, gdb_cmd_tbl_arb
-(the table port order of gdb_cmd), gdb_bfm_tables and gdb_sw_tbl. Descriptors
+(the table port order of gdb_cmd) with the port's output register,
+gdb_bfm_tables and gdb_sw_tbl. Descriptors
 arrive one at a time after the sweep, and table reads are answered for the
 bursts issued with any data and any response, SLVERR included. The scrubber
 and ECC injection are off. The RAMs are replaced by a model that holds no
@@ -513,10 +515,10 @@ one bank, all three chosen by the solver. A shadow read of any other slot of
 that bank returns any word whose bin is in range and held by neither watched
 slot, which is the property itself for that pair of slots. The supporting
 invariants tie the running map's state to the bitmap and to every bin write
-still in the command engine's table register or the bin table's write
-register. The properties are sampled at the clock edge, so an induction at
+still in the command engine's table register, the port register or the bin
+table's write register. The properties are sampled at the clock edge, so an induction at
 depth 2 is one step on them. The bank harness joins gdb_cmd_exec,
-gdb_cmd_sched and gdb_bfm. Step tags, ready pulses, the latched announcement,
+gdb_cmd_sched and gdb_bfm, with the port register between them. Step tags, ready pulses, the latched announcement,
 presets and every response are free, ENABLE is modelled as the register that
 waits for a command taken while disabled, and a wload is checked while
 gdb_cmd_exec waits for its fetch.

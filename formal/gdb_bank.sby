@@ -2,8 +2,9 @@
 # gdb_bank.sby : bank changes and commit outcomes of gdb_cmd and gdb_bfm
 # -----------------------------------------------------------------------------
 
-# gdb_cmd_exec, gdb_cmd_sched and gdb_bfm run at full size, with the RAMs of
-# the beamformer tables holding no words. Step tags, ready pulses, the latched
+# gdb_cmd_exec, gdb_cmd_sched and gdb_bfm run at full size, with the table
+# port register of gdb_cmd between them and the RAMs of the beamformer tables
+# holding no words. Step tags, ready pulses, the latched
 # announcement, presets and every response are free, and descriptors come one
 # at a time. The harness states that no commit is pending while a table write
 # runs, that the sealed and active banks agree with the armed or applied

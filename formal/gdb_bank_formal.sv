@@ -66,7 +66,7 @@ module gdb_bank_formal
   logic [$clog2(NumTraffic)-1:0] shadow_addr;
   logic [ShadowCodeW-1:0] shadow_wdata;
   logic [BinW-1:0] own_bin, own_upd_bin;
-  gdb_tbl_wr_t exec_tbl;
+  gdb_tbl_wr_t exec_tbl, port_q;
   logic mon_start;
   gdb_mon_cmd_t mon_cmd;
   logic stats_snap, stats_clear, stats_restore, stats_req;
@@ -188,6 +188,15 @@ module gdb_bank_formal
     cfg.active_bank = active_bank;
   end
 
+  // Output register of the table port of gdb_cmd
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_q <= '0;
+    end else begin
+      port_q <= exec_tbl;
+    end
+  end
+
   gdb_bfm u_bfm (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -197,7 +206,7 @@ module gdb_bank_formal
       .rd_valid_o  (rd_valid),
       .rd_o        (rd),
       .rd_data_i   ('0),
-      .tbl_i       (exec_tbl),
+      .tbl_i       (port_q),
       .beat_valid_o(beat_valid),
       .beat_o      (beat),
       .sched_i     (sched),
@@ -307,7 +316,7 @@ module gdb_bank_formal
   logic write_phase;
 
   assign write_phase = u_exec.state_q inside {4'd3, 4'd4, 4'd5, 4'd6, 4'd7, 4'd8} ||
-      (u_exec.state_q == 4'd2 && u_exec.opcode == OpWload) || exec_tbl.valid;
+      (u_exec.state_q == 4'd2 && u_exec.opcode == OpWload) || exec_tbl.valid || port_q.valid;
 
   assign table_write = (exec_tbl.valid && exec_tbl.target inside {TblMap, TblBin}) ||
       (u_exec.state_q == 4'd2 && u_exec.opcode == OpWload);
@@ -394,6 +403,10 @@ module gdb_bank_formal
   SealedNotWritten :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !table_write || !bank_sealed[write_bank]);
 
+  SealedNotWrittenPort :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !port_q.valid || !bank_sealed[port_q.bank]);
+
   ActiveNotWritten :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(write_phase && u_exec.cmd_enabled_q) || u_exec.bank != active_bank);
@@ -451,7 +464,7 @@ module gdb_bank_formal
 
   SealedSva :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      exec_tbl.valid |-> !bank_sealed[exec_tbl.bank]);
+      exec_tbl.valid |-> !bank_sealed[exec_tbl.bank] ##1 !bank_sealed[$past(exec_tbl.bank)]);
 
 `endif
 

@@ -2,8 +2,8 @@
 # gdb_own.sby : exclusive feeder bin ownership in gdb_cmd
 # -----------------------------------------------------------------------------
 
-# The command engine, slot shadow, sweep, table fetch, table port order,
-# beamformer tables and switch bin table run at the reduced configuration
+# The command engine, slot shadow, sweep, table fetch, table port order and
+# output register, beamformer tables and switch bin table run at the reduced configuration
 # (GDB_REDUCED, 512 traffic slots and 512 feeder bins). Their RAMs hold no
 # words here: the read data is free, and the harness keeps the shadow and map
 # words of two traffic slots of one bank, chosen by the solver with one
@@ -15,7 +15,7 @@
 # The harness states how the sweep reaches the watched words, that the words
 # are clean code words, that the map word agrees with the shadow, that a held
 # bin is set in the bitmap and the bin table, which table writes a map has in
-# flight through the bin table's write register, and what a map command holds
+# flight through the port and bin table registers, and what a map command holds
 # while it runs. The properties are sampled at the clock, so depth 2 is a
 # one-step induction on them. Bitwuzla closes it in two to four minutes on a
 # loaded machine. Yices did not finish the same step in 10 minutes, nor a

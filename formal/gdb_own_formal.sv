@@ -51,7 +51,7 @@ module gdb_own_formal
   logic ar_valid, r_ready;
   logic [AxiAddrW-1:0] ar_addr;
   logic [7:0] ar_len;
-  gdb_tbl_wr_t sweep_tbl, fetch_tbl, exec_tbl, tbl;
+  gdb_tbl_wr_t sweep_tbl, fetch_tbl, exec_tbl, tbl, port_q;
   logic [7:0] status;
   logic [15:0] detail;
   logic enable_block;
@@ -204,7 +204,7 @@ module gdb_own_formal
       .tbl_o        (fetch_tbl)
   );
 
-  // The table port of gdb_cmd, without the scrubber
+  // The table port of gdb_cmd and its output register, without the scrubber
   gdb_cmd_tbl_arb u_tbl_arb (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -214,10 +214,18 @@ module gdb_own_formal
       .tbl_o  (tbl)
   );
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_q <= '0;
+    end else begin
+      port_q <= tbl;
+    end
+  end
+
   gdb_bfm_tables u_tables (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .tbl_i      (tbl),
+      .tbl_i      (port_q),
       .map_re_i   (1'b0),
       .map_bank_i (1'b0),
       .map_addr_i ('0),
@@ -233,7 +241,7 @@ module gdb_own_formal
   gdb_sw_tbl u_bins (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .tbl_i     (tbl),
+      .tbl_i     (port_q),
       .rd_en_i   (1'b0),
       .rd_bank_i (1'b0),
       .rd_addr_i ('0),
@@ -328,14 +336,17 @@ module gdb_own_formal
 
   // Map words seen with the writes still on their way to the RAM
   logic [1:0][MapCodeW-1:0] map_code;
-  logic [1:0] exec_map_pend, tw_map_pend;
+  logic [1:0] exec_map_pend, port_map_pend, tw_map_pend;
 
   for (genvar w = 0; w < 2; w++) begin : g_map_pend
     assign exec_map_pend[w] = exec_tbl.valid && exec_tbl.target == TblMap &&
         exec_tbl.bank == watch_bank_i && exec_tbl.addr == TblAddrW'(watch_slot_i[w]);
+    assign port_map_pend[w] = port_q.valid && !port_q.sweep && port_q.target == TblMap &&
+        port_q.bank == watch_bank_i && port_q.addr == TblAddrW'(watch_slot_i[w]);
     assign tw_map_pend[w] = tw_valid && !tw.sweep && tw.target == TblMap &&
         tw.bank == watch_bank_i && tw.addr == TblAddrW'(watch_slot_i[w]);
     assign map_code[w] = exec_map_pend[w] ? exec_tbl.data[MapCodeW-1:0] :
+        port_map_pend[w] ? port_q.data[MapCodeW-1:0] :
         tw_map_pend[w] ? tw.data[MapCodeW-1:0] : map_word_q[w];
   end
 
@@ -396,11 +407,16 @@ module gdb_own_formal
   assign owner = u_shadow.owner_q[watch_bank_i];
 
   // Bin table entry of a bin, with the writes of the command engine still on
-  // their way: the engine's table register, then the bin table's write register.
+  // their way: the engine's table register, the port register, then the bin
+  // table's write register.
   function automatic gdb_sw_pkg::gdb_sw_bin_t bin_table(input logic [BinW-1:0] bin);
     if (exec_tbl.valid && exec_tbl.target == TblBin && exec_tbl.bank == watch_bank_i &&
         exec_tbl.addr == TblAddrW'(bin)) begin
       return gdb_sw_pkg::gdb_sw_bin_t'(exec_tbl.data[1:0]);
+    end
+    if (port_q.valid && port_q.target == TblBin && port_q.bank == watch_bank_i &&
+        port_q.addr == TblAddrW'(bin)) begin
+      return gdb_sw_pkg::gdb_sw_bin_t'(port_q.data[1:0]);
     end
     if (u_bins.wr_en_q && u_bins.wr_bank_q == watch_bank_i && u_bins.wr_bin_q == bin) begin
       return u_bins.wr_data_q;
@@ -497,11 +513,16 @@ module gdb_own_formal
       u_sweep.done_q == (u_sweep.index_q == (ShadowAddrW + 1)'(NumTraffic)) &&
       (u_sweep.live_q || u_sweep.index_q == '0));
 
-  // The map word sweep is one cycle behind, in the table write register
+  // The map word sweep is one cycle behind in the port register and two in
+  // the table write register
   SweepMapPipe :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      tw_sweep == (u_sweep.index_q != '0 && u_sweep.index_q <= (ShadowAddrW + 1)'(NumBeats)) &&
-      (!tw_sweep || tw.addr == TblAddrW'(u_sweep.index_q - 1'b1)));
+      (port_q.valid && port_q.sweep) ==
+      (u_sweep.index_q != '0 && u_sweep.index_q <= (ShadowAddrW + 1)'(NumBeats)) &&
+      (!(port_q.valid && port_q.sweep) || port_q.addr == TblAddrW'(u_sweep.index_q - 1'b1)) &&
+      tw_sweep == (u_sweep.index_q >= (ShadowAddrW + 1)'(2) &&
+                   u_sweep.index_q <= (ShadowAddrW + 1)'(NumBeats + 1)) &&
+      (!tw_sweep || tw.addr == TblAddrW'(u_sweep.index_q - (ShadowAddrW + 1)'(2))));
 
   // Table writes of the command engine follow its map states
   ExecTableWrite :
@@ -519,14 +540,25 @@ module gdb_own_formal
        (exec_tbl.addr == TblAddrW'(exec_map_bin) && exec_tbl.data[1:0] == {exec_slot[0], 1'b1}) :
        (exec_tbl.addr == TblAddrW'(u_exec.old_bin_q) && exec_tbl.data[1:0] == 2'b00)));
 
+  PortBinPipe :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(port_q.valid && port_q.target == TblBin) || (!port_q.sweep &&
+      port_q.bank == exec_bank && (
+      (exec_state == ExecMapWrite && port_q.addr == TblAddrW'(u_exec.old_bin_q) &&
+       port_q.data[1:0] == 2'b00) ||
+      (exec_state == ExecFinish && exec_map_valid && port_q.addr == TblAddrW'(exec_map_bin) &&
+       port_q.data[1:0] == {exec_slot[0], 1'b1}) ||
+      (exec_state == ExecFinish && !exec_map_valid &&
+       port_q.addr == TblAddrW'(u_exec.old_bin_q) && port_q.data[1:0] == 2'b00))));
+
   BinWritePipe :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !u_bins.wr_en_q || (u_bins.wr_bank_q == exec_bank && (
-      (exec_state == ExecMapWrite && u_bins.wr_bin_q == u_exec.old_bin_q &&
+      (exec_state == ExecFinish && u_bins.wr_bin_q == u_exec.old_bin_q &&
        u_bins.wr_data_q == 2'b00) ||
-      (exec_state == ExecFinish && exec_map_valid && u_bins.wr_bin_q == exec_map_bin &&
+      (exec_state == ExecIdle && exec_map_valid && u_bins.wr_bin_q == exec_map_bin &&
        u_bins.wr_data_q == {exec_slot[0], 1'b1}) ||
-      (exec_state == ExecFinish && !exec_map_valid && u_bins.wr_bin_q == u_exec.old_bin_q &&
+      (exec_state == ExecIdle && !exec_map_valid && u_bins.wr_bin_q == u_exec.old_bin_q &&
        u_bins.wr_data_q == 2'b00))));
 
   LoadTableWrite :
@@ -536,8 +568,8 @@ module gdb_own_formal
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       shadow_seen_q[0] == (u_sweep.index_q > (ShadowAddrW + 1)'(watch_slot_i[0])) &&
       shadow_seen_q[1] == (u_sweep.index_q > (ShadowAddrW + 1)'(watch_slot_i[1])) &&
-      map_seen_q[0] == (u_sweep.index_q > (ShadowAddrW + 1)'(watch_slot_i[0] >> 1) + 1) &&
-      map_seen_q[1] == (u_sweep.index_q > (ShadowAddrW + 1)'(watch_slot_i[1] >> 1) + 1));
+      map_seen_q[0] == (u_sweep.index_q > (ShadowAddrW + 1)'(watch_slot_i[0] >> 1) + 2) &&
+      map_seen_q[1] == (u_sweep.index_q > (ShadowAddrW + 1)'(watch_slot_i[1] >> 1) + 2));
 
   SweptWordsZero :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -622,6 +654,17 @@ module gdb_own_formal
   assign map_claim     = !u_exec.monitor && exec_map_valid;
   assign map_bin_write = map_release || map_claim;
 
+  // First cycle after a command, with its last bin write in the bin table register
+  logic finish_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      finish_q <= 1'b0;
+    end else begin
+      finish_q <= exec_state == ExecFinish;
+    end
+  end
+
   ExecTablePending :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (!(exec_state inside {[ExecMapRead : ExecMapWrite]}) ||
@@ -629,8 +672,13 @@ module gdb_own_formal
       (exec_state != ExecMapClaim || exec_tbl.valid == map_release) &&
       (exec_state != ExecMapWrite || exec_tbl.valid == map_bin_write) &&
       (exec_state != ExecFinish || exec_tbl.valid == map_done) &&
-      (exec_state != ExecMapWrite || u_bins.wr_en_q == (map_release && map_claim)) &&
-      (exec_state != ExecFinish || u_bins.wr_en_q == (map_done && map_bin_write)));
+      (exec_state != ExecMapWrite || (port_q.valid && port_q.target == TblBin) ==
+       (map_release && map_claim)) &&
+      (exec_state != ExecFinish || (port_q.valid && port_q.target == TblBin) ==
+       (map_done && map_bin_write)) &&
+      (exec_state != ExecFinish || u_bins.wr_en_q == (map_done && map_release && map_claim)) &&
+      (exec_state != ExecIdle || u_bins.wr_en_q == (finish_q && map_done && map_bin_write)) &&
+      (!finish_q || exec_state == ExecIdle));
 
   // The bitmap has taken the release and the claim of the running map
   OwnerUpdated :
@@ -663,7 +711,8 @@ module gdb_own_formal
   SweepAlone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ready || (exec_state == ExecIdle && !exec_tbl.valid && !fetch_busy && !fetch_tbl.valid &&
-      (!tw_valid || tw.sweep) && !u_bins.wr_en_q));
+      (!port_q.valid || port_q.sweep) && (!tw_valid || tw.sweep) && !u_bins.wr_en_q &&
+      !finish_q));
 
   BurstCount :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bursts_q == 3'(u_fetch.outstanding_q));
@@ -685,19 +734,19 @@ module gdb_own_formal
   BinTableSva :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       own_set && shadow_bank == watch_bank_i && own_upd_bin == watch_bin_i |=>
-      bin_entry.valid && owner[watch_bin_i] ##2 u_bins.entry_q[watch_bank_i][watch_bin_i[BinW-1]][
+      bin_entry.valid && owner[watch_bin_i] ##3 u_bins.entry_q[watch_bank_i][watch_bin_i[BinW-1]][
       watch_bin_i[BinW-2:0]].valid);
 
   ReleaseFreesSva :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       own_clear && shadow_bank == watch_bank_i && own_upd_bin == watch_bin_i |=>
-      !owner[watch_bin_i] ##2 !u_bins.entry_q[watch_bank_i][watch_bin_i[BinW-1]][
+      !owner[watch_bin_i] ##3 !u_bins.entry_q[watch_bank_i][watch_bin_i[BinW-1]][
       watch_bin_i[BinW-2:0]].valid);
 
   MapWriteReachesRamSva :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      exec_state == ExecMapWrite && exec_watch[0] |-> ##3 map_word_q[0] == $past(
-      exec_tbl.data[MapCodeW-1:0], 2
+      exec_state == ExecMapWrite && exec_watch[0] |-> ##4 map_word_q[0] == $past(
+      exec_tbl.data[MapCodeW-1:0], 3
   ));
 
   OwnedRefusedSva :
