@@ -464,7 +464,11 @@ module gdb_bank_formal
 
   SealedSva :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      exec_tbl.valid |-> !bank_sealed[exec_tbl.bank] ##1 !bank_sealed[$past(exec_tbl.bank)]);
+      exec_tbl.valid |-> !bank_sealed[exec_tbl.bank]);
+
+  PortSealedSva :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      port_q.valid |-> !bank_sealed[port_q.bank]);
 
 `endif
 
