@@ -69,11 +69,15 @@ PNR_TOP_gdb_fft_s.comm5 := gdb_fft_s_comm Delay 32
 PNR_TOP_gdb_fft_s.comm6 := gdb_fft_s_comm Delay 64
 PNR_TOP_gdb_fft_s.comm7 := gdb_fft_s_comm Delay 128
 
-# gdb_ctrn holds 32 small macros and gdb_bfm.tables 60 beside few cells, so
-# at the default utilization their macros and halos would fill most of the
-# core. Both get a larger core.
+# Core utilization in percent where the default does not fit. gdb_ctrn holds
+# 32 small macros and gdb_bfm.tables 60 beside few cells, so their macros and
+# halos would fill most of the core. The other pieces have more port bits
+# than their die edge at the default has pin slots (one per two tracks).
 PNR_UTILIZATION_gdb_ctrn       := 20
 PNR_UTILIZATION_gdb_bfm.tables := 25
+PNR_UTILIZATION_gdb_cmd.regs   := 25
+PNR_UTILIZATION_gdb_cmd.wr     := 5
+PNR_UTILIZATION_gdb_cmd.exec   := 20
 
 # Module and parameters of a unit or piece
 pnr_top    = $(or $(firstword $(PNR_TOP_$(1))),$(1))

@@ -75,7 +75,7 @@ The following targets are not part of CI.
 | Target | What it runs |
 |---|---|
 | `make synth` | Yosys synthesis and OpenSTA timing of the whole tile on ASAP7 at the slow corner, before placement, as synthesized and again after OpenROAD's pre-placement repair (`make synth-<unit>` for one unit) |
-| `make pnr` | layout of each unit of the reduced configuration with the OpenROAD flow, and the checks of `syn/pnr_check.py` (`make pnr-<unit>` for one unit) |
+| `make pnr` | layout of each unit of the reduced configuration with the OpenROAD flow, or of its sub-modules for a unit over 40,000 cells, and the checks of `syn/pnr_check.py` (`make pnr-<name>` for one unit or piece, `make pnr-synth-<name>` for its synthesis alone) |
 | `make netlist-test` | gate-level netlist of the reduced gdb_top, the X check in Icarus and three top-level tests against the C model in Verilator |
 | `make formal-eqy` | the waived mutant proved equal to the original with eqy |
 
@@ -193,8 +193,8 @@ missed target with its best figure, or a weakness found by tests or review.
 | Coverage gaps | weakness | gdb_fft_a_twiddle.sv holds 130 table entries that no twiddle exponent of the 256-point transform reaches, so fft_a lines stay near 68% without an exclusion. Branches of cmd (88.8%), fft_a (85.8%) and mon (86.3%) are below 90% in make coverage, although the design as a whole is at 94.0%. |
 | CI length | missed target | The requirements aim at half an hour for CI with coverage, proofs and mutants, and CI must end well inside 120 minutes on two cores. On six of the eight cores, beside a two-core run on the other two, `bash .ci/run` on a clean clone of the release passed in 33 minutes of wall time and 174 minutes of CPU time (Goderich-DBF build and run, section 3.1). On two cores a clean clone seven commits before the release passed in 88 minutes with the same CPU time, inside the 120 minutes. Half an hour was not shown, because no run on eight idle cores was made. Most of the CPU time goes to the top-level testbench build and its 50 tests with coverage, the mutant builds, the proofs and the 64-frame run (16 minutes of CPU). |
 | Coverage registration file | weakness | With coverage, Verilator puts the registration of every coverage point of the three-tile testbench into one slow-path file of 11 MB, which compiled for about 9 minutes on one core at `-O1`, so the three-tile build took 704 s. The top testbench has one such file of 7.6 MB. Slow-path files now compile at `-O0`, and the three-tile build was not timed again. |
-| make pnr | missed target | Four units have a finished layout at the reduced configuration, each passing every check of `syn/pnr_check.py` (gdb_csc, gdb_mon, gdb_ingress and gdb_fft_a, figures above). gdb_csc passed on its third attempt and again on the RTL with the upstream absent rule, after a first attempt stopped at clock-tree hold repair (buffer limit, hold -82 ps into its FIFO macros, because the minimum input delay left out the partner's clock tree) and a second was stopped in routing. gdb_fft_a passed on its second attempt, after the first was killed for memory in detailed routing beside other jobs. gdb_sw (38,793 cells, 8 macros) failed twice: the first run was stopped in macro placement, and the second reached detailed routing after 90 minutes of layout, with a worst setup slack of +1,210 ps at the slow corner after global routing and no slew, capacitance or fanout violation, and was ended there when the machine ran out of memory (the router held 11.6 GB beside other jobs). gdb_ingress passed at its first attempt. gdb_cmd (78,950 cells), gdb_ctrn (156,615 cells, its corner-turn storage in flops at this configuration), gdb_pfb_a (41,047 cells, +1,332 ps before placement) and gdb_fft_s (87,198 cells, +1,418 ps before placement) are over the cell limit, and gdb_pfb_s and gdb_bfm were not laid out, because one layout takes about two hours and up to 12 GB on a machine shared with other jobs. Every layout above was run on RTL before the asynchronous resets added to control registers in the release and was not repeated. |
-| gdb_cmd layout size | missed target | At the reduced configuration gdb_cmd synthesizes to 78,950 cells (make pnr-gdb_cmd), over the 40,000-cell limit for layout, so it is not laid out. Before placement its worst setup slack at the slow corner is -294 ps (total -364 ns), from input port bfm_pos_i[11] to counter flop u_cnt.count_q[1026], through 11 logic levels and a chain of 34 buffers that spreads one decoded event to the counters. |
+| make pnr | missed target | Four units have a finished layout at the reduced configuration, each passing every check of `syn/pnr_check.py` (gdb_csc, gdb_mon, gdb_ingress and gdb_fft_a, figures above). gdb_csc passed on its third attempt and again on the RTL with the upstream absent rule, after a first attempt stopped at clock-tree hold repair (buffer limit, hold -82 ps into its FIFO macros, because the minimum input delay left out the partner's clock tree) and a second was stopped in routing. gdb_fft_a passed on its second attempt, after the first was killed for memory in detailed routing beside other jobs. gdb_sw (38,793 cells, 8 macros) failed twice: the first run was stopped in macro placement, and the second reached detailed routing after 90 minutes of layout, with a worst setup slack of +1,210 ps at the slow corner after global routing and no slew, capacitance or fanout violation, and was ended there when the machine ran out of memory (the router held 11.6 GB beside other jobs). gdb_ingress passed at its first attempt. gdb_ctrn and gdb_pfb_a are now under the cell limit with their RAMs on macros, gdb_cmd, gdb_bfm and gdb_fft_s are over it and are laid out by sub-module (cell counts in Layout configuration), and none of these nor gdb_pfb_s has a layout yet, because one layout takes about two hours and up to 12 GB on a machine shared with other jobs. Every layout above was run on RTL before the asynchronous resets added to control registers in the release and was not repeated. |
+| gdb_cmd layout size | missed target | At the reduced configuration gdb_cmd is over the 40,000-cell limit for layout (cell counts in Layout configuration), so it is laid out by sub-module, and the logic of `gdb_cmd.sv` itself is in no layout. Synthesized whole, its worst setup slack before placement at the slow corner was -294 ps (total -364 ns), from input port bfm_pos_i[11] to counter flop u_cnt.count_q[1026], through 11 logic levels and a chain of 34 buffers that spreads one decoded event to the counters. The layouts cut that path at the ports of gdb_cmd.cnt, where each side is timed against its port constraint only, so they can pass while the whole path still fails. |
 | Unit boundary hold | weakness | The minimum input delay of a unit (150 ps) assumes the partner flop sits behind a clock tree of about 100 ps insertion delay, as in these layouts. Hold across unit boundaries is only as good as that assumption until the units are placed together. |
 | Macro timing views | weakness | The fakeram and fakeregfile macros have one timing view, which both the slow and the fast corner use. |
 | make netlist-test | limitation | The netlist of the whole reduced gdb_top runs against the C model in three tests only, the single, commit and sched-driver tests that the RTL also runs at the reduced configuration (figures above). Verilator could not take the netlist with the ASAP7 cell models of the platform (one module instance per cell, still converting after 40 minutes at 6.7 GB), so `syn/flatten.tcl` first replaces every cell by its function from the slow-corner Liberty files. That those functions agree with the cell Verilog models that netlist-x uses was not checked cell by cell. One planted fault was run on the netlist (a stuck output bit, figures above), and the power of these tests to find subtler faults rests on the RTL mutants. A full run takes about an hour on a loaded machine before the first test (synthesis, conversion, Verilator and compile) and about 21 minutes more for the three tests, and the model is compiled at -O0. Before the whole tile, the hierarchical gdb_csc and gdb_ctrn netlists were converted on their own with the whole unit flattened, and each passed the single test with the other units as RTL (`NETLIST_TB_SRC`). The netlist of the whole tile and its tests (figures above) were made from an earlier RTL, before the local copy of the SECDED column table, the flush of the beamformer dot products and the synthesis bank pipeline on a disable, and the register resets and renames of the release, and were not repeated. The unit netlists of gdb_csc and gdb_ctrn and the planted fault were run on an earlier RTL and not repeated. |
