@@ -314,7 +314,11 @@ pieces and the gdb_fft_s pieces, and make pnr fails when any one of them
 fails. make pnr-<name> runs one unit or piece into ``build/pnr/<name>``, and
 make pnr-synth-<name> runs only its synthesis and prints the cell count. A
 unit or piece over 40,000 cells is synthesized and timed before placement
-instead, and counts as a miss.
+instead, and counts as a miss. The core utilization is 40% but where
+``PNR_UTILIZATION_<name>`` sets it lower: for gdb_ctrn and gdb_bfm.tables,
+whose many small macros and their halos would fill most of the core, for
+three gdb_cmd pieces with more port bits than pin slots on the edge of that
+die, and for gdb_cmd.sweep, which is too small for it.
 
 The constraints give separate minimum and maximum delays to every port of the
 laid-out top. A unit's reset port is timed like its other inputs, buffered

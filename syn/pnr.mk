@@ -4,8 +4,8 @@
 
 # Both targets build the reduced configuration of the same RTL (GDB_REDUCED in
 # gdb_pkg). Even reduced, the tile is far past what the flow routes, so the
-# layout takes it unit by unit, most control logic first, and a unit over
-# PNR_MAX_CELLS is synthesized and timed but not laid out.
+# layout takes it unit by unit, most control logic first, and a unit or piece
+# over PNR_MAX_CELLS is synthesized and timed but not laid out.
 PNR_DEFINES   ?= GDB_REDUCED
 PNR_UNITS     ?= $(PNR_PIECES_gdb_cmd) gdb_csc gdb_sw gdb_mon gdb_ctrn gdb_ingress gdb_fft_a \
                  gdb_pfb_a gdb_pfb_s $(PNR_PIECES_gdb_bfm) $(PNR_PIECES_gdb_fft_s)
@@ -71,13 +71,15 @@ PNR_TOP_gdb_fft_s.comm7 := gdb_fft_s_comm Delay 128
 
 # Core utilization in percent where the default does not fit. gdb_ctrn holds
 # 32 small macros and gdb_bfm.tables 60 beside few cells, so their macros and
-# halos would fill most of the core. The other pieces have more port bits
-# than their die edge at the default has pin slots (one per two tracks).
+# halos would fill most of the core. Three gdb_cmd pieces have more port bits
+# than their die edge at the default has pin slots (one per two tracks), and
+# gdb_cmd.sweep, of about 120 cells, would get a core of 6 um by 6 um.
 PNR_UTILIZATION_gdb_ctrn       := 20
 PNR_UTILIZATION_gdb_bfm.tables := 25
 PNR_UTILIZATION_gdb_cmd.regs   := 25
 PNR_UTILIZATION_gdb_cmd.wr     := 5
 PNR_UTILIZATION_gdb_cmd.exec   := 20
+PNR_UTILIZATION_gdb_cmd.sweep  := 10
 
 # Module and parameters of a unit or piece
 pnr_top    = $(or $(firstword $(PNR_TOP_$(1))),$(1))
