@@ -807,9 +807,9 @@ outside CI are not part of the README's test command.
      - Yosys synthesis of the whole tile and OpenSTA timing at the slow corner
        at 3.125 ns, outside CI (synth-<unit> for one unit)
    * - pnr
-     - the layout of every unit at the reduced configuration and
-       ``syn/pnr_check.py`` over the reports, outside CI (pnr-<unit> for one
-       unit)
+     - the layout of every unit at the reduced configuration, or of its
+       sub-modules for a unit over 40,000 cells, and ``syn/pnr_check.py`` over
+       the reports, outside CI (pnr-<name> for one unit or piece)
    * - netlist-x
      - the netlist of the reduced gdb_top started from X in Icarus, no X or
        Z on a TVALID, TREADY, AXI4 or AXI4-Lite valid or ready output or on
