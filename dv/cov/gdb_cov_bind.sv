@@ -153,10 +153,10 @@ bind gdb_fft_s gdb_cov_fft_s u_cov_fft_s (
     .sat_i (stage_sat)
 );
 
-bind gdb_pfb_s gdb_cov_pfb_s u_cov_pfb_s (
+bind gdb_pfb_s_core gdb_cov_pfb_s u_cov_pfb_s (
     .clk_i (clk_i),
     .rst_ni(rst_ni),
-    .sat_i (sum_sat),
+    .sat_i (sum_sat_i),
     .full_i(fifo_count == 10'd512),
     .drop_i(evt_q.drop)
 );

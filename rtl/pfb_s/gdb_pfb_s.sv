@@ -25,15 +25,6 @@ module gdb_pfb_s
     output gdb_pfbs_evt_t                  evt_o
 );
 
-  localparam int unsigned NumBanks = PfbSTransforms;
-  localparam int unsigned HistW = $bits(gdb_pfbs_word_t);
-  localparam int unsigned FeedWordW = $bits(gdb_feed_word_t);
-  localparam int unsigned FifoCntW = $clog2(FeedFifoDepth + 1);
-  localparam logic [PfbSAddrW-1:0] LastIndex = PfbSAddrW'(FeedHop - 1);
-
-  // RAM read, tap register, then the six stages of the sum
-  localparam int unsigned SideLat = 8;
-
   // A disable drops the step in flight, so the sample pipeline empties in the
   // same cycle as the step sequencer and no sample of the step is pushed
   // after the enable returns.
@@ -41,242 +32,62 @@ module gdb_pfb_s
   assign flush = !enable_i;
 
   // ---------------------------------------------------------------------------
-  // Input register
+  // History, coefficients and feeder
   // ---------------------------------------------------------------------------
-  logic in_valid_q;
-  gdb_pair_t in_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      in_valid_q <= 1'b0;
-    end else begin
-      in_valid_q <= enable_i && in_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (in_valid_i) begin
-      in_q <= in_i;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Transform bookkeeping
-  // ---------------------------------------------------------------------------
-  logic [PfbSBankW-1:0] wbank_q;
-  logic [PfbSFillW-1:0] fill_q;
-  logic [PfbSAddrW-1:0] expect_q;
-  logic start_seen_q;
-
-  logic done;
-  logic start_now;
-  logic [PfbSFillW-1:0] fill_next;
-
-  assign done      = in_valid_q && (in_q.index == LastIndex);
-  assign start_now = start_seen_q || in_q.tag.start;
-
-  // Taps from before the acquisition start read as zero
-  always_comb begin
-    if (start_now) fill_next = PfbSFillW'(1);
-    else if (fill_q == PfbSFillW'(PfbSTaps)) fill_next = fill_q;
-    else fill_next = fill_q + 1'b1;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wbank_q      <= '0;
-      fill_q       <= '0;
-      expect_q     <= '0;
-      start_seen_q <= 1'b0;
-    end else if (!enable_i) begin
-      wbank_q      <= '0;
-      fill_q       <= '0;
-      expect_q     <= '0;
-      start_seen_q <= 1'b0;
-    end else if (in_valid_q) begin
-      expect_q <= in_q.index + 1'b1;
-      if (done) begin
-        wbank_q      <= (wbank_q == PfbSBankW'(NumBanks - 1)) ? '0 : wbank_q + 1'b1;
-        fill_q       <= fill_next;
-        start_seen_q <= 1'b0;
-      end else begin
-        start_seen_q <= start_now;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Step sequencer
-  // ---------------------------------------------------------------------------
-  logic busy_q;
-  logic [PfbSAddrW-1:0] count_q;
-  logic [PfbSBankW-1:0] rbank_q;
-  logic [PfbSTaps-1:0] tap_en_q;
-  logic [NumBanks-1:0] rd_en_q;
-  logic [FeedTuserW-1:0] user_q;
-
-  logic last;
-  logic [PfbSTaps-1:0] tap_en_next;
-  logic [NumBanks-1:0] rd_en_next;
-
-  assign last = busy_q && (count_q == LastIndex);
-
-  // Bank b holds tap (wbank - b) mod 26 of the new step
-  always_comb begin
-    for (int unsigned j = 0; j < PfbSTaps; j++) begin
-      tap_en_next[j] = PfbSFillW'(j) < fill_next;
-    end
-    for (int unsigned b = 0; b < NumBanks; b++) begin
-      logic [PfbSBankW-1:0] age;
-      age = (wbank_q >= PfbSBankW'(b)) ? wbank_q - PfbSBankW'(b) :
-                                         wbank_q + PfbSBankW'(NumBanks - b);
-      rd_en_next[b] = age < fill_next;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      busy_q  <= 1'b0;
-      count_q <= '0;
-      rd_en_q <= '0;
-    end else if (!enable_i) begin
-      busy_q  <= 1'b0;
-      count_q <= '0;
-      rd_en_q <= '0;
-    end else if (done) begin
-      busy_q  <= 1'b1;
-      count_q <= '0;
-      rd_en_q <= rd_en_next;
-    end else if (busy_q) begin
-      busy_q  <= !last;
-      count_q <= count_q + 1'b1;
-      if (last) rd_en_q <= '0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rbank_q  <= '0;
-      tap_en_q <= '0;
-    end else if (done) begin
-      rbank_q  <= wbank_q;
-      tap_en_q <= tap_en_next;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (done) begin
-      user_q <= {in_q.tag.frame[7:0], in_q.tag.step};
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Transform history, one RAM per transform
-  // ---------------------------------------------------------------------------
-  logic [NumBanks-1:0] hist_wr;
-  logic [NumBanks-1:0] hist_rd;
-  gdb_pfbs_word_t [NumBanks-1:0] hist_rdata;
-  gdb_pfbs_word_t hist_wdata;
-
-  assign hist_wdata = '{upper: in_q.data[1], lower: in_q.data[0]};
-
-  for (genvar b = 0; b < NumBanks; b++) begin : g_hist
-    assign hist_wr[b] = in_valid_q && (wbank_q == PfbSBankW'(unsigned'(b)));
-    assign hist_rd[b] = busy_q && rd_en_q[b];
-
-    gdb_ram_sp #(
-        .Depth(FeedHop),
-        .Width(HistW)
-    ) u_ram (
-        .clk_i  (clk_i),
-        .req_i  (hist_wr[b] || hist_rd[b]),
-        .we_i   (hist_wr[b]),
-        .addr_i (hist_wr[b] ? in_q.index : count_q),
-        .wdata_i(hist_wdata),
-        .rdata_o(hist_rdata[b])
-    );
-  end
-
-  // ---------------------------------------------------------------------------
-  // Coefficients, bank j holds g[1024 j + n]
-  // ---------------------------------------------------------------------------
-  logic coef_wr_en;
-  logic [PfbSBankW-1:0] coef_wr_bank;
-  logic [PfbSTaps-1:0] coef_wr;
-  logic [PfbSTaps-1:0][CoefW-1:0] coef_rdata;
-
-  assign coef_wr_en   = tbl_i.valid && (tbl_i.target == TblPfbS);
-  assign coef_wr_bank = tbl_i.addr[PfbSAddrW+:PfbSBankW];
-
-  for (genvar j = 0; j < PfbSTaps; j++) begin : g_coef
-    assign coef_wr[j] = coef_wr_en && (coef_wr_bank == PfbSBankW'(unsigned'(j)));
-
-    gdb_ram_sp #(
-        .Depth(FeedHop),
-        .Width(CoefW)
-    ) u_ram (
-        .clk_i  (clk_i),
-        .req_i  (coef_wr[j] || busy_q),
-        .we_i   (coef_wr[j]),
-        .addr_i (coef_wr[j] ? tbl_i.addr[PfbSAddrW-1:0] : count_q),
-        .wdata_i(tbl_i.data[CoefW-1:0]),
-        .rdata_o(coef_rdata[j])
-    );
-  end
-
-  // ---------------------------------------------------------------------------
-  // Read stage: step constants follow the read by one cycle
-  // ---------------------------------------------------------------------------
-  logic read_valid_q;
-  logic [PfbSBankW-1:0] read_bank_q;
-  logic [PfbSTaps-1:0] read_tap_en_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_valid_q  <= 1'b0;
-      read_bank_q   <= '0;
-      read_tap_en_q <= '0;
-    end else begin
-      read_valid_q <= enable_i && busy_q;
-      if (busy_q) begin
-        read_bank_q   <= rbank_q;
-        read_tap_en_q <= tap_en_q;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Taps and coefficients
-  // ---------------------------------------------------------------------------
+  logic read_valid;
+  logic [PfbSBankW-1:0] read_bank;
+  logic [PfbSTaps-1:0] read_tap_en;
+  gdb_pfbs_word_t [PfbSTransforms-1:0] hist;
+  logic [PfbSTaps-1:0][CoefW-1:0] coef;
   logic tap_valid;
+  logic [1:0] sum_valid;
+  logic [1:0] sum_sat;
+  gdb_cplx16_t sample;
+
+  gdb_pfb_s_core u_core (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .enable_i     (enable_i),
+      .in_valid_i   (in_valid_i),
+      .in_i         (in_i),
+      .tbl_i        (tbl_i),
+      .read_valid_o (read_valid),
+      .read_bank_o  (read_bank),
+      .read_tap_en_o(read_tap_en),
+      .hist_o       (hist),
+      .coef_o       (coef),
+      .tap_valid_i  (tap_valid),
+      .sum_valid_i  (sum_valid),
+      .sum_sat_i    (sum_sat),
+      .sample_i     (sample),
+      .feed_tvalid_o(feed_tvalid_o),
+      .feed_tready_i(feed_tready_i),
+      .feed_tdata_o (feed_tdata_o),
+      .feed_tuser_o (feed_tuser_o),
+      .feed_tlast_o (feed_tlast_o),
+      .evt_o        (evt_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Taps
+  // ---------------------------------------------------------------------------
   gdb_cplx18_t [PfbSTaps-1:0] tap;
-  logic [PfbSTaps-1:0][CoefW-1:0] coef_q;
 
   gdb_pfb_s_rot u_rot (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .flush_i (flush),
-      .valid_i (read_valid_q),
-      .bank_i  (read_bank_q),
-      .tap_en_i(read_tap_en_q),
-      .word_i  (hist_rdata),
+      .valid_i (read_valid),
+      .bank_i  (read_bank),
+      .tap_en_i(read_tap_en),
+      .word_i  (hist),
       .valid_o (tap_valid),
       .tap_o   (tap)
   );
 
-  always_ff @(posedge clk_i) begin
-    if (read_valid_q) begin
-      coef_q <= coef_rdata;
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Sums, I and Q
   // ---------------------------------------------------------------------------
-  logic [1:0] sum_valid;
-  logic [1:0] sum_sat;
-  gdb_cplx16_t sample;
-
   gdb_pfb_s_sum #(
       .Imag(1'b0)
   ) u_sum_re (
@@ -285,7 +96,7 @@ module gdb_pfb_s
       .flush_i (flush),
       .valid_i (tap_valid),
       .tap_i   (tap),
-      .coef_i  (coef_q),
+      .coef_i  (coef),
       .valid_o (sum_valid[0]),
       .sample_o(sample.i),
       .sat_o   (sum_sat[0])
@@ -299,139 +110,15 @@ module gdb_pfb_s
       .flush_i (flush),
       .valid_i (tap_valid),
       .tap_i   (tap),
-      .coef_i  (coef_q),
+      .coef_i  (coef),
       .valid_o (sum_valid[1]),
       .sample_o(sample.q),
       .sat_o   (sum_sat[1])
   );
 
   // ---------------------------------------------------------------------------
-  // Sideband delay: last flag and TUSER
-  // ---------------------------------------------------------------------------
-  logic [SideLat-1:0] side_last_q;
-  logic [SideLat-1:0][FeedTuserW-1:0] side_user_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      side_last_q <= '0;
-    end else begin
-      side_last_q <= {side_last_q[SideLat-2:0], last};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    side_user_q[0] <= user_q;
-    for (int unsigned d = 1; d < SideLat; d++) begin
-      side_user_q[d] <= side_user_q[d-1];
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Feeder FIFO
-  // ---------------------------------------------------------------------------
-  logic push;
-  logic fifo_ready;
-  logic fifo_flush;
-  logic held;
-  logic stop_d, stop_q;
-  gdb_feed_word_t fifo_in;
-  gdb_feed_word_t fifo_out;
-  logic [FifoCntW-1:0] fifo_count;
-
-  assign push    = enable_i && !stop_q && sum_valid[0];
-  assign fifo_in = '{last: side_last_q[SideLat-1], user: side_user_q[SideLat-1], data: sample};
-  gdb_fifo #(
-      .Depth(FeedFifoDepth),
-      .Width(FeedWordW)
-  ) u_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (fifo_flush),
-      .in_valid_i (push),
-      .in_ready_o (fifo_ready),
-      .in_data_i  (fifo_in),
-      .out_valid_o(feed_tvalid_o),
-      .out_ready_i(feed_tready_i),
-      .out_data_o (fifo_out),
-      .count_o    (fifo_count)
-  );
-
-  assign feed_tdata_o = fifo_out.data;
-  assign feed_tuser_o = fifo_out.user;
-  assign feed_tlast_o = fifo_out.last;
-
-  gdb_pfbs_evt_t evt_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      evt_q <= '0;
-    end else begin
-      evt_q.sat  <= 2'(sum_sat[0]) + 2'(sum_sat[1]);
-      evt_q.drop <= enable_i && sum_valid[0] && (stop_q || !fifo_ready);
-    end
-  end
-
-  assign evt_o = evt_q;
-
-  // ---------------------------------------------------------------------------
-  // Feeder stop
-  // ---------------------------------------------------------------------------
-  // A disable keeps the sample on the port until it is taken and only then
-  // empties the FIFO, so TVALID never falls without a transfer. stop_q holds
-  // the owed flush across an enable that returns before the sample is taken.
-  always_comb begin
-    held       = feed_tvalid_o && !feed_tready_i;
-    stop_d     = (stop_q || !enable_i) && held;
-    fifo_flush = (stop_q || !enable_i) && !held;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stop_q <= 1'b0;
-    end else begin
-      stop_q <= stop_d;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  // History banks
-  `GDB_ASSERT(HistNoConflict, (hist_wr & hist_rd) == '0, clk_i, rst_ni)
-  `GDB_ASSERT(WriteBankIdle, in_valid_q && busy_q |-> !rd_en_q[wbank_q], clk_i, rst_ni)
-  `GDB_ASSERT(WriteBankInRange, wbank_q < PfbSBankW'(NumBanks), clk_i, rst_ni)
-  `GDB_ASSERT(FillInRange, fill_q <= PfbSFillW'(PfbSTaps), clk_i, rst_ni)
-  `GDB_ASSERT(ReadSetSize, busy_q |-> $countones(rd_en_q) <= int'(PfbSTaps), clk_i, rst_ni)
-
-  // Input order
-  `GDB_ASSERT(InputIndexOrder, in_valid_q |-> in_q.index == expect_q, clk_i, rst_ni)
-  `GDB_ASSERT(InputConsecutive, in_valid_q && (in_q.index != LastIndex) && enable_i |=> in_valid_q,
-              clk_i, rst_ni)
-  `GDB_ASSERT(StepNotOverrun, done |-> !busy_q || last, clk_i, rst_ni)
-
-  // Coefficients
-  `GDB_ASSERT(CoefNotDuringStep, coef_wr_en |-> !busy_q, clk_i, rst_ni)
-  `GDB_ASSERT(CoefInRange, coef_wr_en |-> tbl_i.addr < TblAddrW'(FeedCoefs), clk_i, rst_ni)
-
-  // Feeder FIFO and stream
-  `GDB_ASSERT(FifoCountInRange, fifo_count <= FifoCntW'(FeedFifoDepth), clk_i, rst_ni)
-  `GDB_ASSERT(DropOnlyWhenFull, evt_q.drop |-> $past(stop_q) || $past(fifo_count)
-                                == FifoCntW'(FeedFifoDepth), clk_i, rst_ni)
   `GDB_ASSERT(PushAlignedWithSums, sum_valid[0] == sum_valid[1], clk_i, rst_ni)
-  `GDB_ASSERT_KNOWN(FeedValidKnown, feed_tvalid_o, clk_i, rst_ni)
-  logic [FeedWordW-1:0] feed_word;
-  assign feed_word = {feed_tlast_o, feed_tuser_o, feed_tdata_o};
-  `GDB_ASSERT_STABLE_UNTIL_READY(FeedHeldUntilReady, feed_tvalid_o, feed_tready_i, feed_word,
-                                 clk_i, rst_ni)
-  `GDB_ASSERT(FeedStopsAfterTaken, (stop_q || !enable_i) && !held |=> !feed_tvalid_o, clk_i, rst_ni)
-
-  // Flush on disable
-  logic idle, quiet;
-
-  assign idle = !busy_q && count_q == '0 && fill_q == '0 && expect_q == '0 && !in_valid_q &&
-      !read_valid_q && !tap_valid && sum_valid == '0 && sum_sat == '0;
-  assign quiet = !read_valid_q && !tap_valid && sum_valid == '0 && sum_sat == '0 && !push;
-
-  `GDB_ASSERT_FLUSH(flush, done, idle, quiet, clk_i, rst_ni)
 
 endmodule
