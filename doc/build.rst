@@ -362,15 +362,16 @@ with the stock OpenROAD flow on ASAP7 at 3.125 ns, from ``syn/config.mk`` and
 ``syn/gdb_top.sdc``, outside CI. Even reduced, gdb_top holds about a hundred
 real multipliers and is far past the 40,000 cells the flow can route here.
 Each unit under that limit is therefore laid out whole as its own top, and
-gdb_cmd, gdb_bfm and gdb_fft_s, which are over it, are laid out by their
-sub-modules (section 7.1). The list ``PNR_UNITS`` holds every unit and piece,
-run two at a time in the order of the gdb_cmd pieces, gdb_csc, gdb_sw,
-gdb_mon, gdb_ctrn, gdb_ingress, gdb_fft_a, gdb_pfb_a, gdb_pfb_s, the gdb_bfm
-pieces, the gdb_fft_s pieces and gdb_fdly, and make pnr fails when any one of them
-fails. make pnr-<name> runs one unit or piece into ``build/pnr/<name>``, and
-make pnr-synth-<name> runs only its synthesis and prints the cell count. A
-unit or piece over 40,000 cells is synthesized and timed before placement
-instead, and counts as a miss.
+gdb_cmd, gdb_pfb_s, gdb_bfm and gdb_fft_s, which are over it, are laid out by
+their sub-modules (section 7.1). The list ``PNR_UNITS`` holds every unit and
+piece, run two at a time in the order of the gdb_cmd pieces, gdb_csc, gdb_sw,
+gdb_mon, gdb_ctrn, gdb_ingress, gdb_fft_a, gdb_pfb_a, the gdb_pfb_s pieces,
+the gdb_bfm pieces, the gdb_fft_s pieces and gdb_fdly, and make pnr fails when
+any one of them fails. make pnr-<name> runs one unit or piece into
+``build/pnr/<name>``. make pnr-synth-<name> runs only its synthesis, times the
+netlist before placement with ``syn/sta.tcl`` and prints the cell count and
+the worst setup slack. A unit or piece over 40,000 cells is synthesized and
+timed before placement instead of laid out, and counts as a miss.
 
 The constraints give separate minimum and maximum delays to every port of the
 laid-out top. A unit's reset port is timed like its other inputs, buffered
@@ -399,7 +400,7 @@ declared defaults, so these values must follow ``gdb_fft_s_pkg`` when the
 reduced dimensions change. The ports of a piece are constrained like those of
 a unit.
 
-The pieces of the three split units are listed in the following table.
+The pieces of the four split units are listed in the following table.
 
 .. list-table:: Pieces of the units laid out by sub-module
    :header-rows: 1
@@ -413,6 +414,18 @@ The pieces of the three split units are listed in the following table.
        .sched, .fetch
      - gdb_cmd_<piece>
      - none
+   * - gdb_pfb_s
+     - gdb_pfb_s.core
+     - gdb_pfb_s_core
+     - none
+   * - gdb_pfb_s
+     - gdb_pfb_s.rot
+     - gdb_pfb_s_rot
+     - none
+   * - gdb_pfb_s
+     - gdb_pfb_s.sum_re, gdb_pfb_s.sum_im
+     - gdb_pfb_s_sum
+     - Imag 0, Imag 1
    * - gdb_bfm
      - gdb_bfm.tables
      - gdb_bfm_tables
@@ -435,7 +448,11 @@ The pieces of the three split units are listed in the following table.
      - Delay 2^s for comm<s>, 1 to 128
 
 The two dot products of gdb_bfm are the same netlist, so gdb_bfm.dot stands
-for both. Some logic of a split unit is in no piece and is not laid out: the
+for both. gdb_pfb_s_core holds every register, RAM and FIFO of gdb_pfb_s
+outside the tap rotation and the two sums, so the file of gdb_pfb_s itself
+contains only the wiring between its pieces and the flush inverter. The
+history RAM outputs leave gdb_pfb_s.core unregistered and are timed into
+gdb_pfb_s.rot through the port constraints. Some logic of a split unit is in no piece and is not laid out: the
 logic of the unit's own file (pipeline and output registers, event and status
 wiring), and the modules there without a clock, which are the SECDED
 decoders of gdb_bfm and the table port arbiter of gdb_cmd. Timing across a

@@ -126,16 +126,21 @@ pnr:
 	python3 $(GDB_ROOT)/syn/pnr_check.py $(PNR_DIR) $(PNR_UNITS) > $(PNR_DIR)/summary.txt; \
 	  status=$$?; cat $(PNR_DIR)/summary.txt; exit $$status
 
-# The flow's synthesis alone, for the cell count of a unit or piece. A later
-# pnr-% of the same name finds its netlist up to date.
+# The flow's synthesis alone, for the cell count of a unit or piece and the
+# slack of its netlist before placement. A later pnr-% of the same name finds
+# its netlist up to date.
 pnr-synth-%:
 	@test -f $(FLOW_HOME)/Makefile || { echo "pnr: FLOW_HOME has no flow" >&2; exit 1; }
 	mkdir -p $(PNR_DIR)/$*
 	cd $(PNR_DIR)/$* && /usr/bin/time -f "synthesis %e s" -o time.txt \
 	  $(call PNR_FLOW,$*) synth
+	cd $(PNR_DIR)/$* && ln -sf results/asap7/$*/base/1_2_yosys.v $*.v && \
+	  SYNTH_TOP=$(call pnr_top,$*) SYNTH_NETLIST=$* SYNTH_OUT=$(PNR_DIR)/$* \
+	    $(STA) -no_init -no_splash -exit $(GDB_ROOT)/syn/sta.tcl > sta.log
 	@cat $(PNR_DIR)/$*/time.txt
 	@awk '$$NF == "cells" || /fakeram|fakeregfile/' \
 	  $(PNR_DIR)/$*/reports/asap7/$*/base/synth_stat.txt
+	@grep '^summary' $(PNR_DIR)/$*/sta.log
 
 # A unit over the cell limit gets the slack of its synthesized netlist from
 # sta.tcl instead of a layout, and the check lists it as a miss.
