@@ -449,15 +449,15 @@ The pieces of the four split units are listed in the following table.
 
 The two dot products of gdb_bfm are the same netlist, so gdb_bfm.dot stands
 for both. gdb_pfb_s_core holds every register, RAM and FIFO of gdb_pfb_s
-outside the tap rotation and the two sums, so the file of gdb_pfb_s itself
-contains only the wiring between its pieces and the flush inverter. The
-history RAM outputs leave gdb_pfb_s.core unregistered and are timed into
-gdb_pfb_s.rot through the port constraints. Some logic of a split unit is in no piece and is not laid out: the
-logic of the unit's own file (pipeline and output registers, event and status
-wiring), and the modules there without a clock, which are the SECDED
-decoders of gdb_bfm and the table port arbiter of gdb_cmd. Timing across a
-piece boundary rests on the port constraints, as it does across a unit
-boundary.
+outside the tap rotation and the two sums, so the file of gdb_pfb_s contains
+only the wiring between its pieces and the flush inverter. Note that the
+history RAM outputs leave gdb_pfb_s.core unregistered on their way to
+gdb_pfb_s.rot. Some logic of the other split units is in no piece and is not
+laid out: the logic of the unit's own file (pipeline and output registers,
+event and status wiring), and the modules there without a clock, which are
+the SECDED decoders of gdb_bfm and the table port arbiter of gdb_cmd. Timing
+across a piece boundary rests on the port constraints, as it does across a
+unit boundary.
 
 8. Netlist checks
 =================
