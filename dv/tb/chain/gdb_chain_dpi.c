@@ -291,6 +291,9 @@ void ch_disable(void)
   ch.running = 0;
 }
 
+/* ENABLED clears on one tile */
+void ch_tile_disable(int tile) { gdb_tile_disable(ch.tile[tile]); }
+
 int ch_commit_status(int tile) { return (int)gdb_tile_commit_status(ch.tile[tile]); }
 int ch_commit_frame(int tile) { return (int)gdb_tile_commit_frame(ch.tile[tile]); }
 int ch_commit_irq(int tile) { return (int)gdb_tile_irq(ch.tile[tile]); }

@@ -625,8 +625,8 @@ module gdb_tb_chain_tile
   endtask
 
   task automatic finish();
-    // the model takes the disable of this tile with the write
-    if (cal_test_i) ch_reg(Index, int'(RegCtrl), 0);
+    // the model of this tile sees the disable now, not after every tile's
+    if (cal_test_i) ch_tile_disable(Index);
     reg_write(RegCtrl, 32'h0);
     running = 1'b0;
     wait_status(StatusEnabled, 1'b0, 10_000);
