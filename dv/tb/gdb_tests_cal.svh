@@ -74,10 +74,11 @@
   // ---------------------------------------------------------------------------
   // CAL_STATUS [9:0] against the rule of the interface document and, unless
   // the chip's in-flight window decided the last write, against the model
-  task automatic cal_expect(input int code, input bit pending, input bit set, input string what,
-                            input bit with_model = 1'b1);
+  task automatic cal_expect(input int code, input bit adopt_pending, input bit set,
+                            input string what, input bit with_model = 1'b1);
     int unsigned data;
-    int unsigned expected = (32'(set) << CalActiveSet) | (32'(pending) << CalPending) | 32'(code);
+    int unsigned expected = (32'(set) << CalActiveSet) | (32'(adopt_pending) << CalPending) |
+        32'(code);
     reg_rd(RegCalStatus, data);
     $display("[%0d] %s: CAL_STATUS %03h", cycle, what, data & CalStatusMask);
     if ((data & CalStatusMask) != expected) begin

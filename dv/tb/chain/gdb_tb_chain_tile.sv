@@ -553,6 +553,9 @@ module gdb_tb_chain_tile
   localparam logic [31:0] IrqCalBoth = 32'h1800;
   localparam int CalErrCounter = 47;
 
+  // Written in the first cycle after the reset, bits [31:9] ignored
+  localparam logic [31:0] ResetFdelay = 32'hCAFE_FF00 | 32'(23 * (Index + 1));
+
   // CAL_STATUS, the calibration interrupts and counter 47 against the model
   task automatic check_cal_state(input string what, input bit with_counter = 1'b1);
     logic [31:0] data;
@@ -568,7 +571,7 @@ module gdb_tb_chain_tile
     // where no mismatch can be in flight
     if (with_counter) begin
       reg_expect(RegCounter + 12'(4 * CalErrCounter), 32'hFFFF_FFFF,
-                 ch_counter(Index, CalErrCounter), {what, ": counter 47"});
+                 32'(ch_counter(Index, CalErrCounter)), {what, ": counter 47"});
     end
     write_reg(RegIrqStatus, IrqCalBoth);
   endtask
@@ -651,15 +654,14 @@ module gdb_tb_chain_tile
     // a write in the first cycle after the reset, read back once ready
     if (cal_test_i) begin
       logic [1:0] resp;
-      logic [31:0] value = 32'hCAFE_FF00 | 32'(23 * (Index + 1));
       @(posedge rst_ni);
-      u_tile.u_drv.write(RegElemFdelay + 12'(4 * Index), value, resp);
+      u_tile.u_drv.write(RegElemFdelay + 12'(4 * Index), ResetFdelay, resp);
       if (resp != 2'b00) fail("ELEM_FDELAY write in the first cycle after reset refused");
-      ch_reg(Index, int'(RegElemFdelay) + 4 * Index, int'(value));
-      reg_expect(RegElemFdelay + 12'(4 * Index), 32'hFFFF_FFFF, value & 32'h1FF,
+      ch_reg(Index, int'(RegElemFdelay) + 4 * Index, int'(ResetFdelay));
+      reg_expect(RegElemFdelay + 12'(4 * Index), 32'hFFFF_FFFF, ResetFdelay & 32'h1FF,
                  "ELEM_FDELAY written at reset release");
       $display("[%0d] tile %0d: ELEM_FDELAY[%0d] written at reset release reads %03h", cycle_i,
-               Index, Index, value & 32'h1FF);
+               Index, Index, ResetFdelay & 32'h1FF);
     end
     wait (phase_i == PhaseSetup && rst_ni && cycle_i > 40);
     setup();
