@@ -414,10 +414,12 @@ model. The step counts below are steps of 1,280 cycles.
        disable and by a frame start that takes FRAME_PRESET, removed by a
        reset. Standby writes without an adoption, ELEM_FDELAY and CAL_FRAME
        written in the first cycle after a reset, CAL_STATUS and the
-       interrupts against the interface rules and the model
+       interrupts against the interface rules and the model. The adoption
+       at the named frame meets samples in gdb_fdly
+       (``u_cov_fdly.cp_adopt_in_flight``)
    * - test-top-fdly-align
      - head of two, eight tones at sub-channel centres through converter
-       links with fractional delays (``dv/py/gen_fdly_scenario.py``), each
+       links with fractional delays (``dv/py/gen_fdly_align_scenario.py``), each
        slot one element on one sub-channel. Without fine delays the phases
        must spread beyond 0.5 degrees, standby fine delays without an
        adoption must leave every beamlet unchanged, and the adopted fine
