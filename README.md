@@ -151,6 +151,8 @@ targets are those of the requirements.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Tail output error against the double-precision model, seven tiles, 112 elements, tones at -12 dBFS | at most -60 dB | -78.5 dB | `make test` (test-top-accuracy) |
+| The same with a link delay of up to one sample on every element and the fine delays that cancel it, adopted on every tile | at most -60 dB | -78.6 dB | `make test` (test-top-accuracy-fdly) |
+| Phase and amplitude of 15 elements against element 0 at eight sub-channel centres, fractional link delays cancelled by adopted fine delays, measured on single-element beamlets of the chip | within 0.5 degrees and 0.05 dB | 0.186 degrees and 0.0076 dB (159 degrees without the fine delays) | `make test` (test-top-fdly-align) |
 | Flatness of a 1 MHz channel over 0.906 MHz, double-precision model | 0.5 dB p-p | 0.001 dB p-p | `make test` (test-py) |
 | Flatness of a 4 MHz channel over 3.906 MHz, double-precision model | 0.5 dB p-p | 0.001 dB p-p | `make test` (test-py) |
 | Isolation of sub-channel k in k +- 2 and beyond, double-precision model | at least 55 dB | 92.1 dB | `make test` (test-py) |
