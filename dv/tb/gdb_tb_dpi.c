@@ -572,7 +572,6 @@ void tb_model_reg_at(int offset, int value, int acquired, int frame_count)
 }
 
 int tb_model_cal_status(void) { return (int)gdb_tile_cal_status(tb.dut); }
-int tb_model_frame(void) { return (int)gdb_tile_frame(tb.dut); }
 
 long long tb_model_counter(int idx)
 {

@@ -28,7 +28,6 @@ import "DPI-C" function int tb_model_cmd(input int w0, input int w1, input int w
 import "DPI-C" function void tb_model_reg_at(input int offset, input int value,
                                              input int acquired, input int frame_count);
 import "DPI-C" function int tb_model_cal_status();
-import "DPI-C" function int tb_model_frame();
 import "DPI-C" function longint tb_model_counter(input int idx);
 import "DPI-C" function void tb_model_lane_full(input int lane, input longint cycle);
 import "DPI-C" function int tb_model_bank_valid();

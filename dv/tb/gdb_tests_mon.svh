@@ -136,12 +136,13 @@
   logic [CascTuserW-1:0] up_tuser_forced;
 
   always_comb begin
-    up_tuser_forced = casc_in_tuser;
-    if (up_degrade_on && int'(casc_in_tuser[15:0]) == up_degrade_frame &&
-        int'(casc_in_tuser[23:16]) >= up_degrade_first &&
-        int'(casc_in_tuser[23:16]) <= up_degrade_last) begin
-      up_tuser_forced[CascTuserW-1] = 1'b1;
+    gdb_ctag_t tag;
+    tag = casc_in_tuser;
+    if (up_degrade_on && int'(tag.frame) == up_degrade_frame &&
+        int'(tag.step) >= up_degrade_first && int'(tag.step) <= up_degrade_last) begin
+      tag.degraded = 1'b1;
     end
+    up_tuser_forced = tag;
   end
 
   // ---------------------------------------------------------------------------
