@@ -8,7 +8,7 @@
 # over PNR_MAX_CELLS is synthesized and timed but not laid out.
 PNR_DEFINES   ?= GDB_REDUCED
 PNR_UNITS     ?= $(PNR_PIECES_gdb_cmd) gdb_csc gdb_sw gdb_mon gdb_ctrn gdb_ingress gdb_fft_a \
-                 gdb_pfb_a gdb_pfb_s $(PNR_PIECES_gdb_bfm) $(PNR_PIECES_gdb_fft_s)
+                 gdb_pfb_a $(PNR_PIECES_gdb_pfb_s) $(PNR_PIECES_gdb_bfm) $(PNR_PIECES_gdb_fft_s)
 PNR_MAX_CELLS ?= 40000
 PNR_JOBS      ?= 2
 PNR_CORES     ?= 3
@@ -17,12 +17,13 @@ PNR_DIR       := $(BUILD)/pnr
 # -----------------------------------------------------------------------------
 # Units laid out by sub-module
 # -----------------------------------------------------------------------------
-# gdb_cmd, gdb_bfm and gdb_fft_s are over the cell limit even reduced, so each
-# of their sub-module instances is laid out as a top of its own, named
-# <unit>.<instance>. PNR_TOP_<piece> gives the module and the parameters that
-# the unit sets on that instance at the reduced configuration. The logic of
-# the unit's own file is not laid out, and neither are the sub-modules there
-# without a clock (the SECDED decoders of gdb_bfm, the table port arbiter).
+# gdb_cmd, gdb_pfb_s, gdb_bfm and gdb_fft_s are over the cell limit even
+# reduced, so each of their sub-module instances is laid out as a top of its
+# own, named <unit>.<instance>. PNR_TOP_<piece> gives the module and the
+# parameters that the unit sets on that instance at the reduced
+# configuration. The logic of the unit's own file is not laid out, and
+# neither are the sub-modules there without a clock (the SECDED decoders of
+# gdb_bfm, the table port arbiter).
 PNR_PIECES_gdb_cmd := gdb_cmd.regs gdb_cmd.cnt gdb_cmd.scrub gdb_cmd.sweep gdb_cmd.shadow \
                       gdb_cmd.ring gdb_cmd.wr gdb_cmd.exec gdb_cmd.sched gdb_cmd.fetch
 
@@ -36,6 +37,15 @@ PNR_TOP_gdb_cmd.wr     := gdb_cmd_wr
 PNR_TOP_gdb_cmd.exec   := gdb_cmd_exec
 PNR_TOP_gdb_cmd.sched  := gdb_cmd_sched
 PNR_TOP_gdb_cmd.fetch  := gdb_cmd_fetch
+
+# The feeder FIFO of gdb_pfb_s holds 128 words of 49 bits. Its history and
+# coefficient RAMs sit in the unit's own file and are in no piece.
+PNR_PIECES_gdb_pfb_s := gdb_pfb_s.sum_re gdb_pfb_s.sum_im gdb_pfb_s.rot gdb_pfb_s.fifo
+
+PNR_TOP_gdb_pfb_s.sum_re := gdb_pfb_s_sum Imag 0
+PNR_TOP_gdb_pfb_s.sum_im := gdb_pfb_s_sum Imag 1
+PNR_TOP_gdb_pfb_s.rot    := gdb_pfb_s_rot
+PNR_TOP_gdb_pfb_s.fifo   := gdb_fifo Depth 128 Width 49
 
 # The two dot products of gdb_bfm are the same module without parameters, so
 # one layout stands for both.
