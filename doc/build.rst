@@ -306,19 +306,20 @@ with the stock OpenROAD flow on ASAP7 at 3.125 ns, from ``syn/config.mk`` and
 ``syn/gdb_top.sdc``, outside CI. Even reduced, gdb_top holds about a hundred
 real multipliers and is far past the 40,000 cells the flow can route here.
 Each unit under that limit is therefore laid out whole as its own top, and
-gdb_cmd, gdb_bfm and gdb_fft_s, which are over it, are laid out by their
-sub-modules (section 7.1). The list ``PNR_UNITS`` holds every unit and piece,
-run two at a time in the order of the gdb_cmd pieces, gdb_csc, gdb_sw,
-gdb_mon, gdb_ctrn, gdb_ingress, gdb_fft_a, gdb_pfb_a, gdb_pfb_s, the gdb_bfm
-pieces and the gdb_fft_s pieces, and make pnr fails when any one of them
+gdb_cmd, gdb_pfb_s, gdb_bfm and gdb_fft_s, which are over it, are laid out by
+their sub-modules (section 7.1). The list ``PNR_UNITS`` holds every unit and
+piece, run two at a time in the order of the gdb_cmd pieces, gdb_csc, gdb_sw,
+gdb_mon, gdb_ctrn, gdb_ingress, gdb_fft_a, gdb_pfb_a, the gdb_pfb_s pieces,
+the gdb_bfm pieces and the gdb_fft_s pieces, and make pnr fails when any one of them
 fails. make pnr-<name> runs one unit or piece into ``build/pnr/<name>``, and
 make pnr-synth-<name> runs only its synthesis and prints the cell count. A
 unit or piece over 40,000 cells is synthesized and timed before placement
 instead, and counts as a miss. The core utilization is 40% but where
 ``PNR_UTILIZATION_<name>`` sets it lower: for gdb_ctrn and gdb_bfm.tables,
 whose many small macros and their halos would fill most of the core, for
-three gdb_cmd pieces with more port bits than pin slots on the edge of that
-die, and for gdb_cmd.sweep, which is too small for it.
+gdb_pfb_s.fifo and gdb_fft_s.comm7, whose register file macros are taller than
+that core, for three gdb_cmd pieces with more port bits than pin slots on the
+edge of that die, and for gdb_cmd.sweep, which is too small for it.
 
 The constraints give separate minimum and maximum delays to every port of the
 laid-out top. A unit's reset port is timed like its other inputs, buffered
@@ -343,11 +344,11 @@ and named ``<unit>.<instance>``. The flow reads the whole RTL with the piece's
 module as ``DESIGN_NAME`` and, through ``VERILOG_TOP_PARAMS``, the parameters
 that the unit gives that instance at the reduced configuration
 (``PNR_TOP_<piece>`` in ``syn/pnr.mk``). A module synthesized as top takes its
-declared defaults, so these values must follow ``gdb_fft_s_pkg`` when the
-reduced dimensions change. The ports of a piece are constrained like those of
+declared defaults, so these values must follow ``gdb_pkg``,
+``gdb_pfb_s_pkg`` and ``gdb_fft_s_pkg`` when the reduced dimensions change. The ports of a piece are constrained like those of
 a unit.
 
-The pieces of the three split units are listed in the following table.
+The pieces of the four split units are listed in the following table.
 
 .. list-table:: Pieces of the units laid out by sub-module
    :header-rows: 1
@@ -361,6 +362,18 @@ The pieces of the three split units are listed in the following table.
        .sched, .fetch
      - gdb_cmd_<piece>
      - none
+   * - gdb_pfb_s
+     - gdb_pfb_s.sum_re, gdb_pfb_s.sum_im
+     - gdb_pfb_s_sum
+     - Imag 0, Imag 1
+   * - gdb_pfb_s
+     - gdb_pfb_s.rot
+     - gdb_pfb_s_rot
+     - none
+   * - gdb_pfb_s
+     - gdb_pfb_s.fifo
+     - gdb_fifo
+     - Depth 128, Width 49
    * - gdb_bfm
      - gdb_bfm.tables
      - gdb_bfm_tables
@@ -385,8 +398,9 @@ The pieces of the three split units are listed in the following table.
 The two dot products of gdb_bfm are the same netlist, so gdb_bfm.dot stands
 for both. Some logic of a split unit is in no piece and is not laid out: the
 logic of the unit's own file (pipeline and output registers, event and status
-wiring), and the modules there without a clock, which are the SECDED
-decoders of gdb_bfm and the table port arbiter of gdb_cmd. Timing across a
+wiring, and the history and coefficient RAMs of gdb_pfb_s), and the modules
+there without a clock, which are the SECDED decoders of gdb_bfm and the table
+port arbiter of gdb_cmd. Timing across a
 piece boundary rests on the port constraints, as it does across a unit
 boundary.
 
