@@ -318,8 +318,8 @@ instead, and counts as a miss. The core utilization is 40% but where
 ``PNR_UTILIZATION_<name>`` sets it lower: for gdb_ctrn and gdb_bfm.tables,
 whose many small macros and their halos would fill most of the core, for
 gdb_pfb_s.fifo and gdb_fft_s.comm7, whose register file macros are taller than
-that core, for three gdb_cmd pieces with more port bits than pin slots on the
-edge of that die, and for gdb_cmd.sweep, which is too small for it.
+that core, for gdb_pfb_s.rot and three gdb_cmd pieces with more port bits
+than pin slots on the edge of that die, and for gdb_cmd.sweep, which is too small for it.
 
 The constraints give separate minimum and maximum delays to every port of the
 laid-out top. A unit's reset port is timed like its other inputs, buffered

@@ -83,13 +83,14 @@ PNR_TOP_gdb_fft_s.comm7 := gdb_fft_s_comm Delay 128
 # 32 small macros and gdb_bfm.tables 60 beside few cells, so their macros and
 # halos would fill most of the core. The register file macro (33.6 um tall)
 # of gdb_pfb_s.fifo and the two of gdb_fft_s.comm7 need a core taller than
-# the default gives. Three gdb_cmd pieces have more port bits than their die
-# edge at the default has pin slots (one per two tracks), and gdb_cmd.sweep,
-# of about 120 cells, would get a core of 6 um by 6 um.
+# the default gives. gdb_pfb_s.rot and three gdb_cmd pieces have more port
+# bits than their die edge at the default has pin slots (one per two tracks),
+# and gdb_cmd.sweep, of about 120 cells, would get a core of 6 um by 6 um.
 PNR_UTILIZATION_gdb_ctrn        := 20
 PNR_UTILIZATION_gdb_bfm.tables  := 25
 PNR_UTILIZATION_gdb_pfb_s.fifo  := 10
 PNR_UTILIZATION_gdb_fft_s.comm7 := 20
+PNR_UTILIZATION_gdb_pfb_s.rot   := 15
 PNR_UTILIZATION_gdb_cmd.regs    := 25
 PNR_UTILIZATION_gdb_cmd.wr      := 5
 PNR_UTILIZATION_gdb_cmd.exec    := 20
