@@ -92,7 +92,7 @@ PNR_UTILIZATION_gdb_pfb_s.fifo  := 10
 PNR_UTILIZATION_gdb_fft_s.comm7 := 20
 PNR_UTILIZATION_gdb_pfb_s.rot   := 15
 PNR_UTILIZATION_gdb_cmd.regs    := 25
-PNR_UTILIZATION_gdb_cmd.wr      := 5
+PNR_UTILIZATION_gdb_cmd.wr      := 3
 PNR_UTILIZATION_gdb_cmd.exec    := 20
 PNR_UTILIZATION_gdb_cmd.sweep   := 10
 
