@@ -373,10 +373,11 @@ netlist before placement with ``syn/sta.tcl`` and prints the cell count and
 the worst setup slack. A unit or piece over 40,000 cells is synthesized and
 timed before placement instead of laid out, and counts as a miss.
 The core utilization is 40% but where ``PNR_UTILIZATION_<name>`` sets it
-lower: for gdb_ctrn and gdb_bfm.tables, whose many small macros and their
-halos would fill most of the core, for three gdb_cmd pieces with more port bits
-than pin slots on the edge of that die, and for gdb_cmd.sweep, which is too
-small for it.
+lower: for gdb_ctrn, gdb_bfm.tables and gdb_pfb_s.core, whose many macros
+and their halos would fill most of the core, for gdb_fft_s.comm7, whose
+register file macros are taller than that core, for gdb_pfb_s.rot and three
+gdb_cmd pieces with more port bits than pin slots on the edge of that die, and
+for gdb_cmd.sweep, which is too small for it.
 
 The constraints give separate minimum and maximum delays to every port of the
 laid-out top. A unit's reset port is timed like its other inputs, buffered
@@ -401,8 +402,8 @@ and named ``<unit>.<instance>``. The flow reads the whole RTL with the piece's
 module as ``DESIGN_NAME`` and, through ``VERILOG_TOP_PARAMS``, the parameters
 that the unit gives that instance at the reduced configuration
 (``PNR_TOP_<piece>`` in ``syn/pnr.mk``). A module synthesized as top takes its
-declared defaults, so these values must follow ``gdb_fft_s_pkg`` when the
-reduced dimensions change. The ports of a piece are constrained like those of
+declared defaults, so these values must follow ``gdb_pkg``,
+``gdb_pfb_s_pkg`` and ``gdb_fft_s_pkg`` when the reduced dimensions change. The ports of a piece are constrained like those of
 a unit.
 
 The pieces of the four split units are listed in the following table.
