@@ -24,13 +24,13 @@ The units and their order on the data path are shown below.
 
 .. code-block:: text
 
-   16 x AXIS 32 Msps                                           cascade in
-        |                                                          |
-   gdb_ingress -> gdb_pfb_a -> gdb_fft_a -> gdb_ctrn -> gdb_bfm -> gdb_csc -> cascade out
-   gain, delay    4 groups     4 x R2^2SDF   ping-pong   2 pipes       |
-   clip, tags     12 taps      256 points    2 copies    2,304 slots   |
-                                                                     gdb_sw -> gdb_fft_s -> gdb_pfb_s -> feeder out
-                                                                     2,048 bins  2,048 points  12 taps     256 Msps
+   16 x AXIS 32 Msps                                                       cascade in
+        |                                                                      |
+   gdb_ingress -> gdb_pfb_a -> gdb_fft_a -> gdb_fdly -> gdb_ctrn -> gdb_bfm -> gdb_csc -> cascade out
+   gain, delay    4 groups     4 x R2^2SDF   fine delay  ping-pong   2 pipes       |
+   clip, tags     12 taps      256 points    4 rotators  2 copies    2,304 slots   |
+                                                                                 gdb_sw -> gdb_fft_s -> gdb_pfb_s -> feeder out
+                                                                                 2,048 bins  2,048 points  12 taps     256 Msps
    gdb_mon: monitor beams on the gdb_csc output, result blocks over AXI4
    gdb_cmd: AXI4-Lite registers, command ring, AXI4 fetch and write-back,
             commit scheduler, scrubber, counters

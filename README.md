@@ -6,8 +6,11 @@ tile for a geostationary S-band payload, written in SystemVerilog for one
 user sub-channels each, two beamformer pipes form 2,304 beamlet partial sums
 per 4 us step, up to seven tiles add their sums along a cascade, and the last
 tile multiplexes 2,048 feeder bins into a 256 Msps feeder stream.
+Per-element fine delay calibrates path delay differences between elements to
+1/256 of a sample across the whole band.
 
-This is release 1.0. Every feature of the requirements is built at full size,
+This is release 1.0 with the first item of the later work, per-element fine
+delay, added. Every feature of the requirements is built at full size,
 wired into gdb_top and tested there against the C reference model, except the
 scrubber, which the model lacks and whose counters, log and interrupt are
 checked against the faults a test injects. The known issues below hold no
@@ -16,11 +19,11 @@ data corruption or hang.
 ```
  16 x AXIS 32 Msps                                             cascade in
       |                                                             |
- gdb_ingress -> gdb_pfb_a -> gdb_fft_a -> gdb_ctrn -> gdb_bfm -> gdb_csc -> cascade out
-                                                                    |
-                                                                    +-> gdb_mon -> result blocks
-                                                                    |
-                                                                  gdb_sw -> gdb_fft_s -> gdb_pfb_s -> feeder out
+ gdb_ingress -> gdb_pfb_a -> gdb_fft_a -> gdb_fdly -> gdb_ctrn -> gdb_bfm -> gdb_csc -> cascade out
+                                                                                 |
+                                                                                 +-> gdb_mon -> result blocks
+                                                                                 |
+                                                                               gdb_sw -> gdb_fft_s -> gdb_pfb_s -> feeder out
 
  gdb_cmd: AXI4-Lite registers, command ring, AXI4 fetch and write-back,
           commit scheduler, scrubber, counters
@@ -62,7 +65,7 @@ make venv && make -j$(nproc) test lint elab formal formal-sva mutants coverage
 
 It lints and elaborates the design, runs every unit and top-level test (with
 coverage, except the 64-frame run and the reduced configuration), the
-SymbiYosys proofs and their assertion twins and the 40 mutants, and each test
+SymbiYosys proofs and their assertion twins and the 42 mutants, and each test
 prints its own figures. `bash .ci/run` runs it from a clean clone.
 On six of the eight cores of the machine, beside a two-core run on the other
 two, that run passed on a clean clone of the release in 33 minutes of wall
@@ -92,6 +95,13 @@ because the model has none (known issues).
 
 - Sixteen element lanes with per-lane FIFOs, frame-strobe alignment, a lane
   enable mask, per-element complex gain and delay, clip and saturation counts.
+- Per-element fine delay from -1 to just under +1 sample in steps of 1/256,
+  applied as a phase per sub-channel by four rotators between the analysis
+  FFT and the corner turn. Gain, delay and fine delay form a calibration set
+  with an active and a standby copy. A CAL_ADOPT write adopts the standby set
+  at a named frame or the next frame start, a calibration set bit travels in
+  every tag to the cascade, and gdb_csc counts and flags a chain split
+  between two sets.
 - Analysis bank of K = 256, M = 128 and 12 taps per branch, four groups in
   lockstep, four radix-2^2 SDF FFTs with the circular-shift correction.
 - Ping-pong corner turn with two read copies, two beamformer pipes over 2,304
@@ -116,7 +126,7 @@ because the model has none (known issues).
   that loses no event.
 - SECDED scrubber over the weights, maps and slot shadow of both banks, in
   cycles the beamformer and the command engine leave free.
-- Reset-time sweep of the weight and map banks, 46 saturating counters, ECC
+- Reset-time sweep of the weight and map banks, 48 saturating counters, ECC
   fault injection for test.
 
 ## Layout configuration
