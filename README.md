@@ -146,6 +146,61 @@ corner-turn RAMs (64 x 36 bits) and the four analysis coefficient RAMs (64 x
 18 bits) are smaller, but go on macros in both configurations, because in
 flops they took gdb_ctrn to 156,615 cells and gdb_pfb_a to 41,047.
 
+Units of more than 40,000 cells are laid out by their sub-modules, each
+instance as a top of its own named `<unit>.<instance>` (Goderich-DBF build
+and run, section 7.1). The following table gives the cell count of every unit
+and piece after the flow's synthesis at the reduced configuration, measured
+with `make pnr-synth-<name>` (the synthesis step of `make pnr-<name>`) on the
+commit named. Macros are counted apart from the cells.
+
+| Unit or piece | Cells | Macros | Layout | Commit |
+|---|---|---|---|---|
+| gdb_cmd | 77,108 | 4 | by sub-module | 1919f09 |
+| gdb_cmd.regs | 3,854 | none | piece | 1919f09 |
+| gdb_cmd.cnt | 33,849 | none | piece | b4c502f |
+| gdb_cmd.scrub | 6,244 | none | piece | 1919f09 |
+| gdb_cmd.sweep | 123 | none | piece | 1919f09 |
+| gdb_cmd.shadow | 7,522 | 4 | piece | 1919f09 |
+| gdb_cmd.ring | 16,741 | none | piece | 1919f09 |
+| gdb_cmd.wr | 5,126 | none | piece | 1919f09 |
+| gdb_cmd.exec | 3,033 | none | piece | 1919f09 |
+| gdb_cmd.sched | 604 | none | piece | 1919f09 |
+| gdb_cmd.fetch | 6,663 | none | piece | 1919f09 |
+| gdb_csc | 8,365 | 8 | whole | 1919f09 |
+| gdb_sw | 38,629 | 8 | whole | 1919f09 |
+| gdb_mon | 9,519 | none | whole | 1919f09 |
+| gdb_ctrn | 1,373 | 32 | whole | 4979b10 |
+| gdb_ingress | 27,193 | 2 | whole | 1919f09 |
+| gdb_fft_a | 33,746 | none | whole | 1919f09 |
+| gdb_pfb_a | 20,819 | 14 | whole | 25fdc69 |
+| gdb_pfb_s | 44,717 | 19 | by sub-module | 1919f09 |
+| gdb_pfb_s.sum_re | 19,458 | none | piece | 67a3647 |
+| gdb_pfb_s.sum_im | 19,458 | none | piece | 67a3647 |
+| gdb_pfb_s.rot | 3,391 | none | piece | 67a3647 |
+| gdb_pfb_s.fifo | 707 | 1 | piece | 67a3647 |
+| gdb_bfm | 77,009 | 60 | by sub-module | f9a3111 |
+| gdb_bfm.tables | 6,600 | 60 | piece | 1919f09 |
+| gdb_bfm.dot | 33,437 | none | piece, both dot products | 1919f09 |
+| gdb_fft_s | 86,475 | 2 | by sub-module | 1919f09 |
+| gdb_fft_s.in | 875 | none | piece | 1919f09 |
+| gdb_fft_s.bf0 | 1,627 | none | piece | 1919f09 |
+| gdb_fft_s.bf1 | 2,232 | none | piece | 1919f09 |
+| gdb_fft_s.bf2 | 8,691 | none | piece | 1919f09 |
+| gdb_fft_s.bf3 | 10,027 | none | piece | 1919f09 |
+| gdb_fft_s.bf4 | 10,624 | none | piece | 1919f09 |
+| gdb_fft_s.bf5 | 10,586 | none | piece | 1919f09 |
+| gdb_fft_s.bf6 | 10,749 | none | piece | 1919f09 |
+| gdb_fft_s.bf7 | 11,188 | none | piece | 1919f09 |
+| gdb_fft_s.bf8 | 11,477 | none | piece | 1919f09 |
+| gdb_fft_s.comm0 | 355 | none | piece | 1919f09 |
+| gdb_fft_s.comm1 | 448 | none | piece | 1919f09 |
+| gdb_fft_s.comm2 | 601 | none | piece | 1919f09 |
+| gdb_fft_s.comm3 | 897 | none | piece | 1919f09 |
+| gdb_fft_s.comm4 | 1,485 | none | piece | 1919f09 |
+| gdb_fft_s.comm5 | 2,652 | none | piece | 1919f09 |
+| gdb_fft_s.comm6 | 4,961 | none | piece | 1919f09 |
+| gdb_fft_s.comm7 | 412 | 2 | piece | 1919f09 |
+
 ## Measured results
 
 Every figure below was measured by the make target named beside it. The
@@ -170,7 +225,6 @@ targets are those of the requirements.
 | Reduced gdb_top netlist against the C model, tests single, commit and sched-driver | every feeder sample and counter as modelled | single passed, 38,512 cycles, 52 feeder steps and 13,312 samples, 4.3 minutes (4.3 minutes of CPU) in 53 MB. commit passed, 48,523 cycles, 52 feeder steps and 13,312 samples, 5.3 minutes (5.3 minutes of CPU) in 53 MB. sched-driver passed, 100,107 cycles, 264 feeder steps and 67,584 samples, 11.2 minutes (11.2 minutes of CPU) in 56 MB | `make netlist-test` (not in CI) |
 | Planted fault in a copy of the converted netlist, bit 0 of feed_tdata_o stuck at 0, test single | the test fails | on the netlist of the RTL before the upstream absent rule of gdb_csc, the shared FFT input stage and the parity form of the SECDED check bits: failed with 6,193 errors, the first at feeder step 2 sample 208 (seen (0,0), expected (1,0) from the model), make stopped with an error | `make netlist-single` with `NETLIST_TB_BLD` and `NETLIST_TB_SRC` on the copy (not in CI) |
 | Control outputs of the reduced gdb_top netlist known after reset, Icarus from X | every control output known after reset | all 15 known from the last reset cycle on, 6,015 samples (15 outputs over 401 cycles). Compile 1.8 minutes (1.9 minutes of CPU) in 6.8 GB, run 4.0 minutes (3.9 minutes of CPU) in 2.6 GB | `make netlist-x` (not in CI) |
-| Cells per unit at the reduced configuration, flow synthesis | at most 40,000 for a unit laid out whole | gdb_csc 8,094 with 8 macros, gdb_mon 9,508, gdb_ingress 26,973, gdb_sw 38,793 with 8 macros, gdb_cmd 78,950 (worst setup slack before placement -294 ps), gdb_ctrn 156,615 (+1,755 ps before placement), gdb_fft_a 33,673, gdb_pfb_a 41,047, gdb_fft_s 87,198; the last three on the RTL before the renames and register resets of the release | `make pnr-gdb_csc`, `pnr-gdb_mon`, `pnr-gdb_ingress`, `pnr-gdb_sw`, `pnr-gdb_cmd`, `pnr-gdb_ctrn`, `pnr-gdb_fft_a`, `pnr-gdb_pfb_a`, `pnr-gdb_fft_s` (not in CI) |
 | Layout of gdb_csc at the reduced configuration, 3.125 ns, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 8,094 cells and 8 macros synthesized, 9,560 cells placed, 0 unrouted nets, 0 DRC violations; setup +789.5 ps (WC) and +932.9 ps (BC), hold +15.9 ps and +22.0 ps, reset recovery +1,862.5 ps and +1,985.5 ps, removal +39.9 ps and +80.4 ps; synthesis 51 s and layout 90 minutes at 4.1 GB peak on a loaded machine, on the RTL with the upstream absent rule and before the reset of its beat registers | `make pnr-gdb_csc` (not in CI) |
 | Layout of gdb_mon at the reduced configuration, 3.125 ns, WC and BC corners | as above | 9,508 cells synthesized, 9,884 placed, 0 unrouted nets, 0 DRC violations; setup +794.4 ps (WC) and +1,508.3 ps (BC), hold +29.0 ps and +37.9 ps, reset recovery +1,905.6 ps and +2,009.9 ps, removal +38.2 ps and +82.6 ps; 1.9 hours of layout on a loaded machine | `make pnr-gdb_mon` (not in CI) |
 | Layout of gdb_ingress at the reduced configuration, 3.125 ns, WC and BC corners | as above | 26,973 cells and 2 macros synthesized, 28,463 cells placed, 0 unrouted nets, 0 DRC violations; setup +1,176.2 ps (WC) and +1,698.4 ps (BC), hold +56.6 ps and +7.2 ps, reset recovery +1,690.9 ps and +1,923.3 ps, removal +76.3 ps and +75.1 ps; 2.0 hours of layout on a loaded machine | `make pnr-gdb_ingress` (not in CI) |
@@ -193,8 +247,9 @@ missed target with its best figure, or a weakness found by tests or review.
 | Coverage gaps | weakness | gdb_fft_a_twiddle.sv holds 130 table entries that no twiddle exponent of the 256-point transform reaches, so fft_a lines stay near 68% without an exclusion. Branches of cmd (88.8%), fft_a (85.8%) and mon (86.3%) are below 90% in make coverage, although the design as a whole is at 94.0%. |
 | CI length | missed target | The requirements aim at half an hour for CI with coverage, proofs and mutants, and CI must end well inside 120 minutes on two cores. On six of the eight cores, beside a two-core run on the other two, `bash .ci/run` on a clean clone of the release passed in 33 minutes of wall time and 174 minutes of CPU time (Goderich-DBF build and run, section 3.1). On two cores a clean clone seven commits before the release passed in 88 minutes with the same CPU time, inside the 120 minutes. Half an hour was not shown, because no run on eight idle cores was made. Most of the CPU time goes to the top-level testbench build and its 50 tests with coverage, the mutant builds, the proofs and the 64-frame run (16 minutes of CPU). |
 | Coverage registration file | weakness | With coverage, Verilator puts the registration of every coverage point of the three-tile testbench into one slow-path file of 11 MB, which compiled for about 9 minutes on one core at `-O1`, so the three-tile build took 704 s. The top testbench has one such file of 7.6 MB. Slow-path files now compile at `-O0`, and the three-tile build was not timed again. |
-| make pnr | missed target | Four units have a finished layout at the reduced configuration, each passing every check of `syn/pnr_check.py` (gdb_csc, gdb_mon, gdb_ingress and gdb_fft_a, figures above). gdb_csc passed on its third attempt and again on the RTL with the upstream absent rule, after a first attempt stopped at clock-tree hold repair (buffer limit, hold -82 ps into its FIFO macros, because the minimum input delay left out the partner's clock tree) and a second was stopped in routing. gdb_fft_a passed on its second attempt, after the first was killed for memory in detailed routing beside other jobs. gdb_sw (38,793 cells, 8 macros) failed twice: the first run was stopped in macro placement, and the second reached detailed routing after 90 minutes of layout, with a worst setup slack of +1,210 ps at the slow corner after global routing and no slew, capacitance or fanout violation, and was ended there when the machine ran out of memory (the router held 11.6 GB beside other jobs). gdb_ingress passed at its first attempt. gdb_ctrn and gdb_pfb_a are now under the cell limit with their RAMs on macros, gdb_cmd, gdb_bfm and gdb_fft_s are over it and are laid out by sub-module (cell counts in Layout configuration), and none of these nor gdb_pfb_s has a layout yet, because one layout takes about two hours and up to 12 GB on a machine shared with other jobs. Every layout above was run on RTL before the asynchronous resets added to control registers in the release and was not repeated. |
+| make pnr | missed target | Four units have a finished layout at the reduced configuration, each passing every check of `syn/pnr_check.py` (gdb_csc, gdb_mon, gdb_ingress and gdb_fft_a, figures above). gdb_csc passed on its third attempt and again on the RTL with the upstream absent rule, after a first attempt stopped at clock-tree hold repair (buffer limit, hold -82 ps into its FIFO macros, because the minimum input delay left out the partner's clock tree) and a second was stopped in routing. gdb_fft_a passed on its second attempt, after the first was killed for memory in detailed routing beside other jobs. gdb_sw (38,793 cells, 8 macros) failed twice: the first run was stopped in macro placement, and the second reached detailed routing after 90 minutes of layout, with a worst setup slack of +1,210 ps at the slow corner after global routing and no slew, capacitance or fanout violation, and was ended there when the machine ran out of memory (the router held 11.6 GB beside other jobs). gdb_ingress passed at its first attempt. gdb_ctrn and gdb_pfb_a are now under the cell limit with their RAMs on macros, gdb_cmd, gdb_pfb_s, gdb_bfm and gdb_fft_s are over it and are laid out by sub-module (cell counts in Layout configuration), and none of these nor gdb_pfb_s has a layout yet, because one layout takes about two hours and up to 12 GB on a machine shared with other jobs. Every layout above was run on RTL before the asynchronous resets added to control registers in the release and was not repeated. |
 | gdb_cmd layout size | missed target | At the reduced configuration gdb_cmd is over the 40,000-cell limit for layout (cell counts in Layout configuration), so it is laid out by sub-module, and the logic of `gdb_cmd.sv` itself is in no layout. Synthesized whole, its worst setup slack before placement at the slow corner was -294 ps (total -364 ns), from input port bfm_pos_i[11] to counter flop u_cnt.count_q[1026], through 11 logic levels and a chain of 34 buffers that spreads one decoded event to the counters. The layouts cut that path at the ports of gdb_cmd.cnt, where each side is timed against its port constraint only, so they can pass while the whole path still fails. |
+| Layout by sub-module | limitation | gdb_cmd, gdb_pfb_s, gdb_bfm and gdb_fft_s are over the cell limit at the reduced configuration, so each is laid out as pieces of one sub-module instance (Goderich-DBF build and run, section 7.1). The logic of their own files is in no layout. By the difference of the counts in Layout configuration that is 3,535 cells of gdb_bfm (stage registers, output logic and the SECDED decoders of the tables) and 1,703 cells and 18 RAM macros of gdb_pfb_s (its history and coefficient RAMs with their address and read logic), while the pieces of gdb_cmd and gdb_fft_s add up to more cells than the unit synthesized whole. A path that crosses a piece boundary is timed against the port constraints only, and the two dot products of gdb_bfm share one layout. |
 | Unit boundary hold | weakness | The minimum input delay of a unit (150 ps) assumes the partner flop sits behind a clock tree of about 100 ps insertion delay, as in these layouts. Hold across unit boundaries is only as good as that assumption until the units are placed together. |
 | Macro timing views | weakness | The fakeram and fakeregfile macros have one timing view, which both the slow and the fast corner use. |
 | make netlist-test | limitation | The netlist of the whole reduced gdb_top runs against the C model in three tests only, the single, commit and sched-driver tests that the RTL also runs at the reduced configuration (figures above). Verilator could not take the netlist with the ASAP7 cell models of the platform (one module instance per cell, still converting after 40 minutes at 6.7 GB), so `syn/flatten.tcl` first replaces every cell by its function from the slow-corner Liberty files. That those functions agree with the cell Verilog models that netlist-x uses was not checked cell by cell. One planted fault was run on the netlist (a stuck output bit, figures above), and the power of these tests to find subtler faults rests on the RTL mutants. A full run takes about an hour on a loaded machine before the first test (synthesis, conversion, Verilator and compile) and about 21 minutes more for the three tests, and the model is compiled at -O0. Before the whole tile, the hierarchical gdb_csc and gdb_ctrn netlists were converted on their own with the whole unit flattened, and each passed the single test with the other units as RTL (`NETLIST_TB_SRC`). The netlist of the whole tile and its tests (figures above) were made from an earlier RTL, before the local copy of the SECDED column table, the flush of the beamformer dot products and the synthesis bank pipeline on a disable, and the register resets and renames of the release, and were not repeated. The unit netlists of gdb_csc and gdb_ctrn and the planted fault were run on an earlier RTL and not repeated. |
