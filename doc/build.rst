@@ -310,16 +310,17 @@ gdb_cmd, gdb_pfb_s, gdb_bfm and gdb_fft_s, which are over it, are laid out by
 their sub-modules (section 7.1). The list ``PNR_UNITS`` holds every unit and
 piece, run two at a time in the order of the gdb_cmd pieces, gdb_csc, gdb_sw,
 gdb_mon, gdb_ctrn, gdb_ingress, gdb_fft_a, gdb_pfb_a, the gdb_pfb_s pieces,
-the gdb_bfm pieces and the gdb_fft_s pieces, and make pnr fails when any one of them
-fails. make pnr-<name> runs one unit or piece into ``build/pnr/<name>``, and
-make pnr-synth-<name> runs only its synthesis and prints the cell count. A
-unit or piece over 40,000 cells is synthesized and timed before placement
-instead, and counts as a miss. The core utilization is 40% but where
-``PNR_UTILIZATION_<name>`` sets it lower: for gdb_ctrn and gdb_bfm.tables,
-whose many small macros and their halos would fill most of the core, for
-gdb_pfb_s.fifo and gdb_fft_s.comm7, whose register file macros are taller than
-that core, for gdb_pfb_s.rot and three gdb_cmd pieces with more port bits
-than pin slots on the edge of that die, and for gdb_cmd.sweep, which is too small for it.
+the gdb_bfm pieces and the gdb_fft_s pieces, and make pnr fails when any one
+of them fails. make pnr-<name> runs one unit or piece into
+``build/pnr/<name>``, and make pnr-synth-<name> runs only its synthesis and
+prints the cell count. A unit or piece over 40,000 cells is synthesized and
+timed before placement instead, and counts as a miss. The core utilization is
+40% but where ``PNR_UTILIZATION_<name>`` sets it lower: for gdb_ctrn and
+gdb_bfm.tables, whose many small macros and their halos would fill most of the
+core, for gdb_pfb_s.fifo and gdb_fft_s.comm7, whose register file macros are
+taller than that core, for gdb_pfb_s.rot and three gdb_cmd pieces with more
+port bits than pin slots on the edge of that die, and for gdb_cmd.sweep, which
+is too small for it.
 
 The constraints give separate minimum and maximum delays to every port of the
 laid-out top. A unit's reset port is timed like its other inputs, buffered
@@ -339,14 +340,14 @@ the following:
 7.1 Layout by sub-module
 ------------------------
 
-A piece is one sub-module instance of a unit, laid out as a top of its own
-and named ``<unit>.<instance>``. The flow reads the whole RTL with the piece's
+A piece is one sub-module instance of a unit, laid out as a top of its own and
+named ``<unit>.<instance>``. The flow reads the whole RTL with the piece's
 module as ``DESIGN_NAME`` and, through ``VERILOG_TOP_PARAMS``, the parameters
 that the unit gives that instance at the reduced configuration
 (``PNR_TOP_<piece>`` in ``syn/pnr.mk``). A module synthesized as top takes its
-declared defaults, so these values must follow ``gdb_pkg``,
-``gdb_pfb_s_pkg`` and ``gdb_fft_s_pkg`` when the reduced dimensions change. The ports of a piece are constrained like those of
-a unit.
+declared defaults, so these values must follow ``gdb_pkg``, ``gdb_pfb_s_pkg``
+and ``gdb_fft_s_pkg`` when the reduced dimensions change. The ports of a piece
+are constrained like those of a unit.
 
 The pieces of the four split units are listed in the following table.
 
