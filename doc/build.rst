@@ -401,9 +401,8 @@ for both. Some logic of a split unit is in no piece and is not laid out: the
 logic of the unit's own file (pipeline and output registers, event and status
 wiring, and the history and coefficient RAMs of gdb_pfb_s), and the modules
 there without a clock, which are the SECDED decoders of gdb_bfm and the table
-port arbiter of gdb_cmd. Timing across a
-piece boundary rests on the port constraints, as it does across a unit
-boundary.
+port arbiter of gdb_cmd. Timing across a piece boundary rests on the port
+constraints, as it does across a unit boundary.
 
 8. Netlist checks
 =================
