@@ -397,14 +397,14 @@ the following:
 7.1 Layout by sub-module
 ------------------------
 
-A piece is one sub-module instance of a unit, laid out as a top of its own
-and named ``<unit>.<instance>``. The flow reads the whole RTL with the piece's
+A piece is one sub-module instance of a unit, laid out as a top of its own and
+named ``<unit>.<instance>``. The flow reads the whole RTL with the piece's
 module as ``DESIGN_NAME`` and, through ``VERILOG_TOP_PARAMS``, the parameters
 that the unit gives that instance at the reduced configuration
 (``PNR_TOP_<piece>`` in ``syn/pnr.mk``). A module synthesized as top takes its
-declared defaults, so these values must follow ``gdb_pkg``,
-``gdb_pfb_s_pkg`` and ``gdb_fft_s_pkg`` when the reduced dimensions change. The ports of a piece are constrained like those of
-a unit.
+declared defaults, so these values must follow ``gdb_pkg``, ``gdb_pfb_s_pkg``
+and ``gdb_fft_s_pkg`` when the reduced dimensions change. The ports of a piece
+are constrained like those of a unit.
 
 The pieces of the four split units are listed in the following table.
 
