@@ -184,10 +184,10 @@ commit named. Macros are counted apart from the cells.
 | gdb_fft_a | 33,746 | none | whole | 1919f09 |
 | gdb_pfb_a | 20,819 | 14 | whole | 25fdc69 |
 | gdb_pfb_s | 44,717 | 19 | by sub-module | 1919f09 |
-| gdb_pfb_s.core | 2,520 | 19 | piece | c1a184a |
-| gdb_pfb_s.rot | 3,391 | none | piece | c1a184a |
-| gdb_pfb_s.sum_re | 19,458 | none | piece | c1a184a |
-| gdb_pfb_s.sum_im | 19,458 | none | piece | c1a184a |
+| gdb_pfb_s.core | 2,520 | 19 | piece | 418bcc0 |
+| gdb_pfb_s.rot | 3,391 | none | piece | 418bcc0 |
+| gdb_pfb_s.sum_re | 19,458 | none | piece | 418bcc0 |
+| gdb_pfb_s.sum_im | 19,458 | none | piece | 418bcc0 |
 | gdb_bfm | 77,009 | 60 | by sub-module | f9a3111 |
 | gdb_bfm.tables | 6,600 | 60 | piece | 1919f09 |
 | gdb_bfm.dot | 33,437 | none | piece, both dot products | 1919f09 |
@@ -237,7 +237,7 @@ targets are those of the requirements.
 | Reduced gdb_top netlist against the C model, tests single, commit and sched-driver | every feeder sample and counter as modelled | single passed, 38,512 cycles, 52 feeder steps and 13,312 samples, 4.3 minutes (4.3 minutes of CPU) in 53 MB. commit passed, 48,523 cycles, 52 feeder steps and 13,312 samples, 5.3 minutes (5.3 minutes of CPU) in 53 MB. sched-driver passed, 100,107 cycles, 264 feeder steps and 67,584 samples, 11.2 minutes (11.2 minutes of CPU) in 56 MB | `make netlist-test` (not in CI) |
 | Planted fault in a copy of the converted netlist, bit 0 of feed_tdata_o stuck at 0, test single | the test fails | on the netlist of the RTL before the upstream absent rule of gdb_csc, the shared FFT input stage and the parity form of the SECDED check bits: failed with 6,193 errors, the first at feeder step 2 sample 208 (seen (0,0), expected (1,0) from the model), make stopped with an error | `make netlist-single` with `NETLIST_TB_BLD` and `NETLIST_TB_SRC` on the copy (not in CI) |
 | Control outputs of the reduced gdb_top netlist known after reset, Icarus from X | every control output known after reset | all 15 known from the last reset cycle on, 6,015 samples (15 outputs over 401 cycles). Compile 1.8 minutes (1.9 minutes of CPU) in 6.8 GB, run 4.0 minutes (3.9 minutes of CPU) in 2.6 GB | `make netlist-x` (not in CI) |
-| Cells per piece of gdb_pfb_s at the reduced configuration, flow synthesis, and the worst setup slack of each piece at 3.125 ns, slow corner, before placement | at most 40,000 cells per piece, 0 ps or more | gdb_pfb_s.core 2,520 cells with 19 macros (ten 256 x 128 history RAMs, eight 256 x 32 coefficient RAMs, the 128 x 64 feeder FIFO), +1,692 ps; gdb_pfb_s.rot 3,391 cells, +1,789 ps; gdb_pfb_s.sum_re and gdb_pfb_s.sum_im 19,458 cells each, +709 ps from a tap input port through a multiplier. Whole, gdb_pfb_s synthesizes to 44,717 cells (+1,510 ps), with every array past 3,072 bits already on macros and its 16 multipliers at 18 x 18 bits, so it is laid out by sub-module. Measured on commit c1a184a | `make pnr-synth-gdb_pfb_s.core`, `pnr-synth-gdb_pfb_s.rot`, `pnr-synth-gdb_pfb_s.sum_re`, `pnr-synth-gdb_pfb_s.sum_im` (not in CI) |
+| Cells per piece of gdb_pfb_s at the reduced configuration, flow synthesis, and the worst setup slack of each piece at 3.125 ns, slow corner, before placement | at most 40,000 cells per piece, 0 ps or more | gdb_pfb_s.core 2,520 cells with 19 macros (ten 256 x 128 history RAMs, eight 256 x 32 coefficient RAMs, the 128 x 64 feeder FIFO), +1,692 ps; gdb_pfb_s.rot 3,391 cells, +1,789 ps; gdb_pfb_s.sum_re and gdb_pfb_s.sum_im 19,458 cells each, +709 ps from a tap input port through a multiplier. Whole, gdb_pfb_s synthesizes to 44,717 cells (+1,510 ps), with every array past 3,072 bits already on macros and its 16 multipliers at 18 x 18 bits, so it is laid out by sub-module. Measured on commit 418bcc0 | `make pnr-synth-gdb_pfb_s.core`, `pnr-synth-gdb_pfb_s.rot`, `pnr-synth-gdb_pfb_s.sum_re`, `pnr-synth-gdb_pfb_s.sum_im` (not in CI) |
 | Layout of gdb_csc at the reduced configuration, 3.125 ns, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 8,094 cells and 8 macros synthesized, 9,560 cells placed, 0 unrouted nets, 0 DRC violations; setup +789.5 ps (WC) and +932.9 ps (BC), hold +15.9 ps and +22.0 ps, reset recovery +1,862.5 ps and +1,985.5 ps, removal +39.9 ps and +80.4 ps; synthesis 51 s and layout 90 minutes at 4.1 GB peak on a loaded machine, on the RTL with the upstream absent rule and before the reset of its beat registers | `make pnr-gdb_csc` (not in CI) |
 | Layout of gdb_mon at the reduced configuration, 3.125 ns, WC and BC corners | as above | 9,508 cells synthesized, 9,884 placed, 0 unrouted nets, 0 DRC violations; setup +794.4 ps (WC) and +1,508.3 ps (BC), hold +29.0 ps and +37.9 ps, reset recovery +1,905.6 ps and +2,009.9 ps, removal +38.2 ps and +82.6 ps; 1.9 hours of layout on a loaded machine | `make pnr-gdb_mon` (not in CI) |
 | Layout of gdb_ingress at the reduced configuration, 3.125 ns, WC and BC corners | as above | 26,973 cells and 2 macros synthesized, 28,463 cells placed, 0 unrouted nets, 0 DRC violations; setup +1,176.2 ps (WC) and +1,698.4 ps (BC), hold +56.6 ps and +7.2 ps, reset recovery +1,690.9 ps and +1,923.3 ps, removal +76.3 ps and +75.1 ps; 2.0 hours of layout on a loaded machine | `make pnr-gdb_ingress` (not in CI) |
