@@ -439,6 +439,9 @@ module tb_gdb_ingress;
       ing_model_reg('h080 + 4 * e, {gain_q[1][e][15:0], gain_i[1][e][15:0]});
       ing_model_reg('h0C0 + 4 * e, delay[1][e]);
     end
+
+    // The model is disabled here, so CAL_ADOPT takes the standby set at once
+    ing_model_reg('h070, 0);
     ing_model_start(0);
     for (int m = 0; m < ModelSteps; m++) begin
       for (int e = 0; e < NumElem; e++) begin
