@@ -210,36 +210,44 @@ last.
 3.1 Measured run
 ----------------
 
-``bash .ci/run`` was run on a clean clone of the release, confined to six of
-the machine's eight cores (taskset), beside a run of the same script on the
-other two cores. The following table gives what it measured with
-``/usr/bin/time`` and printed.
+``bash .ci/run`` was run on a clean clone of the tree just before its last
+test fixes, with an empty HOME, on the eight-core machine while a whole-tile
+synthesis, a layout and other builds ran beside it. The following table gives
+what it measured with ``/usr/bin/time`` and printed.
 
-.. list-table:: Release CI run
+.. list-table:: Pre-landing CI run
    :header-rows: 1
 
    * - Figure
      - Value
    * - Result
-     - passed, exit status 0
+     - failed, exit status 2, in test-ingress, test-top-mon7 and make mutants
    * - Wall time
-     - 33 minutes (1,997 s)
+     - 47 minutes (2,844 s)
    * - CPU time, user and system
-     - 174 minutes (10,418 s)
+     - 215 minutes (12,898 s)
    * - Peak memory of one process
      - 7.3 GB
    * - make mutants
-     - 39 of 40 killed, m38 survived (waived), 1,269 s
+     - 39 of 42 killed, m38 survived (waived), m06 and m18 not run because
+       test-ingress failed, 1,738 s
    * - make formal
      - 14 tasks passed, none known
    * - make coverage
-     - 96.6% of lines, 94.0% of branches, 103 of 103 cover points
+     - not reached, because test-ingress and test-top-mon7 failed
 
-The run on two cores was made on a clean clone of the tree seven commits
-before the release, without the last register resets and the unit testbench
-watchdogs. It passed in 88 minutes (5,260 s) of wall time with 174 minutes of
-CPU time and 7.3 GB peak memory, and its mutants took 2,262 s. No run on
-eight idle cores was made.
+test-ingress failed because its testbench gave the C model gains and delays
+without the CAL_ADOPT write that the model needs since the calibration sets
+were added, and test-top-mon7 because it still forced the TUSER bit that had
+become the calibration set bit. Both testbenches were fixed. test-ingress then
+passed, mutant rows m06 and m18 were killed on it, and test-top-mon7 had
+passed on the merged tree. ``make coverage-report`` was then run on the data
+files of this run, with test-ingress run again and without test-top-mon7, and
+every unit met 90% of lines and branches with every cover point hit (README,
+measured results). The whole script was not run again on the landed tree, no
+run on eight idle cores was made, and no two-core run of this tree was made.
+The earlier two-core run of the release took 88 minutes with 174 minutes of
+CPU time.
 
 4. Simulation builds
 ====================

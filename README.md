@@ -231,7 +231,7 @@ targets are those of the requirements.
 | Scrubber sweep of both banks of weights, maps and slot shadow at its highest rate, beamformer reading 1,152 of every 1,280 cycles | within one frame (327,680 cycles) | 14,939 cycles | `make test` (test-scrub) |
 | Worst setup slack per unit at 3.125 ns, slow corner, before placement, as synthesized, before the scheduler, scrubber and monitor were added | 0 ps or more | +798 ps (gdb_csc) to +1,743 ps | `make synth-<unit>` (not in CI) |
 | Worst setup slack after the scheduler, scrubber and monitor, 3.125 ns, slow corner, before placement, as synthesized | 0 ps or more | gdb_bfm +405 ps, gdb_cmd +470 ps, gdb_csc +823 ps, gdb_mon +863 ps, gdb_sw +1,647 ps | `make synth-gdb_bfm`, `synth-gdb_cmd`, `synth-gdb_csc`, `synth-mon`, `synth-gdb_sw` (not in CI) |
-| Worst setup slack of the whole gdb_top at 3.125 ns, slow corner, before placement, reset tree cut, after the pre-placement repair | 0 ps or more | +1,027 ps, total negative slack 0, 1,425,843 cells, of which 164,573 are buffers added by the repair (60,711 cells resized). The worst path lies inside gdb_cmd, from the ring size register to the ring error address register. As synthesized, before the repair: -1,623 ps, total negative slack -1,790 ns, 1,261,270 cells, 230 failing endpoints, every failing path through the unbuffered net at gdb_cmd's table-port output (110 loads in gdb_sw and gdb_bfm), which the repair turns into a tree of four buffers with 31 ps of delay | `make synth` (not in CI). The synthesis (77 minutes) and the first timing (5 minutes) ran as make synth on an earlier RTL of the release: before the local copy of the SECDED column table (Yosys writes the same netlist of both SECDED coders before and after it), and before the flush of the beamformer dot products and the synthesis bank pipeline on a disable and the asynchronous resets added to control registers of every unit, which were not synthesized at full size. The repair (20 minutes, 6.2 GB) and the second timing (5 minutes, 5.4 GB) ran `syn/repair.tcl` and `syn/sta.tcl`, the steps make synth now adds, on a copy of that netlist. All on the loaded eight-core machine |
+| Worst setup slack of the whole gdb_top at 3.125 ns, slow corner, before placement, reset tree cut, after the pre-placement repair, on the RTL before the table port and counter input registers | 0 ps or more | +1,027 ps, total negative slack 0, 1,425,843 cells, of which 164,573 are buffers added by the repair (60,711 cells resized). The worst path lies inside gdb_cmd, from the ring size register to the ring error address register. As synthesized, before the repair: -1,623 ps, total negative slack -1,790 ns, 1,261,270 cells, 230 failing endpoints, every failing path through the unbuffered net at gdb_cmd's table-port output (110 loads in gdb_sw and gdb_bfm), which the repair turns into a tree of four buffers with 31 ps of delay | `make synth` (not in CI). The synthesis (77 minutes) and the first timing (5 minutes) ran as make synth on an earlier RTL of the release: before the local copy of the SECDED column table (Yosys writes the same netlist of both SECDED coders before and after it), and before the flush of the beamformer dot products and the synthesis bank pipeline on a disable and the asynchronous resets added to control registers of every unit, which were not synthesized at full size. The repair (20 minutes, 6.2 GB) and the second timing (5 minutes, 5.4 GB) ran `syn/repair.tcl` and `syn/sta.tcl`, the steps make synth now adds, on a copy of that netlist. All on the loaded eight-core machine |
 | Synthesis of the whole reduced gdb_top for the netlist checks, hierarchical, on a loaded machine | none set | 646,046 cells with 113 macros, 140,477 um2, 27 minutes (26 minutes of CPU), 1.5 GB peak memory | `make netlist-synth` (not in CI) |
 | Conversion of that netlist for Verilator, every cell replaced by its Liberty function | none set | 6.4 minutes (6.2 minutes of CPU), 6.3 GB peak memory. The earlier netlist gave 1,631,411 gates and flops (88,470 flops) and 113 macros in 90 MB of Verilog | `make netlist-flat` (not in CI) |
 | Verilator model of the converted netlist with the top-level testbench | none set | Verilator 11.6 minutes (11.8 minutes of CPU) at 9.2 GB peak memory, then the C++ compile at -O0 in 6.7 minutes (12.9 minutes of CPU) at 2.8 GB | `make netlist-single` (not in CI) |
@@ -246,10 +246,10 @@ targets are those of the requirements.
 | Layout of gdb_fft_a at the reduced configuration, 3.125 ns, WC and BC corners | as above | 33,673 cells synthesized, 33,288 placed, 0 unrouted nets, 0 DRC violations; setup +1,150.4 ps (WC) and +1,877.5 ps (BC), hold +59.5 ps and +27.7 ps, reset recovery +1,836.8 ps and +1,999.5 ps, removal +75.3 ps and +97.4 ps; synthesis 4.5 minutes and layout about 1.9 hours at 10.5 GB peak in detailed routing, on a loaded machine and on the RTL before the renames and register resets of the release | `make pnr-gdb_fft_a` (not in CI) |
 | Worst setup slack of gdb_fdly at 3.125 ns, slow corner, before placement, as synthesized | 0 ps or more | full size 58,524 cells, +865 ps (+784 ps and 65,856 cells after the pre-placement repair); reduced configuration 15,178 cells, +1,021 ps. The worst path runs from the sample input through the delay select and the c x d product into the first pipeline register | `make synth-gdb_fdly`, `make synth-gdb_fdly SYNTH_DEFINES=GDB_REDUCED` (not in CI) |
 | Hitless commit over 64 frames at full load, 2,304 slots, 63 commits on alternating banks, each after a full wload and 512 maps | every commit sample-exact, no sample dropped | 18,881,280 switch beats and 16,783,360 feeder samples match the model, 63 swaps, no drop, every counter as modelled (21.3 M cycles, 23 minutes on a loaded machine with the earlier `-O1` build, 967 s of CPU time with the `-O2` build in the release CI run) | `make test` (test-top-hitless) |
-| Mutants killed of the 40 drawn | all, at most two waived | 39 of 40 killed, m38 survived and is waived as equivalent (proved with eqy). Rows m01 and m16 left the table when the package dimensions replaced their lines, and m44 and m45 were drawn in their places | `make mutants` in the release CI run (Goderich-DBF build and run, section 3.1) (1,269 s), `make formal-eqy` (on the release RTL, 547 partitions) |
-| SymbiYosys proofs (FIFO flop and RAM builds, SECDED, corner-turn halves, switch writes, cascade step integrity, cascade head-wait bound of 80 cycles, cascade local beats once and in order, exclusive feeder bin ownership, bank change only at the armed frame with one outcome per commit) | proved | 14 proof tasks of the 9 files passed, none listed as known: the preset task of the bank proof without a failure to depth 12 (bounded), cascade progress, cascade order and bank change by induction at depth 3, ownership at the reduced configuration by induction at depth 2 with bitwuzla | `make formal` in the release CI run (Goderich-DBF build and run, section 3.1) |
-| Line and branch coverage of `rtl/`, every unit test and every top-level test | 90% of lines, 90% of branches | 96.6% of lines (4,338 of 4,493), 94.0% of branches (21,322 of 22,671); lowest unit fft_a with 68.1% of lines, lowest branches fft_a with 85.8%, mon with 86.3% and cmd with 88.8% | `make coverage` in the release CI run (Goderich-DBF build and run, section 3.1) |
-| Test-plan cover points hit, same runs | every cover point of the test plan | 103 of 103; the beamformer sum saturation, which no stimulus can reach, is an assertion instead (known issues) | `make coverage` in the release CI run (Goderich-DBF build and run, section 3.1) |
+| Mutants killed of the 42 drawn | all, at most two waived | 41 of 42 killed, m38 survived and is waived as equivalent (proved with eqy on the release RTL). m46 and m47 are the rows of gdb_fdly. In the pre-landing CI run below, m06 and m18 could not run because their base test, test-ingress, failed on a stale model set-up in its testbench. After the fix both were killed in a run of the mutant runner on test-ingress (106 s) | `make mutants` in the pre-landing CI run (Goderich-DBF build and run, section 3.1) (1,738 s), `dv/mutants/run_mutants.sh m06 m18` with `TESTS=test-ingress` |
+| SymbiYosys proofs (FIFO flop and RAM builds, SECDED, corner-turn halves, switch writes, cascade step integrity, cascade head-wait bound of 80 cycles, cascade local beats once and in order, exclusive feeder bin ownership, bank change only at the armed frame with one outcome per commit) | proved | 14 proof tasks of the 9 files passed, none listed as known, with the table port register of gdb_cmd in the ownership and bank harnesses: the preset task of the bank proof without a failure to depth 12 (bounded), cascade progress, cascade order and bank change by induction at depth 3, ownership at the reduced configuration by induction at depth 2 with bitwuzla | `make formal` in the pre-landing CI run (Goderich-DBF build and run, section 3.1) |
+| Line and branch coverage of `rtl/` per unit, every unit test and every top-level test, each source line and branch counted once over all its instances | 90% of lines and 90% of branches in every unit | design 99.6% of lines (4,886 of 4,907) and 99.5% of branches (2,613 of 2,627), one branch excluded with its reason; lowest unit csc with 98.6% of lines and 94.7% of branches, fdly 99.5% and 99.1%. The data are those of the pre-landing CI run, with test-ingress run again after its testbench fix and without test-top-mon7, which failed there on a stale TUSER bit in its testbench and passed after the fix | `make coverage-report` on the runs of the pre-landing CI run (Goderich-DBF build and run, section 3.1) |
+| Test-plan cover points hit, same runs | every cover point of the test plan | 114 of 114; the beamformer sum saturation, which no stimulus can reach, is an assertion instead (known issues) | `make coverage-report`, same runs |
 | Simulation time with coverage against without, CPU seconds | none set | test-scrub 10.7 s against 5.8 s, test-mon 27.5 s against 21.7 s, test-csc 0.66 s against 0.61 s | test-scrub, test-mon, test-csc built with and without `COV_FLAGS` |
 
 ## Known issues
@@ -261,7 +261,7 @@ missed target with its best figure, or a weakness found by tests or review.
 |---|---|---|
 | Beamformer sum saturation | limitation | No stimulus can saturate the beamformer sum: each part of a product of an 18-bit sample and a 16-bit weight is at most 2^33, so the sum of 16 shifted by 15 is at most 2^22 and never reaches the 24-bit limit (datasheet, section 3.4). The saturation is therefore asserted never to happen (SumNeverSaturates in `dv/cov/gdb_cov_bfm.sv`, in every build with coverage) rather than covered, and counter 21 reads zero by construction. The 64-frame run, the reduced configuration and the mutant copies are built without coverage, so they do not check it. |
 | Coverage per unit | weakness | make coverage now requires 90% of lines and 90% of branches in every unit of `rtl/`, each source line and branch counted once over all its instances, with the unreachable logic excluded in `dv/cov/cov_exclude.txt` (Goderich-DBF build and run, section 1.1). The analysis twiddle ROM now holds only the 127 exponents that the 256-point transform forms (31 at the reduced configuration), so no fft_a line is unreachable. The whole make coverage has not been run under the new rule, and the coverage figures of the release run above predate it. On test-cmd, test-scrub, test-fft_a and test-mon with test-top-single, -mon-head, -buserr and -commit, cmd reached 100% of lines and 99.8% of branches, fft_a and mon 100% of both. The earlier branch figures of cmd (88.8%), fft_a (85.8%) and mon (86.3%) were read from the lcov file of verilator_coverage, which counts every point of a line with more than one point as a branch, once per instance, so the three tiles of the chain testbench weighed three times. |
-| CI length | missed target | The requirements aim at half an hour for CI with coverage, proofs and mutants, and CI must end well inside 120 minutes on two cores. On six of the eight cores, beside a two-core run on the other two, `bash .ci/run` on a clean clone of the release passed in 33 minutes of wall time and 174 minutes of CPU time (Goderich-DBF build and run, section 3.1). On two cores a clean clone seven commits before the release passed in 88 minutes with the same CPU time, inside the 120 minutes. Half an hour was not shown, because no run on eight idle cores was made. Most of the CPU time goes to the top-level testbench build and its 50 tests with coverage, the mutant builds, the proofs and the 64-frame run (16 minutes of CPU). |
+| CI length | missed target | The requirements aim at half an hour for CI with coverage, proofs and mutants, and CI must end well inside 120 minutes on two cores. `bash .ci/run` on a clean clone of the tree just before the last test fixes, on the eight-core machine while a whole-tile synthesis, a layout and other builds ran beside it, took 47 minutes of wall time and 215 minutes of CPU time at 7.3 GB peak, and failed in test-ingress, test-top-mon7 and, through test-ingress, two mutant rows (Goderich-DBF build and run, section 3.1). Those three were fixed and run again on their own, and the whole script was not run again on the landed tree. Half an hour on eight idle cores was not shown, and no two-core run of this tree was made. The 88 minutes of the earlier two-core run plus the CPU time added here (about 41 minutes of CPU, mostly the fine delay tests and the two new mutant rows) suggests about 110 minutes on two cores, close to the 120-minute limit. |
 | Coverage registration file | weakness | With coverage, Verilator puts the registration of every coverage point of the three-tile testbench into one slow-path file of 11 MB, which compiled for about 9 minutes on one core at `-O1`, so the three-tile build took 704 s. The top testbench has one such file of 7.6 MB. Slow-path files now compile at `-O0`, and the three-tile build was not timed again. |
 | make pnr | missed target | Four units have a finished layout at the reduced configuration, each passing every check of `syn/pnr_check.py` (gdb_csc, gdb_mon, gdb_ingress and gdb_fft_a, figures above). gdb_csc passed on its third attempt and again on the RTL with the upstream absent rule, after a first attempt stopped at clock-tree hold repair (buffer limit, hold -82 ps into its FIFO macros, because the minimum input delay left out the partner's clock tree) and a second was stopped in routing. gdb_fft_a passed on its second attempt, after the first was killed for memory in detailed routing beside other jobs. gdb_sw (38,793 cells, 8 macros) failed twice: the first run was stopped in macro placement, and the second reached detailed routing after 90 minutes of layout, with a worst setup slack of +1,210 ps at the slow corner after global routing and no slew, capacitance or fanout violation, and was ended there when the machine ran out of memory (the router held 11.6 GB beside other jobs). gdb_ingress passed at its first attempt. gdb_ctrn and gdb_pfb_a are now under the cell limit with their RAMs on macros, gdb_cmd, gdb_pfb_s, gdb_bfm and gdb_fft_s are over it and are laid out by sub-module (cell counts in Layout configuration), and none of these has a layout yet, because one layout takes about two hours and up to 12 GB on a machine shared with other jobs. Every layout above was run on RTL before the asynchronous resets added to control registers in the release and was not repeated. |
 | gdb_cmd layout size | missed target | At the reduced configuration gdb_cmd is over the 40,000-cell limit for layout (cell counts in Layout configuration), so it is laid out by sub-module, and the logic of `gdb_cmd.sv` itself is in no layout. Synthesized whole, its worst setup slack before placement at the slow corner was -294 ps (total -364 ns), from input port bfm_pos_i[11] to counter flop u_cnt.count_q[1026], through 11 logic levels and a chain of 34 buffers that spreads one decoded event to the counters. The layouts cut that path at the ports of gdb_cmd.cnt, where each side is timed against its port constraint only, so they can pass while the whole path still fails. |
@@ -297,5 +297,5 @@ missed target with its best figure, or a weakness found by tests or review.
 | Scrubber races at the top level | weakness | test-top-scrub-table and test-top-scrub-swap time each race from probes of gdb_cmd_scrub, gdb_bfm_tables and the command's table port (test plan, section 2), so they run on the RTL only and fail at their setup on a netlist. Each drop is hit at one timing, near the middle of its window (test plan, section 2), on seeds 1 to 3. test-top-scrub-table runs its memory without backpressure, because the race is timed from a calibration of the same commands on other rows. Both run as the head of two: with wb_drop tied low in gdb_cmd_scrub the scrubber wrote a stale map word and a stale weight back after the commands, which a tail's feeder output did not show and the head's cascade output did (beats 400 and 600 from step 4 on). |
 | One bin at a tail's feeder output | weakness | A fault confined to one feeder bin can vanish in the synthesis bank. In a copy of the scrubber with its table-write drop tied low, run as a tail in test-top-scrub-table, a stale map word and weight written back after the commands left every feeder sample equal to the model, because the synthesis rounds most of one small bin away, so the scrubber race tests run as the head of two and compare every slot at the cascade output. test-top-mapzero (with a feeder RMS floor of 2 LSB) and test-top-mapecc judge one bin at a tail's feeder output, and whether every one-bin fault of their size shows there was not checked. |
 | Unit testbench checks | limitation | test-csc compares the upstream TREADY in every cycle with the interface rule (high exactly while enabled and out of reset at a position other than 0), and test-scrub reads the owned flag of every feeder bin of both banks before and after the scrubber's sweeps, with bins claimed and released through the ownership inputs as a map does (545 of 4,096 owned). The documents give neither the latency of the owned flag nor the bank input an ownership update takes, so test-scrub holds each bin for two cycles before it reads the flag and drives the command bank and the ownership bank alike. |
-| Whole-tile synthesis | weakness | The whole gdb_top meets 3.125 ns before placement only after the pre-placement repair (+1,027 ps, figures above). As synthesized it misses by -1,623 ps, because the hierarchical synthesis maps each module apart and builds no buffer tree for a net that leaves one unit and fans out in others. The failing paths start at the reset sweep of gdb_cmd and cross the table arbiter to one AO21x1 at gdb_cmd's table-port output, which drives 110 loads in gdb_sw and gdb_bfm with a slew of 7.6 ns. The repair (OpenROAD `repair_design -pre_placement`) buffers such nets by gain and resizes drivers, as a layout would. Neither figure holds wire delay, so +1,027 ps is optimistic against a layout. The repair links the netlist in OpenROAD's hierarchical mode, which OpenROAD marks as in development. That the repaired netlist is connected as the original was not proved; only that every original cell is still there and that each cell family's count is unchanged apart from the buffers was checked. The units close at 3.125 ns on their own as synthesized (make synth-gdb_bfm, synth-gdb_cmd, synth-gdb_csc, synth-gdb_sw, synth-mon, synth-gdb_fft_a). The full-size figures come from an RTL before the disable flushes and the control register resets of the release, because a whole-tile synthesis takes over 80 minutes and was not repeated. |
+| Whole-tile synthesis | weakness | The failing paths of the last whole-tile synthesis (-1,623 ps as synthesized, +1,027 ps after the pre-placement repair) all crossed the unbuffered table-port output of gdb_cmd, which drove 110 loads in gdb_sw and gdb_bfm. That output and the event inputs of the counter bank now come from flops, and the stats controls are delayed with the events. make synth of the whole gdb_top on the RTL with the table port and counter input registers (commit 876d307, before the delayed stats controls and the fine delay) was started and was still mapping its modules after more than two and a half hours on the loaded machine when this tree was handed over, so the tile has no as-synthesized figure after the fix and the 0 ps target is not shown. The units close at 3.125 ns on their own as synthesized (make synth-gdb_bfm, synth-gdb_cmd, synth-gdb_csc, synth-gdb_sw, synth-mon, synth-gdb_fft_a, synth-gdb_fdly). Neither earlier figure holds wire delay, and the repair links the netlist in OpenROAD's hierarchical mode, which OpenROAD marks as in development. |
 | Reduced layout size | missed target | The reduced gdb_top is not under the 40,000 cells of one layout. Before technology mapping it holds 524,155 generic gates (make synth-gdb_top SYNTH_DEFINES=GDB_REDUCED, design hierarchy in synth.log), because 109 real multipliers remain: 32 in gdb_bfm, 32 in gdb_fft_s, 16 in gdb_pfb_s, 8 each in gdb_pfb_a, gdb_fft_a and gdb_ingress, 4 in gdb_sw and 1 in gdb_mon. The inverse FFT alone needs four per stage after the first, so no set of dimensions that keeps every unit gets there, and the layout has to go unit by unit. Mapped onto ASAP7 by make netlist-synth it is 646,046 cells and 140,477 um2 (figures above), and the generic gate count comes from an earlier RTL. Its slack was not measured. |
