@@ -501,11 +501,23 @@ module gdb_cmd_regs
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
+  // gdb_fdly copies the fine delays one cycle after the ingress adopts gain and
+  // delay, so they leave one cycle later and both copies see the same writes.
+  logic [NumElem-1:0][FdlyW-1:0] fdelay_out_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fdelay_out_q <= '0;
+    end else begin
+      fdelay_out_q <= fdelay_q;
+    end
+  end
+
   assign enabled_o      = enabled_q;
   assign lane_en_o      = lane_en_q;
   assign gain_o         = gain_q;
   assign delay_o        = delay_q;
-  assign fdelay_o       = fdelay_q;
+  assign fdelay_o       = fdelay_out_q;
   assign cal_frame_o    = cal_frame_q;
   assign preset_valid_o = preset_arm_q;
   assign preset_frame_o = frame_preset_q;
