@@ -243,6 +243,7 @@ targets are those of the requirements.
 | Layout of gdb_csc at the reduced configuration, 3.125 ns, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 8,094 cells and 8 macros synthesized, 9,560 cells placed, 0 unrouted nets, 0 DRC violations; setup +789.5 ps (WC) and +932.9 ps (BC), hold +15.9 ps and +22.0 ps, reset recovery +1,862.5 ps and +1,985.5 ps, removal +39.9 ps and +80.4 ps; synthesis 51 s and layout 90 minutes at 4.1 GB peak on a loaded machine, on the RTL with the upstream absent rule and before the reset of its beat registers | `make pnr-gdb_csc` (not in CI) |
 | Layout of gdb_mon at the reduced configuration, 3.125 ns, WC and BC corners | as above | 9,519 cells synthesized, 9,897 placed, 10,073 signal nets, 0 unrouted nets, 0 DRC violations; setup +780.5 ps (WC) and +1,500.2 ps (BC), hold +24.6 ps and +37.5 ps, reset recovery +1,787.0 ps and +1,969.3 ps, removal +29.1 ps and +78.8 ps; synthesis 93 s and layout 81 minutes at 5.9 GB peak on a loaded machine, on commit f8ad322 (the release RTL). The fine delay adds one tag bit to the beats gdb_mon takes and changes no line of rtl/mon | `make pnr-gdb_mon` (not in CI) |
 | Layout of gdb_fdly at the reduced configuration, 3.125 ns, WC and BC corners | as above | 16,009 cells synthesized, 16,553 placed, 16,616 signal nets, 0 unrouted nets, 0 DRC violations; setup +785.6 ps (WC) and +1,517.0 ps (BC), hold +35.7 ps and +22.7 ps, reset recovery +1,672.8 ps and +1,890.9 ps, removal +56.6 ps and +88.1 ps; synthesis 201 s and layout 72 minutes at 5.4 GB peak on a loaded machine, on commit d0c65bc (the fine delay RTL of this release) | `make pnr-gdb_fdly` (not in CI) |
+| Layouts of the smallest pieces at the reduced configuration, 3.125 ns, WC and BC corners | as above | every one passes every check, 0 unrouted nets and 0 DRC violations: gdb_cmd.sweep 123 cells, setup +1,732.3/+1,921.7 ps (WC/BC), hold +82.6/+42.4 ps; gdb_cmd.sched 604 cells, setup +374.6/+726.9 ps, hold +69.7/+42.5 ps; gdb_fft_s.comm0 355 cells, setup +1,829.7/+1,968.3 ps, hold +27.6/+34.2 ps; gdb_fft_s.comm1 448 cells, setup +1,811.7/+1,955.6 ps, hold +17.2/+31.9 ps; gdb_fft_s.comm2 601 cells, setup +1,810.4/+1,955.1 ps, hold +22.1/+33.1 ps; gdb_fft_s.comm4 1,485 cells, setup +1,786.4/+1,943.2 ps, hold +19.1/+28.7 ps. Run on commits 5ff6173 and 44d0c82, whose RTL of these pieces is the shipped RTL | `make pnr-gdb_cmd.sweep`, `pnr-gdb_cmd.sched`, `pnr-gdb_fft_s.comm0`, `pnr-gdb_fft_s.comm1`, `pnr-gdb_fft_s.comm2`, `pnr-gdb_fft_s.comm4` (not in CI) |
 | Layout of gdb_ingress at the reduced configuration, 3.125 ns, WC and BC corners | as above | 26,973 cells and 2 macros synthesized, 28,463 cells placed, 0 unrouted nets, 0 DRC violations; setup +1,176.2 ps (WC) and +1,698.4 ps (BC), hold +56.6 ps and +7.2 ps, reset recovery +1,690.9 ps and +1,923.3 ps, removal +76.3 ps and +75.1 ps; 2.0 hours of layout on a loaded machine | `make pnr-gdb_ingress` (not in CI) |
 | Layout of gdb_fft_a at the reduced configuration, 3.125 ns, WC and BC corners | as above | 33,673 cells synthesized, 33,288 placed, 0 unrouted nets, 0 DRC violations; setup +1,150.4 ps (WC) and +1,877.5 ps (BC), hold +59.5 ps and +27.7 ps, reset recovery +1,836.8 ps and +1,999.5 ps, removal +75.3 ps and +97.4 ps; synthesis 4.5 minutes and layout about 1.9 hours at 10.5 GB peak in detailed routing, on a loaded machine and on the RTL before the renames and register resets of the release | `make pnr-gdb_fft_a` (not in CI) |
 | Worst setup slack of gdb_fdly at 3.125 ns, slow corner, before placement, as synthesized | 0 ps or more | full size 58,524 cells, +865 ps (+784 ps and 65,856 cells after the pre-placement repair); reduced configuration 15,178 cells, +1,021 ps. The worst path runs from the sample input through the delay select and the c x d product into the first pipeline register | `make synth-gdb_fdly`, `make synth-gdb_fdly SYNTH_DEFINES=GDB_REDUCED` (not in CI) |
@@ -264,7 +265,7 @@ missed target with its best figure, or a weakness found by tests or review.
 | Coverage per unit | weakness | make coverage now requires 90% of lines and 90% of branches in every unit of `rtl/`, each source line and branch counted once over all its instances, with the unreachable logic excluded in `dv/cov/cov_exclude.txt` (Goderich-DBF build and run, section 1.1). The analysis twiddle ROM now holds only the 127 exponents that the 256-point transform forms (31 at the reduced configuration), so no fft_a line is unreachable. The whole make coverage has not been run under the new rule, and the coverage figures of the release run above predate it. On test-cmd, test-scrub, test-fft_a and test-mon with test-top-single, -mon-head, -buserr and -commit, cmd reached 100% of lines and 99.8% of branches, fft_a and mon 100% of both. The earlier branch figures of cmd (88.8%), fft_a (85.8%) and mon (86.3%) were read from the lcov file of verilator_coverage, which counts every point of a line with more than one point as a branch, once per instance, so the three tiles of the chain testbench weighed three times. |
 | CI length | missed target | The requirements aim at half an hour for CI with coverage, proofs and mutants, and CI must end well inside 120 minutes on two cores. `bash .ci/run` on a clean clone of the tree just before the last test fixes, on the eight-core machine while a whole-tile synthesis, a layout and other builds ran beside it, took 47 minutes of wall time and 215 minutes of CPU time at 7.3 GB peak, and failed in test-ingress, test-top-mon7 and, through test-ingress, two mutant rows (Goderich-DBF build and run, section 3.1). Those three were fixed and run again on their own, and the whole script was not run again on the landed tree. Half an hour on eight idle cores was not shown, and no two-core run of this tree was made. The 88 minutes of the earlier two-core run plus the CPU time added here (about 41 minutes of CPU, mostly the fine delay tests and the two new mutant rows) suggests about 110 minutes on two cores, close to the 120-minute limit. |
 | Coverage registration file | weakness | With coverage, Verilator puts the registration of every coverage point of the three-tile testbench into one slow-path file of 11 MB, which compiled for about 9 minutes on one core at `-O1`, so the three-tile build took 704 s. The top testbench has one such file of 7.6 MB. Slow-path files now compile at `-O0`, and the three-tile build was not timed again. |
-| make pnr | missed target | Four units have a finished layout at the reduced configuration, each passing every check of `syn/pnr_check.py` (gdb_csc, gdb_mon, gdb_ingress and gdb_fft_a, figures above). gdb_csc passed on its third attempt and again on the RTL with the upstream absent rule, after a first attempt stopped at clock-tree hold repair (buffer limit, hold -82 ps into its FIFO macros, because the minimum input delay left out the partner's clock tree) and a second was stopped in routing. gdb_fft_a passed on its second attempt, after the first was killed for memory in detailed routing beside other jobs. gdb_sw (38,793 cells, 8 macros) failed twice: the first run was stopped in macro placement, and the second reached detailed routing after 90 minutes of layout, with a worst setup slack of +1,210 ps at the slow corner after global routing and no slew, capacitance or fanout violation, and was ended there when the machine ran out of memory (the router held 11.6 GB beside other jobs). gdb_ingress passed at its first attempt. gdb_ctrn and gdb_pfb_a are now under the cell limit with their RAMs on macros, gdb_cmd, gdb_pfb_s, gdb_bfm and gdb_fft_s are over it and are laid out by sub-module (cell counts in Layout configuration), and none of these has a layout yet, because one layout takes about two hours and up to 12 GB on a machine shared with other jobs. Every layout above was run on RTL before the asynchronous resets added to control registers in the release and was not repeated. |
+| make pnr | missed target | On the shipped RTL, gdb_mon, gdb_fdly and six small pieces (gdb_cmd.sweep, gdb_cmd.sched, gdb_fft_s.comm0, comm1, comm2 and comm4) have a layout that passes every check of `syn/pnr_check.py` (figures above). gdb_csc, gdb_ingress and gdb_fft_a passed on RTL before the release's register resets and the fine delay tag bit and were not laid out again. gdb_sw (38,629 cells, 8 macros) failed twice on memory beside other jobs in the earlier release. Every other unit and piece of `PNR_UNITS` has no layout yet: gdb_ctrn and gdb_pfb_a are now under the cell limit with their RAMs on macros, and gdb_cmd, gdb_pfb_s, gdb_bfm and gdb_fft_s are laid out by sub-module (cell counts in Layout configuration), because one layout takes up to two hours and 12 GB on a machine shared with other jobs. make pnr as a whole was not run, and make netlist-test and make netlist-x were not run on this RTL. |
 | gdb_cmd layout size | missed target | At the reduced configuration gdb_cmd is over the 40,000-cell limit for layout (cell counts in Layout configuration), so it is laid out by sub-module, and the logic of `gdb_cmd.sv` itself is in no layout. Synthesized whole, its worst setup slack before placement at the slow corner was -294 ps (total -364 ns), from input port bfm_pos_i[11] to counter flop u_cnt.count_q[1026], through 11 logic levels and a chain of 34 buffers that spreads one decoded event to the counters. The layouts cut that path at the ports of gdb_cmd.cnt, where each side is timed against its port constraint only, so they can pass while the whole path still fails. |
 | Layout by sub-module | limitation | gdb_cmd, gdb_pfb_s, gdb_bfm and gdb_fft_s are over the cell limit at the reduced configuration, so each is laid out as pieces of one sub-module instance (Goderich-DBF build and run, section 7.1). The logic of their own files is in no layout. By the difference of the counts in Layout configuration that is 3,535 cells of gdb_bfm (stage registers, output logic and the SECDED decoders of the tables), while the pieces of gdb_cmd and gdb_fft_s add up to more cells than the unit synthesized whole. gdb_pfb_s keeps every register, RAM and FIFO in gdb_pfb_s_core, so only wiring and the flush inverter are left out of its pieces. A path that crosses a piece boundary is timed against the port constraints only, and the two dot products of gdb_bfm share one layout. |
 | Unit boundary hold | weakness | The minimum input delay of a unit (150 ps) assumes the partner flop sits behind a clock tree of about 100 ps insertion delay, as in these layouts. Hold across unit boundaries is only as good as that assumption until the units are placed together. |
