@@ -244,8 +244,11 @@ passed, mutant rows m06 and m18 were killed on it, and test-top-mon7 had
 passed on the merged tree. ``make coverage-report`` was then run on the data
 files of this run, with test-ingress run again and without test-top-mon7, and
 every unit met 90% of lines and branches with every cover point hit (README,
-measured results). The whole script was not run again on the landed tree, no
-run on eight idle cores was made, and no two-core run of this tree was made.
+measured results). A second run of the script on a clean clone of the landed
+RTL had no failure after 38 minutes, with 113 test verdicts passed and 14 of
+14 proof tasks, and its chain tests, 64-frame run, mutants and coverage were
+still running when the tree was handed over, so it has no end result. No run
+on eight idle cores was made, and no two-core run of this tree was made.
 The earlier two-core run of the release took 88 minutes with 174 minutes of
 CPU time.
 

@@ -263,7 +263,7 @@ missed target with its best figure, or a weakness found by tests or review.
 |---|---|---|
 | Beamformer sum saturation | limitation | No stimulus can saturate the beamformer sum: each part of a product of an 18-bit sample and a 16-bit weight is at most 2^33, so the sum of 16 shifted by 15 is at most 2^22 and never reaches the 24-bit limit (datasheet, section 3.4). The saturation is therefore asserted never to happen (SumNeverSaturates in `dv/cov/gdb_cov_bfm.sv`, in every build with coverage) rather than covered, and counter 21 reads zero by construction. The 64-frame run, the reduced configuration and the mutant copies are built without coverage, so they do not check it. |
 | Coverage per unit | weakness | make coverage now requires 90% of lines and 90% of branches in every unit of `rtl/`, each source line and branch counted once over all its instances, with the unreachable logic excluded in `dv/cov/cov_exclude.txt` (Goderich-DBF build and run, section 1.1). The analysis twiddle ROM now holds only the 127 exponents that the 256-point transform forms (31 at the reduced configuration), so no fft_a line is unreachable. The whole make coverage has not been run under the new rule, and the coverage figures of the release run above predate it. On test-cmd, test-scrub, test-fft_a and test-mon with test-top-single, -mon-head, -buserr and -commit, cmd reached 100% of lines and 99.8% of branches, fft_a and mon 100% of both. The earlier branch figures of cmd (88.8%), fft_a (85.8%) and mon (86.3%) were read from the lcov file of verilator_coverage, which counts every point of a line with more than one point as a branch, once per instance, so the three tiles of the chain testbench weighed three times. |
-| CI length | missed target | The requirements aim at half an hour for CI with coverage, proofs and mutants, and CI must end well inside 120 minutes on two cores. `bash .ci/run` on a clean clone of the tree just before the last test fixes, on the eight-core machine while a whole-tile synthesis, a layout and other builds ran beside it, took 47 minutes of wall time and 215 minutes of CPU time at 7.3 GB peak, and failed in test-ingress, test-top-mon7 and, through test-ingress, two mutant rows (Goderich-DBF build and run, section 3.1). Those three were fixed and run again on their own, and the whole script was not run again on the landed tree. Half an hour on eight idle cores was not shown, and no two-core run of this tree was made. The 88 minutes of the earlier two-core run plus the CPU time added here (about 41 minutes of CPU, mostly the fine delay tests and the two new mutant rows) suggests about 110 minutes on two cores, close to the 120-minute limit. |
+| CI length | missed target | The requirements aim at half an hour for CI with coverage, proofs and mutants, and CI must end well inside 120 minutes on two cores. `bash .ci/run` on a clean clone of the tree just before the last test fixes, on the eight-core machine while a whole-tile synthesis, a layout and other builds ran beside it, took 47 minutes of wall time and 215 minutes of CPU time at 7.3 GB peak, and failed in test-ingress, test-top-mon7 and, through test-ingress, two mutant rows (Goderich-DBF build and run, section 3.1). Those three were fixed and run again on their own. A second run of the script on a clean clone of the landed RTL (commit 44d0c82, before the last README rows) had no failure after 38 minutes, with 113 test verdicts passed and make formal at 14 of 14 tasks, while the chain tests, the 64-frame run, the mutants and make coverage were still running when this tree was handed over, so it has no end result. Half an hour on eight idle cores was not shown, and no two-core run of this tree was made. The 88 minutes of the earlier two-core run plus the CPU time added here (about 41 minutes of CPU, mostly the fine delay tests and the two new mutant rows) suggests about 110 minutes on two cores, close to the 120-minute limit. |
 | Coverage registration file | weakness | With coverage, Verilator puts the registration of every coverage point of the three-tile testbench into one slow-path file of 11 MB, which compiled for about 9 minutes on one core at `-O1`, so the three-tile build took 704 s. The top testbench has one such file of 7.6 MB. Slow-path files now compile at `-O0`, and the three-tile build was not timed again. |
 | make pnr | missed target | On the shipped RTL, gdb_mon, gdb_fdly and six small pieces (gdb_cmd.sweep, gdb_cmd.sched, gdb_fft_s.comm0, comm1, comm2 and comm4) have a layout that passes every check of `syn/pnr_check.py` (figures above). gdb_csc, gdb_ingress and gdb_fft_a passed on RTL before the release's register resets and the fine delay tag bit and were not laid out again. gdb_sw (38,629 cells, 8 macros) failed twice on memory beside other jobs in the earlier release. Every other unit and piece of `PNR_UNITS` has no layout yet: gdb_ctrn and gdb_pfb_a are now under the cell limit with their RAMs on macros, and gdb_cmd, gdb_pfb_s, gdb_bfm and gdb_fft_s are laid out by sub-module (cell counts in Layout configuration), because one layout takes up to two hours and 12 GB on a machine shared with other jobs. make pnr as a whole was not run, and make netlist-test and make netlist-x were not run on this RTL. |
 | gdb_cmd layout size | missed target | At the reduced configuration gdb_cmd is over the 40,000-cell limit for layout (cell counts in Layout configuration), so it is laid out by sub-module, and the logic of `gdb_cmd.sv` itself is in no layout. Synthesized whole, its worst setup slack before placement at the slow corner was -294 ps (total -364 ns), from input port bfm_pos_i[11] to counter flop u_cnt.count_q[1026], through 11 logic levels and a chain of 34 buffers that spreads one decoded event to the counters. The layouts cut that path at the ports of gdb_cmd.cnt, where each side is timed against its port constraint only, so they can pass while the whole path still fails. |
