@@ -263,22 +263,40 @@ module gdb_pfb_a
   // Coefficient store
   // ---------------------------------------------------------------------------
   logic                           coef_load;
-  logic [ TapSelW-1:0]            coef_tap;
-  logic [CoefRowW-1:0]            coef_row;
+  logic                           coef_load_q;
+  logic [ TapSelW-1:0]            coef_tap_q;
+  logic [CoefRowW-1:0]            coef_row_q;
+  logic [   CoefW-1:0]            coef_data_q;
   logic [UserTaps-1:0][CoefW-1:0] coef_rdata;
 
-  // Row r of tap t holds h[UserK t + p(r)], so the load index n maps to row
-  // (SamplesPerStep - 1 - n) mod UserK.
-  assign coef_tap = tbl_i.addr[CoefRowW+:TapSelW];
-  assign coef_row = CoefRowW'(SamplesPerStep - 1) - tbl_i.addr[CoefRowW-1:0];
   assign coef_load = tbl_i.valid && (tbl_i.target == TblPfbA) &&
       (tbl_i.addr < TblAddrW'(UserCoefs));
+
+  // The table port is registered here, so it reaches this unit with one load
+  // per bit. Loads run only while the datapath is disabled, so the cycle is
+  // not seen. Row r of tap t holds h[UserK t + p(r)], so the load index n maps
+  // to row (SamplesPerStep - 1 - n) mod UserK.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coef_load_q <= 1'b0;
+    end else begin
+      coef_load_q <= coef_load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (coef_load) begin
+      coef_tap_q  <= tbl_i.addr[CoefRowW+:TapSelW];
+      coef_row_q  <= CoefRowW'(SamplesPerStep - 1) - tbl_i.addr[CoefRowW-1:0];
+      coef_data_q <= tbl_i.data[CoefW-1:0];
+    end
+  end
 
   for (genvar t = 0; t < UserTaps; t++) begin : g_coef
     localparam logic [TapSelW-1:0] Tap = t;
     logic coef_wr;
 
-    assign coef_wr = coef_load && (coef_tap == Tap);
+    assign coef_wr = coef_load_q && (coef_tap_q == Tap);
 
     // Macros in every configuration, to keep the reduced tables out of flops
     gdb_ram_sp #(
@@ -289,8 +307,8 @@ module gdb_pfb_a
         .clk_i  (clk_i),
         .req_i  (coef_wr || run_q),
         .we_i   (coef_wr),
-        .addr_i (coef_wr ? coef_row : run_branch),
-        .wdata_i(tbl_i.data[CoefW-1:0]),
+        .addr_i (coef_wr ? coef_row_q : run_branch),
+        .wdata_i(coef_data_q),
         .rdata_o(coef_rdata[t])
     );
   end
@@ -429,7 +447,7 @@ module gdb_pfb_a
   `GDB_ASSERT(SamplesInOrder, accept && !vec_i.start |-> vec_i.tag.sample == wr_off_q + 1'b1,
               clk_i, rst_ni)
   `GDB_ASSERT(StartOnSampleZero, accept && vec_i.start |-> vec_i.tag.sample == '0, clk_i, rst_ni)
-  `GDB_ASSERT(NoLoadWhileRunning, coef_load |-> !run_q, clk_i, rst_ni)
+  `GDB_ASSERT(NoLoadWhileRunning, coef_load || coef_load_q |-> !run_q, clk_i, rst_ni)
   `GDB_ASSERT(OutContiguous,
               out_valid_o && !(out_o.elem == '1 && out_o.index == '1) |=> out_valid_o || !enable_i,
               clk_i, rst_ni)

@@ -206,26 +206,68 @@ module gdb_pfb_s_core
   // ---------------------------------------------------------------------------
   // Coefficients, bank j holds g[1024 j + n]
   // ---------------------------------------------------------------------------
-  logic coef_wr_en;
-  logic [PfbSBankW-1:0] coef_wr_bank;
-  logic [PfbSTaps-1:0] coef_wr;
-  logic [PfbSTaps-1:0][CoefW-1:0] coef_rdata;
+  // A coefficient write crosses two registers: the first takes the table port
+  // from gdb_cmd with one load per bit, the second holds one copy of address
+  // and data per RAM, so no register drives more than one RAM's pins and the
+  // table port itself fans out only inside gdb_cmd. Loads run only while the
+  // datapath is disabled, so the two cycles are not seen.
+  logic                                coef_in_en;
+  logic                                coef_in_en_q;
+  logic [PfbSBankW-1:0]                coef_in_bank_q;
+  logic [PfbSAddrW-1:0]                coef_in_addr_q;
+  logic [    CoefW-1:0]                coef_in_data_q;
+  logic [ PfbSTaps-1:0]                coef_wr_q;
+  logic [ PfbSTaps-1:0][PfbSAddrW-1:0] coef_addr_q;
+  logic [ PfbSTaps-1:0][    CoefW-1:0] coef_data_q;
+  logic [ PfbSTaps-1:0][    CoefW-1:0] coef_rdata;
 
-  assign coef_wr_en   = tbl_i.valid && (tbl_i.target == TblPfbS);
-  assign coef_wr_bank = tbl_i.addr[PfbSAddrW+:PfbSBankW];
+  assign coef_in_en = tbl_i.valid && (tbl_i.target == TblPfbS);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coef_in_en_q <= 1'b0;
+    end else begin
+      coef_in_en_q <= coef_in_en;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (coef_in_en) begin
+      coef_in_bank_q <= tbl_i.addr[PfbSAddrW+:PfbSBankW];
+      coef_in_addr_q <= tbl_i.addr[PfbSAddrW-1:0];
+      coef_in_data_q <= tbl_i.data[CoefW-1:0];
+    end
+  end
 
   for (genvar j = 0; j < PfbSTaps; j++) begin : g_coef
-    assign coef_wr[j] = coef_wr_en && (coef_wr_bank == PfbSBankW'(unsigned'(j)));
+    logic coef_wr;
+
+    assign coef_wr = coef_in_en_q && (coef_in_bank_q == PfbSBankW'(unsigned'(j)));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        coef_wr_q[j] <= 1'b0;
+      end else begin
+        coef_wr_q[j] <= coef_wr;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (coef_wr) begin
+        coef_addr_q[j] <= coef_in_addr_q;
+        coef_data_q[j] <= coef_in_data_q;
+      end
+    end
 
     gdb_ram_sp #(
         .Depth(FeedHop),
         .Width(CoefW)
     ) u_ram (
         .clk_i  (clk_i),
-        .req_i  (coef_wr[j] || busy_q),
-        .we_i   (coef_wr[j]),
-        .addr_i (coef_wr[j] ? tbl_i.addr[PfbSAddrW-1:0] : count_q),
-        .wdata_i(tbl_i.data[CoefW-1:0]),
+        .req_i  (coef_wr_q[j] || busy_q),
+        .we_i   (coef_wr_q[j]),
+        .addr_i (coef_wr_q[j] ? coef_addr_q[j] : count_q),
+        .wdata_i(coef_data_q[j]),
         .rdata_o(coef_rdata[j])
     );
   end
@@ -373,8 +415,12 @@ module gdb_pfb_s_core
   `GDB_ASSERT(StepNotOverrun, done |-> !busy_q || last, clk_i, rst_ni)
 
   // Coefficients
-  `GDB_ASSERT(CoefNotDuringStep, coef_wr_en |-> !busy_q, clk_i, rst_ni)
-  `GDB_ASSERT(CoefInRange, coef_wr_en |-> tbl_i.addr < TblAddrW'(FeedCoefs), clk_i, rst_ni)
+  `GDB_ASSERT(CoefNotDuringStep, coef_in_en || coef_in_en_q || coef_wr_q != '0 |-> !busy_q, clk_i,
+              rst_ni)
+  `GDB_ASSERT(CoefInRange, coef_in_en |-> tbl_i.addr < TblAddrW'(FeedCoefs), clk_i, rst_ni)
+  `GDB_ASSERT(CoefOneRam, $onehot0(coef_wr_q), clk_i, rst_ni)
+  `GDB_ASSERT(CoefBankInRange, coef_in_en_q |-> coef_in_bank_q < PfbSBankW'(PfbSTaps), clk_i,
+              rst_ni)
 
   // Feeder FIFO and stream
   `GDB_ASSERT(FifoCountInRange, fifo_count <= FifoCntW'(FeedFifoDepth), clk_i, rst_ni)
