@@ -1445,7 +1445,10 @@ The sources of the table port are served in the order sweep, fetch, exec and
 scrubber, and the scrubber writes only in a cycle that no other source uses.
 The chosen write is registered in gdb_cmd, so every unit takes it from a flop
 one cycle after its source offered it. gdb_bfm drops a scrubber write-back
-that meets a beamformer read of its bank.
+that meets a beamformer read of its bank. gdb_pfb_a registers a coefficient
+write once more and gdb_pfb_s twice more before it reaches the RAM. Coefficients
+are loaded only while the datapath is disabled (section 3.4), so these cycles
+are not seen at the ports.
 
 7. Requests that meet
 =====================
