@@ -429,6 +429,20 @@ model. The step counts below are steps of 1,280 cycles.
        adoption must leave every beamlet unchanged, and the adopted fine
        delays must bring every element within 0.5 degrees and 0.05 dB of
        element 0 at every sub-channel, every beat against the model
+   * - test-top-fdly-settle
+     - head of two, then tail of one, each at full load. One calibration
+       set (gain, delay and fine delay of every element) is adopted while
+       disabled, and a second is named for the second frame of the
+       acquisition, which runs 64 steps past that frame start. Every
+       cascade beat and feeder sample is compared with the C model of the
+       adoption and with a second C model that runs on the second set from
+       the acquisition start. The eight steps before the adoption must
+       differ from the second model. Counted from the adoption frame start,
+       every output must equal it from step 24 on at the cascade output and
+       from step 48 on at the feeder. The datasheet gives about 48 for the
+       feeder, which the test reads as the 24 steps of the analysis
+       prototype plus the 24 transforms that the synthesis commutator sums.
+       Both counts are printed
    * - test-top-reduced-single, test-top-reduced-commit,
        test-top-reduced-sched-driver
      - the same tests of single, commit and sched-driver at the reduced

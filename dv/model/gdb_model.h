@@ -139,6 +139,8 @@ int gdb_ref_secded_check(unsigned long long data, int data_w);
 
 void *gdb_tile_new(void);
 void gdb_tile_free(void *t);
+/* dst takes the whole state of src: registers, tables, histories, counters */
+void gdb_tile_copy(void *dst, const void *src);
 
 /* State after reset and the reset sweep: weights, maps and shadows zero with
  * valid check bits (zero data has zero check bits) in both banks, bin tables

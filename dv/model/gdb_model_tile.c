@@ -143,6 +143,8 @@ void *gdb_tile_new(void)
 
 void gdb_tile_free(void *t) { free(t); }
 
+void gdb_tile_copy(void *dst, const void *src) { memcpy(dst, src, sizeof(tile_t)); }
+
 static void sched_cancel(tile_t *t);
 static void cal_frame_start(tile_t *t, unsigned frame, int preset);
 

@@ -20,6 +20,7 @@
 #define RING 32
 #define LANE_BUF 8192
 #define MAX_ERRORS_SHOWN 12
+#define REF_STEPS 1024
 
 /* Upper word of a cascade tag as compared: beat bits above 8, bank, swap,
  * swap bank, degraded and the calibration set */
@@ -62,6 +63,8 @@ typedef struct {
   int casc_seen, feed_seen;
   int casc_next, feed_next;
   int casc_bad, casc_bad_first, casc_bad_last; /* beats that differ */
+  int ref_casc[NBEAT * 4];
+  int ref_feed[HOP * 2];
 } step_rec_t;
 
 /* ----------------------------------------------------------------------------
@@ -156,6 +159,11 @@ static struct {
   int casc_qh, casc_qn;
   feed_obs_t feed_q[PEND];
   int feed_qh, feed_qn;
+  /* reference tile on the new calibration set from the start */
+  void *ref;
+  int ref_on;
+  int ref_seen[2][REF_STEPS];
+  int ref_bad[2][REF_STEPS];
 } tb;
 
 /* ----------------------------------------------------------------------------
@@ -481,6 +489,7 @@ void tb_init(int position, int length, int seed, int stim, int amp)
   tb.n_faults = 0;
   tb.timed = 0;
   tb.stepped = 0;
+  tb.ref_on = 0;
   if (!tb.rec) tb.rec = (step_rec_t *)calloc(RING, sizeof(step_rec_t));
   for (int r = 0; r < RING; r++) {
     tb.rec[r].step = -1;
@@ -605,6 +614,7 @@ void tb_acq_arm(int frame0, int lane_mask)
     tb.lane_n[l] = 0;
   }
   gdb_tile_start(tb.dut, tb.frame0);
+  if (tb.ref_on) gdb_tile_start(tb.ref, tb.frame0);
   for (int u = 0; u < tb.nup; u++) gdb_tile_start(tb.up[u], tb.frame0);
   for (int r = 0; r < RING; r++) {
     tb.rec[r].step = -1;
@@ -687,6 +697,7 @@ static void dut_step_local(long long m)
                 (tb.lane_mask >> e) & 1 ? sext(q, 14) : 0);
     }
   gdb_tile_step(tb.dut, raw);
+  if (tb.ref_on) gdb_tile_step(tb.ref, raw);
   tb.dut_frame[r] = gdb_tile_frame(tb.dut);
 }
 
@@ -748,6 +759,11 @@ static void dut_step_out(long long m)
   int zeroed[GDB_FEED_K];
   gdb_tile_feeder(tb.dut, rec->feed, zeroed);
   for (int b = 0; b < GDB_FEED_K; b++) tb.zeroed[b] += zeroed[b];
+  if (tb.ref_on) {
+    int ref_tags[NBEAT * 2];
+    gdb_tile_cascade_tags(tb.ref, NULL, NULL, rec->ref_casc, ref_tags);
+    gdb_tile_feeder(tb.ref, rec->ref_feed, zeroed);
+  }
   for (int i = 0; i < HOP * 2; i++) tb.feed_power += (double)rec->feed[i] * rec->feed[i];
   for (int i = 0; i < NBEAT * 4; i++) tb.casc_power += (double)rec->casc[i] * rec->casc[i];
   tb.feed_count += HOP * 2;
@@ -995,6 +1011,51 @@ double tb_cap_level(int a, int m0, int m1)
 }
 
 /* ----------------------------------------------------------------------------
+ * Reference tile on the new calibration set
+ * ------------------------------------------------------------------------- */
+/* The reference becomes a copy of the chip's model, which then adopts its
+ * standby set at once. It runs on the same samples from the next
+ * acquisition start, so it gives the outputs of the new set in steady state.
+ * Only a tile without upstream tiles is supported. */
+void tb_ref_start(void)
+{
+  if (tb.nup != 0) {
+    error_msg("the reference tile needs position 0, not %d", tb.position);
+    return;
+  }
+  if (!tb.ref) tb.ref = gdb_tile_new();
+  gdb_tile_copy(tb.ref, tb.dut);
+  gdb_tile_write_reg(tb.ref, 0x070, 0);
+  if ((gdb_tile_cal_status(tb.ref) & 0xFF) != GDB_ST_OK)
+    error_msg("reference tile refused its adoption, CAL_STATUS %03x",
+              gdb_tile_cal_status(tb.ref));
+  memset(tb.ref_seen, 0, sizeof(tb.ref_seen));
+  memset(tb.ref_bad, 0, sizeof(tb.ref_bad));
+  tb.ref_on = 1;
+}
+
+/* one chip output (0 cascade beat, 1 feeder sample) of step m against the
+ * reference */
+static void ref_compare(int kind, long long m, const int *got, const int *ref, int n)
+{
+  if (m < 0 || m >= REF_STEPS) return;
+  tb.ref_seen[kind][m]++;
+  for (int i = 0; i < n; i++)
+    if (got[i] != ref[i]) {
+      tb.ref_bad[kind][m]++;
+      return;
+    }
+}
+
+/* outputs of step m seen, and those that differ from the reference */
+int tb_ref_seen(int kind, int m)
+{
+  return (m >= 0 && m < REF_STEPS) ? tb.ref_seen[kind & 1][m] : 0;
+}
+
+int tb_ref_bad(int kind, int m) { return (m >= 0 && m < REF_STEPS) ? tb.ref_bad[kind & 1][m] : 0; }
+
+/* ----------------------------------------------------------------------------
  * Scoreboards
  * ------------------------------------------------------------------------- */
 static step_rec_t *find_step(unsigned frame, unsigned step, unsigned frame_mask)
@@ -1036,6 +1097,7 @@ static int casc_check(int i0, int q0, int i1, int q1, int tag_lo, int tag_hi,
   int got[4] = {sext((unsigned)i0, 24), sext((unsigned)q0, 24),
                 sext((unsigned)i1, 24), sext((unsigned)q1, 24)};
   cap_beat(s->step, b, got);
+  if (tb.ref_on) ref_compare(0, s->step, got, &s->ref_casc[b * 4], 4);
   if (got[0] != e[0] || got[1] != e[1] || got[2] != e[2] || got[3] != e[3])
     error_msg("cascade step %lld beat %d: data (%d,%d,%d,%d) expected (%d,%d,%d,%d)",
               s->step, beat, got[0], got[1], got[2], got[3], e[0], e[1], e[2], e[3]);
@@ -1077,6 +1139,8 @@ static int feed_check(int tdata, int tuser, int last)
   int n = s->feed_next;
   int gi = sext((unsigned)tdata & 0xFFFF, 16), gq = sext((unsigned)tdata >> 16, 16);
   if (n < HOP) {
+    int got[2] = {gi, gq};
+    if (tb.ref_on) ref_compare(1, s->step, got, &s->ref_feed[2 * n], 2);
     if (gi != s->feed[2 * n] || gq != s->feed[2 * n + 1])
       error_msg("feeder step %lld sample %d: (%d,%d) expected (%d,%d)", s->step, n,
                 gi, gq, s->feed[2 * n], s->feed[2 * n + 1]);
@@ -1202,6 +1266,7 @@ int tb_up_commit(int bank, int frame, int mask)
 void tb_model_disable(void)
 {
   gdb_tile_disable(tb.dut);
+  if (tb.ref_on) gdb_tile_disable(tb.ref);
   for (int u = 0; u < tb.nup; u++) gdb_tile_disable(tb.up[u]);
 }
 

@@ -102,6 +102,11 @@ import "DPI-C" function real tb_cap_gain_db(input int a, input int b, input int 
                                             input int m1);
 import "DPI-C" function real tb_cap_level(input int a, input int m0, input int m1);
 
+// Reference tile on the new calibration set
+import "DPI-C" function void tb_ref_start();
+import "DPI-C" function int tb_ref_seen(input int kind, input int m);
+import "DPI-C" function int tb_ref_bad(input int kind, input int m);
+
 // Dumps
 import "DPI-C" function void tb_dump_open(input string dir);
 import "DPI-C" function void tb_dump_close();

@@ -1123,6 +1123,7 @@ module gdb_tb_top;
       "accuracy-fdly": watchdog = 3_000_000;
       "cal-rules": watchdog = 4_000_000;
       "fdly-align": watchdog = 2_500_000;
+      "fdly-settle": watchdog = 4_000_000;
       default:    watchdog = 1_500_000;
     endcase
     is_tail = 1'b1;

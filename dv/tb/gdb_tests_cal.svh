@@ -23,6 +23,14 @@
   localparam real CalPhaseLimit = 0.5;
   localparam real CalGainLimit = 0.05;
 
+  // Settling after an adoption, in steps from the adoption frame start
+  localparam int SettleSteps = 64;
+  localparam int SettleBefore = 8;
+  localparam int SettleCascLimit = 24;
+  localparam int SettleFeedLimit = 48;
+  localparam int SettleCascade = 0;
+  localparam int SettleFeeder = 1;
+
   // ---------------------------------------------------------------------------
   // Calibration set seen at the cascade output
   // ---------------------------------------------------------------------------
@@ -391,13 +399,96 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // fdly-settle: settling of the outputs after an adoption while running
+  // ---------------------------------------------------------------------------
+  // Steps adopt_step - SettleBefore to last_step against the reference tile,
+  // which ran on the new set from the acquisition start
+  task automatic settle_measure(input int kind, input int adopt_step, input int last_step,
+                                input int limit, input string what);
+    int per_step = kind == SettleFeeder ? FeedHop : NumBeats;
+    int settled = 0;
+    string shape = "";
+    for (int m = adopt_step - SettleBefore; m <= last_step; m++) begin
+      if (tb_ref_seen(kind, m) != per_step) begin
+        fail($sformatf("%s step %0d: %0d of %0d outputs seen", what, m, tb_ref_seen(kind, m),
+                       per_step));
+      end
+    end
+
+    // The old set must show before the adoption
+    for (int m = adopt_step - SettleBefore; m < adopt_step; m++) begin
+      if (tb_ref_bad(kind, m) == 0) begin
+        fail($sformatf("%s step %0d before the adoption already equals the new set", what, m));
+      end
+    end
+
+    for (int m = last_step; m >= adopt_step; m--) begin
+      if (tb_ref_bad(kind, m) != 0) begin
+        settled = m - adopt_step + 1;
+        break;
+      end
+    end
+    for (int m = adopt_step; m <= adopt_step + settled && m <= last_step; m++) begin
+      shape = {shape, $sformatf(" %0d", tb_ref_bad(kind, m))};
+    end
+    $display("%s: outputs differing from the new set per step from the adoption:%s", what, shape);
+    $display("%s: settled %0d steps after the adoption frame start, limit %0d", what, settled,
+             limit);
+    if (settled > limit) begin
+      fail($sformatf("%s settled %0d steps after the adoption frame start, limit %0d", what,
+                     settled, limit));
+    end
+    if (last_step - adopt_step + 1 - settled < SettleBefore) begin
+      fail($sformatf("%s: only %0d settled steps before the end of the run", what,
+                     last_step - adopt_step + 1 - settled));
+    end
+  endtask
+
+  // Old set adopted while disabled, the new set adopted at the second frame
+  task automatic settle_run(input bit tail);
+    int unsigned frame;
+    int steps = StepsPerFrame + SettleSteps;
+    string what = tail ? "feeder" : "cascade";
+    position = 0;
+    chain_length = tail ? 1 : 2;
+    is_tail = tail;
+    out_steps_due = out_steps_seen();
+    tb_init(position, chain_length, seed, StimRandom, 1500);
+    standard_setup(NumSlots);
+    cal_standby(1);
+    cal_adopt();
+    cal_expect(StOk, 0, 1, {what, ": old set adopted while disabled"});
+    cal_standby(2);
+    tb_ref_start();
+
+    frame = tb_model_next_frame();
+    enable_and_run(steps, frame);
+    while (tb_steps_done() < 20) @(posedge clk);
+    cal_adopt_running(1'b0, frame + 1);
+    cal_expect(StPending, 1, 1, {what, ": new set named for the second frame"});
+    while (tb_steps_done() < StepsPerFrame + 8) @(posedge clk);
+    cal_expect(StOk, 0, 0, {what, ": new set adopted"});
+    finish_run(steps);
+    if (!tail) expect_cal_sets(frame, 1, 0);
+    settle_measure(tail ? SettleFeeder : SettleCascade, StepsPerFrame, steps - 1,
+                   tail ? SettleFeedLimit : SettleCascLimit, what);
+    check_counters();
+  endtask
+
+  task automatic test_fdly_settle();
+    settle_run(1'b0);
+    settle_run(1'b1);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------------
   task automatic run_cal_test(input string name, output bit found);
     found = 1'b1;
     case (name)
-      "cal-rules":  `GDB_TB_TEST(test_cal_rules())
-      "fdly-align": `GDB_TB_TEST(test_fdly_align())
-      default:      found = 1'b0;
+      "cal-rules":   `GDB_TB_TEST(test_cal_rules())
+      "fdly-align":  `GDB_TB_TEST(test_fdly_align())
+      "fdly-settle": `GDB_TB_TEST(test_fdly_settle())
+      default:       found = 1'b0;
     endcase
   endtask

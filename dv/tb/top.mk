@@ -84,6 +84,9 @@
 #   fdly-align  head of 2, fdly_align_scenario.txt, single-element beamlets on
 #               eight sub-channels without, with standby and with adopted
 #               fine delays, phase and amplitude against element 0
+#   fdly-settle head of 2, then tail of 1, gain, delay and fine delay set
+#               adopted at the second frame, each output against a model
+#               on the new set from the start, 64 steps after the adoption
 #   accuracy-fdly  accuracy with link delays and fine delays on all 112
 #               elements, accuracy_fdly_scenario.txt, then accuracy.py
 # +skew_mode=N, +casc_ready=N and +feed_ready=N in the run flags override the
@@ -112,7 +115,7 @@ TOP_NAMES  := single mid accuracy jitter onesub clip reset commit lanes mapecc \
               mon mon7 monrules stats \
               wgterr ports mon-head mon-mid mon-stall casc-disable mapzero \
               scrub-table scrub-swap buserr tail-disable tail-blip head-blip \
-              cal-rules fdly-align
+              cal-rules fdly-align fdly-settle
 TOP_BEACON := mon mon7 monrules mon-head mon-mid mon-stall
 
 # rebuild when any RTL file changes
