@@ -265,4 +265,4 @@ before their design work. The findings are listed below.
      - low
      - The datasheet states 24 steps at the sub-channel outputs and about 48
        at the feeder.
-     - datasheet section 3.8. No test measures the settling length.
+     - datasheet section 3.8, test-top-fdly-settle

@@ -222,6 +222,7 @@ targets are those of the requirements.
 | Tail output error against the double-precision model, seven tiles, 112 elements, tones at -12 dBFS | at most -60 dB | -78.5 dB | `make test` (test-top-accuracy) |
 | The same with a link delay of up to one sample on every element and the fine delays that cancel it, adopted on every tile | at most -60 dB | -78.6 dB | `make test` (test-top-accuracy-fdly) |
 | Phase and amplitude of 15 elements against element 0 at eight sub-channel centres, fractional link delays cancelled by adopted fine delays, measured on single-element beamlets of the chip | within 0.5 degrees and 0.05 dB | 0.186 degrees and 0.0076 dB (159 degrees without the fine delays) | `make test` (test-top-fdly-align) |
+| Steps after the frame start of an adoption in a running acquisition until every output equals a model that ran on the new calibration set from the start (datasheet section 3.8) | 24 at the cascade output, about 48 at the feeder (the test holds 48) | 23 at the cascade output, 44 at the feeder (43 on seed 2) | `make test` (test-top-fdly-settle) |
 | Flatness of a 1 MHz channel over 0.906 MHz, double-precision model | 0.5 dB p-p | 0.001 dB p-p | `make test` (test-py) |
 | Flatness of a 4 MHz channel over 3.906 MHz, double-precision model | 0.5 dB p-p | 0.001 dB p-p | `make test` (test-py) |
 | Isolation of sub-channel k in k +- 2 and beyond, double-precision model | at least 55 dB | 92.1 dB | `make test` (test-py) |
@@ -291,7 +292,7 @@ missed target with its best figure, or a weakness found by tests or review.
 | Late limit cycle | weakness | The edge tests bracket the late limit in a window of five cycles. The cycle tests (test-top-sched-cycle-*) hit it exactly, on one seed, by timing the doorbell from two hierarchical probes of the beamformer instance (u_bfm.pos_o and u_bfm.sched_i in gdb_top), whose names come from the unit testbenches and are not given in the interface document. |
 | Cascade beat timing | weakness | The C model pairs cascade beats by their cycles, with the FIFO latencies of interface section 5 and the decision cycles of datasheet section 3.5, in test-top-sched-casc-lag and test-top-sched-casc-wait only (test plan, section 6). Both match the chip in every beat and in counter 31 (5,580 and 16,919 at the end). test-top-sched-casc-wait cuts eight upstream steps and returns each in the next step 64 cycles late. After cuts of 1,022, 1,023, 1,060 and 1,087 beats the returning step sends 66, 65, 28 and 1 local beats alone, as worked by hand from the 256-cycle window judged in every cycle, and the chip does the same. A beat 0 that leaves on the window in the 10 cycles before it would expire leaves after the return's first take, so there the window is checked by the model's unit tests only. Silent steps after a cut are also checked there only, and a disable inside the window is neither run nor modelled. The other tests pair by the untimed rules, counter 31 is not compared in test-top-sched-casc, and no lag is run with an upstream break, an overflow or backpressure. |
 | 64-frame run time | weakness | test-top-hitless simulates 21 M cycles of the full gdb_top. Its build is at `-O2`, and the run took 967 s of CPU time in the release CI run. A build with two Verilator threads (CHAIN1_THREADS=2) did not shorten test-top-hitless6 on a loaded machine: it had not finished after 30 minutes, where the one-thread build took 12.4 minutes of wall time with its build on a loaded machine, and it had used four times the CPU time. No run on an idle machine was made. |
-| Fine delay settling | limitation | The datasheet gives 24 steps of settling at the sub-channel outputs and about 48 at the feeder after an adoption (datasheet section 3.8). No test measures the settling length. test-top-fdly-align and test-top-accuracy-fdly adopt while the datapath is disabled and judge steps after the acquisition has settled, and test-top-cal-rules and test-top-chain-cal compare every output with the C model across adoptions in a running acquisition, which shows the transition is as modelled but not how long it lasts. |
+| Fine delay settling | limitation | test-top-fdly-settle measures the settling after an adoption in a running acquisition against a second C model that runs on the new set from the start (figures above). It changes gain, delay and fine delay together on a single tile, as head of two and as tail of one. A change of fine delay alone and a tile with upstream tiles are not run, because the second model cannot take an upstream chain. The feeder count varies with the data (44 steps on seed 1, 43 on seed 2), since the last differences are single samples at the ends of the prototype. |
 | Adoption cases at the top level | limitation | A CAL_ADOPT write that reaches the ingress in the cycle of a frame start is run in test-ingress only, because the ports do not show the cycle in which the ingress takes the strobe. The preset and the reset with an adoption pending are run on a single tile (test-top-cal-rules), and the chain test (test-top-chain-cal) runs the disable only. The C model has no in-flight window between steps, so test-top-cal-rules checks the CAL_BUSY refusal inside the IN_FLIGHT window against the interface rule and does not pass that write to the model. |
 | Waived mutant | weakness | Row m38 of the mutant table survives its test and is waived as equivalent. eqy proves the mutated gdb_cmd_fetch equal to the original from reset (`make formal-eqy`, not in CI). |
 | Ownership proof size | limitation | gdb_own proves ownership at the reduced configuration (512 traffic slots, 512 bins) only. At full size (2,048 slots and bins) the same induction with bitwuzla had not finished after 25 minutes on a loaded machine, and with yices after 10. The reduced build has 9-bit bins in 11-bit map and shadow fields, where the full build has none to spare. |
