@@ -26,6 +26,9 @@ LINT_SRC_cmd     := $(LINT_TB_RTL) -f $(GDB_ROOT)/rtl/cmd/cmd.f \
                     $(LINT_TB_COM)/gdb_axi_mem.sv $(LINT_TB_COM)/gdb_axil_drv.sv \
                     $(LINT_TB_UNIT)/cmd/tb_cmd.sv
 LINT_TOP_cmd     := tb_cmd
+LINT_SRC_cmd_cal := $(LINT_TB_RTL) -f $(GDB_ROOT)/rtl/ingress/ingress.f \
+                    $(GDB_ROOT)/rtl/cmd/gdb_cmd_cal.sv $(LINT_TB_UNIT)/cmd/tb_gdb_cmd_cal.sv
+LINT_TOP_cmd_cal := tb_gdb_cmd_cal
 LINT_SRC_csc     := $(LINT_TB_RTL) -f $(GDB_ROOT)/rtl/csc/csc.f $(LINT_TB_UNIT)/csc/tb_gdb_csc.sv
 LINT_TOP_csc     := tb_gdb_csc
 LINT_SRC_ctrn    := $(LINT_TB_RTL) -f $(GDB_ROOT)/rtl/ctrn/ctrn.f $(LINT_TB_UNIT)/ctrn/tb_gdb_ctrn.sv
@@ -50,7 +53,7 @@ LINT_TOP_scrub   := tb_gdb_scrub
 LINT_SRC_sw      := $(LINT_TB_RTL) -f $(GDB_ROOT)/rtl/sw/sw.f $(LINT_TB_UNIT)/sw/tb_gdb_sw.sv
 LINT_TOP_sw      := tb_gdb_sw
 
-LINT_TB_NAMES := top chain bfm cmd csc ctrn fdly fft_a fft_s ingress mon pfb_a pfb_s scrub sw
+LINT_TB_NAMES := top chain bfm cmd cmd_cal csc ctrn fdly fft_a fft_s ingress mon pfb_a pfb_s scrub sw
 
 .PHONY: lint-tb $(addprefix lint-tb-,$(LINT_TB_NAMES))
 lint-tb: $(addprefix lint-tb-,$(LINT_TB_NAMES))

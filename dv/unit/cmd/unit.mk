@@ -23,3 +23,21 @@ test-cmd:
 	$(BUILD)/cmd/tb_cmd $(VRUN_FLAGS) \
 	  +verilator+coverage+file+$(BUILD)/cmd/coverage.dat | tee $(BUILD)/cmd/test.log
 	@grep -q "^1 passed, 0 failed" $(BUILD)/cmd/test.log
+
+# -----------------------------------------------------------------------------
+# CAL_STATUS with the ingress deciding the adoptions
+# -----------------------------------------------------------------------------
+CMD_CAL_BLD := $(BUILD)/cmd_cal
+
+UNIT_TESTS += test-cmd-cal
+
+.PHONY: test-cmd-cal
+test-cmd-cal:
+	@mkdir -p $(CMD_CAL_BLD)
+	$(VERILATOR) $(VSIM_FLAGS) $(CMD_CAL_BLD) -f $(GDB_ROOT)/rtl/common.f \
+	  -f $(GDB_ROOT)/rtl/ingress/ingress.f $(GDB_ROOT)/rtl/cmd/gdb_cmd_cal.sv \
+	  +incdir+$(CMD_COMMON) $(CMD_TB_DIR)/tb_gdb_cmd_cal.sv --top-module tb_gdb_cmd_cal \
+	  -o Vtb_gdb_cmd_cal
+	$(CMD_CAL_BLD)/Vtb_gdb_cmd_cal $(VRUN_FLAGS) \
+	  +verilator+coverage+file+$(CMD_CAL_BLD)/coverage.dat | tee $(CMD_CAL_BLD)/test.log
+	@grep -q "^PASS tb_gdb_cmd_cal" $(CMD_CAL_BLD)/test.log
