@@ -31,6 +31,7 @@ module gdb_cmd_cal
 
   logic        pending_q;
   logic        in_flight_q;
+  logic        enabled_q;
   gdb_status_e code_q;
   logic        busy;
   logic        refuse;
@@ -48,18 +49,23 @@ module gdb_cmd_cal
     if (!rst_ni) begin
       pending_q   <= 1'b0;
       in_flight_q <= 1'b0;
+      enabled_q   <= 1'b0;
       code_q      <= StPending;
     end else begin
+      enabled_q <= enabled_i;
+
       if (evt_i.accepted) begin
         pending_q <= 1'b1;
       end else if (evt_i.adopted || evt_i.late || evt_i.cancelled) begin
         pending_q <= 1'b0;
       end
 
-      // The old fine delays stay in use until the first sample of the new set
+      // The old fine delays stay in use until the first sample of the new set.
+      // The outcome comes a cycle after the decision, so an adoption at once
+      // is told apart by ENABLED in that cycle, even where ENABLED has risen.
       if (!enabled_i) begin
         in_flight_q <= 1'b0;
-      end else if (evt_i.adopted) begin
+      end else if (evt_i.adopted && enabled_q) begin
         in_flight_q <= 1'b1;
       end else if (new_set_seen) begin
         in_flight_q <= 1'b0;
