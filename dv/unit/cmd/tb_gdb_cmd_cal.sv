@@ -181,6 +181,26 @@ module tb_gdb_cmd_cal;
     repeat (2) @(negedge clk);
     status_expect(CodeOk, 1'b0, 1'b0, 1'b0, "after the disable");
 
+    // A NEXT adoption pending when ENABLED clears is cancelled, so a write in
+    // the next cycle finds ENABLED clear and nothing pending: adopted at once
+    cfg.enable = 1'b1;
+    repeat (2) @(negedge clk);
+    write_adopt(1'b1, '0);
+    @(negedge clk);
+    adopt = 1'b0;
+    repeat (2) @(negedge clk);
+    status_expect(CodePending, 1'b1, 1'b0, 1'b0, "NEXT before the disable");
+    cfg.enable = 1'b0;
+    @(negedge clk);
+    write_adopt(1'b0, 32'd7);
+    check(cal_req.valid, "write a cycle after the disable refused");
+    @(negedge clk);
+    adopt = 1'b0;
+    #1;
+    check(done, "write a cycle after the disable: CAL_DONE expected");
+    @(negedge clk);
+    status_expect(CodeOk, 1'b0, 1'b1, 1'b0, "adopted at once after the cancel");
+
     if (errors != 0) $fatal(1, "tb_gdb_cmd_cal: FAIL with %0d errors", errors);
     $display("PASS tb_gdb_cmd_cal");
     $finish;
