@@ -33,11 +33,20 @@ module gdb_cmd_cal
   logic        in_flight_q;
   logic        enabled_q;
   gdb_status_e code_q;
+  logic        resolved;
+  logic        pending;
+  logic        in_flight;
   logic        busy;
   logic        refuse;
   logic        new_set_seen;
 
-  assign busy = pending_q || in_flight_q;
+  // The ingress decides a cycle before its outcome arrives here, so a write
+  // in the outcome cycle is judged on the state after that decision. A write
+  // can follow the disable that cancels a pending adoption by one cycle.
+  assign resolved = evt_i.adopted || evt_i.late || evt_i.cancelled;
+  assign pending = (pending_q || evt_i.accepted) && !resolved;
+  assign in_flight = enabled_i && (in_flight_q || (evt_i.adopted && enabled_q));
+  assign busy = pending || in_flight;
   assign refuse = adopt_i && busy;
   assign new_set_seen = fdly_valid_i && (fdly_cal_i == evt_i.set);
 
@@ -54,11 +63,7 @@ module gdb_cmd_cal
     end else begin
       enabled_q <= enabled_i;
 
-      if (evt_i.accepted) begin
-        pending_q <= 1'b1;
-      end else if (evt_i.adopted || evt_i.late || evt_i.cancelled) begin
-        pending_q <= 1'b0;
-      end
+      pending_q <= pending;
 
       // The old fine delays stay in use until the first sample of the new set.
       // The outcome comes a cycle after the decision, so an adoption at once
@@ -86,14 +91,15 @@ module gdb_cmd_cal
     end
   end
 
-  assign status_o = {in_flight_q, evt_i.set, pending_q, code_q};
+  assign status_o = {in_flight, evt_i.set, pending, code_q};
   assign done_o   = evt_i.adopted;
   assign error_o  = evt_i.late || evt_i.cancelled || refuse;
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `GDB_ASSERT(RequestOnlyIdle, req_o.valid |-> !pending_q && !in_flight_q, clk_i, rst_ni)
+  `GDB_ASSERT(RequestPastPendingOnOutcome, req_o.valid && pending_q |-> resolved, clk_i, rst_ni)
+  `GDB_ASSERT(RequestNotInFlight, req_o.valid |-> !in_flight_q || !enabled_i, clk_i, rst_ni)
   `GDB_ASSERT(OneOutcome, $onehot0({evt_i.accepted, evt_i.adopted, evt_i.late, evt_i.cancelled}),
               clk_i, rst_ni)
   `GDB_ASSERT(AcceptOnlyIdle, evt_i.accepted |-> !pending_q, clk_i, rst_ni)
