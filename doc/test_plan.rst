@@ -85,6 +85,12 @@ The units with the hardest internal behaviour have testbenches of their own.
        clear and add-back, prefetch with the producer index moved, full
        remap time, failed wloads that widen a bank's failed range below and
        above, release of a slot without a bin
+   * - test-cmd-cal
+     - gdb_cmd_cal with gdb_ingress
+     - an adoption at once with ENABLED rising in the next cycle, NEXT while
+       enabled and its adoption at the acquisition's frame start, the disable
+       that clears IN_FLIGHT, and a CAL_ADOPT write in the cycle after the
+       disable that cancels a pending adoption
    * - test-bfm
      - gdb_bfm
      - every row of the decision-point table, head announcement on steps 252
