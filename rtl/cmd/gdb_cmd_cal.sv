@@ -31,12 +31,22 @@ module gdb_cmd_cal
 
   logic        pending_q;
   logic        in_flight_q;
+  logic        enabled_q;
   gdb_status_e code_q;
+  logic        resolved;
+  logic        pending;
+  logic        in_flight;
   logic        busy;
   logic        refuse;
   logic        new_set_seen;
 
-  assign busy = pending_q || in_flight_q;
+  // The ingress decides a cycle before its outcome arrives here, so a write
+  // in the outcome cycle is judged on the state after that decision. A write
+  // can follow the disable that cancels a pending adoption by one cycle.
+  assign resolved = evt_i.adopted || evt_i.late || evt_i.cancelled;
+  assign pending = (pending_q || evt_i.accepted) && !resolved;
+  assign in_flight = enabled_i && (in_flight_q || (evt_i.adopted && enabled_q));
+  assign busy = pending || in_flight;
   assign refuse = adopt_i && busy;
   assign new_set_seen = fdly_valid_i && (fdly_cal_i == evt_i.set);
 
@@ -48,18 +58,19 @@ module gdb_cmd_cal
     if (!rst_ni) begin
       pending_q   <= 1'b0;
       in_flight_q <= 1'b0;
+      enabled_q   <= 1'b0;
       code_q      <= StPending;
     end else begin
-      if (evt_i.accepted) begin
-        pending_q <= 1'b1;
-      end else if (evt_i.adopted || evt_i.late || evt_i.cancelled) begin
-        pending_q <= 1'b0;
-      end
+      enabled_q <= enabled_i;
 
-      // The old fine delays stay in use until the first sample of the new set
+      pending_q <= pending;
+
+      // The old fine delays stay in use until the first sample of the new set.
+      // The outcome comes a cycle after the decision, so an adoption at once
+      // is told apart by ENABLED in that cycle, even where ENABLED has risen.
       if (!enabled_i) begin
         in_flight_q <= 1'b0;
-      end else if (evt_i.adopted) begin
+      end else if (evt_i.adopted && enabled_q) begin
         in_flight_q <= 1'b1;
       end else if (new_set_seen) begin
         in_flight_q <= 1'b0;
@@ -80,14 +91,15 @@ module gdb_cmd_cal
     end
   end
 
-  assign status_o = {in_flight_q, evt_i.set, pending_q, code_q};
+  assign status_o = {in_flight, evt_i.set, pending, code_q};
   assign done_o   = evt_i.adopted;
   assign error_o  = evt_i.late || evt_i.cancelled || refuse;
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `GDB_ASSERT(RequestOnlyIdle, req_o.valid |-> !pending_q && !in_flight_q, clk_i, rst_ni)
+  `GDB_ASSERT(RequestPastPendingOnOutcome, req_o.valid && pending_q |-> resolved, clk_i, rst_ni)
+  `GDB_ASSERT(RequestNotInFlight, req_o.valid |-> !in_flight_q || !enabled_i, clk_i, rst_ni)
   `GDB_ASSERT(OneOutcome, $onehot0({evt_i.accepted, evt_i.adopted, evt_i.late, evt_i.cancelled}),
               clk_i, rst_ni)
   `GDB_ASSERT(AcceptOnlyIdle, evt_i.accepted |-> !pending_q, clk_i, rst_ni)
