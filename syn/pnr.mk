@@ -99,6 +99,13 @@ PNR_UTILIZATION_gdb_cmd.wr      := 3
 PNR_UTILIZATION_gdb_cmd.exec    := 20
 PNR_UTILIZATION_gdb_cmd.sweep   := 10
 
+# Hold margin in ps for the repair after CTS and global routing, where the
+# routed wires of a piece took back more than the estimate left. In
+# gdb_fft_s.comm7 the write address of a register file macro, whose clock pin
+# sits late in the tree and which needs 50 ps of hold, missed by 7.4 ps at BC
+# after detailed routing with no margin.
+PNR_HOLD_MARGIN_gdb_fft_s.comm7 := 20
+
 # Module and parameters of a unit or piece
 pnr_top    = $(or $(firstword $(PNR_TOP_$(1))),$(1))
 pnr_params = $(wordlist 2,$(words $(PNR_TOP_$(1))),$(PNR_TOP_$(1)))
@@ -124,7 +131,8 @@ ORFS = $(MAKE) -j1 -S --no-print-directory -f $(FLOW_HOME)/Makefile \
 # flow's results and reports
 PNR_FLOW = $(ORFS) WORK_HOME=$(PNR_DIR)/$(1) DESIGN_NAME=$(call pnr_top,$(1)) \
   DESIGN_NICKNAME=$(1) VERILOG_TOP_PARAMS="$(call pnr_params,$(1))" NUM_CORES=$(PNR_CORES) \
-  $(if $(PNR_UTILIZATION_$(1)),CORE_UTILIZATION=$(PNR_UTILIZATION_$(1)))
+  $(if $(PNR_UTILIZATION_$(1)),CORE_UTILIZATION=$(PNR_UTILIZATION_$(1))) \
+  $(if $(PNR_HOLD_MARGIN_$(1)),HOLD_SLACK_MARGIN=$(PNR_HOLD_MARGIN_$(1)))
 
 .PHONY: pnr netlist-test netlist-synth netlist-flat netlist-x netlist-single
 
