@@ -67,6 +67,42 @@ module gdb_bfm_tables
   assign tw_addr  = tw_q.sweep ? WordAddrW'(tw_q.addr) : WordAddrW'(tw_q.addr[SlotW-1:1]);
 
   // ---------------------------------------------------------------------------
+  // Write data copies
+  // ---------------------------------------------------------------------------
+  // Each bank keeps a copy for its map RAMs, and each bank and pipe one for its
+  // weight RAMs, because synthesis buffers no net that leaves this module and
+  // a single register would drive the data pins of every RAM.
+  logic [NumBanks-1:0][MapCodeW-1:0]               map_wdata_q;
+  logic [NumBanks-1:0][NumPipes-1:0][WgtCodeW-1:0] wgt_wdata_q;
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_wdata
+    logic map_take;
+
+    assign map_take = tbl_i.valid && (tbl_i.sweep ||
+                                      (tbl_i.target == TblMap && tbl_i.bank == 1'(unsigned'(b))));
+
+    always_ff @(posedge clk_i) begin
+      if (map_take) begin
+        map_wdata_q[b] <= tbl_i.sweep ? '0 : tbl_i.data[MapCodeW-1:0];
+      end
+    end
+
+    for (genvar q = 0; q < NumPipes; q++) begin : g_pipe
+      logic wgt_take;
+
+      assign wgt_take = tbl_i.valid && (tbl_i.sweep ||
+                                        (tbl_i.target == TblWgt && tbl_i.bank == 1'(unsigned'(b)) &&
+                                         tbl_i.addr[0] == 1'(unsigned'(q))));
+
+      always_ff @(posedge clk_i) begin
+        if (wgt_take) begin
+          wgt_wdata_q[b][q] <= tbl_i.sweep ? '0 : tbl_i.data[WgtCodeW-1:0];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Read bank registers
   // ---------------------------------------------------------------------------
   logic map_bank_q;
@@ -190,11 +226,14 @@ module gdb_bfm_tables
           .req_i  (map_we || map_re || map_scrub),
           .we_i   (map_we),
           .addr_i (map_we ? tw_addr : map_re ? map_addr_i : WordAddrW'(scrub_head.addr)),
-          .wdata_i(tw_sweep ? '0 : tw_q.data[MapCodeW-1:0]),
+          .wdata_i(map_wdata_q[b]),
           .rdata_o(map_rdata[b][q])
       );
 
       `GDB_ASSERT(MapWriteNotRead, !(map_we && map_re), clk_i, rst_ni)
+      `GDB_ASSERT(MapDataCopied,
+                  map_we |-> map_wdata_q[b] == (tw_sweep ? '0 : tw_q.data[MapCodeW-1:0]), clk_i,
+                  rst_ni)
       `GDB_ASSERT(MapScrubAlone, map_scrub |-> !map_we && !map_re, clk_i, rst_ni)
 
       // One weight RAM per element
@@ -217,11 +256,14 @@ module gdb_bfm_tables
             .req_i  (wgt_we || wgt_re || wgt_scrub),
             .we_i   (wgt_we),
             .addr_i (wgt_we ? tw_addr : wgt_re ? wgt_addr_i : WordAddrW'(scrub_head.addr)),
-            .wdata_i(tw_sweep ? '0 : tw_q.data[WgtCodeW-1:0]),
+            .wdata_i(wgt_wdata_q[b][q]),
             .rdata_o(wgt_rdata[b][q][e])
         );
 
         `GDB_ASSERT(WgtWriteNotRead, !(wgt_we && wgt_re), clk_i, rst_ni)
+        `GDB_ASSERT(WgtDataCopied,
+                    wgt_we |-> wgt_wdata_q[b][q] == (tw_sweep ? '0 : tw_q.data[WgtCodeW-1:0]),
+                    clk_i, rst_ni)
         `GDB_ASSERT(WgtScrubAlone, wgt_scrub |-> !wgt_we && !wgt_re, clk_i, rst_ni)
       end
     end
