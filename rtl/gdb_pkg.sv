@@ -382,6 +382,14 @@ package gdb_pkg;
     logic set;
   } gdb_cal_evt_t;
 
+  // CAL_STATUS register
+  typedef struct packed {
+    logic        in_flight;
+    logic        set;
+    logic        pending;
+    gdb_status_e code;
+  } gdb_cal_status_t;
+
   // ---------------------------------------------------------------------------
   // Table port from gdb_cmd
   // ---------------------------------------------------------------------------

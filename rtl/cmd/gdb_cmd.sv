@@ -206,7 +206,7 @@ module gdb_cmd
 
   logic cal_adopt, cal_next, cal_done, cal_error;
   logic [FrameW-1:0] cal_frame;
-  logic [      10:0] cal_status;
+  gdb_cal_status_t cal_status;
 
   // ---------------------------------------------------------------------------
   // Registers

@@ -24,9 +24,9 @@ module gdb_cmd_cal
     input logic fdly_valid_i,
     input logic fdly_cal_i,
 
-    output logic [10:0] status_o,
-    output logic        done_o,
-    output logic        error_o
+    output gdb_cal_status_t status_o,
+    output logic            done_o,
+    output logic            error_o
 );
 
   logic        pending_q;
@@ -91,9 +91,12 @@ module gdb_cmd_cal
     end
   end
 
-  assign status_o = {in_flight, evt_i.set, pending, code_q};
-  assign done_o   = evt_i.adopted;
-  assign error_o  = evt_i.late || evt_i.cancelled || refuse;
+  assign status_o.in_flight = in_flight;
+  assign status_o.set       = evt_i.set;
+  assign status_o.pending   = pending;
+  assign status_o.code      = code_q;
+  assign done_o             = evt_i.adopted;
+  assign error_o            = evt_i.late || evt_i.cancelled || refuse;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -78,10 +78,10 @@ module gdb_cmd_regs
     input gdb_mon_stat_t              mon_stat_i,
 
     // Calibration adoption
-    output logic              cal_adopt_o,
-    output logic              cal_next_o,
-    output logic [FrameW-1:0] cal_frame_o,
-    input  logic [      10:0] cal_status_i,
+    output logic                         cal_adopt_o,
+    output logic                         cal_next_o,
+    output logic            [FrameW-1:0] cal_frame_o,
+    input  gdb_cal_status_t              cal_status_i,
 
     // Scrubber
     output gdb_scrub_ctrl_t scrub_ctrl_o,

@@ -199,32 +199,31 @@ module gdb_ingress
   // ---------------------------------------------------------------------------
   // Calibration adoption
   // ---------------------------------------------------------------------------
-  gdb_cplx16_t [NumElem-1:0]             gain_q;
-  logic        [NumElem-1:0][DelayW-1:0] delay_q;
-  logic                                  set_q;
-  logic                                  enabled_q;
-  logic                                  pending_q;
-  logic                                  pending_next_q;
-  logic        [ FrameW-1:0]             pending_frame_q;
-  logic        [        3:0]             outcome_q;
+  gdb_cplx16_t  [NumElem-1:0]             gain_q;
+  logic         [NumElem-1:0][DelayW-1:0] delay_q;
+  logic                                   enabled_q;
+  logic                                   pending_q;
+  logic                                   pending_next_q;
+  logic         [ FrameW-1:0]             pending_frame_q;
+  gdb_cal_evt_t                           cal_q;
 
-  logic                                  judged_enabled;
-  logic                                  req_acquired;
-  logic                                  req_past_run;
-  logic                                  req_past_start;
-  logic                                  req_late;
-  logic                                  req_adopt;
-  logic                                  req_accept;
-  logic                                  req_cancel;
-  logic                                  start_due;
-  logic                                  start_cancel;
-  logic                                  start_adopt;
-  logic                                  start_late;
-  logic                                  disable_cancel;
-  logic                                  adopt;
-  logic        [ FrameW-1:0]             req_ahead_run;
-  logic        [ FrameW-1:0]             req_ahead_start;
-  logic        [ FrameW-1:0]             pending_ahead;
+  logic                                   judged_enabled;
+  logic                                   req_acquired;
+  logic                                   req_past_run;
+  logic                                   req_past_start;
+  logic                                   req_late;
+  logic                                   req_adopt;
+  logic                                   req_accept;
+  logic                                   req_cancel;
+  logic                                   start_due;
+  logic                                   start_cancel;
+  logic                                   start_adopt;
+  logic                                   start_late;
+  logic                                   disable_cancel;
+  logic                                   adopt;
+  logic         [ FrameW-1:0]             req_ahead_run;
+  logic         [ FrameW-1:0]             req_ahead_start;
+  logic         [ FrameW-1:0]             pending_ahead;
 
   // A request is judged after a frame start in its own cycle, so that frame
   // start never sees it and a named frame equal to the new one is late. In
@@ -257,20 +256,19 @@ module gdb_ingress
     if (!rst_ni) begin
       gain_q          <= {NumElem{GainOne}};
       delay_q         <= '0;
-      set_q           <= 1'b0;
       enabled_q       <= 1'b0;
       pending_q       <= 1'b0;
       pending_next_q  <= 1'b0;
       pending_frame_q <= '0;
-      outcome_q       <= '0;
+      cal_q           <= '0;
     end else begin
       enabled_q <= cfg_i.enable;
 
       // Active set, from sample 0 of the frame that starts
       if (adopt) begin
-        gain_q  <= cfg_i.gain;
+        gain_q <= cfg_i.gain;
         delay_q <= cfg_i.delay;
-        set_q   <= !set_q;
+        cal_q.set <= !cal_q.set;
       end
 
       if (req_accept) begin
@@ -281,17 +279,14 @@ module gdb_ingress
         pending_q <= 1'b0;
       end
 
-      outcome_q <= {
-        req_accept, adopt, req_late || start_late, req_cancel || start_cancel || disable_cancel
-      };
+      cal_q.accepted  <= req_accept;
+      cal_q.adopted   <= adopt;
+      cal_q.late      <= req_late || start_late;
+      cal_q.cancelled <= req_cancel || start_cancel || disable_cancel;
     end
   end
 
-  assign cal_o.accepted  = outcome_q[3];
-  assign cal_o.adopted   = outcome_q[2];
-  assign cal_o.late      = outcome_q[1];
-  assign cal_o.cancelled = outcome_q[0];
-  assign cal_o.set       = set_q;
+  assign cal_o = cal_q;
 
   // ---------------------------------------------------------------------------
   // Issued vector
@@ -317,7 +312,7 @@ module gdb_ingress
       vwptr_q  <= '0;
       vfill_q  <= '0;
     end else if (issue) begin
-      vtag_q.cal    <= set_q ^ adopt;
+      vtag_q.cal    <= cal_q.set ^ adopt;
       vtag_q.frame  <= frame_start ? next_frame : frame_q;
       vtag_q.step   <= tag_step;
       vtag_q.sample <= tag_sample;
@@ -529,7 +524,8 @@ module gdb_ingress
   `GDB_ASSERT_KNOWN(VecValidKnown, vec_valid_o, clk_i, rst_ni)
 
   // Calibration adoption
-  `GDB_ASSERT(OneCalOutcome, $onehot0(outcome_q), clk_i, rst_ni)
+  `GDB_ASSERT(OneCalOutcome, $onehot0({cal_q.accepted, cal_q.adopted, cal_q.late, cal_q.cancelled}),
+              clk_i, rst_ni)
   `GDB_ASSERT(SetTogglesOnAdopt, cal_o.set != $past(cal_o.set) |-> cal_o.adopted, clk_i, rst_ni)
   `GDB_ASSERT(AdoptOnlyAtFrameStart, adopt |-> frame_start || !judged_enabled, clk_i, rst_ni)
   `GDB_ASSERT(PendingOnlyEnabled, pending_q |-> enabled_q, clk_i, rst_ni)
