@@ -12,6 +12,7 @@ ${GDB_ROOT}/rtl/cmd/gdb_cmd_fetch.sv
 ${GDB_ROOT}/rtl/cmd/gdb_cmd_sched.sv
 ${GDB_ROOT}/rtl/cmd/gdb_cmd_cal.sv
 ${GDB_ROOT}/rtl/cmd/gdb_cmd_wr.sv
+${GDB_ROOT}/rtl/cmd/gdb_cmd_axi.sv
 ${GDB_ROOT}/rtl/cmd/gdb_cmd_exec.sv
 ${GDB_ROOT}/rtl/cmd/gdb_cmd_tbl_arb.sv
 ${GDB_ROOT}/rtl/cmd/gdb_cmd.sv

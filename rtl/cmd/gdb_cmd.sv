@@ -111,13 +111,8 @@ module gdb_cmd
 );
 
   localparam int unsigned ShadowAddrW = $clog2(NumTraffic);
-  localparam logic [AxiIdW-1:0] RingId = AxiIdW'(0);
-  localparam logic [AxiIdW-1:0] TableId = AxiIdW'(1);
-  localparam logic [2:0] Size16 = 3'd4;
-  localparam logic [1:0] BurstIncr = 2'b01;
   localparam int unsigned MaxReads = 4;
   localparam int unsigned NumIrq = 13;
-  localparam int unsigned ReadW = $clog2(MaxReads + 1);
 
   // ---------------------------------------------------------------------------
   // Interconnect
@@ -169,7 +164,7 @@ module gdb_cmd
   logic fetch_busy, fetch_done, fetch_error;
   logic [12:0] fetch_slots;
 
-  logic ring_ar_valid, ring_ar_ready;
+  logic ring_ar_valid, ring_ar_ready, ring_r_valid;
   logic [AxiAddrW-1:0] ring_ar_addr;
   logic [         7:0] ring_ar_len;
 
@@ -181,12 +176,11 @@ module gdb_cmd
   logic stats_snap, stats_clear, stats_restore, stats_req, stats_resp, stats_err;
   logic [AxiAddrW-1:0] stats_addr;
   logic [NumCounters-1:0][CntW-1:0] stats_snapshot;
-  logic [StatsBlockBeats*4-1:0][CntW-1:0] stats_words;
 
   gdb_scrub_ctrl_t scrub_ctrl;
   gdb_scrub_evt_t scrub_evt;
   gdb_scrub_log_t scrub_log;
-  logic fetch_ar_valid, fetch_ar_ready, fetch_r_ready;
+  logic fetch_ar_valid, fetch_ar_ready, fetch_r_valid, fetch_r_ready;
   logic [AxiAddrW-1:0] fetch_ar_addr;
   logic [         7:0] fetch_ar_len;
 
@@ -453,7 +447,7 @@ module gdb_cmd
       .ar_ready_i       (ring_ar_ready),
       .ar_addr_o        (ring_ar_addr),
       .ar_len_o         (ring_ar_len),
-      .r_valid_i        (m_axi_rvalid_i && m_axi_rready_o && m_axi_rid_i == RingId),
+      .r_valid_i        (ring_r_valid),
       .r_data_i         (m_axi_rdata_i),
       .r_resp_i         (m_axi_rresp_i),
       .r_last_i         (m_axi_rlast_i),
@@ -476,44 +470,42 @@ module gdb_cmd
   );
 
   // ---------------------------------------------------------------------------
-  // Write channels
+  // Memory port
   // ---------------------------------------------------------------------------
-  assign stats_words = $bits(stats_words)'(stats_snapshot);
-
-  // The counters take the snapshot a cycle after the request, so the block
-  // write waits for it
-  logic stats_snap_q, stats_block_req;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stats_snap_q <= 1'b0;
-    end else begin
-      stats_snap_q <= stats_snap;
-    end
-  end
-
-  assign stats_block_req = stats_req && !stats_snap_q;
-
-  gdb_cmd_wr u_wr (
+  gdb_cmd_axi #(
+      .MaxReads(MaxReads)
+  ) u_axi (
       .clk_i,
       .rst_ni,
-      .ring_valid_i (st_valid),
-      .ring_take_o  (st_take),
-      .ring_addr_i  (st_addr),
-      .ring_data_i  (st_data),
-      .ring_strb_i  (st_strb),
-      .ring_resp_o  (st_resp),
-      .ring_err_o   (st_err),
-      .stats_req_i  (stats_block_req),
-      .stats_addr_i (stats_addr),
-      .stats_block_i(stats_words),
-      .stats_resp_o (stats_resp),
-      .stats_err_o  (stats_err),
-      .mon_req_i    (mon_wr_req_i),
-      .mon_addr_i   (mon_wr_addr_i),
+      .ring_ar_valid_i (ring_ar_valid),
+      .ring_ar_ready_o (ring_ar_ready),
+      .ring_ar_addr_i  (ring_ar_addr),
+      .ring_ar_len_i   (ring_ar_len),
+      .ring_r_valid_o  (ring_r_valid),
+      .ring_st_valid_i (st_valid),
+      .ring_st_take_o  (st_take),
+      .ring_st_addr_i  (st_addr),
+      .ring_st_data_i  (st_data),
+      .ring_st_strb_i  (st_strb),
+      .ring_st_resp_o  (st_resp),
+      .ring_st_err_o   (st_err),
+      .fetch_ar_valid_i(fetch_ar_valid),
+      .fetch_ar_ready_o(fetch_ar_ready),
+      .fetch_ar_addr_i (fetch_ar_addr),
+      .fetch_ar_len_i  (fetch_ar_len),
+      .fetch_r_valid_o (fetch_r_valid),
+      .fetch_r_ready_i (fetch_r_ready),
+      .stats_snap_i    (stats_snap),
+      .stats_req_i     (stats_req),
+      .stats_addr_i    (stats_addr),
+      .stats_snapshot_i(stats_snapshot),
+      .stats_resp_o    (stats_resp),
+      .stats_err_o     (stats_err),
+      .mon_req_i       (mon_wr_req_i),
+      .mon_addr_i      (mon_wr_addr_i),
       .mon_block_i,
-      .mon_resp_o   (mon_wr_done_o),
-      .mon_err_o    (mon_wr_err_o),
+      .mon_resp_o      (mon_wr_done_o),
+      .mon_err_o       (mon_wr_err_o),
       .m_axi_awvalid_o,
       .m_axi_awready_i,
       .m_axi_awid_o,
@@ -529,7 +521,18 @@ module gdb_cmd
       .m_axi_bvalid_i,
       .m_axi_bready_o,
       .m_axi_bid_i,
-      .m_axi_bresp_i
+      .m_axi_bresp_i,
+      .m_axi_arvalid_o,
+      .m_axi_arready_i,
+      .m_axi_arid_o,
+      .m_axi_araddr_o,
+      .m_axi_arlen_o,
+      .m_axi_arsize_o,
+      .m_axi_arburst_o,
+      .m_axi_rvalid_i,
+      .m_axi_rready_o,
+      .m_axi_rid_i,
+      .m_axi_rlast_i
   );
 
   // ---------------------------------------------------------------------------
@@ -648,7 +651,7 @@ module gdb_cmd
       .ar_ready_i   (fetch_ar_ready),
       .ar_addr_o    (fetch_ar_addr),
       .ar_len_o     (fetch_ar_len),
-      .r_valid_i    (m_axi_rvalid_i && m_axi_rid_i == TableId),
+      .r_valid_i    (fetch_r_valid),
       .r_ready_o    (fetch_r_ready),
       .r_data_i     (m_axi_rdata_i),
       .r_resp_i     (m_axi_rresp_i),
@@ -658,56 +661,6 @@ module gdb_cmd
       .inject_used_o(fetch_inject_used),
       .tbl_o        (fetch_tbl)
   );
-
-  // ---------------------------------------------------------------------------
-  // Read address register, ring ahead of tables, four bursts in flight
-  // ---------------------------------------------------------------------------
-  logic                ar_valid_q;
-  logic [  AxiIdW-1:0] ar_id_q;
-  logic [AxiAddrW-1:0] ar_addr_q;
-  logic [         7:0] ar_len_q;
-  logic [   ReadW-1:0] reads_q;
-  logic ar_load, ar_ring, ar_fetch, ar_valid_d, r_last_fire;
-
-  assign ar_load = (!ar_valid_q || m_axi_arready_i) && reads_q < ReadW'(MaxReads);
-  assign ar_ring = ar_load && ring_ar_valid;
-  assign ar_fetch = ar_load && !ring_ar_valid && fetch_ar_valid;
-  assign ar_valid_d = ar_ring || ar_fetch || (ar_valid_q && !m_axi_arready_i);
-  assign r_last_fire = m_axi_rvalid_i && m_axi_rready_o && m_axi_rlast_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_valid_q <= 1'b0;
-      ar_id_q    <= '0;
-      ar_addr_q  <= '0;
-      ar_len_q   <= '0;
-      reads_q    <= '0;
-    end else begin
-      ar_valid_q <= ar_valid_d;
-      if (ar_ring) begin
-        ar_id_q   <= RingId;
-        ar_addr_q <= ring_ar_addr;
-        ar_len_q  <= ring_ar_len;
-      end else if (ar_fetch) begin
-        ar_id_q   <= TableId;
-        ar_addr_q <= fetch_ar_addr;
-        ar_len_q  <= fetch_ar_len;
-      end
-      reads_q <= reads_q + ReadW'(ar_ring || ar_fetch) - ReadW'(r_last_fire);
-    end
-  end
-
-  assign ring_ar_ready   = ar_ring;
-  assign fetch_ar_ready  = ar_fetch;
-  assign m_axi_arvalid_o = ar_valid_q;
-  assign m_axi_arid_o    = ar_id_q;
-  assign m_axi_araddr_o  = ar_addr_q;
-  assign m_axi_arlen_o   = ar_len_q;
-  assign m_axi_arsize_o  = Size16;
-  assign m_axi_arburst_o = BurstIncr;
-
-  // The ring has a place for every beat it asks for, so the table fetch alone sets RREADY
-  assign m_axi_rready_o  = fetch_r_ready;
 
   // ---------------------------------------------------------------------------
   // Table port: sweep, fetch, exec, then scrubber write-backs
@@ -739,42 +692,8 @@ module gdb_cmd
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  logic [ReadW-1:0] port_reads_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      port_reads_q <= '0;
-    end else begin
-      port_reads_q <= port_reads_q + ReadW'(m_axi_arvalid_o && m_axi_arready_i)
-                                   - ReadW'(r_last_fire);
-    end
-  end
-
-  `GDB_ASSERT_STABLE_UNTIL_READY(ArStable, m_axi_arvalid_o, m_axi_arready_i, {
-                                 m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o, m_axi_arsize_o,
-                                 m_axi_arburst_o}, clk_i, rst_ni)
-  `GDB_ASSERT_STABLE_UNTIL_READY(AwStable, m_axi_awvalid_o, m_axi_awready_i, {
-                                 m_axi_awid_o, m_axi_awaddr_o, m_axi_awlen_o, m_axi_awsize_o,
-                                 m_axi_awburst_o}, clk_i, rst_ni)
-  `GDB_ASSERT_STABLE_UNTIL_READY(WStable, m_axi_wvalid_o, m_axi_wready_i, {
-                                 m_axi_wdata_o, m_axi_wstrb_o, m_axi_wlast_o}, clk_i, rst_ni)
-  `GDB_ASSERT(ReadsBounded, port_reads_q <= ReadW'(MaxReads), clk_i, rst_ni)
-  `GDB_ASSERT(KnownRid, m_axi_rvalid_i |-> m_axi_rid_i inside {RingId, TableId}, clk_i, rst_ni)
-
-  // AXI and IRQ outputs driven by flops
-  `GDB_ASSERT(ArvalidRegistered, $past(rst_ni) |-> m_axi_arvalid_o == $past(ar_valid_d), clk_i,
-              rst_ni)
-  `GDB_ASSERT(ArvalidFlop, m_axi_arvalid_o == ar_valid_q, clk_i, rst_ni)
-  `GDB_ASSERT(AraddrFlop, m_axi_araddr_o == ar_addr_q, clk_i, rst_ni)
+  // Outputs driven by flops
   `GDB_ASSERT(RreadyFlop, m_axi_rready_o == u_fetch.r_ready_q, clk_i, rst_ni)
-  `GDB_ASSERT(AwvalidFlop, m_axi_awvalid_o == u_wr.aw_valid_q, clk_i, rst_ni)
-  `GDB_ASSERT(AwaddrFlop, m_axi_awaddr_o == u_wr.aw_addr_q, clk_i, rst_ni)
-  `GDB_ASSERT(AwidFlop, m_axi_awid_o == u_wr.aw_id_q, clk_i, rst_ni)
-  `GDB_ASSERT(AwlenFlop, m_axi_awlen_o == u_wr.aw_len_q, clk_i, rst_ni)
-  `GDB_ASSERT(WvalidFlop, m_axi_wvalid_o == u_wr.w_valid_q, clk_i, rst_ni)
-  `GDB_ASSERT(WdataFlop, m_axi_wdata_o == u_wr.w_data_q, clk_i, rst_ni)
-  `GDB_ASSERT(WlastFlop, m_axi_wlast_o == u_wr.w_last_q, clk_i, rst_ni)
-  `GDB_ASSERT(BreadyFlop, m_axi_bready_o == u_wr.bready_q, clk_i, rst_ni)
   `GDB_ASSERT(AxilAwreadyFlop, s_axil_awready_o == u_regs.awready_q, clk_i, rst_ni)
   `GDB_ASSERT(AxilWreadyFlop, s_axil_wready_o == u_regs.wready_q, clk_i, rst_ni)
   `GDB_ASSERT(AxilBvalidFlop, s_axil_bvalid_o == u_regs.bvalid_q, clk_i, rst_ni)
