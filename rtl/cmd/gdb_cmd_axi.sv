@@ -239,4 +239,7 @@ module gdb_cmd_axi
   `GDB_ASSERT(WlastFlop, m_axi_wlast_o == u_wr.w_last_q, clk_i, rst_ni)
   `GDB_ASSERT(BreadyFlop, m_axi_bready_o == u_wr.bready_q, clk_i, rst_ni)
 
+  // Stats block
+  `GDB_ASSERT_INIT(CountersFillStatsBlock, NumCounters * CntW == StatsBlockBeats * AxiDataW)
+
 endmodule
