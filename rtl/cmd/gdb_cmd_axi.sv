@@ -242,4 +242,20 @@ module gdb_cmd_axi
   // Stats block
   `GDB_ASSERT_INIT(CountersFillStatsBlock, NumCounters * CntW == StatsBlockBeats * AxiDataW)
 
+  // gdb_cmd_cnt loads the snapshot in the cycle after stats_snap_i, which
+  // stats_snap_q marks
+  logic stats_taken_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stats_taken_q <= 1'b0;
+    end else if (stats_snap_i) begin
+      stats_taken_q <= 1'b0;
+    end else if (stats_snap_q) begin
+      stats_taken_q <= 1'b1;
+    end
+  end
+
+  `GDB_ASSERT(StatsWriteAfterSnapshot, stats_block_req |-> stats_taken_q, clk_i, rst_ni)
+
 endmodule
