@@ -50,7 +50,8 @@ The units with the hardest internal behaviour have testbenches of their own.
        with GDB_REDUCED (coverage from the full build only), and two runs
        with an adoption into the set of the sample at the input and an
        adoption that leaves the set bit unchanged, each of which must fail its
-       assertion (AdoptNotInFlight, AdoptToggles)
+       assertion (AdoptNotInFlight, AdoptToggles), and the factor tables
+       against a fresh run of their generator
    * - test-fft_s
      - gdb_fft_s
      - impulses in bins 0, 1, 1,023, 1,024 and 2,047, tones, random, all

@@ -71,7 +71,7 @@ def fine_item(entry):
 
 
 def write_tables(path, coarse, fine):
-    name = os.path.basename(path)
+    name = os.path.basename(OUTPUT)
     rule = "// " + "-" * 77
     lines = [
         rule,
@@ -130,7 +130,9 @@ def main():
     for wi, wq in fine:
         if not (0 <= wq < 1 << SIN_WIDTH and 0 <= ONE - wi < 1 << DEFICIT_WIDTH):
             sys.exit(f"fine factor ({wi}, {wq}) does not fit its fields")
-    write_tables(os.path.join(ROOT, OUTPUT), coarse, fine)
+    # An output path argument writes a copy to compare with the sources
+    path = sys.argv[1] if len(sys.argv) > 1 else os.path.join(ROOT, OUTPUT)
+    write_tables(path, coarse, fine)
 
 
 if __name__ == "__main__":

@@ -28,8 +28,17 @@ endef
 
 UNIT_TESTS += test-fdly
 
-.PHONY: test-fdly
-test-fdly: $(FDLY_BLD)/full/Vtb_gdb_fdly $(FDLY_BLD)/reduced/Vtb_gdb_fdly
+# The factor tables in the sources must equal a fresh run of their generator
+FDLY_TABLES := rtl/fdly/gdb_fdly_tables.sv
+
+.PHONY: test-fdly test-fdly-tables
+test-fdly-tables:
+	@mkdir -p $(FDLY_BLD)/tables
+	python3 $(GDB_ROOT)/rtl/fdly/gen_fdly_tables.py $(FDLY_BLD)/tables/gdb_fdly_tables.sv
+	diff -u $(GDB_ROOT)/$(FDLY_TABLES) $(FDLY_BLD)/tables/gdb_fdly_tables.sv || \
+	  { echo 'FAIL tb_gdb_fdly: $(FDLY_TABLES) differs from its generator'; exit 1; }
+
+test-fdly: test-fdly-tables $(FDLY_BLD)/full/Vtb_gdb_fdly $(FDLY_BLD)/reduced/Vtb_gdb_fdly
 	$(FDLY_BLD)/full/Vtb_gdb_fdly $(VRUN_FLAGS) +verilator+coverage+file+$(FDLY_BLD)/coverage.dat
 	$(FDLY_BLD)/reduced/Vtb_gdb_fdly $(VRUN_FLAGS)
 	$(call FDLY_VIOLATE,1,AdoptNotInFlight)
