@@ -17,6 +17,7 @@
   localparam int unsigned IrqCalError = 12;
   localparam int unsigned IrqCalBoth = (1 << IrqCalDone) | (1 << IrqCalError);
 
+  localparam int CalSatCounter = 46;
   localparam int CalMaps = 192;
   localparam int CalRunSteps = 12;
   localparam int CalWarmSteps = 24;
@@ -162,7 +163,8 @@
   task automatic test_cal_rules();
     int unsigned data;
     int unsigned frame;
-    longint t0, adopted_at, clear_at;
+    longint t0, adopted_at, set_at, clear_at;
+    longint input_end, output_start;
     bit caught;
     position = 0;
     chain_length = 2;
@@ -208,6 +210,7 @@
     t0 = cycle;
     caught = 1'b0;
     adopted_at = 0;
+    set_at = 0;
     clear_at = 0;
     while (cycle - t0 < 4 * StepCycles) begin
       srv_read(RegCalStatus, data);
@@ -220,6 +223,7 @@
           fail($sformatf("CAL_ADOPT in flight: CAL_STATUS %03h, 013 expected", data & 'h7FF));
         end
       end
+      if (caught && data[CalInFlight]) set_at = cycle;
       if (caught && !data[CalInFlight]) begin
         clear_at = cycle;
         break;
@@ -231,8 +235,23 @@
              adopted_at - t0, clear_at - adopted_at);
     cal_irq_expect(1, 1, "in flight", 1'b0);
 
-    // A named frame already started is late, the next frame is pending
+    // IN_FLIGHT spans the first sample of the new set at gdb_fdly, which
+    // needs sample 127 of step 0 and precedes beat 0 of step 0 at the port
     while (tb_steps_done() < 20) @(posedge clk);
+    input_end = step_last_cycle[0];
+    output_start = tb_casc_first_cycle(0);
+    $display("IN_FLIGHT set %0d and clear %0d cycles after sample 127 of step 0, beat 0 %0d after",
+             set_at - input_end, clear_at - input_end, output_start - input_end);
+    if (set_at <= input_end) begin
+      fail($sformatf("IN_FLIGHT clear by cycle %0d, before sample 127 of step 0 at %0d", set_at,
+                     input_end));
+    end
+    if (clear_at == 0 || clear_at >= output_start) begin
+      fail($sformatf("IN_FLIGHT still set at %0d, beat 0 of step 0 left at %0d", clear_at,
+                     output_start));
+    end
+
+    // A named frame already started is late, the next frame is pending
     reg_rd(RegFrameCount, frame);
     cal_adopt_running(1'b0, frame);
     cal_expect(StLate, 0, 0, "named frame in progress");
@@ -293,6 +312,23 @@
     finish_run(CalRunSteps);
     expect_cal_sets(0, 0, -1);
     cal_expect(0, 0, 0, "after a run from reset");
+    check_counters();
+
+    // Fine delay saturations: unscaled analysis FFT outputs turned off the axes
+    reg_wr(RegIrqEnable, IrqCalBoth);
+    reg_wr(RegFftAScale, 0);
+    cal_standby(4, 1'b1);
+    cal_adopt();
+    cal_expect(StOk, 0, 1, "adopted for the saturation run");
+    cal_irq_expect(1, 0, "adopted for the saturation run");
+    frame = tb_model_next_frame();
+    enable_and_run(CalRunSteps, frame);
+    finish_run(CalRunSteps);
+    expect_cal_sets(frame, 1, -1);
+    reg_rd(RegCounter + 4 * CalSatCounter, data);
+    $display("fine delay saturations: chip %0d, model %0d", data,
+             tb_model_counter(CalSatCounter));
+    if (data == 0) fail("no fine delay saturation counted at full scale");
     check_counters();
   endtask
 
