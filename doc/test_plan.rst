@@ -401,8 +401,10 @@ model. The step counts below are steps of 1,280 cycles.
        tile, then the head keeps its set while the mid and tail adopt at the
        next frame, so the mid counts one set mismatch per step and the tail
        counts degraded steps. A pending adoption is cancelled by the
-       disable. CAL_STATUS, CAL_DONE and CAL_ERROR after each case, every
-       beat, feeder sample and counter against the model
+       disable. CAL_STATUS, CAL_DONE and CAL_ERROR after each case against
+       the interface rules and the model, counter 47 zero while every tile
+       is on one set, counters 47 and 33 equal to the steps of the split
+       frame, every beat, feeder sample and counter against the model
    * - test-top-hitless
      - tail of one at full load for 64 frames, a commit at every frame
        boundary after a full wload and 512 maps, every switch beat and

@@ -34,6 +34,7 @@ module gdb_tb_chain;
   int          nmaps = 192;
   int unsigned preset = 32'h0001_FFFE;
   longint      total_steps;
+  longint      split_steps;
   longint      watchdog;
   int          fails = 0;
 
@@ -321,11 +322,19 @@ module gdb_tb_chain;
         if (ch_swaps(t) != 0) fail($sformatf("tile %0d swapped banks without a commit", t));
       end
       // The head keeps its set at the last frame, so only the mid sees
-      // another set upstream and only the tail counts degraded steps
-      if (ch_counter(0, 47) != 0 || ch_counter(2, 47) != 0 || ch_counter(1, 47) == 0) begin
-        fail("calibration set mismatches modelled on another tile than the mid");
+      // another set upstream, once per step of that frame, and only the tail
+      // counts those steps degraded. Each tile's counters equal its model's.
+      split_steps = total_steps - 2 * StepsPerFrame;
+      if (ch_counter(0, 47) != 0 || ch_counter(2, 47) != 0 ||
+          ch_counter(1, 47) != split_steps) begin
+        fail($sformatf("set mismatches %0d, %0d, %0d modelled, 0, %0d, 0 expected",
+                       ch_counter(0, 47), ch_counter(1, 47), ch_counter(2, 47), split_steps));
       end
-      if (ch_counter(2, 33) == 0) fail("no degraded step modelled at the tail");
+      if (ch_counter(0, 33) != 0 || ch_counter(1, 33) != 0 ||
+          ch_counter(2, 33) != split_steps) begin
+        fail($sformatf("degraded steps %0d, %0d, %0d modelled, 0, 0, %0d expected",
+                       ch_counter(0, 33), ch_counter(1, 33), ch_counter(2, 33), split_steps));
+      end
     end else if (test_name == "cut") begin
       if (ch_steps_due(0) != total_steps - (StepsPerFrame - CutStep - 1)) begin
         fail($sformatf("head due in %0d steps", ch_steps_due(0)));

@@ -576,6 +576,15 @@ module gdb_tb_chain_tile
     write_reg(RegIrqStatus, IrqCalBoth);
   endtask
 
+  // CAL_STATUS and the calibration interrupts against the interface rules
+  task automatic expect_cal_rule(input logic [7:0] code, input bit pending, input bit set,
+                                 input bit done, input bit error, input string what);
+    logic [31:0] status = {22'b0, set, pending, code};
+    logic [31:0] irq = {19'b0, error, done, 11'b0};
+    reg_expect(RegCalStatus, CalStatusMask, status, {what, ": CAL_STATUS by the rules"});
+    reg_expect(RegIrqStatus, IrqCalBoth, irq, {what, ": CAL_DONE and CAL_ERROR by the rules"});
+  endtask
+
   // Standby gain, delay and fine delay of every lane, different on every tile
   task automatic cal_standby(input int salt, input bit fine_only);
     for (int e = 0; e < NumElem; e++) begin
@@ -600,30 +609,41 @@ module gdb_tb_chain_tile
   // Every tile adopts at frame preset + 1, a late adoption changes nothing,
   // then the head keeps its set while the others adopt at preset + 2
   task automatic run_cal();
+    logic [31:0] mismatches;
     wait_model_step(20 + 6 * Index);
     cal_standby(Index, 1'b0);
     cal_adopt_frame(preset_i + 1);
+    expect_cal_rule(StPending, 1'b1, 1'b0, 1'b0, 1'b0, "named frame pending");
     check_cal_state("named frame pending");
     write_reg(RegCalAdopt, 32'h1);
+    expect_cal_rule(StCalBusy, 1'b1, 1'b0, 1'b0, 1'b1, "CAL_ADOPT while pending");
     check_cal_state("CAL_ADOPT while pending");
 
     wait_model_step(StepsPerFrame + 12);
     wait_output_step(StepsPerFrame + 6);
+    expect_cal_rule(StOk, 1'b0, 1'b1, 1'b1, 1'b0, "every tile adopted");
+    reg_read(RegCounter + 12'(4 * CalErrCounter), mismatches);
+    if (mismatches != 0) fail($sformatf("%0d set mismatches with every tile adopted", mismatches));
     check_cal_state("every tile adopted");
 
     wait_model_step(StepsPerFrame + 20 + 6 * Index);
     cal_adopt_frame(preset_i + 1);
+    expect_cal_rule(StLate, 1'b0, 1'b1, 1'b0, 1'b1, "named frame in progress");
     check_cal_state("named frame in progress");
     if (Index != 0) begin
       cal_standby(Index + 7, 1'b1);
       cal_adopt_frame(preset_i + 2);
+      expect_cal_rule(StPending, 1'b1, 1'b1, 1'b0, 1'b0, "named frame pending, head not adopting");
       check_cal_state("named frame pending, head not adopting");
     end
 
     wait_model_step(2 * StepsPerFrame + 30);
     wait_output_step(2 * StepsPerFrame + 24);
+    if (Index == 0) expect_cal_rule(StLate, 1'b0, 1'b1, 1'b0, 1'b0, "head kept its set");
+    else expect_cal_rule(StOk, 1'b0, 1'b0, 1'b1, 1'b0, "adopted without the head");
     check_cal_state("chain split between the sets", 1'b0);
     cal_adopt_frame(preset_i + 6);
+    expect_cal_rule(StPending, 1'b1, Index == 0, 1'b0, 1'b0, "pending before the disable");
     check_cal_state("pending before the disable", 1'b0);
   endtask
 
@@ -676,7 +696,10 @@ module gdb_tb_chain_tile
     script_done_o = 1'b1;
     wait (phase_i == PhaseFinish);
     finish();
-    if (cal_test_i) check_cal_state("disabled while pending");
+    if (cal_test_i) begin
+      expect_cal_rule(StCancelled, 1'b0, Index == 0, 1'b0, 1'b1, "disabled while pending");
+      check_cal_state("disabled while pending");
+    end
     check_counters();
     if (u_tile.u_mem.protocol_errors != 0) fail("memory port rules broken");
     if (u_tile.u_drv.errors != 0) fail($sformatf("%0d control port errors", u_tile.u_drv.errors));
