@@ -43,14 +43,16 @@ The units with the hardest internal behaviour have testbenches of their own.
      - every sub-channel of every element at fine delays -256, -1, 0, 1 and
        255, random delays and samples, full-scale samples that clamp I, Q or
        both, both sets after reset, adoptions in an idle cycle, on the last
-       beat of a step and while disabled, a standby set that changes in every
-       cycle between adoptions, disables of one, two and five cycles in mid-step, on the
-       first beat and with beats in flight, random gaps, adoptions and
-       disables, each beat against the C model, at full size and built again
-       with GDB_REDUCED (coverage from the full build only), and two runs
-       with an adoption into the set of the sample at the input and an
-       adoption that leaves the set bit unchanged, each of which must fail its
-       assertion (AdoptNotInFlight, AdoptToggles)
+       beat of a step and while disabled, samples of the old set arriving for
+       the rest of a step after an adoption on its first and on its middle
+       beat, a standby set that changes in every cycle between adoptions,
+       disables of one, two and five cycles in mid-step, on the first beat
+       and with beats in flight, random gaps, adoptions and disables, each
+       beat against the C model, at full size and built again with
+       GDB_REDUCED (coverage from the full build only), and two runs with an
+       adoption into the set of the sample at the input and an adoption that
+       leaves the set bit unchanged, each of which must fail its assertion
+       (AdoptNotInFlight, AdoptToggles)
    * - test-fft_s
      - gdb_fft_s
      - impulses in bins 0, 1, 1,023, 1,024 and 2,047, tones, random, all

@@ -43,7 +43,7 @@ module tb_gdb_fdly;
   // Cycles count rising edges, the testbench drives and samples on falling ones
   always @(posedge clk) cycle++;
 
-  // About four times a passing run of 31,815 cycles at full size
+  // About four times a passing run of 35,916 cycles at full size
   localparam int unsigned WatchdogCycles = 130_000;
   `include "gdb_tb_watchdog.svh"
 
@@ -83,9 +83,18 @@ gdb_fdly u_dut (
   int used_set[2] = '{0, 0};
   int edge_hits[NumEdge] = '{0, 0, 0, 0, 0};
 
-  // Delays of both sets as the interface rule gives them, and the set in use
+  // Delays of both sets as the interface rule gives them, the set in use and
+  // the set named by the samples' tags, which lags the adoption while the
+  // analysis bank still delivers samples of the old set
   int sets[2][NumElem];
   logic cur_set = 1'b0;
+  logic tag_set = 1'b0;
+  bit tag_lags = 1'b0;
+
+  // Samples of the old set behind an adoption, and those of them whose
+  // expectation differs from a rotation by the newly adopted set
+  int old_after_adopt = 0;
+  int old_discerning = 0;
 
   task automatic fail(input string what);
     errors++;
@@ -162,12 +171,12 @@ gdb_fdly u_dut (
                        input data_e shape, input bit on = 1'b1, input bit adopt = 1'b0,
                        input int standby[NumElem] = '{default: 0});
     beat_t beat;
-    int re, im, zi, zq, count, element, delay;
+    int re, im, zi, zq, count, element, delay, ni, nq, ncount;
     @(negedge clk);
     enable = on;
     in_valid = valid;
     in_lane.tag = step_tag;
-    in_lane.tag.cal = cur_set;
+    in_lane.tag.cal = tag_set;
     in_lane.elem = ElemW'(elem);
     in_lane.index = SubW'(index);
     cal = '0;
@@ -192,7 +201,7 @@ gdb_fdly u_dut (
       in_lane.data[g].i = AnaW'(re);
       in_lane.data[g].q = AnaW'(im);
       element = g * ElemPerGroup + elem;
-      delay = sets[cur_set][element];
+      delay = sets[tag_set][element];
       gdb_model_fdly(re, im, int'(bitrev_sub(SubW'(index))), delay, zi, zq, count);
       beat.data[g].i = AnaW'(zi);
       beat.data[g].q = AnaW'(zq);
@@ -201,12 +210,18 @@ gdb_fdly u_dut (
         for (int j = 0; j < NumEdge; j++) if (delay == EdgeDelays[j]) edge_hits[j]++;
         if (count == 2) sat_both++;
       end
+      if (valid && on && tag_lags && tag_set != cur_set) begin
+        gdb_model_fdly(re, im, int'(bitrev_sub(SubW'(index))), sets[cur_set][element], ni, nq,
+                       ncount);
+        if (ni != zi || nq != zq) old_discerning++;
+      end
     end
 
     if (valid && on) begin
       expect_beats[cycle+FdlyLat] = beat;
       sent++;
-      used_set[cur_set]++;
+      used_set[tag_set]++;
+      if (tag_lags && tag_set != cur_set) old_after_adopt++;
     end
 
     if (adopt) begin
@@ -217,6 +232,7 @@ gdb_fdly u_dut (
         fdelay[e] = FdlyW'(standby[e]);
         sets[cur_set][e] = standby[e];
       end
+      if (!tag_lags) tag_set = cur_set;
       adoptions++;
     end
   endtask
@@ -251,6 +267,20 @@ gdb_fdly u_dut (
     for (int n = 0; n < int'(StepLen); n++) begin
       drive(name, 1'b1, n / UserK, n % UserK, shape, 1'b1, n == int'(StepLen) - 1, standby);
     end
+    step_tag.start = 1'b0;
+    step_tag.step++;
+  endtask
+
+  // Adoption at beat adopt_at of a step whose later beats still name the old
+  // set, then the next step on the new set
+  task automatic send_step_lagging(input string name, input int adopt_at,
+                                   input int standby[NumElem]);
+    tag_lags = 1'b1;
+    for (int n = 0; n < int'(StepLen); n++) begin
+      drive(name, 1'b1, n / UserK, n % UserK, DataRandom, 1'b1, n == adopt_at, standby);
+    end
+    tag_lags = 1'b0;
+    tag_set  = cur_set;
     step_tag.start = 1'b0;
     step_tag.step++;
   endtask
@@ -357,8 +387,11 @@ gdb_fdly u_dut (
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
 
-    // Both sets are zero after reset
+    // Both sets are zero after reset, set 1 before any adoption has written it
     send_step("zero after reset", DataRandom, 3);
+    tag_set = 1'b1;
+    send_step("set 1 zero after reset", DataCorner, 3);
+    tag_set = 1'b0;
     send_step("zero corners", DataCorner, 0);
     if ($value$plusargs("violate=%d", violation)) violate(violation);
 
@@ -390,6 +423,15 @@ gdb_fdly u_dut (
       send_step_adopt($sformatf("adopt on the last beat %0d", n), DataRandom, standby);
     end
     send_step("after the last-beat adoptions", DataFull, 4);
+
+    // Samples of the old set still arriving after an adoption, from the first
+    // beat and from the middle of a step
+    for (int n = 0; n < 2; n++) begin
+      for (int e = 0; e < NumElem; e++) standby[e] = rand_delay();
+      send_step_lagging($sformatf("old set behind the adoption %0d", n), n * int'(StepLen) / 2,
+                        standby);
+    end
+    send_step("new set after the lagging tags", DataRandom, 2);
 
     // Disables in mid-step for one and for five cycles, on the first beat,
     // and with the last beats of a step in flight
@@ -439,11 +481,17 @@ gdb_fdly u_dut (
     if (sat_total == 0 || sat_both == 0) fail("no saturation, or none on both I and Q");
     if (used_set[0] == 0 || used_set[1] == 0) fail("a delay set was never used");
     if (dropped == 0) fail("no beat was dropped by a disable");
+    if (old_after_adopt == 0 || old_discerning == 0) begin
+      fail($sformatf("%0d beats of the old set after an adoption, %0d samples telling sets apart",
+                     old_after_adopt, old_discerning));
+    end
     foreach (edge_hits[j]) begin
       if (edge_hits[j] == 0) fail($sformatf("delay %0d never used", EdgeDelays[j]));
     end
     $display("fdly: %0d beats checked, %0d dropped, %0d saturations, %0d adoptions, %0d cycles",
              checked, dropped, sat_total, adoptions, cycle);
+    $display("fdly: %0d beats of the old set after an adoption, %0d samples telling the sets apart",
+             old_after_adopt, old_discerning);
     if (errors != 0) $fatal(1, "fdly: FAIL with %0d errors", errors);
     $display("fdly: PASS");
     $finish;
