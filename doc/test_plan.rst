@@ -417,7 +417,9 @@ model. The step counts below are steps of 1,280 cycles.
      - head of two, each CAL_ADOPT outcome of the interface document:
        adopted at once while disabled, NEXT at the acquisition start,
        CAL_BUSY while pending and while IN_FLIGHT, LATE for the frame in
-       progress and a past one, a named next frame adopted at its step 0
+       progress and a past one, the frame of FRAME_COUNT named while enabled
+       and not acquired (pending, then LATE at the acquisition's first frame
+       start), a named next frame adopted at its step 0
        (set bit of every cascade step checked at the port), cancelled by a
        disable and by a frame start that takes FRAME_PRESET, removed by a
        reset. Standby writes without an adoption, ELEM_FDELAY and CAL_FRAME

@@ -294,6 +294,23 @@
     if (cal_mixed_steps != 0) fail($sformatf("%0d steps mix both sets", cal_mixed_steps));
     check_counters();
 
+    // Enabled and not acquired, the frame shown by FRAME_COUNT is pending and
+    // then late at the acquisition's first frame start, which is the next one
+    frame = tb_model_next_frame();
+    commit_enable(CalRunSteps, frame, 1'b0, 1'b1);
+    reg_expect(RegFrameCount, 32'hFFFF_FFFF, frame - 1, "FRAME_COUNT before the acquisition");
+    reg_wr(RegCalFrame, frame - 1);
+    cal_adopt(1'b0);
+    cal_expect(StPending, 1, 1, "frame of FRAME_COUNT named before the acquisition");
+    cal_irq_expect(0, 0, "frame of FRAME_COUNT named before the acquisition");
+    commit_lanes(CalRunSteps, frame);
+    while (tb_steps_done() < 4) @(posedge clk);
+    cal_expect(StLate, 0, 1, "named frame past at the acquisition start");
+    cal_irq_expect(0, 1, "named frame past at the acquisition start");
+    finish_run(CalRunSteps);
+    expect_cal_sets(frame, 1, -1);
+    check_counters();
+
     // Pending, then removed by a reset
     frame = tb_model_next_frame();
     commit_enable(CalRunSteps, frame, 1'b0, 1'b1);

@@ -78,10 +78,11 @@
 #               and stats blocks, DECERR and OKAY on mon blocks, control
 #               port SLVERR
 #   cal-rules   head of 2, CAL_ADOPT while disabled, NEXT and a named frame
-#               while enabled, CAL_BUSY while pending and in flight, LATE,
-#               cancelled by a disable and by a preset, removed by a reset,
-#               register writes in the first cycle after each reset, fine
-#               delay saturations with the analysis FFT unscaled
+#               while enabled, CAL_BUSY while pending and in flight, LATE at
+#               the write and at the acquisition start, cancelled by a
+#               disable and by a preset, removed by a reset, register writes
+#               in the first cycle after each reset, fine delay saturations
+#               with the analysis FFT unscaled
 #   fdly-align  head of 2, fdly_align_scenario.txt, single-element beamlets on
 #               eight sub-channels without, with standby and with adopted
 #               fine delays, phase and amplitude against element 0
