@@ -425,12 +425,13 @@ model. The step counts below are steps of 1,280 cycles.
        reset. Standby writes without an adoption, ELEM_FDELAY and CAL_FRAME
        written in the first cycle after a reset, CAL_STATUS and the
        interrupts against the interface rules and the model. IN_FLIGHT of the
-       adoption at the acquisition start must still be set after sample 127
-       of step 0 is accepted and clear before beat 0 of step 0 leaves the
-       cascade output. The adoption at the named frame meets samples in
-       gdb_fdly (``u_cov_fdly.cp_adopt_in_flight``). A last run with the
-       analysis FFT unscaled turns full-scale samples off the axes, and
-       counter 46 must count saturations and equal the model
+       adoption at the acquisition start and of the one at the named frame,
+       which meets samples of the old set in gdb_fdly
+       (``u_cov_fdly.cp_adopt_in_flight``), must still be set after sample
+       127 of the frame's step 0 is accepted and clear before beat 0 of that
+       step leaves the cascade output. A last run with the analysis FFT
+       unscaled turns full-scale samples off the axes, and counter 46 must
+       count saturations and equal the model
    * - test-top-fdly-align
      - head of two, eight tones at sub-channel centres through converter
        links with fractional delays (``dv/py/gen_fdly_align_scenario.py``), each

@@ -157,6 +157,43 @@
     $display("[%0d] %h written at reset release reads %h", cycle, addr, readback);
   endtask
 
+  // IN_FLIGHT of an adoption at the frame start of step m spans the first
+  // sample of the new set at gdb_fdly, which needs sample 127 of step m and
+  // precedes beat 0 of step m at the cascade output. set_at is the last poll
+  // that read it set, clear_at the first that read it clear.
+  task automatic in_flight_bounds(input longint m, input longint set_at, input longint clear_at,
+                                  input string what);
+    longint input_end = step_last_cycle[6'(m%64)];
+    longint output_start = tb_casc_first_cycle(m);
+    $display("%s: IN_FLIGHT set %0d and clear %0d cycles after sample 127 of step %0d, beat 0 %0d",
+             what, set_at - input_end, clear_at - input_end, m, output_start - input_end);
+    if (set_at <= input_end) begin
+      fail($sformatf("%s: IN_FLIGHT clear by cycle %0d, before sample 127 of step %0d at %0d", what,
+                     set_at, m, input_end));
+    end
+    if (clear_at == 0 || clear_at >= output_start) begin
+      fail($sformatf("%s: IN_FLIGHT still set at %0d, beat 0 of step %0d left at %0d", what,
+                     clear_at, m, output_start));
+    end
+  endtask
+
+  // Polls CAL_STATUS from before a pending adoption until IN_FLIGHT clears
+  task automatic in_flight_poll(output longint set_at, output longint clear_at);
+    int unsigned data;
+    longint t0 = cycle;
+    set_at   = 0;
+    clear_at = 0;
+    while (cycle - t0 < 4 * StepCycles) begin
+      srv_read(RegCalStatus, data);
+      if (!data[CalPending] && data[CalInFlight]) set_at = cycle;
+      if (!data[CalPending] && !data[CalInFlight]) begin
+        clear_at = cycle;
+        break;
+      end
+    end
+    if (set_at == 0) fail("IN_FLIGHT never seen after the adoption");
+  endtask
+
   // ---------------------------------------------------------------------------
   // cal-rules: outcomes of CAL_ADOPT on one tile
   // ---------------------------------------------------------------------------
@@ -164,7 +201,6 @@
     int unsigned data;
     int unsigned frame;
     longint t0, adopted_at, set_at, clear_at;
-    longint input_end, output_start;
     bit caught;
     position = 0;
     chain_length = 2;
@@ -235,21 +271,9 @@
              adopted_at - t0, clear_at - adopted_at);
     cal_irq_expect(1, 1, "in flight", 1'b0);
 
-    // IN_FLIGHT spans the first sample of the new set at gdb_fdly, which
-    // needs sample 127 of step 0 and precedes beat 0 of step 0 at the port
+    // IN_FLIGHT against the port cycles of step 0
     while (tb_steps_done() < 20) @(posedge clk);
-    input_end = step_last_cycle[0];
-    output_start = tb_casc_first_cycle(0);
-    $display("IN_FLIGHT set %0d and clear %0d cycles after sample 127 of step 0, beat 0 %0d after",
-             set_at - input_end, clear_at - input_end, output_start - input_end);
-    if (set_at <= input_end) begin
-      fail($sformatf("IN_FLIGHT clear by cycle %0d, before sample 127 of step 0 at %0d", set_at,
-                     input_end));
-    end
-    if (clear_at == 0 || clear_at >= output_start) begin
-      fail($sformatf("IN_FLIGHT still set at %0d, beat 0 of step 0 left at %0d", clear_at,
-                     output_start));
-    end
+    in_flight_bounds(0, set_at, clear_at, "adoption at the acquisition start");
 
     // A named frame already started is late, the next frame is pending
     reg_rd(RegFrameCount, frame);
@@ -266,8 +290,12 @@
     cal_expect(StCalBusy, 1, 0, "NEXT while a named frame is pending");
     cal_irq_expect(0, 1, "CAL_BUSY");
 
-    // Adopted at step 0 of the named frame
+    // Adopted at step 0 of the named frame, in flight while gdb_fdly still
+    // sends the last steps of the old set
+    while (tb_steps_done() < StepsPerFrame - 1) @(posedge clk);
+    in_flight_poll(set_at, clear_at);
     while (tb_steps_done() < StepsPerFrame + 8) @(posedge clk);
+    in_flight_bounds(StepsPerFrame, set_at, clear_at, "adoption at the named frame");
     cal_expect(StOk, 0, 1, "named frame started");
     cal_irq_expect(1, 0, "named frame started");
 
