@@ -43,15 +43,17 @@ The units with the hardest internal behaviour have testbenches of their own.
      - every sub-channel of every element at fine delays -256, -1, 0, 1 and
        255, random delays and samples, full-scale samples that clamp I, Q or
        both, both sets after reset, adoptions in an idle cycle, on the last
-       beat of a step and while disabled, a standby set that changes in every
-       cycle between adoptions, disables of one, two and five cycles in mid-step, on the
-       first beat and with beats in flight, random gaps, adoptions and
-       disables, each beat against the C model, at full size and built again
-       with GDB_REDUCED (coverage from the full build only), and two runs
-       with an adoption into the set of the sample at the input and an
-       adoption that leaves the set bit unchanged, each of which must fail its
-       assertion (AdoptNotInFlight, AdoptToggles), and the factor tables
-       against a fresh run of their generator
+       beat of a step and while disabled, samples of the old set arriving for
+       the rest of a step after an adoption on its first and on its middle
+       beat, a standby set that changes in every cycle between adoptions,
+       disables of one, two and five cycles in mid-step, on the first beat
+       and with beats in flight, random gaps, adoptions and disables, each
+       beat against the C model, at full size and built again with
+       GDB_REDUCED (coverage from the full build only), and two runs with an
+       adoption into the set of the sample at the input and an adoption that
+       leaves the set bit unchanged, each of which must fail its assertion
+       (AdoptNotInFlight, AdoptToggles), and the factor tables against a
+       fresh run of their generator
    * - test-fft_s
      - gdb_fft_s
      - impulses in bins 0, 1, 1,023, 1,024 and 2,047, tones, random, all
@@ -408,8 +410,10 @@ model. The step counts below are steps of 1,280 cycles.
        tile, then the head keeps its set while the mid and tail adopt at the
        next frame, so the mid counts one set mismatch per step and the tail
        counts degraded steps. A pending adoption is cancelled by the
-       disable. CAL_STATUS, CAL_DONE and CAL_ERROR after each case, every
-       beat, feeder sample and counter against the model
+       disable. CAL_STATUS, CAL_DONE and CAL_ERROR after each case against
+       the interface rules and the model, counter 47 zero while every tile
+       is on one set, counters 47 and 33 equal to the steps of the split
+       frame, every beat, feeder sample and counter against the model
    * - test-top-hitless
      - tail of one at full load for 64 frames, a commit at every frame
        boundary after a full wload and 512 maps, every switch beat and
@@ -420,14 +424,21 @@ model. The step counts below are steps of 1,280 cycles.
      - head of two, each CAL_ADOPT outcome of the interface document:
        adopted at once while disabled, NEXT at the acquisition start,
        CAL_BUSY while pending and while IN_FLIGHT, LATE for the frame in
-       progress and a past one, a named next frame adopted at its step 0
+       progress and a past one, the frame of FRAME_COUNT named while enabled
+       and not acquired (pending, then LATE at the acquisition's first frame
+       start), a named next frame adopted at its step 0
        (set bit of every cascade step checked at the port), cancelled by a
        disable and by a frame start that takes FRAME_PRESET, removed by a
        reset. Standby writes without an adoption, ELEM_FDELAY and CAL_FRAME
        written in the first cycle after a reset, CAL_STATUS and the
-       interrupts against the interface rules and the model. The adoption
-       at the named frame meets samples in gdb_fdly
-       (``u_cov_fdly.cp_adopt_in_flight``)
+       interrupts against the interface rules and the model. IN_FLIGHT of the
+       adoption at the acquisition start and of the one at the named frame,
+       which meets samples of the old set in gdb_fdly
+       (``u_cov_fdly.cp_adopt_in_flight``), must still be set after sample
+       127 of the frame's step 0 is accepted and clear before beat 0 of that
+       step leaves the cascade output. A last run with the analysis FFT
+       unscaled turns full-scale samples off the axes, and counter 46 must
+       count saturations and equal the model
    * - test-top-fdly-align
      - head of two, eight tones at sub-channel centres through converter
        links with fractional delays (``dv/py/gen_fdly_align_scenario.py``), each

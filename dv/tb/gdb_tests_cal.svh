@@ -17,6 +17,7 @@
   localparam int unsigned IrqCalError = 12;
   localparam int unsigned IrqCalBoth = (1 << IrqCalDone) | (1 << IrqCalError);
 
+  localparam int CalSatCounter = 46;
   localparam int CalMaps = 192;
   localparam int CalRunSteps = 12;
   localparam int CalWarmSteps = 24;
@@ -164,13 +165,50 @@
     $display("[%0d] %h written at reset release reads %h", cycle, addr, readback);
   endtask
 
+  // IN_FLIGHT of an adoption at the frame start of step m spans the first
+  // sample of the new set at gdb_fdly, which needs sample 127 of step m and
+  // precedes beat 0 of step m at the cascade output. set_at is the last poll
+  // that read it set, clear_at the first that read it clear.
+  task automatic in_flight_bounds(input longint m, input longint set_at, input longint clear_at,
+                                  input string what);
+    longint input_end = step_last_cycle[6'(m%64)];
+    longint output_start = tb_casc_first_cycle(m);
+    $display("%s: IN_FLIGHT set %0d and clear %0d cycles after sample 127 of step %0d, beat 0 %0d",
+             what, set_at - input_end, clear_at - input_end, m, output_start - input_end);
+    if (set_at <= input_end) begin
+      fail($sformatf("%s: IN_FLIGHT clear by cycle %0d, before sample 127 of step %0d at %0d", what,
+                     set_at, m, input_end));
+    end
+    if (clear_at == 0 || clear_at >= output_start) begin
+      fail($sformatf("%s: IN_FLIGHT still set at %0d, beat 0 of step %0d left at %0d", what,
+                     clear_at, m, output_start));
+    end
+  endtask
+
+  // Polls CAL_STATUS from before a pending adoption until IN_FLIGHT clears
+  task automatic in_flight_poll(output longint set_at, output longint clear_at);
+    int unsigned data;
+    longint t0 = cycle;
+    set_at   = 0;
+    clear_at = 0;
+    while (cycle - t0 < 4 * StepCycles) begin
+      srv_read(RegCalStatus, data);
+      if (!data[CalPending] && data[CalInFlight]) set_at = cycle;
+      if (!data[CalPending] && !data[CalInFlight]) begin
+        clear_at = cycle;
+        break;
+      end
+    end
+    if (set_at == 0) fail("IN_FLIGHT never seen after the adoption");
+  endtask
+
   // ---------------------------------------------------------------------------
   // cal-rules: outcomes of CAL_ADOPT on one tile
   // ---------------------------------------------------------------------------
   task automatic test_cal_rules();
     int unsigned data;
     int unsigned frame;
-    longint t0, adopted_at, clear_at;
+    longint t0, adopted_at, set_at, clear_at;
     bit caught;
     position = 0;
     chain_length = 2;
@@ -216,6 +254,7 @@
     t0 = cycle;
     caught = 1'b0;
     adopted_at = 0;
+    set_at = 0;
     clear_at = 0;
     while (cycle - t0 < 4 * StepCycles) begin
       srv_read(RegCalStatus, data);
@@ -228,6 +267,7 @@
           fail($sformatf("CAL_ADOPT in flight: CAL_STATUS %03h, 013 expected", data & 'h7FF));
         end
       end
+      if (caught && data[CalInFlight]) set_at = cycle;
       if (caught && !data[CalInFlight]) begin
         clear_at = cycle;
         break;
@@ -239,8 +279,11 @@
              adopted_at - t0, clear_at - adopted_at);
     cal_irq_expect(1, 1, "in flight", 1'b0);
 
-    // A named frame already started is late, the next frame is pending
+    // IN_FLIGHT against the port cycles of step 0
     while (tb_steps_done() < 20) @(posedge clk);
+    in_flight_bounds(0, set_at, clear_at, "adoption at the acquisition start");
+
+    // A named frame already started is late, the next frame is pending
     reg_rd(RegFrameCount, frame);
     cal_adopt_running(1'b0, frame);
     cal_expect(StLate, 0, 0, "named frame in progress");
@@ -255,8 +298,12 @@
     cal_expect(StCalBusy, 1, 0, "NEXT while a named frame is pending");
     cal_irq_expect(0, 1, "CAL_BUSY");
 
-    // Adopted at step 0 of the named frame
+    // Adopted at step 0 of the named frame, in flight while gdb_fdly still
+    // sends the last steps of the old set
+    while (tb_steps_done() < StepsPerFrame - 1) @(posedge clk);
+    in_flight_poll(set_at, clear_at);
     while (tb_steps_done() < StepsPerFrame + 8) @(posedge clk);
+    in_flight_bounds(StepsPerFrame, set_at, clear_at, "adoption at the named frame");
     cal_expect(StOk, 0, 1, "named frame started");
     cal_irq_expect(1, 0, "named frame started");
 
@@ -283,6 +330,23 @@
     if (cal_mixed_steps != 0) fail($sformatf("%0d steps mix both sets", cal_mixed_steps));
     check_counters();
 
+    // Enabled and not acquired, the frame shown by FRAME_COUNT is pending and
+    // then late at the acquisition's first frame start, which is the next one
+    frame = tb_model_next_frame();
+    commit_enable(CalRunSteps, frame, 1'b0, 1'b1);
+    reg_expect(RegFrameCount, 32'hFFFF_FFFF, frame - 1, "FRAME_COUNT before the acquisition");
+    reg_wr(RegCalFrame, frame - 1);
+    cal_adopt(1'b0);
+    cal_expect(StPending, 1, 1, "frame of FRAME_COUNT named before the acquisition");
+    cal_irq_expect(0, 0, "frame of FRAME_COUNT named before the acquisition");
+    commit_lanes(CalRunSteps, frame);
+    while (tb_steps_done() < 4) @(posedge clk);
+    cal_expect(StLate, 0, 1, "named frame past at the acquisition start");
+    cal_irq_expect(0, 1, "named frame past at the acquisition start");
+    finish_run(CalRunSteps);
+    expect_cal_sets(frame, 1, -1);
+    check_counters();
+
     // Pending, then removed by a reset
     frame = tb_model_next_frame();
     commit_enable(CalRunSteps, frame, 1'b0, 1'b1);
@@ -301,6 +365,23 @@
     finish_run(CalRunSteps);
     expect_cal_sets(0, 0, -1);
     cal_expect(0, 0, 0, "after a run from reset");
+    check_counters();
+
+    // Fine delay saturations: unscaled analysis FFT outputs turned off the axes
+    reg_wr(RegIrqEnable, IrqCalBoth);
+    reg_wr(RegFftAScale, 0);
+    cal_standby(4, 1'b1);
+    cal_adopt();
+    cal_expect(StOk, 0, 1, "adopted for the saturation run");
+    cal_irq_expect(1, 0, "adopted for the saturation run");
+    frame = tb_model_next_frame();
+    enable_and_run(CalRunSteps, frame);
+    finish_run(CalRunSteps);
+    expect_cal_sets(frame, 1, -1);
+    reg_rd(RegCounter + 4 * CalSatCounter, data);
+    $display("fine delay saturations: chip %0d, model %0d", data,
+             tb_model_counter(CalSatCounter));
+    if (data == 0) fail("no fine delay saturation counted at full scale");
     check_counters();
   endtask
 
