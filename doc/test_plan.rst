@@ -403,6 +403,28 @@ model. The step counts below are steps of 1,280 cycles.
        counts degraded steps. A pending adoption is cancelled by the
        disable. CAL_STATUS, CAL_DONE and CAL_ERROR after each case, every
        beat, feeder sample and counter against the model
+   * - test-top-chain-cal-preset
+     - three real tiles name the same frame, and the mid takes a preset at
+       that frame start with the adoption pending, so its adoption is
+       cancelled while the head and tail adopt. Every tile adopts again at
+       the next frame, which keeps the chain split because each adoption
+       toggles the set bit, then the mid adopts alone and the chain joins.
+       The mid and the tail count one set mismatch per step of the two split
+       frames (512 each) and the tail as many degraded steps, with no
+       further mismatch after the join. CAL_STATUS, CAL_DONE, CAL_ERROR and
+       irq_o after each case by the interface rules and the model, every
+       beat, feeder sample and counter against the model
+   * - test-top-chain-cal-reset
+     - three real tiles name the same frame, and the head is reset alone in
+       the gap after its output step 16, which removes its pending adoption
+       without an outcome or an interrupt and restores the reset calibration
+       in the standby set. The head is set up again and returns at the named
+       frame on set 0 (hop latency 48) while the mid and tail adopt, so the
+       mid sends 239 silent steps alone (counter 31) and then counts one set
+       mismatch per step of that frame, until the head adopts alone at the
+       next frame and the chain joins. The element lanes are not shown to
+       the head until its element TREADY returns. Checks as in
+       test-top-chain-cal-preset
    * - test-top-hitless
      - tail of one at full load for 64 frames, a commit at every frame
        boundary after a full wload and 512 maps, every switch beat and

@@ -12,6 +12,12 @@
 # cal       every tile adopts its standby calibration at a named frame, a
 #           late adoption, then the head keeps its set while the mid and tail
 #           adopt, and a pending adoption cancelled by the disable
+# calpreset every tile names a frame and the mid takes a preset at its frame
+#           start, so the mid keeps its set, every tile adopts again and the
+#           chain stays split, then the mid adopts alone
+# calreset  every tile names a frame and the head is reset alone before it,
+#           set up again and back at that frame on the reset set, then the
+#           head adopts alone
 # The port assertions of the top testbench are bound into every tile. Reset
 # falls before the first clock edge, so that the chips' own assertions never
 # see the random power-up state, and the bound checks start one edge after the
@@ -54,7 +60,8 @@ $(CHAIN_BLD)/chain1/Vchain1: VSIM_OPT := -O2
 $(eval $(call CHAIN_BUILD_RULE,chain3,3,$(CHAIN3_THREADS)))
 $(eval $(call CHAIN_BUILD_RULE,chain1,1,$(CHAIN1_THREADS)))
 
-.PHONY: test-top-chain test-top-hitless test-top-hitless6 test-top-chain-cut test-top-chain-cal
+.PHONY: test-top-chain test-top-hitless test-top-hitless6 test-top-chain-cut test-top-chain-cal \
+        test-top-chain-cal-preset test-top-chain-cal-reset
 # Every test runs in a folder of its own beside its binary, so tests of one
 # binary can run at once without overwriting each other's coverage file.
 # $(1) test name, $(2) binary, $(3) test plusargs
@@ -75,6 +82,14 @@ test-top-chain-cut: $(CHAIN_BLD)/chain3/Vchain3
 test-top-chain-cal: $(CHAIN_BLD)/chain3/Vchain3
 	$(call CHAIN_TEST_RUN,chain-cal,chain3,+test=cal)
 
+test-top-chain-cal-preset: $(CHAIN_BLD)/chain3/Vchain3
+	$(call CHAIN_TEST_RUN,chain-cal-preset,chain3,+test=calpreset)
+
+# hop latency 48, as in test-top-chain-cut, so that the head's beats lead the
+# mid's when the head returns
+test-top-chain-cal-reset: $(CHAIN_BLD)/chain3/Vchain3
+	$(call CHAIN_TEST_RUN,chain-cal-reset,chain3,+test=calreset +hop=48)
+
 # The binary is built inside the recipe, so the build and the 64-frame run
 # hold one job slot from the start. As a prerequisite, make would build it
 # first but start the run only after its first pass over every other target.
@@ -85,5 +100,6 @@ test-top-hitless:
 test-top-hitless6: $(CHAIN_BLD)/chain1/Vchain1
 	$(call CHAIN_TEST_RUN,hitless6,chain1,+test=hitless +frames=6)
 
-TOP_TESTS  += test-top-chain test-top-chain-cut test-top-chain-cal test-top-hitless
+TOP_TESTS  += test-top-chain test-top-chain-cut test-top-chain-cal test-top-chain-cal-preset \
+              test-top-chain-cal-reset test-top-hitless
 LONG_TESTS += test-top-hitless

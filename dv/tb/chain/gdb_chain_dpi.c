@@ -294,6 +294,10 @@ void ch_disable(void)
 /* ENABLED clears on one tile */
 void ch_tile_disable(int tile) { gdb_tile_disable(ch.tile[tile]); }
 
+/* One tile reset alone. Declare its silent steps with ch_cut, so that no
+ * step runs on it until it acquires again. */
+void ch_tile_reset(int tile) { gdb_tile_reset(ch.tile[tile]); }
+
 int ch_commit_status(int tile) { return (int)gdb_tile_commit_status(ch.tile[tile]); }
 int ch_commit_frame(int tile) { return (int)gdb_tile_commit_frame(ch.tile[tile]); }
 int ch_commit_irq(int tile) { return (int)gdb_tile_irq(ch.tile[tile]); }

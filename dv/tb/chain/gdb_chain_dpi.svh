@@ -19,6 +19,7 @@ import "DPI-C" function int ch_commit(input int tile, input int bank, input int 
 import "DPI-C" function longint ch_late_step(input int tile, input int frame);
 import "DPI-C" function void ch_disable();
 import "DPI-C" function void ch_tile_disable(input int tile);
+import "DPI-C" function void ch_tile_reset(input int tile);
 import "DPI-C" function int ch_commit_status(input int tile);
 import "DPI-C" function int ch_commit_frame(input int tile);
 import "DPI-C" function int ch_commit_irq(input int tile);

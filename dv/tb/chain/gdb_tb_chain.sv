@@ -143,6 +143,9 @@ module gdb_tb_chain;
   // link_hold stalls the link from the head to the mid, as a held TREADY
   bit link_hold = 1'b0;
 
+  // calreset: the head is reset alone in the gap after this output step
+  localparam longint ResetStep = 16;
+
   for (genvar t = 0; t < NumTiles; t++) begin : g_tile
     gdb_tb_chain_tile #(
         .Index   (t),
@@ -154,6 +157,9 @@ module gdb_tb_chain;
         .chain_test_i     (test_name == "chain"),
         .cut_test_i       (test_name == "cut"),
         .cal_test_i       (test_name == "cal"),
+        .cal_preset_test_i(test_name == "calpreset"),
+        .cal_reset_test_i (test_name == "calreset"),
+        .reset_step_i     (ResetStep),
         .hop_i            (hop),
         .frames_i         (frames),
         .nmaps_i          (nmaps),
@@ -254,6 +260,8 @@ module gdb_tb_chain;
     for (int l = 0; l < NumElem; l++) u_lanes.lane_skew[l] = l % 3;
     total_steps = (test_name == "chain") ? 2 * StepsPerFrame + 8
                 : (test_name == "cal") ? 2 * StepsPerFrame + 40
+                : (test_name == "calpreset") ? 3 * StepsPerFrame + 40
+                : (test_name == "calreset") ? 2 * StepsPerFrame + 40
                 : (test_name == "cut") ? StepsPerFrame + 24
                 : longint'(frames) * StepsPerFrame + 6;
     watchdog = 3_000_000 + total_steps * StepCycles * 11 / 10;
@@ -261,6 +269,7 @@ module gdb_tb_chain;
     if (ch_load_pfb({cases_dir, "/user_prototype.txt"}, {cases_dir, "/feeder_prototype.txt"}) == 0)
       fail("prototype files unreadable");
     if (test_name == "cut") ch_cut(0, CutStep, CutBeat + 1, StepsPerFrame);
+    if (test_name == "calreset") ch_cut(0, ResetStep, NumBeats, StepsPerFrame);
     // Reset falls before the first edge, so no assertion sees the random
     // state of a chip that has not yet been reset
     #1 rst_n = 1'b0;
@@ -326,6 +335,35 @@ module gdb_tb_chain;
         fail("calibration set mismatches modelled on another tile than the mid");
       end
       if (ch_counter(2, 33) == 0) fail("no degraded step modelled at the tail");
+    end else if (test_name == "calpreset" || test_name == "calreset") begin
+      longint split_steps;
+      longint absent_steps;
+      split_steps  = (test_name == "calpreset") ? 2 * StepsPerFrame : StepsPerFrame;
+      absent_steps = (test_name == "calreset") ? StepsPerFrame - ResetStep - 1 : 0;
+      // mismatches by the interface rules: once per output step at each
+      // tile whose upstream carries the other set
+      for (int t = 0; t < NumTiles; t++) begin
+        longint mismatches;
+        mismatches = (t == 1 || (t == 2 && test_name == "calpreset")) ? split_steps : 0;
+        $display("tile %0d: %0d calibration set mismatches, %0d degraded steps, %0d beats alone",
+                 t, ch_counter(t, 47), ch_counter(t, 33), ch_counter(t, 31));
+        if (ch_swaps(t) != 0) fail($sformatf("tile %0d swapped banks without a commit", t));
+        if (ch_counter(t, 47) != mismatches) begin
+          fail($sformatf("tile %0d: %0d set mismatches modelled, %0d expected", t,
+                         ch_counter(t, 47), mismatches));
+        end
+      end
+      if (ch_counter(NumTiles - 1, 33) != split_steps + absent_steps) begin
+        fail($sformatf("%0d degraded steps modelled at the tail, %0d expected",
+                       ch_counter(NumTiles - 1, 33), split_steps + absent_steps));
+      end
+      if (ch_counter(1, 31) != absent_steps * NumBeats) begin
+        fail($sformatf("%0d beats alone modelled at the mid, %0d expected", ch_counter(1, 31),
+                       absent_steps * NumBeats));
+      end
+      if (test_name == "calreset" && ch_steps_due(0) != total_steps - absent_steps) begin
+        fail($sformatf("head due in %0d steps", ch_steps_due(0)));
+      end
     end else if (test_name == "cut") begin
       if (ch_steps_due(0) != total_steps - (StepsPerFrame - CutStep - 1)) begin
         fail($sformatf("head due in %0d steps", ch_steps_due(0)));

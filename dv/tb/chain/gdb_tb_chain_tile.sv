@@ -14,6 +14,9 @@ module gdb_tb_chain_tile
     input  bit                                           chain_test_i,
     input  bit                                           cut_test_i,
     input  bit                                           cal_test_i,
+    input  bit                                           cal_preset_test_i,
+    input  bit                                           cal_reset_test_i,
+    input  longint                                       reset_step_i,
     input  int                                           hop_i,
     input  int                                           frames_i,
     input  int                                           nmaps_i,
@@ -55,6 +58,9 @@ module gdb_tb_chain_tile
   localparam bit IsTail = (Index == NumTiles - 1);
   localparam int Role = (NumTiles == 1) ? 2 : (Index == 0 ? 0 : (IsTail ? 2 : 1));
 
+  logic any_cal_test;
+  assign any_cal_test = cal_test_i || cal_preset_test_i || cal_reset_test_i;
+
   // ---------------------------------------------------------------------------
   // Registers and layout
   // ---------------------------------------------------------------------------
@@ -62,6 +68,7 @@ module gdb_tb_chain_tile
   localparam logic [11:0] RegStatus = 12'h00C;
   localparam logic [11:0] RegIrqStatus = 12'h020;
   localparam logic [11:0] RegIrqEnable = 12'h024;
+  localparam logic [11:0] RegFrameCount = 12'h028;
   localparam logic [11:0] RegFramePreset = 12'h02C;
   localparam logic [11:0] RegCommitStatus = 12'h030;
   localparam logic [11:0] RegCommitFrame = 12'h034;
@@ -80,6 +87,7 @@ module gdb_tb_chain_tile
   localparam int StatusReady = 1;
   localparam int StatusCommitPending = 3;
   localparam int StatusActiveBank = 4;
+  localparam int StatusPresetPending = 6;
 
   localparam int unsigned RingBase = 32'h0001_0000;
   localparam int unsigned RingEntries = 4096;
@@ -117,12 +125,26 @@ module gdb_tb_chain_tile
   // ---------------------------------------------------------------------------
   // Chip, control driver and memory
   // ---------------------------------------------------------------------------
+  // A tile reset alone is shown no element samples until its element TREADY
+  // is back, so the shared lanes never wait for it
+  bit tile_rst_n = 1'b1;
+  bit tile_up = 1'b1;
+  logic chip_rst_n;
+  logic [NumElem-1:0] chip_elem_tready;
+
+  assign chip_rst_n    = rst_ni && tile_rst_n;
+  assign elem_tready_o = chip_elem_tready | {NumElem{!tile_up}};
+
+  always @(posedge clk_i) begin
+    if (!tile_up && chip_rst_n && &chip_elem_tready) tile_up <= 1'b1;
+  end
+
   gdb_tb_tile u_tile (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_ni           (chip_rst_n),
       .irq_o            (irq_o),
-      .elem_tvalid_i    (elem_tvalid_i),
-      .elem_tready_o    (elem_tready_o),
+      .elem_tvalid_i    (elem_tvalid_i & {NumElem{tile_up}}),
+      .elem_tready_o    (chip_elem_tready),
       .elem_tdata_i     (elem_tdata_i),
       .elem_tuser_i     (elem_tuser_i),
       .casc_in_tvalid_i (casc_in_tvalid_i),
@@ -250,6 +272,7 @@ module gdb_tb_chain_tile
   // Progress seen by the testbench
   // ---------------------------------------------------------------------------
   longint started = -1;
+  longint finished = -1;
   longint step4_cycle = 0;
 
   assign started_o     = started;
@@ -279,7 +302,7 @@ module gdb_tb_chain_tile
     assign sw_tag   = sw_beat.tag;
 
     always @(posedge clk_i) begin
-      if (rst_ni && sw_valid) begin
+      if (chip_rst_n && sw_valid) begin
         void'(ch_check_beat(
             Index,
             32'(sw_beat.data[0].i),
@@ -295,17 +318,19 @@ module gdb_tb_chain_tile
           if (started == 4) step4_cycle = cycle_i;
         end
       end
-      if (rst_ni && feed_tvalid_o && feed_tready_i) begin
+      if (chip_rst_n && feed_tvalid_o && feed_tready_i) begin
         void'(ch_check_feed(feed_tdata_o, 32'(feed_tuser_o), 32'(feed_tlast_o)));
       end
-      if (rst_ni && casc_out_tvalid_o) fail($sformatf("tail %0d drives its cascade output", Index));
+      if (chip_rst_n && casc_out_tvalid_o) begin
+        fail($sformatf("tail %0d drives its cascade output", Index));
+      end
     end
   end else begin : g_casc
     gdb_ctag_t out_tag;
     assign out_tag = casc_out_tuser_o;
 
     always @(posedge clk_i) begin
-      if (rst_ni && casc_out_tvalid_o && casc_out_tready_i) begin
+      if (chip_rst_n && casc_out_tvalid_o && casc_out_tready_i) begin
         void'(ch_check_beat(
             Index,
             32'(signed'(casc_out_tdata_o[23:0])),
@@ -320,8 +345,9 @@ module gdb_tb_chain_tile
           started = abs_step(out_tag.frame, out_tag.step);
           if (started == 4) step4_cycle = cycle_i;
         end
+        if (casc_out_tlast_o) finished = abs_step(out_tag.frame, out_tag.step);
       end
-      if (rst_ni && feed_tvalid_o) fail($sformatf("tile %0d drives the feeder output", Index));
+      if (chip_rst_n && feed_tvalid_o) fail($sformatf("tile %0d drives the feeder output", Index));
     end
   end
 
@@ -391,9 +417,12 @@ module gdb_tb_chain_tile
     cmd(desc_of(OpWload, bank, 0, NumSlots, WgtAddr[gen%2]), gen);
   endtask
 
+  logic [31:0] irq_enable = '0;
+
   task automatic write_reg(input logic [11:0] addr, input logic [31:0] data);
     reg_write(addr, data);
     ch_reg(Index, int'(addr), int'(data));
+    if (addr == RegIrqEnable) irq_enable = data;
   endtask
 
   // COMMIT_STATUS, COMMIT_FRAME, ACTIVE_BANK and the commit interrupts
@@ -447,7 +476,7 @@ module gdb_tb_chain_tile
   // Script of this tile's software
   // -------------------------------------------------------------------------
   task automatic setup();
-    int maps = (chain_test_i || cut_test_i || cal_test_i) ? nmaps_i : NumSlots;
+    int maps = (chain_test_i || cut_test_i || any_cal_test) ? nmaps_i : NumSlots;
     wait_status(StatusReady, 1'b1, 50_000);
     cmd_ring_init(RingBase, RingEntries);
     write_reg(RegIrqEnable, 32'hC);
@@ -551,7 +580,9 @@ module gdb_tb_chain_tile
   // ---------------------------------------------------------------------------
   localparam logic [31:0] CalStatusMask = 32'h3FF;
   localparam logic [31:0] IrqCalBoth = 32'h1800;
+  localparam logic [31:0] IrqEnableCal = 32'h180C;
   localparam int CalErrCounter = 47;
+  localparam int PresetTile = 1;
 
   // Written in the first cycle after the reset, bits [31:9] ignored
   localparam logic [31:0] ResetFdelay = 32'hCAFE_FF00 | 32'(23 * (Index + 1));
@@ -567,6 +598,10 @@ module gdb_tb_chain_tile
                      ch_cal_status(Index) & CalStatusMask));
     end
     reg_expect(RegIrqStatus, IrqCalBoth, ch_commit_irq(Index), {what, ": CAL_DONE and CAL_ERROR"});
+    if (irq_o !== |(32'(ch_commit_irq(Index)) & irq_enable)) begin
+      fail($sformatf("%s: irq_o %0b with IRQ_ENABLE %h, model IRQ_STATUS %h", what, irq_o,
+                     irq_enable, ch_commit_irq(Index)));
+    end
     // the chip counts a step when it leaves, so the count is compared only
     // where no mismatch can be in flight
     if (with_counter) begin
@@ -627,9 +662,155 @@ module gdb_tb_chain_tile
     check_cal_state("pending before the disable", 1'b0);
   endtask
 
+  // CAL_STATUS and the calibration interrupts by the rules of the interface
+  // document, in the model and then in the chip
+  task automatic expect_cal(input string what, input gdb_status_e code, input bit pending,
+                            input bit set, input bit done, input bit error,
+                            input bit with_counter = 1'b1);
+    logic [31:0] status = (32'(set) << 9) | (32'(pending) << 8) | 32'(code);
+    logic [31:0] irq_bits = (32'(error) << 12) | (32'(done) << 11);
+    if ((ch_cal_status(Index) & CalStatusMask) != status) begin
+      fail($sformatf("%s: model CAL_STATUS %03h, %03h expected", what,
+                     ch_cal_status(Index) & CalStatusMask, status));
+    end
+    if ((ch_commit_irq(Index) & IrqCalBoth) != irq_bits) begin
+      fail($sformatf("%s: model CAL_DONE and CAL_ERROR %04h, %04h expected", what,
+                     ch_commit_irq(Index) & IrqCalBoth, irq_bits));
+    end
+    check_cal_state(what, with_counter);
+  endtask
+
+  // Reset of this tile alone, in the gap after its output step after_step
+  task automatic reset_alone(input longint after_step);
+    wait (finished >= after_step);
+    @(negedge clk_i);
+    if (finished != after_step || casc_out_tvalid_o) begin
+      fail($sformatf("reset after output step %0d, not in the gap after step %0d", finished,
+                     after_step));
+    end
+    // the model has dropped this tile from the steps past the reset
+    if (ch_steps_done() <= after_step + 1) fail("model behind the reset");
+    tile_rst_n = 1'b0;
+    tile_up = 1'b0;
+    running = 1'b0;
+    irq_enable = '0;
+    ch_tile_reset(Index);
+    $display("[%0d] tile %0d: reset alone after output step %0d", cycle_i, Index, after_step);
+    repeat (20) @(posedge clk_i);
+    @(negedge clk_i);
+    tile_rst_n = 1'b1;
+  endtask
+
+  // Standby set of every lane at its reset value
+  task automatic expect_standby_reset(input string what);
+    for (int e = 0; e < NumElem; e++) begin
+      reg_expect(RegElemGain + 12'(4 * e), 32'hFFFF_FFFF, 32'h0000_4000, {what, ": gain"});
+      reg_expect(RegElemDelay + 12'(4 * e), 32'hFFFF_FFFF, 32'h0, {what, ": delay"});
+      reg_expect(RegElemFdelay + 12'(4 * e), 32'hFFFF_FFFF, 32'h0, {what, ": fine delay"});
+    end
+  endtask
+
+  // Every tile names frame preset + 1, and the mid takes a preset at that
+  // frame start, which cancels its adoption. Every tile adopts again at
+  // preset + 2, which keeps the sets apart because each adoption toggles the
+  // set bit, then the mid alone adopts at preset + 3 and the chain joins.
+  task automatic run_cal_preset();
+    bit lagging = Index == PresetTile;
+    write_reg(RegIrqEnable, IrqEnableCal);
+    wait_model_step(20 + 6 * Index);
+    cal_standby(Index, 1'b0);
+    cal_adopt_frame(preset_i + 1);
+    expect_cal("named frame pending", StPending, 1'b1, 1'b0, 1'b0, 1'b0);
+    if (lagging) begin
+      write_reg(RegFramePreset, preset_i + 1);
+      write_reg(RegCtrl, 32'h3);
+      reg_expect(RegStatus, 1 << StatusPresetPending, 1 << StatusPresetPending,
+                 "PRESET_PENDING while an adoption is pending");
+    end
+
+    // split on the named frame
+    wait_model_step(StepsPerFrame + 12);
+    wait_output_step(StepsPerFrame + 6);
+    reg_expect(RegFrameCount, 32'hFFFF_FFFF, preset_i + 1, "FRAME_COUNT in the named frame");
+    reg_expect(RegStatus, 1 << StatusPresetPending, 0, "PRESET_PENDING in the named frame");
+    if (lagging) expect_cal("preset while pending", StCancelled, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0);
+    else expect_cal("adopted beside the preset", StOk, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0);
+
+    // every tile again, still split
+    wait_model_step(StepsPerFrame + 20 + 6 * Index);
+    cal_standby(Index + 7, 1'b1);
+    cal_adopt_frame(preset_i + 2);
+    expect_cal("every tile pending again", StPending, 1'b1, !lagging, 1'b0, 1'b0, 1'b0);
+    wait_model_step(2 * StepsPerFrame + 12);
+    wait_output_step(2 * StepsPerFrame + 6);
+    expect_cal("every tile adopted again", StOk, 1'b0, lagging, 1'b1, 1'b0, 1'b0);
+
+    // the mid alone
+    if (lagging) begin
+      wait_model_step(2 * StepsPerFrame + 20);
+      cal_standby(Index + 14, 1'b1);
+      cal_adopt_frame(preset_i + 3);
+      expect_cal("mid pending alone", StPending, 1'b1, 1'b1, 1'b0, 1'b0, 1'b0);
+    end
+    wait_model_step(3 * StepsPerFrame + 12);
+    wait_output_step(3 * StepsPerFrame + 6);
+    expect_cal("chain joined", StOk, 1'b0, 1'b0, lagging, 1'b0);
+  endtask
+
+  // Every tile names frame preset + 1, then the head is reset alone, which
+  // removes its adoption. It is set up again and returns at that frame on
+  // set 0 with the reset calibration, so the mid counts one set mismatch per
+  // step until the head adopts alone at preset + 2.
+  task automatic run_cal_reset();
+    bit lagging = Index == 0;
+    write_reg(RegIrqEnable, IrqEnableCal);
+    wait_model_step(8 + 4 * Index);
+    cal_standby(Index, 1'b0);
+    cal_adopt_frame(preset_i + 1);
+    expect_cal("named frame pending", StPending, 1'b1, 1'b0, 1'b0, 1'b0);
+
+    if (lagging) begin
+      longint t0;
+      reset_alone(reset_step_i);
+      t0 = cycle_i;
+      expect_cal("adoption removed by the reset", StPending, 1'b0, 1'b0, 1'b0, 1'b0);
+      expect_standby_reset("after the reset");
+      setup();
+      write_reg(RegIrqEnable, IrqEnableCal);
+      write_reg(RegFramePreset, preset_i + 1);
+      write_reg(RegCtrl, 32'h3);
+      wait_status(StatusEnabled, 1'b1, 100_000);
+      running = 1'b1;
+      // the frame strobe of the return must still be ahead on every lane
+      if (ch_steps_done() >= StepsPerFrame - 1) fail("enabled too late for the named frame");
+      reg_expect(RegStatus, 1 << StatusPresetPending, 1 << StatusPresetPending,
+                 "PRESET_PENDING before the return");
+      $display("[%0d] tile %0d: set up again in %0d cycles, at model step %0d", cycle_i, Index,
+               cycle_i - t0, ch_steps_done());
+    end
+
+    // split on the named frame
+    wait_model_step(StepsPerFrame + 12);
+    wait_output_step(StepsPerFrame + 6);
+    reg_expect(RegFrameCount, 32'hFFFF_FFFF, preset_i + 1, "FRAME_COUNT in the named frame");
+    if (lagging) expect_cal("back on the reset set", StPending, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0);
+    else expect_cal("adopted beside the reset", StOk, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0);
+
+    // the head alone, on the set it lost
+    if (lagging) begin
+      wait_model_step(StepsPerFrame + 20);
+      cal_standby(Index, 1'b0);
+      cal_adopt_frame(preset_i + 2);
+      expect_cal("head pending alone", StPending, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0);
+    end
+    wait_model_step(2 * StepsPerFrame + 12);
+    wait_output_step(2 * StepsPerFrame + 6);
+    expect_cal("chain joined", StOk, 1'b0, 1'b1, lagging, 1'b0);
+  endtask
+
   task automatic finish();
     // the model of this tile sees the disable now, not after every tile's
-    if (cal_test_i) ch_tile_disable(Index);
+    if (any_cal_test) ch_tile_disable(Index);
     reg_write(RegCtrl, 32'h0);
     running = 1'b0;
     wait_status(StatusEnabled, 1'b0, 10_000);
@@ -672,6 +853,8 @@ module gdb_tb_chain_tile
     wait (phase_i == PhaseRun);
     if (chain_test_i) run_chain();
     else if (cal_test_i) run_cal();
+    else if (cal_preset_test_i) run_cal_preset();
+    else if (cal_reset_test_i) run_cal_reset();
     else if (!cut_test_i) run_hitless();
     script_done_o = 1'b1;
     wait (phase_i == PhaseFinish);
