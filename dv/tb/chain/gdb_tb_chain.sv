@@ -345,7 +345,6 @@ module gdb_tb_chain;
                        ch_counter(0, 33), ch_counter(1, 33), ch_counter(2, 33), split_steps));
       end
     end else if (test_name == "calpreset" || test_name == "calreset") begin
-      longint split_steps;
       longint absent_steps;
       split_steps  = (test_name == "calpreset") ? 2 * StepsPerFrame : StepsPerFrame;
       absent_steps = (test_name == "calreset") ? StepsPerFrame - ResetStep - 1 : 0;

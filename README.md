@@ -293,7 +293,8 @@ missed target with its best figure, or a weakness found by tests or review.
 | Cascade beat timing | weakness | The C model pairs cascade beats by their cycles, with the FIFO latencies of interface section 5 and the decision cycles of datasheet section 3.5, in test-top-sched-casc-lag and test-top-sched-casc-wait only (test plan, section 6). Both match the chip in every beat and in counter 31 (5,580 and 16,919 at the end). test-top-sched-casc-wait cuts eight upstream steps and returns each in the next step 64 cycles late. After cuts of 1,022, 1,023, 1,060 and 1,087 beats the returning step sends 66, 65, 28 and 1 local beats alone, as worked by hand from the 256-cycle window judged in every cycle, and the chip does the same. A beat 0 that leaves on the window in the 10 cycles before it would expire leaves after the return's first take, so there the window is checked by the model's unit tests only. Silent steps after a cut are also checked there only, and a disable inside the window is neither run nor modelled. The other tests pair by the untimed rules, counter 31 is not compared in test-top-sched-casc, and no lag is run with an upstream break, an overflow or backpressure. |
 | 64-frame run time | weakness | test-top-hitless simulates 21 M cycles of the full gdb_top. Its build is at `-O2`, and the run took 967 s of CPU time in the release CI run. A build with two Verilator threads (CHAIN1_THREADS=2) did not shorten test-top-hitless6 on a loaded machine: it had not finished after 30 minutes, where the one-thread build took 12.4 minutes of wall time with its build on a loaded machine, and it had used four times the CPU time. No run on an idle machine was made. |
 | Fine delay settling | limitation | test-top-fdly-settle measures the settling after an adoption in a running acquisition against a second C model that runs on the new set from the start (figures above). It changes gain, delay and fine delay together on a single tile, as head of two and as tail of one. A change of fine delay alone and a tile with upstream tiles are not run, because the second model cannot take an upstream chain. The feeder count varies with the data (44 steps on seed 1, 43 on seed 2), since the last differences are single samples at the ends of the prototype. |
-| Adoption cases at the top level | limitation | A CAL_ADOPT write that reaches the ingress in the cycle of a frame start is run in test-ingress only, because the ports do not show the cycle in which the ingress takes the strobe. The preset and the reset with an adoption pending are run on a single tile (test-top-cal-rules), and the chain test (test-top-chain-cal) runs the disable only. The C model has no in-flight window between steps, so test-top-cal-rules checks the CAL_BUSY refusal inside the IN_FLIGHT window against the interface rule and does not pass that write to the model. |
+| Adoption cases at the top level | limitation | A CAL_ADOPT write that reaches the ingress in the cycle of a frame start is run in test-ingress only, because the ports do not show the cycle in which the ingress takes the strobe. The preset with an adoption pending is run on a single tile (test-top-cal-rules) and on the mid of a chain (test-top-chain-cal-preset), the reset on a single tile and on the head of a chain (test-top-chain-cal-reset). A reset of the mid or the tail of a chain is not run, because it drops the cascade TREADY of the tile before it, which the chain model does not cover, and the chain reset falls in the gap between steps. The C model has no in-flight window between steps, so test-top-cal-rules checks the CAL_BUSY refusal inside the IN_FLIGHT window against the interface rule and does not pass that write to the model. |
+| Calibration set bit | weakness | gdb_csc compares the one set bit of the upstream tag with its own. Every adoption toggles the bit, so adopting again on every tile of a split chain keeps it split (test-top-chain-cal-preset), and a tile reset to set 0 after the rest of the chain has adopted an even number of times looks matched to gdb_csc although its calibration differs. Software must set up a reset tile's calibration and adopt on that tile alone to join it. |
 | Fine delay test limits | weakness | The 0.05 dB amplitude limit of test-top-fdly-align cannot catch a fine delay fault, because the amplitude error is 0.0063 dB without fine delays and 0.0076 dB with them, so the phase limit carries that test. In test-top-cal-rules the C model judges a CAL_ADOPT written in a running acquisition by the chip's own FRAME_COUNT, and the expected status codes of the interface rules are checked beside it. IN_FLIGHT clearing on a disable is checked in test-cmd and test-cmd-cal only. No make target checks that gen_accuracy_scenario.py still reproduces the committed accuracy scenario with fine delays. |
 | Waived mutant | weakness | Row m38 of the mutant table survives its test and is waived as equivalent. eqy proves the mutated gdb_cmd_fetch equal to the original from reset (`make formal-eqy`, not in CI). |
 | Ownership proof size | limitation | gdb_own proves ownership at the reduced configuration (512 traffic slots, 512 bins) only. At full size (2,048 slots and bins) the same induction with bitwuzla had not finished after 25 minutes on a loaded machine, and with yices after 10. The reduced build has 9-bit bins in 11-bit map and shadow fields, where the full build has none to spare. |
