@@ -52,8 +52,12 @@ The units with the hardest internal behaviour have testbenches of their own.
        GDB_REDUCED (coverage from the full build only), and two runs with an
        adoption into the set of the sample at the input and an adoption that
        leaves the set bit unchanged, each of which must fail its assertion
-       (AdoptNotInFlight, AdoptToggles), and the factor tables against a
-       fresh run of their generator
+       (AdoptNotInFlight, AdoptToggles)
+   * - test-fdly-tables
+     - gdb_fdly factor tables
+     - ``rtl/fdly/gdb_fdly_tables.sv`` against a fresh run of its generator
+       ``rtl/fdly/gen_fdly_tables.py``, line by line. It is a prerequisite
+       of test-fdly
    * - test-fft_s
      - gdb_fft_s
      - impulses in bins 0, 1, 1,023, 1,024 and 2,047, tones, random, all
@@ -121,9 +125,11 @@ The units with the hardest internal behaviour have testbenches of their own.
        reset
    * - test-ingress, test-pfb_a, test-pfb_s
      - the other units
-     - smoke tests against an independent computation in the testbench, and
-       in test-pfb_s disables of 1, 2, 3 and 7 cycles while a step is sent,
-       with no sample of the cut step after the enable
+     - smoke tests against an independent computation in the testbench, in
+       test-ingress every adoption outcome that the ingress decides, with a
+       request in the cycle of a frame start and one in the cycle ENABLED
+       clears, and in test-pfb_s disables of 1, 2, 3 and 7 cycles while a
+       step is sent, with no sample of the cut step after the enable
    * - test-py
      - NumPy model
      - flatness and isolation sweeps, confirmed by a shorter C model sweep
@@ -699,8 +705,11 @@ coverage (a full-bank wload, maps and a commit while traffic runs), with 64
 maps and one commit in place of 512 maps and 63 commits. The
 reduced-configuration tests are built without coverage as well, and the runs
 of the tests in TOP_KNOWN do not count, because a failing test can stop before
-it writes its file. test-top-chain and test-top-chain-cut run one binary,
-each in a folder of its own, and both coverage files count.
+it writes its file. The five tests of three tiles run one binary, each in a
+folder of its own. The coverage files of test-top-chain and test-top-chain-cut
+count, and those of test-top-chain-cal, -chain-cal-preset and -chain-cal-reset
+are written but not merged, like those of test-cmd-cal and
+test-top-accuracy-fdly (``COV_RUNS`` in ``dv/cov/cov.mk``).
 
 Testbenches, cover modules and the memory macro models are outside the design
 and are not instrumented. Logic of ``rtl/`` that no stimulus can reach is
@@ -1003,8 +1012,12 @@ held beat has been taken. No mon is armed, so the check is on that valid and
 not on a result block.
 
 A CAL_ADOPT write that reaches the ingress in the cycle of a frame start is
-not run. The ports give the cycle in which the strobe sample is accepted, but
-not the cycle in which the ingress takes it as a frame start, so the write
-cannot be aimed at that cycle without a probe. The preset and the reset with
-an adoption pending are run on one tile in test-top-cal-rules, and only the
-disable is run on the chain of three tiles.
+run in test-ingress only. The ports give the cycle in which the strobe sample
+is accepted, but not the cycle in which the ingress takes it as a frame start,
+so the write cannot be aimed at that cycle without a probe. The preset and the
+reset with an adoption pending are run on one tile in test-top-cal-rules. On
+the chain of three tiles the disable is run in test-top-chain-cal, the preset
+on the mid in test-top-chain-cal-preset and the reset on the head in
+test-top-chain-cal-reset. A reset of the mid or the tail is not run, because
+it drops the cascade TREADY of the tile before it, which the chain model does
+not cover.
