@@ -39,8 +39,9 @@ The targets of the test command are listed in the following table.
      - the 42 rows of ``dv/mutants/mutants.tsv`` (deliberate test bugs in the
        RTL, applied to copies of the tree) against their tests
    * - coverage
-     - the unit and top-level tests, with the coverage file that each run
-       writes merged by verilator_coverage, failing when a unit of ``rtl/``
+     - the unit and top-level tests of ``COV_RUNS`` in ``dv/cov/cov.mk``
+       (Goderich-DBF test plan, section 4), with the coverage file that each
+       run writes merged by verilator_coverage, failing when a unit of ``rtl/``
        is below 90% of lines or of branches (section 1.1) or on a cover
        point of the test plan without a hit
 
@@ -390,6 +391,13 @@ register file macros are taller than that core, for gdb_pfb_s.rot and three
 gdb_cmd pieces with more port bits than pin slots on the edge of that die, and
 for gdb_cmd.sweep, which is too small for it.
 
+The hold repair after clock tree synthesis and global routing keeps the flow's
+default margin, except where ``PNR_HOLD_MARGIN_<name>`` in ``syn/pnr.mk`` gives
+one in ps (``HOLD_SLACK_MARGIN`` of the flow). gdb_fft_s.comm7 takes 20 ps,
+because the write address of one of its register file macros, whose clock pin
+sits late in the tree and which needs 50 ps of hold, missed by 7.4 ps at the
+fast corner after detailed routing without a margin.
+
 The constraints give separate minimum and maximum delays to every port of the
 laid-out top. A unit's reset port is timed like its other inputs, buffered
 after placement and checked for recovery and removal at both corners. Only
@@ -465,14 +473,21 @@ The pieces of the four split units are listed in the following table.
      - Delay 2^s for comm<s>, 1 to 128
 
 The two dot products of gdb_bfm are the same netlist, so gdb_bfm.dot stands
-for both. gdb_pfb_s_core holds every register, RAM and FIFO of gdb_pfb_s
-outside the tap rotation and the two sums, so the file of gdb_pfb_s contains
-only the wiring between its pieces and the flush inverter. Note that the
-history RAM outputs leave gdb_pfb_s.core unregistered on their way to
-gdb_pfb_s.rot. Some logic of the other split units is in no piece and is not
-laid out: the logic of the unit's own file (pipeline and output registers,
-event and status wiring), and the modules there without a clock, which are
-the SECDED decoders of gdb_bfm and the table port arbiter of gdb_cmd. Timing
+for both. gdb_cmd.wr sits one level further down than the other pieces, as
+the instance u_wr of gdb_cmd_axi (``u_cmd.u_axi.u_wr`` in gdb_top).
+gdb_pfb_s_core holds every register, RAM and FIFO of gdb_pfb_s outside the
+tap rotation and the two sums, so the file of gdb_pfb_s contains only the
+wiring between its pieces and the flush inverter. Note that the history RAM
+outputs leave gdb_pfb_s.core unregistered on their way to gdb_pfb_s.rot.
+
+Some logic of the other split units is in no piece and is not laid out: the
+logic of the unit's own file (pipeline and output registers, event and status
+wiring), and the modules there without a clock, which are the SECDED decoders
+of gdb_bfm and the table port arbiter of gdb_cmd. Two clocked modules of
+gdb_cmd are in no piece either. gdb_cmd_axi is the memory port, with the read
+arbitration, the read-data routing and the timing of the stats block write,
+and only its instance of gdb_cmd_wr is laid out (gdb_cmd.wr). gdb_cmd_cal
+keeps CAL_STATUS and sends the adoption requests to the ingress. Timing
 across a piece boundary rests on the port constraints, as it does across a
 unit boundary.
 
