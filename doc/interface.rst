@@ -1444,11 +1444,14 @@ The bin tables are cleared by reset.
 The sources of the table port are served in the order sweep, fetch, exec and
 scrubber, and the scrubber writes only in a cycle that no other source uses.
 The chosen write is registered in gdb_cmd, so every unit takes it from a flop
-one cycle after its source offered it. gdb_bfm drops a scrubber write-back
-that meets a beamformer read of its bank. gdb_pfb_a registers a coefficient
-write once more and gdb_pfb_s twice more before it reaches the RAM. Coefficients
-are loaded only while the datapath is disabled (section 3.4), so these cycles
-are not seen at the ports.
+one cycle after its source offered it. gdb_bfm registers a weight or map write
+once more and writes the RAMs from that register, with one copy of the write
+data per bank for the map RAMs and one per bank and pipe for the weight RAMs.
+It drops a scrubber write-back that meets a beamformer read of its bank.
+gdb_pfb_a registers a coefficient write once more at the unit before it
+reaches the RAM. gdb_pfb_s registers it twice more, once at the unit and once
+in a copy per coefficient RAM. Coefficients are loaded only while the datapath
+is disabled (section 3.4), so these cycles are not seen at the ports.
 
 7. Requests that meet
 =====================
@@ -1476,6 +1479,11 @@ are not seen at the ports.
        frame that starts is then late
    * - A CAL_ADOPT write in the cycle ENABLED clears
      - judged as written while ENABLED is set, then cancelled if pending
+   * - A CAL_ADOPT write one cycle after the ingress decided a pending
+       adoption at a frame start or a disable
+     - judged on the outcome of that decision. It is refused as CAL_BUSY
+       after an adoption while ENABLED is set (IN_FLIGHT), and taken as a new
+       request after LATE or CANCELLED, adopted at once after the disable
    * - An adoption and a write of the standby set in one cycle
      - the adoption copies the value before the write
    * - ENABLE set while a command accepted under the disabled rules runs
