@@ -129,6 +129,9 @@ only places that hold data across a stall. The work of each unit per step of
    * - gdb_fft_a
      - four 256-point radix-2^2 pipelines, four transforms each
      - 1,024
+   * - gdb_fdly
+     - four rotators, one complex product per FFT output sample
+     - 1,024
    * - gdb_ctrn
      - fill four samples per cycle, drain two 16-element vectors per cycle
      - 1,024 fill, 1,152 drain
