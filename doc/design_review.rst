@@ -230,8 +230,9 @@ before their design work. The findings are listed below.
        tag. The rotators hold both fine delay sets and select by the bit. A
        named frame already past is refused as LATE, and a preset, a disable
        or a reset cancels a pending adoption.
-     - test-ingress, test-fdly (set selection), test-top-cal-rules,
-       test-top-chain-cal
+     - test-ingress, test-fdly (set selection), test-cmd-cal,
+       test-top-cal-rules, test-top-chain-cal, test-top-chain-cal-preset,
+       test-top-chain-cal-reset
    * - 25
      - Seven tiles are armed for frame F, and the strobe of F falls between the
        writes to tiles 2 and 3. Tiles 0 to 2 adopt at F and the others at
@@ -240,7 +241,8 @@ before their design work. The findings are listed below.
      - A late adoption is refused, never taken a frame late. The set bit
        travels in the cascade tag, and gdb_csc counts a mismatch with the
        upstream and sets the degraded flag.
-     - test-csc, test-top-chain-cal (one tile left on the old set)
+     - test-csc, test-top-chain-cal (one tile left on the old set),
+       test-top-chain-cal-preset (one tile cancelled by a preset)
    * - 26
      - A delay of t samples turns bin k by exp(-j 2 pi k t / K), so a phase of
        +k d / 65,536 turns is an advance. n = 3 and d = 64, meant as 3.25
