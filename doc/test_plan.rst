@@ -706,10 +706,8 @@ maps and one commit in place of 512 maps and 63 commits. The
 reduced-configuration tests are built without coverage as well, and the runs
 of the tests in TOP_KNOWN do not count, because a failing test can stop before
 it writes its file. The five tests of three tiles run one binary, each in a
-folder of its own. The coverage files of test-top-chain and test-top-chain-cut
-count, and those of test-top-chain-cal, -chain-cal-preset and -chain-cal-reset
-are written but not merged, like those of test-cmd-cal and
-test-top-accuracy-fdly (``COV_RUNS`` in ``dv/cov/cov.mk``).
+folder of its own, and the coverage file of each counts (``COV_RUNS`` in
+``dv/cov/cov.mk``).
 
 Testbenches, cover modules and the memory macro models are outside the design
 and are not instrumented. Logic of ``rtl/`` that no stimulus can reach is

@@ -21,6 +21,7 @@ COV_KNOWN ?=
 # $fatal, which writes no coverage file, so its run does not count.
 COV_RUNS  := test-bfm=$(BUILD)/bfm/coverage.dat \
              test-cmd=$(BUILD)/cmd/coverage.dat \
+             test-cmd-cal=$(CMD_CAL_BLD)/coverage.dat \
              test-csc=$(BUILD)/csc/coverage.dat \
              test-ctrn=$(BUILD)/ctrn/run0.dat \
              test-ctrn=$(BUILD)/ctrn/run320.dat \
@@ -36,7 +37,11 @@ COV_RUNS  := test-bfm=$(BUILD)/bfm/coverage.dat \
              test-sw=$(BUILD)/sw/coverage.dat \
              $(foreach t,$(filter-out $(TOP_KNOWN),$(TOP_NAMES)),test-top-$(t)=$(TOP_BLD)/$(t)/coverage.dat) \
              test-top-chain=$(CHAIN_BLD)/chain3/chain/coverage.dat \
-             test-top-chain-cut=$(CHAIN_BLD)/chain3/chain-cut/coverage.dat
+             test-top-accuracy-fdly=$(TOP_BLD)/accuracy-fdly/coverage.dat \
+             test-top-chain-cut=$(CHAIN_BLD)/chain3/chain-cut/coverage.dat \
+             test-top-chain-cal=$(CHAIN_BLD)/chain3/chain-cal/coverage.dat \
+             test-top-chain-cal-preset=$(CHAIN_BLD)/chain3/chain-cal-preset/coverage.dat \
+             test-top-chain-cal-reset=$(CHAIN_BLD)/chain3/chain-cal-reset/coverage.dat
 COV_TESTS := $(sort $(foreach r,$(COV_RUNS),$(firstword $(subst =, ,$(r)))))
 
 # Binaries whose rules name their sources rebuild when the cover points change
