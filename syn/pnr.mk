@@ -24,7 +24,7 @@ PNR_DIR       := $(BUILD)/pnr
 # parameters that the unit sets on that instance at the reduced configuration.
 # The logic of the unit's own file is not laid out, and neither are the
 # sub-modules there without a clock (the SECDED decoders of gdb_bfm, the table
-# port arbiter).
+# port arbiter), gdb_cmd_cal, and gdb_cmd_axi apart from its gdb_cmd_wr.
 PNR_PIECES_gdb_cmd := gdb_cmd.regs gdb_cmd.cnt gdb_cmd.scrub gdb_cmd.sweep gdb_cmd.shadow \
                       gdb_cmd.ring gdb_cmd.wr gdb_cmd.exec gdb_cmd.sched gdb_cmd.fetch
 

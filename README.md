@@ -158,7 +158,8 @@ flops they took gdb_ctrn to 156,615 cells and gdb_pfb_a to 41,047.
 
 Units of more than 40,000 cells are laid out by their sub-modules, each
 instance as a top of its own named `<unit>.<instance>` (Goderich-DBF build
-and run, section 7.1). The following table gives the cell count of every unit
+and run, section 7.1). gdb_cmd.wr is the instance of gdb_cmd_wr inside
+gdb_cmd_axi. The following table gives the cell count of every unit
 and piece after the flow's synthesis at the reduced configuration, measured
 with `make pnr-synth-<name>` (the synthesis step of `make pnr-<name>`) on the
 commit named. Macros are counted apart from the cells.
@@ -251,7 +252,7 @@ targets are those of the requirements.
 | Hitless commit over 64 frames at full load, 2,304 slots, 63 commits on alternating banks, each after a full wload and 512 maps | every commit sample-exact, no sample dropped | 18,881,280 switch beats and 16,783,360 feeder samples match the model, 63 swaps, no drop, every counter as modelled (21.3 M cycles, 23 minutes on a loaded machine with the earlier `-O1` build, 967 s of CPU time with the `-O2` build in the release CI run) | `make test` (test-top-hitless) |
 | Mutants killed of the 42 drawn | all, at most two waived | 41 of 42 killed, m38 survived and is waived as equivalent (proved with eqy on the release RTL). m46 and m47 are the rows of gdb_fdly. In the pre-landing CI run below, m06 and m18 could not run because their base test, test-ingress, failed on a stale model set-up in its testbench. After the fix both were killed in a run of the mutant runner on test-ingress (106 s) | `make mutants` in the pre-landing CI run (Goderich-DBF build and run, section 3.1) (1,738 s), `dv/mutants/run_mutants.sh m06 m18` with `TESTS=test-ingress` |
 | SymbiYosys proofs (FIFO flop and RAM builds, SECDED, corner-turn halves, switch writes, cascade step integrity, cascade head-wait bound of 80 cycles, cascade local beats once and in order, exclusive feeder bin ownership, bank change only at the armed frame with one outcome per commit) | proved | 14 proof tasks of the 9 files passed, none listed as known, with the table port register of gdb_cmd in the ownership and bank harnesses: the preset task of the bank proof without a failure to depth 12 (bounded), cascade progress, cascade order and bank change by induction at depth 3, ownership at the reduced configuration by induction at depth 2 with bitwuzla | `make formal` in the pre-landing CI run (Goderich-DBF build and run, section 3.1) |
-| Line and branch coverage of `rtl/` per unit, every unit test and every top-level test, each source line and branch counted once over all its instances | 90% of lines and 90% of branches in every unit | design 99.6% of lines (4,886 of 4,907) and 99.5% of branches (2,613 of 2,627), one branch excluded with its reason; lowest unit csc with 98.6% of lines and 94.7% of branches, fdly 99.5% and 99.1%. The data are those of the pre-landing CI run, with test-ingress run again after its testbench fix and without test-top-mon7, which failed there on a stale TUSER bit in its testbench and passed after the fix | `make coverage-report` on the runs of the pre-landing CI run (Goderich-DBF build and run, section 3.1) |
+| Line and branch coverage of `rtl/` per unit, the unit and top-level tests of `COV_RUNS` (every RTL simulation of make test but the reduced-configuration runs and the 64-frame run), each source line and branch counted once over all its instances | 90% of lines and 90% of branches in every unit | design 99.6% of lines (4,886 of 4,907) and 99.5% of branches (2,613 of 2,627), one branch excluded with its reason; lowest unit csc with 98.6% of lines and 94.7% of branches, fdly 99.5% and 99.1%. The data are those of the pre-landing CI run, with test-ingress run again after its testbench fix and without test-top-mon7, which failed there on a stale TUSER bit in its testbench and passed after the fix | `make coverage-report` on the runs of the pre-landing CI run (Goderich-DBF build and run, section 3.1) |
 | Test-plan cover points hit, same runs | every cover point of the test plan | 114 of 114; the beamformer sum saturation, which no stimulus can reach, is an assertion instead (known issues) | `make coverage-report`, same runs |
 | Simulation time with coverage against without, CPU seconds | none set | test-scrub 10.7 s against 5.8 s, test-mon 27.5 s against 21.7 s, test-csc 0.66 s against 0.61 s | test-scrub, test-mon, test-csc built with and without `COV_FLAGS` |
 
@@ -267,8 +268,8 @@ missed target with its best figure, or a weakness found by tests or review.
 | CI length | missed target | The requirements aim at half an hour for CI with coverage, proofs and mutants, and CI must end well inside 120 minutes on two cores. `bash .ci/run` on a clean clone of the tree just before the last test fixes, on the eight-core machine while a whole-tile synthesis, a layout and other builds ran beside it, took 47 minutes of wall time and 215 minutes of CPU time at 7.3 GB peak, and failed in test-ingress, test-top-mon7 and, through test-ingress, two mutant rows (Goderich-DBF build and run, section 3.1). Those three were fixed and run again on their own. A second run of the script on a clean clone of the landed RTL (commit 44d0c82, before the last README rows) had no failure after 38 minutes, with 113 test verdicts passed and make formal at 14 of 14 tasks, while the chain tests, the 64-frame run, the mutants and make coverage were still running when this tree was handed over, so it has no end result. Half an hour on eight idle cores was not shown, and no two-core run of this tree was made. The 88 minutes of the earlier two-core run plus the CPU time added here (about 41 minutes of CPU, mostly the fine delay tests and the two new mutant rows) suggests about 110 minutes on two cores, close to the 120-minute limit. |
 | Coverage registration file | weakness | With coverage, Verilator puts the registration of every coverage point of the three-tile testbench into one slow-path file of 11 MB, which compiled for about 9 minutes on one core at `-O1`, so the three-tile build took 704 s. The top testbench has one such file of 7.6 MB. Slow-path files now compile at `-O0`, and the three-tile build was not timed again. |
 | make pnr | missed target | On the shipped RTL, gdb_mon, gdb_fdly and six small pieces (gdb_cmd.sweep, gdb_cmd.sched, gdb_fft_s.comm0, comm1, comm2 and comm4) have a layout that passes every check of `syn/pnr_check.py` (figures above). gdb_csc, gdb_ingress and gdb_fft_a passed on RTL before the release's register resets and the fine delay tag bit and were not laid out again. gdb_sw (38,629 cells, 8 macros) failed twice on memory beside other jobs in the earlier release. Every other unit and piece of `PNR_UNITS` has no layout yet: gdb_ctrn and gdb_pfb_a are now under the cell limit with their RAMs on macros, and gdb_cmd, gdb_pfb_s, gdb_bfm and gdb_fft_s are laid out by sub-module (cell counts in Layout configuration), because one layout takes up to two hours and 12 GB on a machine shared with other jobs. make pnr as a whole was not run, and make netlist-test and make netlist-x were not run on this RTL. |
-| gdb_cmd layout size | missed target | At the reduced configuration gdb_cmd is over the 40,000-cell limit for layout (cell counts in Layout configuration), so it is laid out by sub-module, and the logic of `gdb_cmd.sv` itself is in no layout. Synthesized whole, its worst setup slack before placement at the slow corner was -294 ps (total -364 ns), from input port bfm_pos_i[11] to counter flop u_cnt.count_q[1026], through 11 logic levels and a chain of 34 buffers that spreads one decoded event to the counters. The layouts cut that path at the ports of gdb_cmd.cnt, where each side is timed against its port constraint only, so they can pass while the whole path still fails. |
-| Layout by sub-module | limitation | gdb_cmd, gdb_pfb_s, gdb_bfm and gdb_fft_s are over the cell limit at the reduced configuration, so each is laid out as pieces of one sub-module instance (Goderich-DBF build and run, section 7.1). The logic of their own files is in no layout. By the difference of the counts in Layout configuration that is 3,535 cells of gdb_bfm (stage registers, output logic and the SECDED decoders of the tables), while the pieces of gdb_cmd and gdb_fft_s add up to more cells than the unit synthesized whole. gdb_pfb_s keeps every register, RAM and FIFO in gdb_pfb_s_core, so only wiring and the flush inverter are left out of its pieces. A path that crosses a piece boundary is timed against the port constraints only, and the two dot products of gdb_bfm share one layout. |
+| gdb_cmd layout size | missed target | At the reduced configuration gdb_cmd is over the 40,000-cell limit for layout (cell counts in Layout configuration), so it is laid out by sub-module, and the logic of `gdb_cmd.sv` itself, gdb_cmd_cal and gdb_cmd_axi (apart from its gdb_cmd_wr, which is gdb_cmd.wr) are in no layout. Synthesized whole, its worst setup slack before placement at the slow corner was -294 ps (total -364 ns), from input port bfm_pos_i[11] to counter flop u_cnt.count_q[1026], through 11 logic levels and a chain of 34 buffers that spreads one decoded event to the counters. The layouts cut that path at the ports of gdb_cmd.cnt, where each side is timed against its port constraint only, so they can pass while the whole path still fails. |
+| Layout by sub-module | limitation | gdb_cmd, gdb_pfb_s, gdb_bfm and gdb_fft_s are over the cell limit at the reduced configuration, so each is laid out as pieces of one sub-module instance (Goderich-DBF build and run, section 7.1). The logic of their own files is in no layout, and neither are gdb_cmd_cal and gdb_cmd_axi (the memory port's read arbitration, read-data routing and stats block timing), apart from gdb_cmd.wr. By the difference of the counts in Layout configuration that is 3,535 cells of gdb_bfm (stage registers, output logic and the SECDED decoders of the tables), while the pieces of gdb_cmd and gdb_fft_s add up to more cells than the unit synthesized whole. gdb_pfb_s keeps every register, RAM and FIFO in gdb_pfb_s_core, so only wiring and the flush inverter are left out of its pieces. A path that crosses a piece boundary is timed against the port constraints only, and the two dot products of gdb_bfm share one layout. |
 | Unit boundary hold | weakness | The minimum input delay of a unit (150 ps) assumes the partner flop sits behind a clock tree of about 100 ps insertion delay, as in these layouts. Hold across unit boundaries is only as good as that assumption until the units are placed together. |
 | Macro timing views | weakness | The fakeram and fakeregfile macros have one timing view, which both the slow and the fast corner use. |
 | make netlist-test | limitation | The netlist of the whole reduced gdb_top runs against the C model in three tests only, the single, commit and sched-driver tests that the RTL also runs at the reduced configuration (figures above). Verilator could not take the netlist with the ASAP7 cell models of the platform (one module instance per cell, still converting after 40 minutes at 6.7 GB), so `syn/flatten.tcl` first replaces every cell by its function from the slow-corner Liberty files. That those functions agree with the cell Verilog models that netlist-x uses was not checked cell by cell. One planted fault was run on the netlist (a stuck output bit, figures above), and the power of these tests to find subtler faults rests on the RTL mutants. A full run takes about an hour on a loaded machine before the first test (synthesis, conversion, Verilator and compile) and about 21 minutes more for the three tests, and the model is compiled at -O0. Before the whole tile, the hierarchical gdb_csc and gdb_ctrn netlists were converted on their own with the whole unit flattened, and each passed the single test with the other units as RTL (`NETLIST_TB_SRC`). The netlist of the whole tile and its tests (figures above) were made from an earlier RTL, before the local copy of the SECDED column table, the flush of the beamformer dot products and the synthesis bank pipeline on a disable, and the register resets and renames of the release, and were not repeated. The unit netlists of gdb_csc and gdb_ctrn and the planted fault were run on an earlier RTL and not repeated. |
