@@ -106,6 +106,11 @@ PNR_UTILIZATION_gdb_cmd.sweep   := 10
 # after detailed routing with no margin.
 PNR_HOLD_MARGIN_gdb_fft_s.comm7 := 20
 
+# Macro halo in um where the default of 2 by 2 leaves a channel between
+# macros that the power grid cannot strap. With its per-RAM coefficient
+# registers gdb_pfb_s.core failed there with PDN-0179.
+PNR_HALO_gdb_pfb_s.core := 4 4
+
 # Module and parameters of a unit or piece
 pnr_top    = $(or $(firstword $(PNR_TOP_$(1))),$(1))
 pnr_params = $(wordlist 2,$(words $(PNR_TOP_$(1))),$(PNR_TOP_$(1)))
@@ -132,7 +137,8 @@ ORFS = $(MAKE) -j1 -S --no-print-directory -f $(FLOW_HOME)/Makefile \
 PNR_FLOW = $(ORFS) WORK_HOME=$(PNR_DIR)/$(1) DESIGN_NAME=$(call pnr_top,$(1)) \
   DESIGN_NICKNAME=$(1) VERILOG_TOP_PARAMS="$(call pnr_params,$(1))" NUM_CORES=$(PNR_CORES) \
   $(if $(PNR_UTILIZATION_$(1)),CORE_UTILIZATION=$(PNR_UTILIZATION_$(1))) \
-  $(if $(PNR_HOLD_MARGIN_$(1)),HOLD_SLACK_MARGIN=$(PNR_HOLD_MARGIN_$(1)))
+  $(if $(PNR_HOLD_MARGIN_$(1)),HOLD_SLACK_MARGIN=$(PNR_HOLD_MARGIN_$(1))) \
+  $(if $(PNR_HALO_$(1)),MACRO_PLACE_HALO="$(PNR_HALO_$(1))")
 
 .PHONY: pnr netlist-test netlist-synth netlist-flat netlist-x netlist-single
 
