@@ -166,7 +166,7 @@ commit named. Macros are counted apart from the cells.
 
 | Unit or piece | Cells | Macros | Layout | Commit |
 |---|---|---|---|---|
-| gdb_cmd | 77,108 | 4 | by sub-module | 1919f09 |
+| gdb_cmd | 78,040 | 4 | by sub-module | af6655c |
 | gdb_cmd.regs | 3,854 | none | piece | 1919f09 |
 | gdb_cmd.cnt | 33,849 | none | piece | b4c502f |
 | gdb_cmd.scrub | 6,244 | none | piece | 1919f09 |
@@ -181,16 +181,16 @@ commit named. Macros are counted apart from the cells.
 | gdb_sw | 38,629 | 8 | whole | 1919f09 |
 | gdb_mon | 9,519 | none | whole | 1919f09 |
 | gdb_ctrn | 1,373 | 32 | whole | 4979b10 |
-| gdb_ingress | 27,193 | 2 | whole | 1919f09 |
+| gdb_ingress | 27,579 | 2 | whole | af6655c |
 | gdb_fft_a | 33,746 | none | whole | 1919f09 |
-| gdb_pfb_a | 20,819 | 14 | whole | 25fdc69 |
-| gdb_pfb_s | 44,717 | 19 | by sub-module | 1919f09 |
-| gdb_pfb_s.core | 2,520 | 19 | piece | 418bcc0 |
+| gdb_pfb_a | 21,051 | 14 | whole | af6655c |
+| gdb_pfb_s | 45,514 | 19 | by sub-module | af6655c |
+| gdb_pfb_s.core | 3,307 | 19 | piece | af6655c |
 | gdb_pfb_s.rot | 3,391 | none | piece | 418bcc0 |
 | gdb_pfb_s.sum_re | 19,458 | none | piece | 418bcc0 |
 | gdb_pfb_s.sum_im | 19,458 | none | piece | 418bcc0 |
-| gdb_bfm | 77,009 | 60 | by sub-module | f9a3111 |
-| gdb_bfm.tables | 6,600 | 60 | piece | 1919f09 |
+| gdb_bfm | 76,980 | 60 | by sub-module | af6655c |
+| gdb_bfm.tables | 7,329 | 60 | piece | af6655c |
 | gdb_bfm.dot | 33,437 | none | piece, both dot products | 1919f09 |
 | gdb_fft_s | 86,475 | 2 | by sub-module | 1919f09 |
 | gdb_fft_s.in | 875 | none | piece | 1919f09 |
@@ -269,7 +269,7 @@ missed target with its best figure, or a weakness found by tests or review.
 | Coverage registration file | weakness | With coverage, Verilator puts the registration of every coverage point of the three-tile testbench into one slow-path file of 11 MB, which compiled for about 9 minutes on one core at `-O1`, so the three-tile build took 704 s. The top testbench has one such file of 7.6 MB. Slow-path files now compile at `-O0`, and the three-tile build was not timed again. |
 | make pnr | missed target | On the shipped RTL, gdb_mon, gdb_fdly and six small pieces (gdb_cmd.sweep, gdb_cmd.sched, gdb_fft_s.comm0, comm1, comm2 and comm4) have a layout that passes every check of `syn/pnr_check.py` (figures above). gdb_csc, gdb_ingress and gdb_fft_a passed on RTL before the release's register resets and the fine delay tag bit and were not laid out again. gdb_sw (38,629 cells, 8 macros) failed twice on memory beside other jobs in the earlier release. Every other unit and piece of `PNR_UNITS` has no layout yet: gdb_ctrn and gdb_pfb_a are now under the cell limit with their RAMs on macros, and gdb_cmd, gdb_pfb_s, gdb_bfm and gdb_fft_s are laid out by sub-module (cell counts in Layout configuration), because one layout takes up to two hours and 12 GB on a machine shared with other jobs. make pnr as a whole was not run, and make netlist-test and make netlist-x were not run on this RTL. |
 | gdb_cmd layout size | missed target | At the reduced configuration gdb_cmd is over the 40,000-cell limit for layout (cell counts in Layout configuration), so it is laid out by sub-module, and the logic of `gdb_cmd.sv` itself, gdb_cmd_cal and gdb_cmd_axi (apart from its gdb_cmd_wr, which is gdb_cmd.wr) are in no layout. Synthesized whole by the flow on commit af6655c, with the registered counter inputs, it meets 3.125 ns before placement at the slow corner by +111 ps (78,040 cells, `make pnr-synth-gdb_cmd`), where the RTL before those registers missed by -294 ps from input port bfm_pos_i through a chain of 34 buffers into the counters. The pieces are timed against their port constraints only, so a path that crosses from one piece into another is checked in that whole-unit synthesis only, before placement. |
-| Layout by sub-module | limitation | gdb_cmd, gdb_pfb_s, gdb_bfm and gdb_fft_s are over the cell limit at the reduced configuration, so each is laid out as pieces of one sub-module instance (Goderich-DBF build and run, section 7.1). The logic of their own files is in no layout, and neither are gdb_cmd_cal and gdb_cmd_axi (the memory port's read arbitration, read-data routing and stats block timing), apart from gdb_cmd.wr. By the difference of the counts in Layout configuration that is 3,535 cells of gdb_bfm (stage registers, output logic and the SECDED decoders of the tables), while the pieces of gdb_cmd and gdb_fft_s add up to more cells than the unit synthesized whole. gdb_pfb_s keeps every register, RAM and FIFO in gdb_pfb_s_core, so only wiring and the flush inverter are left out of its pieces. A path that crosses a piece boundary is timed against the port constraints only, and the two dot products of gdb_bfm share one layout. |
+| Layout by sub-module | limitation | gdb_cmd, gdb_pfb_s, gdb_bfm and gdb_fft_s are over the cell limit at the reduced configuration, so each is laid out as pieces of one sub-module instance (Goderich-DBF build and run, section 7.1). The logic of their own files is in no layout, and neither are gdb_cmd_cal and gdb_cmd_axi (the memory port's read arbitration, read-data routing and stats block timing), apart from gdb_cmd.wr. By the difference of the counts in Layout configuration that is 2,777 cells of gdb_bfm (stage registers, output logic and the SECDED decoders of the tables), while the pieces of gdb_cmd and gdb_fft_s add up to more cells than the unit synthesized whole. gdb_pfb_s keeps every register, RAM and FIFO in gdb_pfb_s_core, so only wiring and the flush inverter are left out of its pieces. A path that crosses a piece boundary is timed against the port constraints only, and the two dot products of gdb_bfm share one layout. |
 | Unit boundary hold | weakness | The minimum input delay of a unit (150 ps) assumes the partner flop sits behind a clock tree of about 100 ps insertion delay, as in these layouts. Hold across unit boundaries is only as good as that assumption until the units are placed together. |
 | Macro timing views | weakness | The fakeram and fakeregfile macros have one timing view, which both the slow and the fast corner use. |
 | make netlist-test | limitation | The netlist of the whole reduced gdb_top runs against the C model in three tests only, the single, commit and sched-driver tests that the RTL also runs at the reduced configuration (figures above). Verilator could not take the netlist with the ASAP7 cell models of the platform (one module instance per cell, still converting after 40 minutes at 6.7 GB), so `syn/flatten.tcl` first replaces every cell by its function from the slow-corner Liberty files. That those functions agree with the cell Verilog models that netlist-x uses was not checked cell by cell. One planted fault was run on the netlist (a stuck output bit, figures above), and the power of these tests to find subtler faults rests on the RTL mutants. A full run takes about an hour on a loaded machine before the first test (synthesis, conversion, Verilator and compile) and about 21 minutes more for the three tests, and the model is compiled at -O0. Before the whole tile, the hierarchical gdb_csc and gdb_ctrn netlists were converted on their own with the whole unit flattened, and each passed the single test with the other units as RTL (`NETLIST_TB_SRC`). The netlist of the whole tile and its tests (figures above) were made from an earlier RTL, before the local copy of the SECDED column table, the flush of the beamformer dot products and the synthesis bank pipeline on a disable, and the register resets and renames of the release, and were not repeated. The unit netlists of gdb_csc and gdb_ctrn and the planted fault were run on an earlier RTL and not repeated. |
