@@ -213,7 +213,7 @@ gdb_fdly u_dut (
       if (valid && on && tag_lags && tag_set != cur_set) begin
         gdb_model_fdly(re, im, int'(bitrev_sub(SubW'(index))), sets[cur_set][element], ni, nq,
                        ncount);
-        if (ni != zi || nq != zq) old_discerning++;
+        if (ni != zi || nq != zq || ncount != count) old_discerning++;
       end
     end
 
