@@ -245,7 +245,7 @@ targets are those of the requirements.
 | Layout of gdb_csc at the reduced configuration, 3.125 ns, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 8,094 cells and 8 macros synthesized, 9,560 cells placed, 0 unrouted nets, 0 DRC violations; setup +789.5 ps (WC) and +932.9 ps (BC), hold +15.9 ps and +22.0 ps, reset recovery +1,862.5 ps and +1,985.5 ps, removal +39.9 ps and +80.4 ps; synthesis 51 s and layout 90 minutes at 4.1 GB peak on a loaded machine, on the RTL with the upstream absent rule and before the reset of its beat registers | `make pnr-gdb_csc` (not in CI) |
 | Layout of gdb_mon at the reduced configuration, 3.125 ns, WC and BC corners | as above | 9,519 cells synthesized, 9,897 placed, 10,073 signal nets, 0 unrouted nets, 0 DRC violations; setup +780.5 ps (WC) and +1,500.2 ps (BC), hold +24.6 ps and +37.5 ps, reset recovery +1,787.0 ps and +1,969.3 ps, removal +29.1 ps and +78.8 ps; synthesis 93 s and layout 81 minutes at 5.9 GB peak on a loaded machine, on commit f8ad322 (the release RTL). The fine delay adds one tag bit to the beats gdb_mon takes and changes no line of rtl/mon | `make pnr-gdb_mon` (not in CI) |
 | Layout of gdb_fdly at the reduced configuration, 3.125 ns, WC and BC corners | as above | 16,009 cells synthesized, 16,553 placed, 16,616 signal nets, 0 unrouted nets, 0 DRC violations; setup +785.6 ps (WC) and +1,517.0 ps (BC), hold +35.7 ps and +22.7 ps, reset recovery +1,672.8 ps and +1,890.9 ps, removal +56.6 ps and +88.1 ps; synthesis 201 s and layout 72 minutes at 5.4 GB peak on a loaded machine, on commit d0c65bc (the fine delay RTL of this release) | `make pnr-gdb_fdly` (not in CI) |
-| Layouts of pieces and small units on the shipped RTL, reduced configuration, 3.125 ns, WC and BC corners | as above | every one passes every check of `syn/pnr_check.py`, 0 unrouted nets and 0 DRC violations (cells synthesized, setup WC/BC, hold WC/BC in ps): gdb_cmd.sweep 123 cells, +1,732.3/+1,921.7, +82.6/+42.4; gdb_cmd.sched 604, +374.6/+726.9, +69.7/+42.5; gdb_cmd.exec 3,033, +430.7/+764.8, +37.9/+31.7; gdb_ctrn 1,388 and 32 macros, +1,313.5/+1,634.5, +34.8/+1.7; gdb_pfb_s.rot 3,391, +1,403.5/+1,776.7, +33.1/+55.8; gdb_fft_s.in 891, +858.7/+958.1, +25.6/+51.5; gdb_fft_s.bf0 1,627, +991.5/+1,593.2, +72.3/+43.8; gdb_fft_s.bf1 2,232, +1,277.6/+1,718.2, +12.2/+29.8; gdb_fft_s.comm0 355, +1,829.7/+1,968.3, +27.6/+34.2; gdb_fft_s.comm1 448, +1,811.7/+1,955.6, +17.2/+31.9; gdb_fft_s.comm2 601, +1,810.4/+1,955.1, +22.1/+33.1; gdb_fft_s.comm3 897, +1,817.1/+1,954.9, +18.0/+30.7; gdb_fft_s.comm4 1,485, +1,786.4/+1,943.2, +19.1/+28.7; gdb_fft_s.comm5 2,652, +1,800.7/+1,945.9, +30.1/+28.7; gdb_fft_s.comm7 412 and 2 register file macros, +1,776.1/+1,931.8, +40.3/+9.6 in its second attempt with a 20 ps hold margin (the first missed BC hold by -7.4 ps at a register file's write address after detailed routing). Run on commits 5ff6173, 44d0c82, 9b28977, 4963759 and f5ba1fd. The RTL files of every one of these pieces and units are the same on the shipped commit, where gdb_pkg only gained the CAL_STATUS type. Each layout took 6 to 14 minutes on the loaded machine, gdb_ctrn 31 minutes | `make pnr-<name>` for each name (not in CI) |
+| Layouts of pieces and small units on the shipped RTL, reduced configuration, 3.125 ns, WC and BC corners | as above | every one passes every check of `syn/pnr_check.py`, 0 unrouted nets and 0 DRC violations (cells synthesized, setup WC/BC, hold WC/BC in ps): gdb_cmd.sweep 123 cells, +1,732.3/+1,921.7, +82.6/+42.4; gdb_cmd.sched 604, +374.6/+726.9, +69.7/+42.5; gdb_cmd.exec 3,033, +430.7/+764.8, +37.9/+31.7; gdb_ctrn 1,388 and 32 macros, +1,313.5/+1,634.5, +34.8/+1.7; gdb_pfb_s.rot 3,391, +1,403.5/+1,776.7, +33.1/+55.8; gdb_fft_s.in 891, +858.7/+958.1, +25.6/+51.5; gdb_fft_s.bf0 1,627, +991.5/+1,593.2, +72.3/+43.8; gdb_fft_s.bf1 2,232, +1,277.6/+1,718.2, +12.2/+29.8; gdb_fft_s.comm0 355, +1,829.7/+1,968.3, +27.6/+34.2; gdb_fft_s.comm1 448, +1,811.7/+1,955.6, +17.2/+31.9; gdb_fft_s.comm2 601, +1,810.4/+1,955.1, +22.1/+33.1; gdb_fft_s.comm3 897, +1,817.1/+1,954.9, +18.0/+30.7; gdb_fft_s.comm4 1,485, +1,786.4/+1,943.2, +19.1/+28.7; gdb_fft_s.comm5 2,652, +1,800.7/+1,945.9, +30.1/+28.7; gdb_fft_s.comm6 4,961, +1,763.1/+1,924.4, +30.0/+26.6; gdb_fft_s.comm7 412 and 2 register file macros, +1,776.1/+1,931.8, +40.3/+9.6 in its second attempt with a 20 ps hold margin (the first missed BC hold by -7.4 ps at a register file's write address after detailed routing). Run on commits 5ff6173, 44d0c82, 9b28977, 4963759 and f5ba1fd. The RTL files of every one of these pieces and units are the same on the shipped commit, where gdb_pkg only gained the CAL_STATUS type. Each layout took 6 to 14 minutes on the loaded machine, gdb_ctrn 31 and gdb_fft_s.comm6 27 minutes | `make pnr-<name>` for each name (not in CI) |
 | Layout of gdb_ingress at the reduced configuration, 3.125 ns, WC and BC corners | as above | 26,973 cells and 2 macros synthesized, 28,463 cells placed, 0 unrouted nets, 0 DRC violations; setup +1,176.2 ps (WC) and +1,698.4 ps (BC), hold +56.6 ps and +7.2 ps, reset recovery +1,690.9 ps and +1,923.3 ps, removal +76.3 ps and +75.1 ps; 2.0 hours of layout on a loaded machine | `make pnr-gdb_ingress` (not in CI) |
 | Layout of gdb_fft_a at the reduced configuration, 3.125 ns, WC and BC corners | as above | 33,673 cells synthesized, 33,288 placed, 0 unrouted nets, 0 DRC violations; setup +1,150.4 ps (WC) and +1,877.5 ps (BC), hold +59.5 ps and +27.7 ps, reset recovery +1,836.8 ps and +1,999.5 ps, removal +75.3 ps and +97.4 ps; synthesis 4.5 minutes and layout about 1.9 hours at 10.5 GB peak in detailed routing, on a loaded machine and on the RTL before the renames and register resets of the release | `make pnr-gdb_fft_a` (not in CI) |
 | Worst setup slack of gdb_fdly at 3.125 ns, slow corner, before placement, as synthesized | 0 ps or more | full size 58,524 cells, +865 ps (+784 ps and 65,856 cells after the pre-placement repair); reduced configuration 15,178 cells, +1,021 ps. The worst path runs from the sample input through the delay select and the c x d product into the first pipeline register | `make synth-gdb_fdly`, `make synth-gdb_fdly SYNTH_DEFINES=GDB_REDUCED` (not in CI) |
