@@ -211,47 +211,38 @@ last.
 3.1 Measured run
 ----------------
 
-``bash .ci/run`` was run on a clean clone of the tree just before its last
-test fixes, with an empty HOME, on the eight-core machine while a whole-tile
-synthesis, a layout and other builds ran beside it. The following table gives
-what it measured with ``/usr/bin/time`` and printed.
+``bash .ci/run`` was run on a clean clone of the tree with an empty HOME, on
+the eight-core machine while the netlist checks and a layout ran beside it.
+The following table gives what it measured with ``/usr/bin/time`` and printed.
 
-.. list-table:: Pre-landing CI run
+.. list-table:: CI run before landing
    :header-rows: 1
 
    * - Figure
      - Value
    * - Result
-     - failed, exit status 2, in test-ingress, test-top-mon7 and make mutants
+     - failed, exit status 2, in lint-tb-fdly only
    * - Wall time
-     - 47 minutes (2,844 s)
+     - 37.6 minutes (2,257 s)
    * - CPU time, user and system
-     - 215 minutes (12,898 s)
+     - 214 minutes (12,827 s)
    * - Peak memory of one process
      - 7.3 GB
    * - make mutants
-     - 39 of 42 killed, m38 survived (waived), m06 and m18 not run because
-       test-ingress failed, 1,738 s
+     - 41 of 42 killed, m38 survived (waived), 1,430 s
    * - make formal
      - 14 tasks passed, none known
    * - make coverage
-     - not reached, because test-ingress and test-top-mon7 failed
+     - passed, design 99.6% of lines and 99.5% of branches, lowest unit
+       csc at 98.6% and 94.7%, 114 of 114 cover points hit
 
-test-ingress failed because its testbench gave the C model gains and delays
-without the CAL_ADOPT write that the model needs since the calibration sets
-were added, and test-top-mon7 because it still forced the TUSER bit that had
-become the calibration set bit. Both testbenches were fixed. test-ingress then
-passed, mutant rows m06 and m18 were killed on it, and test-top-mon7 had
-passed on the merged tree. ``make coverage-report`` was then run on the data
-files of this run, with test-ingress run again and without test-top-mon7, and
-every unit met 90% of lines and branches with every cover point hit (README,
-measured results). A second run of the script on a clean clone of the landed
-RTL had no failure after 38 minutes, with 113 test verdicts passed and 14 of
-14 proof tasks, and its chain tests, 64-frame run, mutants and coverage were
-still running when the tree was handed over, so it has no end result. No run
-on eight idle cores was made, and no two-core run of this tree was made.
-The earlier two-core run of the release took 88 minutes with 174 minutes of
-CPU time.
+lint-tb-fdly failed because a saturation count that the fine delay bench
+took from the C model for its old-set samples was never read. The bench now
+counts a differing saturation count as a discerning sample, and make lint and
+test-fdly passed again on their own. The CI run of the landing of the tree
+before this one passed in 1,631 s. No run on eight idle cores was made, and no
+two-core run of this tree was made. The earlier two-core run of the release
+took 88 minutes with 174 minutes of CPU time.
 
 4. Simulation builds
 ====================
