@@ -235,12 +235,12 @@ targets are those of the requirements.
 | Worst setup slack after the scheduler, scrubber and monitor, 3.125 ns, slow corner, before placement, as synthesized | 0 ps or more | gdb_bfm +405 ps, gdb_cmd +470 ps, gdb_csc +823 ps, gdb_mon +863 ps, gdb_sw +1,647 ps | `make synth-gdb_bfm`, `synth-gdb_cmd`, `synth-gdb_csc`, `synth-mon`, `synth-gdb_sw` (not in CI) |
 | Worst setup slack of the whole gdb_top at 3.125 ns, slow corner, before placement, reset tree cut, as synthesized | 0 ps or more | +107 ps, total negative slack 0, 1,335,859 cells, 722,731 um2, on commit 9b28977, where gdb_pfb_a registers each coefficient write at the unit and gdb_pfb_s at the unit and again per RAM. The worst path runs from the table write register of gdb_bfm_tables (tw_q) through one NOR2x1 that drives the write data pins of 84 RAM macros (slew 5.8 ns) into a weight RAM. Synthesis 5,984 s and timing 276 s on the loaded eight-core machine. The pre-placement repair was stopped unfinished, so no repaired figure is given. The run before, on commit 876d307, missed by -1,188 ps, where gdb_cmd's table port register drove 110 loads through one INVx1 (96 coefficient RAM macro pins in gdb_pfb_s, 12 in gdb_pfb_a, one register each in gdb_bfm and gdb_sw) | `make synth` (not in CI) |
 | Worst setup slack of the whole gdb_top at 3.125 ns, slow corner, before placement, reset tree cut, after the pre-placement repair, on the RTL before the table port and counter input registers | 0 ps or more | +1,027 ps, total negative slack 0, 1,425,843 cells, of which 164,573 are buffers added by the repair (60,711 cells resized). The worst path lies inside gdb_cmd, from the ring size register to the ring error address register. As synthesized, before the repair: -1,623 ps, total negative slack -1,790 ns, 1,261,270 cells, 230 failing endpoints, every failing path through the unbuffered net at gdb_cmd's table-port output (110 loads, 108 of them coefficient RAM pins in gdb_pfb_s and gdb_pfb_a), which the repair turns into a tree of four buffers with 31 ps of delay | `make synth` (not in CI). The synthesis (77 minutes) and the first timing (5 minutes) ran as make synth on an earlier RTL of the release: before the local copy of the SECDED column table (Yosys writes the same netlist of both SECDED coders before and after it), and before the flush of the beamformer dot products and the synthesis bank pipeline on a disable and the asynchronous resets added to control registers of every unit, which were not synthesized at full size. The repair (20 minutes, 6.2 GB) and the second timing (5 minutes, 5.4 GB) ran `syn/repair.tcl` and `syn/sta.tcl`, the steps make synth now adds, on a copy of that netlist. All on the loaded eight-core machine |
-| Synthesis of the whole reduced gdb_top for the netlist checks, hierarchical, on a loaded machine | none set | 646,046 cells with 113 macros, 140,477 um2, 27 minutes (26 minutes of CPU), 1.5 GB peak memory | `make netlist-synth` (not in CI) |
-| Conversion of that netlist for Verilator, every cell replaced by its Liberty function | none set | 6.4 minutes (6.2 minutes of CPU), 6.3 GB peak memory. The earlier netlist gave 1,631,411 gates and flops (88,470 flops) and 113 macros in 90 MB of Verilog | `make netlist-flat` (not in CI) |
-| Verilator model of the converted netlist with the top-level testbench | none set | Verilator 11.6 minutes (11.8 minutes of CPU) at 9.2 GB peak memory, then the C++ compile at -O0 in 6.7 minutes (12.9 minutes of CPU) at 2.8 GB | `make netlist-single` (not in CI) |
-| Reduced gdb_top netlist against the C model, tests single, commit and sched-driver | every feeder sample and counter as modelled | single passed, 38,512 cycles, 52 feeder steps and 13,312 samples, 4.3 minutes (4.3 minutes of CPU) in 53 MB. commit passed, 48,523 cycles, 52 feeder steps and 13,312 samples, 5.3 minutes (5.3 minutes of CPU) in 53 MB. sched-driver passed, 100,107 cycles, 264 feeder steps and 67,584 samples, 11.2 minutes (11.2 minutes of CPU) in 56 MB | `make netlist-test` (not in CI) |
-| Planted fault in a copy of the converted netlist, bit 0 of feed_tdata_o stuck at 0, test single | the test fails | on the netlist of the RTL before the upstream absent rule of gdb_csc, the shared FFT input stage and the parity form of the SECDED check bits: failed with 6,193 errors, the first at feeder step 2 sample 208 (seen (0,0), expected (1,0) from the model), make stopped with an error | `make netlist-single` with `NETLIST_TB_BLD` and `NETLIST_TB_SRC` on the copy (not in CI) |
-| Control outputs of the reduced gdb_top netlist known after reset, Icarus from X | every control output known after reset | all 15 known from the last reset cycle on, 6,015 samples (15 outputs over 401 cycles). Compile 1.8 minutes (1.9 minutes of CPU) in 6.8 GB, run 4.0 minutes (3.9 minutes of CPU) in 2.6 GB | `make netlist-x` (not in CI) |
+| Synthesis of the whole reduced gdb_top for the netlist checks, hierarchical, on a loaded machine | none set | 482,816 cells with 149 macros, 116,776 um2, 19.6 minutes, 1.4 GB peak memory, on commit 52aed5a (the RTL of the shipped commit). The earlier netlist of 646,046 cells held the corner-turn and analysis coefficient RAMs in flops | `make netlist-synth` (not in CI) |
+| Conversion of that netlist for Verilator, every cell replaced by its Liberty function | none set | 3.6 minutes, 4.9 GB peak memory, 78 MB of Verilog, on commit 52aed5a | `make netlist-flat` (not in CI) |
+| Verilator model of the converted netlist with the top-level testbench | none set | Verilator 15.3 minutes at 8.1 GB peak memory, then the C++ compile at -O0 in 14.7 minutes at 2.7 GB, on commit 52aed5a on the loaded machine | `make netlist-single` (not in CI) |
+| Reduced gdb_top netlist against the C model, tests single, commit and sched-driver | every feeder sample and counter as modelled | on commit 52aed5a: single passed, 38,422 cycles, 52 feeder steps and 13,312 samples, 5.5 minutes in 51 MB. commit passed, 48,543 cycles, 52 feeder steps and 13,312 samples, 5.4 minutes in 51 MB. sched-driver passed, 100,118 cycles, 264 feeder steps and 67,584 samples, 9.6 minutes. The whole of make netlist-test took 77 minutes on the loaded machine | `make netlist-test` (not in CI) |
+| Planted fault in a copy of the converted netlist, bit 0 of feed_tdata_o stuck at 0, test single | the test fails | on the netlist of the RTL before the upstream absent rule of gdb_csc, the shared FFT input stage and the parity form of the SECDED check bits: failed with 6,193 errors, the first at feeder step 2 sample 208 (seen (0,0), expected (1,0) from the model), make stopped with an error. Not run again on the netlist of commit 52aed5a, because its own Verilator build of about 30 minutes and 8 GB did not fit beside CI and a layout in the time left | `make netlist-single` with `NETLIST_TB_BLD` and `NETLIST_TB_SRC` on the copy (not in CI) |
+| Control outputs of the reduced gdb_top netlist known after reset, Icarus from X | every control output known after reset | all 15 known from the last reset cycle on, 6,015 samples (15 outputs over 401 cycles), on commit 52aed5a. Compile 1.2 minutes in 5.4 GB, run 2.5 minutes in 2.0 GB | `make netlist-x` (not in CI) |
 | Cells per piece of gdb_pfb_s at the reduced configuration, flow synthesis, and the worst setup slack of each piece at 3.125 ns, slow corner, before placement | at most 40,000 cells per piece, 0 ps or more | gdb_pfb_s.core 3,307 cells with 19 macros (ten 256 x 128 history RAMs, eight 256 x 32 coefficient RAMs, the 128 x 64 feeder FIFO), +1,727 ps, on commit af6655c with the coefficient write registers; gdb_pfb_s.rot 3,391 cells, +1,789 ps; gdb_pfb_s.sum_re and gdb_pfb_s.sum_im 19,458 cells each, +709 ps from a tap input port through a multiplier, on commit 418bcc0. Whole, gdb_pfb_s synthesizes to 45,514 cells (+1,486 ps, commit af6655c), with every array past 3,072 bits already on macros and its 16 multipliers at 18 x 18 bits, so it is laid out by sub-module | `make pnr-synth-gdb_pfb_s.core`, `pnr-synth-gdb_pfb_s.rot`, `pnr-synth-gdb_pfb_s.sum_re`, `pnr-synth-gdb_pfb_s.sum_im`, `pnr-synth-gdb_pfb_s` (not in CI) |
 | Layout of gdb_csc at the reduced configuration, 3.125 ns, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 8,094 cells and 8 macros synthesized, 9,560 cells placed, 0 unrouted nets, 0 DRC violations; setup +789.5 ps (WC) and +932.9 ps (BC), hold +15.9 ps and +22.0 ps, reset recovery +1,862.5 ps and +1,985.5 ps, removal +39.9 ps and +80.4 ps; synthesis 51 s and layout 90 minutes at 4.1 GB peak on a loaded machine, on the RTL with the upstream absent rule and before the reset of its beat registers | `make pnr-gdb_csc` (not in CI) |
 | Layout of gdb_mon at the reduced configuration, 3.125 ns, WC and BC corners | as above | 9,519 cells synthesized, 9,897 placed, 10,073 signal nets, 0 unrouted nets, 0 DRC violations; setup +780.5 ps (WC) and +1,500.2 ps (BC), hold +24.6 ps and +37.5 ps, reset recovery +1,787.0 ps and +1,969.3 ps, removal +29.1 ps and +78.8 ps; synthesis 93 s and layout 81 minutes at 5.9 GB peak on a loaded machine, on commit f8ad322 (the release RTL). The fine delay adds one tag bit to the beats gdb_mon takes and changes no line of rtl/mon | `make pnr-gdb_mon` (not in CI) |
@@ -267,7 +267,7 @@ missed target with its best figure, or a weakness found by tests or review.
 | Coverage per unit | weakness | make coverage now requires 90% of lines and 90% of branches in every unit of `rtl/`, each source line and branch counted once over all its instances, with the unreachable logic excluded in `dv/cov/cov_exclude.txt` (Goderich-DBF build and run, section 1.1). The analysis twiddle ROM now holds only the 127 exponents that the 256-point transform forms (31 at the reduced configuration), so no fft_a line is unreachable. The whole make coverage has not been run under the new rule, and the coverage figures of the release run above predate it. On test-cmd, test-scrub, test-fft_a and test-mon with test-top-single, -mon-head, -buserr and -commit, cmd reached 100% of lines and 99.8% of branches, fft_a and mon 100% of both. The earlier branch figures of cmd (88.8%), fft_a (85.8%) and mon (86.3%) were read from the lcov file of verilator_coverage, which counts every point of a line with more than one point as a branch, once per instance, so the three tiles of the chain testbench weighed three times. |
 | CI length | weakness | The requirements aim at half an hour for CI with coverage, proofs and mutants, and CI must end well inside 120 minutes on two cores. The CI run of the landing of the previous tree (commit eb4999d) passed in 1,631 s (27 minutes). `bash .ci/run` on a clean clone of commit 6f28106 with an empty HOME took 37.6 minutes of wall time and 214 minutes of CPU time at 7.3 GB peak on the eight-core machine while the netlist checks and a layout ran beside it (Goderich-DBF build and run, section 3.1). It failed in lint-tb-fdly only, on a variable of the fine delay bench left unused, which was then fixed and make lint run again alone (pass). No run on eight idle cores and no two-core run of this tree were made. The earlier two-core run of the release took 88 minutes with 174 minutes of CPU time, so the 214 minutes here suggest about 108 minutes on two cores, close to the 120-minute limit. |
 | Coverage registration file | weakness | With coverage, Verilator puts the registration of every coverage point of the three-tile testbench into one slow-path file of 11 MB, which compiled for about 9 minutes on one core at `-O1`, so the three-tile build took 704 s. The top testbench has one such file of 7.6 MB. Slow-path files now compile at `-O0`, and the three-tile build was not timed again. |
-| make pnr | missed target | On the shipped RTL, gdb_mon, gdb_fdly, gdb_ctrn and 16 pieces have a layout that passes every check of `syn/pnr_check.py` (figures above): gdb_cmd.sweep, .sched and .exec, gdb_pfb_s.rot, gdb_fft_s.in, .bf0, .bf1 and .comm0 to .comm7. gdb_fft_s.comm7 passed at its second attempt with a hold margin. gdb_pfb_s.core, which gained its coefficient write registers, failed its first attempt in the power grid (PDN-0179, a channel between macros too narrow to strap); its second, with a macro halo of 4 um, is given below if it ended in time. gdb_csc, gdb_ingress and gdb_fft_a passed on RTL before the release's register resets and the fine delay tag bit and were not laid out again. gdb_sw (38,629 cells, 8 macros) failed twice on memory beside other jobs in the earlier release and was not run again. No layout was run on this RTL for gdb_pfb_a, gdb_cmd.regs, .cnt, .scrub, .shadow, .ring, .wr and .fetch, gdb_pfb_s.sum_re and .sum_im, gdb_bfm.tables and .dot, or gdb_fft_s.bf2 to .bf8, because a layout takes 6 minutes to two hours and at most two long jobs ran at once beside the whole-tile synthesis, the netlist checks and CI. make pnr as a whole was not run. |
+| make pnr | missed target | On the shipped RTL, gdb_mon, gdb_fdly, gdb_ctrn and 16 pieces have a layout that passes every check of `syn/pnr_check.py` (figures above): gdb_cmd.sweep, .sched and .exec, gdb_pfb_s.rot, gdb_fft_s.in, .bf0, .bf1 and .comm0 to .comm7. gdb_fft_s.comm7 passed at its second attempt with a hold margin. gdb_pfb_s.core, which gained its coefficient write registers, failed its first attempt in the power grid (PDN-0179, a channel between macros too narrow to strap); its second, with a macro halo of 4 um, is given below if it ended in time. gdb_csc, gdb_ingress and gdb_fft_a passed on RTL before the release's register resets and the fine delay tag bit and were not laid out again. gdb_sw (38,629 cells, 8 macros) failed twice on memory beside other jobs in the earlier release and was not run again. No layout was run on this RTL for gdb_pfb_a, gdb_cmd.regs, .cnt, .scrub, .shadow, .ring, .wr and .fetch, gdb_pfb_s.sum_re and .sum_im, gdb_bfm.tables and .dot, or gdb_fft_s.bf2 to .bf8, because a layout takes 6 minutes to two hours and at most two long jobs ran at once beside the whole-tile synthesis, the netlist checks and CI. make pnr as a whole was not run. make netlist-x and make netlist-test passed on the netlist of commit 52aed5a, whose RTL is the shipped RTL (figures above), and the planted stuck-at copy was not run again on it. |
 | gdb_cmd layout size | missed target | At the reduced configuration gdb_cmd is over the 40,000-cell limit for layout (cell counts in Layout configuration), so it is laid out by sub-module, and the logic of `gdb_cmd.sv` itself, gdb_cmd_cal and gdb_cmd_axi (apart from its gdb_cmd_wr, which is gdb_cmd.wr) are in no layout. Synthesized whole by the flow on commit af6655c, with the registered counter inputs, it meets 3.125 ns before placement at the slow corner by +111 ps (78,040 cells, `make pnr-synth-gdb_cmd`), where the RTL before those registers missed by -294 ps from input port bfm_pos_i through a chain of 34 buffers into the counters. The pieces are timed against their port constraints only, so a path that crosses from one piece into another is checked in that whole-unit synthesis only, before placement. |
 | Layout by sub-module | limitation | gdb_cmd, gdb_pfb_s, gdb_bfm and gdb_fft_s are over the cell limit at the reduced configuration, so each is laid out as pieces of one sub-module instance (Goderich-DBF build and run, section 7.1). The logic of their own files is in no layout, and neither are gdb_cmd_cal and gdb_cmd_axi (the memory port's read arbitration, read-data routing and stats block timing), apart from gdb_cmd.wr. By the difference of the counts in Layout configuration that is 2,777 cells of gdb_bfm (stage registers, output logic and the SECDED decoders of the tables), while the pieces of gdb_cmd and gdb_fft_s add up to more cells than the unit synthesized whole. gdb_pfb_s keeps every register, RAM and FIFO in gdb_pfb_s_core, so only wiring and the flush inverter are left out of its pieces. A path that crosses a piece boundary is timed against the port constraints only, and the two dot products of gdb_bfm share one layout. |
 | Unit boundary hold | weakness | The minimum input delay of a unit (150 ps) assumes the partner flop sits behind a clock tree of about 100 ps insertion delay, as in these layouts. Hold across unit boundaries is only as good as that assumption until the units are placed together. |
