@@ -267,7 +267,7 @@ missed target with its best figure, or a weakness found by tests or review.
 | Coverage per unit | weakness | make coverage now requires 90% of lines and 90% of branches in every unit of `rtl/`, each source line and branch counted once over all its instances, with the unreachable logic excluded in `dv/cov/cov_exclude.txt` (Goderich-DBF build and run, section 1.1). The analysis twiddle ROM now holds only the 127 exponents that the 256-point transform forms (31 at the reduced configuration), so no fft_a line is unreachable. The whole make coverage has not been run under the new rule, and the coverage figures of the release run above predate it. On test-cmd, test-scrub, test-fft_a and test-mon with test-top-single, -mon-head, -buserr and -commit, cmd reached 100% of lines and 99.8% of branches, fft_a and mon 100% of both. The earlier branch figures of cmd (88.8%), fft_a (85.8%) and mon (86.3%) were read from the lcov file of verilator_coverage, which counts every point of a line with more than one point as a branch, once per instance, so the three tiles of the chain testbench weighed three times. |
 | CI length | weakness | The requirements aim at half an hour for CI with coverage, proofs and mutants, and CI must end well inside 120 minutes on two cores. The CI run of the landing of the previous tree (commit eb4999d) passed in 1,631 s (27 minutes). `bash .ci/run` on a clean clone of commit 6f28106 with an empty HOME took 37.6 minutes of wall time and 214 minutes of CPU time at 7.3 GB peak on the eight-core machine while the netlist checks and a layout ran beside it (Goderich-DBF build and run, section 3.1). It failed in lint-tb-fdly only, on a variable of the fine delay bench left unused, which was then fixed and make lint run again alone (pass). No run on eight idle cores and no two-core run of this tree were made. The earlier two-core run of the release took 88 minutes with 174 minutes of CPU time, so the 214 minutes here suggest about 108 minutes on two cores, close to the 120-minute limit. |
 | Coverage registration file | weakness | With coverage, Verilator puts the registration of every coverage point of the three-tile testbench into one slow-path file of 11 MB, which compiled for about 9 minutes on one core at `-O1`, so the three-tile build took 704 s. The top testbench has one such file of 7.6 MB. Slow-path files now compile at `-O0`, and the three-tile build was not timed again. |
-| make pnr | missed target | On the shipped RTL, gdb_mon, gdb_fdly, gdb_ctrn and 16 pieces have a layout that passes every check of `syn/pnr_check.py` (figures above): gdb_cmd.sweep, .sched and .exec, gdb_pfb_s.rot, gdb_fft_s.in, .bf0, .bf1 and .comm0 to .comm7. gdb_fft_s.comm7 passed at its second attempt with a hold margin. gdb_pfb_s.core, which gained its coefficient write registers, failed its first attempt in the power grid (PDN-0179, a channel between macros too narrow to strap); its second, with a macro halo of 4 um, is given below if it ended in time. gdb_csc, gdb_ingress and gdb_fft_a passed on RTL before the release's register resets and the fine delay tag bit and were not laid out again. gdb_sw (38,629 cells, 8 macros) failed twice on memory beside other jobs in the earlier release and was not run again. No layout was run on this RTL for gdb_pfb_a, gdb_cmd.regs, .cnt, .scrub, .shadow, .ring, .wr and .fetch, gdb_pfb_s.sum_re and .sum_im, gdb_bfm.tables and .dot, or gdb_fft_s.bf2 to .bf8, because a layout takes 6 minutes to two hours and at most two long jobs ran at once beside the whole-tile synthesis, the netlist checks and CI. make pnr as a whole was not run. make netlist-x and make netlist-test passed on the netlist of commit 52aed5a, whose RTL is the shipped RTL (figures above), and the planted stuck-at copy was not run again on it. |
+| make pnr | missed target | On the shipped RTL, gdb_mon, gdb_fdly, gdb_ctrn and 16 pieces have a layout that passes every check of `syn/pnr_check.py` (figures above): gdb_cmd.sweep, .sched and .exec, gdb_pfb_s.rot, gdb_fft_s.in, .bf0, .bf1 and .comm0 to .comm7. gdb_fft_s.comm7 passed at its second attempt with a hold margin. gdb_pfb_s.core, which gained its coefficient write registers, failed its first attempt in the power grid (PDN-0179, a channel between macros too narrow to strap); its second, with a macro halo of 4 um, passed the power grid, placement, clock tree and global routing with timing repair and was still in detailed routing when this tree was handed over, so it has no result. gdb_csc, gdb_ingress and gdb_fft_a passed on RTL before the release's register resets and the fine delay tag bit and were not laid out again. gdb_sw (38,629 cells, 8 macros) failed twice on memory beside other jobs in the earlier release and was not run again. No layout was run on this RTL for gdb_pfb_a, gdb_cmd.regs, .cnt, .scrub, .shadow, .ring, .wr and .fetch, gdb_pfb_s.sum_re and .sum_im, gdb_bfm.tables and .dot, or gdb_fft_s.bf2 to .bf8, because a layout takes 6 minutes to two hours and at most two long jobs ran at once beside the whole-tile synthesis, the netlist checks and CI. make pnr as a whole was not run. make netlist-x and make netlist-test passed on the netlist of commit 52aed5a, whose RTL is the shipped RTL (figures above), and the planted stuck-at copy was not run again on it. |
 | gdb_cmd layout size | missed target | At the reduced configuration gdb_cmd is over the 40,000-cell limit for layout (cell counts in Layout configuration), so it is laid out by sub-module, and the logic of `gdb_cmd.sv` itself, gdb_cmd_cal and gdb_cmd_axi (apart from its gdb_cmd_wr, which is gdb_cmd.wr) are in no layout. Synthesized whole by the flow on commit af6655c, with the registered counter inputs, it meets 3.125 ns before placement at the slow corner by +111 ps (78,040 cells, `make pnr-synth-gdb_cmd`), where the RTL before those registers missed by -294 ps from input port bfm_pos_i through a chain of 34 buffers into the counters. The pieces are timed against their port constraints only, so a path that crosses from one piece into another is checked in that whole-unit synthesis only, before placement. |
 | Layout by sub-module | limitation | gdb_cmd, gdb_pfb_s, gdb_bfm and gdb_fft_s are over the cell limit at the reduced configuration, so each is laid out as pieces of one sub-module instance (Goderich-DBF build and run, section 7.1). The logic of their own files is in no layout, and neither are gdb_cmd_cal and gdb_cmd_axi (the memory port's read arbitration, read-data routing and stats block timing), apart from gdb_cmd.wr. By the difference of the counts in Layout configuration that is 2,777 cells of gdb_bfm (stage registers, output logic and the SECDED decoders of the tables), while the pieces of gdb_cmd and gdb_fft_s add up to more cells than the unit synthesized whole. gdb_pfb_s keeps every register, RAM and FIFO in gdb_pfb_s_core, so only wiring and the flush inverter are left out of its pieces. A path that crosses a piece boundary is timed against the port constraints only, and the two dot products of gdb_bfm share one layout. |
 | Unit boundary hold | weakness | The minimum input delay of a unit (150 ps) assumes the partner flop sits behind a clock tree of about 100 ps insertion delay, as in these layouts. Hold across unit boundaries is only as good as that assumption until the units are placed together. |
