@@ -220,13 +220,17 @@ package gdb_pkg;
   // ---------------------------------------------------------------------------
   // Tags
   // ---------------------------------------------------------------------------
-  // cal is the calibration set in use, toggled at each adoption
+  // cal is the calibration set in use, toggled at each adoption. Verible
+  // takes the field name sample for the covergroup method and misaligns the
+  // struct, so its format is kept by hand.
+  // verilog_format: off
   typedef struct packed {
     logic               cal;
     logic [FrameW-1:0]  frame;
     logic [StepW-1:0]   step;
     logic [SampleW-1:0] sample;
   } gdb_vtag_t;
+  // verilog_format: on
 
   // start marks the first step of an acquisition
   typedef struct packed {
