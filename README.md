@@ -29,12 +29,13 @@ data corruption or hang.
           commit scheduler, scrubber, counters
 ```
 
-The specification is in `doc/`: `datasheet.rst` (design), `arithmetic.rst`
-(fixed-point behaviour), `interface.rst` (ports, registers, commands, tags),
-`design_review.rst` (review findings and the tests that cover them),
-`test_plan.rst` (tests, proofs and cover points) and `build.rst` (make
-targets, CI, build times, layout and netlist flows). The register header is
-`sw/include/gdb_regs.h`.
+The specification is in `doc/`, in six documents: Goderich-DBF datasheet
+(design), Goderich-DBF fixed-point datapath (fixed-point behaviour),
+Goderich-DBF interface (ports, registers, commands, tags), Goderich-DBF design
+review findings (review findings and the tests that cover them), Goderich-DBF
+test plan (tests, proofs and cover points) and Goderich-DBF build and run
+(make targets, CI, build times, layout and netlist flows). The register header
+is `sw/include/gdb_regs.h`.
 
 ## Repository
 
@@ -250,10 +251,10 @@ targets are those of the requirements.
 | Layout of gdb_fft_a at the reduced configuration, 3.125 ns, WC and BC corners | as above | 33,673 cells synthesized, 33,288 placed, 0 unrouted nets, 0 DRC violations; setup +1,150.4 ps (WC) and +1,877.5 ps (BC), hold +59.5 ps and +27.7 ps, reset recovery +1,836.8 ps and +1,999.5 ps, removal +75.3 ps and +97.4 ps; synthesis 4.5 minutes and layout about 1.9 hours at 10.5 GB peak in detailed routing, on a loaded machine and on the RTL before the renames and register resets of the release | `make pnr-gdb_fft_a` (not in CI) |
 | Worst setup slack of gdb_fdly at 3.125 ns, slow corner, before placement, as synthesized | 0 ps or more | full size 58,524 cells, +865 ps (+784 ps and 65,856 cells after the pre-placement repair); reduced configuration 15,178 cells, +1,021 ps. The worst path runs from the sample input through the delay select and the c x d product into the first pipeline register | `make synth-gdb_fdly`, `make synth-gdb_fdly SYNTH_DEFINES=GDB_REDUCED` (not in CI) |
 | Hitless commit over 64 frames at full load, 2,304 slots, 63 commits on alternating banks, each after a full wload and 512 maps | every commit sample-exact, no sample dropped | 18,881,280 switch beats and 16,783,360 feeder samples match the model, 63 swaps, no drop, every counter as modelled (21.3 M cycles, 23 minutes on a loaded machine with the earlier `-O1` build, 967 s of CPU time with the `-O2` build in the release CI run) | `make test` (test-top-hitless) |
-| Mutants killed of the 42 drawn | all, at most two waived | 41 of 42 killed, m38 survived and is waived as equivalent (proved with eqy on the release RTL). m46 and m47 are the rows of gdb_fdly. In the pre-landing CI run below, m06 and m18 could not run because their base test, test-ingress, failed on a stale model set-up in its testbench. After the fix both were killed in a run of the mutant runner on test-ingress (106 s) | `make mutants` in the pre-landing CI run (Goderich-DBF build and run, section 3.1) (1,738 s), `dv/mutants/run_mutants.sh m06 m18` with `TESTS=test-ingress` |
-| SymbiYosys proofs (FIFO flop and RAM builds, SECDED, corner-turn halves, switch writes, cascade step integrity, cascade head-wait bound of 80 cycles, cascade local beats once and in order, exclusive feeder bin ownership, bank change only at the armed frame with one outcome per commit) | proved | 14 proof tasks of the 9 files passed, none listed as known, with the table port register of gdb_cmd in the ownership and bank harnesses: the preset task of the bank proof without a failure to depth 12 (bounded), cascade progress, cascade order and bank change by induction at depth 3, ownership at the reduced configuration by induction at depth 2 with bitwuzla | `make formal` in the pre-landing CI run (Goderich-DBF build and run, section 3.1) |
-| Line and branch coverage of `rtl/` per unit, the unit and top-level tests of `COV_RUNS` (every RTL simulation of make test but the reduced-configuration runs and the 64-frame run), each source line and branch counted once over all its instances | 90% of lines and 90% of branches in every unit | design 99.6% of lines (4,886 of 4,907) and 99.5% of branches (2,613 of 2,627), one branch excluded with its reason; lowest unit csc with 98.6% of lines and 94.7% of branches, fdly 99.5% and 99.1%. The data are those of the pre-landing CI run, with test-ingress run again after its testbench fix and without test-top-mon7, which failed there on a stale TUSER bit in its testbench and passed after the fix | `make coverage-report` on the runs of the pre-landing CI run (Goderich-DBF build and run, section 3.1) |
-| Test-plan cover points hit, same runs | every cover point of the test plan | 114 of 114; the beamformer sum saturation, which no stimulus can reach, is an assertion instead (known issues) | `make coverage-report`, same runs |
+| Mutants killed of the 42 drawn | all, at most two waived | 41 of 42 killed, m38 survived and is waived as equivalent (proved with eqy on the release RTL). m46 and m47 are the rows of gdb_fdly | `make mutants` in the CI run before landing (Goderich-DBF build and run, section 3.1) (1,430 s) |
+| SymbiYosys proofs (FIFO flop and RAM builds, SECDED, corner-turn halves, switch writes, cascade step integrity, cascade head-wait bound of 80 cycles, cascade local beats once and in order, exclusive feeder bin ownership, bank change only at the armed frame with one outcome per commit) | proved | 14 proof tasks of the 9 files passed, none listed as known, with the table port register of gdb_cmd in the ownership and bank harnesses: the preset task of the bank proof without a failure to depth 12 (bounded), cascade progress, cascade order and bank change by induction at depth 3, ownership at the reduced configuration by induction at depth 2 with bitwuzla | `make formal` in the CI run before landing (Goderich-DBF build and run, section 3.1) |
+| Line and branch coverage of `rtl/` per unit, the unit and top-level tests of `COV_RUNS` (every RTL simulation of make test but the reduced-configuration runs and the 64-frame run), each source line and branch counted once over all its instances | 90% of lines and 90% of branches in every unit | design 99.6% of lines and 99.5% of branches, one branch excluded with its reason, lowest unit csc with 98.6% of lines and 94.7% of branches, on commit 6f28106, whose RTL is the shipped RTL. An earlier run on an older RTL of this tree gave the same design and csc figures from 4,886 of 4,907 lines and 2,613 of 2,627 branches, with fdly at 99.5% and 99.1% | `make coverage` in the CI run before landing (Goderich-DBF build and run, section 3.1) |
+| Test-plan cover points hit, same runs | every cover point of the test plan | 114 of 114; the beamformer sum saturation, which no stimulus can reach, is an assertion instead (known issues) | `make coverage`, same run |
 | Simulation time with coverage against without, CPU seconds | none set | test-scrub 10.7 s against 5.8 s, test-mon 27.5 s against 21.7 s, test-csc 0.66 s against 0.61 s | test-scrub, test-mon, test-csc built with and without `COV_FLAGS` |
 
 ## Known issues
@@ -264,7 +265,7 @@ missed target with its best figure, or a weakness found by tests or review.
 | Item | Kind | Detail |
 |---|---|---|
 | Beamformer sum saturation | limitation | No stimulus can saturate the beamformer sum: each part of a product of an 18-bit sample and a 16-bit weight is at most 2^33, so the sum of 16 shifted by 15 is at most 2^22 and never reaches the 24-bit limit (datasheet, section 3.4). The saturation is therefore asserted never to happen (SumNeverSaturates in `dv/cov/gdb_cov_bfm.sv`, in every build with coverage) rather than covered, and counter 21 reads zero by construction. The 64-frame run, the reduced configuration and the mutant copies are built without coverage, so they do not check it. |
-| Coverage per unit | weakness | make coverage now requires 90% of lines and 90% of branches in every unit of `rtl/`, each source line and branch counted once over all its instances, with the unreachable logic excluded in `dv/cov/cov_exclude.txt` (Goderich-DBF build and run, section 1.1). The analysis twiddle ROM now holds only the 127 exponents that the 256-point transform forms (31 at the reduced configuration), so no fft_a line is unreachable. The whole make coverage has not been run under the new rule, and the coverage figures of the release run above predate it. On test-cmd, test-scrub, test-fft_a and test-mon with test-top-single, -mon-head, -buserr and -commit, cmd reached 100% of lines and 99.8% of branches, fft_a and mon 100% of both. The earlier branch figures of cmd (88.8%), fft_a (85.8%) and mon (86.3%) were read from the lcov file of verilator_coverage, which counts every point of a line with more than one point as a branch, once per instance, so the three tiles of the chain testbench weighed three times. |
+| Coverage per unit | weakness | make coverage now requires 90% of lines and 90% of branches in every unit of `rtl/`, each source line and branch counted once over all its instances, with the unreachable logic excluded in `dv/cov/cov_exclude.txt` (Goderich-DBF build and run, section 1.1). The analysis twiddle ROM now holds only the 127 exponents that the 256-point transform forms (31 at the reduced configuration), so no fft_a line is unreachable. The whole make coverage passed under this rule in the CI run before landing (figures above). On test-cmd, test-scrub, test-fft_a and test-mon with test-top-single, -mon-head, -buserr and -commit, cmd reached 100% of lines and 99.8% of branches, fft_a and mon 100% of both. The earlier branch figures of cmd (88.8%), fft_a (85.8%) and mon (86.3%) were read from the lcov file of verilator_coverage, which counts every point of a line with more than one point as a branch, once per instance, so the three tiles of the chain testbench weighed three times. |
 | CI length | weakness | The requirements aim at half an hour for CI with coverage, proofs and mutants, and CI must end well inside 120 minutes on two cores. The CI run of the landing of the previous tree (commit eb4999d) passed in 1,631 s (27 minutes). `bash .ci/run` on a clean clone of commit 6f28106 with an empty HOME took 37.6 minutes of wall time and 214 minutes of CPU time at 7.3 GB peak on the eight-core machine while the netlist checks and a layout ran beside it (Goderich-DBF build and run, section 3.1). It failed in lint-tb-fdly only, on a variable of the fine delay bench left unused, which was then fixed and make lint run again alone (pass). No run on eight idle cores and no two-core run of this tree were made. The earlier two-core run of the release took 88 minutes with 174 minutes of CPU time, so the 214 minutes here suggest about 108 minutes on two cores, close to the 120-minute limit. |
 | Coverage registration file | weakness | With coverage, Verilator puts the registration of every coverage point of the three-tile testbench into one slow-path file of 11 MB, which compiled for about 9 minutes on one core at `-O1`, so the three-tile build took 704 s. The top testbench has one such file of 7.6 MB. Slow-path files now compile at `-O0`, and the three-tile build was not timed again. |
 | make pnr | missed target | On the shipped RTL, gdb_mon, gdb_fdly, gdb_ctrn and 16 pieces have a layout that passes every check of `syn/pnr_check.py` (figures above): gdb_cmd.sweep, .sched and .exec, gdb_pfb_s.rot, gdb_fft_s.in, .bf0, .bf1 and .comm0 to .comm7. gdb_fft_s.comm7 passed at its second attempt with a hold margin. gdb_pfb_s.core, which gained its coefficient write registers, failed its first attempt in the power grid (PDN-0179, a channel between macros too narrow to strap); its second, with a macro halo of 4 um, passed the power grid, placement, clock tree and global routing with timing repair and was still in detailed routing when this tree was handed over, so it has no result. gdb_csc, gdb_ingress and gdb_fft_a passed on RTL before the release's register resets and the fine delay tag bit and were not laid out again. gdb_sw (38,629 cells, 8 macros) failed twice on memory beside other jobs in the earlier release and was not run again. No layout was run on this RTL for gdb_pfb_a, gdb_cmd.regs, .cnt, .scrub, .shadow, .ring, .wr and .fetch, gdb_pfb_s.sum_re and .sum_im, gdb_bfm.tables and .dot, or gdb_fft_s.bf2 to .bf8, because a layout takes 6 minutes to two hours and at most two long jobs ran at once beside the whole-tile synthesis, the netlist checks and CI. make pnr as a whole was not run. make netlist-x and make netlist-test passed on the netlist of commit 52aed5a, whose RTL is the shipped RTL (figures above), and the planted stuck-at copy was not run again on it. |
@@ -304,4 +305,4 @@ missed target with its best figure, or a weakness found by tests or review.
 | One bin at a tail's feeder output | weakness | A fault confined to one feeder bin can vanish in the synthesis bank. In a copy of the scrubber with its table-write drop tied low, run as a tail in test-top-scrub-table, a stale map word and weight written back after the commands left every feeder sample equal to the model, because the synthesis rounds most of one small bin away, so the scrubber race tests run as the head of two and compare every slot at the cascade output. test-top-mapzero (with a feeder RMS floor of 2 LSB) and test-top-mapecc judge one bin at a tail's feeder output, and whether every one-bin fault of their size shows there was not checked. |
 | Unit testbench checks | limitation | test-csc compares the upstream TREADY in every cycle with the interface rule (high exactly while enabled and out of reset at a position other than 0), and test-scrub reads the owned flag of every feeder bin of both banks before and after the scrubber's sweeps, with bins claimed and released through the ownership inputs as a map does (545 of 4,096 owned). The documents give neither the latency of the owned flag nor the bank input an ownership update takes, so test-scrub holds each bin for two cycles before it reads the flag and drives the command bank and the ownership bank alike. |
 | Whole-tile synthesis | weakness | make synth of the whole gdb_top meets 3.125 ns as synthesized on commit 9b28977 (figures above), the second attempt after the table port fix. The RTL changed after that run: gdb_bfm_tables keeps a copy of the table write data per bank and per bank and pipe, which takes the worst net of that run from 84 macro loads to at most 16, gdb_cmd's memory port moved into gdb_cmd_axi, gdb_cmd_cal judges CAL_ADOPT on the outcome of the same cycle, and CAL_STATUS became a struct. The whole tile was not synthesized again on the shipped RTL. Hierarchical synthesis builds no buffer tree for a net that leaves one module and fans out in others. A scan of the netlist of commit 876d307 found such nets left with positive slack there: the flush of gdb_fft_s (69 loads) and of gdb_fft_a (32), ENABLED from gdb_cmd_regs (33 loads in 12 modules), the sign bits of the monitor sums (57 loads in gdb_cmd_wr), and the history write words of gdb_pfb_s and gdb_pfb_a (104 and 52 macro pins). A register at each receiving unit would make the flushes and ENABLED a cycle late against datasheet section 2.2, so those need ENABLED's next value at the ports of every unit instead, and were not changed. No figure holds wire delay. |
-| Reduced layout size | missed target | The reduced gdb_top is not under the 40,000 cells of one layout. Before technology mapping it holds 524,155 generic gates (make synth-gdb_top SYNTH_DEFINES=GDB_REDUCED, design hierarchy in synth.log), because 109 real multipliers remain: 32 in gdb_bfm, 32 in gdb_fft_s, 16 in gdb_pfb_s, 8 each in gdb_pfb_a, gdb_fft_a and gdb_ingress, 4 in gdb_sw and 1 in gdb_mon. The inverse FFT alone needs four per stage after the first, so no set of dimensions that keeps every unit gets there, and the layout has to go unit by unit. Mapped onto ASAP7 by make netlist-synth it is 646,046 cells and 140,477 um2 (figures above), and the generic gate count comes from an earlier RTL. Its slack was not measured. |
+| Reduced layout size | missed target | The reduced gdb_top is not under the 40,000 cells of one layout. Before technology mapping it holds 524,155 generic gates (make synth-gdb_top SYNTH_DEFINES=GDB_REDUCED, design hierarchy in synth.log), because 109 real multipliers remain: 32 in gdb_bfm, 32 in gdb_fft_s, 16 in gdb_pfb_s, 8 each in gdb_pfb_a, gdb_fft_a and gdb_ingress, 4 in gdb_sw and 1 in gdb_mon. The inverse FFT alone needs four per stage after the first, so no set of dimensions that keeps every unit gets there, and the layout has to go unit by unit. Mapped onto ASAP7 by make netlist-synth it is 482,816 cells with 149 macros and 116,776 um2 on commit 52aed5a (figures above). The generic gate count and the multiplier count come from an earlier RTL, before gdb_fdly, whose rotator adds nine multiplications at this configuration. Its slack was not measured. |
