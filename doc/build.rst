@@ -605,8 +605,8 @@ given in the following table.
      - make formal with the other files in ``FORMAL_EXCLUDE``
      - 61 s
 
-The whole 64-frame run took 967 s of CPU time at ``-O2`` in the release CI
-run of section 3.1, after a build of under 5 minutes. The two-frame figures and
+The whole 64-frame run took 967 s of CPU time at ``-O2`` in the CI run of
+the release, after a build of under 5 minutes. The two-frame figures and
 the one-tile build were not measured again after the parity form of the SECDED
 check bits (section 10). The other figures of this table were measured before
 the local SECDED table copy (section 4.4) and the object cache, and section 3.1

@@ -111,13 +111,13 @@ The findings and their fixes are listed below.
      - medium
      - Dimensions are package parameters, and GDB_REDUCED selects a reduced
        layout configuration (datasheet section 8). Its whole tile is still
-       past 40,000 cells, and so are gdb_cmd and gdb_ctrn (README, known
-       issues).
+       past 40,000 cells, and so are gdb_cmd, gdb_pfb_s, gdb_bfm and
+       gdb_fft_s, which are laid out by sub-module (README, known issues).
      - test-top-reduced-single, test-top-reduced-commit,
        test-top-reduced-sched-driver, make synth-gdb_top
-       SYNTH_DEFINES=GDB_REDUCED, and make pnr unit by unit at the reduced
-       configuration (gdb_csc, gdb_mon, gdb_ingress and gdb_fft_a laid
-       out, the other units not, README known issues)
+       SYNTH_DEFINES=GDB_REDUCED, and make pnr unit by unit and piece by
+       piece at the reduced configuration (the units and pieces laid out so
+       far are named in the README known issues)
    * - 13
      - The offset bound of the bfm's 128 idle cycles refuses a seven-tile
        chain with a hop over 21 cycles.
