@@ -2,10 +2,10 @@
 Goderich-DBF fixed-point datapath
 ===================================
 
-This document fixes every width, scaling, rounding and saturation point of the
-datapath. It is complete enough to write a bit-exact model from. All values are
-two's complement integers. I and Q are processed separately unless a complex
-product is named.
+The datapath works on two's complement integers, and I and Q are processed
+separately unless a complex product is named. Every width, scaling, rounding
+and saturation point of it is fixed below, completely enough to write a
+bit-exact model from.
 
 1. Common operators
 ===================
@@ -41,6 +41,7 @@ Multiplication by ``-j`` maps ``(ai, aq)`` to ``(aq, -ai)`` and is exact.
 
 A twiddle factor has 18-bit I and Q with 16 fraction bits, so 1.0 is 65,536.
 ``R(v)`` rounds a real number to the nearest integer, halves away from zero.
+The twiddle tables of the two transforms are given below.
 
 .. list-table:: Twiddle tables
    :header-rows: 1
@@ -319,7 +320,7 @@ check matrix for data bits are taken in order from the list of 7-bit values of
 weight three in ascending numeric order (7, 11, 13, 14, 19, ...), followed by
 the values of weight five in ascending order. Data bit ``d`` uses column ``d``
 of that list. Check bit ``c`` (0 to 6) is the XOR of every data bit whose
-column has bit ``c`` set.
+column has bit ``c`` set. The code words are laid out as follows.
 
 .. list-table:: Code words
    :header-rows: 1

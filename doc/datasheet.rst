@@ -232,8 +232,8 @@ alone with the degraded flag. If the downstream tile holds TREADY low past the
 local FIFO, whole steps are dropped and counted. The degraded flag is ORed down
 the chain, and the tail counts degraded steps.
 
-The pairing rules are exact, so the C model and the testbench can predict
-every beat.
+The pairing rules are listed below. They are exact, so the C model and the
+testbench can predict every beat.
 
 .. list-table:: Cascade pairing rules
    :header-rows: 1
@@ -729,7 +729,7 @@ mon result blocks share the AXI4 write channels, each burst sent whole.
 ======================
 
 Counters are 32 bits, saturate, and are readable over AXI4-Lite. Their list is
-in the interface document.
+in the interface document. The action taken on each error is given below.
 
 .. list-table:: Error handling
    :header-rows: 1

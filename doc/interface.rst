@@ -2,9 +2,13 @@
 Goderich-DBF interface
 ==========================
 
-This document fixes what is seen at the ports and registers of ``gdb_top`` and
-between its units. The fixed-point behaviour is in the fixed-point datapath document and
-the unit behaviour in the datasheet.
+``gdb_top`` is one tile of the chain. It takes sixteen element streams and the
+cascade stream of the tile before it, and sends its own cascade stream to the
+next tile and, on the tail, the feeder stream. Software controls it through an
+AXI4-Lite port, and it fetches commands and tables and writes its results
+through an AXI4 manager. What is seen at these ports, in the registers and
+between the units is fixed here. The fixed-point behaviour is in the
+fixed-point datapath document and the unit behaviour in the datasheet.
 
 1. Ports
 ========
@@ -16,7 +20,7 @@ One clock and one reset serve every port. The reset is asserted
 asynchronously and released through a two-stage synchronizer, so the logic
 leaves reset on the second rising edge after ``rst_ni`` rises. While the
 logic is in reset every valid and ready output is low and no port accepts a
-transfer.
+transfer. The clock, reset and interrupt ports are listed below.
 
 .. list-table:: Clock, reset and interrupt
    :header-rows: 1
@@ -44,7 +48,7 @@ transfer.
 Sixteen AXI4-Stream lanes carry the element samples. TREADY is high from the
 second cycle after the synchronized reset is released, so a lane is never
 stalled. A sample that finds its lane FIFO full is dropped, and counted as
-the datasheet (section 3.1) gives.
+the datasheet (section 3.1) gives. The element ports are listed below.
 
 .. list-table:: Element ports (lane ``e`` is bit or row ``e``)
    :header-rows: 1
@@ -75,7 +79,8 @@ the datasheet (section 3.1) gives.
 
 The cascade ports are AXI4-Stream with 96-bit TDATA. The even slot's I is in
 [23:0] and its Q in [47:24], the odd slot's I in [71:48] and its Q in [95:72].
-TLAST marks beat 1,151 of a step. TUSER carries the tag of section 4.
+TLAST marks beat 1,151 of a step. TUSER carries the tag of section 4. The
+cascade ports are listed below.
 
 .. list-table:: Cascade ports
    :header-rows: 1
@@ -167,7 +172,7 @@ the beat that leaves in the first disabled cycle is dropped by the switch.
 
 The feeder output is driven only on the tail. It carries 1,024 samples per
 step through a 512-entry FIFO. A sample that finds the FIFO full is dropped and
-counted, and the datapath never stalls.
+counted, and the datapath never stalls. The feeder port is listed below.
 
 .. list-table:: Feeder port
    :header-rows: 1
@@ -206,7 +211,7 @@ Every register is 32 bits wide and aligned. Write strobes are honoured per
 byte. An access to an address outside the map, or a write to a read-only
 register, returns SLVERR and changes nothing. Reads return data the cycle
 after the address is accepted. A register access never waits on the command
-ring.
+ring. The control port signals are listed below.
 
 .. list-table:: Control ports
    :header-rows: 1
@@ -260,7 +265,8 @@ cross a 4 kB boundary. Reads use ARID 0 for the ring and ARID 1 for tables, and
 up to four read bursts may be outstanding. Writes use AWID 0 for descriptor
 status words, AWID 1 for stats blocks and AWID 2 for mon blocks. Several writes
 may be outstanding, and the beats of one burst are sent without another
-burst's beats in between. A response of SLVERR or DECERR is a bus error.
+burst's beats in between. A response of SLVERR or DECERR is a bus error. The
+memory port signals are listed below.
 
 .. list-table:: Memory ports
    :header-rows: 1
@@ -344,7 +350,8 @@ burst's beats in between. A response of SLVERR or DECERR is a bus error.
 2. Registers
 ============
 
-Reset values are given in hexadecimal. RW1C bits clear where a one is written.
+The registers are listed below, with their reset values in hexadecimal. RW1C
+bits clear where a one is written.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -581,6 +588,8 @@ code word flips nothing, and the sweep after reset is never flipped.
 2.2 Interrupts
 --------------
 
+Each bit of IRQ_STATUS is set by one cause, as listed below.
+
 .. list-table:: Interrupt causes
    :header-rows: 1
 
@@ -631,7 +640,8 @@ code word flips nothing, and the sweep after reset is never flipped.
 2.3 Counters
 ------------
 
-Counters 0 to 15 are the clip counters of elements 0 to 15. The others follow.
+Counters 0 to 15 are the clip counters of elements 0 to 15. Every counter is
+listed below.
 
 .. list-table:: Counters
    :header-rows: 1
@@ -928,6 +938,8 @@ bus error. The detail field of every other command is zero.
 3.3 Status codes
 ----------------
 
+The status codes written back into the descriptors are listed below.
+
 .. list-table:: Status codes
    :header-rows: 1
 
@@ -1157,7 +1169,8 @@ again once RING_PROD passes them.
 3.5 Result blocks
 -----------------
 
-Both blocks are little endian and written as one burst of 16-byte beats.
+Both blocks are little endian and written as one burst of 16-byte beats. The
+mon result block is laid out as follows.
 
 .. list-table:: mon result block (96 bytes)
    :header-rows: 1
@@ -1186,7 +1199,7 @@ Both blocks are little endian and written as one burst of 16-byte beats.
      - ns_im
 
 The accumulated values hold at most 72 significant bits for every ``N`` up
-to 65,535.
+to 65,535. The stats result block is laid out as follows.
 
 .. list-table:: stats result block (192 bytes)
    :header-rows: 1
@@ -1199,7 +1212,7 @@ to 65,535.
 4. Cascade tag
 ==============
 
-The cascade TUSER is 40 bits.
+The cascade TUSER is 40 bits, with the fields listed below.
 
 .. list-table:: Cascade TUSER
    :header-rows: 1
@@ -1286,7 +1299,8 @@ absent rule are specified in the datasheet, section 3.5.
 ======================
 
 Every unit interface is a valid-qualified stream of a gdb_pkg type with no
-ready. The receiving unit takes every valid beat.
+ready. The receiving unit takes every valid beat. The unit interfaces are
+listed below.
 
 .. list-table:: Unit interfaces
    :header-rows: 1
@@ -1409,6 +1423,8 @@ step.
 6.1 Table port
 --------------
 
+The table port of gdb_cmd writes the targets listed below.
+
 .. list-table:: Table port targets
    :header-rows: 1
 
@@ -1455,6 +1471,9 @@ is disabled (section 3.4), so these cycles are not seen at the ports.
 
 7. Requests that meet
 =====================
+
+The outcome of each case in which two requests meet on one resource is given
+below.
 
 .. list-table:: Outcome where requests meet on one resource
    :header-rows: 1

@@ -11,6 +11,8 @@ runs with assertions on, from random initial state, on a fixed seed.
 =============
 
 The units with the hardest internal behaviour have testbenches of their own.
+These tests, and those of the models, the register header and this plan, are
+listed below.
 
 .. list-table:: Unit tests
    :header-rows: 1
@@ -178,7 +180,7 @@ edge that samples reset low, because a flop reset through a synchronizer that
 powered up low keeps its random value until that edge.
 
 Each test checks every cascade beat, feeder sample and counter against the C
-model. The step counts below are steps of 1,280 cycles.
+model. The tests are listed below, with step counts in steps of 1,280 cycles.
 
 .. list-table:: Top-level tests
    :header-rows: 1
