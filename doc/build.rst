@@ -307,7 +307,7 @@ elaboration of every build and lint holding a SECDED encoder or decoder (the
 beamformer, command and scrubber units, the top-level, reduced and chain
 builds, three proof twins and every mutant row of those units). The function
 now reads a local copy of the table, which holds the same value, and the
-Verilator step of the command unit build went from 43 s to 12 s.
+Verilator step of the command unit build (test-cmd) went from 43 s to 12 s.
 
 5. Proofs and mutants
 =====================
