@@ -72,7 +72,8 @@ On six of the eight cores of the machine, beside a two-core run on the other
 two, that run passed on a clean clone of the release in 33 minutes of wall
 time and 174 minutes of CPU time. On two cores a clean clone of the tree seven
 commits before the release (before the last register resets and the unit
-testbench watchdogs) passed in 88 minutes.
+testbench watchdogs) passed in 88 minutes. The run of this tree before landing
+is given in Goderich-DBF build and run, section 3.1.
 
 The following targets are not part of CI.
 
