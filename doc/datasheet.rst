@@ -781,8 +781,8 @@ counters count every word.
 8. Layout configuration
 =======================
 
-The whole tile synthesizes to about 1.26 million cells, so it is laid out at a
-reduced configuration of the same RTL. The define ``GDB_REDUCED`` selects it
+The whole tile synthesizes to about 1.3 million cells (make synth), so it is
+laid out at a reduced configuration of the same RTL. The define ``GDB_REDUCED`` selects it
 in gdb_pkg, in the C model and in the testbench, and no unit is copied or
 changed for it. Every rule of this datasheet holds with the reduced values in
 place of the full ones. The time base keeps its proportions: ten cycles per
