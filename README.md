@@ -306,4 +306,4 @@ missed target with its best figure, or a weakness found by tests or review.
 | One bin at a tail's feeder output | weakness | A fault confined to one feeder bin can vanish in the synthesis bank. In a copy of the scrubber with its table-write drop tied low, run as a tail in test-top-scrub-table, a stale map word and weight written back after the commands left every feeder sample equal to the model, because the synthesis rounds most of one small bin away, so the scrubber race tests run as the head of two and compare every slot at the cascade output. test-top-mapzero (with a feeder RMS floor of 2 LSB) and test-top-mapecc judge one bin at a tail's feeder output, and whether every one-bin fault of their size shows there was not checked. |
 | Unit testbench checks | limitation | test-csc compares the upstream TREADY in every cycle with the interface rule (high exactly while enabled and out of reset at a position other than 0), and test-scrub reads the owned flag of every feeder bin of both banks before and after the scrubber's sweeps, with bins claimed and released through the ownership inputs as a map does (545 of 4,096 owned). The documents give neither the latency of the owned flag nor the bank input an ownership update takes, so test-scrub holds each bin for two cycles before it reads the flag and drives the command bank and the ownership bank alike. |
 | Whole-tile synthesis | weakness | make synth of the whole gdb_top meets 3.125 ns as synthesized on commit 9b28977 (figures above), the second attempt after the table port fix. The RTL changed after that run: gdb_bfm_tables keeps a copy of the table write data per bank and per bank and pipe, which takes the worst net of that run from 84 macro loads to at most 16, gdb_cmd's memory port moved into gdb_cmd_axi, gdb_cmd_cal judges CAL_ADOPT on the outcome of the same cycle, and CAL_STATUS became a struct. The whole tile was not synthesized again on the shipped RTL. Hierarchical synthesis builds no buffer tree for a net that leaves one module and fans out in others. A scan of the netlist of commit 876d307 found such nets left with positive slack there: the flush of gdb_fft_s (69 loads) and of gdb_fft_a (32), ENABLED from gdb_cmd_regs (33 loads in 12 modules), the sign bits of the monitor sums (57 loads in gdb_cmd_wr), and the history write words of gdb_pfb_s and gdb_pfb_a (104 and 52 macro pins). A register at each receiving unit would make the flushes and ENABLED a cycle late against datasheet section 2.2, so those need ENABLED's next value at the ports of every unit instead, and were not changed. No figure holds wire delay. |
-| Reduced layout size | missed target | The reduced gdb_top is not under the 40,000 cells of one layout. Before technology mapping it holds 524,155 generic gates (make synth-gdb_top SYNTH_DEFINES=GDB_REDUCED, design hierarchy in synth.log), because 109 real multipliers remain: 32 in gdb_bfm, 32 in gdb_fft_s, 16 in gdb_pfb_s, 8 each in gdb_pfb_a, gdb_fft_a and gdb_ingress, 4 in gdb_sw and 1 in gdb_mon. The inverse FFT alone needs four per stage after the first, so no set of dimensions that keeps every unit gets there, and the layout has to go unit by unit. Mapped onto ASAP7 by make netlist-synth it is 482,816 cells with 149 macros and 116,776 um2 on commit 52aed5a (figures above). The generic gate count and the multiplier count come from an earlier RTL, before gdb_fdly, whose rotator adds nine multiplications at this configuration. Its slack was not measured. |
+| Reduced layout size | missed target | The reduced gdb_top is not under the 40,000 cells of one layout. Before technology mapping it holds 524,155 generic gates (make synth-gdb_top SYNTH_DEFINES=GDB_REDUCED, design hierarchy in synth.log), because 109 real multipliers remain: 32 in gdb_bfm, 32 in gdb_fft_s, 16 in gdb_pfb_s, 8 each in gdb_pfb_a, gdb_fft_a and gdb_ingress, 4 in gdb_sw and 1 in gdb_mon. The inverse FFT alone needs four per stage after the first, so no set of dimensions that keeps every unit gets there, and the layout has to go unit by unit. Mapped onto ASAP7 by make netlist-synth it is 482,816 cells with 149 macros and 116,776 um2 on commit 52aed5a (figures above), and its slack was not measured. The generic gate count and the multiplier count come from an earlier RTL, before gdb_fdly, whose rotator adds nine multiplications at this configuration. |
