@@ -844,8 +844,8 @@ The analysis FFT pairs its stages as radix-2^2, so K must be an even power of
 two, and 64 is the smallest that leaves the corner turn and the cascade their
 slack. Commands, tables and registers keep their formats. A wload table still
 holds 16 weight words per slot, of which the tile uses the first four.
-ELEM_GAIN and ELEM_DELAY exist for elements 0 to 3 only, and an access to
-those of elements 4 to 15 returns SLVERR. The stored map and shadow words and
+ELEM_GAIN, ELEM_DELAY and ELEM_FDELAY exist for elements 0 to 3 only, and an
+access to those of elements 4 to 15 returns SLVERR. The stored map and shadow words and
 the error logs keep their full-size field positions. Because the
 sub-channel, bin and slot fields are narrower, a command naming a value past
 the reduced range is refused with BAD_FIELD, as a value past the full range
