@@ -307,7 +307,7 @@ elaboration of every build and lint holding a SECDED encoder or decoder (the
 beamformer, command and scrubber units, the top-level, reduced and chain
 builds, three proof twins and every mutant row of those units). The function
 now reads a local copy of the table, which holds the same value, and the
-Verilator step of the command unit build went from 43 s to 12 s.
+Verilator step of the command unit build (test-cmd) went from 43 s to 12 s.
 
 5. Proofs and mutants
 =====================
@@ -605,8 +605,8 @@ given in the following table.
      - make formal with the other files in ``FORMAL_EXCLUDE``
      - 61 s
 
-The whole 64-frame run took 967 s of CPU time at ``-O2`` in the release CI
-run of section 3.1, after a build of under 5 minutes. The two-frame figures and
+The whole 64-frame run took 967 s of CPU time at ``-O2`` in the CI run of
+the release, after a build of under 5 minutes. The two-frame figures and
 the one-tile build were not measured again after the parity form of the SECDED
 check bits (section 10). The other figures of this table were measured before
 the local SECDED table copy (section 4.4) and the object cache, and section 3.1

@@ -232,8 +232,8 @@ alone with the degraded flag. If the downstream tile holds TREADY low past the
 local FIFO, whole steps are dropped and counted. The degraded flag is ORed down
 the chain, and the tail counts degraded steps.
 
-The pairing rules are exact, so the C model and the testbench can predict
-every beat.
+The pairing rules are listed below. They are exact, so the C model and the
+testbench can predict every beat.
 
 .. list-table:: Cascade pairing rules
    :header-rows: 1
@@ -729,7 +729,7 @@ mon result blocks share the AXI4 write channels, each burst sent whole.
 ======================
 
 Counters are 32 bits, saturate, and are readable over AXI4-Lite. Their list is
-in the interface document.
+in the interface document. The action taken on each error is given below.
 
 .. list-table:: Error handling
    :header-rows: 1
@@ -781,8 +781,8 @@ counters count every word.
 8. Layout configuration
 =======================
 
-The whole tile synthesizes to about 1.26 million cells, so it is laid out at a
-reduced configuration of the same RTL. The define ``GDB_REDUCED`` selects it
+The whole tile synthesizes to about 1.3 million cells (make synth), so it is
+laid out at a reduced configuration of the same RTL. The define ``GDB_REDUCED`` selects it
 in gdb_pkg, in the C model and in the testbench, and no unit is copied or
 changed for it. Every rule of this datasheet holds with the reduced values in
 place of the full ones. The time base keeps its proportions: ten cycles per
@@ -844,8 +844,8 @@ The analysis FFT pairs its stages as radix-2^2, so K must be an even power of
 two, and 64 is the smallest that leaves the corner turn and the cascade their
 slack. Commands, tables and registers keep their formats. A wload table still
 holds 16 weight words per slot, of which the tile uses the first four.
-ELEM_GAIN and ELEM_DELAY exist for elements 0 to 3 only, and an access to
-those of elements 4 to 15 returns SLVERR. The stored map and shadow words and
+ELEM_GAIN, ELEM_DELAY and ELEM_FDELAY exist for elements 0 to 3 only, and an
+access to those of elements 4 to 15 returns SLVERR. The stored map and shadow words and
 the error logs keep their full-size field positions. Because the
 sub-channel, bin and slot fields are narrower, a command naming a value past
 the reduced range is refused with BAD_FIELD, as a value past the full range
