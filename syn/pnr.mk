@@ -83,15 +83,17 @@ PNR_TOP_gdb_fft_s.comm7 := gdb_fft_s_comm Delay 128
 
 # Core utilization in percent where the default does not fit. gdb_ctrn holds
 # 32 small macros and gdb_bfm.tables 60 beside few cells, so their macros and
-# halos would fill most of the core. gdb_pfb_s.core holds 19 macros beside
-# 2,520 cells, among them the register file macro of the feeder FIFO
-# (33.6 um tall), and the two register file macros of gdb_fft_s.comm7 also
-# need a core taller than the default gives. gdb_pfb_s.rot and three gdb_cmd pieces have more port
+# halos would fill most of the core. gdb_pfb_s.core holds 19 macros of
+# 17,100 um2 beside about 900 um2 of cells, and the two register file macros
+# of gdb_fft_s.comm7 need a core taller than the default gives. At 10% the
+# core of gdb_pfb_s.core was 420 um wide and the detailed router took 15 GB,
+# so it gets 25%, a core of about 70,000 um2 that still holds its macros
+# with their halos (about 30,000 um2). gdb_pfb_s.rot and three gdb_cmd pieces have more port
 # bits than their die edge at the default has pin slots (one per two tracks),
 # and gdb_cmd.sweep, of about 120 cells, would get a core of 6 um by 6 um.
 PNR_UTILIZATION_gdb_ctrn        := 20
 PNR_UTILIZATION_gdb_bfm.tables  := 25
-PNR_UTILIZATION_gdb_pfb_s.core  := 10
+PNR_UTILIZATION_gdb_pfb_s.core  := 25
 PNR_UTILIZATION_gdb_fft_s.comm7 := 20
 PNR_UTILIZATION_gdb_pfb_s.rot   := 15
 PNR_UTILIZATION_gdb_cmd.regs    := 25
