@@ -88,9 +88,10 @@ PNR_TOP_gdb_fft_s.comm7 := gdb_fft_s_comm Delay 128
 # of gdb_fft_s.comm7 need a core taller than the default gives. At 10% the
 # core of gdb_pfb_s.core was 420 um wide and the detailed router took 15 GB,
 # so it gets 25%, a core of about 70,000 um2 that still holds its macros
-# with their halos (about 30,000 um2). gdb_pfb_s.rot and three gdb_cmd pieces have more port
-# bits than their die edge at the default has pin slots (one per two tracks),
-# and gdb_cmd.sweep, of about 120 cells, would get a core of 6 um by 6 um.
+# with their halos (about 30,000 um2). gdb_pfb_s.rot and three gdb_cmd
+# pieces have more port bits than their die edge at the default has pin slots
+# (one per two tracks), and gdb_cmd.sweep, of about 120 cells, would get a
+# core of 6 um by 6 um.
 PNR_UTILIZATION_gdb_ctrn        := 20
 PNR_UTILIZATION_gdb_bfm.tables  := 25
 PNR_UTILIZATION_gdb_pfb_s.core  := 25
