@@ -8,7 +8,7 @@ FORMAL_BUILD  := $(BUILD)/formal
 FORMAL_EXCLUDE ?=
 FORMAL_SBY    := $(filter-out $(addprefix $(GDB_ROOT)/formal/,$(FORMAL_EXCLUDE)), \
                    $(sort $(wildcard $(GDB_ROOT)/formal/*.sby)))
-FORMAL_SVA    := fifo secded ctrn sw csc csc_order own bank
+FORMAL_SVA    := fifo secded ctrn sw csc csc_order own bank cal
 
 # Checks that fail or stay undecided on the current RTL, each with a line in
 # the README's known issues. They are reported and leave the target passing,
@@ -57,6 +57,24 @@ formal:
 	test $$failed -eq 0
 
 # -----------------------------------------------------------------------------
+# One proof file: make formal-<name> runs every task of formal/gdb_<name>.sby
+# -----------------------------------------------------------------------------
+formal-%:
+	@mkdir -p $(FORMAL_BUILD)
+	@rm -rf $(FORMAL_BUILD)/gdb_$*_* $(FORMAL_BUILD)/gdb_$*
+	@cd $(GDB_ROOT)/formal && $(SBY) -f --prefix $(FORMAL_BUILD)/gdb_$* gdb_$*.sby \
+	  > $(FORMAL_BUILD)/gdb_$*.log 2>&1; true
+	@failed=0; tasks=$$($(SBY) --dumptasks $(GDB_ROOT)/formal/gdb_$*.sby); \
+	names=$$(for task in $$tasks; do echo gdb_$*_$$task; done); \
+	for name in $${names:-gdb_$*}; do \
+	  status=$$(cut -d' ' -f1 $(FORMAL_BUILD)/$$name/status 2>/dev/null); \
+	  status=$${status:-ERROR}; \
+	  [ "$$status" = PASS ] || failed=$$((failed + 1)); \
+	  printf '%-32s %s\n' $$name $$status; \
+	done; \
+	test $$failed -eq 0
+
+# -----------------------------------------------------------------------------
 # SVA twins: each harness under random drive for a few thousand cycles
 # -----------------------------------------------------------------------------
 FORMAL_SVA_SRC_fifo      := formal/gdb_fifo_formal.sv
@@ -67,6 +85,7 @@ FORMAL_SVA_SRC_csc       := -f rtl/csc/csc.f formal/gdb_csc_formal.sv
 FORMAL_SVA_SRC_csc_order := -f rtl/csc/csc.f formal/gdb_csc_formal.sv
 FORMAL_SVA_SRC_own       := -f rtl/cmd/cmd.f -f rtl/bfm/bfm.f -f rtl/sw/sw.f formal/gdb_own_formal.sv
 FORMAL_SVA_SRC_bank      := -f rtl/cmd/cmd.f -f rtl/bfm/bfm.f formal/gdb_bank_formal.sv
+FORMAL_SVA_SRC_cal       := -f rtl/ingress/ingress.f rtl/cmd/gdb_cmd_cal.sv formal/gdb_cal_formal.sv
 
 formal-sva:
 	@mkdir -p $(FORMAL_BUILD)/sva
