@@ -313,9 +313,10 @@ Verilator step of the command unit build went from 43 s to 12 s.
 =====================
 
 make formal runs at most one proof file per core (``FORMAL_JOBS``) and make
-mutants one test per core (``MUTANT_JOBS``, at most four). The cascade
-progress, bank change and ownership proofs close in the times given in the
-following table.
+mutants one test per core (``MUTANT_JOBS``, at most four). make formal-<name>
+runs every task of one proof file, ``formal/gdb_<name>.sby``, and fails unless
+each task passes. The cascade progress, bank change, ownership and calibration
+proofs close in the times given in the following table.
 
 .. list-table:: Proof times (make formal)
    :header-rows: 1
@@ -332,6 +333,10 @@ following table.
    * - feeder bin ownership (``formal/gdb_own.sby``)
      - induction at depth 2 with bitwuzla, at the reduced configuration
      - two to four minutes
+   * - calibration adoption (``formal/gdb_cal.sby``)
+     - induction at depth 2, and a cover task to depth 24 that reaches every
+       outcome within 7 cycles
+     - about 10 s and 20 s (16 s for make formal-cal)
 
 The proofs' wall-clock limits (20 to 50 minutes) and the mutants' limit of an
 hour per build and run are set far above these times, because CI can run on

@@ -613,6 +613,23 @@ task is named by its .sby file and, where the file has tasks, the task.
    * - gdb_bank_preset
      - the same with a preset allowed in the cycle of a decision point
      - bounded, no failure to depth 12
+   * - gdb_cal_prove
+     - the CAL_ADOPT outcomes and the judgement of a pending adoption at a
+       frame start (interface section 2.5): the active set changes only at an
+       adoption and to the standby set, the set bit toggles once per adoption
+       and tags the vectors from the frame that starts, at most one adoption
+       is pending, a write while pending or in flight is refused with CAL_BUSY
+       and changes nothing, a named frame already past ends LATE and is never
+       adopted, a preset, a disable or a reset cancels a pending adoption, a
+       NEXT adoption is taken at the first frame start, and CAL_STATUS,
+       CAL_DONE, CAL_ERROR and FRAME_COUNT follow the rules
+     - unbounded (induction at depth 2)
+   * - gdb_cal_cover
+     - every outcome is reached: adopted at once, at a named frame and at the
+       next frame start, LATE at the write and at a frame start, cancelled by
+       preset and by disable, CAL_BUSY while in flight, and IN_FLIGHT cleared
+       by the first sample of the new set
+     - cover, all reached within 7 cycles
 
 The three cascade proofs share one harness, gdb_csc_formal.sv, whose
 parameters select the step checks, the progress bound or the marked beat.
@@ -640,6 +657,17 @@ presets and every response are free, ENABLE is modelled as the register that
 waits for a command taken while disabled, and a wload is checked while
 gdb_cmd_exec waits for its fetch.
 
+The calibration harness joins gdb_ingress and gdb_cmd_cal at full size as
+gdb_cmd and gdb_top connect them. CAL_ADOPT writes, CAL_FRAME, ENABLED,
+PRESET_ARM and FRAME_PRESET, the standby set, the element streams, the fine
+delay output and the reset are free. The harness holds the adoption rules as a
+model of its own and checks the status, the outcome pulses and the active set
+against it. A write in the cycle of a frame start is judged after that frame
+start. No CAL_ADOPT write comes in the first cycle with ENABLED low, which the
+register port cannot give (a CTRL write clears ENABLED, and the port applies
+one write in two cycles). Without that limit the proof fails: such a write is
+judged as enabled and ends CANCELLED instead of adopted at once.
+
 Every harness also runs as a concurrent-assertion twin in Verilator (make
 formal-sva), driven at random by a testbench of its own. The twins are listed
 below with the tasks whose harness they drive.
@@ -666,11 +694,16 @@ below with the tasks whose harness they drive.
      - gdb_own
    * - gdb_bank_formal_tb
      - gdb_bank_prove and gdb_bank_preset
+   * - gdb_cal_formal_tb
+     - gdb_cal_prove and gdb_cal_cover
 
 The twins of gdb_own and gdb_bank drive the same harnesses at random for
 about 8,000 and 100,000 cycles. Each twin failed on a planted fault in a copy
 of the RTL (BIN_OWNED never given, and a swap that leaves the active bank
-unchanged).
+unchanged). The gdb_cal twin runs 400,000 cycles with strobes every 8 to 60
+samples and a fine delay output 40 cycles behind the ingress. It failed on a
+preset that does not cancel and on an adoption taken while in flight, also
+with only its concurrent assertions left in the harness.
 
 make formal-eqy applies mutant m38 to a copy of gdb_cmd_fetch and proves the
 copy equal to the original with eqy. It is not part of make formal.
