@@ -459,6 +459,10 @@ module gdb_cal_formal
       status.set
   ));
 
+  SetInTagSva :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_ingress.issue |=> u_ingress.vtag_q.cal == status.set);
+
   OnePendingSva :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       status.pending |-> !cal_req.valid ##1 !cal_evt.accepted);
