@@ -187,6 +187,9 @@ the make command line.
    * - NETLIST_TB_BLD
      - ``build/netlist/top``
      - build folder of the netlist testbench
+   * - NETLIST_CELLS_IN
+     - ``build/netlist/synth/gdb_top.v``
+     - netlist whose cell types make netlist-cells checks
 
 3. CI script
 ============
@@ -529,6 +532,26 @@ the models of ``dv/macros``. The conversion fails if a cell is left or an
 output is undriven because its Liberty function is missing. Verilator has no
 X, so there every flop and RAM word starts from a random value
 (``+verilator+rand+reset+2``), and the X check is left to Icarus.
+
+8.4 Cell functions
+------------------
+
+make netlist-cells checks the cell functions that ``syn/flatten.tcl`` takes
+from the Liberty files against the Verilog models of the platform, which
+netlist-x simulates. ``syn/cell_check.py`` lists every cell type of the
+synthesized netlist, runs flatten.tcl itself on one wrapper per type and
+simulates each converted cell beside its model in Icarus, in a bench written
+to ``build/netlist/cells``. Every output is compared, X included.
+
+A combinational cell gets every input combination. A flop gets 400 clock
+cycles of random data, with its set and reset pins asserted at random. Only
+one of these pins changes at a time, because the model resolves a
+simultaneous release of set and reset in the order of evaluation, where the
+Liberty function defines no result. A cell that is missing from the Liberty
+files or the models, whose pins differ between them, or whose set or reset
+is not a single pin fails the check. A mismatch fails it as well, and is
+listed with the cell and its inputs. ``NETLIST_CELLS_IN`` names another
+netlist. The check needs ``FLOW_HOME`` and is not part of CI.
 
 9. CPU time
 ===========

@@ -955,6 +955,10 @@ outside CI are not part of the README's test command.
    * - netlist-test
      - netlist-x and the single, commit and sched-driver tests at the reduced
        configuration on the netlist, outside CI
+   * - netlist-cells
+     - the Liberty function of every cell type of the netlist, as
+       ``syn/flatten.tcl`` converts it, against the platform's cell model in
+       Icarus, outside CI
 
 6. Cases not simulated
 ======================

@@ -140,7 +140,7 @@ PNR_FLOW = $(ORFS) WORK_HOME=$(PNR_DIR)/$(1) DESIGN_NAME=$(call pnr_top,$(1)) \
   $(if $(PNR_HOLD_MARGIN_$(1)),HOLD_SLACK_MARGIN=$(PNR_HOLD_MARGIN_$(1))) \
   $(if $(PNR_HALO_$(1)),MACRO_PLACE_HALO="$(PNR_HALO_$(1))")
 
-.PHONY: pnr netlist-test netlist-synth netlist-flat netlist-x netlist-single
+.PHONY: pnr netlist-test netlist-synth netlist-flat netlist-x netlist-single netlist-cells
 
 # -----------------------------------------------------------------------------
 # Layout
@@ -234,6 +234,19 @@ netlist-x: netlist-synth
 	cd $(NETLIST_X_BLD) && /usr/bin/time -v -o run_time.txt $(VVP) -n xreset.vvp > run.log; \
 	  status=$$?; cat run.log; \
 	  test $$status -eq 0 && grep -q '^PASS' run.log && ! grep -q '^FAIL' run.log
+
+# Each cell type of the netlist as flatten.tcl converts it, simulated beside
+# the platform model that netlist-x uses. NETLIST_CELLS_IN names another
+# netlist.
+NETLIST_CELLS_BLD := $(NETLIST_DIR)/cells
+NETLIST_CELLS_IN  ?= $(NETLIST_V)
+
+netlist-cells: $(NETLIST_CELLS_IN) $(GDB_ROOT)/syn/flatten.tcl
+	mkdir -p $(NETLIST_CELLS_BLD)
+	YOSYS=$(YOSYS) IVERILOG=$(IVERILOG) VVP=$(VVP) \
+	  python3 $(GDB_ROOT)/syn/cell_check.py $(NETLIST_CELLS_IN) $(NETLIST_CELLS_BLD) \
+	  $(CELL_MODELS) > $(NETLIST_CELLS_BLD)/summary.txt; \
+	  status=$$?; cat $(NETLIST_CELLS_BLD)/summary.txt; exit $$status
 
 # Verilator turns every instance of the ASAP7 cell models into a module
 # instance of its own, and on the whole tile it ran out of time before writing

@@ -28,7 +28,7 @@ PLAN = ROOT / "doc/test_plan.rst"
 README = ROOT / "README.md"
 CHECKS = ("lint", "lint-tb", "elab", "formal", "formal-sva", "formal-eqy", "mutants",
           "coverage", "coverage-report", "synth", "pnr", "netlist-x", "netlist-single",
-          "netlist-test")
+          "netlist-test", "netlist-cells")
 POINT = re.compile(r"``(u_cov_[A-Za-z0-9_.\[\]]+)``")
 
 
