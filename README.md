@@ -241,7 +241,8 @@ targets are those of the requirements.
 | Conversion of that netlist for Verilator, every cell replaced by its Liberty function | none set | 3.6 minutes, 4.9 GB peak memory, 78 MB of Verilog, on commit 52aed5a | `make netlist-flat` (not in CI) |
 | Verilator model of the converted netlist with the top-level testbench | none set | Verilator 15.3 minutes at 8.1 GB peak memory, then the C++ compile at -O0 in 14.7 minutes at 2.7 GB, on commit 52aed5a on the loaded machine | `make netlist-single` (not in CI) |
 | Reduced gdb_top netlist against the C model, tests single, commit and sched-driver | every feeder sample and counter as modelled | on commit 52aed5a: single passed, 38,422 cycles, 52 feeder steps and 13,312 samples, 5.5 minutes in 51 MB. commit passed, 48,543 cycles, 52 feeder steps and 13,312 samples, 5.4 minutes in 51 MB. sched-driver passed, 100,118 cycles, 264 feeder steps and 67,584 samples, 9.6 minutes. The whole of make netlist-test took 77 minutes on the loaded machine | `make netlist-test` (not in CI) |
-| Planted fault in a copy of the converted netlist, bit 0 of feed_tdata_o stuck at 0, test single | the test fails | on the netlist of the RTL before the upstream absent rule of gdb_csc, the shared FFT input stage and the parity form of the SECDED check bits: failed with 6,193 errors, the first at feeder step 2 sample 208 (seen (0,0), expected (1,0) from the model), make stopped with an error. Not run again on the netlist of commit 52aed5a, because its own Verilator build of about 30 minutes and 8 GB did not fit beside CI and a layout in the time left | `make netlist-single` with `NETLIST_TB_BLD` and `NETLIST_TB_SRC` on the copy (not in CI) |
+| Planted fault in a copy of the converted netlist, bit 0 of feed_tdata_o stuck at 0, test single | the test fails | on the netlist of commit 52aed5a (the RTL of this release), with the one flop that drives the bit given a constant 0 in a copy (one changed line): failed with 6,253 errors over 38,422 cycles, the same cycle count as the passing run, the first at feeder step 2 sample 198 (seen (0,0), expected (1,0) from the model), and make stopped with an error. Its own Verilator build took 11 minutes at 8.1 GB and the compile 9 minutes | `make netlist-single` with `NETLIST_TB_BLD` and `NETLIST_TB_SRC` on the copy (not in CI) |
+| Converted cell functions against the platform's cell models, every cell type of the reduced gdb_top netlist | every type equal | 79 of 79 types equal (77 combinational at every input combination, 2 flop types over 400 random clocked cycles with set and reset) on the netlist of commit 52aed5a, 17 s. Three faults planted in the converted output were each reported | `make netlist-cells` (not in CI) |
 | Control outputs of the reduced gdb_top netlist known after reset, Icarus from X | every control output known after reset | all 15 known from the last reset cycle on, 6,015 samples (15 outputs over 401 cycles), on commit 52aed5a. Compile 1.2 minutes in 5.4 GB, run 2.5 minutes in 2.0 GB | `make netlist-x` (not in CI) |
 | Cells per piece of gdb_pfb_s at the reduced configuration, flow synthesis, and the worst setup slack of each piece at 3.125 ns, slow corner, before placement | at most 40,000 cells per piece, 0 ps or more | gdb_pfb_s.core 3,307 cells with 19 macros (ten 256 x 128 history RAMs, eight 256 x 32 coefficient RAMs, the 128 x 64 feeder FIFO), +1,727 ps, on commit af6655c with the coefficient write registers; gdb_pfb_s.rot 3,391 cells, +1,789 ps; gdb_pfb_s.sum_re and gdb_pfb_s.sum_im 19,458 cells each, +709 ps from a tap input port through a multiplier, on commit 418bcc0. Whole, gdb_pfb_s synthesizes to 45,514 cells (+1,486 ps, commit af6655c), with every array past 3,072 bits already on macros and its 16 multipliers at 18 x 18 bits, so it is laid out by sub-module | `make pnr-synth-gdb_pfb_s.core`, `pnr-synth-gdb_pfb_s.rot`, `pnr-synth-gdb_pfb_s.sum_re`, `pnr-synth-gdb_pfb_s.sum_im`, `pnr-synth-gdb_pfb_s` (not in CI) |
 | Layout of gdb_csc at the reduced configuration, 3.125 ns, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 8,094 cells and 8 macros synthesized, 9,560 cells placed, 0 unrouted nets, 0 DRC violations; setup +789.5 ps (WC) and +932.9 ps (BC), hold +15.9 ps and +22.0 ps, reset recovery +1,862.5 ps and +1,985.5 ps, removal +39.9 ps and +80.4 ps; synthesis 51 s and layout 90 minutes at 4.1 GB peak on a loaded machine, on the RTL with the upstream absent rule and before the reset of its beat registers | `make pnr-gdb_csc` (not in CI) |
@@ -274,7 +275,7 @@ missed target with its best figure, or a weakness found by tests or review.
 | Layout by sub-module | limitation | gdb_cmd, gdb_pfb_s, gdb_bfm and gdb_fft_s are over the cell limit at the reduced configuration, so each is laid out as pieces of one sub-module instance (Goderich-DBF build and run, section 7.1). The logic of their own files is in no layout, and neither are gdb_cmd_cal and gdb_cmd_axi (the memory port's read arbitration, read-data routing and stats block timing), apart from gdb_cmd.wr. By the difference of the counts in Layout configuration that is 2,777 cells of gdb_bfm (stage registers, output logic and the SECDED decoders of the tables), while the pieces of gdb_cmd and gdb_fft_s add up to more cells than the unit synthesized whole. gdb_pfb_s keeps every register, RAM and FIFO in gdb_pfb_s_core, so only wiring and the flush inverter are left out of its pieces. A path that crosses a piece boundary is timed against the port constraints only, and the two dot products of gdb_bfm share one layout. |
 | Unit boundary hold | weakness | The minimum input delay of a unit (150 ps) assumes the partner flop sits behind a clock tree of about 100 ps insertion delay, as in these layouts. Hold across unit boundaries is only as good as that assumption until the units are placed together. |
 | Macro timing views | weakness | The fakeram and fakeregfile macros have one timing view, which both the slow and the fast corner use. |
-| make netlist-test | limitation | The netlist of the whole reduced gdb_top runs against the C model in three tests only, the single, commit and sched-driver tests that the RTL also runs at the reduced configuration (figures above). Verilator could not take the netlist with the ASAP7 cell models of the platform (one module instance per cell, still converting after 40 minutes at 6.7 GB), so `syn/flatten.tcl` first replaces every cell by its function from the slow-corner Liberty files. That those functions agree with the cell Verilog models that netlist-x uses was not checked cell by cell. One planted fault was run on the netlist (a stuck output bit, figures above), and the power of these tests to find subtler faults rests on the RTL mutants. A full run takes about an hour on a loaded machine before the first test (synthesis, conversion, Verilator and compile) and about 21 minutes more for the three tests, and the model is compiled at -O0. Before the whole tile, the hierarchical gdb_csc and gdb_ctrn netlists were converted on their own with the whole unit flattened, and each passed the single test with the other units as RTL (`NETLIST_TB_SRC`). The netlist of the whole tile, its X check and its three tests (figures above) were made on commit 52aed5a, whose RTL is the shipped RTL. The unit netlists of gdb_csc and gdb_ctrn and the planted fault were run on an earlier RTL and not repeated. |
+| make netlist-test | limitation | The netlist of the whole reduced gdb_top runs against the C model in three tests only, the single, commit and sched-driver tests that the RTL also runs at the reduced configuration (figures above). Verilator could not take the netlist with the ASAP7 cell models of the platform (one module instance per cell, still converting after 40 minutes at 6.7 GB), so `syn/flatten.tcl` first replaces every cell by its function from the slow-corner Liberty files. `make netlist-cells` compares the converted function of each of the 79 cell types of that netlist with the platform's cell Verilog model (every input combination, and 400 random clocked cycles for the two flop types) and finds them equal. It changes one of the set and reset pins of DFFASRHQNx1 at a time, because the model settles a release of both in the same instant in simulator order where the Liberty function leaves it undefined. Every instance of that flop ties one of the two pins, so the case does not arise in the netlist. One planted fault was run on the netlist (a stuck output bit, figures above), and the power of these tests to find subtler faults rests on the RTL mutants. A full run takes about an hour on a loaded machine before the first test (synthesis, conversion, Verilator and compile) and about 21 minutes more for the three tests, and the model is compiled at -O0. Before the whole tile, the hierarchical gdb_csc and gdb_ctrn netlists were converted on their own with the whole unit flattened, and each passed the single test with the other units as RTL (`NETLIST_TB_SRC`). The netlist of the whole tile, its X check and its three tests (figures above) were made on commit 52aed5a, whose RTL is the shipped RTL. The unit netlists of gdb_csc and gdb_ctrn were run on an earlier RTL and not repeated. |
 | Netlist tests that probe the RTL | limitation | In a netlist build (`GDB_NETLIST`) the probes of the beamformer, the enable and the scrubber row are left out. test-top-casc-disable, -tail-disable, -scrub-table and -scrub-swap then fail as soon as they need a probe, the edge and cycle tests find no step timing, and the beamformer timing print stays zero. |
 | Unwritten RAM words in the X check | weakness | The macro models fill every word with random values at time zero, so netlist-x cannot see an X read from a word that was never written. Its 15 outputs are checked with every input idle, for 400 cycles after reset. |
 | Lane enabled in mid-run | weakness | The lane joins alignment only at the next realignment. |
