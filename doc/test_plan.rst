@@ -146,6 +146,12 @@ The units with the hardest internal behaviour have testbenches of their own.
      - prototypes
      - the prototypes of ``dv/tests/cases`` designed again and compared with
        the committed tables, outside make test
+   * - test-py-scenarios
+     - scenario generators
+     - the accuracy scenario with and without fine delays, the one-tile
+       fractional delay scenario and the fine delay alignment scenario of
+       ``dv/tests/cases`` written again by their generators into the build
+       folder and compared with the committed files, line by line
    * - test-regs
      - register header
      - register offsets, array strides and lengths, every reset value the

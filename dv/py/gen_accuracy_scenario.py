@@ -12,6 +12,7 @@ with a negative gain, and a sidelobe beam.
 With --fine-delay it writes dv/tests/cases/accuracy_fdly_scenario.txt, the
 same scenario with a fine delay on every element (fdelay records) and each
 element's input advanced by that delay, so the fine delays realign the array.
+--out-dir writes the file into another folder under the same name.
 """
 
 import argparse
@@ -70,8 +71,11 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--fine-delay", action="store_true",
                         help="write the scenario with fine delays")
+    parser.add_argument("--out-dir", default=CASES,
+                        help="folder of the scenario file (default dv/tests/cases)")
     args = parser.parse_args()
-    out_file = FDLY_FILE if args.fine_delay else OUT_FILE
+    out_file = os.path.join(args.out_dir,
+                            os.path.basename(FDLY_FILE if args.fine_delay else OUT_FILE))
     fdelay = fine_delays() if args.fine_delay else np.zeros(NUM_ELEM, dtype=np.int64)
 
     rng = np.random.default_rng(SEED)

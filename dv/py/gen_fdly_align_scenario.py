@@ -9,9 +9,11 @@ element by a fraction of a sample, so each tone reaches element e with the
 phase of that delay, computed in double precision. The fine delays that
 cancel the link delays are given per element, and every slot selects one
 element on one sub-channel, so each beamlet carries one element's
-sub-channel sample.
+sub-channel sample. --out-dir writes the file into another folder under the
+same name.
 """
 
+import argparse
 import os
 import sys
 
@@ -41,6 +43,10 @@ GRID_JITTER = 0.25
 
 
 def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--out-dir", default=fdly_tones.CASES,
+                        help="folder of the scenario file (default dv/tests/cases)")
+    args = parser.parse_args()
     rng = np.random.default_rng(SEED)
     elems = gf.ELEM_PER_TILE
     grid = rng.integers(-GRID_SPREAD, GRID_SPREAD + 1, size=elems)
@@ -59,7 +65,7 @@ def main():
             lines.append(f"slot {slot} {c % gf.USER_K} {slot} {SLOT_GAIN}")
             lines.append(f"weight {slot} {e} {WEIGHT} 0")
     lines += fdly_tones.fdelay_lines(fdelay)
-    fdly_tones.write(OUT_FILE, lines)
+    fdly_tones.write(os.path.join(args.out_dir, os.path.basename(OUT_FILE)), lines)
 
 
 if __name__ == "__main__":

@@ -19,7 +19,8 @@ without the advance and without fine delays.
 --check leaves the file alone. It confirms that the committed file is what
 the script writes, then runs the double model on it to confirm that the fine
 delays realign the tones and that the output without them misses the
-reference by far.
+reference by far. --out-dir writes the file into another folder under the
+same name.
 """
 
 import argparse
@@ -138,10 +139,12 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--check", action="store_true",
                         help="check the committed scenario instead of writing it")
+    parser.add_argument("--out-dir", default=fdly_tones.CASES,
+                        help="folder of the scenario file (default dv/tests/cases)")
     args = parser.parse_args()
     lines = scenario_lines()
     if not args.check:
-        fdly_tones.write(OUT_FILE, lines)
+        fdly_tones.write(os.path.join(args.out_dir, os.path.basename(OUT_FILE)), lines)
         return 0
     name = os.path.relpath(OUT_FILE, fdly_tones.ROOT)
     with open(OUT_FILE) as handle:
