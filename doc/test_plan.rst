@@ -495,6 +495,25 @@ model. The step counts below are steps of 1,280 cycles.
        feeder, which the test reads as the 24 steps of the analysis
        prototype plus the 24 transforms that the synthesis commutator sums.
        Both counts are printed
+   * - test-top-fdly-settle-fine
+     - the runs of test-top-fdly-settle with a second set that keeps every
+       gain and integer delay of the first and changes only the fine
+       delays, each output against the second C model with the same limits
+       of 24 steps at the cascade output and 48 at the feeder, both counts
+       printed
+   * - test-top-cal-disable
+     - head of two. A NEXT adoption at the acquisition start and a named
+       frame in a running acquisition are each ended by a CTRL write that
+       clears ENABLE while a read has just shown IN_FLIGHT, the first before
+       sample 127 of step 0 is accepted and the second after it. With
+       ENABLED read clear, IN_FLIGHT must read clear and the outcome must
+       stay OK with the new ACTIVE_SET, CAL_DONE raised by the adoption and
+       CAL_ERROR clear. A CAL_ADOPT written after the reads, and in the
+       second case as the very next access after the disable, must be
+       adopted at once (OK, ACTIVE_SET toggled, neither pending nor in
+       flight, CAL_DONE). Counters 38 to 40 must stay zero, and the run on
+       the set of that CAL_ADOPT is checked beat by beat, with every
+       counter, against the model
    * - test-top-reduced-single, test-top-reduced-commit,
        test-top-reduced-sched-driver
      - the same tests of single, commit and sched-driver at the reduced

@@ -525,8 +525,10 @@
     end
   endtask
 
-  // Old set adopted while disabled, the new set adopted at the second frame
-  task automatic settle_run(input bit tail);
+  // Old set adopted while disabled, the new set adopted at the second frame.
+  // With fine_only set the new set differs from the old in the fine delays
+  // alone.
+  task automatic settle_run(input bit tail, input bit fine_only = 1'b0);
     int unsigned frame;
     int steps = StepsPerFrame + SettleSteps;
     string what = tail ? "feeder" : "cascade";
@@ -539,7 +541,7 @@
     cal_standby(1);
     cal_adopt();
     cal_expect(StOk, 0, 1, {what, ": old set adopted while disabled"});
-    cal_standby(2);
+    cal_standby(2, fine_only);
     tb_ref_start();
 
     frame = tb_model_next_frame();
@@ -561,15 +563,163 @@
     settle_run(1'b1);
   endtask
 
+  // Gains and integer delays of both sets equal, fine delays changed
+  task automatic test_fdly_settle_fine();
+    watchdog = 4_000_000;
+    settle_run(1'b0, 1'b1);
+    settle_run(1'b1, 1'b1);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // cal-disable: an adoption in flight ended by a disable
+  // ---------------------------------------------------------------------------
+  // Clears ENABLE as soon as a read shows the adoption taken and in flight.
+  // Returns the cycle of that read (0 when it was not seen) and the cycle of
+  // the write response.
+  task automatic disable_in_flight(input string what, output longint seen_at,
+                                   output longint off_at);
+    int unsigned data;
+    longint t0 = cycle;
+    seen_at = 0;
+    off_at  = 0;
+    while (cycle - t0 < 2 * StepCycles) begin
+      srv_read(RegCalStatus, data);
+      if (data[CalPending]) continue;
+      if (data[CalInFlight]) seen_at = cycle;
+      break;
+    end
+    $display("[%0d] %s: CAL_STATUS %03h before the disable", cycle, what, data & 'h7FF);
+    if (seen_at == 0) begin
+      fail($sformatf("%s: IN_FLIGHT not seen before the disable, CAL_STATUS %03h", what,
+                     data & 'h7FF));
+    end
+
+    // disable
+    dp_enabled = 1'b0;
+    drv_wr(RegCtrl, 0);
+    off_at = cycle;
+    tb_model_disable();
+    u_lanes.lanes_halt();
+  endtask
+
+  // ENABLED clear, so IN_FLIGHT clear, and the adoption's outcome kept
+  task automatic disabled_expect(input int code, input bit set, input string what);
+    int unsigned data;
+    srv_read(RegStatus, data);
+    if (data[StatusEnabled]) fail($sformatf("%s: ENABLED still set", what));
+    srv_read(RegCalStatus, data);
+    $display("[%0d] %s: STATUS.ENABLED clear, CAL_STATUS %03h", cycle, what, data & 'h7FF);
+    if (data[CalInFlight]) fail($sformatf("%s: IN_FLIGHT set with ENABLED clear", what));
+    if ((tb_model_cal_status() & (1 << CalInFlight)) != 0) begin
+      fail($sformatf("%s: model IN_FLIGHT set with ENABLED clear", what));
+    end
+    cal_expect(code, 0, set, what);
+  endtask
+
+  // No CAL_ADOPT outcome counts as a refused, late or cancelled command
+  task automatic cal_commit_counters_zero(input string what);
+    int unsigned data;
+    int index[3] = '{int'(CntCmdRefused), int'(CntCmdLate), int'(CntCmdCancelled)};
+    foreach (index[i]) begin
+      reg_rd(RegCounter + 4 * index[i], data);
+      if (data != 0) fail($sformatf("%s: counter %0d reads %0d", what, index[i], data));
+    end
+  endtask
+
+  task automatic test_cal_disable();
+    int unsigned frame;
+    longint seen_at, off_at, lanes_at, input_end;
+    watchdog = 3_000_000;
+    position = 0;
+    chain_length = 2;
+    is_tail = 1'b0;
+    u_lanes.jitter_max = 0;
+    tb_init(position, chain_length, seed, StimRandom, 1500);
+    chip_reset();
+    chip_ready();
+    setup_chain();
+    setup_pfb();
+    setup_weights(0, 0, 0);
+    setup_maps(0, CalMaps);
+    reg_wr(RegIrqEnable, IrqCalBoth);
+
+    // NEXT at the acquisition start, disabled before sample 127 of step 0
+    cal_standby(1);
+    frame = tb_model_next_frame();
+    commit_enable(CalRunSteps, frame, 1'b0, 1'b1);
+    cal_adopt(1'b1);
+    cal_expect(StPending, 1, 0, "NEXT before the acquisition start");
+    cal_irq_expect(0, 0, "NEXT before the acquisition start");
+    commit_lanes(CalRunSteps, frame);
+    lanes_at = cycle;
+    disable_in_flight("acquisition start", seen_at, off_at);
+    $display("acquisition start: IN_FLIGHT read %0d and CTRL written %0d cycles after lane start",
+             seen_at - lanes_at, off_at - lanes_at);
+
+    // The first sample of the new set needs sample 127 of step 0
+    if (tb_steps_done() != 0) fail("acquisition start: step 0 complete before the disable");
+    disabled_expect(StOk, 1, "disabled in flight at the acquisition start");
+    cal_irq_expect(1, 0, "disabled in flight at the acquisition start");
+    cal_commit_counters_zero("disabled in flight at the acquisition start");
+
+    // The next CAL_ADOPT is taken at once
+    cal_standby(2);
+    reg_wr(RegCalFrame, frame + 7);
+    cal_adopt(1'b0);
+    disabled_expect(StOk, 0, "CAL_ADOPT after the disable");
+    cal_irq_expect(1, 0, "CAL_ADOPT after the disable");
+
+    // The cut acquisition numbered its frame at the strobe, before any step
+    // reached the model, so the next number is taken from there.
+    out_steps_due = out_steps_seen();
+    frame = frame + 1;
+    enable_and_run(CalRunSteps, frame);
+    finish_run(CalRunSteps);
+    expect_cal_sets(frame, 0, -1);
+    cal_expect(StOk, 0, 0, "run after the acquisition start case");
+    check_counters();
+
+    // A named frame in a running acquisition, disabled after sample 127 of
+    // its step 0, then CAL_ADOPT as the next access
+    cal_standby(3, 1'b1);
+    frame = tb_model_next_frame();
+    enable_and_run(StepsPerFrame + CalRunSteps, frame);
+    while (tb_steps_done() < 20) @(posedge clk);
+    cal_adopt_running(1'b0, frame + 1);
+    cal_expect(StPending, 1, 0, "named next frame");
+    while (tb_steps_done() <= StepsPerFrame) @(posedge clk);
+    disable_in_flight("named frame", seen_at, off_at);
+    cal_adopt(1'b1);
+    input_end = step_last_cycle[6'(StepsPerFrame%64)];
+    $display("named frame: IN_FLIGHT read %0d and CTRL written %0d cycles after sample 127",
+             seen_at - input_end, off_at - input_end);
+    disabled_expect(StOk, 0, "CAL_ADOPT right after the disable in flight");
+    cal_irq_expect(1, 0, "CAL_ADOPT right after the disable in flight");
+    cal_commit_counters_zero("CAL_ADOPT right after the disable in flight");
+    expect_cal_sets(frame, 0, -1);
+
+    // Run on the set of that CAL_ADOPT
+    out_steps_due = out_steps_seen();
+    frame = frame + 2;
+    enable_and_run(CalRunSteps, frame);
+    finish_run(CalRunSteps);
+    expect_cal_sets(frame, 0, -1);
+    cal_expect(StOk, 0, 0, "run after the named frame case");
+    if (cal_mixed_steps != 0) fail($sformatf("%0d steps mix both sets", cal_mixed_steps));
+    check_counters();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------------
   task automatic run_cal_test(input string name, output bit found);
     found = 1'b1;
     case (name)
-      "cal-rules":   `GDB_TB_TEST(test_cal_rules())
-      "fdly-align":  `GDB_TB_TEST(test_fdly_align())
-      "fdly-settle": `GDB_TB_TEST(test_fdly_settle())
-      default:       found = 1'b0;
+      "cal-rules":        `GDB_TB_TEST(test_cal_rules())
+      "fdly-align":       `GDB_TB_TEST(test_fdly_align())
+      "fdly-settle":      `GDB_TB_TEST(test_fdly_settle())
+      "fdly-settle-fine": `GDB_TB_TEST(test_fdly_settle_fine())
+      "cal-disable":      `GDB_TB_TEST(test_cal_disable())
+      default:            found = 1'b0;
     endcase
   endtask

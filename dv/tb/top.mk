@@ -89,6 +89,11 @@
 #   fdly-settle head of 2, then tail of 1, gain, delay and fine delay set
 #               adopted at the second frame, each output against a model
 #               on the new set from the start, 64 steps after the adoption
+#   fdly-settle-fine  the same with a new set that changes the fine delays
+#               alone
+#   cal-disable head of 2, adoptions at the acquisition start and at a named
+#               frame, each ended in flight by a disable, then CAL_ADOPT
+#               while disabled and a run on its set
 #   accuracy-fdly  accuracy with link delays and fine delays on all 112
 #               elements, accuracy_fdly_scenario.txt, then accuracy.py
 # +skew_mode=N, +casc_ready=N and +feed_ready=N in the run flags override the
@@ -117,7 +122,7 @@ TOP_NAMES  := single mid accuracy jitter onesub clip reset commit lanes mapecc \
               mon mon7 monrules stats \
               wgterr ports mon-head mon-mid mon-stall casc-disable mapzero \
               scrub-table scrub-swap buserr tail-disable tail-blip head-blip \
-              cal-rules fdly-align fdly-settle
+              cal-rules fdly-align fdly-settle fdly-settle-fine cal-disable
 TOP_BEACON := mon mon7 monrules mon-head mon-mid mon-stall
 
 # rebuild when any RTL file changes
