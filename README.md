@@ -226,6 +226,7 @@ targets are those of the requirements.
 | The same with a link delay of up to one sample on every element and the fine delays that cancel it, adopted on every tile | at most -60 dB | -78.6 dB | `make test` (test-top-accuracy-fdly) |
 | Phase and amplitude of 15 elements against element 0 at eight sub-channel centres, fractional link delays cancelled by adopted fine delays, measured on single-element beamlets of the chip | within 0.5 degrees and 0.05 dB | 0.186 degrees and 0.0076 dB (159 degrees without the fine delays) | `make test` (test-top-fdly-align) |
 | Steps after the frame start of an adoption in a running acquisition until every output equals a model that ran on the new calibration set from the start (datasheet section 3.8) | 24 at the cascade output, about 48 at the feeder (the test holds 48) | 23 at the cascade output, 44 at the feeder (43 on seed 2) | `make test` (test-top-fdly-settle) |
+| The same for a change of fine delay alone, gain and integer delay unchanged | as above (the datasheet gives no separate figure) | 0 at the cascade output, 22 at the feeder, on seeds 1 and 2. The rotation follows the analysis transform, so the cascade output takes the new set from the adoption on, and only the synthesis bank at the feeder settles | `make test` (test-top-fdly-settle-fine) |
 | Flatness of a 1 MHz channel over 0.906 MHz, double-precision model | 0.5 dB p-p | 0.001 dB p-p | `make test` (test-py) |
 | Flatness of a 4 MHz channel over 3.906 MHz, double-precision model | 0.5 dB p-p | 0.001 dB p-p | `make test` (test-py) |
 | Isolation of sub-channel k in k +- 2 and beyond, double-precision model | at least 55 dB | 92.1 dB | `make test` (test-py) |
@@ -296,10 +297,10 @@ missed target with its best figure, or a weakness found by tests or review.
 | Late limit cycle | weakness | The edge tests bracket the late limit in a window of five cycles. The cycle tests (test-top-sched-cycle-*) hit it exactly, on one seed, by timing the doorbell from two hierarchical probes of the beamformer instance (u_bfm.pos_o and u_bfm.sched_i in gdb_top), whose names come from the unit testbenches and are not given in the interface document. |
 | Cascade beat timing | weakness | The C model pairs cascade beats by their cycles, with the FIFO latencies of interface section 5 and the decision cycles of datasheet section 3.5, in test-top-sched-casc-lag and test-top-sched-casc-wait only (test plan, section 6). Both match the chip in every beat and in counter 31 (5,580 and 16,919 at the end). test-top-sched-casc-wait cuts eight upstream steps and returns each in the next step 64 cycles late. After cuts of 1,022, 1,023, 1,060 and 1,087 beats the returning step sends 66, 65, 28 and 1 local beats alone, as worked by hand from the 256-cycle window judged in every cycle, and the chip does the same. A beat 0 that leaves on the window in the 10 cycles before it would expire leaves after the return's first take, so there the window is checked by the model's unit tests only. Silent steps after a cut are also checked there only, and a disable inside the window is neither run nor modelled. The other tests pair by the untimed rules, counter 31 is not compared in test-top-sched-casc, and no lag is run with an upstream break, an overflow or backpressure. |
 | 64-frame run time | weakness | test-top-hitless simulates 21 M cycles of the full gdb_top. Its build is at `-O2`, and the run took 967 s of CPU time in the release CI run. A build with two Verilator threads (CHAIN1_THREADS=2) did not shorten test-top-hitless6 on a loaded machine: it had not finished after 30 minutes, where the one-thread build took 12.4 minutes of wall time with its build on a loaded machine, and it had used four times the CPU time. No run on an idle machine was made. |
-| Fine delay settling | limitation | test-top-fdly-settle measures the settling after an adoption in a running acquisition against a second C model that runs on the new set from the start (figures above). It changes gain, delay and fine delay together on a single tile, as head of two and as tail of one. A change of fine delay alone and a tile with upstream tiles are not run, because the second model cannot take an upstream chain. The feeder count varies with the data (44 steps on seed 1, 43 on seed 2), since the last differences are single samples at the ends of the prototype. |
+| Fine delay settling | limitation | test-top-fdly-settle measures the settling after an adoption in a running acquisition against a second C model that runs on the new set from the start (figures above). It changes gain, delay and fine delay together on a single tile, as head of two and as tail of one. test-top-fdly-settle-fine changes the fine delays alone on a single tile. A tile with upstream tiles is not run, because the second model cannot take an upstream chain. The feeder count varies with the data (44 steps on seed 1, 43 on seed 2), since the last differences are single samples at the ends of the prototype. |
 | Adoption cases at the top level | limitation | A CAL_ADOPT write that reaches the ingress in the cycle of a frame start is run in test-ingress only, because the ports do not show the cycle in which the ingress takes the strobe. The preset with an adoption pending is run on a single tile (test-top-cal-rules) and on the mid of a chain (test-top-chain-cal-preset), the reset on a single tile and on the head of a chain (test-top-chain-cal-reset). A reset of the mid or the tail of a chain is not run, because it drops the cascade TREADY of the tile before it, which the chain model does not cover, and the chain reset falls in the gap between steps. The C model has no in-flight window between steps, so test-top-cal-rules checks the CAL_BUSY refusal inside the IN_FLIGHT window against the interface rule and does not pass that write to the model. |
 | Calibration set bit | weakness | gdb_csc compares the one set bit of the upstream tag with its own. Every adoption toggles the bit, so adopting again on every tile of a split chain keeps it split (test-top-chain-cal-preset), and a tile reset to set 0 after the rest of the chain has adopted an even number of times looks matched to gdb_csc although its calibration differs. Software must set up a reset tile's calibration and adopt on that tile alone to join it. |
-| Fine delay test limits | weakness | The 0.05 dB amplitude limit of test-top-fdly-align cannot catch a fine delay fault, because the amplitude error is 0.0063 dB without fine delays and 0.0076 dB with them, so the phase limit carries that test. In test-top-cal-rules the C model judges a CAL_ADOPT written in a running acquisition by the chip's own FRAME_COUNT, and the expected status codes of the interface rules are checked beside it. IN_FLIGHT clearing on a disable is checked in test-cmd and test-cmd-cal only. No make target checks that gen_accuracy_scenario.py still reproduces the committed accuracy scenario with fine delays. |
+| Fine delay test limits | weakness | The 0.05 dB amplitude limit of test-top-fdly-align cannot catch a fine delay fault, because the amplitude error is 0.0063 dB without fine delays and 0.0076 dB with them, so the phase limit carries that test. In test-top-cal-rules the C model judges a CAL_ADOPT written in a running acquisition by the chip's own FRAME_COUNT, and the expected status codes of the interface rules are checked beside it. IN_FLIGHT clearing on a disable is checked at the top level by test-top-cal-disable, which reads IN_FLIGHT set before the disable only when the adoption was at the acquisition start. For an adoption at a named frame the specification gives no bound on the first sample of the new set, so IN_FLIGHT may already have cleared in the 3 cycles between its read and the disable. Interface 2.5 names no counter and no interrupt for a disable while IN_FLIGHT is set, and the test expects the status OK to stay and CAL_ERROR to stay clear, as the chip and the C model do. The C model numbers frames by the steps it is given, so after an acquisition cut before its first step ends gdb_tile_next_frame gives 0, where the chip's next frame is 1 (interface 2.1). test-top-cal-disable takes the number from the interface rule. test-py-scenarios regenerates the committed scenario files from their generators and compares them. |
 | Waived mutant | weakness | Row m38 of the mutant table survives its test and is waived as equivalent. eqy proves the mutated gdb_cmd_fetch equal to the original from reset (`make formal-eqy`, not in CI). |
 | Ownership proof size | limitation | gdb_own proves ownership at the reduced configuration (512 traffic slots, 512 bins) only. At full size (2,048 slots and bins) the same induction with bitwuzla had not finished after 25 minutes on a loaded machine, and with yices after 10. The reduced build has 9-bit bins in 11-bit map and shadow fields, where the full build has none to spare. |
 | Ownership and bank proofs | limitation | The ownership proof runs with the scrubber and ECC injection off, and with every RAM replaced by the harness's copies of two watched slots. A shadow read of any other slot is assumed to return a word whose bin neither watched slot holds, which is the property itself for that pair of slots. The bank proof proves the preset in the cycle of a decision point to depth 12 only, models the ENABLE register, and checks a wload while the command engine waits for its fetch, without the fetch itself. |
