@@ -97,8 +97,8 @@ the cascade adder, and from the switch to the synthesis bank, returns its step
 position, pipeline valids and queued step tags to their reset values at the
 end of the first cycle in which ENABLED is low. No output depends on the
 ping-pong halves and history bank pointers at that point. They keep their
-values, apart from the write half of the corner turn, which returns to 0. From the next
-cycle no beat of a dropped step leaves any unit, apart from the beat held on
+values, apart from the write half of the corner turn, which returns to 0.
+From the next cycle no beat of a dropped step leaves any unit, apart from the beat held on
 the cascade output (section 3.5) and the sample held on the feeder port
 (section 3.6). The first step after the next enable therefore starts at
 position 0 in every unit, as after a reset, and the disable leaves no trace in
