@@ -1213,6 +1213,35 @@ module tb_gdb_csc;
       finish_phase($sformatf("older step, skew %0d", older_skews[k]), steps.size(), 1, 0, 0, 0);
     end
 
+    // The upstream stops after beat 9 of step 10 and sends beat 0 of step 12
+    // next. It meets local beat 10, two steps ahead of it, and is discarded,
+    // so beat 10 waits out the limit and every later local beat counts.
+    steps.delete();
+    s = plain_step(980, 10);
+    s.fault = FaultCut;
+    s.fault_beat = 10;
+    steps.push_back(s);
+    s = plain_step(980, 11);
+    s.fault = FaultAbsent;
+    steps.push_back(s);
+    s = plain_step(980, 12);
+    s.fault = FaultCut;
+    s.fault_beat = 1;
+    s.skew = 10 - 2 * int'(StepCycles);
+    steps.push_back(s);
+    run_phase("two steps ahead", steps, RoleMid, 1, 1);
+    begin
+      key_t ahead;
+      ahead = make_key(CascFrameW'(980), StepW'(12), 0);
+      ref_up.delete(ahead);
+      ref_mode[ahead] = ModeAlone;
+      // No upstream beat 0 follows step 12, so only the cut of step 10 counts
+      exp_beat_err--;
+      exp_alone++;
+      exp_alone_min++;
+    end
+    finish_phase("upstream two steps ahead", steps.size(), 1, 0, 0, 0);
+
     // Calibration sets split across a frame start. The upstream tile adopts
     // a frame early, then the local tile adopts and the upstream misses it.
     // Split steps count once, the broken one only while it still pairs.
