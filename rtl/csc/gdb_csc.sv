@@ -40,6 +40,7 @@ module gdb_csc
   // skew budget. It is dropped like a stale one, so a bad tag on an upstream
   // first beat never blocks the FIFO head.
   localparam int unsigned FarSteps = 2;
+  localparam int unsigned StepKeyW = CascFrameW + StepW;
 
   // Twice the idle gap at the end of a beamformer step. An upstream silent
   // this long is not just between steps.
@@ -191,6 +192,7 @@ module gdb_csc
   gdb_announce_t ann_d, ann_q;
 
   logic [KeyW-1:0] loc_key, up_key, key_diff;
+  logic [StepKeyW-1:0] step_diff;
   logic loc_match, loc_first;
   logic up_same, up_old, up_new, up_far;
   logic head_expired, discard_here, lost_here;
@@ -213,6 +215,9 @@ module gdb_csc
   assign up_key = {up.tag.frame, up.tag.step, up.tag.beat};
   assign key_diff = up_key - loc_key;
 
+  // Steps apart, without the beat numbers
+  assign step_diff = {up.tag.frame, up.tag.step} - {loc.tag.frame, loc.tag.step};
+
   assign loc_first = loc.tag.beat == '0;
   assign loc_match = loc_valid && (seq_active_q ?
       (loc.tag.frame == seq_frame_q && loc.tag.step == seq_step_q && loc.tag.beat == seq_beat_q) :
@@ -220,7 +225,7 @@ module gdb_csc
   assign up_same = up_valid && (key_diff == '0);
   assign up_old = up_valid && key_diff[KeyW-1];
   assign up_new = up_valid && !up_same && !up_old;
-  assign up_far = up_new && (key_diff >= KeyW'(FarSteps << BeatW));
+  assign up_far = up_new && (step_diff >= StepKeyW'(FarSteps));
   // A head beat leaves alone once the FIFO is nearly full or it has waited as
   // long as a full FIFO would take, so the last beats of a stream never stay
   assign head_expired = loc_count >= CountW'(CscFifoDepth - 1) || wait_over;
