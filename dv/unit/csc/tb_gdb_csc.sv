@@ -21,7 +21,8 @@ module tb_gdb_csc;
     FaultExtra,
     FaultAbsent,
     FaultCut,
-    FaultOlder
+    FaultOlder,
+    FaultLastFirst
   } fault_e;
 
   // How an output beat may be formed
@@ -248,9 +249,9 @@ module tb_gdb_csc;
           sent.tag.frame = s.frame + 16'd3;
           broken = 1'b1;
         end
-        if (s.fault == FaultOlder) broken = 1'b1;
+        if (s.fault == FaultOlder || s.fault == FaultLastFirst) broken = 1'b1;
         up_at[up_cycle] = sent;
-        up_last_at[up_cycle] = (j == NumBeats - 1);
+        up_last_at[up_cycle] = (j == NumBeats - 1) || (s.fault == FaultLastFirst && j == 0);
         up_cycle++;
         if (s.fault == FaultExtra && j == s.fault_beat) begin
           up_at[up_cycle] = sent;
@@ -272,7 +273,8 @@ module tb_gdb_csc;
     end
     if (exact && !head_role) begin
       if (s.fault == FaultWrongFrame) exp_tag_err++;
-      if (s.fault == FaultMissing || s.fault == FaultExtra) exp_beat_err++;
+      if (s.fault == FaultMissing || s.fault == FaultExtra || s.fault == FaultLastFirst)
+        exp_beat_err++;
       if (s.bank != s.up_bank) exp_bank_err++;
       // Set mismatch: once for an output step with at least one pair
       if (s.loc_cal != s.up_cal) begin
@@ -1241,6 +1243,20 @@ module tb_gdb_csc;
       exp_alone_min++;
     end
     finish_phase("upstream two steps ahead", steps.size(), 1, 0, 0, 0);
+
+    // A step cut short, then a beat 0 with TLAST: one beat error for each step
+    steps.delete();
+    s = plain_step(985, 0);
+    s.fault = FaultCut;
+    s.fault_beat = 700;
+    steps.push_back(s);
+    s = plain_step(985, 1);
+    s.fault = FaultLastFirst;
+    steps.push_back(s);
+    s = plain_step(985, 2);
+    steps.push_back(s);
+    run_phase("TLAST on beat 0", steps, RoleMid, 1, 1);
+    finish_phase("TLAST on beat 0 after a cut", steps.size(), 1, 0, 0, 0);
 
     // Calibration sets split across a frame start. The upstream tile adopts
     // a frame early, then the local tile adopts and the upstream misses it.
