@@ -52,18 +52,22 @@ module gdb_csc_up
   logic good;
   logic fifo_ready;
   logic push;
+  logic beat_err;
+  logic beat_err_two;
+  logic err_pend_d, err_pend_q;
 
   always_comb begin
-    open_d     = open_q;
-    frame_d    = frame_q;
-    step_d     = step_q;
-    next_d     = next_q;
-    discard_d  = discard_q;
-    alt_d      = alt_q;
-    good       = 1'b0;
-    tag_err_o  = 1'b0;
-    beat_err_o = 1'b0;
-    skew_ovf_o = 1'b0;
+    open_d       = open_q;
+    frame_d      = frame_q;
+    step_d       = step_q;
+    next_d       = next_q;
+    discard_d    = discard_q;
+    alt_d        = alt_q;
+    good         = 1'b0;
+    tag_err_o    = 1'b0;
+    beat_err     = 1'b0;
+    beat_err_two = 1'b0;
+    skew_ovf_o   = 1'b0;
     if (!run_i) begin
       open_d          = 1'b0;
       discard_d.valid = 1'b0;
@@ -71,7 +75,7 @@ module gdb_csc_up
     end else if (take) begin
       if (first) begin
         // Step boundary: an open step that is still short lost beats
-        beat_err_o      = open_q && !discard_q.valid;
+        beat_err        = open_q && !discard_q.valid;
         open_d          = 1'b1;
         frame_d         = tag.frame;
         step_d          = tag.step;
@@ -80,7 +84,9 @@ module gdb_csc_up
         alt_d.valid     = 1'b0;
         good            = 1'b1;
         if (tlast_i) begin
-          beat_err_o      = 1'b1;
+          // The short step and this step both count
+          beat_err_two    = beat_err;
+          beat_err        = 1'b1;
           good            = 1'b0;
           discard_d.valid = 1'b1;
           discard_d.frame = tag.frame;
@@ -90,7 +96,7 @@ module gdb_csc_up
         if (last_beat || tlast_i) open_d = 1'b0;
       end else if (!open_q) begin
         // Extra beat after the end of a step
-        beat_err_o      = 1'b1;
+        beat_err        = 1'b1;
         discard_d.valid = 1'b1;
         discard_d.frame = frame_q;
         discard_d.step  = step_q;
@@ -105,7 +111,7 @@ module gdb_csc_up
         alt_d.step      = tag.step;
         if (last_beat || tlast_i) open_d = 1'b0;
       end else if (tag.beat != next_q || tlast_i != last_beat) begin
-        beat_err_o      = 1'b1;
+        beat_err        = 1'b1;
         discard_d.valid = 1'b1;
         discard_d.frame = frame_q;
         discard_d.step  = step_q;
@@ -130,21 +136,27 @@ module gdb_csc_up
 
   assign push = good;
 
+  // Second beat error of a cycle, counted one cycle later
+  assign beat_err_o = beat_err || err_pend_q;
+  assign err_pend_d = beat_err_two || (beat_err && err_pend_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_q    <= 1'b0;
-      discard_q <= '0;
-      alt_q     <= '0;
-      frame_q   <= '0;
-      step_q    <= '0;
-      next_q    <= '0;
+      open_q     <= 1'b0;
+      err_pend_q <= 1'b0;
+      discard_q  <= '0;
+      alt_q      <= '0;
+      frame_q    <= '0;
+      step_q     <= '0;
+      next_q     <= '0;
     end else begin
-      open_q    <= open_d;
-      discard_q <= discard_d;
-      alt_q     <= alt_d;
-      frame_q   <= frame_d;
-      step_q    <= step_d;
-      next_q    <= next_d;
+      open_q     <= open_d;
+      err_pend_q <= err_pend_d;
+      discard_q  <= discard_d;
+      alt_q      <= alt_d;
+      frame_q    <= frame_d;
+      step_q     <= step_d;
+      next_q     <= next_d;
     end
   end
 
@@ -179,5 +191,6 @@ module gdb_csc_up
   `GDB_ASSERT(NoOverflowPush, push |-> fifo_ready, clk_i, rst_ni)
   `GDB_ASSERT(PopOnlyValid, head_pop_i |-> head_valid_o, clk_i, rst_ni)
   `GDB_ASSERT(CountBound, count <= CountW'(CscFifoDepth), clk_i, rst_ni)
+  `GDB_ASSERT(BeatErrNotLost, !(beat_err_two && err_pend_q), clk_i, rst_ni)
 
 endmodule
