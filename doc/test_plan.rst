@@ -78,8 +78,9 @@ The units with the hardest internal behaviour have testbenches of their own.
        after a cut with the local beats timed from port to output (at most
        16 cycles) and its return ahead of and behind the local stream, a
        cut 32 beats before the end of a step, a whole upstream step of an
-       older frame followed by the upstream 40 cycles behind and ahead, a
-       disable with TREADY low mid-step,
+       older frame followed by the upstream 40 cycles behind and ahead, an
+       upstream beat 0 of step 12 met by local beat 10 of step 10, a beat 0
+       with TLAST right after a cut step, a disable with TREADY low mid-step,
        on beat 0, on the TLAST beat and for 5,000 cycles, the enable set
        again and a reset while the beat is held, the monitor valid
    * - test-cmd
