@@ -284,8 +284,8 @@ testbench can predict every beat.
        its first beat is taken leave alone, so a returning step pairs whole
        when its upstream leads.
    * - Degraded flag
-     - Set on a local-only or filler beat (never on the head) and copied from
-       the upstream beat of a pair. The tail counts every output step that
+     - Set on a local-only beat of every tile but the head, on every filler
+       beat (on the head too) and copied from the upstream beat of a pair. The tail counts every output step that
        holds a degraded beat once.
    * - Local FIFO full
      - A step whose beat 0 finds the local FIFO full is dropped whole and
