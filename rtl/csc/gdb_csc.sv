@@ -629,6 +629,8 @@ module gdb_csc
   `GDB_ASSERT(SlotOrder, out_fire && !out_stale_q |-> out_tag_q.beat == order_beat_q, clk_i, rst_ni)
   `GDB_ASSERT(LocalNoOverflowPush, loc_push |-> loc_ready, clk_i, rst_ni)
   `GDB_ASSERT(LocalPopValid, loc_pop |-> loc_valid, clk_i, rst_ni)
+  `GDB_ASSERT(UpPopOnDecision, up_pop |-> enable && pair_adv && loc_match, clk_i, rst_ni)
+  `GDB_ASSERT(WaitBound, wait_q <= CountW'(CscFifoDepth - 1), clk_i, rst_ni)
   `GDB_ASSERT(CascOutStable,
               casc_out_tvalid_o && !casc_out_tready_i |=> casc_out_tvalid_o && $stable
               (casc_out_tdata_o) && $stable(casc_out_tuser_o) && $stable(casc_out_tlast_o), clk_i,
