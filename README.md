@@ -234,7 +234,7 @@ targets are those of the requirements.
 | Full remap of 2,304 slots and a commit at 200 cycles of memory latency | within one frame (327,680 cycles) | 98,045 cycles | `make test` (test-cmd) |
 | Scrubber sweep of both banks of weights, maps and slot shadow at its highest rate, beamformer reading 1,152 of every 1,280 cycles | within one frame (327,680 cycles) | 14,939 cycles | `make test` (test-scrub) |
 | Worst setup slack per unit at 3.125 ns, slow corner, before placement, as synthesized, before the scheduler, scrubber and monitor were added | 0 ps or more | +798 ps (gdb_csc) to +1,743 ps | `make synth-<unit>` (not in CI) |
-| Worst setup slack after the scheduler, scrubber and monitor, 3.125 ns, slow corner, before placement, as synthesized | 0 ps or more | gdb_bfm +405 ps, gdb_cmd +470 ps, gdb_csc +823 ps, gdb_mon +863 ps, gdb_sw +1,647 ps | `make synth-gdb_bfm`, `synth-gdb_cmd`, `synth-gdb_csc`, `synth-mon`, `synth-gdb_sw` (not in CI) |
+| Worst setup slack of gdb_bfm, gdb_cmd, gdb_csc, gdb_mon and gdb_sw at 3.125 ns, slow corner, before placement, as synthesized, with the scheduler, scrubber and monitor | 0 ps or more | on commit a00daaf, gdb_bfm +396 ps (254,822 cells), gdb_cmd +38 ps (108,342 cells), gdb_csc +777 ps (8,299 cells), gdb_mon +880 ps (8,894 cells) and gdb_sw +1,597 ps (105,799 cells). After the pre-placement repair gdb_cmd misses by -7 ps (total negative slack -32 ps at 5 endpoints, 120,538 cells). Its worst path runs from input port bfm_pos_i (frame bit 0) through the 32-bit frame subtraction of the scheduler's late check (a carry chain of 29 MAJx2) and the commit decision into bit 12 of the armed commit's frame register (sched_o), 49 cells of which 5 are repair buffers, and the other four endpoints are the commit outcome register. As synthesized the same path has the +38 ps. The other four units stay positive after the repair (gdb_bfm +397 ps, gdb_csc +809 ps, gdb_mon +855 ps, gdb_sw +1,417 ps). On the RTL that first held the scheduler, scrubber and monitor the figures as synthesized were +405, +470, +823, +863 and +1,647 ps. gdb_bfm took 20 minutes at 1.3 GB peak memory on a loaded machine, the others 1 to 6 minutes | `make synth-gdb_bfm`, `synth-gdb_cmd`, `synth-gdb_csc`, `synth-gdb_mon`, `synth-gdb_sw` (not in CI) |
 | Worst setup slack of the whole gdb_top at 3.125 ns, slow corner, before placement, reset tree cut, as synthesized | 0 ps or more | +107 ps, total negative slack 0, 1,335,859 cells, 722,731 um2, on commit 9b28977, where gdb_pfb_a registers each coefficient write at the unit and gdb_pfb_s at the unit and again per RAM. The worst path runs from the table write register of gdb_bfm_tables (tw_q) through one NOR2x1 that drives the write data pins of 84 RAM macros (slew 5.8 ns) into a weight RAM. Synthesis 5,984 s and timing 276 s on the loaded eight-core machine. The pre-placement repair was stopped unfinished, so no repaired figure is given. The run before, on commit 876d307, missed by -1,188 ps, where gdb_cmd's table port register drove 110 loads through one INVx1 (96 coefficient RAM macro pins in gdb_pfb_s, 12 in gdb_pfb_a, one register each in gdb_bfm and gdb_sw) | `make synth` (not in CI) |
 | Worst setup slack of the whole gdb_top at 3.125 ns, slow corner, before placement, reset tree cut, after the pre-placement repair, on the RTL before the table port and counter input registers | 0 ps or more | +1,027 ps, total negative slack 0, 1,425,843 cells, of which 164,573 are buffers added by the repair (60,711 cells resized). The worst path lies inside gdb_cmd, from the ring size register to the ring error address register. As synthesized, before the repair: -1,623 ps, total negative slack -1,790 ns, 1,261,270 cells, 230 failing endpoints, every failing path through the unbuffered net at gdb_cmd's table-port output (110 loads, 108 of them coefficient RAM pins in gdb_pfb_s and gdb_pfb_a), which the repair turns into a tree of four buffers with 31 ps of delay | `make synth` (not in CI). The synthesis (77 minutes) and the first timing (5 minutes) ran as make synth on an earlier RTL of the release: before the local copy of the SECDED column table (Yosys writes the same netlist of both SECDED coders before and after it), and before the flush of the beamformer dot products and the synthesis bank pipeline on a disable and the asynchronous resets added to control registers of every unit, which were not synthesized at full size. The repair (20 minutes, 6.2 GB) and the second timing (5 minutes, 5.4 GB) ran `syn/repair.tcl` and `syn/sta.tcl`, the steps make synth now adds, on a copy of that netlist. All on the loaded eight-core machine |
 | Synthesis of the whole reduced gdb_top for the netlist checks, hierarchical, on a loaded machine | none set | 482,816 cells with 149 macros, 116,776 um2, 19.6 minutes, 1.4 GB peak memory, on commit 52aed5a (the RTL of the shipped commit). The earlier netlist of 646,046 cells held the corner-turn and analysis coefficient RAMs in flops | `make netlist-synth` (not in CI) |
@@ -250,7 +250,7 @@ targets are those of the requirements.
 | Layouts of pieces and small units on the shipped RTL, reduced configuration, 3.125 ns, WC and BC corners | as above | every one passes every check of `syn/pnr_check.py`, 0 unrouted nets and 0 DRC violations (cells synthesized, setup WC/BC, hold WC/BC in ps): gdb_cmd.sweep 123 cells, +1,732.3/+1,921.7, +82.6/+42.4; gdb_cmd.sched 604, +374.6/+726.9, +69.7/+42.5; gdb_cmd.exec 3,033, +430.7/+764.8, +37.9/+31.7; gdb_ctrn 1,388 and 32 macros, +1,313.5/+1,634.5, +34.8/+1.7; gdb_pfb_s.rot 3,391, +1,403.5/+1,776.7, +33.1/+55.8; gdb_fft_s.in 891, +858.7/+958.1, +25.6/+51.5; gdb_fft_s.bf0 1,627, +991.5/+1,593.2, +72.3/+43.8; gdb_fft_s.bf1 2,232, +1,277.6/+1,718.2, +12.2/+29.8; gdb_fft_s.comm0 355, +1,829.7/+1,968.3, +27.6/+34.2; gdb_fft_s.comm1 448, +1,811.7/+1,955.6, +17.2/+31.9; gdb_fft_s.comm2 601, +1,810.4/+1,955.1, +22.1/+33.1; gdb_fft_s.comm3 897, +1,817.1/+1,954.9, +18.0/+30.7; gdb_fft_s.comm4 1,485, +1,786.4/+1,943.2, +19.1/+28.7; gdb_fft_s.comm5 2,652, +1,800.7/+1,945.9, +30.1/+28.7; gdb_fft_s.comm6 4,961, +1,763.1/+1,924.4, +30.0/+26.6; gdb_fft_s.comm7 412 and 2 register file macros, +1,776.1/+1,931.8, +40.3/+9.6 in its second attempt with a 20 ps hold margin (the first missed BC hold by -7.4 ps at a register file's write address after detailed routing). Run on commits 5ff6173, 44d0c82, 9b28977, 4963759 and f5ba1fd. The RTL files of every one of these pieces and units are the same on the shipped commit, where gdb_pkg only gained the CAL_STATUS type. Each layout took 6 to 14 minutes on the loaded machine, gdb_ctrn 31 and gdb_fft_s.comm6 27 minutes | `make pnr-<name>` for each name (not in CI) |
 | Layout of gdb_ingress at the reduced configuration, 3.125 ns, WC and BC corners | as above | 26,973 cells and 2 macros synthesized, 28,463 cells placed, 0 unrouted nets, 0 DRC violations; setup +1,176.2 ps (WC) and +1,698.4 ps (BC), hold +56.6 ps and +7.2 ps, reset recovery +1,690.9 ps and +1,923.3 ps, removal +76.3 ps and +75.1 ps; 2.0 hours of layout on a loaded machine | `make pnr-gdb_ingress` (not in CI) |
 | Layout of gdb_fft_a at the reduced configuration, 3.125 ns, WC and BC corners | as above | 33,673 cells synthesized, 33,288 placed, 0 unrouted nets, 0 DRC violations; setup +1,150.4 ps (WC) and +1,877.5 ps (BC), hold +59.5 ps and +27.7 ps, reset recovery +1,836.8 ps and +1,999.5 ps, removal +75.3 ps and +97.4 ps; synthesis 4.5 minutes and layout about 1.9 hours at 10.5 GB peak in detailed routing, on a loaded machine and on the RTL before the renames and register resets of the release | `make pnr-gdb_fft_a` (not in CI) |
-| Worst setup slack of gdb_fdly at 3.125 ns, slow corner, before placement, as synthesized | 0 ps or more | full size 58,524 cells, +865 ps (+784 ps and 65,856 cells after the pre-placement repair), and at the reduced configuration 15,178 cells, +1,021 ps. The worst path runs from the sample input through the delay select and the c x d product into the first pipeline register | `make synth-gdb_fdly`, `make synth-gdb_fdly SYNTH_DEFINES=GDB_REDUCED` (not in CI) |
+| Worst setup slack of gdb_fdly at 3.125 ns, slow corner, before placement, as synthesized | 0 ps or more | on commit a00daaf, full size 58,850 cells, +926 ps (+880 ps and 66,166 cells after the pre-placement repair), and at the reduced configuration 15,178 cells, +1,021 ps (+948 ps and 16,975 cells after the repair). The worst path runs from the sample input through the delay select and the c x d product into the first pipeline register, the phase register of a rotator. An earlier run on an unnamed RTL gave 58,524 cells and +865 ps at full size (+784 ps and 65,856 cells after the repair) and the same reduced figures. The full-size run took 4.6 minutes at 0.5 GB peak memory on a loaded machine | `make synth-gdb_fdly`, `make synth-gdb_fdly SYNTH_DEFINES=GDB_REDUCED` (not in CI) |
 | Hitless commit over 64 frames at full load, 2,304 slots, 63 commits on alternating banks, each after a full wload and 512 maps | every commit sample-exact, no sample dropped | 18,881,280 switch beats and 16,783,360 feeder samples match the model, 63 swaps, no drop, every counter as modelled (21.3 M cycles, 23 minutes on a loaded machine with the earlier `-O1` build, 967 s of CPU time with the `-O2` build in the release CI run) | `make test` (test-top-hitless) |
 | Mutants killed of the 42 drawn | all, at most two waived | 41 of 42 killed, m38 survived and is waived as equivalent (proved with eqy on the release RTL). m46 and m47 are the rows of gdb_fdly | `make mutants` in the CI run before landing (Goderich-DBF build and run, section 3.1) (1,430 s) |
 | SymbiYosys proofs (FIFO flop and RAM builds, SECDED, corner-turn halves, switch writes, cascade step integrity, cascade head-wait bound of 80 cycles, cascade local beats once and in order, exclusive feeder bin ownership, bank change only at the armed frame with one outcome per commit) | proved | 14 proof tasks of the 9 files passed, none listed as known, with the table port register of gdb_cmd in the ownership and bank harnesses: the preset task of the bank proof without a failure to depth 12 (bounded), cascade progress, cascade order and bank change by induction at depth 3, ownership at the reduced configuration by induction at depth 2 with bitwuzla | `make formal` in the CI run before landing (Goderich-DBF build and run, section 3.1) |
@@ -280,7 +280,7 @@ missed target with its best figure, or a weakness found by tests or review.
 | Lane enabled in mid-run | weakness | The lane joins alignment only at the next realignment. |
 | Cascade stalls | weakness | Downstream TREADY stalls use the same FIFO room as the skew, so stalls and skew together must stay within about 64 cycles per step. |
 | Weight error log | limitation | WGT_ERR_LOG and MAP_ERR_LOG keep the first error of a cycle only, maps before weights. Counters count every error, and the WGT_DED and MAP_DED interrupts are raised from the counter increments, so both are raised when both kinds of error are read in one cycle. |
-| Switch written flags | weakness | The flags that make an unwritten feeder bin read zero are 8,192 flops with their decoders and read multiplexers. They take gdb_sw from 65,224 to 105,572 cells and from 30,612 to 36,617 um2 (make synth-gdb_sw), and add 8,192 loads to the reset net. |
+| Switch written flags | weakness | The flags that make an unwritten feeder bin read zero are 8,192 flops with their decoders and read multiplexers. They take gdb_sw from 64,978 to 105,799 cells and from 30,603 to 36,664 um2 (make synth-gdb_sw on commit a00daaf), and add 8,192 loads to the reset net. The smaller figures come from a copy whose read data select ignores the flags, so synthesis removes them. |
 | Memory macro use | weakness | The ingress delay RAMs use 28 of 64 bits of their register-file macros, and the 12 analysis coefficient RAMs take one macro each. Neither is packed. The two ingress multipliers read their delay lines at independent delays, so a shared macro would need a second read port, and the coefficients arrive one word per cycle on a table port without backpressure, while a packed row on a macro without write masks would need a read-modify-write per word. |
 | Scrubber in the C model | weakness | The C model has no scrubber. Top-level tests that inject ECC faults turn the scrubber off, except test-top-wgterr, test-top-scrub-table and test-top-scrub-swap, which check the scrubber's own counters, log and interrupt against the fault list they injected. Counter 44 is exact in test-top-wgterr and test-top-scrub-swap. In test-top-scrub-table it is only bounded by the 3 injected words, because the commands rewrite every injected word and whether a write-back went out first depends on the cycle. The model counts a corrected read at every step, so test-top-scrub-swap bounds the chip's corrected-read counters by the model's. |
 | Disable on the tail | weakness | A disable drops the step in flight in every unit (datasheet, section 2.2). test-top-tail-disable clears the enable of a tail of two at full traffic twice in mid-step and compares every feeder sample and counter of the 30 steps after each enable with the model, and test-model checks that the model's restart matches a fresh tile. It passed without coverage in 12.3 s of CPU time (310,672 cycles, 90 feeder steps and 93,051 samples). The first disable held the sample of frame 0 step 21 for 359 cycles while the enable was set again, and the second took the sample of frame 2 step 9 in the disable cycle. Every counter read zero in the chip and the model, so the counters show only that nothing was counted. Each disable falls in the gap after an upstream TLAST beat, because the testbench's upstream would otherwise have to withdraw a beat or leave it to the re-enabled tile (test plan, section 6), so upstream beats shown while disabled are run in test-csc only, where 11,296 of them found TREADY low. Mid-input flushes of gdb_fft_s are checked by test-fft_s only. |
