@@ -361,9 +361,9 @@ on the netlist already in ``build/synth/<unit>``.
 
 The whole tile is mapped one unit at a time, so a net that crosses a unit
 boundary reaches the first report without a buffer tree, and the second shows
-it buffered as a layout would. Without placement the resizer's slew,
-capacitance and wire-length repair has no wires to split (on gdb_csc it found
-slew violations and inserted nothing), and neither figure holds wire delay.
+it buffered as a layout would. Without placement the repair works from the
+gain of each net alone (on gdb_csc at full size it inserts 992 buffers), and
+neither figure holds wire delay.
 
 7. Layout
 =========
