@@ -235,7 +235,7 @@ targets are those of the requirements.
 | Full remap of 2,304 slots and a commit at 200 cycles of memory latency | within one frame (327,680 cycles) | 98,045 cycles | `make test` (test-cmd) |
 | Scrubber sweep of both banks of weights, maps and slot shadow at its highest rate, beamformer reading 1,152 of every 1,280 cycles | within one frame (327,680 cycles) | 14,939 cycles | `make test` (test-scrub) |
 | Worst setup slack per unit at 3.125 ns, slow corner, before placement, as synthesized, before the scheduler, scrubber and monitor were added | 0 ps or more | +798 ps (gdb_csc) to +1,743 ps | `make synth-<unit>` (not in CI) |
-| Worst setup slack of gdb_bfm, gdb_cmd, gdb_csc, gdb_mon and gdb_sw at 3.125 ns, slow corner, before placement, as synthesized, with the scheduler, scrubber and monitor | 0 ps or more | on commit a00daaf, gdb_bfm +396 ps (254,822 cells), gdb_cmd +38 ps (108,342 cells), gdb_csc +777 ps (8,299 cells), gdb_mon +880 ps (8,894 cells) and gdb_sw +1,597 ps (105,799 cells). After the pre-placement repair gdb_cmd misses by -7 ps (total negative slack -32 ps at 5 endpoints, 120,538 cells). Its worst path runs from input port bfm_pos_i (frame bit 0) through the 32-bit frame subtraction of the scheduler's late check (a carry chain of 29 MAJx2) and the commit decision into bit 12 of the armed commit's frame register (sched_o), 49 cells of which 5 are repair buffers, and the other four endpoints are the commit outcome register. As synthesized the same path has the +38 ps. The other four units stay positive after the repair (gdb_bfm +397 ps, gdb_csc +809 ps, gdb_mon +855 ps, gdb_sw +1,417 ps). On the RTL that first held the scheduler, scrubber and monitor the figures as synthesized were +405, +470, +823, +863 and +1,647 ps. gdb_bfm took 20 minutes at 1.3 GB peak memory on a loaded machine, the others 1 to 6 minutes | `make synth-gdb_bfm`, `synth-gdb_cmd`, `synth-gdb_csc`, `synth-gdb_mon`, `synth-gdb_sw` (not in CI) |
+| Worst setup slack of gdb_bfm, gdb_cmd, gdb_csc, gdb_mon and gdb_sw at 3.125 ns, slow corner, before placement, as synthesized, with the scheduler, scrubber and monitor | 0 ps or more | on commit a00daaf, gdb_bfm +396 ps (254,822 cells), gdb_cmd +38 ps (108,342 cells), gdb_csc +777 ps (8,299 cells, before the two upstream beat fixes of gdb_csc), gdb_mon +880 ps (8,894 cells) and gdb_sw +1,597 ps (105,799 cells). After the pre-placement repair gdb_cmd misses by -7 ps (total negative slack -32 ps at 5 endpoints, 120,538 cells). Its worst path runs from input port bfm_pos_i (frame bit 0) through the 32-bit frame subtraction of the scheduler's late check (a carry chain of 29 MAJx2) and the commit decision into bit 12 of the armed commit's frame register (sched_o), 49 cells of which 5 are repair buffers, and the other four endpoints are the commit outcome register. As synthesized the same path has the +38 ps. The other four units stay positive after the repair (gdb_bfm +397 ps, gdb_csc +809 ps, gdb_mon +855 ps, gdb_sw +1,417 ps). On the RTL that first held the scheduler, scrubber and monitor the figures as synthesized were +405, +470, +823, +863 and +1,647 ps. gdb_bfm took 20 minutes at 1.3 GB peak memory on a loaded machine, the others 1 to 6 minutes | `make synth-gdb_bfm`, `synth-gdb_cmd`, `synth-gdb_csc`, `synth-gdb_mon`, `synth-gdb_sw` (not in CI) |
 | Worst setup slack of the whole gdb_top at 3.125 ns, slow corner, before placement, reset tree cut, as synthesized | 0 ps or more | +107 ps, total negative slack 0, 1,335,859 cells, 722,731 um2, on commit 9b28977, where gdb_pfb_a registers each coefficient write at the unit and gdb_pfb_s at the unit and again per RAM. The worst path runs from the table write register of gdb_bfm_tables (tw_q) through one NOR2x1 that drives the write data pins of 84 RAM macros (slew 5.8 ns) into a weight RAM. Synthesis 5,984 s and timing 276 s on the loaded eight-core machine. The pre-placement repair was stopped unfinished, so no repaired figure is given. The run before, on commit 876d307, missed by -1,188 ps, where gdb_cmd's table port register drove 110 loads through one INVx1 (96 coefficient RAM macro pins in gdb_pfb_s, 12 in gdb_pfb_a, one register each in gdb_bfm and gdb_sw) | `make synth` (not in CI) |
 | Worst setup slack of the whole gdb_top at 3.125 ns, slow corner, before placement, reset tree cut, after the pre-placement repair, on the RTL before the table port and counter input registers | 0 ps or more | +1,027 ps, total negative slack 0, 1,425,843 cells, of which 164,573 are buffers added by the repair (60,711 cells resized). The worst path lies inside gdb_cmd, from the ring size register to the ring error address register. As synthesized, before the repair: -1,623 ps, total negative slack -1,790 ns, 1,261,270 cells, 230 failing endpoints, every failing path through the unbuffered net at gdb_cmd's table-port output (110 loads, 108 of them coefficient RAM pins in gdb_pfb_s and gdb_pfb_a), which the repair turns into a tree of four buffers with 31 ps of delay | `make synth` (not in CI). The synthesis (77 minutes) and the first timing (5 minutes) ran as make synth on an earlier RTL of the release: before the local copy of the SECDED column table (Yosys writes the same netlist of both SECDED coders before and after it), and before the flush of the beamformer dot products and the synthesis bank pipeline on a disable and the asynchronous resets added to control registers of every unit, which were not synthesized at full size. The repair (20 minutes, 6.2 GB) and the second timing (5 minutes, 5.4 GB) ran `syn/repair.tcl` and `syn/sta.tcl`, the steps make synth now adds, on a copy of that netlist. All on the loaded eight-core machine |
 | Synthesis of the whole reduced gdb_top for the netlist checks, hierarchical, on a loaded machine | none set | 482,816 cells with 149 macros, 116,776 um2, 19.6 minutes, 1.4 GB peak memory, on commit 52aed5a (the RTL of the shipped commit). The earlier netlist of 646,046 cells held the corner-turn and analysis coefficient RAMs in flops | `make netlist-synth` (not in CI) |
@@ -307,5 +307,8 @@ missed target with its best figure, or a weakness found by tests or review.
 | Scrubber races at the top level | weakness | test-top-scrub-table and test-top-scrub-swap time each race from probes of gdb_cmd_scrub, gdb_bfm_tables and the command's table port (test plan, section 2), so they run on the RTL only and fail at their setup on a netlist. Each drop is hit at one timing, near the middle of its window (test plan, section 2), on seeds 1 to 3. test-top-scrub-table runs its memory without backpressure, because the race is timed from a calibration of the same commands on other rows. Both run as the head of two: with wb_drop tied low in gdb_cmd_scrub the scrubber wrote a stale map word and a stale weight back after the commands, which a tail's feeder output did not show and the head's cascade output did (beats 400 and 600 from step 4 on). |
 | One bin at a tail's feeder output | weakness | A fault confined to one feeder bin can vanish in the synthesis bank. In a copy of the scrubber with its table-write drop tied low, run as a tail in test-top-scrub-table, a stale map word and weight written back after the commands left every feeder sample equal to the model, because the synthesis rounds most of one small bin away, so the scrubber race tests run as the head of two and compare every slot at the cascade output. test-top-mapzero (with a feeder RMS floor of 2 LSB) and test-top-mapecc judge one bin at a tail's feeder output, and whether every one-bin fault of their size shows there was not checked. |
 | Unit testbench checks | limitation | test-csc compares the upstream TREADY in every cycle with the interface rule (high exactly while enabled and out of reset at a position other than 0), and test-scrub reads the owned flag of every feeder bin of both banks before and after the scrubber's sweeps, with bins claimed and released through the ownership inputs as a map does (545 of 4,096 owned). The documents give neither the latency of the owned flag nor the bank input an ownership update takes, so test-scrub holds each bin for two cycles before it reads the flag and drives the command bank and the ownership bank alike. |
+| gdb_cmd scheduler margin | weakness | At full size gdb_cmd meets 3.125 ns as synthesized by only +38 ps, and after the pre-placement repair it misses by -7 ps (`make synth-gdb_cmd` on commit a00daaf, figures above). The path starts at input port bfm_pos_i with the 1,040 ps input delay of the unit constraints and runs through the 32-bit frame subtraction of the late check into the armed commit's frame register. Registering bfm_pos_i at the unit would move the late decision by one cycle against the cycle rules of interface section 2.4 and the cycle tests, so it was not done. Its layout piece gdb_cmd.sched meets the clock at the reduced configuration (figures above). |
+| Switch gain stage on a disable | weakness | gdb_sw_gain has no enable input, so its three pipeline valids are not cleared on a disable, against the wording of datasheet section 2.2. The up to three samples in flight are written into the half of the dropped step, which is cleared before it is read again, and the gain saturation counter can count them, which section 2.2 allows. Found by a design read; no test runs a disable with samples in that stage and checks the half. |
+| Re-enable with the upstream in mid-step | weakness | A mid or tail tile that is enabled again while its upstream is in the middle of a step counts one upstream beat error, for the first upstream beat after the enable, which is not a step's first beat. The specification does not say what this case should count, and the top-level tests avoid it. Found by a design read. |
 | Whole-tile synthesis | weakness | make synth of the whole gdb_top meets 3.125 ns as synthesized on commit 9b28977 (figures above), the second attempt after the table port fix. The RTL changed after that run: gdb_bfm_tables keeps a copy of the table write data per bank and per bank and pipe, which takes the worst net of that run from 84 macro loads to at most 16, gdb_cmd's memory port moved into gdb_cmd_axi, gdb_cmd_cal judges CAL_ADOPT on the outcome of the same cycle, and CAL_STATUS became a struct. The whole tile was not synthesized again on the shipped RTL. Hierarchical synthesis builds no buffer tree for a net that leaves one module and fans out in others. A scan of the netlist of commit 876d307 found such nets left with positive slack there: the flush of gdb_fft_s (69 loads) and of gdb_fft_a (32), ENABLED from gdb_cmd_regs (33 loads in 12 modules), the sign bits of the monitor sums (57 loads in gdb_cmd_wr), and the history write words of gdb_pfb_s and gdb_pfb_a (104 and 52 macro pins). A register at each receiving unit would make the flushes and ENABLED a cycle late against datasheet section 2.2, so those need ENABLED's next value at the ports of every unit instead, and were not changed. No figure holds wire delay. |
 | Reduced layout size | missed target | The reduced gdb_top is not under the 40,000 cells of one layout. Before technology mapping it holds 524,155 generic gates (make synth-gdb_top SYNTH_DEFINES=GDB_REDUCED, design hierarchy in synth.log), because 109 real multipliers remain: 32 in gdb_bfm, 32 in gdb_fft_s, 16 in gdb_pfb_s, 8 each in gdb_pfb_a, gdb_fft_a and gdb_ingress, 4 in gdb_sw and 1 in gdb_mon. The inverse FFT alone needs four per stage after the first, so no set of dimensions that keeps every unit gets there, and the layout has to go unit by unit. Mapped onto ASAP7 by make netlist-synth it is 482,816 cells with 149 macros and 116,776 um2 on commit 52aed5a (figures above), and its slack was not measured. The generic gate count and the multiplier count come from an earlier RTL, before gdb_fdly, whose rotator adds nine multiplications at this configuration. |
