@@ -9,6 +9,12 @@ module tb_gdb_pfb_a;
   localparam int unsigned MaxSamples = 64 * SamplesPerStep;
   localparam int ModelShift = -2;
   localparam int ModelSteps = 14;
+  localparam int unsigned StepBeats = ElemPerGroup * UserK;
+  localparam int unsigned DisableRounds = 36;
+
+  // Out-of-range coefficient indices that share their low bits with an index in range
+  localparam int unsigned AliasStride = 1 << $clog2(UserCoefs);
+  localparam int unsigned AliasSets = (1 << TblAddrW) / AliasStride - 1;
 
   // ---------------------------------------------------------------------------
   // C model
@@ -174,11 +180,24 @@ module tb_gdb_pfb_a;
       tbl.addr   = TblAddrW'(n);
       tbl.data   = TblDataW'(v) & TblDataW'(18'h3FFFF);
     end
-    // Out-of-range index and another target must be ignored
+
+    // Indices 3,072 and above are out of range and must leave every
+    // coefficient as loaded. Each coefficient gets one such index with its own
+    // low bits and the inverted value, so a write that slips past the range
+    // check lands on a coefficient that the outputs use.
+    for (int n = 0; n < UserCoefs; n++) begin
+      @(negedge clk);
+      tbl.addr = TblAddrW'(n + AliasStride * (1 + n % AliasSets));
+      tbl.data = TblDataW'(~coef[n]) & TblDataW'(18'h3FFFF);
+    end
     @(negedge clk);
     tbl.addr = TblAddrW'(UserCoefs);
     tbl.data = '1;
     @(negedge clk);
+    tbl.addr = '1;
+    @(negedge clk);
+
+    // Another target must be ignored
     tbl.target = TblPfbS;
     tbl.addr   = 15'd5;
     @(negedge clk);
