@@ -97,8 +97,8 @@ module tb_gdb_pfb_a;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // About four times a passing run of 108,086 cycles
-  localparam int unsigned WatchdogCycles = 440_000;
+  // About four times a passing run of 228,400 cycles
+  localparam int unsigned WatchdogCycles = 920_000;
   `include "gdb_tb_watchdog.svh"
 
   `include "gdb_tb_arith.svh"
@@ -207,6 +207,13 @@ module tb_gdb_pfb_a;
   int frame_num = 7;
   int step_num = 250;
 
+  // Raised with a disable, so the stimulus stops as the upstream units would
+  bit halted = 1'b0;
+
+  // Steps given to the checker and the drops seen by it
+  int steps_sent = 0;
+  int drops = 0;
+
   // The set bit changes only at frame starts, here at every one
   function automatic logic cal_of(int frame);
     return 1'(frame);
@@ -215,6 +222,7 @@ module tb_gdb_pfb_a;
   // One vector every ten cycles, tags from the caller
   task automatic send_vector(int n, int sample, bit start, int shift);
     @(negedge clk);
+    if (halted) return;
     vec_valid      = 1'b1;
     vec.start      = start;
     vec.tag.cal    = cal_of(frame_num);
@@ -252,12 +260,14 @@ module tb_gdb_pfb_a;
     end
     @(negedge clk);
     vec_valid = 1'b0;
-    repeat (CyclesPerSample - 2) @(negedge clk);
+    for (int c = 0; c < CyclesPerSample - 2 && !halted; c++) @(negedge clk);
   endtask
 
   task automatic send_step(int m, bit first, int shift);
     step_t st;
-    for (int s = 0; s < SamplesPerStep; s++) begin
+    int drops_at_start;
+    drops_at_start = drops;
+    for (int s = 0; s < SamplesPerStep && !halted; s++) begin
       send_vector(SamplesPerStep * m + s, s, first && (s == 0), shift);
       if (s == 0) begin
         st.tag.cal   = cal_of(frame_num);
@@ -265,12 +275,14 @@ module tb_gdb_pfb_a;
         st.tag.frame = FrameW'(frame_num);
         st.tag.step  = StepW'(step_num);
       end
-      if (s == SamplesPerStep - 1) begin
+      // A step that meets a disable before it is queued is already dropped
+      if (s == SamplesPerStep - 1 && drops == drops_at_start) begin
         // Sample 127 was presented at the previous negedge
         st.sent = cycle - CyclesPerSample + 1;
         reference_step(m, st);
         if (shift == ModelShift) compare_model(m, st);
         pending.push_back(st);
+        steps_sent++;
       end
     end
     step_num = (step_num + 1) % StepsPerFrame;
@@ -282,11 +294,36 @@ module tb_gdb_pfb_a;
   // ---------------------------------------------------------------------------
   step_t cur;
   bit    cur_valid = 1'b0;
-  int sat_acc;
+  int    cur_beats = 0;
+  int    sat_acc;
+  int    steps_dropped = 0;
+  int    steps_cut = 0;
+  int    off_cycles = 0;
+  bit    after_enable = 1'b0;
+  int    enables = 0;
+  int    clean_starts = 0;
+
+  // Steps in flight are dropped: queued ones never start, a running one stops
+  function automatic void drop_steps();
+    drops++;
+    steps_dropped += pending.size();
+    if (cur_valid && cur_beats != StepBeats) steps_cut++;
+    pending.delete();
+    cur_valid = 1'b0;
+  endfunction
 
   always @(posedge clk) begin
     if (rst_n && out_valid) begin
+      // The unit may still show the beat of its last enabled cycle
+      if (!enable && off_cycles > 0) begin
+        $display("ERROR: output in disabled cycle %0d", off_cycles + 1);
+        errors++;
+      end
       if (out.elem == 0 && out.index == 0) begin
+        if (cur_valid && cur_beats != StepBeats) begin
+          $display("ERROR: step %0d ended after %0d beats", steps_seen - 1, cur_beats);
+          errors++;
+        end
         if (cur_valid && sat_acc != cur.sat) begin
           $display("ERROR: step %0d: saturation count %0d, expected %0d", steps_seen, sat_acc,
                    cur.sat);
@@ -299,8 +336,11 @@ module tb_gdb_pfb_a;
         end else begin
           cur = pending.pop_front();
           cur_valid = 1'b1;
+          cur_beats = 0;
           steps_seen++;
           sat_acc = 0;
+          if (after_enable) clean_starts++;
+          after_enable = 1'b0;
           if (latency < 0) latency = int'(cycle - cur.sent);
           else if (latency != int'(cycle - cur.sent)) begin
             $display("ERROR: latency %0d, expected %0d", cycle - cur.sent, latency);
@@ -311,8 +351,12 @@ module tb_gdb_pfb_a;
             errors++;
           end
         end
+      end else if (!cur_valid) begin
+        $display("ERROR: beat of elem %0d branch %0d outside a step", out.elem, out.index);
+        errors++;
       end
       if (cur_valid) begin
+        cur_beats++;
         sat_acc += int'(evt.sat);
         sat_total += int'(evt.sat);
         if (out.tag != cur.tag) begin
@@ -335,13 +379,21 @@ module tb_gdb_pfb_a;
         end
       end
     end
+
+    // Disable and enable
+    if (rst_n && !enable) begin
+      if (off_cycles == 0) drop_steps();
+      off_cycles++;
+    end else if (rst_n && off_cycles > 0) begin
+      off_cycles   = 0;
+      after_enable = 1'b1;
+      enables++;
+    end
   end
 
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
-  int steps_expected = 0;
-
   initial begin
     enable    = 1'b0;
     vec_valid = 1'b0;
@@ -364,7 +416,6 @@ module tb_gdb_pfb_a;
     // Acquisition 1: longer than the bank count, so the banks wrap
     for (int m = 0; m < 30; m++) begin
       send_step(m, m == 0, (m % 5 == 4) ? -1 : (m % 3 == 0) ? 0 : $urandom_range(2, 6));
-      steps_expected++;
     end
 
     // Half a block, then a restart mid-block
@@ -373,34 +424,25 @@ module tb_gdb_pfb_a;
     step_num  = 0;
     for (int m = 0; m < 27; m++) begin
       send_step(m, m == 0, $urandom_range(0, 5));
-      steps_expected++;
     end
 
     // Disable while a step is being filtered: its output is cut short
     send_step(27, 1'b0, 0);
     repeat (200) @(negedge clk);
     enable = 1'b0;
-    pending.delete();
-    cur_valid = 1'b0;
     repeat (20) @(negedge clk);
-    if (out_valid) begin
-      $display("ERROR: output while disabled");
-      errors++;
-    end
     enable    = 1'b1;
     frame_num = 3;
     step_num  = 17;
     for (int m = 0; m < 4; m++) begin
       send_step(m, m == 0, 1);
-      steps_expected++;
     end
 
     // Reset while a step is being filtered, then a new acquisition
     send_step(4, 1'b0, 2);
     repeat (300) @(negedge clk);
     rst_n = 1'b0;
-    pending.delete();
-    cur_valid = 1'b0;
+    drop_steps();
     repeat (3) @(negedge clk);
     if (out_valid) begin
       $display("ERROR: output in reset");
@@ -411,7 +453,35 @@ module tb_gdb_pfb_a;
     step_num = 0;
     for (int m = 0; m < 3; m++) begin
       send_step(m, m == 0, 0);
-      steps_expected++;
+    end
+
+    // Disables at random points of a step, counted from sample 127 of the
+    // step before. ENABLED is held low for at least three cycles, as the
+    // register port does, because one low cycle with a beat in it trips
+    // OutContiguous.
+    for (int round = 0; round < DisableRounds; round++) begin
+      int steps, point, length;
+      steps = $urandom_range(1, 3);
+      if (round % 4 == 3) point = $urandom_range(0, 16);
+      else point = $urandom_range(0, StepCycles - 1);
+      length    = (round % 3 == 0) ? 3 : $urandom_range(4, 40);
+      frame_num = $urandom_range(0, 1000);
+      step_num  = $urandom_range(0, StepsPerFrame - 1);
+      // Vectors ahead of the start are ignored after a disable
+      if (round > 0) repeat ($urandom_range(0, 3)) send_vector(-1, SamplesPerStep - 1, 1'b0, 0);
+      fork
+        for (int m = 0; m <= steps && !halted; m++) begin
+          send_step(m, m == 0, $urandom_range(0, 6));
+        end
+        begin
+          repeat (steps * StepCycles - CyclesPerSample + 1 + point) @(negedge clk);
+          enable = 1'b0;
+          halted = 1'b1;
+          repeat (length) @(negedge clk);
+          enable = 1'b1;
+          halted = 1'b0;
+        end
+      join
     end
 
     // Raw samples also run through the C model
@@ -420,7 +490,6 @@ module tb_gdb_pfb_a;
     pfba_model_start(frame_num);
     for (int m = 0; m < ModelSteps; m++) begin
       send_step(m, m == 0, ModelShift);
-      steps_expected++;
     end
     repeat (1200) @(negedge clk);
 
@@ -442,9 +511,19 @@ module tb_gdb_pfb_a;
       $display("ERROR: last step: saturation count %0d, expected %0d", sat_acc, cur.sat);
       errors++;
     end
-    // The steps cut short by the disable and the reset are counted as seen
-    if (steps_seen != steps_expected + 2) begin
-      $display("ERROR: %0d steps seen, expected %0d", steps_seen, steps_expected + 2);
+    if (cur_valid && cur_beats != StepBeats) begin
+      $display("ERROR: last step ended after %0d beats", cur_beats);
+      errors++;
+    end
+    // A step cut short by a disable or the reset is counted as seen
+    if (steps_seen + steps_dropped != steps_sent) begin
+      $display("ERROR: %0d steps seen and %0d dropped, %0d sent", steps_seen, steps_dropped,
+               steps_sent);
+      errors++;
+    end
+    if (steps_cut < DisableRounds / 3 || clean_starts < DisableRounds / 2) begin
+      $display("ERROR: too few disables met a step (%0d cut, %0d clean starts)", steps_cut,
+               clean_starts);
       errors++;
     end
     if (sat_total == 0) begin
@@ -458,6 +537,8 @@ module tb_gdb_pfb_a;
     $display("pfb_a: %0d steps, %0d lane outputs checked, %0d saturations, latency %0d cycles",
              steps_seen, checked, sat_total, latency);
     $display("pfb_a: %0d branches agree with the C model", model_checked);
+    $display("pfb_a: %0d enables, %0d clean starts, %0d steps cut, %0d dropped before output",
+             enables, clean_starts, steps_cut, steps_dropped);
     if (errors != 0) $fatal(1, "pfb_a: FAIL with %0d errors", errors);
     $display("pfb_a: PASS");
     $finish;
