@@ -68,9 +68,11 @@ listed below.
      - gdb_ctrn
      - random pairs, both pipes on one sub-channel, all slots on one
        sub-channel, sub-channels 0 and 255, at cascade offsets 0, 137 and
-       320, and two runs with a read of the half being written and a rewrite
-       before release, each of which must fail its assertion
-       (ReadNotWriteHalf, NoRewriteBeforeRelease)
+       320, disables of 1, 3 and up to 2,560 cycles at random points of a
+       step, after which the next fill must start at position 0 in half 0
+       with no pulse of a dropped step, and two runs with a read of the half
+       being written and a rewrite before release, each of which must fail
+       its assertion (ReadNotWriteHalf, NoRewriteBeforeRelease)
    * - test-csc
      - gdb_csc
      - skew up to 64 cycles either way, backpressure, head and tail roles,
@@ -130,8 +132,11 @@ listed below.
      - smoke tests against an independent computation in the testbench, in
        test-ingress every adoption outcome that the ingress decides, with a
        request in the cycle of a frame start and one in the cycle ENABLED
-       clears, and in test-pfb_s disables of 1, 2, 3 and 7 cycles while a
-       step is sent, with no sample of the cut step after the enable
+       clears, in test-pfb_s disables of 1, 2, 3 and 7 cycles while a
+       step is sent, with no sample of the cut step after the enable, and in
+       test-pfb_a coefficient writes above index 3,071 that share their low
+       bits with a loaded index, and disables of 3 to 40 cycles at random
+       points of a step
    * - test-py
      - NumPy model
      - flatness and isolation sweeps, confirmed by a shorter C model sweep
