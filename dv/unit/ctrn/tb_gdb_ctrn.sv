@@ -237,7 +237,7 @@ module tb_gdb_ctrn;
 
   always @(posedge clk) begin
     // Pulse checks and reader launch
-    if (rdy_valid) begin
+    if (rst_n && rdy_valid) begin
       if (!enable && off_cycles > 0) begin
         errors++;
         $display("PULSE in disabled cycle %0d", off_cycles + 1);
