@@ -286,7 +286,7 @@ missed target with its best figure, or a weakness found by tests or review.
 | Memory macro use | weakness | The ingress delay RAMs use 28 of 64 bits of their register-file macros, and the 12 analysis coefficient RAMs take one macro each. Neither is packed. The two ingress multipliers read their delay lines at independent delays, so a shared macro would need a second read port, and the coefficients arrive one word per cycle on a table port without backpressure, while a packed row on a macro without write masks would need a read-modify-write per word. |
 | Scrubber in the C model | weakness | The C model has no scrubber. Top-level tests that inject ECC faults turn the scrubber off, except test-top-wgterr, test-top-scrub-table and test-top-scrub-swap, which check the scrubber's own counters, log and interrupt against the fault list they injected. Counter 44 is exact in test-top-wgterr and test-top-scrub-swap. In test-top-scrub-table it is only bounded by the 3 injected words, because the commands rewrite every injected word and whether a write-back went out first depends on the cycle. The model counts a corrected read at every step, so test-top-scrub-swap bounds the chip's corrected-read counters by the model's. |
 | Disable on the tail | weakness | A disable drops the step in flight in every unit (datasheet, section 2.2). test-top-tail-disable clears the enable of a tail of two at full traffic twice in mid-step and compares every feeder sample and counter of the 30 steps after each enable with the model, and test-model checks that the model's restart matches a fresh tile. It passed without coverage in 12.3 s of CPU time (310,672 cycles, 90 feeder steps and 93,051 samples). The first disable held the sample of frame 0 step 21 for 359 cycles while the enable was set again, and the second took the sample of frame 2 step 9 in the disable cycle. Every counter read zero in the chip and the model, so the counters show only that nothing was counted. Each disable falls in the gap after an upstream TLAST beat, because the testbench's upstream would otherwise have to withdraw a beat or leave it to the re-enabled tile (test plan, section 6), so upstream beats shown while disabled are run in test-csc only, where 11,296 of them found TREADY low. Mid-input flushes of gdb_fft_s are checked by test-fft_s only. |
-| Short disables | weakness | The control port cannot hold ENABLED low for fewer than 3 cycles, so test-top-tail-blip and test-top-head-blip run pulses of 3, 5 and 8 cycles at points of a step, and pulses of 1, 2, 3 and 7 cycles reach gdb_bfm and gdb_pfb_s in their unit tests only (test-bfm, test-pfb_s). Before the flush of the beamformer dot products and the synthesis bank pipeline on a disable, a 3-cycle pulse let up to 2 beats and 5 feeder samples of the dropped step out after the enable, and both top-level tests failed. On the tail the upstream stops 2 cycles before each disable, because the interface document does not say what becomes of an upstream beat shown in the first disabled cycle. |
+| Short disables | weakness | The control port cannot hold ENABLED low for fewer than 3 cycles, so test-top-tail-blip and test-top-head-blip run pulses of 3, 5 and 8 cycles at points of a step, and pulses of 1, 2, 3 and 7 cycles reach gdb_bfm and gdb_pfb_s in their unit tests only (test-bfm, test-pfb_s). Before the flush of the beamformer dot products and the synthesis bank pipeline on a disable, a 3-cycle pulse let up to 2 beats and 5 feeder samples of the dropped step out after the enable, and both top-level tests failed. On the tail the upstream stops 2 cycles before each disable, because the interface document does not say what becomes of an upstream beat shown in the first disabled cycle. In gdb_pfb_a the assertion OutContiguous fails on a disable of one cycle with an output beat in that cycle (seen in a unit testbench copy), so test-pfb_a disables for 3 cycles or more. |
 | Cascade cut step late | weakness | After an upstream cut, the first local beat past the cut waits out the 79-cycle limit, so the rest of the cut step leaves the downstream tile up to 79 cycles late, beyond the 64-beat skew budget of the next tile. A cut less than 256 cycles before the first local beat of the next step reaches the head makes that step late as well, by up to 76 cycles, until the window ends or the local FIFO holds 79 beats. The silent steps after it leave on time by the upstream absent rule (datasheet section 3.5), and the step in which the upstream returns pairs whole when its beats lead the local ones. test-top-chain-cut passes at its hop latency of 48 and, run by hand, at the default of 16, where the tail still paired every beat of the late cut step. |
 | Upstream back behind the local stream | weakness | When an absent upstream returns behind the local stream, the local beats that reach the FIFO head before its first beat is taken leave alone. The untimed pairing of the C model, which the chain tests use, pairs the whole returning step, so a chain test with the upstream behind at its return would differ from it. test-csc runs the case and allows either outcome for the first 48 beats, and in test-top-chain-cut the head's beats lead the mid's. |
 | Cascade proofs | limitation | The progress proof assumes the downstream always ready and a local stream of whole steps in order, with frame and step fixed. Downstream stalls are run in simulation only (test-csc, test-top-mid, test-top-mon-stall). |
