@@ -148,7 +148,7 @@ module tb_gdb_sw;
   // keep[i] = 0 drops beat i. gap_pct spreads idle cycles inside the step.
   task automatic drive_step(int frame, int step, int bank, bit start, ref bit keep[NumBeats],
                             input int gap_pct, input bit expect_out, input int span = StepCycles,
-                            input bit timed = 1'b1);
+                            input bit timed = 1'b1, input bit enable_first = 1'b0);
     exp_step_t e;
     int used;
     int value_pct;
@@ -185,6 +185,7 @@ module tb_gdb_sw;
       end
       @(negedge clk);
       used++;
+      if (enable_first) cfg.enable = 1'b1;
       beat_valid = 1'b1;
       beat = '0;
       beat.start = start;
@@ -339,6 +340,19 @@ module tb_gdb_sw;
   end
 
   // ---------------------------------------------------------------------------
+  // Gain stage writes after a disable
+  // ---------------------------------------------------------------------------
+  int flight_cycles;
+  int flight_writes;
+
+  always @(posedge clk) begin
+    if (flight_cycles > 0) begin
+      for (int l = 0; l < NumPipes; l++) if (dut.lane_wr[l].valid) flight_writes++;
+      flight_cycles--;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
   bit keep[NumBeats];
@@ -393,6 +407,8 @@ module tb_gdb_sw;
       intrude_bin[s] = -1;
     end
     latency = -1;
+    flight_cycles = 0;
+    flight_writes = 0;
     cycle = 0;
     cur_active = 1'b0;
     flush_req = 1'b0;
@@ -559,6 +575,68 @@ module tb_gdb_sw;
     keep_all();
     drive_step(frame, 4, 1, 1'b0, keep, 5, 1'b1);
     drive_step(frame, 5, 0, 1'b0, keep, 5, 1'b1);
+
+    // Disable with samples in the gain stage, after the last beat of a step,
+    // for off cycles, 0 for an enable with the first beat. A step of one beat
+    // is a new step at the disable, whose samples go to the other half.
+    // The two steps after the enable lack the beats that were in flight, so
+    // a stale sample in their bins is caught.
+    $display("case: disable with samples in the gain stage");
+    begin
+      int froms[8] = '{0, 0, 0, 0, 700, 700, 700, 700};
+      int cuts [8] = '{500, 500, NumTrafficBeats - 1, NumTrafficBeats - 1, 700, 700, 700, 700};
+      int offs [8] = '{20, 1, 20, 3, 20, 2, 0, 1};
+      for (int k = 0; k < 8; k++) begin
+        int errors_before;
+        int silent_before;
+        int owned;
+        int first;
+        errors_before = errors;
+        silent_before = silent_checked;
+        frame = 32'h0000_2000 + k;
+        first = (cuts[k] - froms[k] > 3) ? cuts[k] - 3 : froms[k];
+        owned = 0;
+        for (int i = first; i <= cuts[k]; i++) begin
+          for (int q = 0; q < NumPipes; q++) owned += int'(slot_valid[0][NumPipes*i+q]);
+        end
+        wait_drain();
+
+        // Dropped step
+        for (int i = 0; i < NumBeats; i++) keep[i] = (i >= froms[k] && i <= cuts[k]);
+        drive_step(frame, 0, 0, 1'b0, keep, 0, 1'b0, cuts[k] - froms[k] + 2);
+        cfg.enable = 1'b0;
+        flush_req = 1'b1;
+        flight_writes = 0;
+        flight_cycles = 5;
+        repeat (offs[k]) @(negedge clk);
+        if (offs[k] > 0) cfg.enable = 1'b1;
+
+        // Two steps without the beats of the gain stage
+        for (int i = 0; i < NumBeats; i++) keep[i] = !(i >= first && i <= cuts[k]);
+        drive_step(frame, 1, 0, 1'b0, keep, 0, 1'b1, StepCycles, 1'b1, offs[k] == 0);
+        drive_step(frame, 2, 0, 1'b0, keep, 5, 1'b1);
+        wait_drain();
+
+        if (flight_writes == 0) begin
+          $display("ERROR: no gain stage write after the disable at beat %0d", cuts[k]);
+          errors++;
+        end
+        if (exp_q.size() != 0 || cur_active) begin
+          $display("ERROR: %0d steps missing after the enable", exp_q.size() + int'(cur_active));
+          errors++;
+          exp_q.delete();
+          cur_active = 1'b0;
+        end
+        if (owned == 0 || silent_checked - silent_before != 2 * owned) begin
+          $display("ERROR: %0d unwritten bins checked, %0d expected",
+                   silent_checked - silent_before, 2 * owned);
+          errors++;
+        end
+        $display("disable after beat %0d for %0d cycles: %0d gain stage writes, %0d errors",
+                 cuts[k], offs[k], flight_writes, errors - errors_before);
+      end
+    end
+    keep_all();
 
     wait_drain();
     if (exp_q.size() != 0 || cur_active) begin
