@@ -244,7 +244,10 @@ testbench can predict every beat.
    * - Upstream step
      - A step opens on upstream beat 0, whatever its tag. Every later beat must
        carry the same frame and step, the next beat number, and TLAST exactly
-       on beat 1,151.
+       on beat 1,151. No step is open after a reset or an enable, so an
+       upstream that is then in the middle of a step loses the rest of it.
+       Its first beat taken counts one beat error, and it and the later beats
+       up to the next beat 0 are discarded without further counts.
    * - Upstream error
      - The first break in a step counts once: a wrong frame or step as a tag
        error, a wrong beat number, a misplaced TLAST, a beat after 1,151 or a

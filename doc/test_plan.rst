@@ -86,7 +86,9 @@ listed below.
        upstream beat 0 of step 12 met by local beat 10 of step 10, a beat 0
        with TLAST right after a cut step, a disable with TREADY low mid-step,
        on beat 0, on the TLAST beat and for 5,000 cycles, the enable set
-       again and a reset while the beat is held, the monitor valid
+       again and a reset while the beat is held, the monitor valid, the
+       enable set again while the upstream is in the middle of a step, with
+       the local stream in mid-step as well and with it 64 beats behind
    * - test-cmd
      - gdb_cmd
      - ring wrap, every command and refusal, bus errors on descriptor, status
@@ -127,7 +129,10 @@ listed below.
        against an independent computation, slots that stop writing for five
        steps across both halves and a bank change, a slot of the other lane
        writing an owned bin, silent slots over random buffer content after
-       reset
+       reset, disables of 1, 2, 3 and 20 cycles with samples in the gain
+       stage (mid-step, after beat 1,023 and after the first beat of a step,
+       also with the enable in the cycle of the next beat), each followed by
+       two steps that lack the beats in flight
    * - test-ingress, test-pfb_a, test-pfb_s
      - the other units
      - smoke tests against an independent computation in the testbench, in

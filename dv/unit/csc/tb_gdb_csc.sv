@@ -844,6 +844,74 @@ module tb_gdb_csc;
              hold, got[0], got[1], got[2], got[3], (errors == errors_at_start) ? "ok" : "FAIL");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Enable again with the upstream in mid-step
+  // ---------------------------------------------------------------------------
+  localparam int unsigned ReFrame = 1400;
+
+  // Steps 0 to 3 run on position 1 and the tile is disabled between the end
+  // of step 0 and step 1, while the upstream keeps sending. It is enabled
+  // again at local beat 600 of step 1, or, with local_whole, 10 cycles before
+  // local beat 0 of step 1 while the upstream leads by 64 beats. The partial
+  // upstream step counts one beat error, none of its beats pairs, and its
+  // local beats leave alone uncounted because the upstream discards the step.
+  task automatic reenable_case(input string name, input bit local_whole);
+    step_t steps[$];
+    step_t s;
+    int unsigned errors_at_start;
+    int unsigned start;
+    int unsigned got[4];
+    int unsigned want[4];
+    errors_at_start = errors;
+    steps.delete();
+    for (int i = 0; i < 4; i++) begin
+      s = plain_step(ReFrame + int'(local_whole), i);
+      if (i == 1 && local_whole) s.skew = -64;
+      steps.push_back(s);
+    end
+    run_phase(name, steps, RoleMid, 1, 1);
+    start = cycle + Base;
+
+    // Step 1 never pairs, and leaves whole only when its local beat 0 is taken
+    for (int unsigned j = 0; j < NumBeats; j++) begin
+      key_t key;
+      key = make_key(CascFrameW'(ReFrame + int'(local_whole)), StepW'(1), j);
+      ref_up.delete(key);
+      ref_mode[key] = ModeAlone;
+    end
+    exp_beat_err = 1;
+
+    // Disable in the gap after step 0, enable again inside step 1
+    while (cycle < start + NumBeats + 50) @(negedge clk);
+    cfg.enable = 1'b0;
+    while (cycle < start + StepCycles + (local_whole ? -10 : 600)) @(negedge clk);
+    cfg.enable = 1'b1;
+    repeat (3 * StepCycles + 3 * Base) @(negedge clk);
+
+    want = '{NumBeats, local_whole ? NumBeats : 0, NumBeats, NumBeats};
+    for (int i = 0; i < 4; i++) begin
+      key_t first;
+      first  = make_key(CascFrameW'(ReFrame + int'(local_whole)), StepW'(i), 0);
+      got[i] = 0;
+      for (int unsigned j = 0; j < NumBeats; j++) begin
+        if (seen.exists(first + j)) got[i] += seen[first+j];
+      end
+      if (got[i] != want[i]) begin
+        errors++;
+        $display("%s: step %0d carried %0d beats, expected %0d", name, i, got[i], want[i]);
+      end
+    end
+    if (got_beat_err != exp_beat_err || got_tag_err != 0 || got_skew_ovf != 0 ||
+        got_step_drop != 0 || got_bank_err != 0 || got_sat != exp_sat || got_alone != 0) begin
+      errors++;
+      $display("%s: counts beat %0d/%0d tag %0d ovf %0d drop %0d bank %0d sat %0d/%0d alone %0d/0",
+               name, got_beat_err, exp_beat_err, got_tag_err, got_skew_ovf, got_step_drop,
+               got_bank_err, got_sat, exp_sat, got_alone);
+    end
+    $display("%-28s steps %0d/%0d/%0d/%0d beat %0d alone %0d : %s", name, got[0], got[1], got[2],
+             got[3], got_beat_err, got_alone, (errors == errors_at_start) ? "ok" : "FAIL");
+  endtask
+
   initial begin
     step_t steps[$];
     step_t s;
@@ -1324,6 +1392,10 @@ module tb_gdb_csc;
     cut_case("disable, TREADY low long", 10, 5000, CutHold, 0);
     cut_case("enable again while held", 600, 1500, CutEnableAgain, 1000);
     cut_case("reset while held", 300, 100, CutReset, 20);
+
+    // Enable again while the upstream is in the middle of a step
+    reenable_case("enable in mid-step", 1'b0);
+    reenable_case("enable, upstream ahead", 1'b1);
 
     $display("upstream TREADY: %0d cycles high, %0d upstream beats shown while disabled, %0d wrong",
              ready_high_cycles, ready_refused_beats, ready_errors);
