@@ -884,7 +884,7 @@ module tb_gdb_csc;
     // Disable in the gap after step 0, enable again inside step 1
     while (cycle < start + NumBeats + 50) @(negedge clk);
     cfg.enable = 1'b0;
-    while (cycle < start + StepCycles + (local_whole ? -10 : 600)) @(negedge clk);
+    while (cycle < start + (local_whole ? StepCycles - 10 : StepCycles + 600)) @(negedge clk);
     cfg.enable = 1'b1;
     repeat (3 * StepCycles + 3 * Base) @(negedge clk);
 
