@@ -632,8 +632,10 @@ module tb_gdb_sw;
                    silent_checked - silent_before, 2 * owned);
           errors++;
         end
-        $display("disable after beat %0d for %0d cycles: %0d gain stage writes, %0d errors",
-                 cuts[k], offs[k], flight_writes, errors - errors_before);
+        $display("disable after beat %0d for %0d cycles%s: %0d gain stage writes, %0d errors",
+                 cuts[k], (offs[k] == 0) ? 1 : offs[k],
+                 (offs[k] == 0) ? ", beat at the enable" : "", flight_writes,
+                 errors - errors_before);
       end
     end
     keep_all();
