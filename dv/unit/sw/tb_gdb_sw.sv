@@ -591,6 +591,7 @@ module tb_gdb_sw;
         int silent_before;
         int owned;
         int first;
+        string note;
         errors_before = errors;
         silent_before = silent_checked;
         frame = 32'h0000_2000 + k;
@@ -632,9 +633,9 @@ module tb_gdb_sw;
                    silent_checked - silent_before, 2 * owned);
           errors++;
         end
+        note = (offs[k] == 0) ? ", beat at the enable" : "";
         $display("disable after beat %0d for %0d cycles%s: %0d gain stage writes, %0d errors",
-                 cuts[k], (offs[k] == 0) ? 1 : offs[k],
-                 (offs[k] == 0) ? ", beat at the enable" : "", flight_writes,
+                 cuts[k], (offs[k] == 0) ? 1 : offs[k], note, flight_writes,
                  errors - errors_before);
       end
     end
