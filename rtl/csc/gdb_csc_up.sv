@@ -95,11 +95,13 @@ module gdb_csc_up
       end else if (discard_q.valid) begin
         if (last_beat || tlast_i) open_d = 1'b0;
       end else if (!open_q) begin
-        // Extra beat after the end of a step
+        // Extra beat after the end of a step, or the rest of a step met
+        // after an enable. Its own tag names the step to discard, because
+        // the last step opened can be one from before the disable.
         beat_err        = 1'b1;
         discard_d.valid = 1'b1;
-        discard_d.frame = frame_q;
-        discard_d.step  = step_q;
+        discard_d.frame = tag.frame;
+        discard_d.step  = tag.step;
       end else if (tag.frame != frame_q || tag.step != step_q) begin
         // Either the open step or this beat carries the wrong tag
         tag_err_o       = 1'b1;
