@@ -93,8 +93,10 @@ module gdb_sw
   assign traffic = beat_q.tag.beat < BeatW'(NumTrafficBeats);
 
   // Late traffic beats of a step closed on idle are dropped, because the
-  // reader may already be reading their half.
-  assign write = beat_valid_q && traffic && !(same_step && closed_q);
+  // reader may already be reading their half. A beat held in the first
+  // disabled cycle is dropped too, because the half it would open is not
+  // cleared then.
+  assign write = run && beat_valid_q && traffic && !(same_step && closed_q);
   assign beat_half = new_step ? !half_q : half_q;
 
   assign open_step = '{

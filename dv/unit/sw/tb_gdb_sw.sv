@@ -134,6 +134,7 @@ module tb_gdb_sw;
   int errors;
   int exp_sat;
   int got_sat;
+  int dropped_sat;
   int checked_bins;
   int steps_seen;
   int latency;
@@ -399,6 +400,7 @@ module tb_gdb_sw;
     errors = 0;
     exp_sat = 0;
     got_sat = 0;
+    dropped_sat = 0;
     checked_bins = 0;
     steps_seen = 0;
     silent_checked = 0;
@@ -583,11 +585,13 @@ module tb_gdb_sw;
     // a stale sample in their bins is caught.
     $display("case: disable with samples in the gain stage");
     begin
-      int froms[8] = '{0, 0, 0, 0, 700, 700, 700, 700};
-      int cuts [8] = '{500, 500, NumTrafficBeats - 1, NumTrafficBeats - 1, 700, 700, 700, 700};
-      int offs [8] = '{20, 1, 20, 3, 20, 2, 0, 1};
+      automatic int froms[8] = '{0, 0, 0, 0, 700, 700, 700, 700};
+      automatic int last = NumTrafficBeats - 1;
+      automatic int cuts[8] = '{500, 500, last, last, 700, 700, 700, 700};
+      automatic int offs[8] = '{20, 1, 20, 3, 20, 2, 0, 1};
       for (int k = 0; k < 8; k++) begin
         int errors_before;
+        int saved_sat;
         int silent_before;
         int owned;
         int first;
@@ -602,9 +606,12 @@ module tb_gdb_sw;
         end
         wait_drain();
 
-        // Dropped step
+        // Dropped step. Its saturations may be counted in part (datasheet
+        // section 2.2), so they widen the bound of the final count.
+        saved_sat = exp_sat;
         for (int i = 0; i < NumBeats; i++) keep[i] = (i >= froms[k] && i <= cuts[k]);
         drive_step(frame, 0, 0, 1'b0, keep, 0, 1'b0, cuts[k] - froms[k] + 2);
+        dropped_sat += exp_sat - saved_sat;
         cfg.enable = 1'b0;
         flush_req = 1'b1;
         flight_writes = 0;
@@ -618,8 +625,12 @@ module tb_gdb_sw;
         drive_step(frame, 2, 0, 1'b0, keep, 5, 1'b1);
         wait_drain();
 
-        if (flight_writes == 0) begin
+        if (froms[k] != cuts[k] && flight_writes == 0) begin
           $display("ERROR: no gain stage write after the disable at beat %0d", cuts[k]);
+          errors++;
+        end
+        if (froms[k] == cuts[k] && flight_writes != 0) begin
+          $display("ERROR: %0d writes of the beat held at the disable", flight_writes);
           errors++;
         end
         if (exp_q.size() != 0 || cur_active) begin
@@ -646,8 +657,9 @@ module tb_gdb_sw;
       $display("ERROR: %0d expected steps never appeared", exp_q.size() + int'(cur_active));
       errors++;
     end
-    if (got_sat != exp_sat) begin
-      $display("ERROR: saturation count %0d, expected %0d", got_sat, exp_sat);
+    if (got_sat > exp_sat || got_sat < exp_sat - dropped_sat) begin
+      $display("ERROR: saturation count %0d, expected %0d to %0d", got_sat, exp_sat - dropped_sat,
+               exp_sat);
       errors++;
     end
     if (checked_bins < 20 * Bins) begin
