@@ -166,13 +166,15 @@ void gdb_tile_write_reg(void *t, int offset, unsigned value);
  * Calibration adoption (interface document 2.5)
  *
  * The tile is enabled from a CTRL write with ENABLE set or from
- * gdb_tile_start, whichever comes first, until gdb_tile_disable (or a CTRL
- * write with ENABLE clear). It is acquired from gdb_tile_start until
- * gdb_tile_disable or the first overflow that gdb_tile_lane_full reports.
- * FRAME_COUNT is the frame of the step in progress (gdb_tile_frame).
+ * gdb_tile_start or gdb_tile_arm, whichever comes first, until
+ * gdb_tile_disable (or a CTRL write with ENABLE clear). It is acquired from
+ * the first frame start of an acquisition (gdb_tile_start or
+ * gdb_tile_strobe) until gdb_tile_disable or the first overflow that
+ * gdb_tile_lane_full reports. FRAME_COUNT is the frame of the step in
+ * progress, or of the last frame start (gdb_tile_frame).
  *
- * Frame starts are gdb_tile_start and every gdb_tile_step of step 0 after
- * the first. A pending adoption is judged there after the frame number is
+ * Frame starts are gdb_tile_start, gdb_tile_strobe and every gdb_tile_step
+ * of step 0 after the first. A pending adoption is judged there after the frame number is
  * taken: cancelled when the start takes FRAME_PRESET, adopted with NEXT or
  * when the frame is CAL_FRAME, refused LATE when CAL_FRAME is past, else it
  * stays pending. An adoption copies the standby gain, delay and fine delay
@@ -272,6 +274,21 @@ int gdb_tile_cmd_detail(void *t);
  * buffer), frame number of step 0. It is the frame start of that frame, at
  * which FRAME_PRESET and a pending adoption are judged. */
 void gdb_tile_start(void *t, unsigned frame);
+
+/* The same acquisition start in two calls, for a caller that sees the
+ * element ports. gdb_tile_arm clears the histories once ENABLED is set, and
+ * the acquisition then waits for its strobe, with FRAME_COUNT and ACQUIRED
+ * unchanged. gdb_tile_strobe is called when the strobe that starts the
+ * acquisition has been taken on every enabled lane while enabled. It is the
+ * first frame start, numbered by interface section 2.1 (FRAME_PRESET when
+ * armed, else gdb_tile_next_frame), so a disable before the first step
+ * still leaves that frame numbered. It returns 1 when it started the
+ * acquisition, 0 when none was waiting (never armed, already started, or
+ * disabled since). A disable before the strobe leaves the numbering and an
+ * armed FRAME_PRESET alone. gdb_tile_step of a waiting acquisition takes
+ * the strobe first. */
+void gdb_tile_arm(void *t);
+int gdb_tile_strobe(void *t);
 
 /* One step: raw 14-bit I and Q of element e, sample s at (e*128+s)*2 (+0 I,
  * +1 Q). Bits above [13:0] are ignored (the value is sign-extended from bit
@@ -430,11 +447,12 @@ void gdb_tile_lane_full(void *t, int lane, long long cycle);
  * Completion sets the outcome OK and raises COMMIT_DONE.
  *
  * Frame numbers: the first step after gdb_tile_start is numbered as given,
- * every later step 0 the previous frame plus one, unless PRESET_ARM (CTRL
- * bit 1, gdb_tile_write_reg) is set: then the next frame start (the next
- * gdb_tile_start, or the next step 0) takes FRAME_PRESET (0x02C), clears
- * the arm and cancels an armed commit. IRQ_STATUS writes (0x020) clear the
- * commit interrupt bits written as one.
+ * that after gdb_tile_strobe by gdb_tile_next_frame, and every later step 0
+ * the previous frame plus one, unless PRESET_ARM (CTRL bit 1,
+ * gdb_tile_write_reg) is set: then the next frame start (the next
+ * gdb_tile_start or gdb_tile_strobe, or the next step 0) takes FRAME_PRESET
+ * (0x02C), clears the arm and cancels an armed commit. IRQ_STATUS writes
+ * (0x020) clear the commit interrupt bits written as one.
  * ------------------------------------------------------------------------- */
 int gdb_tile_cmd_at(void *t, const unsigned desc[8], const unsigned *table_words,
                     int table_len, int enabled, int pos_valid, unsigned pos_frame,
@@ -513,7 +531,8 @@ unsigned gdb_tile_reg_ecc_inject(void *t); /* ECC_INJECT after one-shot use */
 unsigned gdb_tile_frame(void *t);          /* frame number of the last step */
 int gdb_tile_step_num(void *t);            /* step in frame of the last step */
 /* number the next acquisition's first frame gets without PRESET_ARM
- * (interface document, section 2.1): 0 after reset, else the last frame number + 1 */
+ * (interface document, section 2.1): 0 after reset, else the number of the
+ * last frame start + 1, also when its acquisition was cut before a step */
 unsigned gdb_tile_next_frame(void *t);
 /* coefficient tables as loaded (sign-extended 18-bit) */
 int gdb_tile_coef_user(void *t, int idx);

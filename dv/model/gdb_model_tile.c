@@ -51,8 +51,8 @@ typedef struct {
   int detail;
   /* acquisition */
   unsigned frame0;
-  int started;          /* an acquisition has run a step since reset */
-  unsigned last_frame;  /* frame number of the last step run */
+  int numbered;         /* a frame start has numbered a frame since reset */
+  int waiting;          /* enabled, waiting for the strobe of the acquisition */
   long long nsteps;     /* steps run since start */
   long long m;          /* absolute index of the last step */
   /* calibration adoption */
@@ -149,10 +149,8 @@ static void sched_cancel(tile_t *t);
 static void cal_frame_start(tile_t *t, unsigned frame, int preset);
 
 /* histories and cascade state of a new acquisition */
-static void acq_clear(tile_t *t, unsigned frame)
+static void acq_clear(tile_t *t)
 {
-  t->frame0 = frame;
-  t->cur_frame = frame;
   t->pos_valid = 0;
   t->announce_step = 0;
   t->ann_valid = 0;
@@ -175,19 +173,46 @@ static void acq_clear(tile_t *t, unsigned frame)
   t->feed_done = 1;
 }
 
-void gdb_tile_start(void *vt, unsigned frame)
+/* first frame start of an acquisition */
+static void acq_frame_start(tile_t *t, unsigned frame)
 {
-  tile_t *t = (tile_t *)vt;
   int preset = t->preset_armed;
   if (preset) {
     frame = t->frame_preset;
     t->preset_armed = 0;
     if (t->armed) sched_cancel(t);
   }
-  acq_clear(t, frame);
-  t->enabled = 1;
+  t->frame0 = frame;
+  t->cur_frame = frame;
+  t->numbered = 1;
+  t->waiting = 0;
   t->acquired = 1;
   cal_frame_start(t, frame, preset);
+}
+
+void gdb_tile_start(void *vt, unsigned frame)
+{
+  tile_t *t = (tile_t *)vt;
+  acq_clear(t);
+  t->enabled = 1;
+  acq_frame_start(t, frame);
+}
+
+void gdb_tile_arm(void *vt)
+{
+  tile_t *t = (tile_t *)vt;
+  acq_clear(t);
+  t->enabled = 1;
+  t->acquired = 0;
+  t->waiting = 1;
+}
+
+int gdb_tile_strobe(void *vt)
+{
+  tile_t *t = (tile_t *)vt;
+  if (!t->waiting || !t->enabled) return 0;
+  acq_frame_start(t, gdb_tile_next_frame(t));
+  return 1;
 }
 
 void gdb_tile_reset(void *vt)
@@ -213,7 +238,7 @@ void gdb_tile_reset(void *vt)
     for (int k = 0; k < NBIN; k++) t->bin_owner[b][k] = -1;
   t->active_bank = 0;
   t->bank_valid[0] = t->bank_valid[1] = 1;
-  acq_clear(t, 0);
+  acq_clear(t);
 }
 
 /* ---------------------------------------------------------------------------
@@ -481,6 +506,7 @@ void gdb_tile_disable(void *vt)
   t->ctrl_enable = 0;
   t->enabled = 0;
   t->acquired = 0;
+  t->waiting = 0;
   t->degraded = 0;
   t->ann_valid = 0;
   t->announce_step = 0;
@@ -837,6 +863,7 @@ static void finish_step(tile_t *t)
 void gdb_tile_step(void *vt, const int raw_iq[NE * UM * 2])
 {
   tile_t *t = (tile_t *)vt;
+  gdb_tile_strobe(t);
   finish_step(t);
   long long m = t->nsteps++;
   t->m = m;
@@ -852,8 +879,6 @@ void gdb_tile_step(void *vt, const int raw_iq[NE * UM * 2])
     }
     cal_frame_start(t, t->cur_frame, preset);
   }
-  t->started = 1;
-  t->last_frame = t->cur_frame;
   t->step_set = t->cal_set;
   /* ingress */
   int gsat = 0;
@@ -1325,7 +1350,7 @@ unsigned gdb_tile_frame(void *vt) { return ((tile_t *)vt)->cur_frame; }
 unsigned gdb_tile_next_frame(void *vt)
 {
   tile_t *t = (tile_t *)vt;
-  return t->started ? t->last_frame + 1u : 0u;
+  return t->numbered ? t->cur_frame + 1u : 0u;
 }
 
 int gdb_tile_step_num(void *vt)

@@ -2085,6 +2085,138 @@ static void test_casc_absent(void)
   CHECK_EQ(first, 0);
 }
 
+/* An acquisition armed at the enable takes its first frame start at the
+ * strobe (interface section 2.1), also when a disable cuts it before a step,
+ * and a disable before the strobe numbers nothing */
+static void test_frame_cut(void)
+{
+  void *t = gdb_tile_new();
+  static int raw[16 * 128 * 2];
+  memset(raw, 0, sizeof(raw));
+
+  /* cut after the strobe, before step 0 */
+  CHECK_EQ(gdb_tile_strobe(t), 0);
+  gdb_tile_write_reg(t, REG_CTRL, 1);
+  gdb_tile_arm(t);
+  CHECK_EQ(gdb_tile_next_frame(t), 0);
+  CHECK_EQ(gdb_tile_strobe(t), 1);
+  CHECK_EQ(gdb_tile_frame(t), 0);
+  CHECK_EQ(gdb_tile_strobe(t), 0);
+  gdb_tile_write_reg(t, REG_CTRL, 0);
+  CHECK_EQ(gdb_tile_next_frame(t), 1);
+
+  /* cut before the strobe */
+  gdb_tile_write_reg(t, REG_CTRL, 1);
+  gdb_tile_arm(t);
+  gdb_tile_write_reg(t, REG_CTRL, 0);
+  CHECK_EQ(gdb_tile_strobe(t), 0);
+  CHECK_EQ(gdb_tile_next_frame(t), 1);
+
+  /* the next acquisition runs from frame 1 */
+  gdb_tile_write_reg(t, REG_CTRL, 1);
+  gdb_tile_arm(t);
+  CHECK_EQ(gdb_tile_strobe(t), 1);
+  gdb_tile_step(t, raw);
+  CHECK_EQ(gdb_tile_frame(t), 1);
+  CHECK_EQ(gdb_tile_step_num(t), 0);
+  gdb_tile_write_reg(t, REG_CTRL, 0);
+  CHECK_EQ(gdb_tile_next_frame(t), 2);
+
+  /* preset armed, cut before the strobe: still armed */
+  gdb_tile_write_reg(t, REG_PRESET, 0x500);
+  gdb_tile_write_reg(t, REG_CTRL, 3);
+  gdb_tile_arm(t);
+  CHECK_EQ(gdb_tile_preset_pending(t), 1);
+  CHECK_EQ(gdb_tile_frame(t), 1);
+  gdb_tile_write_reg(t, REG_CTRL, 0);
+  CHECK_EQ(gdb_tile_preset_pending(t), 1);
+  CHECK_EQ(gdb_tile_next_frame(t), 2);
+
+  /* preset taken at the strobe, cut before step 0 */
+  gdb_tile_write_reg(t, REG_CTRL, 1);
+  gdb_tile_arm(t);
+  CHECK_EQ(gdb_tile_strobe(t), 1);
+  CHECK_EQ(gdb_tile_preset_pending(t), 0);
+  CHECK_EQ(gdb_tile_frame(t), 0x500);
+  gdb_tile_write_reg(t, REG_CTRL, 0);
+  CHECK_EQ(gdb_tile_next_frame(t), 0x501);
+
+  /* a step of a waiting acquisition takes the strobe first */
+  gdb_tile_write_reg(t, REG_CTRL, 1);
+  gdb_tile_arm(t);
+  gdb_tile_step(t, raw);
+  CHECK_EQ(gdb_tile_frame(t), 0x501);
+  CHECK_EQ(gdb_tile_strobe(t), 0);
+  gdb_tile_write_reg(t, REG_CTRL, 0);
+  CHECK_EQ(gdb_tile_next_frame(t), 0x502);
+
+  /* NEXT written while waiting is adopted at the strobe */
+  gdb_tile_write_reg(t, REG_IRQ_STATUS, 0xFFFFFFFFu);
+  gdb_tile_write_reg(t, REG_CTRL, 1);
+  gdb_tile_arm(t);
+  gdb_tile_write_reg(t, REG_CAL_ADOPT, 1);
+  CHECK_EQ(gdb_tile_cal_status(t), CAL_PENDING | GDB_ST_PENDING);
+  CHECK_EQ(gdb_tile_strobe(t), 1);
+  CHECK_EQ(gdb_tile_cal_status(t), CAL_IN_FLIGHT | CAL_SET | GDB_ST_OK);
+  CHECK_EQ(gdb_tile_irq(t), GDB_IRQ_CAL_DONE);
+  gdb_tile_write_reg(t, REG_CTRL, 0);
+  CHECK_EQ(gdb_tile_cal_status(t), CAL_SET | GDB_ST_OK);
+  CHECK_EQ(gdb_tile_next_frame(t), 0x503);
+
+  /* FRAME_COUNT named while waiting: pending, then late at the strobe */
+  gdb_tile_write_reg(t, REG_IRQ_STATUS, 0xFFFFFFFFu);
+  gdb_tile_write_reg(t, REG_CTRL, 1);
+  gdb_tile_arm(t);
+  CHECK_EQ(gdb_tile_frame(t), 0x502);
+  gdb_tile_write_reg(t, REG_CAL_FRAME, 0x502);
+  gdb_tile_write_reg(t, REG_CAL_ADOPT, 0);
+  CHECK_EQ(gdb_tile_cal_status(t), CAL_PENDING | CAL_SET | GDB_ST_PENDING);
+  CHECK_EQ(gdb_tile_strobe(t), 1);
+  CHECK_EQ(gdb_tile_cal_status(t), CAL_SET | GDB_ST_LATE);
+  CHECK_EQ(gdb_tile_irq(t), GDB_IRQ_CAL_ERROR);
+  gdb_tile_write_reg(t, REG_CTRL, 0);
+  CHECK_EQ(gdb_tile_next_frame(t), 0x504);
+
+  /* the frame the strobe numbers, adopted there */
+  gdb_tile_write_reg(t, REG_IRQ_STATUS, 0xFFFFFFFFu);
+  gdb_tile_write_reg(t, REG_CTRL, 1);
+  gdb_tile_arm(t);
+  gdb_tile_write_reg(t, REG_CAL_FRAME, 0x504);
+  gdb_tile_write_reg(t, REG_CAL_ADOPT, 0);
+  CHECK_EQ(gdb_tile_strobe(t), 1);
+  CHECK_EQ(gdb_tile_cal_status(t), CAL_IN_FLIGHT | GDB_ST_OK);
+  gdb_tile_write_reg(t, REG_CTRL, 0);
+  CHECK_EQ(gdb_tile_cal_status(t), GDB_ST_OK);
+  CHECK_EQ(gdb_tile_next_frame(t), 0x505);
+
+  /* pending, cancelled by a disable before the strobe */
+  gdb_tile_write_reg(t, REG_IRQ_STATUS, 0xFFFFFFFFu);
+  gdb_tile_write_reg(t, REG_CTRL, 1);
+  gdb_tile_arm(t);
+  gdb_tile_write_reg(t, REG_CAL_FRAME, 0x505);
+  gdb_tile_write_reg(t, REG_CAL_ADOPT, 0);
+  CHECK_EQ(gdb_tile_cal_status(t), CAL_PENDING | GDB_ST_PENDING);
+  gdb_tile_write_reg(t, REG_CTRL, 0);
+  CHECK_EQ(gdb_tile_cal_status(t), GDB_ST_CANCELLED);
+  CHECK_EQ(gdb_tile_irq(t), GDB_IRQ_CAL_ERROR);
+  CHECK_EQ(gdb_tile_strobe(t), 0);
+  CHECK_EQ(gdb_tile_next_frame(t), 0x505);
+
+  /* a preset of the last number wraps to 0 */
+  gdb_tile_write_reg(t, REG_PRESET, 0xFFFFFFFFu);
+  gdb_tile_write_reg(t, REG_CTRL, 3);
+  gdb_tile_arm(t);
+  CHECK_EQ(gdb_tile_strobe(t), 1);
+  CHECK_EQ(gdb_tile_frame(t), 0xFFFFFFFFu);
+  gdb_tile_write_reg(t, REG_CTRL, 0);
+  CHECK_EQ(gdb_tile_next_frame(t), 0);
+  gdb_tile_write_reg(t, REG_CTRL, 1);
+  gdb_tile_arm(t);
+  gdb_tile_step(t, raw);
+  CHECK_EQ(gdb_tile_frame(t), 0);
+  gdb_tile_free(t);
+}
+
 /* counter 18 counts the enabled lanes of the first overflow cycle only, and
  * a new acquisition counts again */
 static void test_lane_overflow(void)
@@ -2136,6 +2268,7 @@ int main(void)
   test_sched();
   test_cut_upstream();
   test_tile_restart();
+  test_frame_cut();
   free(tbl_user);
   free(tbl_feed);
   if (fails) {
