@@ -108,6 +108,7 @@ static struct {
   int acq;
   unsigned frame0;
   unsigned lane_mask;
+  int strobed;          /* every lane of the mask has taken its strobe */
   int armed[NE];
   long long lane_n[NE];
   int lane_iq[NE][LANE_BUF][2];
@@ -609,13 +610,14 @@ void tb_acq_arm(int frame0, int lane_mask)
   tb.frame0 = (unsigned)frame0;
   tb.lane_mask = (unsigned)lane_mask & ((1u << NE) - 1u);
   tb.steps_done = 0;
+  tb.strobed = 0;
   for (int l = 0; l < NE; l++) {
     tb.armed[l] = 0;
     tb.lane_n[l] = 0;
   }
-  gdb_tile_start(tb.dut, tb.frame0);
-  if (tb.ref_on) gdb_tile_start(tb.ref, tb.frame0);
-  for (int u = 0; u < tb.nup; u++) gdb_tile_start(tb.up[u], tb.frame0);
+  gdb_tile_arm(tb.dut);
+  if (tb.ref_on) gdb_tile_arm(tb.ref);
+  for (int u = 0; u < tb.nup; u++) gdb_tile_arm(tb.up[u]);
   for (int r = 0; r < RING; r++) {
     tb.rec[r].step = -1;
     tb.up_step[r] = -1;
@@ -624,6 +626,20 @@ void tb_acq_arm(int frame0, int lane_mask)
 }
 
 int tb_acq_id(void) { return tb.acq; }
+
+/* The strobe has been taken on every lane of the acquisition: the models
+ * number its first frame here, so a disable before step 0 leaves it
+ * numbered. frame0 is what the test expects. */
+static void acq_strobe(void)
+{
+  tb.strobed = 1;
+  if (!gdb_tile_strobe(tb.dut)) return;
+  if (tb.ref_on) gdb_tile_strobe(tb.ref);
+  for (int u = 0; u < tb.nup; u++) gdb_tile_strobe(tb.up[u]);
+  if (gdb_tile_frame(tb.dut) != tb.frame0)
+    error_msg("acquisition %d starts frame %u by the model, the test expects %u", tb.acq,
+              gdb_tile_frame(tb.dut), tb.frame0);
+}
 
 /* lane mask of the acquisition changes (a lane is dropped by software) */
 void tb_acq_lanes(int lane_mask) { tb.lane_mask = (unsigned)lane_mask & ((1u << NE) - 1u); }
@@ -827,6 +843,12 @@ long long tb_accept(int lane, int tdata, int tuser)
     if (!tuser) return -1;
     tb.armed[lane] = 1;
     tb.lane_n[lane] = 0;
+  }
+  if (!tb.strobed && tb.lane_mask != 0) {
+    int all = 1;
+    for (int l = 0; l < NE; l++)
+      if (((tb.lane_mask >> l) & 1) && !tb.armed[l]) all = 0;
+    if (all) acq_strobe();
   }
   long long n = tb.lane_n[lane]++;
   tb.lane_iq[lane][n % LANE_BUF][0] = tdata & 0x3FFF;

@@ -670,9 +670,12 @@
     cal_irq_expect(1, 0, "CAL_ADOPT after the disable");
 
     // The cut acquisition numbered its frame at the strobe, before any step
-    // reached the model, so the next number is taken from there.
+    if (tb_model_next_frame() != int'(frame + 1)) begin
+      fail($sformatf("model numbers the frame after the cut one %0d, expected %0d",
+                     tb_model_next_frame(), frame + 1));
+    end
     out_steps_due = out_steps_seen();
-    frame = frame + 1;
+    frame = tb_model_next_frame();
     enable_and_run(CalRunSteps, frame);
     finish_run(CalRunSteps);
     expect_cal_sets(frame, 0, -1);
