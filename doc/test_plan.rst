@@ -33,7 +33,9 @@ listed below.
        the fine delay rotation (zero delay on every sub-channel, exact
        quarter, half and eighth turns, error against double precision,
        saturation at full scale), every calibration adoption outcome, the set
-       bit in the tags and a calibration set mismatch in a chain of two
+       bit in the tags and a calibration set mismatch in a chain of two, and
+       the frame numbers of acquisitions cut before and after their strobe,
+       with and without FRAME_PRESET, before step 0
    * - test-fft_a
      - gdb_fft_a
      - impulses, tones, random, all 256 schedules, saturation, -131,072 in
@@ -515,7 +517,9 @@ model. The tests are listed below, with step counts in steps of 1,280 cycles.
        adopted at once (OK, ACTIVE_SET toggled, neither pending nor in
        flight, CAL_DONE). Counters 38 to 40 must stay zero, and the run on
        the set of that CAL_ADOPT is checked beat by beat, with every
-       counter, against the model
+       counter, against the model. The model must number the acquisition
+       after the first cut one past the cut frame (interface 2.1), and that
+       acquisition runs on its number
    * - test-top-reduced-single, test-top-reduced-commit,
        test-top-reduced-sched-driver
      - the same tests of single, commit and sched-driver at the reduced

@@ -594,6 +594,7 @@ int tb_model_bank_valid(void) { return gdb_tile_bank_valid(tb.dut); }
 int tb_model_chain(void) { return gdb_tile_chain(tb.dut); }
 int tb_model_active_bank(void) { return gdb_tile_active_bank(tb.dut); }
 int tb_model_next_frame(void) { return (int)gdb_tile_next_frame(tb.dut); }
+int tb_model_preset_pending(void) { return gdb_tile_preset_pending(tb.dut); }
 int tb_model_bin_owner(int bank, int bin) { return gdb_tile_bin_owner(tb.dut, bank, bin); }
 
 /* ----------------------------------------------------------------------------

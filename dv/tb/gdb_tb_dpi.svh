@@ -34,6 +34,7 @@ import "DPI-C" function int tb_model_bank_valid();
 import "DPI-C" function int tb_model_chain();
 import "DPI-C" function int tb_model_active_bank();
 import "DPI-C" function int tb_model_next_frame();
+import "DPI-C" function int tb_model_preset_pending();
 import "DPI-C" function int tb_model_bin_owner(input int bank, input int bin);
 
 // Element ports and acquisition

@@ -7,6 +7,8 @@
   // ---------------------------------------------------------------------------
   localparam int unsigned RegFrameCount = 'h028;
   localparam int unsigned RegCalElemDelay = 'h0C0;
+  localparam int unsigned StatusAcquired = 5;
+  localparam int unsigned StatusPresetPending = 6;
 
   localparam int unsigned CalPending = 8;
   localparam int unsigned CalActiveSet = 9;
@@ -627,7 +629,7 @@
   endtask
 
   task automatic test_cal_disable();
-    int unsigned frame;
+    int unsigned frame, data, count;
     longint seen_at, off_at, lanes_at, input_end;
     watchdog = 3_000_000;
     position = 0;
@@ -709,6 +711,43 @@
     expect_cal_sets(frame, 0, -1);
     cal_expect(StOk, 0, 0, "run after the named frame case");
     if (cal_mixed_steps != 0) fail($sformatf("%0d steps mix both sets", cal_mixed_steps));
+    check_counters();
+
+    // FRAME_PRESET taken at the strobe, disabled before step 0 ends
+    frame = 32'h0000_0700;
+    commit_enable(CalRunSteps, frame, 1'b1, 1'b1);
+    commit_lanes(CalRunSteps, frame);
+    lanes_at = cycle;
+    forever begin
+      srv_read(RegStatus, data);
+      if (data[StatusAcquired] || cycle - lanes_at > StepCycles) break;
+    end
+    srv_read(RegFrameCount, count);
+    dp_enabled = 1'b0;
+    drv_wr(RegCtrl, 0);
+    off_at = cycle;
+    tb_model_disable();
+    u_lanes.lanes_halt();
+    drv_wait_status(StatusEnabled, 1'b0, 10_000);
+    $display("preset: ACQUIRED %0d, FRAME_COUNT %h, CTRL written %0d cycles after lane start",
+             data[StatusAcquired], count, off_at - lanes_at);
+    if (!data[StatusAcquired]) fail("preset: ACQUIRED not seen before the disable");
+    if (tb_steps_done() != 0) fail("preset: step 0 complete before the disable");
+    if (count != frame) fail($sformatf("preset: FRAME_COUNT %h, expected %h", count, frame));
+    drv_expect(RegStatus, 1 << StatusPresetPending, 0, "PRESET_PENDING after the preset cut");
+    if (tb_model_preset_pending() != 0) fail("preset: model still holds PRESET_ARM");
+    if (tb_model_next_frame() != int'(frame + 1)) begin
+      fail($sformatf("preset: model numbers the frame after the cut one %0d, expected %0d",
+                     tb_model_next_frame(), frame + 1));
+    end
+
+    // The next acquisition runs on from the preset frame
+    out_steps_due = out_steps_seen();
+    frame = tb_model_next_frame();
+    enable_and_run(CalRunSteps, frame);
+    finish_run(CalRunSteps);
+    expect_cal_sets(frame, 0, -1);
+    cal_expect(StOk, 0, 0, "run after the preset case");
     check_counters();
   endtask
 
