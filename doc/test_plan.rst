@@ -519,7 +519,11 @@ model. The tests are listed below, with step counts in steps of 1,280 cycles.
        the set of that CAL_ADOPT is checked beat by beat, with every
        counter, against the model. The model must number the acquisition
        after the first cut one past the cut frame (interface 2.1), and that
-       acquisition runs on its number
+       acquisition runs on its number. A last acquisition takes FRAME_PRESET
+       at its strobe and is cut once ACQUIRED reads set, before step 0 ends.
+       FRAME_COUNT must read the preset before the cut and PRESET_PENDING
+       must read clear after it, and the next acquisition must run on the
+       preset plus one, as numbered by the model
    * - test-top-reduced-single, test-top-reduced-commit,
        test-top-reduced-sched-driver
      - the same tests of single, commit and sched-driver at the reduced

@@ -93,7 +93,8 @@
 #               alone
 #   cal-disable head of 2, adoptions at the acquisition start and at a named
 #               frame, each ended in flight by a disable, then CAL_ADOPT
-#               while disabled and a run on its set
+#               while disabled and a run on its set, and an acquisition on
+#               FRAME_PRESET cut before step 0 and the frame after it
 #   accuracy-fdly  accuracy with link delays and fine delays on all 112
 #               elements, accuracy_fdly_scenario.txt, then accuracy.py
 # +skew_mode=N, +casc_ready=N and +feed_ready=N in the run flags override the
