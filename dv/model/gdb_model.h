@@ -528,7 +528,7 @@ int gdb_tile_bank_valid(void *t);          /* BANK_VALID[1:0] */
 int gdb_tile_active_bank(void *t);
 int gdb_tile_chain(void *t);               /* CHAIN register value */
 unsigned gdb_tile_reg_ecc_inject(void *t); /* ECC_INJECT after one-shot use */
-unsigned gdb_tile_frame(void *t);          /* frame number of the last step */
+unsigned gdb_tile_frame(void *t);          /* frame of the last frame start */
 int gdb_tile_step_num(void *t);            /* step in frame of the last step */
 /* number the next acquisition's first frame gets without PRESET_ARM
  * (interface document, section 2.1): 0 after reset, else the number of the
