@@ -25,6 +25,11 @@ VSIM_COMMON  := -f $(GDB_ROOT)/dv/macros/macros.f --binary --timing --assert \
 # sets VSIM_OPT := -O2 for itself.
 VSIM_OPT      ?= -O1
 VSIM_OPT_SLOW ?= -O0
+# A model at -O0 compiles in about a quarter less CPU time but runs about ten
+# times slower, so only the testbenches whose runs take a second or two build
+# at -O0 throughout. The mutant rows run the same targets on their copies of
+# the tree, so they build the same way.
+VSIM_QUICK    := test-cmd-cal test-fdly test-sw formal-sva
 VSIM_BUILD    = $(if $(VSIM_JOBS),-j $(VSIM_JOBS)) -O2 --output-split 20000 --output-split-cfuncs 2000 \
                 -MAKEFLAGS OPT_FAST=$(VSIM_OPT) -MAKEFLAGS OPT_GLOBAL=$(VSIM_OPT) \
                 -MAKEFLAGS OPT_SLOW=$(VSIM_OPT_SLOW) $(VSIM_REUSE)
@@ -96,6 +101,8 @@ all: lint test elab
 -include dv/mutants/mutants.mk
 -include dv/lint/lint.mk
 -include dv/cov/cov.mk
+
+$(VSIM_QUICK) $(TOPR_BIN): VSIM_OPT := -O0
 
 # -----------------------------------------------------------------------------
 # Python environment for the models (rule in dv/unit/py/unit.mk)

@@ -144,7 +144,8 @@ the make command line.
      - compile jobs of each Verilator build, in place of the job slots of
        make
    * - VSIM_OPT
-     - ``-O1``
+     - ``-O1``, and ``-O0`` for the builds of ``VSIM_QUICK`` and the reduced
+       top-level build
      - C++ optimisation of the simulation builds
    * - VSIM_OPT_SLOW
      - ``-O0``
@@ -244,6 +245,140 @@ before this one passed in 1,631 s. No run on eight idle cores was made, and no
 two-core run of this tree was made. The earlier two-core run of the release
 took 88 minutes with 174 minutes of CPU time.
 
+3.2 CPU time by part
+--------------------
+
+The CPU time of the run of section 3.1 is split by part in the following
+table. The log of that run gives the CPU time of every simulation run (the
+last line Verilator prints) and the proof logs give the process time of every
+SymbiYosys task. The log holds no CPU time of a build. The builds marked
+"timed" were therefore run again on the current tree, one make target at a
+time under ``/usr/bin/time`` with ``-j1``, each in a build folder of its own
+with an empty object cache, on the shared machine at a load of 12 to 16 on
+eight cores. The other build figures are those of section 9.
+
+.. list-table:: CPU time of the parts of a CI run
+   :header-rows: 1
+
+   * - Part
+     - Jobs
+     - CPU time
+   * - Top-level tests, coverage build
+     - 50 runs
+     - 2,338 s (log)
+   * - Three-tile chain tests, coverage build
+     - 5 runs
+     - 1,361 s (log)
+   * - 64-frame run
+     - 1 run
+     - 1,088 s (log)
+   * - Unit and reduced tests
+     - 20 runs
+     - 112 s (log)
+   * - Proofs
+     - 14 tasks
+     - 1,245 s (SymbiYosys logs)
+   * - Mutants
+     - 12 base runs and 42 rows, 57 Verilator builds
+     - 4,301 s of wall time in the Verilator builds, which run one at a
+       time in each test group, 941 s of it for m23
+   * - Top-level testbench build
+     - 1 build
+     - 518 s (section 9)
+   * - Three-tile chain build
+     - 1 build
+     - not timed, 1,178 s of wall time in the log
+   * - One-tile chain build
+     - 1 build
+     - 280 s (section 9)
+   * - Reduced top-level build and its three runs
+     - 1 build
+     - 536 s (timed)
+   * - Unit builds and runs, without test-cmd, test-fft_s and test-mon
+     - 12 builds
+     - 631 s (timed)
+   * - Assertion twins (make formal-sva)
+     - 8 builds
+     - 294 s (timed)
+   * - Lint
+     - 17 Verilator and 17 slang runs
+     - 396 s (section 9)
+
+The simulation runs take about 40% of the CPU time and the mutants about a
+quarter to a third. The mutant group of test-fft_a (base run and five rows)
+took 840 s of CPU time for 1,095 s of wall time when timed alone. Mutant m23
+widens the delay lines of gdb_fft_a, and its model is 261 MB of C++ in 203
+slow-path files, so its row costs more than the other four rows and the base
+run together.
+
+Every top-level test runs once. make test and make coverage name the same
+test targets in one make, and the coverage file that the test run writes is
+the one that make coverage merges, so the log holds one PASS line per test.
+make test and make coverage build 19 models (the top-level testbench with
+coverage and at the reduced size, the three-tile and one-tile chains, and 15
+unit models), make formal-sva builds 8 and make mutants builds 57, and
+no two of them share their sources and flags. The mutant base runs build the
+twelve unit testbenches of ``MUTANT_TESTS`` a second time, without coverage
+and from a copy of the tree. The copy's paths are written into the generated
+C++, so no object of the main builds can serve them. A mutant row runs
+Verilator over its whole unit testbench and compiles the generated files
+whose text changed. It never builds a top-level model.
+
+The object cache served 950 of the 2,677 compiles of the run (``ccache -s``),
+mostly the runtime library and C model objects of builds with the same flags
+and the unchanged files of the mutant rows. A cache kept from one CI run to
+the next would serve every unchanged file, but then a CI run would no longer
+show the cost of a clean build, so it is not used.
+
+3.3 Build optimisation of the short runs
+----------------------------------------
+
+The builds whose runs take a second or two now compile at ``-O0`` (section
+4.2). Each target of the following table was timed at ``-O1`` (the tree
+before the change) and at ``-O0`` as in section 3.2, with both runs side by
+side, and the CPU time is user and system time together. Every test printed
+the same PASS lines in both, and the coverage files of test-fdly, test-sw,
+test-cmd-cal, test-bfm and test-scrub were the same apart from their paths.
+
+.. list-table:: CPU time at -O1 and -O0
+   :header-rows: 1
+
+   * - Target
+     - ``-O1``
+     - ``-O0``
+   * - test-fdly (two builds)
+     - 123.9 s
+     - 83.8 s
+   * - test-sw
+     - 45.1 s
+     - 36.9 s
+   * - test-cmd-cal
+     - 10.3 s
+     - 7.4 s
+   * - formal-sva (eight builds)
+     - 293.5 s
+     - 273.3 s
+   * - Reduced top-level build and test-top-reduced-single, -commit and
+       -sched-driver
+     - 535.8 s
+     - 318.4 s
+   * - Total
+     - 1,008.6 s
+     - 719.8 s
+
+test-top-reduced-commit and -sched-driver went from 0.8 s and 3.5 s to 8.6 s
+and 18.9 s, and the runs of the twins from 1.3 s to 10.9 s in all. The other
+unit testbenches were timed the same way and stay at ``-O1``. At ``-O0``, test-bfm went from 82.3 s to 70.4 s,
+test-csc from 60.6 s to 49.8 s, test-pfb_a from 42.6 s to 36.6 s and
+test-pfb_s from 67.6 s to 55.7 s, but their mutant rows (16 of them) run the
+test again after a build that compiles only a few files, and their runs took
+4 to 11 s longer. test-fft_a went from 81.5 s to 84.4 s, test-ingress from
+39.1 s to 50.3 s and test-scrub from 67.2 s to 89.3 s, and test-ctrn stayed at
+10.2 s. The mutant group of test-fft_a took 840.5 s at ``-O1`` and 832.4 s at
+``-O0``, because the slow-path files of m23 compile at ``-O0`` either way.
+The change saves about 290 s of a CI run, or about 2%, plus the base runs of
+the fine delay and switch mutants.
+
 4. Simulation builds
 ====================
 
@@ -281,6 +416,15 @@ because ``-O2`` did not shorten test-top-single.
 The command unit testbench builds at ``-O0`` (``dv/unit/cmd/unit.mk``),
 because its model compiles for minutes and its test runs for seconds. Its
 cycle watchdog ends a hung mutant at ten times the length of a passing run.
+
+The builds whose runs take a second or two compile at ``-O0`` throughout as
+well. These are the targets of ``VSIM_QUICK`` in the Makefile (test-fdly,
+test-sw, test-cmd-cal and the assertion twins of make formal-sva) and the
+reduced top-level build. A model at ``-O0`` compiled in 7 to 45% less CPU
+time than at ``-O1`` but ran about ten times slower (section 3.3), so the
+other unit testbenches stay at ``-O1``. Their runs take longer, or their
+mutant rows run the test again after every build. The mutant rows run the
+same targets on their copies of the tree and therefore build the same way.
 
 4.3 Object cache
 ----------------
