@@ -251,11 +251,12 @@ took 88 minutes with 174 minutes of CPU time.
 The CPU time of the run of section 3.1 is split by part in the following
 table. The log of that run gives the CPU time of every simulation run (the
 last line Verilator prints) and the proof logs give the process time of every
-SymbiYosys task. The log holds no CPU time of a build. The builds marked
+SymbiYosys task. The log holds no CPU time of a build. The parts marked
 "timed" were therefore run again on the current tree, one make target at a
 time under ``/usr/bin/time`` with ``-j1``, each in a build folder of its own
 with an empty object cache, on the shared machine at a load of 12 to 16 on
-eight cores. The other build figures are those of section 9.
+eight cores. The Python checks used the venv of that run. The other build
+figures are those of section 9.
 
 .. list-table:: CPU time of the parts of a CI run
    :header-rows: 1
@@ -284,7 +285,7 @@ eight cores. The other build figures are those of section 9.
        time in each test group, 941 s of it for m23
    * - Top-level testbench build
      - 1 build
-     - 518 s (section 9)
+     - 589 s (timed)
    * - Three-tile chain build
      - 1 build
      - not timed, 1,178 s of wall time in the log
@@ -303,10 +304,15 @@ eight cores. The other build figures are those of section 9.
    * - Lint
      - 17 Verilator and 17 slang runs
      - 396 s (section 9)
+   * - Model and Python checks (test-model, test-py, test-py-fdly,
+       test-plan, test-regs, test-fdly-tables)
+     - 6 targets
+     - 56 s (timed)
 
 The simulation runs take about 40% of the CPU time and the mutants about a
 quarter to a third. The mutant group of test-fft_a (base run and five rows)
-took 840 s of CPU time for 1,095 s of wall time when timed alone. Mutant m23
+took 840 s of CPU time for 1,095 s of wall time when timed on the current
+tree. Mutant m23
 widens the delay lines of gdb_fft_a, and its model is 261 MB of C++ in 203
 slow-path files, so its row costs more than the other four rows and the base
 run together.
@@ -318,7 +324,7 @@ make test and make coverage build 19 models (the top-level testbench with
 coverage and at the reduced size, the three-tile and one-tile chains, and 15
 unit models), make formal-sva builds 8 and make mutants builds 57, and
 no two of them share their sources and flags. The mutant base runs build the
-twelve unit testbenches of ``MUTANT_TESTS`` a second time, without coverage
+twelve unit testbenches of ``MUTANT_TESTS`` that have rows a second time, without coverage
 and from a copy of the tree. The copy's paths are written into the generated
 C++, so no object of the main builds can serve them. A mutant row runs
 Verilator over its whole unit testbench and compiles the generated files
@@ -410,8 +416,15 @@ checked. With coverage, the coverage registration fills slow-path files of
 Every simulation build compiles its slow-path code at ``-O0``
 (``VSIM_OPT_SLOW``) and the rest at ``-O1`` (``VSIM_OPT``). The 64-frame build
 (``build/chain/chain1``) sets ``VSIM_OPT := -O2`` for itself, because its run
-takes far longer than its build. The top-level testbench stays at ``-O1``,
-because ``-O2`` did not shorten test-top-single.
+takes far longer than its build. The top-level testbench stays at ``-O1``.
+Timed as in section 3.2, its build took 881 s of CPU time at ``-O2`` against
+589 s at ``-O1``, and test-top-sched-edge-head (87.8 s against 85.9 s),
+test-top-fdly-settle (94.9 s against 95.2 s) and test-top-mid (10.8 s against
+11.6 s) ran no faster, with the same PASS lines. In a profile of test-top-mid
+(``perf record``), 12% of the run went to two assertion control queries of
+the Verilator runtime library (``VerilatedContext::assertCtlGet`` and
+``assertOnMask``), which every assertion calls and which the compiler cannot
+inline into the model, because they sit in ``verilated.cpp``.
 
 The command unit testbench builds at ``-O0`` (``dv/unit/cmd/unit.mk``),
 because its model compiles for minutes and its test runs for seconds. Its
