@@ -424,7 +424,11 @@ test-top-fdly-settle (94.9 s against 95.2 s) and test-top-mid (10.8 s against
 (``perf record``), 12% of the run went to two assertion control queries of
 the Verilator runtime library (``VerilatedContext::assertCtlGet`` and
 ``assertOnMask``), which every assertion calls and which the compiler cannot
-inline into the model, because they sit in ``verilated.cpp``.
+inline into the model, because they sit in ``verilated.cpp``. With the
+runtime library alone compiled again at ``-O2`` their share stayed at 12%,
+and at ``-O3`` it fell to 8.7%. That gain of about 3% of a run is smaller than
+the spread of repeated timings of test-top-mid on the loaded machine (8.6 s to
+11.9 s), so the library stays at ``VSIM_OPT``.
 
 The command unit testbench builds at ``-O0`` (``dv/unit/cmd/unit.mk``),
 because its model compiles for minutes and its test runs for seconds. Its
