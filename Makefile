@@ -25,9 +25,9 @@ VSIM_COMMON  := -f $(GDB_ROOT)/dv/macros/macros.f --binary --timing --assert \
 # sets VSIM_OPT := -O2 for itself.
 VSIM_OPT      ?= -O1
 VSIM_OPT_SLOW ?= -O0
-# A model at -O0 compiles in about a quarter less CPU time but runs about ten
-# times slower, so only the testbenches whose runs take a second or two build
-# at -O0 throughout. The mutant rows run the same targets on their copies of
+# A model at -O0 compiled in 7 to 45% less CPU time but ran about ten times
+# slower, so only the testbenches whose runs take a second or two build at
+# -O0 throughout. The mutant rows run the same targets on their copies of
 # the tree, so they build the same way.
 VSIM_QUICK    := test-cmd-cal test-fdly test-sw formal-sva
 VSIM_BUILD    = $(if $(VSIM_JOBS),-j $(VSIM_JOBS)) -O2 --output-split 20000 --output-split-cfuncs 2000 \
