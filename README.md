@@ -300,7 +300,7 @@ missed target with its best figure, or a weakness found by tests or review.
 | Fine delay settling | limitation | test-top-fdly-settle measures the settling after an adoption in a running acquisition against a second C model that runs on the new set from the start (figures above). It changes gain, delay and fine delay together on a single tile, as head of two and as tail of one. test-top-fdly-settle-fine changes the fine delays alone on a single tile. A tile with upstream tiles is not run, because the second model cannot take an upstream chain. The feeder count varies with the data (44 steps on seed 1, 43 on seed 2), since the last differences are single samples at the ends of the prototype. |
 | Adoption cases at the top level | limitation | A CAL_ADOPT write that reaches the ingress in the cycle of a frame start is run in test-ingress only, because the ports do not show the cycle in which the ingress takes the strobe. The preset with an adoption pending is run on a single tile (test-top-cal-rules) and on the mid of a chain (test-top-chain-cal-preset), the reset on a single tile and on the head of a chain (test-top-chain-cal-reset). A reset of the mid or the tail of a chain is not run, because it drops the cascade TREADY of the tile before it, which the chain model does not cover, and the chain reset falls in the gap between steps. The C model has no in-flight window between steps, so test-top-cal-rules checks the CAL_BUSY refusal inside the IN_FLIGHT window against the interface rule and does not pass that write to the model. |
 | Calibration set bit | weakness | gdb_csc compares the one set bit of the upstream tag with its own. Every adoption toggles the bit, so adopting again on every tile of a split chain keeps it split (test-top-chain-cal-preset), and a tile reset to set 0 after the rest of the chain has adopted an even number of times looks matched to gdb_csc although its calibration differs. Software must set up a reset tile's calibration and adopt on that tile alone to join it. |
-| Fine delay test limits | weakness | The 0.05 dB amplitude limit of test-top-fdly-align cannot catch a fine delay fault, because the amplitude error is 0.0063 dB without fine delays and 0.0076 dB with them, so the phase limit carries that test. In test-top-cal-rules the C model judges a CAL_ADOPT written in a running acquisition by the chip's own FRAME_COUNT, and the expected status codes of the interface rules are checked beside it. IN_FLIGHT clearing on a disable is checked at the top level by test-top-cal-disable, which reads IN_FLIGHT set before the disable only when the adoption was at the acquisition start. For an adoption at a named frame the specification gives no bound on the first sample of the new set, so IN_FLIGHT may already have cleared in the 3 cycles between its read and the disable. Interface 2.5 names no counter and no interrupt for a disable while IN_FLIGHT is set, and the test expects the status OK to stay and CAL_ERROR to stay clear, as the chip and the C model do. The C model numbers frames by the steps it is given, so after an acquisition cut before its first step ends gdb_tile_next_frame gives 0, where the chip's next frame is 1 (interface 2.1). test-top-cal-disable takes the number from the interface rule. test-py-scenarios regenerates the committed scenario files from their generators and compares them. |
+| Fine delay test limits | weakness | The 0.05 dB amplitude limit of test-top-fdly-align cannot catch a fine delay fault, because the amplitude error is 0.0063 dB without fine delays and 0.0076 dB with them, so the phase limit carries that test. In test-top-cal-rules the C model judges a CAL_ADOPT written in a running acquisition by the chip's own FRAME_COUNT, and the expected status codes of the interface rules are checked beside it. IN_FLIGHT clearing on a disable is checked at the top level by test-top-cal-disable, which reads IN_FLIGHT set before the disable only when the adoption was at the acquisition start. For an adoption at a named frame the specification gives no bound on the first sample of the new set, so IN_FLIGHT may already have cleared in the 3 cycles between its read and the disable. Interface 2.5 names no counter and no interrupt for a disable while IN_FLIGHT is set, and the test expects the status OK to stay and CAL_ERROR to stay clear, as the chip and the C model do. The C model numbers the first frame of an acquisition at the strobe that the top-level testbench sees on every lane of the acquisition, so an acquisition cut before its first step still numbers its frame (test-top-cal-disable, with and without FRAME_PRESET). The chain, monitor and unit testbenches start the model at the first step as before, so a cut before the first step is not modelled there. test-py-scenarios regenerates the committed scenario files from their generators and compares them. |
 | Waived mutant | weakness | Row m38 of the mutant table survives its test and is waived as equivalent. eqy proves the mutated gdb_cmd_fetch equal to the original from reset (`make formal-eqy`, not in CI). |
 | Ownership proof size | limitation | gdb_own proves ownership at the reduced configuration (512 traffic slots, 512 bins) only. At full size (2,048 slots and bins) the same induction with bitwuzla had not finished after 25 minutes on a loaded machine, and with yices after 10. The reduced build has 9-bit bins in 11-bit map and shadow fields, where the full build has none to spare. |
 | Ownership and bank proofs | limitation | The ownership proof runs with the scrubber and ECC injection off, and with every RAM replaced by the harness's copies of two watched slots. A shadow read of any other slot is assumed to return a word whose bin neither watched slot holds, which is the property itself for that pair of slots. The bank proof proves the preset in the cycle of a decision point to depth 12 only, models the ENABLE register, and checks a wload while the command engine waits for its fetch, without the fetch itself. |
