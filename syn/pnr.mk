@@ -220,8 +220,9 @@ $(NETLIST_V): $(NETLIST_RTL) $(GDB_ROOT)/syn/synth.tcl
 	@grep -h -E "Chip area|cells$$" $(NETLIST_SYNTH)/stat.txt | tail -n 2
 	@grep -h -E "Elapsed|Maximum resident" $(NETLIST_SYNTH)/time.txt
 
-# Control outputs known after reset, in Icarus from X. Both steps log their
-# wall time and peak memory.
+# Control outputs known after reset, idle and with traffic, in Icarus from X.
+# The macro models start with every word at X here only, so a read of a word
+# never written shows. Both steps log their wall time and peak memory.
 NETLIST_X_BLD := $(NETLIST_DIR)/xreset
 NETLIST_X_TB  := $(GDB_ROOT)/dv/tb/netlist/gdb_tb_xreset.sv
 SIM_MACROS    := $(GDB_ROOT)/dv/macros/gdb_sim_sram.sv $(GDB_ROOT)/dv/macros/gdb_sim_macros.sv
@@ -234,7 +235,8 @@ netlist-x: netlist-synth
 	  status=$$?; grep -v -e 'sorry: ifnone with an edge-sensitive path' \
 	  -e 'cannot be synthesized in an always_ff process' $(NETLIST_X_BLD)/compile.log; \
 	  exit $$status
-	cd $(NETLIST_X_BLD) && /usr/bin/time -v -o run_time.txt $(VVP) -n xreset.vvp > run.log; \
+	cd $(NETLIST_X_BLD) && /usr/bin/time -v -o run_time.txt \
+	  $(VVP) -n xreset.vvp +gdb_sram_x_fill > run.log; \
 	  status=$$?; cat run.log; \
 	  test $$status -eq 0 && grep -q '^PASS' run.log && ! grep -q '^FAIL' run.log
 

@@ -3,7 +3,8 @@
 // -----------------------------------------------------------------------------
 
 // Contents start random, so nothing in the design may read a word before
-// writing it.
+// writing it. With +gdb_sram_x_fill they start at X instead, so a read of a
+// word never written returns X in a four-state simulator.
 module gdb_sim_sram #(
     parameter  int unsigned Depth   = 64,
     parameter  int unsigned Width   = 32,
@@ -25,9 +26,15 @@ module gdb_sim_sram #(
   logic [Width-1:0] mem[Depth];
 
   initial begin
-    for (int unsigned word = 0; word < Depth; word++) begin
-      for (int unsigned bit_index = 0; bit_index < Width; bit_index++) begin
-        mem[word][bit_index] = 1'($urandom);
+    if ($test$plusargs("gdb_sram_x_fill")) begin
+      for (int unsigned word = 0; word < Depth; word++) begin
+        mem[word] = 'x;
+      end
+    end else begin
+      for (int unsigned word = 0; word < Depth; word++) begin
+        for (int unsigned bit_index = 0; bit_index < Width; bit_index++) begin
+          mem[word][bit_index] = 1'($urandom);
+        end
       end
     end
   end
