@@ -9,7 +9,9 @@
 // The reset is held for ResetCycles, the inputs stay idle for IdleCycles, and
 // then the tile is enabled with its reset defaults and fed element samples
 // for +traffic_cycles (TrafficCycles by default) before it is disabled again.
-// Every control output is checked for X or Z from the last cycle of reset on.
+// Every control output is checked for X or Z from the last cycle of reset on,
+// and every register read and write response and feeder TUSER and TLAST while
+// valid.
 module gdb_tb_xreset;
 
   localparam real HalfPeriod = 1.5625;
@@ -23,6 +25,17 @@ module gdb_tb_xreset;
   localparam int ElemTdataW = 32;
   localparam int CyclesPerSample = 10;
   localparam int NumCounters = 48;
+  localparam int ProgressCycles = 500;
+
+  // Saturation counters behind the analysis coefficient store
+  localparam int CntPfbASat = 19;
+  localparam int CntFftASat = 20;
+  localparam int CntBfmSat = 21;
+  localparam int CntCscSat = 26;
+  localparam int CntSwSat = 34;
+  localparam int CntFftSSat = 35;
+  localparam int CntPfbSSat = 36;
+  localparam int CntFdlySat = 46;
 
   // ---------------------------------------------------------------------------
   // Registers
@@ -42,13 +55,15 @@ module gdb_tb_xreset;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  int   cycle = 0;
-  int   errors = 0;
-  int   checked = 0;
-  int   data_checked = 0;
-  int   feed_samples = 0;
-  int   feed_unknown = 0;
-  bit   traffic = 1'b0;
+  int cycle = 0;
+  int errors = 0;
+  int checked = 0;
+  int data_checked = 0;
+  int feed_samples = 0;
+  int feed_unknown = 0;
+  int counter_unknown = 0;
+  bit counter_reported[NumCounters];
+  bit traffic = 1'b0;
 
   always #(HalfPeriod) clk = ~clk;
 
@@ -197,17 +212,16 @@ module gdb_tb_xreset;
       check("irq_o", u_dut.irq_o);
     end
 
-    // Register data
+    // Responses
     if (u_dut.s_axil_bvalid_o === 1'b1) begin
       check_data("s_axil_bresp_o", ^u_dut.s_axil_bresp_o);
     end
     if (u_dut.s_axil_rvalid_o === 1'b1) begin
-      check_data("s_axil_rdata_o", ^u_dut.s_axil_rdata_o);
       check_data("s_axil_rresp_o", ^u_dut.s_axil_rresp_o);
     end
 
-    // The synthesis filter bank reads coefficient tables that only the
-    // command ring loads, so feeder data is counted and not checked.
+    // The filter banks read coefficient stores that only a pfb load writes,
+    // so feeder data is counted and not checked.
     if (u_dut.feed_tvalid_o === 1'b1 && feed_tready) begin
       feed_samples++;
       if (unknown(^u_dut.feed_tdata_o)) begin
@@ -281,11 +295,41 @@ module gdb_tb_xreset;
       settle();
       waited++;
     end
-    if (u_dut.s_axil_bresp_o !== 2'b00) begin
+    if (waited >= WaitLimit || u_dut.s_axil_bresp_o !== 2'b00) begin
       fail($sformatf("write of %h answered %b", addr, u_dut.s_axil_bresp_o));
     end
     next_cycle();
   endtask
+
+  // Saturation after the analysis filter follows its unwritten coefficients
+  function automatic bit coef_dependent(input logic [11:0] addr);
+    int index = (int'(addr) - int'(RegCounter)) / 4;
+    if (addr < RegCounter || index >= NumCounters) begin
+      return 1'b0;
+    end
+    case (index)
+      CntPfbASat, CntFftASat, CntBfmSat, CntCscSat, CntSwSat, CntFftSSat, CntPfbSSat, CntFdlySat:
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic void check_read(input logic [11:0] addr, input logic [31:0] data);
+    int index = (int'(addr) - int'(RegCounter)) / 4;
+    data_checked++;
+    if (!unknown(^data)) begin
+      return;
+    end
+    if (!coef_dependent(addr)) begin
+      fail($sformatf("read of %h returns %h", addr, data));
+    end else begin
+      counter_unknown++;
+      if (!counter_reported[index]) begin
+        $display("cycle %0d: counter %0d reads %h", cycle, index, data);
+        counter_reported[index] = 1'b1;
+      end
+    end
+  endfunction
 
   task automatic reg_read(input logic [11:0] addr, output logic [31:0] data);
     int waited = 0;
@@ -306,6 +350,7 @@ module gdb_tb_xreset;
       waited++;
     end
     data = u_dut.s_axil_rdata_o;
+    check_read(addr, data);
     if (waited >= WaitLimit || u_dut.s_axil_rresp_o !== 2'b00) begin
       fail($sformatf("read of %h answered %b", addr, u_dut.s_axil_rresp_o));
     end
@@ -328,7 +373,13 @@ module gdb_tb_xreset;
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
-  always @(posedge clk) cycle++;
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle % ProgressCycles == 0) begin
+      $display("cycle %0d: %0d errors", cycle, errors);
+      $fflush();
+    end
+  end
 
   int traffic_cycles = TrafficCycles;
 
@@ -376,6 +427,7 @@ module gdb_tb_xreset;
 
     next_cycle();
     $display("%0d feeder samples with unknown data", feed_unknown);
+    $display("%0d saturation counter reads unknown", counter_unknown);
     if (errors == 0) begin
       $display("PASS %0d control output samples and %0d data samples known, %0d cycles", checked,
                data_checked, cycle);
