@@ -512,12 +512,104 @@ is not used here.
 8.2 X check
 -----------
 
-make netlist-x starts the netlist from X in Icarus, holds reset for 8 cycles
-and fails on an X or Z on any of the 15 control outputs (every TVALID and
-TREADY, every AXI4 and AXI4-Lite valid and ready output, irq_o) from the last
-reset cycle through the 400 cycles after it. A copy of that testbench that
-never asserts reset failed with 231 unknown samples, so the check does see an
-X on these outputs.
+make netlist-x starts the netlist from X in Icarus, with the platform's cell
+models. Every word of the macro models starts at X as well (the plusarg
+``+gdb_sram_x_fill``, which only this target passes), so a read of a word that
+was never written returns X. The RTL simulations keep their random fill.
+
+The testbench ``dv/tb/netlist/gdb_tb_xreset.sv`` holds reset for 8 cycles and
+leaves every input idle for the 400 cycles after it. It then waits for
+STATUS.READY and loads the analysis prototype through the ring with one pfb
+load descriptor, which a memory model in the testbench serves one read burst
+at a time. When RING_CONS has advanced, IRQ_STATUS must show CMD_DONE without
+CMD_ERROR. The testbench then writes 0x1FFF to IRQ_ENABLE and sets
+CTRL.ENABLE, and every other register keeps its reset value. Once
+STATUS.ENABLED is set, each element lane shows a random sample every 10
+cycles, the first with the frame strobe, while the testbench reads STATUS,
+FRAME_COUNT, IRQ_STATUS and the 48 counters in turn and writes IRQ_STATUS back
+to clear it. The feeder and cascade output TREADY inputs are high in three
+cycles of four at random. The traffic ends with the first round of reads that
+finishes 3,400 cycles after reset (``+traffic_cycles`` gives another length).
+The enable is then cleared in mid-step and 200 more cycles run.
+
+The outputs that must be known in every cycle from the last reset cycle on
+are listed in the following table.
+
+.. list-table:: Outputs checked in every cycle
+   :header-rows: 1
+
+   * - Group
+     - Outputs
+   * - Element lanes
+     - ``elem_tready_o`` (every lane)
+   * - Cascade
+     - ``casc_in_tready_o``, ``casc_out_tvalid_o``
+   * - Feeder
+     - ``feed_tvalid_o``
+   * - Control port
+     - ``s_axil_awready_o``, ``s_axil_wready_o``, ``s_axil_bvalid_o``,
+       ``s_axil_arready_o``, ``s_axil_rvalid_o``
+   * - Memory port
+     - ``m_axi_awvalid_o``, ``m_axi_wvalid_o``, ``m_axi_bready_o``,
+       ``m_axi_arvalid_o``, ``m_axi_rready_o``
+   * - Interrupt
+     - ``irq_o``
+
+The check also fails on an unknown register read or response, on an unknown
+memory port request or write beat, on an unknown ``feed_tuser_o`` or
+``feed_tlast_o`` with TVALID high, on a register access that is refused or
+not answered within 2,000 cycles, when STATUS does not show ACQUIRED at the
+end of the traffic and when no feeder sample is taken.
+
+The synthesis prototype is not loaded, because its 2,048 table words would
+add about 2,000 cycles to the run. Its coefficient store is therefore never
+written, so feeder data is X, and so is its saturation counter (36). The eight saturation counters behind the analysis filter (19,
+20, 21, 26, 34, 35, 36 and 46) and the feeder data are counted and printed
+when they read X, and fail nothing. The check does not cover the following:
+
+- the memory port under traffic, because the ring holds only the one
+  descriptor and no weight load, stats or mon block is run
+- the cascade ports of a head or mid tile, because the tile is the tail of a
+  chain of one and the cascade input is never driven
+- commits, adoptions, preset frames, ECC injection and lane masks
+- any frame strobe after the first, and any cycle after the 200 that follow
+  the disable
+
+The runs on the netlist of the shipped RTL are given in the following table,
+each with a compile of about 80 s and 5.4 GB and a run of 2.0 GB on the
+loaded machine.
+
+.. list-table:: X check runs
+   :header-rows: 1
+
+   * - Testbench
+     - Cycles
+     - Run time
+     - Result
+   * - idle only (the earlier form), X fill
+     - 408
+     - 2 min 55 s
+     - passed, 6,015 control output samples
+   * - idle and traffic without the pfb load, X fill
+     - 3,680
+     - 24 min 38 s
+     - passed, 55,095 control output samples and 5,123 data samples,
+       counters 19, 20, 36 and 46 and all 1,057 feeder samples X
+   * - current, X fill
+     - 3,655
+     - 25 min 45 s
+     - passed, 54,720 control output samples and 4,693 data samples,
+       counter 36 and all 839 feeder samples X
+
+In the run without the pfb load, which had a probe module beside the
+testbench, the first read of the analysis coefficient
+store (word 0 of ``u_pfb_a.g_coef[0].u_coef``) returned X 332 cycles after
+STATUS showed ENABLED. Six cycles later the filter output was X with its valid
+high, and two of its event bits with it. Counter 19 then read X, followed by
+counters 20 and 46 and, once the switch had passed samples to the synthesis
+filter, counter 36. No control output went X, and a copy of the earlier idle
+testbench that never asserted reset failed with 231 unknown samples, so the
+check sees an X on these outputs.
 
 8.3 Netlist tests
 -----------------

@@ -979,10 +979,13 @@ outside CI are not part of the README's test command.
        sub-modules for a unit over 40,000 cells, and ``syn/pnr_check.py`` over
        the reports, outside CI (pnr-<name> for one unit or piece)
    * - netlist-x
-     - the netlist of the reduced gdb_top started from X in Icarus, no X or
-       Z on a TVALID, TREADY, AXI4 or AXI4-Lite valid or ready output or on
-       irq_o from the last reset cycle through the 400 cycles after it,
-       outside CI
+     - the netlist of the reduced gdb_top started from X in Icarus, with
+       every macro word at X, no X or Z on a TVALID, TREADY, AXI4 or
+       AXI4-Lite valid or ready output or on irq_o from the last reset cycle
+       through 400 idle cycles, a pfb load of the analysis prototype through
+       the ring, an enable with the reset defaults, element samples with the
+       frame strobe, register reads and a disable, and no unknown register
+       read outside the saturation counters, outside CI
    * - netlist-single
      - test-top-single at the reduced configuration on the netlist, its cells
        replaced by their Liberty functions, outside CI (NETLIST_TEST names

@@ -1,17 +1,11 @@
 // -----------------------------------------------------------------------------
-// gdb_tb_xreset.sv : gate-level control outputs known after reset
+// gdb_tb_xreset.sv : gate-level X check, idle and with traffic
 // -----------------------------------------------------------------------------
 
 `timescale 1ns / 1ps
 
 // Runs in Icarus on the synthesized netlist at the reduced configuration.
 // Every flop starts at X, and with +gdb_sram_x_fill every macro word as well.
-// The reset is held for ResetCycles, the inputs stay idle for IdleCycles, and
-// then the tile is enabled with its reset defaults and fed element samples
-// for +traffic_cycles (TrafficCycles by default) before it is disabled again.
-// Every control output is checked for X or Z from the last cycle of reset on,
-// and every register read and write response and feeder TUSER and TLAST while
-// valid.
 module gdb_tb_xreset;
 
   localparam real HalfPeriod = 1.5625;
@@ -44,6 +38,10 @@ module gdb_tb_xreset;
   localparam logic [11:0] RegStatus = 12'h00C;
   localparam logic [11:0] RegIrqStatus = 12'h020;
   localparam logic [11:0] RegIrqEnable = 12'h024;
+  localparam logic [11:0] RegRingBase = 12'h010;
+  localparam logic [11:0] RegRingSize = 12'h014;
+  localparam logic [11:0] RegRingProd = 12'h018;
+  localparam logic [11:0] RegRingCons = 12'h01C;
   localparam logic [11:0] RegFrameCount = 12'h028;
   localparam logic [11:0] RegCounter = 12'h100;
 
@@ -52,6 +50,19 @@ module gdb_tb_xreset;
   localparam int StatusEnabled = 0;
   localparam int StatusReady = 1;
   localparam int StatusAcquired = 5;
+  localparam int IrqCmdDone = 0;
+  localparam int IrqCmdError = 1;
+
+  // ---------------------------------------------------------------------------
+  // Memory contents
+  // ---------------------------------------------------------------------------
+  // One pfb load descriptor of the user side, and its table
+  localparam logic [31:0] RingBase = 32'h0000_1000;
+  localparam logic [31:0] RingSize = 32'd4;
+  localparam logic [31:0] TableBase = 32'h0000_2000;
+  localparam logic [31:0] OpPfbLoad = 32'h02;
+  localparam int UserCoefs = 256;
+  localparam int LoadLimit = 4000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -86,6 +97,31 @@ module gdb_tb_xreset;
   logic [                  31:0] wdata = '0;
   logic                          arvalid = 1'b0;
   logic [                  11:0] araddr = '0;
+
+  logic                          mem_arready = 1'b1;
+  logic                          mem_rvalid = 1'b0;
+  logic [                   3:0] mem_rid = '0;
+  logic [                 127:0] mem_rdata = '0;
+  logic                          mem_rlast = 1'b0;
+  logic                          mem_bvalid = 1'b0;
+  logic [                   3:0] mem_bid = '0;
+
+  // Memory handshakes, sampled with the outputs
+  bit                            ar_taken = 1'b0;
+  bit                            r_taken = 1'b0;
+  bit                            aw_taken = 1'b0;
+  bit                            w_last_taken = 1'b0;
+  bit                            b_taken = 1'b0;
+  logic [                  31:0] ar_addr;
+  logic [                   7:0] ar_len;
+  logic [                   3:0] ar_id;
+  logic [                   3:0] aw_id;
+  logic [                  31:0] read_addr = '0;
+  int                            read_left = 0;
+  logic [                   3:0] write_ids              [8];
+  int                            write_ids_in = 0;
+  int                            write_ids_out = 0;
+  int                            write_bursts = 0;
 
   // ---------------------------------------------------------------------------
   // Netlist
@@ -143,29 +179,30 @@ module gdb_tb_xreset;
       .m_axi_wdata_o    (),
       .m_axi_wstrb_o    (),
       .m_axi_wlast_o    (),
-      .m_axi_bvalid_i   (1'b0),
+      .m_axi_bvalid_i   (mem_bvalid),
       .m_axi_bready_o   (),
-      .m_axi_bid_i      ('0),
+      .m_axi_bid_i      (mem_bid),
       .m_axi_bresp_i    ('0),
       .m_axi_arvalid_o  (),
-      .m_axi_arready_i  (1'b1),
+      .m_axi_arready_i  (mem_arready),
       .m_axi_arid_o     (),
       .m_axi_araddr_o   (),
       .m_axi_arlen_o    (),
       .m_axi_arsize_o   (),
       .m_axi_arburst_o  (),
-      .m_axi_rvalid_i   (1'b0),
+      .m_axi_rvalid_i   (mem_rvalid),
       .m_axi_rready_o   (),
-      .m_axi_rid_i      ('0),
-      .m_axi_rdata_i    ('0),
+      .m_axi_rid_i      (mem_rid),
+      .m_axi_rdata_i    (mem_rdata),
       .m_axi_rresp_i    ('0),
-      .m_axi_rlast_i    (1'b0)
+      .m_axi_rlast_i    (mem_rlast)
   );
 
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
-  // A reduction XOR turns any X or Z bit of a bus into X
+  // Control outputs in every cycle from the last reset cycle on, payloads and
+  // responses while valid. A reduction XOR turns any X or Z bit into X.
   function automatic bit unknown(input logic value);
     return value === 1'bx || value === 1'bz;
   endfunction
@@ -220,8 +257,38 @@ module gdb_tb_xreset;
       check_data("s_axil_rresp_o", ^u_dut.s_axil_rresp_o);
     end
 
-    // The filter banks read coefficient stores that only a pfb load writes,
-    // so feeder data is counted and not checked.
+    // Memory requests
+    ar_taken = u_dut.m_axi_arvalid_o === 1'b1 && mem_arready;
+    if (ar_taken) begin
+      check_data("m_axi_arid_o", ^u_dut.m_axi_arid_o);
+      check_data("m_axi_araddr_o", ^u_dut.m_axi_araddr_o);
+      check_data("m_axi_arlen_o", ^u_dut.m_axi_arlen_o);
+      check_data("m_axi_arsize_o", ^u_dut.m_axi_arsize_o);
+      check_data("m_axi_arburst_o", ^u_dut.m_axi_arburst_o);
+      ar_addr = u_dut.m_axi_araddr_o;
+      ar_len  = u_dut.m_axi_arlen_o;
+      ar_id   = u_dut.m_axi_arid_o;
+    end
+    r_taken  = mem_rvalid && u_dut.m_axi_rready_o === 1'b1;
+    aw_taken = u_dut.m_axi_awvalid_o === 1'b1;
+    if (aw_taken) begin
+      check_data("m_axi_awid_o", ^u_dut.m_axi_awid_o);
+      check_data("m_axi_awaddr_o", ^u_dut.m_axi_awaddr_o);
+      check_data("m_axi_awlen_o", ^u_dut.m_axi_awlen_o);
+      check_data("m_axi_awsize_o", ^u_dut.m_axi_awsize_o);
+      check_data("m_axi_awburst_o", ^u_dut.m_axi_awburst_o);
+      aw_id = u_dut.m_axi_awid_o;
+    end
+    w_last_taken = u_dut.m_axi_wvalid_o === 1'b1 && u_dut.m_axi_wlast_o === 1'b1;
+    if (u_dut.m_axi_wvalid_o === 1'b1) begin
+      check_data("m_axi_wdata_o", ^u_dut.m_axi_wdata_o);
+      check_data("m_axi_wstrb_o", ^u_dut.m_axi_wstrb_o);
+      check_data("m_axi_wlast_o", u_dut.m_axi_wlast_o);
+    end
+    b_taken = mem_bvalid && u_dut.m_axi_bready_o === 1'b1;
+
+    // No pfb load here writes the synthesis coefficients, so feeder data is
+    // counted and not checked
     if (u_dut.feed_tvalid_o === 1'b1 && feed_tready) begin
       feed_samples++;
       if (unknown(^u_dut.feed_tdata_o)) begin
@@ -256,6 +323,55 @@ module gdb_tb_xreset;
   end
 
   // ---------------------------------------------------------------------------
+  // Memory port
+  // ---------------------------------------------------------------------------
+  // One read burst at a time, and a write response for each last write beat
+  function automatic logic [31:0] mem_word(input logic [31:0] addr);
+    if (addr >= TableBase && addr < TableBase + 4 * UserCoefs) begin
+      return 32'((addr - TableBase) / 4 * 97 % 4096);
+    end
+    if (addr == RingBase) begin
+      return OpPfbLoad;
+    end
+    if (addr == RingBase + 8) begin
+      return TableBase;
+    end
+    return '0;
+  endfunction
+
+  always @(negedge clk) begin
+    if (r_taken) begin
+      read_addr = read_addr + 16;
+      read_left = read_left - 1;
+    end
+    if (ar_taken) begin
+      read_addr = ar_addr;
+      read_left = int'(ar_len) + 1;
+      mem_rid   = ar_id;
+    end
+    mem_arready = read_left == 0;
+    mem_rvalid  = read_left != 0;
+    mem_rlast   = read_left == 1;
+    for (int word = 0; word < 4; word++) begin
+      mem_rdata[32*word+:32] = mem_word(read_addr + 32'(4 * word));
+    end
+
+    if (b_taken) begin
+      write_bursts  = write_bursts - 1;
+      write_ids_out = write_ids_out + 1;
+    end
+    if (w_last_taken) begin
+      write_bursts = write_bursts + 1;
+    end
+    if (aw_taken) begin
+      write_ids[write_ids_in%8] = aw_id;
+      write_ids_in = write_ids_in + 1;
+    end
+    mem_bvalid = write_bursts > 0 && write_ids_in > write_ids_out;
+    mem_bid    = write_ids[write_ids_out%8];
+  end
+
+  // ---------------------------------------------------------------------------
   // Control port
   // ---------------------------------------------------------------------------
   // Each task starts right after a falling edge. A handshake seen at the
@@ -275,13 +391,13 @@ module gdb_tb_xreset;
     awvalid = 1'b1;
     wvalid  = 1'b1;
     while (awvalid || wvalid) begin
-      bit aw_taken, w_taken;
+      bit address_taken, data_taken;
       settle();
-      aw_taken = awvalid && u_dut.s_axil_awready_o === 1'b1;
-      w_taken  = wvalid && u_dut.s_axil_wready_o === 1'b1;
+      address_taken = awvalid && u_dut.s_axil_awready_o === 1'b1;
+      data_taken = wvalid && u_dut.s_axil_wready_o === 1'b1;
       next_cycle();
-      if (aw_taken) awvalid = 1'b0;
-      if (w_taken) wvalid = 1'b0;
+      if (address_taken) awvalid = 1'b0;
+      if (data_taken) wvalid = 1'b0;
       if (++waited > WaitLimit) begin
         fail($sformatf("write of %h not taken", addr));
         awvalid = 1'b0;
@@ -373,6 +489,9 @@ module gdb_tb_xreset;
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
+  // Idle inputs after reset, then the analysis prototype through the ring, an
+  // enable with reset defaults and element samples until +traffic_cycles after
+  // the idle cycles, and a disable in mid-step
   always @(posedge clk) begin
     cycle++;
     if (cycle % ProgressCycles == 0) begin
@@ -392,9 +511,24 @@ module gdb_tb_xreset;
     repeat (IdleCycles) @(posedge clk);
     $display("cycle %0d: idle phase done, %0d errors", cycle, errors);
 
-    // Enable with reset defaults
+    // Analysis prototype
     next_cycle();
     wait_status(StatusReady, "READY");
+    reg_write(RegRingBase, RingBase);
+    reg_write(RegRingSize, RingSize);
+    reg_write(RegRingProd, 32'd1);
+    value = '0;
+    while (value !== 32'd1 && cycle < ResetCycles + IdleCycles + LoadLimit) begin
+      reg_read(RegRingCons, value);
+    end
+    reg_read(RegIrqStatus, value);
+    if (value[IrqCmdDone] !== 1'b1 || value[IrqCmdError] !== 1'b0) begin
+      fail($sformatf("pfb load ends with IRQ_STATUS %h", value));
+    end
+    $display("cycle %0d: pfb load done", cycle);
+    reg_write(RegIrqStatus, value);
+
+    // Enable with reset defaults
     reg_write(RegIrqEnable, IrqAll);
     reg_write(RegCtrl, CtrlEnable);
     wait_status(StatusEnabled, "ENABLED");
