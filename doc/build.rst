@@ -521,16 +521,17 @@ The testbench ``dv/tb/netlist/gdb_tb_xreset.sv`` holds reset for 8 cycles and
 leaves every input idle for the 400 cycles after it. It then waits for
 STATUS.READY and loads the analysis prototype through the ring with one pfb
 load descriptor, which a memory model in the testbench serves one read burst
-at a time. When RING_CONS has advanced, IRQ_STATUS must show CMD_DONE without
-CMD_ERROR. The testbench then writes 0x1FFF to IRQ_ENABLE and sets
-CTRL.ENABLE, and every other register keeps its reset value. Once
-STATUS.ENABLED is set, each element lane shows a random sample every 10
-cycles, the first with the frame strobe, while the testbench reads STATUS,
-FRAME_COUNT, IRQ_STATUS and the 48 counters in turn and writes IRQ_STATUS back
-to clear it. The feeder and cascade output TREADY inputs are high in three
-cycles of four at random. The traffic ends with the first round of reads that
-finishes 3,400 cycles after reset (``+traffic_cycles`` gives another length).
-The enable is then cleared in mid-step and 200 more cycles run.
+at a time. RING_CONS must advance within 4,000 cycles, and IRQ_STATUS must
+then show CMD_DONE without CMD_ERROR. The testbench then writes 0x1FFF to
+IRQ_ENABLE and sets CTRL.ENABLE, and every other register keeps its reset
+value. Once STATUS.ENABLED is set, each element lane shows a random sample
+every 10 cycles, the first with the frame strobe, while the testbench reads
+STATUS, FRAME_COUNT, IRQ_STATUS and the 48 counters in turn and writes
+IRQ_STATUS back to clear it. The feeder and cascade output TREADY inputs are
+high in three cycles of four at random. The traffic ends with the first round
+of reads that finishes at least 3,400 cycles after reset (``+traffic_cycles``
+gives the cycles after the idle ones, 3,000 by default). The enable is then
+cleared in mid-step and 200 more cycles run.
 
 The outputs that must be known in every cycle from the last reset cycle on
 are listed in the following table.
@@ -563,9 +564,10 @@ end of the traffic and when no feeder sample is taken.
 
 The synthesis prototype is not loaded, because its 2,048 table words would
 add about 2,000 cycles to the run. Its coefficient store is therefore never
-written, so feeder data is X, and so is its saturation counter (36). The eight saturation counters behind the analysis filter (19,
-20, 21, 26, 34, 35, 36 and 46) and the feeder data are counted and printed
-when they read X, and fail nothing. The check does not cover the following:
+written, so feeder data is X, and so is the saturation counter of that
+filter (counter 36). Both are counted and printed when they read X, and fail
+nothing. Every other counter must read known. The check does not cover the
+following:
 
 - the memory port under traffic, because the ring holds only the one
   descriptor and no weight load, stats or mon block is run
@@ -590,16 +592,23 @@ loaded machine.
      - 408
      - 2 min 55 s
      - passed, 6,015 control output samples
-   * - idle and traffic without the pfb load, X fill
+   * - idle and traffic without the pfb load, the eight saturation
+       counters behind the analysis filter left out, X fill
      - 3,680
      - 24 min 38 s
      - passed, 55,095 control output samples and 5,123 data samples,
        counters 19, 20, 36 and 46 and all 1,057 feeder samples X
-   * - current, X fill
+   * - idle and traffic with the analysis prototype, the eight saturation
+       counters behind the analysis filter left out, X fill
      - 3,655
      - 25 min 45 s
      - passed, 54,720 control output samples and 4,693 data samples,
        counter 36 and all 839 feeder samples X
+   * - current, X fill
+     - 3,655
+     - 26 min 21 s
+     - passed, 54,720 control output samples and 4,693 data samples,
+       counter 36 (11 reads) and all 839 feeder samples X
 
 In the run without the pfb load, which had a probe module beside the
 testbench, the first read of the analysis coefficient

@@ -985,7 +985,7 @@ outside CI are not part of the README's test command.
        through 400 idle cycles, a pfb load of the analysis prototype through
        the ring, an enable with the reset defaults, element samples with the
        frame strobe, register reads and a disable, and no unknown register
-       read outside the saturation counters, outside CI
+       read but of the synthesis filter's saturation counter, outside CI
    * - netlist-single
      - test-top-single at the reduced configuration on the netlist, its cells
        replaced by their Liberty functions, outside CI (NETLIST_TEST names

@@ -21,15 +21,8 @@ module gdb_tb_xreset;
   localparam int NumCounters = 48;
   localparam int ProgressCycles = 500;
 
-  // Saturation counters behind the analysis coefficient store
-  localparam int CntPfbASat = 19;
-  localparam int CntFftASat = 20;
-  localparam int CntBfmSat = 21;
-  localparam int CntCscSat = 26;
-  localparam int CntSwSat = 34;
-  localparam int CntFftSSat = 35;
+  // Saturation counter of the synthesis filter
   localparam int CntPfbSSat = 36;
-  localparam int CntFdlySat = 46;
 
   // ---------------------------------------------------------------------------
   // Registers
@@ -417,17 +410,9 @@ module gdb_tb_xreset;
     next_cycle();
   endtask
 
-  // Saturation after the analysis filter follows its unwritten coefficients
+  // The synthesis filter saturates on its unwritten coefficients
   function automatic bit coef_dependent(input logic [11:0] addr);
-    int index = (int'(addr) - int'(RegCounter)) / 4;
-    if (addr < RegCounter || index >= NumCounters) begin
-      return 1'b0;
-    end
-    case (index)
-      CntPfbASat, CntFftASat, CntBfmSat, CntCscSat, CntSwSat, CntFftSSat, CntPfbSSat, CntFdlySat:
-      return 1'b1;
-      default: return 1'b0;
-    endcase
+    return addr == RegCounter + 12'(4 * CntPfbSSat);
   endfunction
 
   function automatic void check_read(input logic [11:0] addr, input logic [31:0] data);
@@ -521,6 +506,9 @@ module gdb_tb_xreset;
     while (value !== 32'd1 && cycle < ResetCycles + IdleCycles + LoadLimit) begin
       reg_read(RegRingCons, value);
     end
+    if (value !== 32'd1) begin
+      fail("RING_CONS does not advance");
+    end
     reg_read(RegIrqStatus, value);
     if (value[IrqCmdDone] !== 1'b1 || value[IrqCmdError] !== 1'b0) begin
       fail($sformatf("pfb load ends with IRQ_STATUS %h", value));
@@ -561,7 +549,7 @@ module gdb_tb_xreset;
 
     next_cycle();
     $display("%0d feeder samples with unknown data", feed_unknown);
-    $display("%0d saturation counter reads unknown", counter_unknown);
+    $display("%0d synthesis saturation counter reads unknown", counter_unknown);
     if (errors == 0) begin
       $display("PASS %0d control output samples and %0d data samples known, %0d cycles", checked,
                data_checked, cycle);
