@@ -618,7 +618,8 @@ void tb_acq_arm(int frame0, int lane_mask)
   }
   gdb_tile_arm(tb.dut);
   if (tb.ref_on) gdb_tile_arm(tb.ref);
-  for (int u = 0; u < tb.nup; u++) gdb_tile_arm(tb.up[u]);
+  /* the upstream models stand for other tiles, whose frames the test sets */
+  for (int u = 0; u < tb.nup; u++) gdb_tile_start(tb.up[u], tb.frame0);
   for (int r = 0; r < RING; r++) {
     tb.rec[r].step = -1;
     tb.up_step[r] = -1;
@@ -636,7 +637,6 @@ static void acq_strobe(void)
   tb.strobed = 1;
   if (!gdb_tile_strobe(tb.dut)) return;
   if (tb.ref_on) gdb_tile_strobe(tb.ref);
-  for (int u = 0; u < tb.nup; u++) gdb_tile_strobe(tb.up[u]);
   if (gdb_tile_frame(tb.dut) != tb.frame0)
     error_msg("acquisition %d starts frame %u by the model, the test expects %u", tb.acq,
               gdb_tile_frame(tb.dut), tb.frame0);
