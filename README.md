@@ -244,7 +244,7 @@ targets are those of the requirements.
 | Reduced gdb_top netlist against the C model, tests single, commit and sched-driver | every feeder sample and counter as modelled | on commit 52aed5a: single passed, 38,422 cycles, 52 feeder steps and 13,312 samples, 5.5 minutes in 51 MB. commit passed, 48,543 cycles, 52 feeder steps and 13,312 samples, 5.4 minutes in 51 MB. sched-driver passed, 100,118 cycles, 264 feeder steps and 67,584 samples, 9.6 minutes. The whole of make netlist-test took 77 minutes on the loaded machine | `make netlist-test` (not in CI) |
 | Planted fault in a copy of the converted netlist, bit 0 of feed_tdata_o stuck at 0, test single | the test fails | on the netlist of commit 52aed5a (the RTL of this release), with the one flop that drives the bit given a constant 0 in a copy (one changed line): failed with 6,253 errors over 38,422 cycles, the same cycle count as the passing run, the first at feeder step 2 sample 198 (seen (0,0), expected (1,0) from the model), and make stopped with an error. Its own Verilator build took 11 minutes at 8.1 GB and the compile 9 minutes | `make netlist-single` with `NETLIST_TB_BLD` and `NETLIST_TB_SRC` on the copy (not in CI) |
 | Converted cell functions against the platform's cell models, every cell type of the reduced gdb_top netlist | every type equal | 79 of 79 types equal (77 combinational at every input combination, 2 flop types over 400 random clocked cycles with set and reset) on the netlist of commit 52aed5a, 17 s. Three faults planted in the converted output were each reported | `make netlist-cells` (not in CI) |
-| Control outputs of the reduced gdb_top netlist known after reset, Icarus from X | every control output known after reset | all 15 known from the last reset cycle on, 6,015 samples (15 outputs over 401 cycles), on commit 52aed5a. Compile 1.2 minutes in 5.4 GB, run 2.5 minutes in 2.0 GB | `make netlist-x` (not in CI) |
+| Control outputs of the reduced gdb_top netlist known after reset, Icarus from X | every control output known after reset | all 15 known in every cycle from the last reset cycle on, with every RAM word starting at X, over 400 idle cycles and a run with a coefficient load, an enable, element samples and register reads (3,655 cycles, 54,720 control samples and 4,693 register and memory-port responses checked while valid, every counter but 36 known), on the netlist of commit 52aed5a. Compile 1.3 minutes in 5.4 GB, run 26 minutes in 2.0 GB (known issues, netlist X check scope) | `make netlist-x` (not in CI) |
 | Cells per piece of gdb_pfb_s at the reduced configuration, flow synthesis, and the worst setup slack of each piece at 3.125 ns, slow corner, before placement | at most 40,000 cells per piece, 0 ps or more | gdb_pfb_s.core 3,307 cells with 19 macros (ten 256 x 128 history RAMs, eight 256 x 32 coefficient RAMs, the 128 x 64 feeder FIFO), +1,727 ps, on commit af6655c with the coefficient write registers; gdb_pfb_s.rot 3,391 cells, +1,789 ps; gdb_pfb_s.sum_re and gdb_pfb_s.sum_im 19,458 cells each, +709 ps from a tap input port through a multiplier, on commit 418bcc0. Whole, gdb_pfb_s synthesizes to 45,514 cells (+1,486 ps, commit af6655c), with every array past 3,072 bits already on macros and its 16 multipliers at 18 x 18 bits, so it is laid out by sub-module | `make pnr-synth-gdb_pfb_s.core`, `pnr-synth-gdb_pfb_s.rot`, `pnr-synth-gdb_pfb_s.sum_re`, `pnr-synth-gdb_pfb_s.sum_im`, `pnr-synth-gdb_pfb_s` (not in CI) |
 | Layout of gdb_csc at the reduced configuration, 3.125 ns, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 8,094 cells and 8 macros synthesized, 9,560 cells placed, 0 unrouted nets, 0 DRC violations; setup +789.5 ps (WC) and +932.9 ps (BC), hold +15.9 ps and +22.0 ps, reset recovery +1,862.5 ps and +1,985.5 ps, removal +39.9 ps and +80.4 ps; synthesis 51 s and layout 90 minutes at 4.1 GB peak on a loaded machine, on the RTL with the upstream absent rule and before the reset of its beat registers | `make pnr-gdb_csc` (not in CI) |
 | Layout of gdb_mon at the reduced configuration, 3.125 ns, WC and BC corners | as above | 9,519 cells synthesized, 9,897 placed, 10,073 signal nets, 0 unrouted nets, 0 DRC violations; setup +780.5 ps (WC) and +1,500.2 ps (BC), hold +24.6 ps and +37.5 ps, reset recovery +1,787.0 ps and +1,969.3 ps, removal +29.1 ps and +78.8 ps; synthesis 93 s and layout 81 minutes at 5.9 GB peak on a loaded machine, on commit f8ad322 (the release RTL). The fine delay adds one tag bit to the beats gdb_mon takes and changes no line of rtl/mon | `make pnr-gdb_mon` (not in CI) |
@@ -278,7 +278,7 @@ missed target with its best figure, or a weakness found by tests or review.
 | Macro timing views | weakness | The fakeram and fakeregfile macros have one timing view, which both the slow and the fast corner use. |
 | make netlist-test | limitation | The netlist of the whole reduced gdb_top runs against the C model in three tests only, the single, commit and sched-driver tests that the RTL also runs at the reduced configuration (figures above). Verilator could not take the netlist with the ASAP7 cell models of the platform (one module instance per cell, still converting after 40 minutes at 6.7 GB), so `syn/flatten.tcl` first replaces every cell by its function from the slow-corner Liberty files. `make netlist-cells` compares the converted function of each of the 79 cell types of that netlist with the platform's cell Verilog model (every input combination, and 400 random clocked cycles for the two flop types) and finds them equal. It changes one of the set and reset pins of DFFASRHQNx1 at a time, because the model settles a release of both in the same instant in simulator order where the Liberty function leaves it undefined. Every instance of that flop ties one of the two pins, so the case does not arise in the netlist. One planted fault was run on the netlist (a stuck output bit, figures above), and the power of these tests to find subtler faults rests on the RTL mutants. A full run takes about an hour on a loaded machine before the first test (synthesis, conversion, Verilator and compile) and about 21 minutes more for the three tests, and the model is compiled at -O0. Before the whole tile, the hierarchical gdb_csc and gdb_ctrn netlists were converted on their own with the whole unit flattened, and each passed the single test with the other units as RTL (`NETLIST_TB_SRC`). The netlist of the whole tile, its X check and its three tests (figures above) were made on commit 52aed5a, whose RTL is the shipped RTL. The unit netlists of gdb_csc and gdb_ctrn were run on an earlier RTL and not repeated. |
 | Netlist tests that probe the RTL | limitation | In a netlist build (`GDB_NETLIST`) the probes of the beamformer, the enable and the scrubber row are left out. test-top-casc-disable, -tail-disable, -scrub-table and -scrub-swap then fail as soon as they need a probe, the edge and cycle tests find no step timing, and the beamformer timing print stays zero. |
-| Unwritten RAM words in the X check | weakness | The macro models fill every word with random values at time zero, so netlist-x cannot see an X read from a word that was never written. Its 15 outputs are checked with every input idle, for 400 cycles after reset. |
+| Netlist X check scope | weakness | make netlist-x starts every RAM word at X (`+gdb_sram_x_fill`, set by the netlist-x rule only) and runs 400 idle cycles, a load of the analysis filter coefficients through the command ring, an enable with the reset defaults, about 2,600 cycles of element samples with register reads, and a disable (3,655 cycles, about 26 minutes in Icarus on the netlist of commit 52aed5a, pass). The synthesis filter coefficients are not loaded, so the feeder data and counter 36 read X and are not checked. The memory port runs only that one load, and the cascade ports of a head or mid tile, commits, adoptions and ECC injection are not run. With no coefficient load at all the first coefficient read is X and turns counters 19, 20, 36 and 46 X, which datasheet section 2.1 rules out by requiring the load before the first enable. |
 | Lane enabled in mid-run | weakness | The lane joins alignment only at the next realignment. |
 | Cascade stalls | weakness | Downstream TREADY stalls use the same FIFO room as the skew, so stalls and skew together must stay within about 64 cycles per step. |
 | Weight error log | limitation | WGT_ERR_LOG and MAP_ERR_LOG keep the first error of a cycle only, maps before weights. Counters count every error, and the WGT_DED and MAP_DED interrupts are raised from the counter increments, so both are raised when both kinds of error are read in one cycle. |
