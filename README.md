@@ -246,7 +246,7 @@ targets are those of the requirements.
 | Converted cell functions against the platform's cell models, every cell type of the reduced gdb_top netlist | every type equal | 79 of 79 types equal (77 combinational at every input combination, 2 flop types over 400 random clocked cycles with set and reset) on the netlist of commit 52aed5a, 17 s. Three faults planted in the converted output were each reported | `make netlist-cells` (not in CI) |
 | Control outputs of the reduced gdb_top netlist known after reset, Icarus from X | every control output known after reset | all 15 known in every cycle from the last reset cycle on, with every RAM word starting at X, over 400 idle cycles and a run with a coefficient load, an enable, element samples and register reads (3,655 cycles, 54,720 control samples and 4,693 register and memory-port responses checked while valid, every counter but 36 known), on the netlist of commit 52aed5a. Compile 1.3 minutes in 5.4 GB, run 26 minutes in 2.0 GB (known issues, netlist X check scope) | `make netlist-x` (not in CI) |
 | Cells per piece of gdb_pfb_s at the reduced configuration, flow synthesis, and the worst setup slack of each piece at 3.125 ns, slow corner, before placement | at most 40,000 cells per piece, 0 ps or more | gdb_pfb_s.core 3,307 cells with 19 macros (ten 256 x 128 history RAMs, eight 256 x 32 coefficient RAMs, the 128 x 64 feeder FIFO), +1,727 ps, on commit af6655c with the coefficient write registers; gdb_pfb_s.rot 3,391 cells, +1,789 ps; gdb_pfb_s.sum_re and gdb_pfb_s.sum_im 19,458 cells each, +709 ps from a tap input port through a multiplier, on commit 418bcc0. Whole, gdb_pfb_s synthesizes to 45,514 cells (+1,486 ps, commit af6655c), with every array past 3,072 bits already on macros and its 16 multipliers at 18 x 18 bits, so it is laid out by sub-module | `make pnr-synth-gdb_pfb_s.core`, `pnr-synth-gdb_pfb_s.rot`, `pnr-synth-gdb_pfb_s.sum_re`, `pnr-synth-gdb_pfb_s.sum_im`, `pnr-synth-gdb_pfb_s` (not in CI) |
-| Layout of gdb_csc at the reduced configuration, 3.125 ns, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 8,094 cells and 8 macros synthesized, 9,560 cells placed, 0 unrouted nets, 0 DRC violations; setup +789.5 ps (WC) and +932.9 ps (BC), hold +15.9 ps and +22.0 ps, reset recovery +1,862.5 ps and +1,985.5 ps, removal +39.9 ps and +80.4 ps; synthesis 51 s and layout 90 minutes at 4.1 GB peak on a loaded machine, on the RTL with the upstream absent rule and before the reset of its beat registers | `make pnr-gdb_csc` (not in CI) |
+| Layout of gdb_csc at the reduced configuration, 3.125 ns, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 8,128 cells and 8 macros synthesized, 9,783 cells placed, 0 unrouted nets, 0 DRC violations; setup +728.1 ps (WC) and +906.4 ps (BC), hold +13.4 ps and +8.8 ps, reset recovery +1,999.8 ps and +2,042.4 ps, removal +20.9 ps and +72.6 ps; synthesis 46 s and layout 33 minutes on a loaded machine, on commit fb04266, whose gdb_csc is the shipped one (with the upstream beat fixes) | `make pnr-gdb_csc` (not in CI) |
 | Layout of gdb_mon at the reduced configuration, 3.125 ns, WC and BC corners | as above | 9,519 cells synthesized, 9,897 placed, 10,073 signal nets, 0 unrouted nets, 0 DRC violations; setup +780.5 ps (WC) and +1,500.2 ps (BC), hold +24.6 ps and +37.5 ps, reset recovery +1,787.0 ps and +1,969.3 ps, removal +29.1 ps and +78.8 ps; synthesis 93 s and layout 81 minutes at 5.9 GB peak on a loaded machine, on commit f8ad322 (the release RTL). The fine delay adds one tag bit to the beats gdb_mon takes and changes no line of rtl/mon | `make pnr-gdb_mon` (not in CI) |
 | Layout of gdb_fdly at the reduced configuration, 3.125 ns, WC and BC corners | as above | 16,009 cells synthesized, 16,553 placed, 16,616 signal nets, 0 unrouted nets, 0 DRC violations; setup +785.6 ps (WC) and +1,517.0 ps (BC), hold +35.7 ps and +22.7 ps, reset recovery +1,672.8 ps and +1,890.9 ps, removal +56.6 ps and +88.1 ps; synthesis 201 s and layout 72 minutes at 5.4 GB peak on a loaded machine, on commit d0c65bc (the fine delay RTL of this release) | `make pnr-gdb_fdly` (not in CI) |
 | Layouts of pieces and small units on the shipped RTL, reduced configuration, 3.125 ns, WC and BC corners | as above | every one passes every check of `syn/pnr_check.py`, 0 unrouted nets and 0 DRC violations (cells synthesized, setup WC/BC, hold WC/BC in ps): gdb_cmd.sweep 123 cells, +1,732.3/+1,921.7, +82.6/+42.4; gdb_cmd.sched 604, +374.6/+726.9, +69.7/+42.5; gdb_cmd.exec 3,033, +430.7/+764.8, +37.9/+31.7; gdb_ctrn 1,388 and 32 macros, +1,313.5/+1,634.5, +34.8/+1.7; gdb_pfb_s.rot 3,391, +1,403.5/+1,776.7, +33.1/+55.8; gdb_fft_s.in 891, +858.7/+958.1, +25.6/+51.5; gdb_fft_s.bf0 1,627, +991.5/+1,593.2, +72.3/+43.8; gdb_fft_s.bf1 2,232, +1,277.6/+1,718.2, +12.2/+29.8; gdb_fft_s.comm0 355, +1,829.7/+1,968.3, +27.6/+34.2; gdb_fft_s.comm1 448, +1,811.7/+1,955.6, +17.2/+31.9; gdb_fft_s.comm2 601, +1,810.4/+1,955.1, +22.1/+33.1; gdb_fft_s.comm3 897, +1,817.1/+1,954.9, +18.0/+30.7; gdb_fft_s.comm4 1,485, +1,786.4/+1,943.2, +19.1/+28.7; gdb_fft_s.comm5 2,652, +1,800.7/+1,945.9, +30.1/+28.7; gdb_fft_s.comm6 4,961, +1,763.1/+1,924.4, +30.0/+26.6; gdb_fft_s.comm7 412 and 2 register file macros, +1,776.1/+1,931.8, +40.3/+9.6 in its second attempt with a 20 ps hold margin (the first missed BC hold by -7.4 ps at a register file's write address after detailed routing). Run on commits 5ff6173, 44d0c82, 9b28977, 4963759 and f5ba1fd. The RTL files of every one of these pieces and units are the same on the shipped commit, where gdb_pkg only gained the CAL_STATUS type. Each layout took 6 to 14 minutes on the loaded machine, gdb_ctrn 31 and gdb_fft_s.comm6 27 minutes | `make pnr-<name>` for each name (not in CI) |
