@@ -179,7 +179,7 @@ commit named. Macros are counted apart from the cells.
 | gdb_cmd.exec | 3,033 | none | piece | 1919f09 |
 | gdb_cmd.sched | 604 | none | piece | 1919f09 |
 | gdb_cmd.fetch | 6,663 | none | piece | 1919f09 |
-| gdb_csc | 8,365 | 8 | whole | 1919f09 |
+| gdb_csc | 8,128 | 8 | whole | fb04266 |
 | gdb_sw | 38,629 | 8 | whole | 1919f09 |
 | gdb_mon | 9,519 | none | whole | 1919f09 |
 | gdb_ctrn | 1,373 | 32 | whole | 4979b10 |
