@@ -238,18 +238,18 @@ targets are those of the requirements.
 | Worst setup slack of gdb_bfm, gdb_cmd, gdb_csc, gdb_mon and gdb_sw at 3.125 ns, slow corner, before placement, as synthesized, with the scheduler, scrubber and monitor | 0 ps or more | on commit a00daaf, gdb_bfm +396 ps (254,822 cells), gdb_cmd +38 ps (108,342 cells), gdb_csc +777 ps (8,299 cells, before the two upstream beat fixes of gdb_csc), gdb_mon +880 ps (8,894 cells) and gdb_sw +1,597 ps (105,799 cells). After the pre-placement repair gdb_cmd misses by -7 ps (total negative slack -32 ps at 5 endpoints, 120,538 cells). Its worst path runs from input port bfm_pos_i (frame bit 0) through the 32-bit frame subtraction of the scheduler's late check (a carry chain of 29 MAJx2) and the commit decision into bit 12 of the armed commit's frame register (sched_o), 49 cells of which 5 are repair buffers, and the other four endpoints are the commit outcome register. As synthesized the same path has the +38 ps. The other four units stay positive after the repair (gdb_bfm +397 ps, gdb_csc +809 ps, gdb_mon +855 ps, gdb_sw +1,417 ps). On the RTL that first held the scheduler, scrubber and monitor the figures as synthesized were +405, +470, +823, +863 and +1,647 ps. gdb_bfm took 20 minutes at 1.3 GB peak memory on a loaded machine, the others 1 to 6 minutes | `make synth-gdb_bfm`, `synth-gdb_cmd`, `synth-gdb_csc`, `synth-gdb_mon`, `synth-gdb_sw` (not in CI) |
 | Worst setup slack of the whole gdb_top at 3.125 ns, slow corner, before placement, reset tree cut, as synthesized | 0 ps or more | +107 ps, total negative slack 0, 1,335,859 cells, 722,731 um2, on commit 9b28977, where gdb_pfb_a registers each coefficient write at the unit and gdb_pfb_s at the unit and again per RAM. The worst path runs from the table write register of gdb_bfm_tables (tw_q) through one NOR2x1 that drives the write data pins of 84 RAM macros (slew 5.8 ns) into a weight RAM. Synthesis 5,984 s and timing 276 s on the loaded eight-core machine. The pre-placement repair was stopped unfinished, so no repaired figure is given. The run before, on commit 876d307, missed by -1,188 ps, where gdb_cmd's table port register drove 110 loads through one INVx1 (96 coefficient RAM macro pins in gdb_pfb_s, 12 in gdb_pfb_a, one register each in gdb_bfm and gdb_sw) | `make synth` (not in CI) |
 | Worst setup slack of the whole gdb_top at 3.125 ns, slow corner, before placement, reset tree cut, after the pre-placement repair, on the RTL before the table port and counter input registers | 0 ps or more | +1,027 ps, total negative slack 0, 1,425,843 cells, of which 164,573 are buffers added by the repair (60,711 cells resized). The worst path lies inside gdb_cmd, from the ring size register to the ring error address register. As synthesized, before the repair: -1,623 ps, total negative slack -1,790 ns, 1,261,270 cells, 230 failing endpoints, every failing path through the unbuffered net at gdb_cmd's table-port output (110 loads, 108 of them coefficient RAM pins in gdb_pfb_s and gdb_pfb_a), which the repair turns into a tree of four buffers with 31 ps of delay | `make synth` (not in CI). The synthesis (77 minutes) and the first timing (5 minutes) ran as make synth on an earlier RTL of the release: before the local copy of the SECDED column table (Yosys writes the same netlist of both SECDED coders before and after it), and before the flush of the beamformer dot products and the synthesis bank pipeline on a disable and the asynchronous resets added to control registers of every unit, which were not synthesized at full size. The repair (20 minutes, 6.2 GB) and the second timing (5 minutes, 5.4 GB) ran `syn/repair.tcl` and `syn/sta.tcl`, the steps make synth now adds, on a copy of that netlist. All on the loaded eight-core machine |
-| Synthesis of the whole reduced gdb_top for the netlist checks, hierarchical, on a loaded machine | none set | 482,816 cells with 149 macros, 116,776 um2, 19.6 minutes, 1.4 GB peak memory, on commit 52aed5a (the RTL of the shipped commit). The earlier netlist of 646,046 cells held the corner-turn and analysis coefficient RAMs in flops | `make netlist-synth` (not in CI) |
+| Synthesis of the whole reduced gdb_top for the netlist checks, hierarchical, on a loaded machine | none set | 482,816 cells with 149 macros, 116,776 um2, 19.6 minutes, 1.4 GB peak memory, on commit 52aed5a (the shipped RTL but for the gdb_csc and gdb_sw fixes that came after it). The earlier netlist of 646,046 cells held the corner-turn and analysis coefficient RAMs in flops | `make netlist-synth` (not in CI) |
 | Conversion of that netlist for Verilator, every cell replaced by its Liberty function | none set | 3.6 minutes, 4.9 GB peak memory, 78 MB of Verilog, on commit 52aed5a | `make netlist-flat` (not in CI) |
 | Verilator model of the converted netlist with the top-level testbench | none set | Verilator 15.3 minutes at 8.1 GB peak memory, then the C++ compile at -O0 in 14.7 minutes at 2.7 GB, on commit 52aed5a on the loaded machine | `make netlist-single` (not in CI) |
 | Reduced gdb_top netlist against the C model, tests single, commit and sched-driver | every feeder sample and counter as modelled | on commit 52aed5a: single passed, 38,422 cycles, 52 feeder steps and 13,312 samples, 5.5 minutes in 51 MB. commit passed, 48,543 cycles, 52 feeder steps and 13,312 samples, 5.4 minutes in 51 MB. sched-driver passed, 100,118 cycles, 264 feeder steps and 67,584 samples, 9.6 minutes. The whole of make netlist-test took 77 minutes on the loaded machine | `make netlist-test` (not in CI) |
-| Planted fault in a copy of the converted netlist, bit 0 of feed_tdata_o stuck at 0, test single | the test fails | on the netlist of commit 52aed5a (the RTL of this release), with the one flop that drives the bit given a constant 0 in a copy (one changed line): failed with 6,253 errors over 38,422 cycles, the same cycle count as the passing run, the first at feeder step 2 sample 198 (seen (0,0), expected (1,0) from the model), and make stopped with an error. Its own Verilator build took 11 minutes at 8.1 GB and the compile 9 minutes | `make netlist-single` with `NETLIST_TB_BLD` and `NETLIST_TB_SRC` on the copy (not in CI) |
+| Planted fault in a copy of the converted netlist, bit 0 of feed_tdata_o stuck at 0, test single | the test fails | on the netlist of commit 52aed5a (before the gdb_csc and gdb_sw fixes), with the one flop that drives the bit given a constant 0 in a copy (one changed line): failed with 6,253 errors over 38,422 cycles, the same cycle count as the passing run, the first at feeder step 2 sample 198 (seen (0,0), expected (1,0) from the model), and make stopped with an error. Its own Verilator build took 11 minutes at 8.1 GB and the compile 9 minutes | `make netlist-single` with `NETLIST_TB_BLD` and `NETLIST_TB_SRC` on the copy (not in CI) |
 | Converted cell functions against the platform's cell models, every cell type of the reduced gdb_top netlist | every type equal | 79 of 79 types equal (77 combinational at every input combination, 2 flop types over 400 random clocked cycles with set and reset) on the netlist of commit 52aed5a, 17 s. Three faults planted in the converted output were each reported | `make netlist-cells` (not in CI) |
 | Control outputs of the reduced gdb_top netlist known after reset, Icarus from X | every control output known after reset | all 15 known in every cycle from the last reset cycle on, with every RAM word starting at X, over 400 idle cycles and a run with a coefficient load, an enable, element samples and register reads (3,655 cycles, 54,720 control samples and 4,693 register and memory-port responses checked while valid, every counter but 36 known), on the netlist of commit 52aed5a. Compile 1.3 minutes in 5.4 GB, run 26 minutes in 2.0 GB (known issues, netlist X check scope) | `make netlist-x` (not in CI) |
 | Cells per piece of gdb_pfb_s at the reduced configuration, flow synthesis, and the worst setup slack of each piece at 3.125 ns, slow corner, before placement | at most 40,000 cells per piece, 0 ps or more | gdb_pfb_s.core 3,307 cells with 19 macros (ten 256 x 128 history RAMs, eight 256 x 32 coefficient RAMs, the 128 x 64 feeder FIFO), +1,727 ps, on commit af6655c with the coefficient write registers; gdb_pfb_s.rot 3,391 cells, +1,789 ps; gdb_pfb_s.sum_re and gdb_pfb_s.sum_im 19,458 cells each, +709 ps from a tap input port through a multiplier, on commit 418bcc0. Whole, gdb_pfb_s synthesizes to 45,514 cells (+1,486 ps, commit af6655c), with every array past 3,072 bits already on macros and its 16 multipliers at 18 x 18 bits, so it is laid out by sub-module | `make pnr-synth-gdb_pfb_s.core`, `pnr-synth-gdb_pfb_s.rot`, `pnr-synth-gdb_pfb_s.sum_re`, `pnr-synth-gdb_pfb_s.sum_im`, `pnr-synth-gdb_pfb_s` (not in CI) |
 | Layout of gdb_csc at the reduced configuration, 3.125 ns, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 8,128 cells and 8 macros synthesized, 9,783 cells placed, 0 unrouted nets, 0 DRC violations; setup +728.1 ps (WC) and +906.4 ps (BC), hold +13.4 ps and +8.8 ps, reset recovery +1,999.8 ps and +2,042.4 ps, removal +20.9 ps and +72.6 ps; synthesis 46 s and layout 33 minutes on a loaded machine, on commit fb04266, whose gdb_csc is the shipped one (with the upstream beat fixes) | `make pnr-gdb_csc` (not in CI) |
 | Layout of gdb_mon at the reduced configuration, 3.125 ns, WC and BC corners | as above | 9,519 cells synthesized, 9,897 placed, 10,073 signal nets, 0 unrouted nets, 0 DRC violations; setup +780.5 ps (WC) and +1,500.2 ps (BC), hold +24.6 ps and +37.5 ps, reset recovery +1,787.0 ps and +1,969.3 ps, removal +29.1 ps and +78.8 ps; synthesis 93 s and layout 81 minutes at 5.9 GB peak on a loaded machine, on commit f8ad322 (the release RTL). The fine delay adds one tag bit to the beats gdb_mon takes and changes no line of rtl/mon | `make pnr-gdb_mon` (not in CI) |
 | Layout of gdb_fdly at the reduced configuration, 3.125 ns, WC and BC corners | as above | 16,009 cells synthesized, 16,553 placed, 16,616 signal nets, 0 unrouted nets, 0 DRC violations; setup +785.6 ps (WC) and +1,517.0 ps (BC), hold +35.7 ps and +22.7 ps, reset recovery +1,672.8 ps and +1,890.9 ps, removal +56.6 ps and +88.1 ps; synthesis 201 s and layout 72 minutes at 5.4 GB peak on a loaded machine, on commit d0c65bc (the fine delay RTL of this release) | `make pnr-gdb_fdly` (not in CI) |
-| Layouts of pieces and small units on the shipped RTL, reduced configuration, 3.125 ns, WC and BC corners | as above | every one passes every check of `syn/pnr_check.py`, 0 unrouted nets and 0 DRC violations (cells synthesized, setup WC/BC, hold WC/BC in ps): gdb_cmd.sweep 123 cells, +1,732.3/+1,921.7, +82.6/+42.4; gdb_cmd.sched 604, +374.6/+726.9, +69.7/+42.5; gdb_cmd.exec 3,033, +430.7/+764.8, +37.9/+31.7; gdb_ctrn 1,388 and 32 macros, +1,313.5/+1,634.5, +34.8/+1.7; gdb_pfb_s.rot 3,391, +1,403.5/+1,776.7, +33.1/+55.8; gdb_fft_s.in 891, +858.7/+958.1, +25.6/+51.5; gdb_fft_s.bf0 1,627, +991.5/+1,593.2, +72.3/+43.8; gdb_fft_s.bf1 2,232, +1,277.6/+1,718.2, +12.2/+29.8; gdb_fft_s.comm0 355, +1,829.7/+1,968.3, +27.6/+34.2; gdb_fft_s.comm1 448, +1,811.7/+1,955.6, +17.2/+31.9; gdb_fft_s.comm2 601, +1,810.4/+1,955.1, +22.1/+33.1; gdb_fft_s.comm3 897, +1,817.1/+1,954.9, +18.0/+30.7; gdb_fft_s.comm4 1,485, +1,786.4/+1,943.2, +19.1/+28.7; gdb_fft_s.comm5 2,652, +1,800.7/+1,945.9, +30.1/+28.7; gdb_fft_s.comm6 4,961, +1,763.1/+1,924.4, +30.0/+26.6; gdb_fft_s.comm7 412 and 2 register file macros, +1,776.1/+1,931.8, +40.3/+9.6 in its second attempt with a 20 ps hold margin (the first missed BC hold by -7.4 ps at a register file's write address after detailed routing). Run on commits 5ff6173, 44d0c82, 9b28977, 4963759 and f5ba1fd. The RTL files of every one of these pieces and units are the same on the shipped commit, where gdb_pkg only gained the CAL_STATUS type. Each layout took 6 to 14 minutes on the loaded machine, gdb_ctrn 31 and gdb_fft_s.comm6 27 minutes | `make pnr-<name>` for each name (not in CI) |
+| Layouts of pieces and small units on the shipped RTL, reduced configuration, 3.125 ns, WC and BC corners | as above | every one passes every check of `syn/pnr_check.py`, 0 unrouted nets and 0 DRC violations (cells synthesized, setup WC/BC, hold WC/BC in ps): gdb_cmd.sweep 123 cells, +1,732.3/+1,921.7, +82.6/+42.4; gdb_cmd.sched 604, +374.6/+726.9, +69.7/+42.5; gdb_cmd.exec 3,033, +430.7/+764.8, +37.9/+31.7; gdb_ctrn 1,388 and 32 macros, +1,313.5/+1,634.5, +34.8/+1.7; gdb_pfb_s.rot 3,391, +1,403.5/+1,776.7, +33.1/+55.8; gdb_fft_s.in 891, +858.7/+958.1, +25.6/+51.5; gdb_fft_s.bf0 1,627, +991.5/+1,593.2, +72.3/+43.8; gdb_fft_s.bf1 2,232, +1,277.6/+1,718.2, +12.2/+29.8; gdb_fft_s.comm0 355, +1,829.7/+1,968.3, +27.6/+34.2; gdb_fft_s.comm1 448, +1,811.7/+1,955.6, +17.2/+31.9; gdb_fft_s.comm2 601, +1,810.4/+1,955.1, +22.1/+33.1; gdb_fft_s.comm3 897, +1,817.1/+1,954.9, +18.0/+30.7; gdb_fft_s.comm4 1,485, +1,786.4/+1,943.2, +19.1/+28.7; gdb_fft_s.comm5 2,652, +1,800.7/+1,945.9, +30.1/+28.7; gdb_fft_s.comm6 4,961, +1,763.1/+1,924.4, +30.0/+26.6; gdb_fft_s.comm7 412 and 2 register file macros, +1,776.1/+1,931.8, +40.3/+9.6 in its second attempt with a 20 ps hold margin (the first missed BC hold by -7.4 ps at a register file's write address after detailed routing). Run on commits 5ff6173, 44d0c82, 9b28977, 4963759 and f5ba1fd. The RTL files of every one of these pieces and units are the same on the shipped commit, where gdb_pkg only gained the CAL_STATUS type and a comment on the format of gdb_vtag_t. Each layout took 6 to 14 minutes on the loaded machine, gdb_ctrn 31 and gdb_fft_s.comm6 27 minutes | `make pnr-<name>` for each name (not in CI) |
 | Layout of gdb_ingress at the reduced configuration, 3.125 ns, WC and BC corners | as above | 26,973 cells and 2 macros synthesized, 28,463 cells placed, 0 unrouted nets, 0 DRC violations; setup +1,176.2 ps (WC) and +1,698.4 ps (BC), hold +56.6 ps and +7.2 ps, reset recovery +1,690.9 ps and +1,923.3 ps, removal +76.3 ps and +75.1 ps; 2.0 hours of layout on a loaded machine | `make pnr-gdb_ingress` (not in CI) |
 | Layout of gdb_fft_a at the reduced configuration, 3.125 ns, WC and BC corners | as above | 33,673 cells synthesized, 33,288 placed, 0 unrouted nets, 0 DRC violations; setup +1,150.4 ps (WC) and +1,877.5 ps (BC), hold +59.5 ps and +27.7 ps, reset recovery +1,836.8 ps and +1,999.5 ps, removal +75.3 ps and +97.4 ps; synthesis 4.5 minutes and layout about 1.9 hours at 10.5 GB peak in detailed routing, on a loaded machine and on the RTL before the renames and register resets of the release | `make pnr-gdb_fft_a` (not in CI) |
 | Worst setup slack of gdb_fdly at 3.125 ns, slow corner, before placement, as synthesized | 0 ps or more | on commit a00daaf, full size 58,850 cells, +926 ps (+880 ps and 66,166 cells after the pre-placement repair), and at the reduced configuration 15,178 cells, +1,021 ps (+948 ps and 16,975 cells after the repair). The worst path runs from the sample input through the delay select and the c x d product into the first pipeline register, the phase register of a rotator. An earlier run on an unnamed RTL gave 58,524 cells and +865 ps at full size (+784 ps and 65,856 cells after the repair) and the same reduced figures. The full-size run took 4.6 minutes at 0.5 GB peak memory on a loaded machine | `make synth-gdb_fdly`, `make synth-gdb_fdly SYNTH_DEFINES=GDB_REDUCED` (not in CI) |
@@ -271,12 +271,12 @@ missed target with its best figure, or a weakness found by tests or review.
 | Coverage per unit | weakness | make coverage now requires 90% of lines and 90% of branches in every unit of `rtl/`, each source line and branch counted once over all its instances, with the unreachable logic excluded in `dv/cov/cov_exclude.txt` (Goderich-DBF build and run, section 1.1). The analysis twiddle ROM now holds only the 127 exponents that the 256-point transform forms (31 at the reduced configuration), so no fft_a line is unreachable. The whole make coverage passed under this rule in the CI run before landing (figures above). On test-cmd, test-scrub, test-fft_a and test-mon with test-top-single, -mon-head, -buserr and -commit, cmd reached 100% of lines and 99.8% of branches, fft_a and mon 100% of both. The earlier branch figures of cmd (88.8%), fft_a (85.8%) and mon (86.3%) were read from the lcov file of verilator_coverage, which counts every point of a line with more than one point as a branch, once per instance, so the three tiles of the chain testbench weighed three times. |
 | CI length | weakness | The requirements aim at half an hour for CI with coverage, proofs and mutants, and CI must end well inside 120 minutes on two cores. The CI run of the landing of the previous tree (commit eb4999d) passed in 1,631 s (27 minutes). `bash .ci/run` on a clean clone of commit 6f28106 with an empty HOME took 37.6 minutes of wall time and 214 minutes of CPU time at 7.3 GB peak on the eight-core machine while the netlist checks and a layout ran beside it (Goderich-DBF build and run, section 3.1). It failed in lint-tb-fdly only, on a variable of the fine delay bench left unused, which was then fixed and make lint run again alone (pass). No run on eight idle cores and no two-core run of this tree were made. The earlier two-core run of the release took 88 minutes with 174 minutes of CPU time, so the 214 minutes here suggest about 108 minutes on two cores, close to the 120-minute limit. |
 | Coverage registration file | weakness | With coverage, Verilator puts the registration of every coverage point of the three-tile testbench into one slow-path file of 11 MB, which compiled for about 9 minutes on one core at `-O1`, so the three-tile build took 704 s. The top testbench has one such file of 7.6 MB. Slow-path files now compile at `-O0`, and the three-tile build was not timed again. |
-| make pnr | missed target | On the shipped RTL, gdb_mon, gdb_fdly, gdb_ctrn and 16 pieces have a layout that passes every check of `syn/pnr_check.py` (figures above): gdb_cmd.sweep, .sched and .exec, gdb_pfb_s.rot, gdb_fft_s.in, .bf0, .bf1 and .comm0 to .comm7. gdb_fft_s.comm7 passed at its second attempt with a hold margin. gdb_pfb_s.core, which gained its coefficient write registers, failed its first attempt in the power grid (PDN-0179, a channel between macros too narrow to strap); its second, with a macro halo of 4 um, passed the power grid, placement, clock tree and global routing with timing repair and was still in detailed routing when this tree was handed over, so it has no result. gdb_csc, gdb_ingress and gdb_fft_a passed on RTL before the release's register resets and the fine delay tag bit and were not laid out again. gdb_sw (38,629 cells, 8 macros) failed twice on memory beside other jobs in the earlier release and was not run again. No layout was run on this RTL for gdb_pfb_a, gdb_cmd.regs, .cnt, .scrub, .shadow, .ring, .wr and .fetch, gdb_pfb_s.sum_re and .sum_im, gdb_bfm.tables and .dot, or gdb_fft_s.bf2 to .bf8, because a layout takes 6 minutes to two hours and at most two long jobs ran at once beside the whole-tile synthesis, the netlist checks and CI. make pnr as a whole was not run. make netlist-x and make netlist-test passed on the netlist of commit 52aed5a, whose RTL is the shipped RTL (figures above), and the planted stuck-at copy was not run again on it. |
+| make pnr | missed target | On the shipped RTL, gdb_mon, gdb_fdly, gdb_ctrn, gdb_csc and 16 pieces have a layout that passes every check of `syn/pnr_check.py` (figures above): gdb_cmd.sweep, .sched and .exec, gdb_pfb_s.rot, gdb_fft_s.in, .bf0, .bf1 and .comm0 to .comm7. gdb_fft_s.comm7 passed at its second attempt with a hold margin. gdb_csc was laid out after its two upstream beat fixes (commit fb04266). gdb_sw (38,554 cells, 8 macros) has no result on any RTL. Its detailed router takes more memory than the machine leaves beside a second job: two earlier attempts failed on memory beside other jobs, one run on the RTL before the switch beat fix was stopped in detailed routing when that fix landed, and the run on the shipped RTL (commit 1a16e40) was killed by the kernel for memory at 14.9 GB in the first detailed routing iteration (80% done, 4,540 violations), beside the gdb_pfb_a layout and CI. It has to run alone. gdb_pfb_a (21,051 cells, 14 macros) was killed by the kernel for memory in its first attempt, in the second detailed routing iteration with 2,327 violations left at 8.9 GB beside gdb_sw, and its second attempt (same RTL, commit 1a16e40) was in detailed routing when this tree was handed over, so it has no result. gdb_ingress and gdb_fft_a passed on RTL before the release's register resets and the fine delay tag bit and were not laid out again. gdb_pfb_s.core, which gained its coefficient write registers, failed its first attempt in the power grid (PDN-0179) and was stopped in detailed routing in its second, where the router took 15 GB on a core of 420 um by 420 um at 10% utilization. It now gets 25% utilization and was not run again. No layout was run on this RTL for gdb_cmd.regs, .cnt, .scrub, .shadow, .ring, .wr and .fetch, gdb_pfb_s.sum_re and .sum_im, gdb_bfm.tables and .dot, or gdb_fft_s.bf2 to .bf8, because a layout takes 6 minutes to two hours, at most two ran at once, and layouts beside each other or beside CI were lost to memory. make pnr as a whole was not run. make netlist-x, make netlist-test, the planted stuck-at copy and make netlist-cells passed on the netlist of commit 52aed5a, whose RTL differs from the shipped RTL in the two gdb_csc upstream beat fixes and the gdb_sw beat fix (figures above). |
 | gdb_cmd layout size | missed target | At the reduced configuration gdb_cmd is over the 40,000-cell limit for layout (cell counts in Layout configuration), so it is laid out by sub-module, and the logic of `gdb_cmd.sv` itself, gdb_cmd_cal and gdb_cmd_axi (apart from its gdb_cmd_wr, which is gdb_cmd.wr) are in no layout. Synthesized whole by the flow on commit af6655c, with the registered counter inputs, it meets 3.125 ns before placement at the slow corner by +111 ps (78,040 cells, `make pnr-synth-gdb_cmd`), where the RTL before those registers missed by -294 ps from input port bfm_pos_i through a chain of 34 buffers into the counters. The pieces are timed against their port constraints only, so a path that crosses from one piece into another is checked in that whole-unit synthesis only, before placement. |
 | Layout by sub-module | limitation | gdb_cmd, gdb_pfb_s, gdb_bfm and gdb_fft_s are over the cell limit at the reduced configuration, so each is laid out as pieces of one sub-module instance (Goderich-DBF build and run, section 7.1). The logic of their own files is in no layout, and neither are gdb_cmd_cal and gdb_cmd_axi (the memory port's read arbitration, read-data routing and stats block timing), apart from gdb_cmd.wr. By the difference of the counts in Layout configuration that is 2,777 cells of gdb_bfm (stage registers, output logic and the SECDED decoders of the tables), while the pieces of gdb_cmd and gdb_fft_s add up to more cells than the unit synthesized whole. gdb_pfb_s keeps every register, RAM and FIFO in gdb_pfb_s_core, so only wiring and the flush inverter are left out of its pieces. A path that crosses a piece boundary is timed against the port constraints only, and the two dot products of gdb_bfm share one layout. |
 | Unit boundary hold | weakness | The minimum input delay of a unit (150 ps) assumes the partner flop sits behind a clock tree of about 100 ps insertion delay, as in these layouts. Hold across unit boundaries is only as good as that assumption until the units are placed together. |
 | Macro timing views | weakness | The fakeram and fakeregfile macros have one timing view, which both the slow and the fast corner use. |
-| make netlist-test | limitation | The netlist of the whole reduced gdb_top runs against the C model in three tests only, the single, commit and sched-driver tests that the RTL also runs at the reduced configuration (figures above). Verilator could not take the netlist with the ASAP7 cell models of the platform (one module instance per cell, still converting after 40 minutes at 6.7 GB), so `syn/flatten.tcl` first replaces every cell by its function from the slow-corner Liberty files. `make netlist-cells` compares the converted function of each of the 79 cell types of that netlist with the platform's cell Verilog model (every input combination, and 400 random clocked cycles for the two flop types) and finds them equal. It changes one of the set and reset pins of DFFASRHQNx1 at a time, because the model settles a release of both in the same instant in simulator order where the Liberty function leaves it undefined. Every instance of that flop ties one of the two pins, so the case does not arise in the netlist. One planted fault was run on the netlist (a stuck output bit, figures above), and the power of these tests to find subtler faults rests on the RTL mutants. A full run takes about an hour on a loaded machine before the first test (synthesis, conversion, Verilator and compile) and about 21 minutes more for the three tests, and the model is compiled at -O0. Before the whole tile, the hierarchical gdb_csc and gdb_ctrn netlists were converted on their own with the whole unit flattened, and each passed the single test with the other units as RTL (`NETLIST_TB_SRC`). The netlist of the whole tile, its X check and its three tests (figures above) were made on commit 52aed5a, whose RTL is the shipped RTL. The unit netlists of gdb_csc and gdb_ctrn were run on an earlier RTL and not repeated. |
+| make netlist-test | limitation | The netlist of the whole reduced gdb_top runs against the C model in three tests only, the single, commit and sched-driver tests that the RTL also runs at the reduced configuration (figures above). Verilator could not take the netlist with the ASAP7 cell models of the platform (one module instance per cell, still converting after 40 minutes at 6.7 GB), so `syn/flatten.tcl` first replaces every cell by its function from the slow-corner Liberty files. `make netlist-cells` compares the converted function of each of the 79 cell types of that netlist with the platform's cell Verilog model (every input combination, and 400 random clocked cycles for the two flop types) and finds them equal. It changes one of the set and reset pins of DFFASRHQNx1 at a time, because the model settles a release of both in the same instant in simulator order where the Liberty function leaves it undefined. Every instance of that flop ties one of the two pins, so the case does not arise in the netlist. One planted fault was run on the netlist (a stuck output bit, figures above), and the power of these tests to find subtler faults rests on the RTL mutants. A full run takes about an hour on a loaded machine before the first test (synthesis, conversion, Verilator and compile) and about 21 minutes more for the three tests, and the model is compiled at -O0. Before the whole tile, the hierarchical gdb_csc and gdb_ctrn netlists were converted on their own with the whole unit flattened, and each passed the single test with the other units as RTL (`NETLIST_TB_SRC`). The netlist of the whole tile, its X check and its three tests (figures above) were made on commit 52aed5a, whose RTL is the shipped RTL but for the two gdb_csc upstream beat fixes and the gdb_sw beat fix that came after it, and were not made again. The unit netlists of gdb_csc and gdb_ctrn were run on an earlier RTL and not repeated. |
 | Netlist tests that probe the RTL | limitation | In a netlist build (`GDB_NETLIST`) the probes of the beamformer, the enable and the scrubber row are left out. test-top-casc-disable, -tail-disable, -scrub-table and -scrub-swap then fail as soon as they need a probe, the edge and cycle tests find no step timing, and the beamformer timing print stays zero. |
 | Netlist X check scope | weakness | make netlist-x starts every RAM word at X (`+gdb_sram_x_fill`, set by the netlist-x rule only) and runs 400 idle cycles, a load of the analysis filter coefficients through the command ring, an enable with the reset defaults, about 2,600 cycles of element samples with register reads, and a disable (3,655 cycles, about 26 minutes in Icarus on the netlist of commit 52aed5a, pass). The synthesis filter coefficients are not loaded, so the feeder data and counter 36 read X and are not checked. The memory port runs only that one load, and the cascade ports of a head or mid tile, commits, adoptions and ECC injection are not run. With no coefficient load at all the first coefficient read is X and turns counters 19, 20, 36 and 46 X, which datasheet section 2.1 rules out by requiring the load before the first enable. |
 | Lane enabled in mid-run | weakness | The lane joins alignment only at the next realignment. |
@@ -310,5 +310,5 @@ missed target with its best figure, or a weakness found by tests or review.
 | gdb_cmd scheduler margin | weakness | At full size gdb_cmd meets 3.125 ns as synthesized by only +38 ps, and after the pre-placement repair it misses by -7 ps (`make synth-gdb_cmd` on commit a00daaf, figures above). The path starts at input port bfm_pos_i with the 1,040 ps input delay of the unit constraints and runs through the 32-bit frame subtraction of the late check into the armed commit's frame register. No RTL fix was made. Registering bfm_pos_i at the unit would need the late decision computed one cycle ahead, to keep the cycles of interface section 2.4 that the cycle tests check. Its layout piece gdb_cmd.sched meets the clock at the reduced configuration (figures above). |
 | Switch gain stage on a disable | weakness | gdb_sw_gain has no enable input, so its three pipeline valids are not cleared on a disable, against the wording of datasheet section 2.2. The up to three samples in flight are written into the half of the dropped step, which is cleared before it is read again, and the gain saturation counter can count them, which section 2.2 allows. Found by a design read; no test runs a disable with samples in that stage and checks the half. |
 | Re-enable with the upstream in mid-step | weakness | A mid or tail tile that is enabled again while its upstream is in the middle of a step counts one upstream beat error, for the first upstream beat after the enable, which is not a step's first beat. The specification does not say what this case should count, and the top-level tests avoid it. Found by a design read. |
-| Whole-tile synthesis | weakness | make synth of the whole gdb_top meets 3.125 ns as synthesized on commit 9b28977 (figures above), the second attempt after the table port fix. The RTL changed after that run: gdb_bfm_tables keeps a copy of the table write data per bank and per bank and pipe, which takes the worst net of that run from 84 macro loads to at most 16, gdb_cmd's memory port moved into gdb_cmd_axi, gdb_cmd_cal judges CAL_ADOPT on the outcome of the same cycle, and CAL_STATUS became a struct. The whole tile was not synthesized again on the shipped RTL. Hierarchical synthesis builds no buffer tree for a net that leaves one module and fans out in others. A scan of the netlist of commit 876d307 found such nets left with positive slack there: the flush of gdb_fft_s (69 loads) and of gdb_fft_a (32), ENABLED from gdb_cmd_regs (33 loads in 12 modules), the sign bits of the monitor sums (57 loads in gdb_cmd_wr), and the history write words of gdb_pfb_s and gdb_pfb_a (104 and 52 macro pins). A register at each receiving unit would make the flushes and ENABLED a cycle late against datasheet section 2.2, so those need ENABLED's next value at the ports of every unit instead, and were not changed. No figure holds wire delay. |
+| Whole-tile synthesis | weakness | make synth of the whole gdb_top meets 3.125 ns as synthesized on commit 9b28977 (figures above), the second attempt after the table port fix. The RTL changed after that run: gdb_bfm_tables keeps a copy of the table write data per bank and per bank and pipe, which takes the worst net of that run from 84 macro loads to at most 16, gdb_cmd's memory port moved into gdb_cmd_axi, gdb_cmd_cal judges CAL_ADOPT on the outcome of the same cycle, and CAL_STATUS became a struct, and gdb_csc and gdb_sw gained the fixes of their upstream beat and disable faults. The whole tile was not synthesized again on the shipped RTL. Hierarchical synthesis builds no buffer tree for a net that leaves one module and fans out in others. A scan of the netlist of commit 876d307 found such nets left with positive slack there: the flush of gdb_fft_s (69 loads) and of gdb_fft_a (32), ENABLED from gdb_cmd_regs (33 loads in 12 modules), the sign bits of the monitor sums (57 loads in gdb_cmd_wr), and the history write words of gdb_pfb_s and gdb_pfb_a (104 and 52 macro pins). A register at each receiving unit would make the flushes and ENABLED a cycle late against datasheet section 2.2, so those need ENABLED's next value at the ports of every unit instead, and were not changed. No figure holds wire delay. |
 | Reduced layout size | missed target | The reduced gdb_top is not under the 40,000 cells of one layout. Before technology mapping it holds 524,155 generic gates (make synth-gdb_top SYNTH_DEFINES=GDB_REDUCED, design hierarchy in synth.log), because 109 real multipliers remain: 32 in gdb_bfm, 32 in gdb_fft_s, 16 in gdb_pfb_s, 8 each in gdb_pfb_a, gdb_fft_a and gdb_ingress, 4 in gdb_sw and 1 in gdb_mon. The inverse FFT alone needs four per stage after the first, so no set of dimensions that keeps every unit gets there, and the layout has to go unit by unit. Mapped onto ASAP7 by make netlist-synth it is 482,816 cells with 149 macros and 116,776 um2 on commit 52aed5a (figures above), and its slack was not measured. The generic gate count and the multiplier count come from an earlier RTL, before gdb_fdly, whose rotator adds nine multiplications at this configuration. |
