@@ -185,7 +185,7 @@ commit named. Macros are counted apart from the cells.
 | gdb_ctrn | 1,373 | 32 | whole | 4979b10 |
 | gdb_ingress | 27,579 | 2 | whole | af6655c |
 | gdb_fft_a | 33,746 | none | whole | 1919f09 |
-| gdb_pfb_a | 21,051 | 14 | whole | af6655c |
+| gdb_pfb_a | 21,051 | 14 | whole | 1a16e40 |
 | gdb_pfb_s | 45,514 | 19 | by sub-module | af6655c |
 | gdb_pfb_s.core | 3,307 | 19 | piece | af6655c |
 | gdb_pfb_s.rot | 3,391 | none | piece | 418bcc0 |
@@ -247,6 +247,7 @@ targets are those of the requirements.
 | Control outputs of the reduced gdb_top netlist known after reset, Icarus from X | every control output known after reset | all 15 known in every cycle from the last reset cycle on, with every RAM word starting at X, over 400 idle cycles and a run with a coefficient load, an enable, element samples and register reads (3,655 cycles, 54,720 control samples and 4,693 register and memory-port responses checked while valid, every counter but 36 known), on the netlist of commit 52aed5a. Compile 1.3 minutes in 5.4 GB, run 26 minutes in 2.0 GB (known issues, netlist X check scope) | `make netlist-x` (not in CI) |
 | Cells per piece of gdb_pfb_s at the reduced configuration, flow synthesis, and the worst setup slack of each piece at 3.125 ns, slow corner, before placement | at most 40,000 cells per piece, 0 ps or more | gdb_pfb_s.core 3,307 cells with 19 macros (ten 256 x 128 history RAMs, eight 256 x 32 coefficient RAMs, the 128 x 64 feeder FIFO), +1,727 ps, on commit af6655c with the coefficient write registers; gdb_pfb_s.rot 3,391 cells, +1,789 ps; gdb_pfb_s.sum_re and gdb_pfb_s.sum_im 19,458 cells each, +709 ps from a tap input port through a multiplier, on commit 418bcc0. Whole, gdb_pfb_s synthesizes to 45,514 cells (+1,486 ps, commit af6655c), with every array past 3,072 bits already on macros and its 16 multipliers at 18 x 18 bits, so it is laid out by sub-module | `make pnr-synth-gdb_pfb_s.core`, `pnr-synth-gdb_pfb_s.rot`, `pnr-synth-gdb_pfb_s.sum_re`, `pnr-synth-gdb_pfb_s.sum_im`, `pnr-synth-gdb_pfb_s` (not in CI) |
 | Layout of gdb_csc at the reduced configuration, 3.125 ns, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 8,128 cells and 8 macros synthesized, 9,783 cells placed, 0 unrouted nets, 0 DRC violations; setup +728.1 ps (WC) and +906.4 ps (BC), hold +13.4 ps and +8.8 ps, reset recovery +1,999.8 ps and +2,042.4 ps, removal +20.9 ps and +72.6 ps; synthesis 46 s and layout 33 minutes on a loaded machine, on commit fb04266, whose gdb_csc is the shipped one (with the upstream beat fixes) | `make pnr-gdb_csc` (not in CI) |
+| Layout of gdb_pfb_a at the reduced configuration, 3.125 ns, WC and BC corners | as above | 21,051 cells and 14 macros synthesized, 22,290 cells placed, 22,825 signal nets, 0 unrouted nets, 0 DRC violations; setup +1,445.1 ps (WC) and +1,842.1 ps (BC), hold +57.1 ps and +1.9 ps, reset recovery +1,767.1 ps and +1,945.4 ps, removal +107.0 ps and +95.2 ps; synthesis 3 minutes and layout 77 minutes beside CI, on commit 1a16e40, whose gdb_pfb_a is the shipped one. This was its second attempt; the first was killed by the kernel for memory in detailed routing | `make pnr-gdb_pfb_a` (not in CI) |
 | Layout of gdb_mon at the reduced configuration, 3.125 ns, WC and BC corners | as above | 9,519 cells synthesized, 9,897 placed, 10,073 signal nets, 0 unrouted nets, 0 DRC violations; setup +780.5 ps (WC) and +1,500.2 ps (BC), hold +24.6 ps and +37.5 ps, reset recovery +1,787.0 ps and +1,969.3 ps, removal +29.1 ps and +78.8 ps; synthesis 93 s and layout 81 minutes at 5.9 GB peak on a loaded machine, on commit f8ad322 (the release RTL). The fine delay adds one tag bit to the beats gdb_mon takes and changes no line of rtl/mon | `make pnr-gdb_mon` (not in CI) |
 | Layout of gdb_fdly at the reduced configuration, 3.125 ns, WC and BC corners | as above | 16,009 cells synthesized, 16,553 placed, 16,616 signal nets, 0 unrouted nets, 0 DRC violations; setup +785.6 ps (WC) and +1,517.0 ps (BC), hold +35.7 ps and +22.7 ps, reset recovery +1,672.8 ps and +1,890.9 ps, removal +56.6 ps and +88.1 ps; synthesis 201 s and layout 72 minutes at 5.4 GB peak on a loaded machine, on commit d0c65bc (the fine delay RTL of this release) | `make pnr-gdb_fdly` (not in CI) |
 | Layouts of pieces and small units on the shipped RTL, reduced configuration, 3.125 ns, WC and BC corners | as above | every one passes every check of `syn/pnr_check.py`, 0 unrouted nets and 0 DRC violations (cells synthesized, setup WC/BC, hold WC/BC in ps): gdb_cmd.sweep 123 cells, +1,732.3/+1,921.7, +82.6/+42.4; gdb_cmd.sched 604, +374.6/+726.9, +69.7/+42.5; gdb_cmd.exec 3,033, +430.7/+764.8, +37.9/+31.7; gdb_ctrn 1,388 and 32 macros, +1,313.5/+1,634.5, +34.8/+1.7; gdb_pfb_s.rot 3,391, +1,403.5/+1,776.7, +33.1/+55.8; gdb_fft_s.in 891, +858.7/+958.1, +25.6/+51.5; gdb_fft_s.bf0 1,627, +991.5/+1,593.2, +72.3/+43.8; gdb_fft_s.bf1 2,232, +1,277.6/+1,718.2, +12.2/+29.8; gdb_fft_s.comm0 355, +1,829.7/+1,968.3, +27.6/+34.2; gdb_fft_s.comm1 448, +1,811.7/+1,955.6, +17.2/+31.9; gdb_fft_s.comm2 601, +1,810.4/+1,955.1, +22.1/+33.1; gdb_fft_s.comm3 897, +1,817.1/+1,954.9, +18.0/+30.7; gdb_fft_s.comm4 1,485, +1,786.4/+1,943.2, +19.1/+28.7; gdb_fft_s.comm5 2,652, +1,800.7/+1,945.9, +30.1/+28.7; gdb_fft_s.comm6 4,961, +1,763.1/+1,924.4, +30.0/+26.6; gdb_fft_s.comm7 412 and 2 register file macros, +1,776.1/+1,931.8, +40.3/+9.6 in its second attempt with a 20 ps hold margin (the first missed BC hold by -7.4 ps at a register file's write address after detailed routing). Run on commits 5ff6173, 44d0c82, 9b28977, 4963759 and f5ba1fd. The RTL files of every one of these pieces and units are the same on the shipped commit, where gdb_pkg only gained the CAL_STATUS type and a comment on the format of gdb_vtag_t. Each layout took 6 to 14 minutes on the loaded machine, gdb_ctrn 31 and gdb_fft_s.comm6 27 minutes | `make pnr-<name>` for each name (not in CI) |
@@ -254,9 +255,9 @@ targets are those of the requirements.
 | Layout of gdb_fft_a at the reduced configuration, 3.125 ns, WC and BC corners | as above | 33,673 cells synthesized, 33,288 placed, 0 unrouted nets, 0 DRC violations; setup +1,150.4 ps (WC) and +1,877.5 ps (BC), hold +59.5 ps and +27.7 ps, reset recovery +1,836.8 ps and +1,999.5 ps, removal +75.3 ps and +97.4 ps; synthesis 4.5 minutes and layout about 1.9 hours at 10.5 GB peak in detailed routing, on a loaded machine and on the RTL before the renames and register resets of the release | `make pnr-gdb_fft_a` (not in CI) |
 | Worst setup slack of gdb_fdly at 3.125 ns, slow corner, before placement, as synthesized | 0 ps or more | on commit a00daaf, full size 58,850 cells, +926 ps (+880 ps and 66,166 cells after the pre-placement repair), and at the reduced configuration 15,178 cells, +1,021 ps (+948 ps and 16,975 cells after the repair). The worst path runs from the sample input through the delay select and the c x d product into the first pipeline register, the phase register of a rotator. An earlier run on an unnamed RTL gave 58,524 cells and +865 ps at full size (+784 ps and 65,856 cells after the repair) and the same reduced figures. The full-size run took 4.6 minutes at 0.5 GB peak memory on a loaded machine | `make synth-gdb_fdly`, `make synth-gdb_fdly SYNTH_DEFINES=GDB_REDUCED` (not in CI) |
 | Hitless commit over 64 frames at full load, 2,304 slots, 63 commits on alternating banks, each after a full wload and 512 maps | every commit sample-exact, no sample dropped | 18,881,280 switch beats and 16,783,360 feeder samples match the model, 63 swaps, no drop, every counter as modelled (21.3 M cycles, 23 minutes on a loaded machine with the earlier `-O1` build, 967 s of CPU time with the `-O2` build in the release CI run) | `make test` (test-top-hitless) |
-| Mutants killed of the 42 drawn | all, at most two waived | 41 of 42 killed, m38 survived and is waived as equivalent (proved with eqy on the release RTL). m46 and m47 are the rows of gdb_fdly | `make mutants` in the CI run before landing (Goderich-DBF build and run, section 3.1) (1,430 s) |
-| SymbiYosys proofs (FIFO flop and RAM builds, SECDED, corner-turn halves, switch writes, cascade step integrity, cascade head-wait bound of 80 cycles, cascade local beats once and in order, exclusive feeder bin ownership, bank change only at the armed frame with one outcome per commit) | proved | 14 proof tasks of the 9 files passed, none listed as known, with the table port register of gdb_cmd in the ownership and bank harnesses: the preset task of the bank proof without a failure to depth 12 (bounded), cascade progress, cascade order and bank change by induction at depth 3, ownership at the reduced configuration by induction at depth 2 with bitwuzla | `make formal` in the CI run before landing (Goderich-DBF build and run, section 3.1) |
-| Line and branch coverage of `rtl/` per unit, the unit and top-level tests of `COV_RUNS` (every RTL simulation of make test but the reduced-configuration runs and the 64-frame run), each source line and branch counted once over all its instances | 90% of lines and 90% of branches in every unit | design 99.6% of lines and 99.5% of branches, one branch excluded with its reason, lowest unit csc with 98.6% of lines and 94.7% of branches, on commit 6f28106, whose RTL is the shipped RTL. An earlier run on an older RTL of this tree gave the same design and csc figures from 4,886 of 4,907 lines and 2,613 of 2,627 branches, with fdly at 99.5% and 99.1% | `make coverage` in the CI run before landing (Goderich-DBF build and run, section 3.1) |
+| Mutants killed of the 42 drawn | all, at most two waived | 41 of 42 killed, m38 survived and is waived as equivalent (proved with eqy on the release RTL). m46 and m47 are the rows of gdb_fdly | `make mutants` in the CI run of commit ca733a6 (1,705 s) |
+| SymbiYosys proofs (FIFO flop and RAM builds, SECDED, corner-turn halves, switch writes, cascade step integrity, cascade head-wait bound of 80 cycles, cascade local beats once and in order, exclusive feeder bin ownership, bank change only at the armed frame with one outcome per commit) | proved | 16 proof tasks of the 10 files passed in the CI run of commit ca733a6, none listed as known, with the calibration adoption proof (gdb_cal, induction at depth 2 at full size, and its cover task), with the table port register of gdb_cmd in the ownership and bank harnesses: the preset task of the bank proof without a failure to depth 12 (bounded), cascade progress, cascade order and bank change by induction at depth 3, ownership at the reduced configuration by induction at depth 2 with bitwuzla | `make formal` |
+| Line and branch coverage of `rtl/` per unit, the unit and top-level tests of `COV_RUNS` (every RTL simulation of make test but the reduced-configuration runs and the 64-frame run), each source line and branch counted once over all its instances | 90% of lines and 90% of branches in every unit | design 99.7% of lines (4,945 of 4,961) and 99.5% of branches (2,636 of 2,649), one branch excluded with its reason, lowest units bfm with 96.7% of lines and csc with 95.7% of branches, in the CI run of commit ca733a6. fdly has 99.5% and 99.1% | `make coverage` |
 | Test-plan cover points hit, same runs | every cover point of the test plan | 114 of 114. The beamformer sum saturation, which no stimulus can reach, is an assertion instead (known issues) | `make coverage`, same run |
 | Simulation time with coverage against without, CPU seconds | none set | test-scrub 10.7 s against 5.8 s, test-mon 27.5 s against 21.7 s, test-csc 0.66 s against 0.61 s | test-scrub, test-mon, test-csc built with and without `COV_FLAGS` |
 
@@ -269,9 +270,9 @@ missed target with its best figure, or a weakness found by tests or review.
 |---|---|---|
 | Beamformer sum saturation | limitation | No stimulus can saturate the beamformer sum: each part of a product of an 18-bit sample and a 16-bit weight is at most 2^33, so the sum of 16 shifted by 15 is at most 2^22 and never reaches the 24-bit limit (datasheet, section 3.4). The saturation is therefore asserted never to happen (SumNeverSaturates in `dv/cov/gdb_cov_bfm.sv`, in every build with coverage) rather than covered, and counter 21 reads zero by construction. The 64-frame run, the reduced configuration and the mutant copies are built without coverage, so they do not check it. |
 | Coverage per unit | weakness | make coverage now requires 90% of lines and 90% of branches in every unit of `rtl/`, each source line and branch counted once over all its instances, with the unreachable logic excluded in `dv/cov/cov_exclude.txt` (Goderich-DBF build and run, section 1.1). The analysis twiddle ROM now holds only the 127 exponents that the 256-point transform forms (31 at the reduced configuration), so no fft_a line is unreachable. The whole make coverage passed under this rule in the CI run before landing (figures above). On test-cmd, test-scrub, test-fft_a and test-mon with test-top-single, -mon-head, -buserr and -commit, cmd reached 100% of lines and 99.8% of branches, fft_a and mon 100% of both. The earlier branch figures of cmd (88.8%), fft_a (85.8%) and mon (86.3%) were read from the lcov file of verilator_coverage, which counts every point of a line with more than one point as a branch, once per instance, so the three tiles of the chain testbench weighed three times. |
-| CI length | weakness | The requirements aim at half an hour for CI with coverage, proofs and mutants, and CI must end well inside 120 minutes on two cores. The CI run of the landing of the previous tree (commit eb4999d) passed in 1,631 s (27 minutes). `bash .ci/run` on a clean clone of commit 6f28106 with an empty HOME took 37.6 minutes of wall time and 214 minutes of CPU time at 7.3 GB peak on the eight-core machine while the netlist checks and a layout ran beside it (Goderich-DBF build and run, section 3.1). It failed in lint-tb-fdly only, on a variable of the fine delay bench left unused, which was then fixed and make lint run again alone (pass). No run on eight idle cores and no two-core run of this tree were made. The earlier two-core run of the release took 88 minutes with 174 minutes of CPU time, so the 214 minutes here suggest about 108 minutes on two cores, close to the 120-minute limit. |
+| CI length | weakness | The requirements aim at half an hour for CI with coverage, proofs and mutants, and CI must end well inside 120 minutes on two cores. The CI run of the landing of the previous tree passed in 1,894 s (32 minutes). `bash .ci/run` on a clean clone of commit ca733a6 with an empty HOME passed in 43.1 minutes of wall time and 213 minutes of CPU time at 5.2 GB peak on the eight-core machine, while one layout (and for its first 13 minutes a second) ran beside it. The short-run testbenches now compile at -O0, which saved about 290 s of CPU time over the targets it touches (Goderich-DBF build and run, section 3). No run on eight idle cores and no two-core run of this tree were made. The earlier two-core run of the release took 88 minutes with 174 minutes of CPU time, so 213 minutes suggest about 105 minutes on two cores, close to the 120-minute limit. The largest parts are the 50 top-level tests (2,338 s), the mutant rows (4,301 s of wall time in one job per group), the five three-tile chain tests (1,361 s), the proofs (1,245 s) and the 64-frame run (1,088 s). |
 | Coverage registration file | weakness | With coverage, Verilator puts the registration of every coverage point of the three-tile testbench into one slow-path file of 11 MB, which compiled for about 9 minutes on one core at `-O1`, so the three-tile build took 704 s. The top testbench has one such file of 7.6 MB. Slow-path files now compile at `-O0`, and the three-tile build was not timed again. |
-| make pnr | missed target | On the shipped RTL, gdb_mon, gdb_fdly, gdb_ctrn, gdb_csc and 16 pieces have a layout that passes every check of `syn/pnr_check.py` (figures above): gdb_cmd.sweep, .sched and .exec, gdb_pfb_s.rot, gdb_fft_s.in, .bf0, .bf1 and .comm0 to .comm7. gdb_fft_s.comm7 passed at its second attempt with a hold margin. gdb_csc was laid out after its two upstream beat fixes (commit fb04266). gdb_sw (38,554 cells, 8 macros) has no result on any RTL. Its detailed router takes more memory than the machine leaves beside a second job: two earlier attempts failed on memory beside other jobs, one run on the RTL before the switch beat fix was stopped in detailed routing when that fix landed, and the run on the shipped RTL (commit 1a16e40) was killed by the kernel for memory at 14.9 GB in the first detailed routing iteration (80% done, 4,540 violations), beside the gdb_pfb_a layout and CI. It has to run alone. gdb_pfb_a (21,051 cells, 14 macros) was killed by the kernel for memory in its first attempt, in the second detailed routing iteration with 2,327 violations left at 8.9 GB beside gdb_sw, and its second attempt (same RTL, commit 1a16e40) was in detailed routing when this tree was handed over, so it has no result. gdb_ingress and gdb_fft_a passed on RTL before the release's register resets and the fine delay tag bit and were not laid out again. gdb_pfb_s.core, which gained its coefficient write registers, failed its first attempt in the power grid (PDN-0179) and was stopped in detailed routing in its second, where the router took 15 GB on a core of 420 um by 420 um at 10% utilization. It now gets 25% utilization and was not run again. No layout was run on this RTL for gdb_cmd.regs, .cnt, .scrub, .shadow, .ring, .wr and .fetch, gdb_pfb_s.sum_re and .sum_im, gdb_bfm.tables and .dot, or gdb_fft_s.bf2 to .bf8, because a layout takes 6 minutes to two hours, at most two ran at once, and layouts beside each other or beside CI were lost to memory. make pnr as a whole was not run. make netlist-x, make netlist-test, the planted stuck-at copy and make netlist-cells passed on the netlist of commit 52aed5a, whose RTL differs from the shipped RTL in the two gdb_csc upstream beat fixes and the gdb_sw beat fix (figures above). |
+| make pnr | missed target | On the shipped RTL, gdb_mon, gdb_fdly, gdb_ctrn, gdb_csc, gdb_pfb_a and 16 pieces have a layout that passes every check of `syn/pnr_check.py` (figures above): gdb_cmd.sweep, .sched and .exec, gdb_pfb_s.rot, gdb_fft_s.in, .bf0, .bf1 and .comm0 to .comm7. gdb_fft_s.comm7 passed at its second attempt with a hold margin. gdb_csc was laid out after its two upstream beat fixes (commit fb04266). gdb_sw (38,554 cells, 8 macros) has no result on any RTL. Its detailed router takes more memory than the machine leaves beside a second job: two earlier attempts failed on memory beside other jobs, one run on the RTL before the switch beat fix was stopped in detailed routing when that fix landed, and the run on the shipped RTL (commit 1a16e40) was killed by the kernel for memory at 14.9 GB in the first detailed routing iteration (80% done, 4,540 violations), beside the gdb_pfb_a layout and CI. It has to run alone. gdb_pfb_a was killed by the kernel for memory in its first attempt, in detailed routing at 8.9 GB beside gdb_sw, and passed at its second (commit 1a16e40). gdb_ingress and gdb_fft_a passed on RTL before the release's register resets and the fine delay tag bit and were not laid out again. gdb_pfb_s.core, which gained its coefficient write registers, failed its first attempt in the power grid (PDN-0179) and was stopped in detailed routing in its second, where the router took 15 GB on a core of 420 um by 420 um at 10% utilization. It now gets 25% utilization and was not run again. No layout was run on this RTL for gdb_cmd.regs, .cnt, .scrub, .shadow, .ring, .wr and .fetch, gdb_pfb_s.sum_re and .sum_im, gdb_bfm.tables and .dot, or gdb_fft_s.bf2 to .bf8, because a layout takes 6 minutes to two hours, at most two ran at once, and layouts beside each other or beside CI were lost to memory. make pnr as a whole was not run. make netlist-x, make netlist-test, the planted stuck-at copy and make netlist-cells passed on the netlist of commit 52aed5a, whose RTL differs from the shipped RTL in the two gdb_csc upstream beat fixes and the gdb_sw beat fix (figures above). |
 | gdb_cmd layout size | missed target | At the reduced configuration gdb_cmd is over the 40,000-cell limit for layout (cell counts in Layout configuration), so it is laid out by sub-module, and the logic of `gdb_cmd.sv` itself, gdb_cmd_cal and gdb_cmd_axi (apart from its gdb_cmd_wr, which is gdb_cmd.wr) are in no layout. Synthesized whole by the flow on commit af6655c, with the registered counter inputs, it meets 3.125 ns before placement at the slow corner by +111 ps (78,040 cells, `make pnr-synth-gdb_cmd`), where the RTL before those registers missed by -294 ps from input port bfm_pos_i through a chain of 34 buffers into the counters. The pieces are timed against their port constraints only, so a path that crosses from one piece into another is checked in that whole-unit synthesis only, before placement. |
 | Layout by sub-module | limitation | gdb_cmd, gdb_pfb_s, gdb_bfm and gdb_fft_s are over the cell limit at the reduced configuration, so each is laid out as pieces of one sub-module instance (Goderich-DBF build and run, section 7.1). The logic of their own files is in no layout, and neither are gdb_cmd_cal and gdb_cmd_axi (the memory port's read arbitration, read-data routing and stats block timing), apart from gdb_cmd.wr. By the difference of the counts in Layout configuration that is 2,777 cells of gdb_bfm (stage registers, output logic and the SECDED decoders of the tables), while the pieces of gdb_cmd and gdb_fft_s add up to more cells than the unit synthesized whole. gdb_pfb_s keeps every register, RAM and FIFO in gdb_pfb_s_core, so only wiring and the flush inverter are left out of its pieces. A path that crosses a piece boundary is timed against the port constraints only, and the two dot products of gdb_bfm share one layout. |
 | Unit boundary hold | weakness | The minimum input delay of a unit (150 ps) assumes the partner flop sits behind a clock tree of about 100 ps insertion delay, as in these layouts. Hold across unit boundaries is only as good as that assumption until the units are placed together. |
