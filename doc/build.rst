@@ -215,9 +215,10 @@ last.
 3.1 Measured run
 ----------------
 
-``bash .ci/run`` was run on a clean clone of the tree with an empty HOME, on
-the eight-core machine while the netlist checks and a layout ran beside it.
-The following table gives what it measured with ``/usr/bin/time`` and printed.
+``bash .ci/run`` was run on a clean clone of commit ca733a6 with an empty
+HOME, on the eight-core machine while one layout (and for its first 13
+minutes a second) ran beside it. The following table gives what it measured
+with ``/usr/bin/time`` and printed.
 
 .. list-table:: CI run before landing
    :header-rows: 1
@@ -225,28 +226,26 @@ The following table gives what it measured with ``/usr/bin/time`` and printed.
    * - Figure
      - Value
    * - Result
-     - failed, exit status 2, in lint-tb-fdly only
+     - passed, exit status 0
    * - Wall time
-     - 37.6 minutes (2,257 s)
-   * - CPU time, user and system
-     - 214 minutes (12,827 s)
+     - 43.1 minutes (2,584 s)
+   * - CPU time, user
+     - 213 minutes (12,760 s)
    * - Peak memory of one process
-     - 7.3 GB
+     - 5.2 GB
    * - make mutants
-     - 41 of 42 killed, m38 survived (waived), 1,430 s
+     - 41 of 42 killed, m38 survived (waived), 1,705 s
    * - make formal
-     - 14 tasks passed, none known
+     - 16 tasks passed, none known
    * - make coverage
-     - passed, design 99.6% of lines and 99.5% of branches, lowest unit
-       csc at 98.6% and 94.7%, 114 of 114 cover points hit
+     - passed, design 99.7% of lines and 99.5% of branches, lowest units
+       bfm at 96.7% of lines and csc at 95.7% of branches, 114 of 114 cover
+       points hit
 
-lint-tb-fdly failed because a saturation count that the fine delay bench
-took from the C model for its old-set samples was never read. The bench now
-counts a differing saturation count as a discerning sample, and make lint and
-test-fdly passed again on their own. The CI run of the landing of the tree
-before this one passed in 1,631 s. No run on eight idle cores was made, and no
-two-core run of this tree was made. The earlier two-core run of the release
-took 88 minutes with 174 minutes of CPU time.
+The CI run of the landing of the tree before this one passed in 1,894 s. No
+run on eight idle cores was made, and no two-core run of this tree was made.
+The earlier two-core run of the release took 88 minutes with 174 minutes of
+CPU time.
 
 3.2 CPU time by part
 --------------------
