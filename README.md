@@ -309,7 +309,7 @@ missed target with its best figure, or a weakness found by tests or review.
 | One bin at a tail's feeder output | weakness | A fault confined to one feeder bin can vanish in the synthesis bank. In a copy of the scrubber with its table-write drop tied low, run as a tail in test-top-scrub-table, a stale map word and weight written back after the commands left every feeder sample equal to the model, because the synthesis rounds most of one small bin away, so the scrubber race tests run as the head of two and compare every slot at the cascade output. test-top-mapzero (with a feeder RMS floor of 2 LSB) and test-top-mapecc judge one bin at a tail's feeder output, and whether every one-bin fault of their size shows there was not checked. |
 | Unit testbench checks | limitation | test-csc compares the upstream TREADY in every cycle with the interface rule (high exactly while enabled and out of reset at a position other than 0), and test-scrub reads the owned flag of every feeder bin of both banks before and after the scrubber's sweeps, with bins claimed and released through the ownership inputs as a map does (545 of 4,096 owned). The documents give neither the latency of the owned flag nor the bank input an ownership update takes, so test-scrub holds each bin for two cycles before it reads the flag and drives the command bank and the ownership bank alike. |
 | gdb_cmd scheduler margin | weakness | At full size gdb_cmd meets 3.125 ns as synthesized by only +38 ps, and after the pre-placement repair it misses by -7 ps (`make synth-gdb_cmd` on commit a00daaf, figures above). The path starts at input port bfm_pos_i with the 1,040 ps input delay of the unit constraints and runs through the 32-bit frame subtraction of the late check into the armed commit's frame register. No RTL fix was made. Registering bfm_pos_i at the unit would need the late decision computed one cycle ahead, to keep the cycles of interface section 2.4 that the cycle tests check. Its layout piece gdb_cmd.sched meets the clock at the reduced configuration (figures above). |
-| Switch gain stage on a disable | weakness | gdb_sw_gain has no enable input, so its three pipeline valids are not cleared on a disable, against the wording of datasheet section 2.2. The up to three samples in flight are written into the half of the dropped step, which is cleared before it is read again, and the gain saturation counter can count them, which section 2.2 allows. Found by a design read; no test runs a disable with samples in that stage and checks the half. |
-| Re-enable with the upstream in mid-step | weakness | A mid or tail tile that is enabled again while its upstream is in the middle of a step counts one upstream beat error, for the first upstream beat after the enable, which is not a step's first beat. The specification does not say what this case should count, and the top-level tests avoid it. Found by a design read. |
+| Switch gain stage on a disable | weakness | gdb_sw_gain has no enable input, so its three pipeline valids are not cleared on a disable, against the wording of datasheet section 2.2. The up to three samples in flight are written into the half of the dropped step, which is cleared before it is read again, and the gain saturation counter can count them, which section 2.2 allows. test-sw runs disables of 1 to 20 cycles with samples in that stage, mid-step, after the last traffic beat and after the first beat of a step, and checks every feeder bin after the enable. That case found a fault, now fixed: a beat held in the input register in the first disabled cycle was still written, into a half that no step cleared, so a stale sample could be read in the next step. |
+| Re-enable with the upstream in mid-step | weakness | A mid or tail tile that is enabled again while its upstream is in the middle of a step counts one upstream beat error and discards the upstream beats up to the next beat 0, as datasheet section 3.5 now states. The local beats of that step leave alone without being counted. test-csc runs both cases; the second found a fault, now fixed, in which the discard named the last step opened before the disable, so all 1,152 local beats were counted. The top-level tests do not run the case, because in the tile the local stream restarts only with a new acquisition. |
 | Whole-tile synthesis | weakness | make synth of the whole gdb_top meets 3.125 ns as synthesized on commit 9b28977 (figures above), the second attempt after the table port fix. The RTL changed after that run: gdb_bfm_tables keeps a copy of the table write data per bank and per bank and pipe, which takes the worst net of that run from 84 macro loads to at most 16, gdb_cmd's memory port moved into gdb_cmd_axi, gdb_cmd_cal judges CAL_ADOPT on the outcome of the same cycle, and CAL_STATUS became a struct, and gdb_csc and gdb_sw gained the fixes of their upstream beat and disable faults. The whole tile was not synthesized again on the shipped RTL. Hierarchical synthesis builds no buffer tree for a net that leaves one module and fans out in others. A scan of the netlist of commit 876d307 found such nets left with positive slack there: the flush of gdb_fft_s (69 loads) and of gdb_fft_a (32), ENABLED from gdb_cmd_regs (33 loads in 12 modules), the sign bits of the monitor sums (57 loads in gdb_cmd_wr), and the history write words of gdb_pfb_s and gdb_pfb_a (104 and 52 macro pins). A register at each receiving unit would make the flushes and ENABLED a cycle late against datasheet section 2.2, so those need ENABLED's next value at the ports of every unit instead, and were not changed. No figure holds wire delay. |
 | Reduced layout size | missed target | The reduced gdb_top is not under the 40,000 cells of one layout. Before technology mapping it holds 524,155 generic gates (make synth-gdb_top SYNTH_DEFINES=GDB_REDUCED, design hierarchy in synth.log), because 109 real multipliers remain: 32 in gdb_bfm, 32 in gdb_fft_s, 16 in gdb_pfb_s, 8 each in gdb_pfb_a, gdb_fft_a and gdb_ingress, 4 in gdb_sw and 1 in gdb_mon. The inverse FFT alone needs four per stage after the first, so no set of dimensions that keeps every unit gets there, and the layout has to go unit by unit. Mapped onto ASAP7 by make netlist-synth it is 482,816 cells with 149 macros and 116,776 um2 on commit 52aed5a (figures above), and its slack was not measured. The generic gate count and the multiplier count come from an earlier RTL, before gdb_fdly, whose rotator adds nine multiplications at this configuration. |
