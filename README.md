@@ -169,7 +169,7 @@ commit named. Macros are counted apart from the cells.
 | Unit or piece | Cells | Macros | Layout | Commit |
 |---|---|---|---|---|
 | gdb_cmd | 78,040 | 4 | by sub-module | af6655c |
-| gdb_cmd.regs | 3,854 | none | piece | 1919f09 |
+| gdb_cmd.regs | 4,299 | none | piece | c8ccc54 |
 | gdb_cmd.cnt | 33,849 | none | piece | b4c502f |
 | gdb_cmd.scrub | 6,244 | none | piece | 1919f09 |
 | gdb_cmd.sweep | 123 | none | piece | 1919f09 |
@@ -250,7 +250,7 @@ targets are those of the requirements.
 | Layout of gdb_pfb_a at the reduced configuration, 3.125 ns, WC and BC corners | as above | 21,051 cells and 14 macros synthesized, 22,290 cells placed, 22,825 signal nets, 0 unrouted nets, 0 DRC violations; setup +1,445.1 ps (WC) and +1,842.1 ps (BC), hold +57.1 ps and +1.9 ps, reset recovery +1,767.1 ps and +1,945.4 ps, removal +107.0 ps and +95.2 ps; synthesis 3 minutes and layout 77 minutes beside CI, on commit 1a16e40, whose gdb_pfb_a is the shipped one. This was its second attempt; the first was killed by the kernel for memory in detailed routing | `make pnr-gdb_pfb_a` (not in CI) |
 | Layout of gdb_mon at the reduced configuration, 3.125 ns, WC and BC corners | as above | 9,519 cells synthesized, 9,897 placed, 10,073 signal nets, 0 unrouted nets, 0 DRC violations; setup +780.5 ps (WC) and +1,500.2 ps (BC), hold +24.6 ps and +37.5 ps, reset recovery +1,787.0 ps and +1,969.3 ps, removal +29.1 ps and +78.8 ps; synthesis 93 s and layout 81 minutes at 5.9 GB peak on a loaded machine, on commit f8ad322 (the release RTL). The fine delay adds one tag bit to the beats gdb_mon takes and changes no line of rtl/mon | `make pnr-gdb_mon` (not in CI) |
 | Layout of gdb_fdly at the reduced configuration, 3.125 ns, WC and BC corners | as above | 16,009 cells synthesized, 16,553 placed, 16,616 signal nets, 0 unrouted nets, 0 DRC violations; setup +785.6 ps (WC) and +1,517.0 ps (BC), hold +35.7 ps and +22.7 ps, reset recovery +1,672.8 ps and +1,890.9 ps, removal +56.6 ps and +88.1 ps; synthesis 201 s and layout 72 minutes at 5.4 GB peak on a loaded machine, on commit d0c65bc (the fine delay RTL of this release) | `make pnr-gdb_fdly` (not in CI) |
-| Layouts of pieces and small units on the shipped RTL, reduced configuration, 3.125 ns, WC and BC corners | as above | every one passes every check of `syn/pnr_check.py`, 0 unrouted nets and 0 DRC violations (cells synthesized, setup WC/BC, hold WC/BC in ps): gdb_cmd.sweep 123 cells, +1,732.3/+1,921.7, +82.6/+42.4; gdb_cmd.sched 604, +374.6/+726.9, +69.7/+42.5; gdb_cmd.exec 3,033, +430.7/+764.8, +37.9/+31.7; gdb_ctrn 1,388 and 32 macros, +1,313.5/+1,634.5, +34.8/+1.7; gdb_pfb_s.rot 3,391, +1,403.5/+1,776.7, +33.1/+55.8; gdb_fft_s.in 891, +858.7/+958.1, +25.6/+51.5; gdb_fft_s.bf0 1,627, +991.5/+1,593.2, +72.3/+43.8; gdb_fft_s.bf1 2,232, +1,277.6/+1,718.2, +12.2/+29.8; gdb_fft_s.comm0 355, +1,829.7/+1,968.3, +27.6/+34.2; gdb_fft_s.comm1 448, +1,811.7/+1,955.6, +17.2/+31.9; gdb_fft_s.comm2 601, +1,810.4/+1,955.1, +22.1/+33.1; gdb_fft_s.comm3 897, +1,817.1/+1,954.9, +18.0/+30.7; gdb_fft_s.comm4 1,485, +1,786.4/+1,943.2, +19.1/+28.7; gdb_fft_s.comm5 2,652, +1,800.7/+1,945.9, +30.1/+28.7; gdb_fft_s.comm6 4,961, +1,763.1/+1,924.4, +30.0/+26.6; gdb_fft_s.comm7 412 and 2 register file macros, +1,776.1/+1,931.8, +40.3/+9.6 in its second attempt with a 20 ps hold margin (the first missed BC hold by -7.4 ps at a register file's write address after detailed routing). Run on commits 5ff6173, 44d0c82, 9b28977, 4963759 and f5ba1fd. The RTL files of every one of these pieces and units are the same on the shipped commit, where gdb_pkg only gained the CAL_STATUS type and a comment on the format of gdb_vtag_t. Each layout took 6 to 14 minutes on the loaded machine, gdb_ctrn 31 and gdb_fft_s.comm6 27 minutes | `make pnr-<name>` for each name (not in CI) |
+| Layouts of pieces and small units on the shipped RTL, reduced configuration, 3.125 ns, WC and BC corners | as above | every one passes every check of `syn/pnr_check.py`, 0 unrouted nets and 0 DRC violations (cells synthesized, setup WC/BC, hold WC/BC in ps): gdb_cmd.regs 4,299 cells, +449.3/+775.1, +23.6/+33.5 (commit c8ccc54, 18 minutes); gdb_cmd.sweep 123 cells, +1,732.3/+1,921.7, +82.6/+42.4; gdb_cmd.sched 604, +374.6/+726.9, +69.7/+42.5; gdb_cmd.exec 3,033, +430.7/+764.8, +37.9/+31.7; gdb_ctrn 1,388 and 32 macros, +1,313.5/+1,634.5, +34.8/+1.7; gdb_pfb_s.rot 3,391, +1,403.5/+1,776.7, +33.1/+55.8; gdb_fft_s.in 891, +858.7/+958.1, +25.6/+51.5; gdb_fft_s.bf0 1,627, +991.5/+1,593.2, +72.3/+43.8; gdb_fft_s.bf1 2,232, +1,277.6/+1,718.2, +12.2/+29.8; gdb_fft_s.comm0 355, +1,829.7/+1,968.3, +27.6/+34.2; gdb_fft_s.comm1 448, +1,811.7/+1,955.6, +17.2/+31.9; gdb_fft_s.comm2 601, +1,810.4/+1,955.1, +22.1/+33.1; gdb_fft_s.comm3 897, +1,817.1/+1,954.9, +18.0/+30.7; gdb_fft_s.comm4 1,485, +1,786.4/+1,943.2, +19.1/+28.7; gdb_fft_s.comm5 2,652, +1,800.7/+1,945.9, +30.1/+28.7; gdb_fft_s.comm6 4,961, +1,763.1/+1,924.4, +30.0/+26.6; gdb_fft_s.comm7 412 and 2 register file macros, +1,776.1/+1,931.8, +40.3/+9.6 in its second attempt with a 20 ps hold margin (the first missed BC hold by -7.4 ps at a register file's write address after detailed routing). Run on commits 5ff6173, 44d0c82, 9b28977, 4963759, f5ba1fd and c8ccc54. The RTL files of every one of these pieces and units are the same on the shipped commit, where gdb_pkg only gained the CAL_STATUS type and a comment on the format of gdb_vtag_t. Each layout took 6 to 14 minutes on the loaded machine, gdb_ctrn 31 and gdb_fft_s.comm6 27 minutes | `make pnr-<name>` for each name (not in CI) |
 | Layout of gdb_ingress at the reduced configuration, 3.125 ns, WC and BC corners | as above | 26,973 cells and 2 macros synthesized, 28,463 cells placed, 0 unrouted nets, 0 DRC violations; setup +1,176.2 ps (WC) and +1,698.4 ps (BC), hold +56.6 ps and +7.2 ps, reset recovery +1,690.9 ps and +1,923.3 ps, removal +76.3 ps and +75.1 ps; 2.0 hours of layout on a loaded machine | `make pnr-gdb_ingress` (not in CI) |
 | Layout of gdb_fft_a at the reduced configuration, 3.125 ns, WC and BC corners | as above | 33,673 cells synthesized, 33,288 placed, 0 unrouted nets, 0 DRC violations; setup +1,150.4 ps (WC) and +1,877.5 ps (BC), hold +59.5 ps and +27.7 ps, reset recovery +1,836.8 ps and +1,999.5 ps, removal +75.3 ps and +97.4 ps; synthesis 4.5 minutes and layout about 1.9 hours at 10.5 GB peak in detailed routing, on a loaded machine and on the RTL before the renames and register resets of the release | `make pnr-gdb_fft_a` (not in CI) |
 | Worst setup slack of gdb_fdly at 3.125 ns, slow corner, before placement, as synthesized | 0 ps or more | on commit a00daaf, full size 58,850 cells, +926 ps (+880 ps and 66,166 cells after the pre-placement repair), and at the reduced configuration 15,178 cells, +1,021 ps (+948 ps and 16,975 cells after the repair). The worst path runs from the sample input through the delay select and the c x d product into the first pipeline register, the phase register of a rotator. An earlier run on an unnamed RTL gave 58,524 cells and +865 ps at full size (+784 ps and 65,856 cells after the repair) and the same reduced figures. The full-size run took 4.6 minutes at 0.5 GB peak memory on a loaded machine | `make synth-gdb_fdly`, `make synth-gdb_fdly SYNTH_DEFINES=GDB_REDUCED` (not in CI) |
@@ -272,7 +272,7 @@ missed target with its best figure, or a weakness found by tests or review.
 | Coverage per unit | weakness | make coverage now requires 90% of lines and 90% of branches in every unit of `rtl/`, each source line and branch counted once over all its instances, with the unreachable logic excluded in `dv/cov/cov_exclude.txt` (Goderich-DBF build and run, section 1.1). The analysis twiddle ROM now holds only the 127 exponents that the 256-point transform forms (31 at the reduced configuration), so no fft_a line is unreachable. The whole make coverage passed under this rule in the CI run before landing (figures above). On test-cmd, test-scrub, test-fft_a and test-mon with test-top-single, -mon-head, -buserr and -commit, cmd reached 100% of lines and 99.8% of branches, fft_a and mon 100% of both. The earlier branch figures of cmd (88.8%), fft_a (85.8%) and mon (86.3%) were read from the lcov file of verilator_coverage, which counts every point of a line with more than one point as a branch, once per instance, so the three tiles of the chain testbench weighed three times. |
 | CI length | weakness | The requirements aim at half an hour for CI with coverage, proofs and mutants, and CI must end well inside 120 minutes on two cores. The CI run of the landing of the previous tree passed in 1,894 s (32 minutes). `bash .ci/run` on a clean clone of commit ca733a6 with an empty HOME passed in 43.1 minutes of wall time and 213 minutes of CPU time at 5.2 GB peak on the eight-core machine, while one layout (and for its first 13 minutes a second) ran beside it. The short-run testbenches now compile at -O0, which saved about 290 s of CPU time over the targets it touches (Goderich-DBF build and run, section 3). No run on eight idle cores and no two-core run of this tree were made. The earlier two-core run of the release took 88 minutes with 174 minutes of CPU time, so 213 minutes suggest about 105 minutes on two cores, close to the 120-minute limit. The largest parts are the 50 top-level tests (2,338 s), the mutant rows (4,301 s of wall time in one job per group), the five three-tile chain tests (1,361 s), the proofs (1,245 s) and the 64-frame run (1,088 s). |
 | Coverage registration file | weakness | With coverage, Verilator puts the registration of every coverage point of the three-tile testbench into one slow-path file of 11 MB, which compiled for about 9 minutes on one core at `-O1`, so the three-tile build took 704 s. The top testbench has one such file of 7.6 MB. Slow-path files now compile at `-O0`, and the three-tile build was not timed again. |
-| make pnr | missed target | On the shipped RTL, gdb_mon, gdb_fdly, gdb_ctrn, gdb_csc, gdb_pfb_a and 16 pieces have a layout that passes every check of `syn/pnr_check.py` (figures above): gdb_cmd.sweep, .sched and .exec, gdb_pfb_s.rot, gdb_fft_s.in, .bf0, .bf1 and .comm0 to .comm7. gdb_fft_s.comm7 passed at its second attempt with a hold margin. gdb_csc was laid out after its two upstream beat fixes (commit fb04266). gdb_sw (38,554 cells, 8 macros) has no result on any RTL. Its detailed router takes more memory than the machine leaves beside a second job: two earlier attempts failed on memory beside other jobs, one run on the RTL before the switch beat fix was stopped in detailed routing when that fix landed, and the run on the shipped RTL (commit 1a16e40) was killed by the kernel for memory at 14.9 GB in the first detailed routing iteration (80% done, 4,540 violations), beside the gdb_pfb_a layout and CI. It has to run alone. gdb_pfb_a was killed by the kernel for memory in its first attempt, in detailed routing at 8.9 GB beside gdb_sw, and passed at its second (commit 1a16e40). gdb_ingress and gdb_fft_a passed on RTL before the release's register resets and the fine delay tag bit and were not laid out again. gdb_pfb_s.core, which gained its coefficient write registers, failed its first attempt in the power grid (PDN-0179) and was stopped in detailed routing in its second, where the router took 15 GB on a core of 420 um by 420 um at 10% utilization. It now gets 25% utilization and was not run again. No layout was run on this RTL for gdb_cmd.regs, .cnt, .scrub, .shadow, .ring, .wr and .fetch, gdb_pfb_s.sum_re and .sum_im, gdb_bfm.tables and .dot, or gdb_fft_s.bf2 to .bf8, because a layout takes 6 minutes to two hours, at most two ran at once, and layouts beside each other or beside CI were lost to memory. make pnr as a whole was not run. make netlist-x, make netlist-test, the planted stuck-at copy and make netlist-cells passed on the netlist of commit 52aed5a, whose RTL differs from the shipped RTL in the two gdb_csc upstream beat fixes and the gdb_sw beat fix (figures above). |
+| make pnr | missed target | On the shipped RTL, gdb_mon, gdb_fdly, gdb_ctrn, gdb_csc, gdb_pfb_a and 17 pieces have a layout that passes every check of `syn/pnr_check.py` (figures above): gdb_cmd.regs, .sweep, .sched and .exec, gdb_pfb_s.rot, gdb_fft_s.in, .bf0, .bf1 and .comm0 to .comm7. gdb_fft_s.comm7 passed at its second attempt with a hold margin. gdb_csc was laid out after its two upstream beat fixes (commit fb04266). gdb_sw (38,554 cells, 8 macros) has no result on any RTL. Its detailed router takes more memory than the machine leaves beside a second job: two earlier attempts failed on memory beside other jobs, one run on the RTL before the switch beat fix was stopped in detailed routing when that fix landed, and the run on the shipped RTL (commit 1a16e40) was killed by the kernel for memory at 14.9 GB in the first detailed routing iteration (80% done, 4,540 violations), beside the gdb_pfb_a layout and CI. It has to run alone. gdb_pfb_a was killed by the kernel for memory in its first attempt, in detailed routing at 8.9 GB beside gdb_sw, and passed at its second (commit 1a16e40). gdb_ingress and gdb_fft_a passed on RTL before the release's register resets and the fine delay tag bit and were not laid out again. gdb_pfb_s.core, which gained its coefficient write registers, failed its first attempt in the power grid (PDN-0179) and was stopped in detailed routing in its second, where the router took 15 GB on a core of 420 um by 420 um at 10% utilization. It now gets 25% utilization and was not run again. gdb_cmd.wr was in detailed routing when this tree was handed over. No layout was run on this RTL for gdb_cmd.cnt, .scrub, .shadow, .ring and .fetch, gdb_pfb_s.sum_re and .sum_im, gdb_bfm.tables and .dot, or gdb_fft_s.bf2 to .bf8, because a layout takes 6 minutes to two hours, at most two ran at once, and layouts beside each other or beside CI were lost to memory. make pnr as a whole was not run. make netlist-x, make netlist-test, the planted stuck-at copy and make netlist-cells passed on the netlist of commit 52aed5a, whose RTL differs from the shipped RTL in the two gdb_csc upstream beat fixes and the gdb_sw beat fix (figures above). |
 | gdb_cmd layout size | missed target | At the reduced configuration gdb_cmd is over the 40,000-cell limit for layout (cell counts in Layout configuration), so it is laid out by sub-module, and the logic of `gdb_cmd.sv` itself, gdb_cmd_cal and gdb_cmd_axi (apart from its gdb_cmd_wr, which is gdb_cmd.wr) are in no layout. Synthesized whole by the flow on commit af6655c, with the registered counter inputs, it meets 3.125 ns before placement at the slow corner by +111 ps (78,040 cells, `make pnr-synth-gdb_cmd`), where the RTL before those registers missed by -294 ps from input port bfm_pos_i through a chain of 34 buffers into the counters. The pieces are timed against their port constraints only, so a path that crosses from one piece into another is checked in that whole-unit synthesis only, before placement. |
 | Layout by sub-module | limitation | gdb_cmd, gdb_pfb_s, gdb_bfm and gdb_fft_s are over the cell limit at the reduced configuration, so each is laid out as pieces of one sub-module instance (Goderich-DBF build and run, section 7.1). The logic of their own files is in no layout, and neither are gdb_cmd_cal and gdb_cmd_axi (the memory port's read arbitration, read-data routing and stats block timing), apart from gdb_cmd.wr. By the difference of the counts in Layout configuration that is 2,777 cells of gdb_bfm (stage registers, output logic and the SECDED decoders of the tables), while the pieces of gdb_cmd and gdb_fft_s add up to more cells than the unit synthesized whole. gdb_pfb_s keeps every register, RAM and FIFO in gdb_pfb_s_core, so only wiring and the flush inverter are left out of its pieces. A path that crosses a piece boundary is timed against the port constraints only, and the two dot products of gdb_bfm share one layout. |
 | Unit boundary hold | weakness | The minimum input delay of a unit (150 ps) assumes the partner flop sits behind a clock tree of about 100 ps insertion delay, as in these layouts. Hold across unit boundaries is only as good as that assumption until the units are placed together. |
