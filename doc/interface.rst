@@ -263,7 +263,8 @@ The memory port is an AXI4 manager with 32-bit addresses and 128-bit data. It
 issues INCR bursts of 16-byte beats (AxSIZE = 4) of at most 16 beats that never
 cross a 4 kB boundary. Reads use ARID 0 for the ring and ARID 1 for tables, and
 up to four read bursts may be outstanding. Writes use AWID 0 for descriptor
-status words, AWID 1 for stats blocks and AWID 2 for mon blocks. Several writes
+status words, AWID 1 for stats blocks, AWID 2 for mon blocks and AWID 3 for
+cov blocks. Several writes
 may be outstanding, and the beats of one burst are sent without another
 burst's beats in between. A response of SLVERR or DECERR is a bus error. The
 memory port signals are listed below.
@@ -526,6 +527,12 @@ bits clear where a one is written.
      - [7:0] outcome of the last CAL_ADOPT write (PENDING, OK, LATE,
        CANCELLED or CAL_BUSY), [8] ADOPT_PENDING, [9] ACTIVE_SET,
        [10] IN_FLIGHT
+   * - 0x078
+     - COV_STATUS
+     - RO
+     - 0
+     - [7:0] outcome of the last cov (result status, or BUS_ERROR when a
+       burst of its result write failed), [8] COV_BUSY
    * - 0x080 + 4e
      - ELEM_GAIN[e]
      - RW
@@ -636,6 +643,9 @@ Each bit of IRQ_STATUS is set by one cause, as listed below.
      - CAL_ERROR
      - a CAL_ADOPT write is refused (LATE or CAL_BUSY), or a pending adoption
        is cancelled
+   * - 13
+     - COV_DONE
+     - a cov result block write has completed, with any responses
 
 2.3 Counters
 ------------
@@ -931,6 +941,14 @@ bits must be zero, or the command is refused with BAD_FIELD.
      -
      -
      -
+   * - 0x08
+     - cov
+     - [11:0] first slot
+     - [11:0] last slot
+     - [7:0] frames
+     - result address
+     -
+     -
 
 The detail field of a wload holds the number of slots written, also after a
 bus error. The detail field of every other command is zero.
@@ -1002,15 +1020,19 @@ The status codes written back into the descriptors are listed below.
      - mon while another mon is armed, integrating or writing its result
    * - 0x11
      - ABORTED
-     - mon result only: the datapath was disabled before the window ended
+     - mon and cov results only: the datapath was disabled before the window
+       ended
    * - 0x12
      - MAP_MISMATCH
-     - mon result only: a monitored slot was inactive or on another
+     - mon and cov results only: a monitored slot was inactive or on another
        sub-channel at a checked step
    * - 0x13
      - CAL_BUSY
      - CAL_STATUS only: CAL_ADOPT written while an adoption was pending or
        in flight
+   * - 0x14
+     - COV_BUSY
+     - cov while another cov is armed, integrating or writing its result
 
 3.4 Command rules
 -----------------
@@ -1150,6 +1172,59 @@ response arrives, MON_STATUS takes the result status (BUS_ERROR on SLVERR or
 DECERR), MON_BUSY clears and MON_DONE is raised. Reset abandons a mon without
 a write.
 
+cov names ``J`` consecutive slots, from the first slot ``s0`` to the last
+slot ``s0 + J - 1``, a number of frames ``N`` and a 16-byte-aligned result
+address. ``J`` must be 2 to 16 and the last slot at most 2,303 (575 in the
+reduced configuration), and ``N`` must be 1 to 255. A last slot below the
+first slot plus one, ``J`` above 16, a last slot past the highest slot,
+``N = 0``, an unaligned address or a result block (``16 (1 + J (J + 1) / 2)``
+bytes) that would cross a 4 kB boundary is BAD_FIELD, and a cov while
+COV_BUSY is set is refused with COV_BUSY. An accepted cov writes status OK at
+once and sets COV_BUSY. gdb_covar watches the same beats as gdb_mon, and the
+window opens, holds frames and closes by the rules of mon above, with the
+``J`` slots in place of the three monitored ones: it opens on beat 0 of step
+0 of a frame ``f0`` after acceptance, holds frames ``f0`` to ``f0 + N - 1``,
+closes after the last beat holding a named slot in step 255 of frame
+``f0 + N - 1``, at the first beat of a frame outside the window, or when
+samples reaches ``256 N``, and ends with ABORTED when ENABLED clears. Reset
+abandons a cov without a write. mon and cov run independently, and their
+slots may overlap.
+
+The ``J`` samples of a step (``x_0`` at slot ``s0`` to ``x_{J-1}``) arrive
+in ``J / 2`` or ``J / 2 + 1`` consecutive beats. A step whose named beats
+have all arrived with one frame and step number is integrated: for every
+pair ``a <= b`` its entry adds ``x_a conj(x_b)``:
+
+* re += ``a.i b.i + a.q b.q``
+* im += ``a.q b.i - a.i b.q``
+
+in 64-bit two's complement, exact for every sample. The first integrated
+step of a window sets the entries instead of adding to them. Samples counts
+the integrated steps. An entry is updated for all of a step or not at all: a
+step whose named beats have all arrived is integrated even when ENABLED
+clears while its products run, and a step cut by the disable before its last
+named beat is dropped. A window with no integrated step writes zero in every
+entry. Degraded counts the beats holding a named slot with the degraded flag
+(one per beat, also where it holds two named slots). Bank changed is set
+when a beat holding a named slot carries a bank other than that of the
+window's opening beat, and calibration set changed when such a beat carries
+a cal bit other than that of the opening beat. At the first step of the
+window and at the first step after every bank change, the map fields of the
+``J`` slots are checked: a slot with valid clear, or with a user sub-channel
+other than that of slot ``s0`` in the same step, makes the result status
+MAP_MISMATCH, and the integration goes on.
+
+When the window has ended and the last step's products are summed, the
+result block (section 3.5) is written with AWID 3 as bursts of at most 16
+beats. The ``J (J + 1) / 2`` entry beats go first, from the address after
+the header, in bursts of 16 beats in entry order with the remainder in the
+last. The header beat is written in a burst of its own at the result address
+once every entry burst has had its write response, so that a status byte
+other than zero in memory shows a complete block. The header is written also
+when an entry burst has failed. When the header's write response arrives,
+COV_STATUS takes the result status, or BUS_ERROR where any burst of the block
+got SLVERR or DECERR, COV_BUSY clears and COV_DONE is raised.
+
 stats writes a snapshot of every counter to the result address with AWID 1.
 An unaligned address or a block that would cross a 4 kB boundary is
 BAD_FIELD. All counters are taken in one cycle. With the clear bit set, every
@@ -1169,7 +1244,8 @@ again once RING_PROD passes them.
 3.5 Result blocks
 -----------------
 
-Both blocks are little endian and written as one burst of 16-byte beats. The
+The blocks are little endian. The mon and stats blocks are each written as
+one burst of 16-byte beats, and the cov block as several (section 3.4). The
 mon result block is laid out as follows.
 
 .. list-table:: mon result block (96 bytes)
@@ -1199,7 +1275,36 @@ mon result block is laid out as follows.
      - ns_im
 
 The accumulated values hold at most 72 significant bits for every ``N`` up
-to 65,535. The stats result block is laid out as follows.
+to 65,535. The cov result block is laid out as follows, with entry ``k``
+holding the pair ``(a, b)`` in row order (``a`` from 0 to ``J - 1``, ``b``
+from ``a`` to ``J - 1``).
+
+.. list-table:: cov result block (16 (1 + J (J + 1) / 2) bytes, at most 2,192)
+   :header-rows: 1
+
+   * - Bytes
+     - Content
+   * - 0
+     - result status: OK, MAP_MISMATCH or ABORTED
+   * - 1
+     - [0] bank changed, [1] calibration set changed inside the window
+   * - 2
+     - ``J``
+   * - 4 to 5
+     - first slot
+   * - 6 to 7
+     - first frame of the window (tag frame number)
+   * - 8 to 11
+     - samples integrated
+   * - 12 to 15
+     - degraded beats seen
+   * - ``16 (k + 1)`` to ``16 (k + 1) + 7``
+     - re of entry ``k``, two's complement
+   * - ``16 (k + 1) + 8`` to ``16 (k + 1) + 15``
+     - im of entry ``k``, two's complement, zero where ``a = b``
+
+Byte 3 of the cov header is zero. The stats result block is laid out as
+follows.
 
 .. list-table:: stats result block (192 bytes)
    :header-rows: 1
@@ -1399,6 +1504,24 @@ listed below.
      - gdb_cmd
      - ``gdb_mon_block_t`` with a write request, ``gdb_mon_stat_t``
      - block held until the write response pulse
+   * - gdb_csc
+     - gdb_covar
+     - ``gdb_beat_t``
+     - the beats that gdb_mon takes, in the same cycles
+   * - gdb_cmd
+     - gdb_covar
+     - ``gdb_cov_cmd_t`` with a start pulse
+     - one start per accepted cov, COV_BUSY set from the next cycle
+   * - gdb_covar
+     - gdb_cmd
+     - ``gdb_cov_wr_t``, ``gdb_cov_stat_t``, a done pulse
+     - request and header held until the done pulse of the header's write
+       response
+   * - gdb_covar
+     - gdb_cmd
+     - ``gdb_cov_entry_t`` stream with valid and ready
+     - the entry beats of the block in entry order, once per request, zero
+       while samples is zero
    * - gdb_cmd
      - gdb_bfm
      - ``gdb_scrub_req_t``
@@ -1524,18 +1647,22 @@ below.
    * - A scrubber write-back of a slot shadow word and a command write to
        that word
      - the write-back is dropped, and the word is visited again
-   * - Status write-back, stats block and mon block on the AXI4 write channels
-     - the order between them is free, each burst is sent whole
+   * - Status write-back, stats block, mon block and cov bursts on the AXI4
+       write channels
+     - the order between them is free, each burst is sent whole, and the
+       other sources may be granted between two bursts of a cov block
+   * - A cov and a mon on overlapping slots
+     - each integrates its own slots, independently
    * - stats with clear and a counted event in one cycle
      - the event is counted after the clear
    * - A step anywhere in the analysis or synthesis chain when ENABLED clears
      - dropped by every unit at the end of that cycle, and the first step
        after the next enable starts at position 0 in every unit
    * - A beat leaving the adder in the cycle ENABLED clears
-     - gdb_mon takes it before the abort
+     - gdb_mon and gdb_covar take it before the abort
    * - A cascade output beat held across the disable and taken later
      - gdb_mon does not take it, also if the enable is set again first
-   * - A mon accepted in the cycle ENABLED clears, or while disabled
+   * - A mon or cov accepted in the cycle ENABLED clears, or while disabled
      - it is armed and waits for the next enable, without an abort
    * - CNT_CLEAR in the cycle of a counted event
      - the event is lost

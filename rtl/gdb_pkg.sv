@@ -64,6 +64,10 @@ package gdb_pkg;
   localparam int unsigned MonSlots = 3;
   localparam int unsigned MonBlockBeats = 6;
   localparam int unsigned StatsBlockBeats = 12;
+  localparam int unsigned CovMinSlots = 2;
+  localparam int unsigned CovMaxSlots = 16;
+  localparam int unsigned CovMaxPairs = CovMaxSlots * (CovMaxSlots + 1) / 2;
+  localparam int unsigned CovBurstBeats = 16;
 
   // ---------------------------------------------------------------------------
   // Widths
@@ -106,6 +110,10 @@ package gdb_pkg;
   localparam int unsigned OffsetFieldW = 9;
   localparam int unsigned MonFramesW = 16;
   localparam int unsigned MonAccW = 72;
+  localparam int unsigned CovFramesW = 8;
+  localparam int unsigned CovSlotsW = $clog2(CovMaxSlots + 1);
+  localparam int unsigned CovPairW = $clog2(CovMaxPairs);
+  localparam int unsigned CovAccW = 64;
 
   // ---------------------------------------------------------------------------
   // Fixed scaling points (right shifts with convergent rounding)
@@ -183,7 +191,8 @@ package gdb_pkg;
     OpMap     = 8'h04,
     OpCommit  = 8'h05,
     OpMon     = 8'h06,
-    OpStats   = 8'h07
+    OpStats   = 8'h07,
+    OpCov     = 8'h08
   } gdb_op_e;
 
   typedef enum logic [7:0] {
@@ -206,7 +215,8 @@ package gdb_pkg;
     StMonBusy     = 8'h10,
     StAborted     = 8'h11,
     StMapMismatch = 8'h12,
-    StCalBusy     = 8'h13
+    StCalBusy     = 8'h13,
+    StCovBusy     = 8'h14
   } gdb_status_e;
 
   typedef enum logic [2:0] {
@@ -367,6 +377,24 @@ package gdb_pkg;
     logic                           active_bank;
   } gdb_cfg_t;
 
+  // Copies of the ENABLED flop, one per unit that takes it
+  typedef enum logic [3:0] {
+    EnIngress = 4'd0,
+    EnPfbA    = 4'd1,
+    EnFftA    = 4'd2,
+    EnFdly    = 4'd3,
+    EnCtrn    = 4'd4,
+    EnBfm     = 4'd5,
+    EnCsc     = 4'd6,
+    EnMon     = 4'd7,
+    EnCovar   = 4'd8,
+    EnSw      = 4'd9,
+    EnFftS    = 4'd10,
+    EnPfbS    = 4'd11
+  } gdb_enable_copy_e;
+
+  localparam int unsigned NumEnableCopies = 12;
+
   // ---------------------------------------------------------------------------
   // Element calibration adoption
   // ---------------------------------------------------------------------------
@@ -511,6 +539,7 @@ package gdb_pkg;
   localparam logic [AxiIdW-1:0] AwIdRing = AxiIdW'(0);
   localparam logic [AxiIdW-1:0] AwIdStats = AxiIdW'(1);
   localparam logic [AxiIdW-1:0] AwIdMon = AxiIdW'(2);
+  localparam logic [AxiIdW-1:0] AwIdCov = AxiIdW'(3);
 
   // ---------------------------------------------------------------------------
   // Commit scheduler between gdb_cmd and gdb_bfm
@@ -567,6 +596,50 @@ package gdb_pkg;
     logic        busy;
     gdb_status_e status;
   } gdb_mon_stat_t;
+
+  // ---------------------------------------------------------------------------
+  // Covariance
+  // ---------------------------------------------------------------------------
+  // Accepted cov descriptor, slots is J = last - first + 1
+  typedef struct packed {
+    logic [SlotW-1:0]      first_slot;
+    logic [CovSlotsW-1:0]  slots;
+    logic [CovFramesW-1:0] frames;
+    logic [AxiAddrW-1:0]   addr;
+  } gdb_cov_cmd_t;
+
+  // Header beat of the result block, byte 0 in the low bits
+  typedef struct packed {
+    logic [31:0]           degraded;
+    logic [31:0]           samples;
+    logic [CascFrameW-1:0] first_frame;
+    logic [15:0]           first_slot;
+    logic [7:0]            pad1;
+    logic [7:0]            slots;
+    logic [5:0]            pad0;
+    logic                  cal_changed;
+    logic                  bank_changed;
+    gdb_status_e           status;
+  } gdb_cov_header_t;
+
+  // Entry beat of the result block, re in bytes 0 to 7
+  typedef struct packed {
+    logic signed [CovAccW-1:0] im;
+    logic signed [CovAccW-1:0] re;
+  } gdb_cov_entry_t;
+
+  // Result write request, held from the window's end until its response
+  typedef struct packed {
+    logic                valid;
+    logic [AxiAddrW-1:0] addr;
+    logic [CovPairW:0]   entries;
+    gdb_cov_header_t     header;
+  } gdb_cov_wr_t;
+
+  typedef struct packed {
+    logic        busy;
+    gdb_status_e status;
+  } gdb_cov_stat_t;
 
   // ---------------------------------------------------------------------------
   // Scrubber
@@ -645,7 +718,7 @@ package gdb_pkg;
   } gdb_cmd_exec_state_e;
 
   // Action of a checked descriptor
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     ActNone,
     ActChain,
     ActFetchPfb,
@@ -653,7 +726,8 @@ package gdb_pkg;
     ActMap,
     ActCommit,
     ActMon,
-    ActStats
+    ActStats,
+    ActCov
   } gdb_cmd_exec_action_e;
 
   // Prefetched descriptor
@@ -673,7 +747,8 @@ package gdb_pkg;
   typedef enum logic [1:0] {
     SrcRing,
     SrcStats,
-    SrcMon
+    SrcMon,
+    SrcCov
   } gdb_cmd_wr_source_e;
 
   // ---------------------------------------------------------------------------
