@@ -114,6 +114,13 @@ PNR_HOLD_MARGIN_gdb_fft_s.comm7 := 20
 # registers gdb_pfb_s.core failed there with PDN-0179.
 PNR_HALO_gdb_pfb_s.core := 4 4
 
+# Minimum input delay in ps where the piece's clock tree is far deeper than
+# the 100 ps the constraints assume. In gdb_bfm.tables the tree balances its
+# flops with the clock pins of 60 macros spread over 185 um, and the flops
+# met their clock about 470 ps after the clock port, so with 150 ps the hold
+# repair of every input flop stopped at the buffer limit with -328 ps.
+PNR_IN_MIN_gdb_bfm.tables := 520
+
 # Module and parameters of a unit or piece
 pnr_top    = $(or $(firstword $(PNR_TOP_$(1))),$(1))
 pnr_params = $(wordlist 2,$(words $(PNR_TOP_$(1))),$(PNR_TOP_$(1)))
@@ -141,7 +148,8 @@ PNR_FLOW = $(ORFS) WORK_HOME=$(PNR_DIR)/$(1) DESIGN_NAME=$(call pnr_top,$(1)) \
   DESIGN_NICKNAME=$(1) VERILOG_TOP_PARAMS="$(call pnr_params,$(1))" NUM_CORES=$(PNR_CORES) \
   $(if $(PNR_UTILIZATION_$(1)),CORE_UTILIZATION=$(PNR_UTILIZATION_$(1))) \
   $(if $(PNR_HOLD_MARGIN_$(1)),HOLD_SLACK_MARGIN=$(PNR_HOLD_MARGIN_$(1))) \
-  $(if $(PNR_HALO_$(1)),MACRO_PLACE_HALO="$(PNR_HALO_$(1))")
+  $(if $(PNR_HALO_$(1)),MACRO_PLACE_HALO="$(PNR_HALO_$(1))") \
+  $(if $(PNR_IN_MIN_$(1)),GDB_IN_MIN=$(PNR_IN_MIN_$(1)))
 
 .PHONY: pnr netlist-test netlist-synth netlist-flat netlist-x netlist-single netlist-cells
 
