@@ -15,4 +15,5 @@
 -f ${GDB_ROOT}/rtl/fft_s/fft_s.f
 -f ${GDB_ROOT}/rtl/pfb_s/pfb_s.f
 -f ${GDB_ROOT}/rtl/mon/mon.f
+-f ${GDB_ROOT}/rtl/covar/covar.f
 ${GDB_ROOT}/rtl/gdb_top.sv
