@@ -105,153 +105,193 @@ module gdb_top
   // ---------------------------------------------------------------------------
   // Unit connections
   // ---------------------------------------------------------------------------
-  gdb_cfg_t                      cfg;
-  gdb_tbl_wr_t                   tbl;
-  gdb_scrub_req_t                scrub_req;
-  gdb_scrub_rsp_t                scrub_rsp;
+  gdb_cfg_t                             cfg;
+  gdb_tbl_wr_t                          tbl;
+  gdb_scrub_req_t                       scrub_req;
+  gdb_scrub_rsp_t                       scrub_rsp;
 
-  logic                          acquired;
-  logic           [  FrameW-1:0] frame;
-  logic                          preset_done;
+  logic                                 acquired;
+  logic           [         FrameW-1:0] frame;
+  logic                                 preset_done;
 
-  logic                          vec_valid;
-  gdb_vec_t                      vec;
-  logic                          pfba_valid;
-  gdb_lane4_t                    pfba_out;
-  logic                          ffta_valid;
-  gdb_lane4_t                    ffta_out;
-  logic                          fdly_valid;
-  gdb_lane4_t                    fdly_out;
-  gdb_cal_req_t                  cal_req;
-  gdb_cal_evt_t                  cal_evt;
+  logic                                 vec_valid;
+  gdb_vec_t                             vec;
+  logic                                 pfba_valid;
+  gdb_lane4_t                           pfba_out;
+  logic                                 ffta_valid;
+  gdb_lane4_t                           ffta_out;
+  logic                                 fdly_valid;
+  gdb_lane4_t                           fdly_out;
+  gdb_cal_req_t                         cal_req;
+  gdb_cal_evt_t                         cal_evt;
 
-  logic                          ctrn_rdy_valid;
-  gdb_ctrn_rdy_t                 ctrn_rdy;
-  logic                          ctrn_rd_valid;
-  gdb_ctrn_rd_t                  ctrn_rd;
-  gdb_ctrn_data_t                ctrn_rd_data;
+  logic                                 ctrn_rdy_valid;
+  gdb_ctrn_rdy_t                        ctrn_rdy;
+  logic                                 ctrn_rd_valid;
+  gdb_ctrn_rd_t                         ctrn_rd;
+  gdb_ctrn_data_t                       ctrn_rd_data;
 
-  logic                          beat_valid;
-  gdb_beat_t                     beat;
-  logic                          sw_valid;
-  gdb_beat_t                     sw_beat;
-  logic                          pair_valid;
-  gdb_pair_t                     pair;
-  logic                          ffts_valid;
-  gdb_pair_t                     ffts_out;
+  logic                                 beat_valid;
+  gdb_beat_t                            beat;
+  logic                                 sw_valid;
+  gdb_beat_t                            sw_beat;
+  logic                                 pair_valid;
+  gdb_pair_t                            pair;
+  logic                                 ffts_valid;
+  gdb_pair_t                            ffts_out;
 
-  gdb_ing_evt_t                  ing_evt;
-  gdb_pfba_evt_t                 pfba_evt;
-  gdb_ffta_evt_t                 ffta_evt;
-  gdb_fdly_evt_t                 fdly_evt;
-  gdb_bfm_evt_t                  bfm_evt;
-  gdb_csc_evt_t                  csc_evt;
-  gdb_sw_evt_t                   sw_evt;
-  gdb_ffts_evt_t                 ffts_evt;
-  gdb_pfbs_evt_t                 pfbs_evt;
-  gdb_ded_log_t                  ded_log;
-  gdb_announce_t                 announce;
+  gdb_ing_evt_t                         ing_evt;
+  gdb_pfba_evt_t                        pfba_evt;
+  gdb_ffta_evt_t                        ffta_evt;
+  gdb_fdly_evt_t                        fdly_evt;
+  gdb_bfm_evt_t                         bfm_evt;
+  gdb_csc_evt_t                         csc_evt;
+  gdb_sw_evt_t                          sw_evt;
+  gdb_ffts_evt_t                        ffts_evt;
+  gdb_pfbs_evt_t                        pfbs_evt;
+  gdb_ded_log_t                         ded_log;
+  gdb_announce_t                        announce;
 
-  logic                          mon_start;
-  gdb_mon_cmd_t                  mon_cmd;
-  gdb_mon_stat_t                 mon_stat;
-  logic                          mon_wr_req;
-  logic           [AxiAddrW-1:0] mon_wr_addr;
-  gdb_mon_block_t                mon_block;
-  logic                          mon_wr_done;
-  logic                          mon_wr_err;
-  logic                          mon_done;
-  logic                          mon_beat_valid;
-  gdb_sched_t                    sched;
-  gdb_bfm_pos_t                  bfm_pos;
-  gdb_sched_evt_t                sched_evt;
+  logic                                 mon_start;
+  gdb_mon_cmd_t                         mon_cmd;
+  gdb_mon_stat_t                        mon_stat;
+  logic                                 mon_wr_req;
+  logic           [       AxiAddrW-1:0] mon_wr_addr;
+  gdb_mon_block_t                       mon_block;
+  logic                                 mon_wr_done;
+  logic                                 mon_wr_err;
+  logic                                 mon_done;
+  logic                                 mon_beat_valid;
+  gdb_sched_t                           sched;
+  gdb_bfm_pos_t                         bfm_pos;
+  gdb_sched_evt_t                       sched_evt;
+
+  logic                                 cov_start;
+  gdb_cov_cmd_t                         cov_cmd;
+  gdb_cov_stat_t                        cov_stat;
+  gdb_cov_wr_t                          cov_wr;
+  logic                                 cov_entry_valid;
+  gdb_cov_entry_t                       cov_entry;
+  logic                                 cov_entry_ready;
+  logic                                 cov_wr_done;
+  logic                                 cov_wr_err;
+  logic                                 cov_done;
+
+  // ENABLED copies and the configuration of each unit that takes cfg
+  logic           [NumEnableCopies-1:0] enable;
+  gdb_cfg_t                             cfg_ingress;
+  gdb_cfg_t                             cfg_bfm;
+  gdb_cfg_t                             cfg_csc;
+  gdb_cfg_t                             cfg_sw;
+
+  always_comb begin
+    cfg_ingress        = cfg;
+    cfg_ingress.enable = enable[EnIngress];
+    cfg_bfm            = cfg;
+    cfg_bfm.enable     = enable[EnBfm];
+    cfg_csc            = cfg;
+    cfg_csc.enable     = enable[EnCsc];
+    cfg_sw             = cfg;
+    cfg_sw.enable      = enable[EnSw];
+  end
 
   // ---------------------------------------------------------------------------
   // Control
   // ---------------------------------------------------------------------------
   gdb_cmd u_cmd (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_n),
-      .s_axil_awvalid_i(s_axil_awvalid_i),
-      .s_axil_awready_o(s_axil_awready_o),
-      .s_axil_awaddr_i (s_axil_awaddr_i),
-      .s_axil_wvalid_i (s_axil_wvalid_i),
-      .s_axil_wready_o (s_axil_wready_o),
-      .s_axil_wdata_i  (s_axil_wdata_i),
-      .s_axil_wstrb_i  (s_axil_wstrb_i),
-      .s_axil_bvalid_o (s_axil_bvalid_o),
-      .s_axil_bready_i (s_axil_bready_i),
-      .s_axil_bresp_o  (s_axil_bresp_o),
-      .s_axil_arvalid_i(s_axil_arvalid_i),
-      .s_axil_arready_o(s_axil_arready_o),
-      .s_axil_araddr_i (s_axil_araddr_i),
-      .s_axil_rvalid_o (s_axil_rvalid_o),
-      .s_axil_rready_i (s_axil_rready_i),
-      .s_axil_rdata_o  (s_axil_rdata_o),
-      .s_axil_rresp_o  (s_axil_rresp_o),
-      .m_axi_awvalid_o (m_axi_awvalid_o),
-      .m_axi_awready_i (m_axi_awready_i),
-      .m_axi_awid_o    (m_axi_awid_o),
-      .m_axi_awaddr_o  (m_axi_awaddr_o),
-      .m_axi_awlen_o   (m_axi_awlen_o),
-      .m_axi_awsize_o  (m_axi_awsize_o),
-      .m_axi_awburst_o (m_axi_awburst_o),
-      .m_axi_wvalid_o  (m_axi_wvalid_o),
-      .m_axi_wready_i  (m_axi_wready_i),
-      .m_axi_wdata_o   (m_axi_wdata_o),
-      .m_axi_wstrb_o   (m_axi_wstrb_o),
-      .m_axi_wlast_o   (m_axi_wlast_o),
-      .m_axi_bvalid_i  (m_axi_bvalid_i),
-      .m_axi_bready_o  (m_axi_bready_o),
-      .m_axi_bid_i     (m_axi_bid_i),
-      .m_axi_bresp_i   (m_axi_bresp_i),
-      .m_axi_arvalid_o (m_axi_arvalid_o),
-      .m_axi_arready_i (m_axi_arready_i),
-      .m_axi_arid_o    (m_axi_arid_o),
-      .m_axi_araddr_o  (m_axi_araddr_o),
-      .m_axi_arlen_o   (m_axi_arlen_o),
-      .m_axi_arsize_o  (m_axi_arsize_o),
-      .m_axi_arburst_o (m_axi_arburst_o),
-      .m_axi_rvalid_i  (m_axi_rvalid_i),
-      .m_axi_rready_o  (m_axi_rready_o),
-      .m_axi_rid_i     (m_axi_rid_i),
-      .m_axi_rdata_i   (m_axi_rdata_i),
-      .m_axi_rresp_i   (m_axi_rresp_i),
-      .m_axi_rlast_i   (m_axi_rlast_i),
-      .irq_o           (irq_o),
-      .cfg_o           (cfg),
-      .tbl_o           (tbl),
-      .scrub_req_o     (scrub_req),
-      .scrub_rsp_i     (scrub_rsp),
-      .acquired_i      (acquired),
-      .frame_i         (frame),
-      .preset_done_i   (preset_done),
-      .ing_evt_i       (ing_evt),
-      .pfba_evt_i      (pfba_evt),
-      .ffta_evt_i      (ffta_evt),
-      .fdly_evt_i      (fdly_evt),
-      .bfm_evt_i       (bfm_evt),
-      .csc_evt_i       (csc_evt),
-      .sw_evt_i        (sw_evt),
-      .ffts_evt_i      (ffts_evt),
-      .pfbs_evt_i      (pfbs_evt),
-      .ded_log_i       (ded_log),
-      .sched_o         (sched),
-      .bfm_pos_i       (bfm_pos),
-      .sched_evt_i     (sched_evt),
-      .mon_start_o     (mon_start),
-      .mon_cmd_o       (mon_cmd),
-      .mon_stat_i      (mon_stat),
-      .mon_wr_req_i    (mon_wr_req),
-      .mon_wr_addr_i   (mon_wr_addr),
-      .mon_block_i     (mon_block),
-      .mon_wr_done_o   (mon_wr_done),
-      .mon_wr_err_o    (mon_wr_err),
-      .mon_done_i      (mon_done),
-      .cal_req_o       (cal_req),
-      .cal_evt_i       (cal_evt),
-      .fdly_valid_i    (fdly_valid),
-      .fdly_cal_i      (fdly_out.tag.cal)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .s_axil_awvalid_i (s_axil_awvalid_i),
+      .s_axil_awready_o (s_axil_awready_o),
+      .s_axil_awaddr_i  (s_axil_awaddr_i),
+      .s_axil_wvalid_i  (s_axil_wvalid_i),
+      .s_axil_wready_o  (s_axil_wready_o),
+      .s_axil_wdata_i   (s_axil_wdata_i),
+      .s_axil_wstrb_i   (s_axil_wstrb_i),
+      .s_axil_bvalid_o  (s_axil_bvalid_o),
+      .s_axil_bready_i  (s_axil_bready_i),
+      .s_axil_bresp_o   (s_axil_bresp_o),
+      .s_axil_arvalid_i (s_axil_arvalid_i),
+      .s_axil_arready_o (s_axil_arready_o),
+      .s_axil_araddr_i  (s_axil_araddr_i),
+      .s_axil_rvalid_o  (s_axil_rvalid_o),
+      .s_axil_rready_i  (s_axil_rready_i),
+      .s_axil_rdata_o   (s_axil_rdata_o),
+      .s_axil_rresp_o   (s_axil_rresp_o),
+      .m_axi_awvalid_o  (m_axi_awvalid_o),
+      .m_axi_awready_i  (m_axi_awready_i),
+      .m_axi_awid_o     (m_axi_awid_o),
+      .m_axi_awaddr_o   (m_axi_awaddr_o),
+      .m_axi_awlen_o    (m_axi_awlen_o),
+      .m_axi_awsize_o   (m_axi_awsize_o),
+      .m_axi_awburst_o  (m_axi_awburst_o),
+      .m_axi_wvalid_o   (m_axi_wvalid_o),
+      .m_axi_wready_i   (m_axi_wready_i),
+      .m_axi_wdata_o    (m_axi_wdata_o),
+      .m_axi_wstrb_o    (m_axi_wstrb_o),
+      .m_axi_wlast_o    (m_axi_wlast_o),
+      .m_axi_bvalid_i   (m_axi_bvalid_i),
+      .m_axi_bready_o   (m_axi_bready_o),
+      .m_axi_bid_i      (m_axi_bid_i),
+      .m_axi_bresp_i    (m_axi_bresp_i),
+      .m_axi_arvalid_o  (m_axi_arvalid_o),
+      .m_axi_arready_i  (m_axi_arready_i),
+      .m_axi_arid_o     (m_axi_arid_o),
+      .m_axi_araddr_o   (m_axi_araddr_o),
+      .m_axi_arlen_o    (m_axi_arlen_o),
+      .m_axi_arsize_o   (m_axi_arsize_o),
+      .m_axi_arburst_o  (m_axi_arburst_o),
+      .m_axi_rvalid_i   (m_axi_rvalid_i),
+      .m_axi_rready_o   (m_axi_rready_o),
+      .m_axi_rid_i      (m_axi_rid_i),
+      .m_axi_rdata_i    (m_axi_rdata_i),
+      .m_axi_rresp_i    (m_axi_rresp_i),
+      .m_axi_rlast_i    (m_axi_rlast_i),
+      .irq_o            (irq_o),
+      .cfg_o            (cfg),
+      .tbl_o            (tbl),
+      .scrub_req_o      (scrub_req),
+      .scrub_rsp_i      (scrub_rsp),
+      .acquired_i       (acquired),
+      .frame_i          (frame),
+      .preset_done_i    (preset_done),
+      .ing_evt_i        (ing_evt),
+      .pfba_evt_i       (pfba_evt),
+      .ffta_evt_i       (ffta_evt),
+      .fdly_evt_i       (fdly_evt),
+      .bfm_evt_i        (bfm_evt),
+      .csc_evt_i        (csc_evt),
+      .sw_evt_i         (sw_evt),
+      .ffts_evt_i       (ffts_evt),
+      .pfbs_evt_i       (pfbs_evt),
+      .ded_log_i        (ded_log),
+      .sched_o          (sched),
+      .bfm_pos_i        (bfm_pos),
+      .sched_evt_i      (sched_evt),
+      .mon_start_o      (mon_start),
+      .mon_cmd_o        (mon_cmd),
+      .mon_stat_i       (mon_stat),
+      .mon_wr_req_i     (mon_wr_req),
+      .mon_wr_addr_i    (mon_wr_addr),
+      .mon_block_i      (mon_block),
+      .mon_wr_done_o    (mon_wr_done),
+      .mon_wr_err_o     (mon_wr_err),
+      .mon_done_i       (mon_done),
+      .cov_start_o      (cov_start),
+      .cov_cmd_o        (cov_cmd),
+      .cov_stat_i       (cov_stat),
+      .cov_wr_i         (cov_wr),
+      .cov_entry_valid_i(cov_entry_valid),
+      .cov_entry_i      (cov_entry),
+      .cov_entry_ready_o(cov_entry_ready),
+      .cov_wr_done_o    (cov_wr_done),
+      .cov_wr_err_o     (cov_wr_err),
+      .cov_done_i       (cov_done),
+      .enable_o         (enable),
+      .cal_req_o        (cal_req),
+      .cal_evt_i        (cal_evt),
+      .fdly_valid_i     (fdly_valid),
+      .fdly_cal_i       (fdly_out.tag.cal)
   );
 
   // ---------------------------------------------------------------------------
@@ -260,7 +300,7 @@ module gdb_top
   gdb_ingress u_ingress (
       .clk_i        (clk_i),
       .rst_ni       (rst_n),
-      .cfg_i        (cfg),
+      .cfg_i        (cfg_ingress),
       .cal_req_i    (cal_req),
       .elem_tvalid_i(elem_tvalid_i),
       .elem_tready_o(elem_tready_o),
@@ -278,7 +318,7 @@ module gdb_top
   gdb_pfb_a u_pfb_a (
       .clk_i      (clk_i),
       .rst_ni     (rst_n),
-      .enable_i   (cfg.enable),
+      .enable_i   (enable[EnPfbA]),
       .vec_valid_i(vec_valid),
       .vec_i      (vec),
       .tbl_i      (tbl),
@@ -290,7 +330,7 @@ module gdb_top
   gdb_fft_a u_fft_a (
       .clk_i      (clk_i),
       .rst_ni     (rst_n),
-      .enable_i   (cfg.enable),
+      .enable_i   (enable[EnFftA]),
       .scale_i    (cfg.fft_a_scale),
       .in_valid_i (pfba_valid),
       .in_i       (pfba_out),
@@ -302,7 +342,7 @@ module gdb_top
   gdb_fdly u_fdly (
       .clk_i      (clk_i),
       .rst_ni     (rst_n),
-      .enable_i   (cfg.enable),
+      .enable_i   (enable[EnFdly]),
       .fdelay_i   (cfg.fdelay),
       .cal_i      (cal_evt),
       .in_valid_i (ffta_valid),
@@ -318,7 +358,7 @@ module gdb_top
   gdb_ctrn u_ctrn (
       .clk_i      (clk_i),
       .rst_ni     (rst_n),
-      .enable_i   (cfg.enable),
+      .enable_i   (enable[EnCtrn]),
       .in_valid_i (fdly_valid),
       .in_i       (fdly_out),
       .rdy_valid_o(ctrn_rdy_valid),
@@ -331,7 +371,7 @@ module gdb_top
   gdb_bfm u_bfm (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
-      .cfg_i       (cfg),
+      .cfg_i       (cfg_bfm),
       .rdy_valid_i (ctrn_rdy_valid),
       .rdy_i       (ctrn_rdy),
       .rd_valid_o  (ctrn_rd_valid),
@@ -353,7 +393,7 @@ module gdb_top
   gdb_csc u_csc (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
-      .cfg_i            (cfg),
+      .cfg_i            (cfg_csc),
       .local_valid_i    (beat_valid),
       .local_i          (beat),
       .casc_in_tvalid_i (casc_in_tvalid_i),
@@ -381,7 +421,7 @@ module gdb_top
   gdb_mon u_mon (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
-      .enable_i    (cfg.enable),
+      .enable_i    (enable[EnMon]),
       .start_i     (mon_start),
       .cmd_i       (mon_cmd),
       .beat_valid_i(mon_beat_valid),
@@ -396,12 +436,33 @@ module gdb_top
   );
 
   // ---------------------------------------------------------------------------
+  // Covariance, on the beats gdb_mon takes
+  // ---------------------------------------------------------------------------
+  gdb_covar u_covar (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .enable_i     (enable[EnCovar]),
+      .start_i      (cov_start),
+      .cmd_i        (cov_cmd),
+      .beat_valid_i (mon_beat_valid),
+      .beat_i       (sw_beat),
+      .wr_o         (cov_wr),
+      .entry_valid_o(cov_entry_valid),
+      .entry_o      (cov_entry),
+      .entry_ready_i(cov_entry_ready),
+      .wr_done_i    (cov_wr_done),
+      .wr_err_i     (cov_wr_err),
+      .stat_o       (cov_stat),
+      .done_o       (cov_done)
+  );
+
+  // ---------------------------------------------------------------------------
   // Synthesis
   // ---------------------------------------------------------------------------
   gdb_sw u_sw (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
-      .cfg_i       (cfg),
+      .cfg_i       (cfg_sw),
       .beat_valid_i(sw_valid),
       .beat_i      (sw_beat),
       .tbl_i       (tbl),
@@ -413,7 +474,7 @@ module gdb_top
   gdb_fft_s u_fft_s (
       .clk_i      (clk_i),
       .rst_ni     (rst_n),
-      .enable_i   (cfg.enable),
+      .enable_i   (enable[EnFftS]),
       .scale_i    (cfg.fft_s_scale),
       .in_valid_i (pair_valid),
       .in_i       (pair),
@@ -425,7 +486,7 @@ module gdb_top
   gdb_pfb_s u_pfb_s (
       .clk_i        (clk_i),
       .rst_ni       (rst_n),
-      .enable_i     (cfg.enable),
+      .enable_i     (enable[EnPfbS]),
       .in_valid_i   (ffts_valid),
       .in_i         (ffts_out),
       .tbl_i        (tbl),
@@ -440,6 +501,7 @@ module gdb_top
   // ---------------------------------------------------------------------------
   // Port assertions
   // ---------------------------------------------------------------------------
+  `GDB_ASSERT(EnableCopiesEqual, enable == {NumEnableCopies{cfg.enable}}, clk_i, rst_n)
   `GDB_ASSERT(TailDrivesNoCascade, cfg.role == RoleTail |-> !casc_out_tvalid_o, clk_i, rst_n)
   `GDB_ASSERT(OnlyTailFeeds, cfg.role != RoleTail |-> !feed_tvalid_o, clk_i, rst_n)
 

@@ -103,6 +103,21 @@ module gdb_cmd
     output logic                          mon_wr_err_o,
     input  logic                          mon_done_i,
 
+    // Covariance
+    output logic           cov_start_o,
+    output gdb_cov_cmd_t   cov_cmd_o,
+    input  gdb_cov_stat_t  cov_stat_i,
+    input  gdb_cov_wr_t    cov_wr_i,
+    input  logic           cov_entry_valid_i,
+    input  gdb_cov_entry_t cov_entry_i,
+    output logic           cov_entry_ready_o,
+    output logic           cov_wr_done_o,
+    output logic           cov_wr_err_o,
+    input  logic           cov_done_i,
+
+    // ENABLED copies, one per unit by gdb_enable_copy_e
+    output logic [NumEnableCopies-1:0] enable_o,
+
     // Calibration adoption
     output gdb_cal_req_t cal_req_o,
     input  gdb_cal_evt_t cal_evt_i,
@@ -112,7 +127,7 @@ module gdb_cmd
 
   localparam int unsigned ShadowAddrW = $clog2(NumTraffic);
   localparam int unsigned MaxReads = 4;
-  localparam int unsigned NumIrq = 13;
+  localparam int unsigned NumIrq = 14;
 
   // ---------------------------------------------------------------------------
   // Interconnect
@@ -229,6 +244,7 @@ module gdb_cmd
       .s_axil_rresp_o,
       .enable_block_i (enable_block),
       .enabled_o      (enabled),
+      .enable_o,
       .lane_en_o      (cfg_o.lane_en),
       .gain_o         (cfg_o.gain),
       .delay_o        (cfg_o.delay),
@@ -260,6 +276,7 @@ module gdb_cmd
       .bank_valid_i   (bank_valid),
       .ded_log_i,
       .mon_stat_i,
+      .cov_stat_i,
       .cal_adopt_o    (cal_adopt),
       .cal_next_o     (cal_next),
       .cal_frame_o    (cal_frame),
@@ -280,6 +297,7 @@ module gdb_cmd
   assign cfg_o.active_bank = active_bank;
 
   assign irq_set = {
+    cov_done_i,
     cal_error,
     cal_done,
     scrub_log.valid,
@@ -506,6 +524,12 @@ module gdb_cmd
       .mon_block_i,
       .mon_resp_o      (mon_wr_done_o),
       .mon_err_o       (mon_wr_err_o),
+      .cov_wr_i,
+      .cov_entry_valid_i,
+      .cov_entry_i,
+      .cov_entry_ready_o,
+      .cov_done_o      (cov_wr_done_o),
+      .cov_err_o       (cov_wr_err_o),
       .m_axi_awvalid_o,
       .m_axi_awready_i,
       .m_axi_awid_o,
@@ -595,6 +619,9 @@ module gdb_cmd
       .mon_start_o,
       .mon_cmd_o,
       .mon_busy_i      (mon_stat_i.busy),
+      .cov_start_o,
+      .cov_cmd_o,
+      .cov_busy_i      (cov_stat_i.busy),
       .stats_snap_o    (stats_snap),
       .stats_clear_o   (stats_clear),
       .stats_restore_o (stats_restore),

@@ -49,6 +49,14 @@ module gdb_cmd_axi
     output logic                          mon_resp_o,
     output logic                          mon_err_o,
 
+    // Cov block
+    input  gdb_cov_wr_t    cov_wr_i,
+    input  logic           cov_entry_valid_i,
+    input  gdb_cov_entry_t cov_entry_i,
+    output logic           cov_entry_ready_o,
+    output logic           cov_done_o,
+    output logic           cov_err_o,
+
     // AXI4 manager
     output logic                m_axi_awvalid_o,
     input  logic                m_axi_awready_i,
@@ -182,6 +190,12 @@ module gdb_cmd_axi
       .mon_block_i,
       .mon_resp_o,
       .mon_err_o,
+      .cov_wr_i,
+      .cov_entry_valid_i,
+      .cov_entry_i,
+      .cov_entry_ready_o,
+      .cov_done_o,
+      .cov_err_o,
       .m_axi_awvalid_o,
       .m_axi_awready_i,
       .m_axi_awid_o,

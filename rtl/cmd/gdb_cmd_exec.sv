@@ -86,6 +86,11 @@ module gdb_cmd_exec
     output gdb_mon_cmd_t mon_cmd_o,
     input  logic         mon_busy_i,
 
+    // Covariance
+    output logic         cov_start_o,
+    output gdb_cov_cmd_t cov_cmd_o,
+    input  logic         cov_busy_i,
+
     // Stats snapshot and block write
     output logic                stats_snap_o,
     output logic                stats_clear_o,
@@ -100,48 +105,57 @@ module gdb_cmd_exec
   localparam int unsigned MonBytes = MonBlockBeats * AxiStrbW;
   localparam int unsigned StatsBytes = StatsBlockBeats * AxiStrbW;
   localparam int unsigned PageBytes = 4096;
+  localparam int unsigned PageBeats = PageBytes / AxiStrbW;
+  localparam int unsigned CovLastSlot = NumSlots - 1;
 
-  gdb_cmd_exec_state_e                     state_q;
-  logic                [        6:0][31:0] desc_q;
-  logic                                    cmd_enabled_q;
-  logic                [        7:0]       status_q;
-  logic                [       15:0]       detail_q;
+  gdb_cmd_exec_state_e                      state_q;
+  logic                [         6:0][31:0] desc_q;
+  logic                                     cmd_enabled_q;
+  logic                [CovPairW-1:0]       cov_pairs_q;
+  logic                [         7:0]       status_q;
+  logic                [        15:0]       detail_q;
 
-  logic                [        2:0]       position_q;
-  logic                [        3:0]       length_q;
-  gdb_role_e                               role_q;
-  logic                [OffsetW-1:0]       offset_q;
-  logic                [        1:0]       bank_valid_q;
+  logic                [         2:0]       position_q;
+  logic                [         3:0]       length_q;
+  gdb_role_e                                role_q;
+  logic                [ OffsetW-1:0]       offset_q;
+  logic                [         1:0]       bank_valid_q;
   logic [1:0][13:0] fail_lo_q, fail_hi_q;
 
   logic old_valid_q, sec_q, ded_q, owned_q;
-  logic    [ BinW-1:0] old_bin_q;
+  logic    [      BinW-1:0] old_bin_q;
 
   // ---------------------------------------------------------------------------
   // Descriptor fields
   // ---------------------------------------------------------------------------
-  gdb_op_e             opcode;
-  logic                rsv_op;
-  logic    [      2:0] ch_position;
-  logic    [      3:0] ch_length;
-  logic    [      1:0] ch_role;
-  logic    [     11:0] ch_offset;
-  logic    [      1:0] ch_expect;
-  logic                bank;
-  logic    [SlotW-1:0] slot;
-  logic    [     12:0] count;
-  logic    [     13:0] wl_end;
-  logic                map_valid;
-  logic    [ SubW-1:0] map_sub;
-  logic    [ BinW-1:0] map_bin;
-  logic    [GainW-1:0] map_gain;
-  logic                monitor;
-  logic    [SlotW-1:0] mon_first;
-  logic    [     31:0] mon_addr;
-  logic    [     31:0] stats_addr;
-  logic                stats_clear;
-  logic                mon_page_cross;
-  logic                stats_page_cross;
+  gdb_op_e                  opcode;
+  logic                     rsv_op;
+  logic    [           2:0] ch_position;
+  logic    [           3:0] ch_length;
+  logic    [           1:0] ch_role;
+  logic    [          11:0] ch_offset;
+  logic    [           1:0] ch_expect;
+  logic                     bank;
+  logic    [     SlotW-1:0] slot;
+  logic    [          12:0] count;
+  logic    [          13:0] wl_end;
+  logic                     map_valid;
+  logic    [      SubW-1:0] map_sub;
+  logic    [      BinW-1:0] map_bin;
+  logic    [     GainW-1:0] map_gain;
+  logic                     monitor;
+  logic    [     SlotW-1:0] mon_first;
+  logic    [          31:0] mon_addr;
+  logic    [          31:0] stats_addr;
+  logic                     stats_clear;
+  logic                     mon_page_cross;
+  logic                     stats_page_cross;
+  logic    [SlotFieldW-1:0] cov_first;
+  logic    [SlotFieldW-1:0] cov_last;
+  logic    [  SlotFieldW:0] cov_span;
+  logic    [ CovSlotsW-1:0] cov_slots;
+  logic    [          31:0] cov_addr;
+  logic    [           8:0] cov_page_sum;
 
   assign opcode           = gdb_op_e'(desc_q[0][7:0]);
   assign rsv_op           = desc_q[0][31:8] != '0;
@@ -167,6 +181,29 @@ module gdb_cmd_exec
   assign mon_page_cross   = (13'(mon_addr[11:0]) + 13'(MonBytes)) > 13'(PageBytes);
   assign stats_page_cross = (13'(stats_addr[11:0]) + 13'(StatsBytes)) > 13'(PageBytes);
 
+  // cov block of 1 + E beats, E taken from the table at capture
+  assign cov_first        = desc_q[1][SlotFieldW-1:0];
+  assign cov_last         = desc_q[2][SlotFieldW-1:0];
+  assign cov_span         = (SlotFieldW + 1)'(cov_last) - (SlotFieldW + 1)'(cov_first);
+  assign cov_slots        = CovSlotsW'(cov_span) + CovSlotsW'(1);
+  assign cov_addr         = desc_q[4];
+  assign cov_page_sum     = 9'(cov_addr[11:4]) + 9'(cov_pairs_q);
+
+  // Pairs J (J + 1) / 2 by J - 1, a constant table
+  function automatic logic [CovMaxSlots-1:0][CovPairW-1:0] cov_pair_table();
+    logic [CovMaxSlots-1:0][CovPairW-1:0] table_out;
+    for (int unsigned span = 0; span < CovMaxSlots; span++) begin
+      table_out[span] = CovPairW'((span + 1) * (span + 2) / 2);
+    end
+    return table_out;
+  endfunction
+
+  localparam logic [CovMaxSlots-1:0][CovPairW-1:0] CovPairs = cov_pair_table();
+
+  // Only the low bits of the span index the table, the checks below cover the rest
+  logic [3:0] cov_span_low;
+  assign cov_span_low = desc_i[2][3:0] - desc_i[1][3:0];
+
   always_comb begin
     if (ch_length == 4'd1) begin
       ch_expect = RoleTail;
@@ -180,14 +217,41 @@ module gdb_cmd_exec
   end
 
   // ---------------------------------------------------------------------------
+  // cov field checks
+  // ---------------------------------------------------------------------------
+  logic cov_rsv;
+  logic cov_few_slots;
+  logic cov_many_slots;
+  logic cov_past_end;
+  logic cov_no_frames;
+  logic cov_unaligned;
+  logic cov_page_cross;
+  logic cov_bad_field;
+
+  assign cov_rsv = rsv_op || desc_q[1][31:SlotFieldW] != '0 || desc_q[2][31:SlotFieldW] != '0 ||
+                   desc_q[3][31:CovFramesW] != '0 || desc_q[5] != '0 || desc_q[6] != '0;
+  assign cov_few_slots = cov_last <= cov_first;
+  assign cov_many_slots = !cov_few_slots && cov_span >= (SlotFieldW + 1)'(CovMaxSlots);
+  assign cov_past_end = cov_last > SlotFieldW'(CovLastSlot);
+  assign cov_no_frames = desc_q[3][CovFramesW-1:0] == '0;
+  assign cov_unaligned = cov_addr[3:0] != '0;
+
+  // Header plus entries end past the page when addr / 16 + 1 + E exceeds 256
+  assign cov_page_cross = cov_page_sum >= 9'(PageBeats);
+  assign cov_bad_field = cov_rsv || cov_few_slots || cov_many_slots || cov_past_end ||
+                         cov_no_frames || cov_unaligned || cov_page_cross;
+
+  // ---------------------------------------------------------------------------
   // Verdict of the checks made before execution
   // ---------------------------------------------------------------------------
   logic                 [7:0] verdict;
   gdb_cmd_exec_action_e       action;
   logic                       mon_busy;
+  logic                       cov_busy;
 
-  // The start pulse covers the cycle before gdb_mon shows MON_BUSY
+  // The start pulses cover the cycle before gdb_mon and gdb_covar show busy
   assign mon_busy = mon_busy_i || mon_start_o;
+  assign cov_busy = cov_busy_i || cov_start_o;
 
   always_comb begin
     verdict = StOk;
@@ -284,6 +348,16 @@ module gdb_cmd_exec
         end
       end
 
+      OpCov: begin
+        if (cov_bad_field) begin
+          verdict = StBadField;
+        end else if (cov_busy) begin
+          verdict = StCovBusy;
+        end else begin
+          action = ActCov;
+        end
+      end
+
       default: verdict = StBadOpcode;
     endcase
   end
@@ -342,6 +416,7 @@ module gdb_cmd_exec
       state_q       <= ExecIdle;
       desc_q        <= '0;
       cmd_enabled_q <= 1'b0;
+      cov_pairs_q   <= '0;
       status_q      <= StOk;
       detail_q      <= '0;
       position_q    <= '0;
@@ -362,6 +437,7 @@ module gdb_cmd_exec
           if (desc_valid_i) begin
             desc_q        <= desc_i;
             cmd_enabled_q <= enabled_i;
+            cov_pairs_q   <= CovPairs[cov_span_low];
             state_q       <= ExecDecode;
           end
         end
@@ -568,7 +644,36 @@ module gdb_cmd_exec
   end
 
   assign mon_start_o = mon_start_q;
-  assign mon_cmd_o = mon_cmd_q;
+  assign mon_cmd_o   = mon_cmd_q;
+
+  // ---------------------------------------------------------------------------
+  // cov start
+  // ---------------------------------------------------------------------------
+  logic         cov_accept;
+  logic         cov_start_q;
+  gdb_cov_cmd_t cov_cmd_q;
+
+  assign cov_accept = (state_q == ExecDecode) && (action == ActCov);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cov_start_q <= 1'b0;
+      cov_cmd_q   <= '0;
+    end else begin
+      cov_start_q <= cov_accept;
+      if (cov_accept) begin
+        cov_cmd_q <= '{
+            first_slot: SlotW'(cov_first),
+            slots: cov_slots,
+            frames: desc_q[3][CovFramesW-1:0],
+            addr: cov_addr
+        };
+      end
+    end
+  end
+
+  assign cov_start_o = cov_start_q;
+  assign cov_cmd_o = cov_cmd_q;
 
   assign stats_snap_o = (state_q == ExecDecode) && (action == ActStats);
   assign stats_clear_o = stats_clear;
@@ -580,5 +685,12 @@ module gdb_cmd_exec
   `GDB_ASSERT(NoDescriptorWhileBusy, desc_valid_i |-> state_q == ExecIdle, clk_i, rst_ni)
   `GDB_ASSERT(StatsRespWhileWaiting, stats_resp_i |-> state_q == ExecStatsWrite, clk_i, rst_ni)
   `GDB_ASSERT(MonStartOnce, mon_start_o |=> !mon_start_o, clk_i, rst_ni)
+  `GDB_ASSERT(CovStartOnce, cov_start_o |=> !cov_start_o, clk_i, rst_ni)
+  `GDB_ASSERT(CovSlotsInRange,
+              cov_start_o |-> 32'(cov_cmd_o.slots) inside {[CovMinSlots : CovMaxSlots]}, clk_i,
+              rst_ni)
+  `GDB_ASSERT(CovPairsOfSlots,
+              cov_accept |-> 2 * 32'(cov_pairs_q) == 32'(cov_slots) * (32'(cov_slots) + 1), clk_i,
+              rst_ni)
 
 endmodule

@@ -7,7 +7,7 @@
 module gdb_cmd_regs
   import gdb_pkg::*;
 #(
-    parameter int unsigned NumIrq = 13
+    parameter int unsigned NumIrq = 14
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -37,8 +37,9 @@ module gdb_cmd_regs
     output logic [            1:0] s_axil_rresp_o,
 
     // Enable handshake
-    input  logic enable_block_i,
+    input logic enable_block_i,
     output logic enabled_o,
+    output logic [NumEnableCopies-1:0] enable_o,
 
     // Configuration
     output logic        [   NumElem-1:0]             lane_en_o,
@@ -76,6 +77,7 @@ module gdb_cmd_regs
     input logic          [       1:0] bank_valid_i,
     input gdb_ded_log_t               ded_log_i,
     input gdb_mon_stat_t              mon_stat_i,
+    input gdb_cov_stat_t              cov_stat_i,
 
     // Calibration adoption
     output logic                         cal_adopt_o,
@@ -129,6 +131,7 @@ module gdb_cmd_regs
   localparam logic [9:0] RegCalFrame = 10'h06C >> 2;
   localparam logic [9:0] RegCalAdopt = 10'h070 >> 2;
   localparam logic [9:0] RegCalStatus = 10'h074 >> 2;
+  localparam logic [9:0] RegCovStatus = 10'h078 >> 2;
   localparam logic [9:0] RegGainBase = 10'h080 >> 2;
   localparam logic [9:0] RegDelayBase = 10'h0C0 >> 2;
   localparam logic [9:0] RegCntBase = 10'h100 >> 2;
@@ -156,7 +159,7 @@ module gdb_cmd_regs
   logic [31:0] rdata_q;
   logic [ 1:0] rresp_q;
 
-  logic enable_q, enabled_q, preset_arm_q, cnt_clear_q;
+  logic enable_q, enabled_q, enabled_d, preset_arm_q, cnt_clear_q;
   logic [31:5] ring_base_q;
   logic [15:0] ring_size_q, ring_prod_q;
   logic [NumIrq-1:0] irq_status_q, irq_enable_q;
@@ -293,10 +296,22 @@ module gdb_cmd_regs
   assign irq_status_d = (irq_status_q & ~irq_clear) | irq_set_i;
   assign irq_enable_d = (wr_apply && wr_word == RegIrqEnable) ? wr_new[NumIrq-1:0] : irq_enable_q;
 
+  // Enable follows the request once no disabled-rules command runs
+  always_comb begin
+    enabled_d = enabled_q;
+    if (!enable_q) begin
+      enabled_d = 1'b0;
+    end else if (!enable_block_i) begin
+      enabled_d = 1'b1;
+    end
+    if (wr_apply && wr_word == RegCtrl && !wr_new[0]) begin
+      enabled_d = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       enable_q        <= 1'b0;
-      enabled_q       <= 1'b0;
       preset_arm_q    <= 1'b0;
       cnt_clear_q     <= 1'b0;
       ring_base_q     <= '0;
@@ -324,13 +339,6 @@ module gdb_cmd_regs
       end
     end else begin
       cnt_clear_q <= 1'b0;
-
-      // Enable follows the request once no disabled-rules command runs
-      if (!enable_q) begin
-        enabled_q <= 1'b0;
-      end else if (!enable_block_i) begin
-        enabled_q <= 1'b1;
-      end
 
       if (preset_done_i) begin
         preset_arm_q <= 1'b0;
@@ -369,7 +377,6 @@ module gdb_cmd_regs
             enable_q <= wr_new[0];
             if (wr_new[1]) preset_arm_q <= 1'b1;
             cnt_clear_q <= wr_new[2];
-            if (!wr_new[0]) enabled_q <= 1'b0;
           end
           RegRingBase: begin
             ring_base_q <= wr_new[31:5];
@@ -464,6 +471,7 @@ module gdb_cmd_regs
       RegCalFrame:                                      rd_data = cal_frame_q;
       RegCalAdopt:                                      rd_data = '0;
       RegCalStatus:                                     rd_data = 32'(cal_status_i);
+      RegCovStatus:                                     rd_data = 32'(cov_stat_i);
       [RegGainBase : RegGainBase + 10'(NumElem - 1)]:   rd_data = gain_q[rd_word[3:0]];
       [RegDelayBase : RegDelayBase + 10'(NumElem - 1)]: rd_data = 32'(delay_q[rd_word[3:0]]);
       [RegCntBase : RegCntBase + 10'(NumCounters - 1)]: rd_data = cnt_data_i;
@@ -496,6 +504,35 @@ module gdb_cmd_regs
         rresp_q <= rd_ok ? RespOkay : RespSlvErr;
       end
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ENABLED and its copies
+  // ---------------------------------------------------------------------------
+  // One flop per unit that takes ENABLED, so each drives its own unit only.
+  // The keep on each block stops synthesis from merging the identical flops.
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enabled_q <= 1'b0;
+    end else begin
+      enabled_q <= enabled_d;
+    end
+  end
+
+  for (genvar copy = 0; copy < NumEnableCopies; copy++) begin : g_enable_copy
+    logic enable_copy_q;
+
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        enable_copy_q <= 1'b0;
+      end else begin
+        enable_copy_q <= enabled_d;
+      end
+    end
+
+    assign enable_o[copy] = enable_copy_q;
   end
 
   // ---------------------------------------------------------------------------
@@ -545,6 +582,7 @@ module gdb_cmd_regs
               rst_ni)
   `GDB_ASSERT(IrqRegistered, $past(rst_ni) |-> irq_o == |$past(irq_status_d & irq_enable_d), clk_i,
               rst_ni)
+  `GDB_ASSERT(EnableCopiesMatch, enable_o == {NumEnableCopies{enabled_q}}, clk_i, rst_ni)
   `GDB_ASSERT(OneReadInFlight, s_axil_arready_o |-> !s_axil_rvalid_o, clk_i, rst_ni)
   `GDB_ASSERT_STABLE_UNTIL_READY(RStable, s_axil_rvalid_o, s_axil_rready_i, {
                                  s_axil_rdata_o, s_axil_rresp_o}, clk_i, rst_ni)

@@ -40,6 +40,7 @@
 #define GDB_REG_CAL_FRAME          0x06Cu
 #define GDB_REG_CAL_ADOPT          0x070u
 #define GDB_REG_CAL_STATUS         0x074u
+#define GDB_REG_COV_STATUS         0x078u
 #define GDB_REG_ELEM_GAIN(e)       (0x080u + 4u * (uint32_t)(e))
 #define GDB_REG_ELEM_DELAY(e)      (0x0C0u + 4u * (uint32_t)(e))
 #define GDB_REG_COUNTER(i)         (0x100u + 4u * (uint32_t)(i))
@@ -93,7 +94,8 @@
 #define GDB_IRQ_SCRUB_DED          (1u << 10)
 #define GDB_IRQ_CAL_DONE           (1u << 11)
 #define GDB_IRQ_CAL_ERROR          (1u << 12)
-#define GDB_IRQ_ALL                0x00001FFFu
+#define GDB_IRQ_COV_DONE           (1u << 13)
+#define GDB_IRQ_ALL                0x00003FFFu
 
 #define GDB_COMMIT_STATUS_CODE(v)  ((v) & 0xFFu)
 #define GDB_COMMIT_STATUS_PENDING  (1u << 8)
@@ -146,6 +148,9 @@
 #define GDB_CAL_STATUS_PENDING     (1u << 8)
 #define GDB_CAL_STATUS_ACTIVE_SET  (1u << 9)
 #define GDB_CAL_STATUS_IN_FLIGHT   (1u << 10)
+
+#define GDB_COV_STATUS_CODE(v)     ((v) & 0xFFu)
+#define GDB_COV_STATUS_BUSY        (1u << 8)
 
 #define GDB_ELEM_GAIN(i, q)        (((uint32_t)(uint16_t)(q) << 16) | (uint16_t)(i))
 #define GDB_ELEM_GAIN_I(v)         ((v) & 0xFFFFu)
@@ -211,6 +216,7 @@ typedef struct {
 #define GDB_OP_COMMIT              0x05u
 #define GDB_OP_MON                 0x06u
 #define GDB_OP_STATS               0x07u
+#define GDB_OP_COV                 0x08u
 
 /* Word 7 as written back */
 #define GDB_DESC_STATUS(w)         ((w) & 0xFFu)
@@ -236,6 +242,7 @@ typedef struct {
 #define GDB_ST_ABORTED             0x11u
 #define GDB_ST_MAP_MISMATCH        0x12u
 #define GDB_ST_CAL_BUSY            0x13u
+#define GDB_ST_COV_BUSY            0x14u
 
 #define GDB_ROLE_HEAD              0u
 #define GDB_ROLE_MID               1u
@@ -256,6 +263,17 @@ typedef struct {
 #define GDB_MON_BLOCK_BYTES        96u
 #define GDB_STATS_BLOCK_BYTES      192u
 
+/* cov block: a header beat, then J (J + 1) / 2 entry beats in row order */
+#define GDB_COV_MIN_SLOTS          2u
+#define GDB_COV_MAX_SLOTS          16u
+#define GDB_COV_MAX_FRAMES         255u
+#define GDB_COV_MAX_PAIRS          136u
+#define GDB_COV_BURST_BEATS        16u
+#define GDB_COV_PAIRS(j)           ((j) * ((j) + 1u) / 2u)
+#define GDB_COV_BLOCK_BYTES(j)     (16u * (1u + GDB_COV_PAIRS(j)))
+#define GDB_COV_BLOCK_MAX_BYTES    2192u
+#define GDB_COV_ENTRY_OFFSET(k)    (16u * ((k) + 1u))
+
 typedef struct {
   uint8_t  status;
   uint8_t  flags;
@@ -272,6 +290,25 @@ typedef struct {
 } gdb_mon_block_t;
 
 #define GDB_MON_FLAG_BANK_CHANGED  (1u << 0)
+
+typedef struct {
+  uint8_t  status;
+  uint8_t  flags;
+  uint8_t  slots;
+  uint8_t  pad0;
+  uint16_t first_slot;
+  uint16_t first_frame;
+  uint32_t samples;
+  uint32_t degraded;
+} gdb_cov_header_t;
+
+typedef struct {
+  int64_t re;
+  int64_t im;
+} gdb_cov_entry_t;
+
+#define GDB_COV_FLAG_BANK_CHANGED            (1u << 0)
+#define GDB_COV_FLAG_CALIBRATION_SET_CHANGED (1u << 1)
 
 typedef struct {
   uint32_t counter[GDB_NUM_COUNTERS_REG];
@@ -317,6 +354,14 @@ static inline gdb_desc_t gdb_desc_mon(uint32_t first_slot, uint32_t sub, uint32_
 {
   gdb_desc_t d = {{GDB_OP_MON, first_slot & 0xFFFu, sub & 0xFFu, frames & 0xFFFFu, result_addr,
                    0, 0, 0}};
+  return d;
+}
+
+static inline gdb_desc_t gdb_desc_cov(uint32_t first_slot, uint32_t last_slot, uint32_t frames,
+                                      uint32_t result_addr)
+{
+  gdb_desc_t d = {{GDB_OP_COV, first_slot & 0xFFFu, last_slot & 0xFFFu, frames & 0xFFu,
+                   result_addr, 0, 0, 0}};
   return d;
 }
 

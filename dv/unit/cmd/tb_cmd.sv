@@ -5,28 +5,32 @@
 module tb_cmd;
   import gdb_pkg::*;
 
-  import "DPI-C" function longint unsigned gdb_ref_secded_encode(input longint unsigned data,
-                                                                 input int data_w);
+  import "DPI-C" function longint unsigned gdb_ref_secded_encode(
+    input longint unsigned data,
+    input int data_w
+  );
 
   localparam int unsigned FrameCycles = StepCycles * StepsPerFrame;
-  localparam logic [31:0] RingBase    = 32'h1000_0000;
-  localparam logic [31:0] TableBase   = 32'h2000_0000;
-  localparam logic [31:0] WloadBase   = 32'h3000_0840;
-  localparam logic [31:0] ResultBase  = 32'h4000_0000;
+  localparam logic [31:0] RingBase = 32'h1000_0000;
+  localparam logic [31:0] TableBase = 32'h2000_0000;
+  localparam logic [31:0] WloadBase = 32'h3000_0840;
+  localparam logic [31:0] ResultBase = 32'h4000_0000;
   localparam logic [31:0] BigRingBase = 32'h5000_0000;
   localparam logic [31:0] EdgeRingBase = 32'h6000_0FA0;
 
-  localparam logic [11:0] RegMonStatus   = 12'h060;
-  localparam logic [11:0] RegScrubCtrl   = 12'h064;
+  localparam logic [11:0] RegMonStatus = 12'h060;
+  localparam logic [11:0] RegScrubCtrl = 12'h064;
   localparam logic [11:0] RegScrubErrLog = 12'h068;
-  localparam int unsigned IrqMonDone     = 9;
-  localparam int unsigned IrqScrubDed    = 10;
-  localparam logic [11:0] RegCalFrame    = 12'h06C;
-  localparam logic [11:0] RegCalAdopt    = 12'h070;
-  localparam logic [11:0] RegCalStatus   = 12'h074;
-  localparam logic [11:0] RegElemFdelay  = 12'h1C0;
-  localparam int unsigned IrqCalDone     = 11;
-  localparam int unsigned IrqCalError    = 12;
+  localparam int unsigned IrqMonDone = 9;
+  localparam int unsigned IrqScrubDed = 10;
+  localparam logic [11:0] RegCalFrame = 12'h06C;
+  localparam logic [11:0] RegCalAdopt = 12'h070;
+  localparam logic [11:0] RegCalStatus = 12'h074;
+  localparam logic [11:0] RegElemFdelay = 12'h1C0;
+  localparam int unsigned IrqCalDone = 11;
+  localparam int unsigned IrqCalError = 12;
+  localparam logic [11:0] RegCovStatus = 12'h078;
+  localparam int unsigned IrqCovDone = 13;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -38,197 +42,217 @@ module tb_cmd;
   longint unsigned cycle = 0;
   always @(posedge clk_i) cycle <= cycle + 1;
 
-  logic                   s_axil_awvalid, s_axil_awready, s_axil_wvalid, s_axil_wready;
-  logic                   s_axil_bvalid, s_axil_bready, s_axil_arvalid, s_axil_arready;
-  logic                   s_axil_rvalid, s_axil_rready;
-  logic [AxilAddrW-1:0]   s_axil_awaddr, s_axil_araddr;
-  logic [31:0]            s_axil_wdata, s_axil_rdata;
-  logic [3:0]             s_axil_wstrb;
-  logic [1:0]             s_axil_bresp, s_axil_rresp;
+  logic s_axil_awvalid, s_axil_awready, s_axil_wvalid, s_axil_wready;
+  logic s_axil_bvalid, s_axil_bready, s_axil_arvalid, s_axil_arready;
+  logic s_axil_rvalid, s_axil_rready;
+  logic [AxilAddrW-1:0] s_axil_awaddr, s_axil_araddr;
+  logic [31:0] s_axil_wdata, s_axil_rdata;
+  logic [3:0] s_axil_wstrb;
+  logic [1:0] s_axil_bresp, s_axil_rresp;
 
-  logic                   m_axi_awvalid, m_axi_awready, m_axi_wvalid, m_axi_wready, m_axi_wlast;
-  logic                   m_axi_bvalid, m_axi_bready, m_axi_arvalid, m_axi_arready;
-  logic                   m_axi_rvalid, m_axi_rready, m_axi_rlast;
-  logic [AxiIdW-1:0]      m_axi_awid, m_axi_bid, m_axi_arid, m_axi_rid;
-  logic [AxiAddrW-1:0]    m_axi_awaddr, m_axi_araddr;
-  logic [7:0]             m_axi_awlen, m_axi_arlen;
-  logic [2:0]             m_axi_awsize, m_axi_arsize;
-  logic [1:0]             m_axi_awburst, m_axi_arburst, m_axi_bresp, m_axi_rresp;
-  logic [AxiDataW-1:0]    m_axi_wdata, m_axi_rdata;
-  logic [AxiStrbW-1:0]    m_axi_wstrb;
+  logic m_axi_awvalid, m_axi_awready, m_axi_wvalid, m_axi_wready, m_axi_wlast;
+  logic m_axi_bvalid, m_axi_bready, m_axi_arvalid, m_axi_arready;
+  logic m_axi_rvalid, m_axi_rready, m_axi_rlast;
+  logic [AxiIdW-1:0] m_axi_awid, m_axi_bid, m_axi_arid, m_axi_rid;
+  logic [AxiAddrW-1:0] m_axi_awaddr, m_axi_araddr;
+  logic [7:0] m_axi_awlen, m_axi_arlen;
+  logic [2:0] m_axi_awsize, m_axi_arsize;
+  logic [1:0] m_axi_awburst, m_axi_arburst, m_axi_bresp, m_axi_rresp;
+  logic [AxiDataW-1:0] m_axi_wdata, m_axi_rdata;
+  logic           [AxiStrbW-1:0] m_axi_wstrb;
 
-  logic                   irq;
-  gdb_cfg_t               cfg;
-  gdb_tbl_wr_t            tbl;
-  logic                   acquired = 1'b0;
-  logic [31:0]            frame = '0;
-  logic                   preset_done = 1'b0;
-  gdb_ing_evt_t           ing_evt = '0;
-  gdb_pfba_evt_t          pfba_evt = '0;
-  gdb_ffta_evt_t          ffta_evt = '0;
-  gdb_fdly_evt_t          fdly_evt = '0;
-  gdb_bfm_evt_t           bfm_evt = '0;
-  gdb_csc_evt_t           csc_evt = '0;
-  gdb_sw_evt_t            sw_evt = '0;
-  gdb_ffts_evt_t          ffts_evt = '0;
-  gdb_pfbs_evt_t          pfbs_evt = '0;
-  gdb_ded_log_t           ded_log = '0;
-  gdb_sched_t             sched;
-  gdb_bfm_pos_t           bfm_pos = '0;
-  gdb_sched_evt_t         sched_evt = '0;
-  gdb_scrub_req_t         scrub_req;
-  gdb_scrub_rsp_t         scrub_rsp = '0;
+  logic                          irq;
+  gdb_cfg_t                      cfg;
+  gdb_tbl_wr_t                   tbl;
+  logic                          acquired = 1'b0;
+  logic           [        31:0] frame = '0;
+  logic                          preset_done = 1'b0;
+  gdb_ing_evt_t                  ing_evt = '0;
+  gdb_pfba_evt_t                 pfba_evt = '0;
+  gdb_ffta_evt_t                 ffta_evt = '0;
+  gdb_fdly_evt_t                 fdly_evt = '0;
+  gdb_bfm_evt_t                  bfm_evt = '0;
+  gdb_csc_evt_t                  csc_evt = '0;
+  gdb_sw_evt_t                   sw_evt = '0;
+  gdb_ffts_evt_t                 ffts_evt = '0;
+  gdb_pfbs_evt_t                 pfbs_evt = '0;
+  gdb_ded_log_t                  ded_log = '0;
+  gdb_sched_t                    sched;
+  gdb_bfm_pos_t                  bfm_pos = '0;
+  gdb_sched_evt_t                sched_evt = '0;
+  gdb_scrub_req_t                scrub_req;
+  gdb_scrub_rsp_t                scrub_rsp = '0;
 
-  logic                   mon_start, mon_wr_done, mon_wr_err;
-  gdb_mon_cmd_t           mon_cmd;
-  gdb_mon_stat_t          mon_stat = '0;
-  logic                   mon_wr_req = 1'b0;
-  logic [AxiAddrW-1:0]    mon_wr_addr = '0;
-  gdb_mon_block_t         mon_block = '0;
-  logic                   mon_done = 1'b0;
-  gdb_cal_req_t           cal_req;
-  gdb_cal_evt_t           cal_evt = '0;
-  logic                   fdly_valid = 1'b0;
-  logic                   fdly_cal = 1'b0;
+  logic mon_start, mon_wr_done, mon_wr_err;
+  gdb_mon_cmd_t                  mon_cmd;
+  gdb_mon_stat_t                 mon_stat = '0;
+  logic                          mon_wr_req = 1'b0;
+  logic           [AxiAddrW-1:0] mon_wr_addr = '0;
+  gdb_mon_block_t                mon_block = '0;
+  logic                          mon_done = 1'b0;
+  gdb_cal_req_t                  cal_req;
+  gdb_cal_evt_t                  cal_evt = '0;
+  logic                          fdly_valid = 1'b0;
+  logic                          fdly_cal = 1'b0;
+
+  logic cov_start, cov_entry_ready, cov_wr_done, cov_wr_err;
+  gdb_cov_cmd_t                         cov_cmd;
+  gdb_cov_stat_t                        cov_stat = '0;
+  gdb_cov_wr_t                          cov_wr = '0;
+  logic                                 cov_entry_valid = 1'b0;
+  gdb_cov_entry_t                       cov_entry = '0;
+  logic                                 cov_done = 1'b0;
+  logic           [NumEnableCopies-1:0] enable_copies;
 
   gdb_cmd u_dut (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .s_axil_awvalid_i(s_axil_awvalid),
-    .s_axil_awready_o(s_axil_awready),
-    .s_axil_awaddr_i (s_axil_awaddr),
-    .s_axil_wvalid_i (s_axil_wvalid),
-    .s_axil_wready_o (s_axil_wready),
-    .s_axil_wdata_i  (s_axil_wdata),
-    .s_axil_wstrb_i  (s_axil_wstrb),
-    .s_axil_bvalid_o (s_axil_bvalid),
-    .s_axil_bready_i (s_axil_bready),
-    .s_axil_bresp_o  (s_axil_bresp),
-    .s_axil_arvalid_i(s_axil_arvalid),
-    .s_axil_arready_o(s_axil_arready),
-    .s_axil_araddr_i (s_axil_araddr),
-    .s_axil_rvalid_o (s_axil_rvalid),
-    .s_axil_rready_i (s_axil_rready),
-    .s_axil_rdata_o  (s_axil_rdata),
-    .s_axil_rresp_o  (s_axil_rresp),
-    .m_axi_awvalid_o (m_axi_awvalid),
-    .m_axi_awready_i (m_axi_awready),
-    .m_axi_awid_o    (m_axi_awid),
-    .m_axi_awaddr_o  (m_axi_awaddr),
-    .m_axi_awlen_o   (m_axi_awlen),
-    .m_axi_awsize_o  (m_axi_awsize),
-    .m_axi_awburst_o (m_axi_awburst),
-    .m_axi_wvalid_o  (m_axi_wvalid),
-    .m_axi_wready_i  (m_axi_wready),
-    .m_axi_wdata_o   (m_axi_wdata),
-    .m_axi_wstrb_o   (m_axi_wstrb),
-    .m_axi_wlast_o   (m_axi_wlast),
-    .m_axi_bvalid_i  (m_axi_bvalid),
-    .m_axi_bready_o  (m_axi_bready),
-    .m_axi_bid_i     (m_axi_bid),
-    .m_axi_bresp_i   (m_axi_bresp),
-    .m_axi_arvalid_o (m_axi_arvalid),
-    .m_axi_arready_i (m_axi_arready),
-    .m_axi_arid_o    (m_axi_arid),
-    .m_axi_araddr_o  (m_axi_araddr),
-    .m_axi_arlen_o   (m_axi_arlen),
-    .m_axi_arsize_o  (m_axi_arsize),
-    .m_axi_arburst_o (m_axi_arburst),
-    .m_axi_rvalid_i  (m_axi_rvalid),
-    .m_axi_rready_o  (m_axi_rready),
-    .m_axi_rid_i     (m_axi_rid),
-    .m_axi_rdata_i   (m_axi_rdata),
-    .m_axi_rresp_i   (m_axi_rresp),
-    .m_axi_rlast_i   (m_axi_rlast),
-    .irq_o           (irq),
-    .cfg_o           (cfg),
-    .tbl_o           (tbl),
-    .scrub_req_o     (scrub_req),
-    .scrub_rsp_i     (scrub_rsp),
-    .acquired_i      (acquired),
-    .frame_i         (frame),
-    .preset_done_i   (preset_done),
-    .ing_evt_i       (ing_evt),
-    .pfba_evt_i      (pfba_evt),
-    .ffta_evt_i      (ffta_evt),
-    .fdly_evt_i      (fdly_evt),
-    .bfm_evt_i       (bfm_evt),
-    .csc_evt_i       (csc_evt),
-    .sw_evt_i        (sw_evt),
-    .ffts_evt_i      (ffts_evt),
-    .pfbs_evt_i      (pfbs_evt),
-    .ded_log_i       (ded_log),
-    .sched_o         (sched),
-    .bfm_pos_i       (bfm_pos),
-    .sched_evt_i     (sched_evt),
-    .mon_start_o     (mon_start),
-    .mon_cmd_o       (mon_cmd),
-    .mon_stat_i      (mon_stat),
-    .mon_wr_req_i    (mon_wr_req),
-    .mon_wr_addr_i   (mon_wr_addr),
-    .mon_block_i     (mon_block),
-    .mon_wr_done_o   (mon_wr_done),
-    .mon_wr_err_o    (mon_wr_err),
-    .mon_done_i      (mon_done),
-    .cal_req_o       (cal_req),
-    .cal_evt_i       (cal_evt),
-    .fdly_valid_i    (fdly_valid),
-    .fdly_cal_i      (fdly_cal)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .s_axil_awvalid_i (s_axil_awvalid),
+      .s_axil_awready_o (s_axil_awready),
+      .s_axil_awaddr_i  (s_axil_awaddr),
+      .s_axil_wvalid_i  (s_axil_wvalid),
+      .s_axil_wready_o  (s_axil_wready),
+      .s_axil_wdata_i   (s_axil_wdata),
+      .s_axil_wstrb_i   (s_axil_wstrb),
+      .s_axil_bvalid_o  (s_axil_bvalid),
+      .s_axil_bready_i  (s_axil_bready),
+      .s_axil_bresp_o   (s_axil_bresp),
+      .s_axil_arvalid_i (s_axil_arvalid),
+      .s_axil_arready_o (s_axil_arready),
+      .s_axil_araddr_i  (s_axil_araddr),
+      .s_axil_rvalid_o  (s_axil_rvalid),
+      .s_axil_rready_i  (s_axil_rready),
+      .s_axil_rdata_o   (s_axil_rdata),
+      .s_axil_rresp_o   (s_axil_rresp),
+      .m_axi_awvalid_o  (m_axi_awvalid),
+      .m_axi_awready_i  (m_axi_awready),
+      .m_axi_awid_o     (m_axi_awid),
+      .m_axi_awaddr_o   (m_axi_awaddr),
+      .m_axi_awlen_o    (m_axi_awlen),
+      .m_axi_awsize_o   (m_axi_awsize),
+      .m_axi_awburst_o  (m_axi_awburst),
+      .m_axi_wvalid_o   (m_axi_wvalid),
+      .m_axi_wready_i   (m_axi_wready),
+      .m_axi_wdata_o    (m_axi_wdata),
+      .m_axi_wstrb_o    (m_axi_wstrb),
+      .m_axi_wlast_o    (m_axi_wlast),
+      .m_axi_bvalid_i   (m_axi_bvalid),
+      .m_axi_bready_o   (m_axi_bready),
+      .m_axi_bid_i      (m_axi_bid),
+      .m_axi_bresp_i    (m_axi_bresp),
+      .m_axi_arvalid_o  (m_axi_arvalid),
+      .m_axi_arready_i  (m_axi_arready),
+      .m_axi_arid_o     (m_axi_arid),
+      .m_axi_araddr_o   (m_axi_araddr),
+      .m_axi_arlen_o    (m_axi_arlen),
+      .m_axi_arsize_o   (m_axi_arsize),
+      .m_axi_arburst_o  (m_axi_arburst),
+      .m_axi_rvalid_i   (m_axi_rvalid),
+      .m_axi_rready_o   (m_axi_rready),
+      .m_axi_rid_i      (m_axi_rid),
+      .m_axi_rdata_i    (m_axi_rdata),
+      .m_axi_rresp_i    (m_axi_rresp),
+      .m_axi_rlast_i    (m_axi_rlast),
+      .irq_o            (irq),
+      .cfg_o            (cfg),
+      .tbl_o            (tbl),
+      .scrub_req_o      (scrub_req),
+      .scrub_rsp_i      (scrub_rsp),
+      .acquired_i       (acquired),
+      .frame_i          (frame),
+      .preset_done_i    (preset_done),
+      .ing_evt_i        (ing_evt),
+      .pfba_evt_i       (pfba_evt),
+      .ffta_evt_i       (ffta_evt),
+      .fdly_evt_i       (fdly_evt),
+      .bfm_evt_i        (bfm_evt),
+      .csc_evt_i        (csc_evt),
+      .sw_evt_i         (sw_evt),
+      .ffts_evt_i       (ffts_evt),
+      .pfbs_evt_i       (pfbs_evt),
+      .ded_log_i        (ded_log),
+      .sched_o          (sched),
+      .bfm_pos_i        (bfm_pos),
+      .sched_evt_i      (sched_evt),
+      .mon_start_o      (mon_start),
+      .mon_cmd_o        (mon_cmd),
+      .mon_stat_i       (mon_stat),
+      .mon_wr_req_i     (mon_wr_req),
+      .mon_wr_addr_i    (mon_wr_addr),
+      .mon_block_i      (mon_block),
+      .mon_wr_done_o    (mon_wr_done),
+      .mon_wr_err_o     (mon_wr_err),
+      .mon_done_i       (mon_done),
+      .cal_req_o        (cal_req),
+      .cal_evt_i        (cal_evt),
+      .fdly_valid_i     (fdly_valid),
+      .fdly_cal_i       (fdly_cal),
+      .cov_start_o      (cov_start),
+      .cov_cmd_o        (cov_cmd),
+      .cov_stat_i       (cov_stat),
+      .cov_wr_i         (cov_wr),
+      .cov_entry_valid_i(cov_entry_valid),
+      .cov_entry_i      (cov_entry),
+      .cov_entry_ready_o(cov_entry_ready),
+      .cov_wr_done_o    (cov_wr_done),
+      .cov_wr_err_o     (cov_wr_err),
+      .cov_done_i       (cov_done),
+      .enable_o         (enable_copies)
   );
 
   gdb_axi_mem u_mem (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .awvalid_i(m_axi_awvalid),
-    .awready_o(m_axi_awready),
-    .awid_i   (m_axi_awid),
-    .awaddr_i (m_axi_awaddr),
-    .awlen_i  (m_axi_awlen),
-    .awsize_i (m_axi_awsize),
-    .awburst_i(m_axi_awburst),
-    .wvalid_i (m_axi_wvalid),
-    .wready_o (m_axi_wready),
-    .wdata_i  (m_axi_wdata),
-    .wstrb_i  (m_axi_wstrb),
-    .wlast_i  (m_axi_wlast),
-    .bvalid_o (m_axi_bvalid),
-    .bready_i (m_axi_bready),
-    .bid_o    (m_axi_bid),
-    .bresp_o  (m_axi_bresp),
-    .arvalid_i(m_axi_arvalid),
-    .arready_o(m_axi_arready),
-    .arid_i   (m_axi_arid),
-    .araddr_i (m_axi_araddr),
-    .arlen_i  (m_axi_arlen),
-    .arsize_i (m_axi_arsize),
-    .arburst_i(m_axi_arburst),
-    .rvalid_o (m_axi_rvalid),
-    .rready_i (m_axi_rready),
-    .rid_o    (m_axi_rid),
-    .rdata_o  (m_axi_rdata),
-    .rresp_o  (m_axi_rresp),
-    .rlast_o  (m_axi_rlast)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .awvalid_i(m_axi_awvalid),
+      .awready_o(m_axi_awready),
+      .awid_i   (m_axi_awid),
+      .awaddr_i (m_axi_awaddr),
+      .awlen_i  (m_axi_awlen),
+      .awsize_i (m_axi_awsize),
+      .awburst_i(m_axi_awburst),
+      .wvalid_i (m_axi_wvalid),
+      .wready_o (m_axi_wready),
+      .wdata_i  (m_axi_wdata),
+      .wstrb_i  (m_axi_wstrb),
+      .wlast_i  (m_axi_wlast),
+      .bvalid_o (m_axi_bvalid),
+      .bready_i (m_axi_bready),
+      .bid_o    (m_axi_bid),
+      .bresp_o  (m_axi_bresp),
+      .arvalid_i(m_axi_arvalid),
+      .arready_o(m_axi_arready),
+      .arid_i   (m_axi_arid),
+      .araddr_i (m_axi_araddr),
+      .arlen_i  (m_axi_arlen),
+      .arsize_i (m_axi_arsize),
+      .arburst_i(m_axi_arburst),
+      .rvalid_o (m_axi_rvalid),
+      .rready_i (m_axi_rready),
+      .rid_o    (m_axi_rid),
+      .rdata_o  (m_axi_rdata),
+      .rresp_o  (m_axi_rresp),
+      .rlast_o  (m_axi_rlast)
   );
 
   gdb_axil_drv u_drv (
-    .clk_i    (clk_i),
-    .awvalid_o(s_axil_awvalid),
-    .awready_i(s_axil_awready),
-    .awaddr_o (s_axil_awaddr),
-    .wvalid_o (s_axil_wvalid),
-    .wready_i (s_axil_wready),
-    .wdata_o  (s_axil_wdata),
-    .wstrb_o  (s_axil_wstrb),
-    .bvalid_i (s_axil_bvalid),
-    .bready_o (s_axil_bready),
-    .bresp_i  (s_axil_bresp),
-    .arvalid_o(s_axil_arvalid),
-    .arready_i(s_axil_arready),
-    .araddr_o (s_axil_araddr),
-    .rvalid_i (s_axil_rvalid),
-    .rready_o (s_axil_rready),
-    .rdata_i  (s_axil_rdata),
-    .rresp_i  (s_axil_rresp)
+      .clk_i    (clk_i),
+      .awvalid_o(s_axil_awvalid),
+      .awready_i(s_axil_awready),
+      .awaddr_o (s_axil_awaddr),
+      .wvalid_o (s_axil_wvalid),
+      .wready_i (s_axil_wready),
+      .wdata_o  (s_axil_wdata),
+      .wstrb_o  (s_axil_wstrb),
+      .bvalid_i (s_axil_bvalid),
+      .bready_o (s_axil_bready),
+      .bresp_i  (s_axil_bresp),
+      .arvalid_o(s_axil_arvalid),
+      .arready_i(s_axil_arready),
+      .araddr_o (s_axil_araddr),
+      .rvalid_i (s_axil_rvalid),
+      .rready_o (s_axil_rready),
+      .rdata_i  (s_axil_rdata),
+      .rresp_i  (s_axil_rresp)
   );
 
   `include "gdb_cmd_lib.svh"
@@ -250,8 +274,8 @@ module tb_cmd;
                             input logic [31:0] mask = '1, input string what = "");
     logic [31:0] data;
     u_drv.peek(addr, data);
-    check(((data ^ value) & mask) == 0,
-          $sformatf("%s reg %h = %h, expected %h", what, addr, data, value));
+    check(((data ^ value) & mask) == 0, $sformatf(
+          "%s reg %h = %h, expected %h", what, addr, data, value));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -265,15 +289,16 @@ module tb_cmd;
       tbl_total++;
       if (exp_q.size() == 0) begin
         errors++;
-        $error("table write not expected: target %0d addr %0d sel %0d data %h",
-               tbl.target, tbl.addr, tbl.sel, tbl.data);
+        $error("table write not expected: target %0d addr %0d sel %0d data %h", tbl.target,
+               tbl.addr, tbl.sel, tbl.data);
       end else begin
         automatic gdb_tbl_wr_t e = exp_q.pop_front();
         if (tbl !== e) begin
           errors++;
-          $error("table write: target %0d bank %0d sweep %0d addr %0d sel %0d data %h, expected target %0d bank %0d sweep %0d addr %0d sel %0d data %h",
-                 tbl.target, tbl.bank, tbl.sweep, tbl.addr, tbl.sel, tbl.data,
-                 e.target, e.bank, e.sweep, e.addr, e.sel, e.data);
+          $error(
+              "table write: target %0d bank %0d sweep %0d addr %0d sel %0d data %h, expected target %0d bank %0d sweep %0d addr %0d sel %0d data %h",
+              tbl.target, tbl.bank, tbl.sweep, tbl.addr, tbl.sel, tbl.data, e.target, e.bank,
+              e.sweep, e.addr, e.sel, e.data);
         end
         tbl_matched++;
       end
@@ -301,8 +326,8 @@ module tb_cmd;
   // After a partial load: exactly `written` of the predicted writes arrived
   function automatic void expect_partial(input int unsigned mark, input int unsigned written,
                                          input string what);
-    check(tbl_matched - mark == written,
-          $sformatf("%s: %0d table writes, expected %0d", what, tbl_matched - mark, written));
+    check(tbl_matched - mark == written, $sformatf(
+          "%s: %0d table writes, expected %0d", what, tbl_matched - mark, written));
     exp_q.delete();
   endfunction
 
@@ -312,7 +337,7 @@ module tb_cmd;
   bit              watch_on = 1'b0;
   gdb_tbl_target_e watch_target = TblWgt;
   bit              watch_bank = 1'b0;
-  int unsigned     watch_lo = 0, watch_hi = 0, watch_hits = 0;
+  int unsigned watch_lo = 0, watch_hi = 0, watch_hits = 0;
 
   always @(posedge clk_i) begin
     if (rst_ni && watch_on && tbl.valid && !tbl.sweep && tbl.target == watch_target &&
@@ -335,13 +360,13 @@ module tb_cmd;
   // ---------------------------------------------------------------------------
   // Reference state kept by the testbench
   // ---------------------------------------------------------------------------
-  int          owner_m[2][NumTraffic];      // bin -> slot, -1 free
+  int          owner_m   [2][NumTraffic];  // bin -> slot, -1 free
   bit          sh_valid_m[2][NumTraffic];
-  int unsigned sh_bin_m[2][NumTraffic];
-  int unsigned sh_err_m[2][NumTraffic];     // bits flipped in the stored shadow
+  int unsigned sh_bin_m  [2][NumTraffic];
+  int unsigned sh_err_m  [2][NumTraffic];  // bits flipped in the stored shadow
   bit          active_m;
   int unsigned refused_m, sh_sec_m, sh_ded_m;
-  logic [31:0] inject_m;                    // ECC_INJECT as last written
+  logic [31:0] inject_m;  // ECC_INJECT as last written
 
   function automatic void model_reset();
     foreach (owner_m[b, k]) owner_m[b][k] = -1;
@@ -350,11 +375,11 @@ module tb_cmd;
       sh_bin_m[b][s]   = 0;
       sh_err_m[b][s]   = 0;
     end
-    active_m     = 1'b0;
-    refused_m    = 0;
-    sh_sec_m     = 0;
-    sh_ded_m     = 0;
-    inject_m     = '0;
+    active_m  = 1'b0;
+    refused_m = 0;
+    sh_sec_m  = 0;
+    sh_ded_m  = 0;
+    inject_m  = '0;
   endfunction
 
   // Flips armed in ECC_INJECT, as a mask over a code word
@@ -375,7 +400,7 @@ module tb_cmd;
   // Map and shadow words of a traffic slot are written in one cycle
   function automatic logic [127:0] take_inject_pair();
     logic [63:0] map_flip = inject_m[21] ? inject_flips() : '0;
-    logic [63:0] sh_flip  = inject_m[22] ? inject_flips() : '0;
+    logic [63:0] sh_flip = inject_m[22] ? inject_flips() : '0;
     if (inject_m[21] || inject_m[22]) inject_m[17:16] = 2'b00;
     return {map_flip, sh_flip};
   endfunction
@@ -414,20 +439,20 @@ module tb_cmd;
       end
       {map_flip, sh_flip} = take_inject_pair();
       sh_valid_m[bank][slot] = valid;
-      sh_bin_m[bank][slot]   = bin;
-      sh_err_m[bank][slot]   = $countones(sh_flip[38:0]);
+      sh_bin_m[bank][slot] = bin;
+      sh_err_m[bank][slot] = $countones(sh_flip[38:0]);
     end else begin
       map_flip = take_inject(21);
     end
-    expect_write(TblMap, bank, slot, 0,
-                 TblDataW'(gdb_ref_secded_encode(64'(data), 36)) ^ TblDataW'(map_flip));
+    expect_write(TblMap, bank, slot, 0, TblDataW'(gdb_ref_secded_encode(64'(data), 36
+                 )) ^ TblDataW'(map_flip));
     return GDB_ST_OK;
   endfunction
 
   task automatic run_map(input bit bank, input int unsigned slot, input int unsigned sub,
                          input int unsigned bin, input int unsigned gain, input bit valid,
                          input string what);
-    logic [7:0] exp;
+    logic [ 7:0] exp;
     logic [15:0] detail;
     exp = model_map(bank, slot, sub, bin, gain, valid);
     if (exp != GDB_ST_OK) refused_m++;
@@ -456,8 +481,8 @@ module tb_cmd;
     for (int s = 0; s < int'(count); s++) begin
       for (int e = 0; e < NumElem; e++) begin
         logic [63:0] flip = take_inject(20);
-        expect_write(TblWgt, bank, first + s, e,
-                     TblDataW'(wgt_code(table_q[s * NumElem + e]) ^ flip[WgtCodeW-1:0]));
+        expect_write(TblWgt, bank, first + s, e, TblDataW'(wgt_code(table_q[s*NumElem+e]
+                     ) ^ flip[WgtCodeW-1:0]));
       end
     end
   endfunction
@@ -539,7 +564,8 @@ module tb_cmd;
     u_drv.write_check(GDB_REG_CHAIN, 32'h1, 2'b10);
     u_drv.write_check(GDB_REG_COUNTER, 32'h1, 2'b10);
     u_drv.write_check(RegMonStatus, 32'h1, 2'b10);
-    u_drv.read_check(12'h078, 32'h0, '1, 2'b10);
+    u_drv.write_check(RegCovStatus, 32'h1, 2'b10);
+    u_drv.read_check(12'h07C, 32'h0, '1, 2'b10);
     u_drv.write_check(12'h07C, 32'h1, 2'b10);
     u_drv.write_check(RegCalStatus, 32'h1, 2'b10);
     u_drv.read_check(12'h200, 32'h0, '1, 2'b10);
@@ -624,8 +650,9 @@ module tb_cmd;
     u_drv.write_check(GDB_REG_HOP_LATENCY, 32'd160);
     cmd_run(cmd_desc_chain(2, 3, RoleTail), GDB_ST_OK, detail, 0, "chain 2 of 3");
     reg_expect(GDB_REG_CHAIN, {7'b0, 9'd320, 6'b0, 2'd2, 4'd3, 1'b0, 3'd2}, '1, "CHAIN 2/3");
-    check(cfg.position == 3'd2 && cfg.length == 4'd3 && cfg.role == RoleTail &&
-          cfg.offset == 9'd320, "cfg chain");
+    check(
+        cfg.position == 3'd2 && cfg.length == 4'd3 && cfg.role == RoleTail && cfg.offset == 9'd320,
+        "cfg chain");
     cmd_run(cmd_desc_chain(1, 3, RoleMid), GDB_ST_OK, detail, 0, "chain 1 of 3");
     cmd_run(cmd_desc_chain(0, 7, RoleHead), GDB_ST_OK, detail, 0, "chain head");
     u_drv.write_check(GDB_REG_HOP_LATENCY, 32'd161);
@@ -667,8 +694,7 @@ module tb_cmd;
     expect_pfb(1'b0, table_q);
     mark = tbl_matched;
     u_mem.arm_read_error(3, 5);
-    cmd_run(cmd_desc_pfb(1'b0, TableBase + 32'h100), GDB_ST_BUS_ERROR, detail, 0,
-            "pfb bus error");
+    cmd_run(cmd_desc_pfb(1'b0, TableBase + 32'h100), GDB_ST_BUS_ERROR, detail, 0, "pfb bus error");
     expect_partial(mark, 4 * 21, "pfb bus error");
     u_mem.clear_errors();
     irq_expect(9'b11, "pfb bus error");
@@ -720,8 +746,9 @@ module tb_cmd;
     cmd_wait(index, status, detail);
     check(status == GDB_ST_OK && detail == 16'(NumSlots), "full-bank wload status");
     check(exp_q.size() == 0, "full-bank wload writes");
-    $display("[tb_cmd] full-bank wload: %0d slots in %0d cycles at %0d cycles read latency (limit %0d, max %0d reads outstanding)",
-             NumSlots, finish - start, u_mem.rd_latency, FrameCycles, u_mem.max_reads_seen);
+    $display(
+        "[tb_cmd] full-bank wload: %0d slots in %0d cycles at %0d cycles read latency (limit %0d, max %0d reads outstanding)",
+        NumSlots, finish - start, u_mem.rd_latency, FrameCycles, u_mem.max_reads_seen);
     check(finish - start <= FrameCycles, "full-bank wload within one frame");
     u_mem.set_backpressure(70);
   endtask
@@ -800,7 +827,7 @@ module tb_cmd;
   // Bus error in the middle of a wload with a commit queued behind it
   task automatic test_bus_error_wload();
     logic [31:0] table_q[$];
-    logic [7:0] status;
+    logic [ 7:0] status;
     logic [15:0] detail;
     int unsigned i_load, i_commit, mark;
     fill_table(WloadBase, 64 * NumElem, table_q);
@@ -812,8 +839,8 @@ module tb_cmd;
     i_commit = cmd_place(cmd_desc_commit(1'b0, 32'd5));
     cmd_kick();
     cmd_wait(i_load, status, detail);
-    check(status == GDB_ST_BUS_ERROR && detail == 16'd20,
-          $sformatf("wload bus error: status %h detail %0d", status, detail));
+    check(status == GDB_ST_BUS_ERROR && detail == 16'd20, $sformatf(
+          "wload bus error: status %h detail %0d", status, detail));
     cmd_wait(i_commit, status, detail);
     refused_m++;
     check(status == GDB_ST_BANK_INVALID, $sformatf("commit after failed load: %h", status));
@@ -876,14 +903,14 @@ module tb_cmd;
 
   // One SLVERR beat inside a table burst, the beats after it OKAY
   task automatic test_bus_error_beat();
-    localparam logic [31:0] PfbAddr   = TableBase + 32'h4000;
-    localparam logic [31:0] LoadAddr  = WloadBase + 32'h2000;
-    localparam int unsigned PfbBad    = 37;
+    localparam logic [31:0] PfbAddr = TableBase + 32'h4000;
+    localparam logic [31:0] LoadAddr = WloadBase + 32'h2000;
+    localparam int unsigned PfbBad = 37;
     localparam int unsigned LoadFirst = 200;
     localparam int unsigned LoadCount = 12;
-    localparam int unsigned LoadBad   = 5;
+    localparam int unsigned LoadBad = 5;
     logic [31:0] table_q[$];
-    logic [7:0] status;
+    logic [ 7:0] status;
     logic [15:0] detail;
     int unsigned i_load, i_next, mark;
 
@@ -893,20 +920,20 @@ module tb_cmd;
     table_q = table_q[0:4*PfbBad-1];
     expect_pfb(1'b0, table_q);
     mark = tbl_matched;
-    u_mem.set_error_range(PfbAddr + 32'(16 * PfbBad), PfbAddr + 32'(16 * PfbBad + 16), 1'b1,
-                          1'b0, 2'b10);
+    u_mem.set_error_range(PfbAddr + 32'(16 * PfbBad), PfbAddr + 32'(16 * PfbBad + 16), 1'b1, 1'b0,
+                          2'b10);
     watch_start(TblPfbA, 1'b0, 4 * PfbBad, UserCoefs);
     i_load = cmd_place(cmd_desc_pfb(1'b0, PfbAddr));
     i_next = cmd_place(cmd_desc_chain(0, 1, RoleTail));
     cmd_kick();
     cmd_wait(i_load, status, detail);
-    check(status == GDB_ST_BUS_ERROR && detail == 16'd0,
-          $sformatf("pfb error beat: status %h detail %0d", status, detail));
+    check(status == GDB_ST_BUS_ERROR && detail == 16'd0, $sformatf(
+          "pfb error beat: status %h detail %0d", status, detail));
     cmd_wait(i_next, status, detail);
     check(status == GDB_ST_OK, $sformatf("chain after the pfb error beat: %h", status));
     watch_on = 1'b0;
-    check(watch_hits == 0, $sformatf("pfb error beat: %0d coefficients at or past beat %0d",
-                                     watch_hits, PfbBad));
+    check(watch_hits == 0, $sformatf(
+          "pfb error beat: %0d coefficients at or past beat %0d", watch_hits, PfbBad));
     expect_partial(mark, 4 * PfbBad, "pfb error beat");
     u_mem.clear_errors();
     irq_expect(9'b11, "pfb error beat");
@@ -924,14 +951,18 @@ module tb_cmd;
     i_next = cmd_place(cmd_desc_wload(1'b1, 300, 3, WloadBase));
     cmd_kick();
     cmd_wait(i_load, status, detail);
-    check(status == GDB_ST_BUS_ERROR && detail == 16'(LoadBad),
-          $sformatf("wload error beat: status %h detail %0d", status, detail));
+    check(status == GDB_ST_BUS_ERROR && detail == 16'(LoadBad), $sformatf(
+          "wload error beat: status %h detail %0d", status, detail));
     cmd_wait(i_next, status, detail);
-    check(status == GDB_ST_OK && detail == 16'd3,
-          $sformatf("wload after the error beat: status %h detail %0d", status, detail));
+    check(status == GDB_ST_OK && detail == 16'd3, $sformatf(
+          "wload after the error beat: status %h detail %0d", status, detail));
     watch_on = 1'b0;
-    check(watch_hits == 0, $sformatf("wload error beat: %0d writes to slots %0d to %0d",
-                                     watch_hits, LoadFirst + LoadBad, LoadFirst + LoadCount - 1));
+    check(watch_hits == 0, $sformatf(
+          "wload error beat: %0d writes to slots %0d to %0d",
+          watch_hits,
+          LoadFirst + LoadBad,
+          LoadFirst + LoadCount - 1
+          ));
     expect_partial(mark, (LoadBad + 3) * NumElem, "wload error beat");
     u_mem.clear_errors();
     irq_expect(9'b11, "wload error beat");
@@ -1031,8 +1062,8 @@ module tb_cmd;
       refuse(d, GDB_ST_BAD_FIELD, "stats field");
       d = '0;
       refuse(d, GDB_ST_BAD_OPCODE, "opcode 0");
-      d[0] = 32'h08;
-      refuse(d, GDB_ST_BAD_OPCODE, "opcode 8");
+      d[0] = 32'h09;
+      refuse(d, GDB_ST_BAD_OPCODE, "opcode 9");
       d[0] = 32'hFF;
       refuse(d, GDB_ST_BAD_OPCODE, "opcode FF");
     end
@@ -1072,19 +1103,28 @@ module tb_cmd;
     logic [31:0] data;
     reg_expect(GDB_REG_COUNTER + 12'd4 * 12'd38, 32'(refused_m), '1, "refused commands");
     @(negedge clk_i);
-    ing_evt  = '{clip: 16'h8001, gain_sat: 3'd4, misalign: 1'b1, overflow: 1'b1};
+    ing_evt = '{clip: 16'h8001, gain_sat: 3'd4, misalign: 1'b1, overflow: 1'b1};
     pfba_evt = '{sat: 4'd8};
     ffta_evt = '{sat: 7'd100};
     fdly_evt = '{sat: 4'd9};
-    bfm_evt  = '{sat: 3'd3, wgt_sec: 6'd32, wgt_ded: 6'd1, map_sec: 2'd2, map_ded: 2'd1};
-    csc_evt  = '{sat: 3'd4, tag_err: 1'b1, bank_err: 1'b0, beat_err: 1'b0, skew_ovf: 1'b0,
-                 local_alone: 1'b1, step_drop: 1'b1, degraded_step: 1'b1, cal_err: 1'b1};
-    sw_evt   = '{sat: 3'd2};
+    bfm_evt = '{sat: 3'd3, wgt_sec: 6'd32, wgt_ded: 6'd1, map_sec: 2'd2, map_ded: 2'd1};
+    csc_evt = '{
+        sat: 3'd4,
+        tag_err: 1'b1,
+        bank_err: 1'b0,
+        beat_err: 1'b0,
+        skew_ovf: 1'b0,
+        local_alone: 1'b1,
+        step_drop: 1'b1,
+        degraded_step: 1'b1,
+        cal_err: 1'b1
+    };
+    sw_evt = '{sat: 3'd2};
     ffts_evt = '{sat: 7'd127};
     pfbs_evt = '{sat: 2'd2, drop: 1'b1};
-    ded_log  = '{valid: 1'b1, is_map: 1'b0, bank: 1'b1, slot: 12'd77, elem: 4'd9};
+    ded_log = '{valid: 1'b1, is_map: 1'b0, bank: 1'b1, slot: 12'd77, elem: 4'd9};
     @(negedge clk_i);
-    ded_log  = '{valid: 1'b1, is_map: 1'b1, bank: 1'b0, slot: 12'd99, elem: 4'd0};
+    ded_log = '{valid: 1'b1, is_map: 1'b1, bank: 1'b0, slot: 12'd99, elem: 4'd0};
     @(negedge clk_i);
     ded_log  = '{valid: 1'b1, is_map: 1'b0, bank: 1'b0, slot: 12'd1, elem: 4'd1};
     ing_evt  = '0;
@@ -1097,7 +1137,7 @@ module tb_cmd;
     ffts_evt = '0;
     pfbs_evt = '0;
     @(negedge clk_i);
-    ded_log  = '0;
+    ded_log = '0;
     reg_expect(GDB_REG_COUNTER + 12'd0, 32'd2, '1, "clip 0");
     reg_expect(GDB_REG_COUNTER + 12'd60, 32'd2, '1, "clip 15");
     reg_expect(GDB_REG_COUNTER + 12'd4, 32'd0, '1, "clip 1");
@@ -1365,8 +1405,8 @@ module tb_cmd;
     int unsigned         beats;
   } burst_rec_t;
 
-  burst_rec_t  aw_log[$];
-  burst_rec_t  ring_ar_log[$];
+  burst_rec_t aw_log[$];
+  burst_rec_t ring_ar_log[$];
   int unsigned b_count[4];
   int unsigned b_errors[4];
 
@@ -1376,7 +1416,8 @@ module tb_cmd;
         aw_log.push_back('{id: m_axi_awid, addr: m_axi_awaddr, beats: int'(m_axi_awlen) + 1});
       end
       if (m_axi_arvalid && m_axi_arready && m_axi_arid == '0) begin
-        ring_ar_log.push_back('{id: m_axi_arid, addr: m_axi_araddr, beats: int'(m_axi_arlen) + 1});
+        ring_ar_log.push_back('{id: m_axi_arid, addr: m_axi_araddr, beats: int'(m_axi_arlen) + 1
+                              });
       end
       if (m_axi_bvalid && m_axi_bready && m_axi_bid < 4) begin
         b_count[2'(m_axi_bid)]++;
@@ -1485,21 +1526,25 @@ module tb_cmd;
     check(mon_seen.size() == 1, $sformatf("one mon start, %0d seen", mon_seen.size()));
     if (mon_seen.size() != 0) begin
       gdb_mon_cmd_t c = mon_seen.pop_front();
-      check(c.first_slot == 12'd2301 && c.sub == 8'd200 && c.frames == 16'd65535 &&
-            c.addr == ResultBase + 32'hFA0, "mon command fields");
+      check(
+          c.first_slot == 12'd2301 && c.sub == 8'd200 && c.frames == 16'd65535 &&
+            c.addr == ResultBase + 32'hFA0,
+          "mon command fields");
     end
     reg_expect(RegMonStatus, 32'h100, '1, "MON_STATUS busy");
     refuse(cmd_desc_mon(0, 1, 1, ResultBase), StMonBusy, "mon while busy");
     check(mon_seen.size() == 0, "no start while busy");
 
     // Result block with AWID 2
-    block = random_block();
+    block   = random_block();
     aw_mark = aw_log.size();
     mon_write(block, ResultBase + 32'hFA0, err);
     check(!err, "mon block written");
     check(block_in_memory(block, ResultBase + 32'hFA0), "mon block in memory");
-    check(aw_log.size() == aw_mark + 1 && aw_log[aw_mark].id == 4'd2 &&
-          aw_log[aw_mark].beats == MonBlockBeats, "mon block is one burst with AWID 2");
+    check(
+        aw_log.size() == aw_mark + 1 && aw_log[aw_mark].id == 4'd2 &&
+          aw_log[aw_mark].beats == MonBlockBeats,
+        "mon block is one burst with AWID 2");
     mon_finish(8'h12);
     reg_expect(RegMonStatus, 32'h12, '1, "MON_STATUS outcome");
     u_drv.peek(GDB_REG_IRQ_STATUS, data);
@@ -1558,8 +1603,8 @@ module tb_cmd;
     if (refused) begin
       check(cal_reqs == reqs, {what, ": no request after a refusal"});
     end else begin
-      check(cal_reqs == reqs + 1 && cal_req_last.next == next,
-            $sformatf("%s: %0d requests, next %0b", what, cal_reqs - reqs, cal_req_last.next));
+      check(cal_reqs == reqs + 1 && cal_req_last.next == next, $sformatf(
+            "%s: %0d requests, next %0b", what, cal_reqs - reqs, cal_req_last.next));
     end
   endtask
 
@@ -1571,8 +1616,8 @@ module tb_cmd;
   task automatic cal_irq_expect(input bit done, input bit error, input string what);
     logic [31:0] data;
     u_drv.peek(GDB_REG_IRQ_STATUS, data);
-    check(data[IrqCalDone] == done && data[IrqCalError] == error,
-          $sformatf("%s: IRQ_STATUS %h", what, data));
+    check(data[IrqCalDone] == done && data[IrqCalError] == error, $sformatf(
+          "%s: IRQ_STATUS %h", what, data));
     u_drv.write_check(GDB_REG_IRQ_STATUS, 32'h1800);
   endtask
 
@@ -1603,7 +1648,7 @@ module tb_cmd;
     cal_status_expect(8'h13, 1'b0, 1'b1, "CAL_BUSY while in flight");
     cal_irq_expect(1'b0, 1'b1, "CAL_ERROR on CAL_BUSY in flight");
     @(negedge clk_i);
-    fdly_cal = !cal_evt.set;
+    fdly_cal   = !cal_evt.set;
     fdly_valid = 1'b1;
     repeat (3) @(negedge clk_i);
     fdly_valid = 1'b0;
@@ -1641,9 +1686,9 @@ module tb_cmd;
   // ---------------------------------------------------------------------------
   // Counter model for the stats block
   // ---------------------------------------------------------------------------
-  logic [31:0] cnt_m[NumCounters];
-  bit          hold_event = 1'b0;
-  int unsigned hold_cycles = 0;
+  logic        [31:0] cnt_m             [NumCounters];
+  bit                 hold_event = 1'b0;
+  int unsigned        hold_cycles = 0;
 
   always @(posedge clk_i) begin
     if (rst_ni && hold_event) hold_cycles++;
@@ -1656,15 +1701,29 @@ module tb_cmd;
   // One cycle of events on every unit interface, counted in the model
   task automatic pulse_events(input int unsigned scale);
     @(negedge clk_i);
-    ing_evt  = '{clip: 16'h8001, gain_sat: 3'(scale), misalign: 1'b1, overflow: 16'h0005};
+    ing_evt = '{clip: 16'h8001, gain_sat: 3'(scale), misalign: 1'b1, overflow: 16'h0005};
     pfba_evt = '{sat: 4'(scale)};
     ffta_evt = '{sat: 7'(scale + 60)};
     fdly_evt = '{sat: 4'(scale + 2)};
-    bfm_evt  = '{sat: 3'(scale), wgt_sec: 6'(scale + 7), wgt_ded: 6'd1, map_sec: 2'd2,
-                 map_ded: 2'd1};
-    csc_evt  = '{sat: 3'd4, tag_err: 1'b1, bank_err: 1'b1, beat_err: 1'b1, skew_ovf: 1'b1,
-                 local_alone: 1'b1, step_drop: 1'b1, degraded_step: 1'b1, cal_err: 1'b1};
-    sw_evt   = '{sat: 3'd2};
+    bfm_evt = '{
+        sat: 3'(scale),
+        wgt_sec: 6'(scale + 7),
+        wgt_ded: 6'd1,
+        map_sec: 2'd2,
+        map_ded: 2'd1
+    };
+    csc_evt = '{
+        sat: 3'd4,
+        tag_err: 1'b1,
+        bank_err: 1'b1,
+        beat_err: 1'b1,
+        skew_ovf: 1'b1,
+        local_alone: 1'b1,
+        step_drop: 1'b1,
+        degraded_step: 1'b1,
+        cal_err: 1'b1
+    };
+    sw_evt = '{sat: 3'd2};
     ffts_evt = '{sat: 7'd127};
     pfbs_evt = '{sat: 2'd2, drop: 1'b1};
     @(negedge clk_i);
@@ -1740,8 +1799,10 @@ module tb_cmd;
     aw_mark = aw_log.size();
     cmd_run(cmd_desc_stats(ResultBase + 32'hF40, 1'b0), GDB_ST_OK, detail, 0, "stats");
     check(stats_block_matches(ResultBase + 32'hF40, "stats"), "stats block");
-    check(aw_log.size() > aw_mark && aw_log[aw_mark].id == 4'd1 &&
-          aw_log[aw_mark].beats == StatsBlockBeats, "stats block is one burst with AWID 1");
+    check(
+        aw_log.size() > aw_mark && aw_log[aw_mark].id == 4'd1 &&
+          aw_log[aw_mark].beats == StatsBlockBeats,
+        "stats block is one burst with AWID 1");
     counters_expect("after stats");
 
     // Clear with an event held in every cycle: none is lost or counted twice
@@ -1750,7 +1811,7 @@ module tb_cmd;
     pulse_events(2);
     @(negedge clk_i);
     hold_cycles = 0;
-    hold_event  = 1'b1;
+    hold_event = 1'b1;
     ing_evt.clip[1] = 1'b1;
     cmd_run(cmd_desc_stats(ResultBase + 32'h100, 1'b1), GDB_ST_OK, detail, 0, "stats clear");
     @(negedge clk_i);
@@ -1760,11 +1821,10 @@ module tb_cmd;
     @(negedge clk_i);
     u_drv.peek(GDB_REG_COUNTER + 12'd4, after);
     data = u_mem.read32(ResultBase + 32'h100 + 32'd4);
-    check(data != 0 && after != 0, $sformatf("event both sides of the snapshot: %0d, %0d", data,
-                                             after));
-    check(data + after == hold_cycles,
-          $sformatf("held event: %0d in the block + %0d after = %0d cycles", data, after,
-                    hold_cycles));
+    check(data != 0 && after != 0, $sformatf(
+          "event both sides of the snapshot: %0d, %0d", data, after));
+    check(data + after == hold_cycles, $sformatf(
+          "held event: %0d in the block + %0d after = %0d cycles", data, after, hold_cycles));
     cnt_m[1] = data;
     check(stats_block_matches(ResultBase + 32'h100, "stats clear"), "stats clear block");
     cnt_m[1] = after;
@@ -1778,7 +1838,7 @@ module tb_cmd;
     cnt_m[1] = after;
     @(negedge clk_i);
     hold_cycles = 0;
-    hold_event  = 1'b1;
+    hold_event = 1'b1;
     ing_evt.clip[1] = 1'b1;
     u_drv.write_check(GDB_REG_IRQ_STATUS, 32'h7FF);
     u_mem.set_error_range(ResultBase + 32'h300, ResultBase + 32'h3C0, 1'b0, 1'b1, 2'b11);
@@ -1800,7 +1860,7 @@ module tb_cmd;
     release u_dut.u_cnt.count_q[3];
     reg_expect(GDB_REG_COUNTER + 12'd12, 32'hFFFF_FFF0, '1, "counter 3 preset near the top");
     hold_cycles = 0;
-    hold_event  = 1'b1;
+    hold_event = 1'b1;
     ing_evt.clip[3] = 1'b1;
     u_mem.set_error_range(ResultBase + 32'h300, ResultBase + 32'h3C0, 1'b0, 1'b1, 2'b10);
     cmd_run(cmd_desc_stats(ResultBase + 32'h300, 1'b1), GDB_ST_BUS_ERROR, detail, 0,
@@ -1836,11 +1896,22 @@ module tb_cmd;
     force u_dut.scrub_evt = '{sec: 6'd5, ded: 6'd0};
     @(negedge clk_i);
     force u_dut.scrub_evt = '{sec: 6'd63, ded: 6'd2};
-    force u_dut.scrub_log = '{valid: 1'b1, kind: ScrubShadow, bank: 1'b1, slot: 12'd2047,
-                              elem: 4'd0};
+    force u_dut.scrub_log = '{
+            valid: 1'b1,
+            kind: ScrubShadow,
+            bank: 1'b1,
+            slot: 12'd2047,
+            elem: 4'd0
+        };
     @(negedge clk_i);
     force u_dut.scrub_evt = '{sec: 6'd0, ded: 6'd1};
-    force u_dut.scrub_log = '{valid: 1'b1, kind: ScrubWgt, bank: 1'b0, slot: 12'd5, elem: 4'd7};
+    force u_dut.scrub_log = '{
+            valid: 1'b1,
+            kind: ScrubWgt,
+            bank: 1'b0,
+            slot: 12'd5,
+            elem: 4'd7
+        };
     @(negedge clk_i);
     release u_dut.scrub_evt;
     release u_dut.scrub_log;
@@ -1904,8 +1975,8 @@ module tb_cmd;
     foreach (index[n]) begin
       cmd_wait(index[n], status, detail);
       if (n > 0) refused_m++;
-      check(status == ((n == 0) ? GDB_ST_OK : GDB_ST_BAD_OPCODE),
-            $sformatf("descriptor %0d after RING_PROD moved back: %h", n, status));
+      check(status == ((n == 0) ? GDB_ST_OK : GDB_ST_BAD_OPCODE), $sformatf(
+            "descriptor %0d after RING_PROD moved back: %h", n, status));
     end
 
     // Write-back error in a stream of posted status words
@@ -1917,8 +1988,8 @@ module tb_cmd;
     cmd_kick();
     foreach (index[n]) begin
       cmd_wait(index[n], status, detail);
-      check(status == ((n == 1) ? GDB_ST_PENDING : GDB_ST_OK),
-            $sformatf("posted write-back %0d: %h", n, status));
+      check(status == ((n == 1) ? GDB_ST_PENDING : GDB_ST_OK), $sformatf(
+            "posted write-back %0d: %h", n, status));
     end
     u_mem.clear_errors();
     reg_expect(GDB_REG_RING_ERR_ADDR, addr, '1, "RING_ERR_ADDR posted write-back");
@@ -1934,8 +2005,8 @@ module tb_cmd;
     cmd_kick();
     foreach (index[n]) begin
       cmd_wait(index[n], status, detail);
-      check(status == ((n == 2) ? GDB_ST_RING_ERROR : GDB_ST_OK),
-            $sformatf("fetch error in a burst, descriptor %0d: %h", n, status));
+      check(status == ((n == 2) ? GDB_ST_RING_ERROR : GDB_ST_OK), $sformatf(
+            "fetch error in a burst, descriptor %0d: %h", n, status));
     end
     u_mem.clear_errors();
     reg_expect(GDB_REG_RING_ERR_ADDR, addr, '1, "RING_ERR_ADDR fetch in a burst");
@@ -1972,8 +2043,7 @@ module tb_cmd;
     bank = !active_m;
     for (int s = 0; s < NumSlots; s++) begin
       exp_status.push_back(model_map(bank, s, s % 256, s % NumTraffic, 16'h100 + s, 1'b1));
-      index.push_back(cmd_place(cmd_desc_map(bank, s, s % 256, s % NumTraffic, 16'h100 + s,
-                                             1'b1)));
+      index.push_back(cmd_place(cmd_desc_map(bank, s, s % 256, s % NumTraffic, 16'h100 + s, 1'b1)));
     end
     exp_status.push_back(GDB_ST_OK);
     index.push_back(cmd_place(cmd_desc_commit(bank, 32'd900)));
@@ -1987,15 +2057,15 @@ module tb_cmd;
       waited++;
     end
     finish = cycle;
-    $display("[tb_cmd] full remap: %0d maps and a commit in %0d cycles at %0d/%0d cycles read/write latency (limit %0d)",
-             NumSlots, finish - start, u_mem.rd_latency, u_mem.wr_latency, FrameCycles);
+    $display(
+        "[tb_cmd] full remap: %0d maps and a commit in %0d cycles at %0d/%0d cycles read/write latency (limit %0d)",
+        NumSlots, finish - start, u_mem.rd_latency, u_mem.wr_latency, FrameCycles);
     check(finish - start < FrameCycles, "full remap and commit within one frame");
 
     foreach (index[n]) begin
       cmd_wait(index[n], status, detail);
       if (status != exp_status[n]) begin
-        check(1'b0, $sformatf("remap descriptor %0d: %h, expected %h", n, status,
-                              exp_status[n]));
+        check(1'b0, $sformatf("remap descriptor %0d: %h, expected %h", n, status, exp_status[n]));
       end
       if (exp_status[n] != GDB_ST_OK) refused_m++;
     end
@@ -2009,6 +2079,445 @@ module tb_cmd;
   endtask
 
   // ---------------------------------------------------------------------------
+  // gdb_covar stand-in and cov rules
+  // ---------------------------------------------------------------------------
+  localparam logic [7:0] CovOpcode = 8'h08;
+  localparam logic [7:0] CovStBusy = 8'h14;
+  localparam logic [7:0] CovStMapMismatch = 8'h12;
+  localparam logic [7:0] CovStAborted = 8'h11;
+  localparam logic [AxiIdW-1:0] CovAwId = AxiIdW'(3);
+  localparam int unsigned CovBurstMax = 16;
+  localparam int unsigned PageSize = 4096;
+
+  gdb_cov_cmd_t cov_seen[$];
+
+  // COV_BUSY from the cycle after a start, as gdb_covar shows it
+  always @(posedge clk_i) begin
+    if (rst_ni && cov_start) begin
+      cov_seen.push_back(cov_cmd);
+      cov_stat.busy <= 1'b1;
+    end
+  end
+
+  // Every unit's ENABLED copy follows ENABLED in the same cycle
+  int unsigned enable_mismatches = 0;
+  always @(posedge clk_i) begin
+    if (rst_ni && enable_copies !== {NumEnableCopies{cfg.enable}}) enable_mismatches++;
+  end
+
+  // Entry beats taken, and the write responses of AWID 3 seen when each
+  // header address is accepted
+  int unsigned        cov_taken = 0;
+  logic        [31:0] cov_header_addr = '1;
+  int                 cov_header_b = -1;
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      if (cov_entry_valid && cov_entry_ready) cov_taken++;
+      if (m_axi_awvalid && m_axi_awready && m_axi_awid == CovAwId &&
+          m_axi_awaddr == cov_header_addr) begin
+        cov_header_b = int'(b_count[3]);
+      end
+    end
+  end
+
+  function automatic int unsigned cov_pairs_of(input int unsigned slots);
+    return slots * (slots + 1) / 2;
+  endfunction
+
+  function automatic gdb_desc_t cov_desc(input int unsigned first, input int unsigned last,
+                                         input int unsigned frames, input logic [31:0] addr);
+    gdb_desc_t d = '0;
+    d[0] = 32'(CovOpcode);
+    d[1] = first;
+    d[2] = last;
+    d[3] = frames;
+    d[4] = addr;
+    return d;
+  endfunction
+
+  // Outcome of a cov descriptor by the field rules, in their order
+  function automatic logic [7:0] cov_expect(input gdb_desc_t d, input bit busy);
+    int first = int'(d[1][11:0]);
+    int last = int'(d[2][11:0]);
+    int slots = last - first + 1;
+    longint unsigned offset = longint'(d[4]) % PageSize;
+    if (d[0][31:8] != 0 || d[1][31:12] != 0 || d[2][31:12] != 0 || d[3][31:8] != 0 ||
+        d[5] != 0 || d[6] != 0) begin
+      return GDB_ST_BAD_FIELD;
+    end
+    if (slots < 2 || slots > 16) return GDB_ST_BAD_FIELD;
+    if (last > int'(NumSlots) - 1) return GDB_ST_BAD_FIELD;
+    if (d[3][7:0] == 0) return GDB_ST_BAD_FIELD;
+    if (d[4][3:0] != 0) return GDB_ST_BAD_FIELD;
+    if (offset + 16 * (1 + cov_pairs_of(slots)) > PageSize) return GDB_ST_BAD_FIELD;
+    if (busy) return CovStBusy;
+    return GDB_ST_OK;
+  endfunction
+
+  task automatic cov_refuse(input gdb_desc_t d, input logic [7:0] status, input string what);
+    check(cov_expect(d, cov_stat.busy) == status, $sformatf(
+          "%s: rule table gives %h", what, cov_expect(d, cov_stat.busy)));
+    refuse(d, status, what);
+  endtask
+
+  // Accepted cov: status OK, one start with the descriptor's fields, COV_BUSY
+  task automatic cov_accept(input int unsigned first, input int unsigned slots,
+                            input int unsigned frames, input logic [31:0] addr, input string what);
+    gdb_desc_t d = cov_desc(first, first + slots - 1, frames, addr);
+    logic [15:0] detail;
+    check(cov_expect(d, cov_stat.busy) == GDB_ST_OK, $sformatf("%s: rule table accepts", what));
+    cmd_run(d, GDB_ST_OK, detail, 0, what);
+    check(cov_seen.size() == 1, $sformatf("%s: one start, %0d seen", what, cov_seen.size()));
+    if (cov_seen.size() != 0) begin
+      gdb_cov_cmd_t c = cov_seen.pop_front();
+      check(
+          int'(c.first_slot) == first && int'(c.slots) == slots && int'(c.frames) == frames &&
+            c.addr == addr,
+          $sformatf("%s: start fields %0d %0d %0d %h", what, c.first_slot, c.slots, c.frames, c.addr
+          ));
+    end
+    cov_seen.delete();
+    reg_expect(RegCovStatus, {23'b0, 1'b1, 8'(cov_stat.status)}, '1, {what, " COV_STATUS busy"});
+  endtask
+
+  // Entry stream as gdb_covar sends it, in order, with random gaps
+  int unsigned cov_gap_pct = 0;
+  bit          cov_irq_check = 1'b0;
+
+  task automatic cov_stream(input gdb_cov_entry_t entries[$]);
+    int unsigned k = 0;
+    bit          fire = 1'b0;
+    while (k < entries.size()) begin
+      @(negedge clk_i);
+      if (fire) begin
+        k++;
+        cov_entry_valid = 1'b0;
+      end
+      if (!cov_entry_valid && k < entries.size() && $urandom_range(99) >= cov_gap_pct) begin
+        cov_entry_valid = 1'b1;
+        cov_entry       = entries[k];
+      end
+      fire = cov_entry_valid && cov_entry_ready;
+    end
+    cov_entry_valid = 1'b0;
+  endtask
+
+  function automatic gdb_cov_header_t cov_header(input int unsigned first, input int unsigned slots,
+                                                 input logic [7:0] status);
+    gdb_cov_header_t h = '0;
+    h.status       = gdb_status_e'(status);
+    h.bank_changed = 1'(slots);
+    h.slots        = 8'(slots);
+    h.first_slot   = 16'(first);
+    h.first_frame  = CascFrameW'($urandom());
+    h.samples      = $urandom();
+    h.degraded     = $urandom();
+    return h;
+  endfunction
+
+  // One result block through gdb_cmd: request and header held until the
+  // header's response, then COV_STATUS and COV_DONE as gdb_covar raises them
+  task automatic cov_write(input int unsigned slots, input logic [31:0] addr,
+                           input gdb_cov_header_t header, output bit err,
+                           output gdb_cov_entry_t entries[$]);
+    int unsigned pairs = cov_pairs_of(slots);
+    int unsigned waited = 0;
+    entries.delete();
+    for (int unsigned k = 0; k < pairs; k++) begin
+      gdb_cov_entry_t e;
+      e.re = {$urandom(), $urandom()};
+      e.im = {$urandom(), $urandom()};
+      entries.push_back(e);
+    end
+    cov_taken       = 0;
+    cov_header_addr = addr;
+    cov_header_b    = -1;
+    @(negedge clk_i);
+    cov_wr = '{valid: 1'b1, addr: addr, entries: (CovPairW + 1)'(pairs), header: header};
+    fork
+      cov_stream(entries);
+    join_none
+    do begin
+      @(negedge clk_i);
+      waited++;
+    end while (!cov_wr_done && waited < 20000);
+    check(cov_wr_done, "cov block write response");
+    err = cov_wr_err;
+    cov_wr.valid = 1'b0;
+    cov_stat = '{busy: 1'b0, status: err ? StBusError : header.status};
+    cov_done = 1'b1;
+    @(negedge clk_i);
+    cov_done = 1'b0;
+    check(!cov_wr_done, "one cov write response pulse");
+    check(cov_taken == pairs, $sformatf("cov entry beats taken: %0d of %0d", cov_taken, pairs));
+  endtask
+
+  // Bursts of a block by the burst rules: entry bursts of 16 beats in order
+  // after the header beat, the remainder last, then the header alone
+  task automatic cov_bursts_expect(input int unsigned slots, input logic [31:0] addr,
+                                   input int unsigned aw_mark, input int unsigned b_mark,
+                                   input string what);
+    int unsigned pairs = cov_pairs_of(slots);
+    int unsigned bursts = (pairs + CovBurstMax - 1) / CovBurstMax;
+    burst_rec_t seen[$];
+    for (int unsigned n = aw_mark; n < aw_log.size(); n++) begin
+      if (aw_log[n].id == CovAwId) seen.push_back(aw_log[n]);
+    end
+    check(seen.size() == bursts + 1, $sformatf(
+          "%s: %0d cov bursts, expected %0d", what, seen.size(), bursts + 1));
+    for (int unsigned b = 0; b < bursts && b < seen.size(); b++) begin
+      int unsigned beats = (pairs - CovBurstMax * b > CovBurstMax) ? CovBurstMax :
+                           pairs - CovBurstMax * b;
+      check(seen[b].addr == addr + 32'(16 + 256 * b) && seen[b].beats == beats, $sformatf(
+            "%s: entry burst %0d at %h of %0d beats, expected %h of %0d",
+            what,
+            b,
+            seen[b].addr,
+            seen[b].beats,
+            addr + 32'(16 + 256 * b),
+            beats
+            ));
+    end
+    if (seen.size() == bursts + 1) begin
+      check(seen[bursts].addr == addr && seen[bursts].beats == 1, $sformatf(
+            "%s: header burst at %h of %0d beats", what, seen[bursts].addr, seen[bursts].beats));
+    end
+    check(cov_header_b == int'(b_mark + bursts), $sformatf(
+          "%s: header sent after %0d entry responses, expected %0d",
+          what,
+          cov_header_b - int'(b_mark),
+          bursts
+          ));
+  endtask
+
+  function automatic bit cov_block_in_memory(input logic [31:0] addr, input gdb_cov_header_t header,
+                                             input gdb_cov_entry_t entries[$]);
+    bit ok = (u_mem.read_beat(addr) == AxiDataW'(header));
+    foreach (entries[k]) begin
+      if (u_mem.read_beat(addr + 32'(16 * (k + 1))) != AxiDataW'(entries[k])) ok = 1'b0;
+    end
+    return ok;
+  endfunction
+
+  // A full cov: acceptance, block, outcome, COV_DONE
+  task automatic cov_run(input int unsigned first, input int unsigned slots,
+                         input int unsigned frames, input logic [31:0] addr,
+                         input logic [7:0] status, input string what);
+    gdb_cov_header_t header = cov_header(first, slots, status);
+    gdb_cov_entry_t entries[$];
+    int unsigned aw_mark, b_mark;
+    logic [31:0] data;
+    bit          err;
+    cov_accept(first, slots, frames, addr, what);
+    cov_refuse(cov_desc(0, 1, 1, ResultBase), CovStBusy, {what, " then cov while busy"});
+    check(cov_seen.size() == 0, {what, ": no start while busy"});
+    aw_mark = aw_log.size();
+    b_mark  = b_count[3];
+    cov_write(slots, addr, header, err, entries);
+    check(!err, {what, ": block written without error"});
+    cov_bursts_expect(slots, addr, aw_mark, b_mark, what);
+    check(cov_block_in_memory(addr, header, entries), {what, ": block in memory"});
+    reg_expect(RegCovStatus, 32'(status), '1, {what, " COV_STATUS outcome"});
+    u_drv.peek(GDB_REG_IRQ_STATUS, data);
+    check(data[IrqCovDone], {what, ": COV_DONE"});
+    if (cov_irq_check) check(irq, {what, ": IRQ from COV_DONE"});
+    u_drv.write_check(GDB_REG_IRQ_STATUS, 32'(1) << IrqCovDone);
+    u_drv.peek(GDB_REG_IRQ_STATUS, data);
+    check(!data[IrqCovDone], {what, ": COV_DONE cleared"});
+  endtask
+
+  // A cov whose block gets an error response on the beats in [lo, hi)
+  task automatic cov_error_run(input int unsigned slots, input logic [31:0] addr,
+                               input logic [31:0] lo, input logic [31:0] hi, input logic [1:0] resp,
+                               input string what);
+    gdb_cov_header_t header = cov_header(0, slots, GDB_ST_OK);
+    gdb_cov_entry_t entries[$];
+    int unsigned aw_mark, b_mark;
+    bit err;
+    cov_accept(0, slots, 1, addr, what);
+    aw_mark = aw_log.size();
+    b_mark  = b_count[3];
+    u_mem.set_error_range(lo, hi, 1'b0, 1'b1, resp);
+    cov_write(slots, addr, header, err, entries);
+    u_mem.clear_errors();
+    check(err, {what, ": bus error reported with the header's response"});
+    cov_bursts_expect(slots, addr, aw_mark, b_mark, what);
+    reg_expect(RegCovStatus, 32'(GDB_ST_BUS_ERROR), '1, {what, " COV_STATUS bus error"});
+    u_drv.write_check(GDB_REG_IRQ_STATUS, 32'(1) << IrqCovDone);
+  endtask
+
+  localparam logic [31:0] CovBase = ResultBase + 32'h0001_0000;
+  localparam int unsigned LastSlot = NumSlots - 1;
+
+  task automatic test_cov();
+    gdb_desc_t              d;
+    gdb_cov_header_t        header;
+    gdb_cov_entry_t         entries       [$];
+    gdb_mon_block_t         mon_block_exp;
+    logic            [15:0] detail;
+    logic            [31:0] irq_enable;
+    int unsigned aw_mark, b_mark, first_cov, last_cov, others;
+    bit err_cov, err_mon;
+
+    u_drv.write_check(GDB_REG_IRQ_STATUS, 32'h3FFF);
+    cov_stat = '0;
+    cov_seen.delete();
+    reg_expect(RegCovStatus, 32'h0, '1, "COV_STATUS after reset");
+
+    // Reserved and unused bits
+    d = cov_desc(0, 1, 1, CovBase);
+    d[0][8] = 1'b1;
+    cov_refuse(d, GDB_ST_BAD_FIELD, "cov word 0 reserved bit");
+    d = cov_desc(0, 1, 1, CovBase);
+    d[1][12] = 1'b1;
+    cov_refuse(d, GDB_ST_BAD_FIELD, "cov first slot word bits");
+    d = cov_desc(0, 1, 1, CovBase);
+    d[2][31] = 1'b1;
+    cov_refuse(d, GDB_ST_BAD_FIELD, "cov last slot word bits");
+    d = cov_desc(0, 1, 1, CovBase);
+    d[3][8] = 1'b1;
+    cov_refuse(d, GDB_ST_BAD_FIELD, "cov frames word bits");
+    d = cov_desc(0, 1, 1, CovBase);
+    d[5] = 32'h1;
+    cov_refuse(d, GDB_ST_BAD_FIELD, "cov word 5");
+    d = cov_desc(0, 1, 1, CovBase);
+    d[6] = 32'h8000_0000;
+    cov_refuse(d, GDB_ST_BAD_FIELD, "cov word 6");
+
+    // Slot count, last slot, frames, address and page
+    cov_refuse(cov_desc(10, 10, 1, CovBase), GDB_ST_BAD_FIELD, "cov J = 1");
+    cov_refuse(cov_desc(20, 10, 1, CovBase), GDB_ST_BAD_FIELD, "cov last below first");
+    cov_refuse(cov_desc(0, 16, 1, CovBase), GDB_ST_BAD_FIELD, "cov J = 17");
+    cov_refuse(cov_desc(3, 2000, 1, CovBase), GDB_ST_BAD_FIELD, "cov J far above 16");
+    cov_refuse(cov_desc(LastSlot - 3, LastSlot + 1, 1, CovBase), GDB_ST_BAD_FIELD,
+               "cov last slot past the end");
+    cov_refuse(cov_desc(12'hFF0, 12'hFFF, 1, CovBase), GDB_ST_BAD_FIELD, "cov J = 16 past the end");
+    cov_refuse(cov_desc(0, 1, 0, CovBase), GDB_ST_BAD_FIELD, "cov zero frames");
+    cov_refuse(cov_desc(0, 1, 1, CovBase + 32'h8), GDB_ST_BAD_FIELD, "cov unaligned result");
+    cov_refuse(cov_desc(0, 1, 1, CovBase + 32'h4), GDB_ST_BAD_FIELD, "cov result off by 4");
+    cov_refuse(cov_desc(0, 15, 1, CovBase + 32'h780), GDB_ST_BAD_FIELD, "cov J = 16 over 4 kB");
+    cov_refuse(cov_desc(5, 6, 1, CovBase + 32'hFD0), GDB_ST_BAD_FIELD, "cov J = 2 over 4 kB");
+    cov_refuse(cov_desc(0, 5, 1, CovBase + 32'hEB0), GDB_ST_BAD_FIELD, "cov J = 6 over 4 kB");
+    check(cov_seen.size() == 0, "no cov start on a refusal");
+
+    // J = 2, 6 and 16: bursts, block, outcome, each at the end of its page
+    u_drv.peek(GDB_REG_IRQ_ENABLE, irq_enable);
+    u_drv.write_check(GDB_REG_IRQ_ENABLE, 32'(1) << IrqCovDone);
+    u_mem.set_backpressure(70);
+    cov_gap_pct   = 30;
+    cov_irq_check = 1'b1;
+    cov_run(LastSlot - 1, 2, 1, CovBase + 32'hFC0, GDB_ST_OK, "cov J = 2");
+    cov_irq_check = 1'b0;
+    repeat (2) @(negedge clk_i);
+    check(!irq, "IRQ low once COV_DONE is cleared");
+    u_mem.set_backpressure(100);
+    cov_gap_pct = 0;
+    cov_run(100, 6, 255, CovBase + 32'h1EA0, CovStMapMismatch, "cov J = 6");
+    u_mem.set_backpressure(50);
+    cov_gap_pct = 50;
+    cov_run(LastSlot - 15, 16, 7, CovBase + 32'h2770, CovStAborted, "cov J = 16");
+    u_drv.write_check(GDB_REG_IRQ_ENABLE, irq_enable);
+
+    // Back to back in the ring: the second sees the first busy
+    begin
+      int unsigned i_first, i_second;
+      logic [7:0] status;
+      i_first  = cmd_place(cov_desc(0, 3, 1, CovBase + 32'h3000));
+      i_second = cmd_place(cov_desc(0, 3, 1, CovBase + 32'h3400));
+      cmd_kick();
+      cmd_wait(i_first, status, detail);
+      check(status == GDB_ST_OK, $sformatf("first of two covs: %h", status));
+      cmd_wait(i_second, status, detail);
+      check(status == CovStBusy, $sformatf("second of two covs: %h", status));
+      refused_m++;
+      check(cov_seen.size() == 1, $sformatf("one start for two covs, %0d seen", cov_seen.size()));
+      cov_seen.delete();
+      header = cov_header(0, 4, GDB_ST_OK);
+      cov_write(4, CovBase + 32'h3000, header, err_cov, entries);
+      check(!err_cov && cov_block_in_memory(CovBase + 32'h3000, header, entries),
+            "cov J = 4 after a refused second cov");
+      u_drv.write_check(GDB_REG_IRQ_STATUS, 32'(1) << IrqCovDone);
+    end
+
+    // mon and cov run independently
+    cov_accept(200, 8, 3, CovBase + 32'h4000, "cov beside a mon");
+    cmd_run(cmd_desc_mon(200, 1, 1, ResultBase + 32'h500), GDB_ST_OK, detail, 0,
+            "mon while a cov is busy");
+    check(mon_seen.size() == 1, "mon start while a cov is busy");
+    mon_seen.delete();
+    header = cov_header(200, 8, GDB_ST_OK);
+    cov_write(8, CovBase + 32'h4000, header, err_cov, entries);
+    check(!err_cov && cov_block_in_memory(CovBase + 32'h4000, header, entries),
+          "cov J = 8 beside a mon");
+    mon_finish(GDB_ST_OK);
+    u_drv.write_check(GDB_REG_IRQ_STATUS, 32'h3FFF);
+
+    // Bus errors: an entry burst, the header, DECERR on the first burst
+    u_mem.set_backpressure(70);
+    cov_gap_pct = 20;
+    cov_error_run(6, CovBase + 32'h5000, CovBase + 32'h5110, CovBase + 32'h5160, 2'b10,
+                  "cov SLVERR on the second entry burst");
+    cov_error_run(6, CovBase + 32'h5400, CovBase + 32'h5400, CovBase + 32'h5410, 2'b10,
+                  "cov SLVERR on the header");
+    cov_error_run(16, CovBase + 32'h6000, CovBase + 32'h6010, CovBase + 32'h6020, 2'b11,
+                  "cov DECERR on the first entry burst");
+
+    // A cov block, a mon block and a stats block on the write channels at once
+    u_drv.write_check(GDB_REG_CTRL, 32'h4);
+    cnt_model_clear();
+    refused_m = 0;
+    for (int w = 0; w < StatsBlockBeats * 4; w++) begin
+      u_mem.write32(ResultBase + 32'h700 + 32'(4 * w), 32'hDEAD_BEEF);
+    end
+    cov_accept(16, 16, 1, CovBase + 32'h7000, "cov beside a mon and a stats");
+    header = cov_header(16, 16, GDB_ST_OK);
+    mon_block_exp = random_block();
+    cov_gap_pct = 60;
+    aw_mark = aw_log.size();
+    b_mark = b_count[3];
+    fork
+      cov_write(16, CovBase + 32'h7000, header, err_cov, entries);
+      begin
+        repeat (40) @(negedge clk_i);
+        mon_write(mon_block_exp, ResultBase + 32'h600, err_mon);
+      end
+      begin
+        repeat (10) @(negedge clk_i);
+        cmd_run(cmd_desc_stats(ResultBase + 32'h700, 1'b0), GDB_ST_OK, detail, 0,
+                "stats beside a cov");
+      end
+    join
+    check(!err_cov && cov_block_in_memory(CovBase + 32'h7000, header, entries),
+          "cov block beside a mon and a stats");
+    check(!err_mon && block_in_memory(mon_block_exp, ResultBase + 32'h600),
+          "mon block beside a cov");
+    check(stats_block_matches(ResultBase + 32'h700, "stats beside a cov"),
+          "stats block beside a cov");
+    cov_bursts_expect(16, CovBase + 32'h7000, aw_mark, b_mark, "cov beside a mon and a stats");
+    first_cov = aw_log.size();
+    last_cov  = 0;
+    others    = 0;
+    for (int unsigned n = aw_mark; n < aw_log.size(); n++) begin
+      if (aw_log[n].id == CovAwId) begin
+        if (n < first_cov) first_cov = n;
+        last_cov = n;
+      end
+    end
+    for (int unsigned n = first_cov; n < last_cov; n++) begin
+      if (aw_log[n].id != CovAwId) others++;
+    end
+    check(others != 0, "other bursts granted between two cov bursts");
+    $display("[tb_cmd] cov beside a mon and a stats: %0d other bursts between cov bursts", others);
+    u_mem.set_backpressure(70);
+    cov_gap_pct = 0;
+    u_drv.write_check(GDB_REG_IRQ_STATUS, 32'h3FFF);
+
+    check(enable_mismatches == 0, $sformatf(
+          "ENABLED copies differ from ENABLED in %0d cycles", enable_mismatches));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -2016,6 +2525,8 @@ module tb_cmd;
     u_mem.set_backpressure(70);
     u_mem.rd_latency = 200;
     u_mem.wr_latency = 30;
+    // AWID 3 carries the cov bursts
+    u_mem.aw_id_mask = 16'h000F;
 
     do_reset(1'b1);
     test_registers();
@@ -2041,13 +2552,14 @@ module tb_cmd;
     test_remap_time();
     test_counters();
     test_cal();
+    test_cov();
     test_reset_mid_command();
 
     repeat (50) @(negedge clk_i);
     errors += u_drv.errors + cmd_lib_errors + u_mem.protocol_errors;
     check(exp_q.size() == 0, "no table write left over");
-    $display("[tb_cmd] %0d checks, %0d table writes, %0d read bursts, %0d write bursts",
-             checks, tbl_total, u_mem.rd_bursts, u_mem.wr_bursts);
+    $display("[tb_cmd] %0d checks, %0d table writes, %0d read bursts, %0d write bursts", checks,
+             tbl_total, u_mem.rd_bursts, u_mem.wr_bursts);
     if (errors == 0) begin
       $display("1 passed, 0 failed");
     end else begin

@@ -77,6 +77,8 @@ FIELDS = (
     ("CAL_STATUS", 8, 8, "GDB_CAL_STATUS_PENDING", "bit"),
     ("CAL_STATUS", 9, 9, "GDB_CAL_STATUS_ACTIVE_SET", "bit"),
     ("CAL_STATUS", 10, 10, "GDB_CAL_STATUS_IN_FLIGHT", "bit"),
+    ("COV_STATUS", 7, 0, "GDB_COV_STATUS_CODE", "get"),
+    ("COV_STATUS", 8, 8, "GDB_COV_STATUS_BUSY", "bit"),
     ("ELEM_FDELAY", 8, 0, "GDB_ELEM_FDELAY_MASK", "mask"),
     ("ELEM_FDELAY", 8, 0, "GDB_ELEM_FDELAY", "put"),
     ("ELEM_FDELAY", 8, 0, "GDB_ELEM_FDELAY", "range"),
@@ -329,6 +331,63 @@ def main():
                     check(f"{flags[0]} == (1u << {bit})", f"{block} block {flags[0]}")
             elif content != "zero":
                 sys.exit(f"check_regs: no member of {struct} for '{content}'")
+
+    # cov result block: a header beat and J (J + 1) / 2 entry beats
+    title = next(line for line in doc.splitlines()
+                 if line.startswith(".. list-table:: cov result block"))[len(".. list-table:: "):]
+    most = read_prose(title.replace(",", ""), r"at most (\d+)\)")[0]
+    if not re.search(r"16 \(1 \+ J \(J \+ 1\) / 2\) bytes", title):
+        sys.exit("check_regs: cov block size formula not found")
+    low, high = read_prose(doc, r"``J`` must be (\d+) to (\d+)")
+    frames = read_prose(doc, r"``N`` must be 1 to (\d+)")[0]
+    beats = read_prose(doc, r"AWID 3 as bursts of at most\s+(\d+)\s+beats")[0]
+    check(f"GDB_COV_MIN_SLOTS == {low}u && GDB_COV_MAX_SLOTS == {high}u", "cov slots")
+    check(f"GDB_COV_MAX_FRAMES == {frames}u", "cov frames")
+    check(f"GDB_COV_BURST_BEATS == {beats}u", "cov burst")
+    check(f"GDB_COV_MAX_PAIRS == {high * (high + 1) // 2}u", "cov pairs")
+    check(f"GDB_COV_BLOCK_MAX_BYTES == {most}u && GDB_COV_BLOCK_BYTES({high}u) == {most}u",
+          "cov block size")
+    for slots in range(low, high + 1):
+        pairs = slots * (slots + 1) // 2
+        check(f"GDB_COV_PAIRS({slots}u) == {pairs}u && "
+              f"GDB_COV_BLOCK_BYTES({slots}u) == {16 * (1 + pairs)}u", f"cov block J {slots}")
+    body = re.search(r"typedef struct {([^}]*)} gdb_cov_header_t;", header)
+    members = re.findall(r"(\w+)(?:\[[^]]*\])?;", body.group(1) if body else "")
+    check("sizeof(gdb_cov_header_t) == 16u && sizeof(gdb_cov_entry_t) == 16u", "cov beats")
+    for place, content in read_table(doc, title):
+        entry = re.fullmatch(r"``16 \(k \+ 1\)( \+ 8)?`` to ``16 \(k \+ 1\) \+ (\d+)``", place)
+        if entry:
+            part = content.split()[0]
+            start = 8 if entry.group(1) else 0
+            length = int(entry.group(2)) - start + 1
+            check(f"offsetof(gdb_cov_entry_t, {part}) == {start}u && "
+                  f"sizeof(((gdb_cov_entry_t *)0)->{part}) == {length}u", f"cov entry {part}")
+            for k in (0, 1, 135):
+                check(f"GDB_COV_ENTRY_OFFSET({k}u) == {16 * (k + 1)}u", f"cov entry {k} offset")
+            continue
+        limits = [int(number) for number in re.findall(r"\d+", place)]
+        start, length = limits[0], limits[-1] - limits[0] + 1
+        # The J byte holds the slot count
+        named = ["slots"] if content == "``J``" else [
+            member for member in members
+            if re.search(rf"\b({member}|{member.replace('_', ' ')})\b", content)]
+        if len(named) == 1:
+            check(f"offsetof(gdb_cov_header_t, {named[0]}) == {start}u && "
+                  f"sizeof(((gdb_cov_header_t *)0)->{named[0]}) == {length}u",
+                  f"cov header {named[0]}")
+        elif content.startswith("["):
+            for bit, _lo, description in split_fields(content):
+                flags = [flag for flag in re.findall(r"#define (GDB_COV_FLAG_\w+)", header)
+                         if flag.split("_FLAG_")[1].lower().replace("_", " ") in description]
+                if len(flags) != 1:
+                    sys.exit(f"check_regs: no flag macro for cov block '{content}'")
+                check(f"{flags[0]} == (1u << {bit})", f"cov block {flags[0]}")
+        else:
+            sys.exit(f"check_regs: no member of gdb_cov_header_t for '{content}'")
+    zero = re.search(r"Byte (\d+) of the cov header is zero", doc)
+    if not zero:
+        sys.exit("check_regs: the zero byte of the cov header is not found")
+    check(f"offsetof(gdb_cov_header_t, pad0) == {zero.group(1)}u", "cov header zero byte")
 
     # Names of the header that no check reaches
     defined = set(re.findall(r"#define (GDB_\w+)", header))
