@@ -9,7 +9,7 @@
 PNR_DEFINES   ?= GDB_REDUCED
 PNR_UNITS     ?= $(PNR_PIECES_gdb_cmd) gdb_csc gdb_sw gdb_mon gdb_ctrn gdb_ingress gdb_fft_a \
                  gdb_pfb_a $(PNR_PIECES_gdb_pfb_s) $(PNR_PIECES_gdb_bfm) $(PNR_PIECES_gdb_fft_s) \
-                 gdb_fdly
+                 gdb_fdly gdb_covar
 PNR_MAX_CELLS ?= 40000
 PNR_JOBS      ?= 2
 PNR_CORES     ?= 3

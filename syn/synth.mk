@@ -59,3 +59,4 @@ endef
 
 # The monitor unit goes by its folder name, like its unit test
 synth-mon: synth-gdb_mon ;
+synth-covar: synth-gdb_covar ;

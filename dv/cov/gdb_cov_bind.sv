@@ -167,3 +167,18 @@ bind gdb_mon gdb_cov_mon u_cov_mon (
     .done_i  (done_q),
     .status_i(status_q)
 );
+
+bind gdb_covar gdb_cov_covar u_cov_covar (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .done_i         (done_q),
+    .status_i       (status_q),
+    .slots_i        (slots_q),
+    .odd_i          (odd_q),
+    .samples_zero_i (samples_q == '0),
+    .bank_changed_i (bank_changed_q),
+    .cal_changed_i  (cal_changed_q),
+    .degraded_beat_i(named && beat_i.tag.degraded),
+    .entry_stall_i  (entry_valid_o && !entry_ready_i),
+    .abort_in_run_i (abort && seq_busy)
+);

@@ -44,6 +44,8 @@ LINT_SRC_ingress := $(LINT_TB_RTL) -f $(GDB_ROOT)/rtl/ingress/ingress.f \
 LINT_TOP_ingress := tb_gdb_ingress
 LINT_SRC_mon     := $(LINT_TB_RTL) -f $(GDB_ROOT)/rtl/mon/mon.f $(LINT_TB_UNIT)/mon/tb_gdb_mon.sv
 LINT_TOP_mon     := tb_gdb_mon
+LINT_SRC_covar   := $(LINT_TB_RTL) -f $(GDB_ROOT)/rtl/covar/covar.f $(LINT_TB_UNIT)/covar/tb_gdb_covar.sv
+LINT_TOP_covar   := tb_gdb_covar
 LINT_SRC_pfb_a   := $(LINT_TB_RTL) -f $(GDB_ROOT)/rtl/pfb_a/pfb_a.f $(LINT_TB_UNIT)/pfb_a/tb_gdb_pfb_a.sv
 LINT_TOP_pfb_a   := tb_gdb_pfb_a
 LINT_SRC_pfb_s   := $(LINT_TB_RTL) -f $(GDB_ROOT)/rtl/pfb_s/pfb_s.f $(LINT_TB_UNIT)/pfb_s/tb_gdb_pfb_s.sv
@@ -53,7 +55,7 @@ LINT_TOP_scrub   := tb_gdb_scrub
 LINT_SRC_sw      := $(LINT_TB_RTL) -f $(GDB_ROOT)/rtl/sw/sw.f $(LINT_TB_UNIT)/sw/tb_gdb_sw.sv
 LINT_TOP_sw      := tb_gdb_sw
 
-LINT_TB_NAMES := top chain bfm cmd cmd_cal csc ctrn fdly fft_a fft_s ingress mon pfb_a pfb_s scrub sw
+LINT_TB_NAMES := top chain bfm cmd cmd_cal csc ctrn fdly fft_a fft_s ingress mon covar pfb_a pfb_s scrub sw
 
 .PHONY: lint-tb $(addprefix lint-tb-,$(LINT_TB_NAMES))
 lint-tb: $(addprefix lint-tb-,$(LINT_TB_NAMES))
