@@ -34,13 +34,15 @@ import tempfile
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = pathlib.Path(os.environ.get("TABLE", ROOT / "dv/mutants/mutants.tsv"))
-UNITS = ["ingress", "pfb_a", "fft_a", "fdly", "ctrn", "bfm", "csc", "sw", "fft_s", "pfb_s", "cmd", "mon"]
+UNITS = ["ingress", "pfb_a", "fft_a", "fdly", "ctrn", "bfm", "csc", "sw", "fft_s", "pfb_s", "cmd", "mon", "covar"]
 # Files whose faults another unit testbench reaches
 FILE_TESTS = {"rtl/cmd/gdb_cmd_scrub.sv": "test-scrub"}
 SEED = 20261220
 # Thirty rows first, ten more from the command engine and monitor logic. The
 # two rows of gdb_fdly (m46, m47) are its share of a draw of TOTAL rows from an
 # empty table over every unit, added to the table beside the forty.
+# The nine rows of gdb_covar (m48 to m56) are its share of the same kind of
+# draw, run with TABLE naming a table that holds only the header.
 TOTAL = 40
 COLUMNS = ["id", "file", "line", "class", "old", "new", "test", "result", "note"]
 LEAVE = {"no-build", "gone"}

@@ -429,12 +429,8 @@ module gdb_covar
   // Entry beats moved in the current request
   logic [CovEntriesW-1:0] sent_q;
   logic entry_move;
-  logic command_ok;
 
   assign entry_move = entry_valid_o && entry_ready_i;
-  assign command_ok = cmd_i.slots >= CovSlotsW'(CovMinSlots) &&
-      cmd_i.slots <= CovSlotsW'(CovMaxSlots) && cmd_i.frames != '0 &&
-      32'(cmd_i.first_slot) + 32'(cmd_i.slots) <= NumSlots;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -447,7 +443,10 @@ module gdb_covar
   end
 
   `GDB_ASSERT(StartWhenIdle, start_i |-> idle, clk_i, rst_ni)
-  `GDB_ASSERT(CommandInRange, start_i |-> command_ok, clk_i, rst_ni)
+  `GDB_ASSERT(
+      CommandInRange,
+      start_i |-> cmd_i.slots >= CovSlotsW'(CovMinSlots) && cmd_i.slots <= CovSlotsW'(CovMaxSlots) && cmd_i.frames != '0 && 32'(cmd_i.first_slot) + 32'(cmd_i.slots) <= NumSlots,
+      clk_i, rst_ni)
   `GDB_ASSERT(BusyAfterStart, start_i |=> stat_o.busy, clk_i, rst_ni)
   `GDB_ASSERT(BusyEndsWithDone, $fell(stat_o.busy) |-> done_o, clk_i, rst_ni)
   `GDB_ASSERT(DoneWhenIdle, done_o |-> !stat_o.busy && $past(wr_o.valid && wr_done_i), clk_i,
