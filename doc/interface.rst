@@ -645,7 +645,8 @@ Each bit of IRQ_STATUS is set by one cause, as listed below.
        is cancelled
    * - 13
      - COV_DONE
-     - a cov result block write has completed, with any responses
+     - a cov result block write has completed, whatever the responses of its
+       bursts
 
 2.3 Counters
 ------------
@@ -1191,9 +1192,9 @@ abandons a cov without a write. mon and cov run independently, and their
 slots may overlap.
 
 The ``J`` samples of a step (``x_0`` at slot ``s0`` to ``x_{J-1}``) arrive
-in ``J / 2`` or ``J / 2 + 1`` consecutive beats. A step whose named beats
-have all arrived with one frame and step number is integrated: for every
-pair ``a <= b`` its entry adds ``x_a conj(x_b)``:
+in the consecutive beats ``floor(s0 / 2)`` to ``floor((s0 + J - 1) / 2)``. A
+step whose named beats have all arrived with one frame and step number is
+integrated: for every pair ``a <= b`` its entry adds ``x_a conj(x_b)``:
 
 * re += ``a.i b.i + a.q b.q``
 * im += ``a.q b.i - a.i b.q``
@@ -1223,7 +1224,11 @@ once every entry burst has had its write response, so that a status byte
 other than zero in memory shows a complete block. The header is written also
 when an entry burst has failed. When the header's write response arrives,
 COV_STATUS takes the result status, or BUS_ERROR where any burst of the block
-got SLVERR or DECERR, COV_BUSY clears and COV_DONE is raised.
+got SLVERR or DECERR, COV_BUSY clears and COV_DONE is raised. A refused cov
+leaves COV_STATUS as it was.
+
+In the mon and cov results ABORTED takes precedence over MAP_MISMATCH, and a
+window that never opened reports first frame 0.
 
 stats writes a snapshot of every counter to the result address with AWID 1.
 An unaligned address or a block that would cross a 4 kB boundary is
@@ -1515,8 +1520,13 @@ listed below.
    * - gdb_covar
      - gdb_cmd
      - ``gdb_cov_wr_t``, ``gdb_cov_stat_t``, a done pulse
-     - request and header held until the done pulse of the header's write
-       response
+     - request and header held until the write done pulse from gdb_cmd, then
+       the status and the done pulse that raises COV_DONE
+   * - gdb_cmd
+     - gdb_covar
+     - write done pulse with an error flag
+     - one pulse when the header's write response arrives, the flag set when
+       any burst of the block got SLVERR or DECERR
    * - gdb_covar
      - gdb_cmd
      - ``gdb_cov_entry_t`` stream with valid and ready

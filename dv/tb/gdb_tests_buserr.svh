@@ -8,7 +8,7 @@
   localparam int unsigned RegRingErrAddr = 'h05C;
   localparam int unsigned RegElemDelay = 'h0C0;
   localparam int unsigned RegOutside = 'h7F0;
-  localparam int unsigned RegGap = 'h078;
+  localparam int unsigned RegGap = 'h07C;
 
   localparam int unsigned IrqRingError = 6;
   localparam logic [1:0] RespOkay = 2'b00;
@@ -100,7 +100,7 @@
     raw_write_expect(RegElemDelay + 4 * 3, 65, RespSlvErr, "ELEM_DELAY[3] of 65");
     reg_expect(RegElemDelay + 4 * 3, 32'hFFFF_FFFF, 0, "ELEM_DELAY[3] after a refused write");
     raw_read_expect(RegOutside, RespSlvErr, "outside the map", value);
-    raw_read_expect(RegGap, RespSlvErr, "gap after CAL_STATUS", value);
+    raw_read_expect(RegGap, RespSlvErr, "gap after COV_STATUS", value);
     raw_read_expect(RegElemDelay + 4 * 3, RespOkay, "ELEM_DELAY[3]", value);
     if (value != 0) fail($sformatf("ELEM_DELAY[3] reads %0d after a refused write", value));
 

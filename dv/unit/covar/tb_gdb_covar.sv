@@ -575,6 +575,12 @@ module tb_gdb_covar;
       errors++;
     end
     want_zero = 1'b0;
+
+    // Stop at the first failing case, so a mutant run ends early
+    if (errors != 0) begin
+      $display("FAIL tb_gdb_covar: %0d errors by case %s", errors, name);
+      $fatal(1, "first failing case");
+    end
   endtask
 
   task automatic set_flips(input bit enable_flips, input logic [CascFrameW-1:0] frame0,
