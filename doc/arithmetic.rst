@@ -405,3 +405,57 @@ accumulators are 72 bits wide (MonAccW) and the result block carries each sum
 extended to 128 bits, so no window can wrap. The two products of a sum are
 added one at a time, and an intermediate value differs from a sample boundary
 by one product of at most 2^46, which stays inside the same bound.
+
+12. Covariance sums
+===================
+
+A cov window adds one product per slot pair at every integrated step. For
+the samples ``x_a`` and ``x_b`` of slots ``s0 + a`` and ``s0 + b``, with
+``a <= b``, entry ``(a, b)`` adds ``x_a conj(x_b)``, whose re and im are
+given in interface section 3.4. The products of the 24-bit samples are
+exact, and re and im are summed in 64-bit two's complement. Nothing is
+rounded or saturated. The first integrated step of a window sets each entry
+to its product instead of adding it. On the diagonal ``a = b`` the two
+products of im are both ``a.q a.i``, so im is zero at every step and in the
+block, and re is the power of the slot.
+
+12.1 Bound per step
+-------------------
+
+Each part of a sample is a 24-bit two's complement value of magnitude at most
+2^23, taken over every code as in section 11.1. A real product is at most
+2^46 in magnitude, and re and im each add two products, so one step changes
+an entry's re or im by at most 2^47.
+
+12.2 Bound per window
+---------------------
+
+A window of ``N`` frames holds ``256 N`` steps, and the unit also closes it
+when the sample count reaches ``256 N``, which matters only after a frame
+preset. At ``N = 255`` a window integrates at most 65,280 steps, and a sum is
+at most ``65,280 x 2^47 = (2^16 - 2^8) x 2^47 = 2^63 - 2^55`` in magnitude.
+This is below 2^63 - 1, the largest 64-bit two's complement value. No sum
+can wrap at any ``N`` from 1 to 255, and no saturation is needed. The bound
+is reached by re when every part of both samples is -2^23 at every step. If
+the two products of a sum are added one at a time, an intermediate value
+differs from a step boundary by one product of at most 2^46 and stays inside
+the same bound.
+
+The widths of the values of a full window at ``N = 255`` are listed below.
+
+.. list-table:: Covariance sum widths
+   :header-rows: 1
+
+   * - Value
+     - Bound
+     - Width
+   * - re, im of every entry
+     - magnitude at most 2^63 - 2^55
+     - 64 bits two's complement (CovAccW)
+   * - samples
+     - at most 65,280
+     - 17 bits, 32 in the header
+   * - degraded
+     - at most 9 x 65,280 = 587,520 (nine beats hold named slots at ``J = 16``
+       and an odd first slot)
+     - 20 bits, 32 in the header

@@ -118,6 +118,14 @@ Verilator 5.052 leaves out the counter of an ``if`` arm that ends in a
 test-scrub takes, is such an arm. It is left as a miss and not excluded,
 because it is reachable.
 
+The analysis twiddle ROM holds only the 127 exponents that the 256-point
+transform forms (31 at the reduced configuration), so no line of fft_a is
+unreachable. The branch figures of cmd (88.8%), fft_a (85.8%) and mon (86.3%)
+that were once read from the lcov file counted the three tiles of the chain
+testbench three times. The report gives 99.8%, 100% and 100% for the same
+units on test-cmd, test-scrub, test-fft_a and test-mon with test-top-single,
+-mon-head, -buserr and -commit alone.
+
 2. Make variables
 =================
 
@@ -250,15 +258,13 @@ CPU time.
 3.2 CPU time by part
 --------------------
 
-The CPU time of the run of section 3.1 is split by part in the following
-table. The log of that run gives the CPU time of every simulation run (the
-last line Verilator prints) and the proof logs give the process time of every
-SymbiYosys task. The log holds no CPU time of a build. The parts marked
-"timed" were therefore run again on the current tree, one make target at a
-time under ``/usr/bin/time`` with ``-j1``, each in a build folder of its own
-with an empty object cache, on the shared machine at a load of 12 to 16 on
-eight cores. The Python checks used the venv of that run. The other build
-figures are those of section 9.
+The CPU time of a CI run is split by part in the following table. The
+simulation runs are those of the log of the run of section 3.1, where
+Verilator prints the CPU time of each run. Every other part was run again on
+commits 9cfa877 to e6acca1, one make target or script at a time under
+``/usr/bin/time``, each in a build folder of its own with an empty object
+cache, on the shared machine at a load of 9 to 19 on eight cores. CPU time is
+user and system time together.
 
 .. list-table:: CPU time of the parts of a CI run
    :header-rows: 1
@@ -278,65 +284,83 @@ figures are those of section 9.
    * - Unit and reduced tests
      - 20 runs
      - 112 s (log)
-   * - Proofs
-     - 14 tasks
-     - 1,245 s (SymbiYosys logs)
-   * - Mutants
-     - 12 base runs and 42 rows, 57 Verilator builds
-     - 4,301 s of wall time in the Verilator builds, which run one at a
-       time in each test group, 941 s of it for m23
+   * - Mutants (make mutants, two tests at once)
+     - 12 base runs and 42 rows
+     - 1,440 s, 1,050 s of wall time
+   * - Proofs (make formal, one file at a time)
+     - 10 files, 16 tasks
+     - 499 s
    * - Top-level testbench build
      - 1 build
-     - 589 s (timed)
+     - 325 s
    * - Three-tile chain build
      - 1 build
-     - not timed, 1,178 s of wall time in the log
+     - 654 s
    * - One-tile chain build
      - 1 build
      - 280 s (section 9)
    * - Reduced top-level build and its three runs
      - 1 build
-     - 536 s (timed)
+     - 318 s (section 3.3)
    * - Unit builds and runs, without test-cmd, test-fft_s and test-mon
      - 12 builds
-     - 631 s (timed)
+     - 631 s (earlier timing)
    * - Assertion twins (make formal-sva)
      - 8 builds
-     - 294 s (timed)
-   * - Lint
-     - 17 Verilator and 17 slang runs
-     - 396 s (section 9)
+     - 273 s (section 3.3)
+   * - Testbench lint (make lint-tb)
+     - 16 Verilator and 16 slang runs
+     - 224 s
    * - Model and Python checks (test-model, test-py, test-py-fdly,
        test-plan, test-regs, test-fdly-tables)
      - 6 targets
-     - 56 s (timed)
+     - 56 s (earlier timing)
 
-The simulation runs take about 40% of the CPU time and the mutants about a
-quarter to a third. The mutant group of test-fft_a (base run and five rows)
-took 840 s of CPU time for 1,095 s of wall time when timed on the current
-tree. Mutant m23
-widens the delay lines of gdb_fft_a, and its model is 261 MB of C++ in 203
-slow-path files, so its row costs more than the other four rows and the base
-run together.
+The simulation runs take about half of the CPU time and the mutants about a
+seventh. Mutant m23 took 941 s of wall time in the run of section 3.1 and
+now takes 181 s, because the mutant builds keep the RAM cells out of line
+(section 4.5). Timed alone, the mutant group of test-fft_a (base run and
+five rows) took 282 s of CPU time, against 558 s with the cells inline.
 
 Every top-level test runs once. make test and make coverage name the same
 test targets in one make, and the coverage file that the test run writes is
 the one that make coverage merges, so the log holds one PASS line per test.
 make test and make coverage build 19 models (the top-level testbench with
 coverage and at the reduced size, the three-tile and one-tile chains, and 15
-unit models), make formal-sva builds 8 and make mutants builds 57, and
-no two of them share their sources and flags. The mutant base runs build the
-twelve unit testbenches of ``MUTANT_TESTS`` that have rows a second time, without coverage
-and from a copy of the tree. The copy's paths are written into the generated
-C++, so no object of the main builds can serve them. A mutant row runs
-Verilator over its whole unit testbench and compiles the generated files
+unit models), make formal-sva builds 8 and make mutants builds 57, and no two
+of them share their sources and flags. The mutant base runs build the twelve
+unit testbenches of ``MUTANT_TESTS`` that have rows a second time, without
+coverage and from a copy of the tree. The copy's paths are written into the
+generated C++, so no object of the main builds can serve them. A mutant row
+runs Verilator over its whole unit testbench and compiles the generated files
 whose text changed. It never builds a top-level model.
 
-The object cache served 950 of the 2,677 compiles of the run (``ccache -s``),
-mostly the runtime library and C model objects of builds with the same flags
-and the unchanged files of the mutant rows. A cache kept from one CI run to
-the next would serve every unchanged file, but then a CI run would no longer
-show the cost of a clean build, so it is not used.
+The base runs repeat tests that make test runs on the same sources, and they
+took 763 s of wall time of the mutant run in the table. With them left out,
+make mutants took 1,335 s of CPU time (7% less) and 1,032 s of wall time.
+The first row of each test then compiled its whole model, and the rows of
+test-cmd whose mutated line leaves the model's class header alone found no
+unmutated objects in the cache, so m30 took 160 s in place of 17 s. The base
+runs also check each test in the build configuration of its rows, so they
+stay.
+
+The proofs were timed one file at a time. gdb_fifo (124 s, most of it in its
+two RAM tasks with bitwuzla), gdb_csc_progress (120 s), gdb_own (62 s),
+gdb_csc_order (59 s) and gdb_sw (58 s) take the most. With yices in place of
+bitwuzla, the RAM tasks of gdb_fifo and the proof of gdb_own were still open
+at a limit of 400 s and the induction of gdb_csc_progress after 5 minutes, so
+the engines stay. Induction at depth 2 in place of 3 passed for
+gdb_csc_progress, gdb_csc_order and the RAM tasks of gdb_fifo, but took 128 s,
+60 s and 142 s, no less than at depth 3, so the depths stay as well. Of the
+testbench lint, the chain testbench takes 137 s
+(89 s of it in Verilator, which elaborates three tiles), the top-level
+testbench 42 s and each unit testbench 1 to 8 s.
+
+The object cache served 950 of the 2,677 compiles of the run of section 3.1
+(``ccache -s``), mostly the runtime library and C model objects of builds
+with the same flags and the unchanged files of the mutant rows. A cache kept
+from one CI run to the next would serve every unchanged file, but then a CI
+run would no longer show the cost of a clean build, so it is not used.
 
 3.3 Build optimisation of the short runs
 ----------------------------------------
@@ -459,7 +483,8 @@ paths, and only the files that the mutated line changes are compiled again
 (section 9). In the command unit a mutated line usually renumbers temporaries
 in the model's class header, which every file includes, so its rows still
 compile most of the model. Before each row the simulator binaries of the
-folder are removed, so a row whose build fails is still no kill.
+folder are removed, so a row whose build fails is still no kill. The runner
+prints the wall time of every base run and row.
 
 4.4 SECDED table
 ----------------
@@ -471,6 +496,25 @@ beamformer, command and scrubber units, the top-level, reduced and chain
 builds, three proof twins and every mutant row of those units). The function
 now reads a local copy of the table, which holds the same value, and the
 Verilator step of the command unit build (test-cmd) went from 43 s to 12 s.
+
+4.5 Memory cells in mutant builds
+---------------------------------
+
+Every mutant build, base runs included, reads a Verilator configuration that
+keeps the RAM cell wrappers gdb_ram_rf_cell and gdb_ram_sp_cell out of line.
+``run_mutants.sh`` writes it into its build folder and passes it as
+``VSIM_EXTRA``, so the mutant builds stay without coverage. Row m23 shifts the
+delay of each butterfly stage of gdb_fft_a left instead of right, and its
+delay lines hold 130,560 words in place of 255, nearly all of them in macro
+cells. With every cell inlined, the Verilator step of the row wrote 278 MB of
+C++ in 222 files in 121 s, and the row took 941 s in the run of section 3.1.
+With the cells out of line it writes 25 MB in 65 files, and the row is
+killed at time 0 by the assertion DelayPow2 of gdb_fft_a_bf after a build of
+about three minutes.
+
+The main builds keep the cells inline. With them out of line, the top-level
+testbench (coverage build) compiled 60 MB of C++ in place of 88 MB in 316 s
+of CPU time against 325 s, but test-top-single took 18.4 s against 13.6 s.
 
 5. Proofs and mutants
 =====================
@@ -525,6 +569,134 @@ it buffered as a layout would. Without placement the repair works from the
 gain of each net alone (on gdb_csc at full size it inserts 992 buffers), and
 neither figure holds wire delay.
 
+6.1 Full-size results
+---------------------
+
+The runs at full size are listed in the following table, all at 3.125 ns at
+the slow corner before placement. Each unit run is make synth-<unit>, and the
+whole tile is make synth with the reset tree cut.
+
+.. list-table:: Full-size synthesis and timing
+   :header-rows: 1
+
+   * - Design
+     - Commit
+     - Cells as synthesized
+     - Worst setup slack as synthesized
+     - After the pre-placement repair
+   * - gdb_top
+     - 9b28977
+     - 1,335,859 (722,731 um2)
+     - +107 ps, total negative slack 0
+     - stopped unfinished
+   * - gdb_top
+     - 876d307
+     - not recorded
+     - -1,188 ps
+     - not run
+   * - gdb_top
+     - RTL before 876d307
+     - 1,261,270
+     - -1,623 ps, total negative slack -1,790 ns at 230 endpoints
+     - +1,027 ps with 1,425,843 cells
+   * - gdb_bfm
+     - a00daaf
+     - 254,822
+     - +396 ps
+     - +397 ps
+   * - gdb_cmd
+     - a00daaf
+     - 108,342
+     - +38 ps
+     - -7 ps with 120,538 cells, total negative slack -32 ps at 5 endpoints
+   * - gdb_csc
+     - a00daaf
+     - 8,299
+     - +777 ps
+     - +809 ps
+   * - gdb_fdly
+     - a00daaf
+     - 58,850
+     - +926 ps
+     - +880 ps with 66,166 cells
+   * - gdb_fdly at GDB_REDUCED
+     - a00daaf
+     - 15,178
+     - +1,021 ps
+     - +948 ps with 16,975 cells
+   * - gdb_mon
+     - a00daaf
+     - 8,894
+     - +880 ps
+     - +855 ps
+   * - gdb_sw
+     - a00daaf
+     - 105,799
+     - +1,597 ps
+     - +1,417 ps
+
+The whole-tile run of commit 9b28977 registers each coefficient write of
+gdb_pfb_a at the unit and of gdb_pfb_s at the unit and again per RAM. Its worst
+path runs from the table write register of gdb_bfm_tables (``tw_q``) through
+one NOR2x1 that drives the write data pins of 84 RAM macros (slew 5.8 ns)
+into a weight RAM. Synthesis took 5,984 s and timing 276 s on the loaded
+machine, and the repair was stopped before it finished. The run before it, on commit
+876d307, missed because the table port register of gdb_cmd drove 110 loads
+through one INVx1 (96 coefficient RAM pins in gdb_pfb_s, 12 in gdb_pfb_a and
+one register each in gdb_bfm and gdb_sw). On the RTL before that commit every
+failing path ran through the same unbuffered net, which the repair turned into
+a tree of four buffers with 31 ps of delay. The repair added 164,573 buffers
+and resized 60,711 cells there, and the worst path moved inside gdb_cmd, from
+the ring size register to the ring error address register. That synthesis
+took 77 minutes in make synth, and the repair (20 minutes at 6.2 GB) and the
+second timing ran ``syn/repair.tcl`` and ``syn/sta.tcl``, the steps that make
+synth now adds, on a copy of its netlist. That RTL also came before the flush
+of the beamformer dot products and the synthesis bank pipeline on a disable,
+and before the asynchronous resets of the control registers.
+
+The whole tile was not synthesized again on the shipped RTL. Since commit
+9b28977, gdb_bfm_tables keeps a copy of the table write data per bank and per
+bank and pipe, which takes the worst net of that run from 84 macro loads to at
+most 16. The memory port of gdb_cmd moved into gdb_cmd_axi, gdb_cmd_cal judges
+CAL_ADOPT on the outcome of the same cycle, CAL_STATUS became a struct, and
+gdb_csc and gdb_sw gained the fixes of their upstream beat and disable faults.
+The gdb_csc figure of commit a00daaf is from before the two upstream beat
+fixes.
+
+Hierarchical synthesis builds no buffer tree for a net that leaves one module
+and fans out in others. A scan of the netlist of commit 876d307 found such
+nets left with positive slack: the flush of gdb_fft_s (69 loads) and of
+gdb_fft_a (32), ENABLED from gdb_cmd_regs (33 loads in 12 modules), the sign
+bits of the monitor sums (57 loads in gdb_cmd_wr), and the history write words
+of gdb_pfb_s and gdb_pfb_a (104 and 52 macro pins). A register at each
+receiving unit would make the flushes and ENABLED a cycle late against
+datasheet section 2.2, so these nets would need the next value of ENABLED at
+the ports of every unit instead. They were not changed.
+
+The worst path of gdb_cmd starts at input port ``bfm_pos_i`` (frame bit 0)
+with the 1,040 ps input delay of the unit constraints. It runs through the
+32-bit frame subtraction of the scheduler's late check (a carry chain of 29
+MAJx2) and the commit decision into bit 12 of the armed commit's frame
+register (``sched_o``), 49 cells of which 5 are repair buffers, and the other
+four failing endpoints are the commit outcome register. No RTL fix was made.
+Registering ``bfm_pos_i`` at the unit would need the late decision one cycle
+ahead, to keep the cycles of interface section 2.4 that the cycle tests check.
+The layout piece gdb_cmd.sched meets the clock at the reduced configuration
+(section 7.2). On the RTL that first held the scheduler, scrubber and monitor
+the slack as synthesized was +405 ps for gdb_bfm, +470 ps for gdb_cmd,
++823 ps for gdb_csc, +863 ps for gdb_mon and +1,647 ps for gdb_sw. gdb_bfm
+took 20 minutes at 1.3 GB, the other units 1 to 6 minutes.
+
+The worst path of gdb_fdly runs from the sample input through the delay
+select and the ``c x d`` product into the phase register of a rotator, the
+first pipeline register. The full-size run took 4.6 minutes at 0.5 GB.
+
+The written flags of the switch buffer (datasheet section 3.6) are 8,192 flops
+with their decoders and read multiplexers, and they add 8,192 loads to the
+reset net. They take gdb_sw from 64,978 to 105,799 cells and from 30,603 to
+36,664 um2 on commit a00daaf. The smaller figures come from a copy whose read
+data select ignores the flags, so that synthesis removes them.
+
 7. Layout
 =========
 
@@ -537,9 +709,9 @@ gdb_cmd, gdb_pfb_s, gdb_bfm and gdb_fft_s, which are over it, are laid out by
 their sub-modules (section 7.1). The list ``PNR_UNITS`` holds every unit and
 piece, run two at a time in the order of the gdb_cmd pieces, gdb_csc, gdb_sw,
 gdb_mon, gdb_ctrn, gdb_ingress, gdb_fft_a, gdb_pfb_a, the gdb_pfb_s pieces,
-the gdb_bfm pieces, the gdb_fft_s pieces and gdb_fdly, and make pnr fails when
-any one of them fails. make pnr-<name> runs one unit or piece into
-``build/pnr/<name>``. make pnr-synth-<name> runs only its synthesis, times the
+the gdb_bfm pieces, the gdb_fft_s pieces, gdb_fdly and gdb_covar, and make
+pnr fails when any one of them fails. make pnr-<name> runs one unit or piece
+into ``build/pnr/<name>``. make pnr-synth-<name> runs only its synthesis, times the
 netlist before placement with ``syn/sta.tcl`` and prints the cell count and
 the worst setup slack. A unit or piece over 40,000 cells is synthesized and
 timed before placement instead of laid out, and counts as a miss.
@@ -649,6 +821,252 @@ and only its instance of gdb_cmd_wr is laid out (gdb_cmd.wr). gdb_cmd_cal
 keeps CAL_STATUS and sends the adoption requests to the ingress. Timing
 across a piece boundary rests on the port constraints, as it does across a
 unit boundary.
+
+7.2 Layout runs
+---------------
+
+The layouts of whole units at the reduced configuration are listed in the
+following table, each with its cells after the flow's synthesis and after
+placement. Every one passed every check of ``syn/pnr_check.py`` at both
+corners, with no unrouted net and no DRC violation. Slacks are given as WC and
+BC in ps. The layouts of gdb_ingress and gdb_fft_a ran on the RTL before the
+register resets of the release and the set bit of the fine delay, and the
+commit given for them is the one that recorded the run.
+
+.. list-table:: Layouts of whole units
+   :header-rows: 1
+
+   * - Unit
+     - Commit
+     - Cells, placed
+     - Setup
+     - Hold
+     - Recovery
+     - Removal
+     - Run time
+   * - gdb_csc
+     - fb04266
+     - 8,128 and 8 macros, 9,783
+     - +728.1, +906.4
+     - +13.4, +8.8
+     - +1,999.8, +2,042.4
+     - +20.9, +72.6
+     - 46 s and 33 minutes
+   * - gdb_pfb_a
+     - 1a16e40
+     - 21,051 and 14 macros, 22,290
+     - +1,445.1, +1,842.1
+     - +57.1, +1.9
+     - +1,767.1, +1,945.4
+     - +107.0, +95.2
+     - 3 and 77 minutes
+   * - gdb_mon
+     - f8ad322
+     - 9,519, 9,897
+     - +780.5, +1,500.2
+     - +24.6, +37.5
+     - +1,787.0, +1,969.3
+     - +29.1, +78.8
+     - 93 s and 81 minutes, 5.9 GB
+   * - gdb_fdly
+     - d0c65bc
+     - 16,009, 16,553
+     - +785.6, +1,517.0
+     - +35.7, +22.7
+     - +1,672.8, +1,890.9
+     - +56.6, +88.1
+     - 201 s and 72 minutes, 5.4 GB
+   * - gdb_ingress
+     - f975093
+     - 26,973 and 2 macros, 28,463
+     - +1,176.2, +1,698.4
+     - +56.6, +7.2
+     - +1,690.9, +1,923.3
+     - +76.3, +75.1
+     - 2.0 hours
+   * - gdb_fft_a
+     - 04c5cdd
+     - 33,673, 33,288
+     - +1,150.4, +1,877.5
+     - +59.5, +27.7
+     - +1,836.8, +1,999.5
+     - +75.3, +97.4
+     - 4.5 minutes and 1.9 hours, 10.5 GB
+
+gdb_csc was laid out after its two upstream beat fixes, and gdb_pfb_a at its
+second attempt, because the kernel killed the first for memory in detailed
+routing at 8.9 GB beside the gdb_sw layout. gdb_mon ran on the release RTL.
+The fine delay adds one tag bit to the beats gdb_mon takes and changes no line
+of ``rtl/mon``.
+
+The layouts of gdb_ctrn and of the pieces that passed are listed in the
+following table. They ran on commits 5ff6173, 44d0c82, 9b28977, 4963759,
+f5ba1fd and c8ccc54 (gdb_cmd.regs on c8ccc54), and the RTL files of each are
+the same on the shipped commit, where gdb_pkg only gained the CAL_STATUS type
+and a comment on the format of ``gdb_vtag_t``. Each passed every check of
+``syn/pnr_check.py`` with no unrouted net and no DRC violation, and took 6 to
+14 minutes on the loaded machine, apart from gdb_cmd.regs (18 minutes),
+gdb_fft_s.comm6 (27) and gdb_ctrn (31).
+
+.. list-table:: Layouts of gdb_ctrn and the pieces
+   :header-rows: 1
+
+   * - Unit or piece
+     - Cells
+     - Setup WC, BC
+     - Hold WC, BC
+   * - gdb_ctrn
+     - 1,388 and 32 macros
+     - +1,313.5, +1,634.5
+     - +34.8, +1.7
+   * - gdb_cmd.regs
+     - 4,299
+     - +449.3, +775.1
+     - +23.6, +33.5
+   * - gdb_cmd.sweep
+     - 123
+     - +1,732.3, +1,921.7
+     - +82.6, +42.4
+   * - gdb_cmd.sched
+     - 604
+     - +374.6, +726.9
+     - +69.7, +42.5
+   * - gdb_cmd.exec
+     - 3,033
+     - +430.7, +764.8
+     - +37.9, +31.7
+   * - gdb_pfb_s.rot
+     - 3,391
+     - +1,403.5, +1,776.7
+     - +33.1, +55.8
+   * - gdb_fft_s.in
+     - 891
+     - +858.7, +958.1
+     - +25.6, +51.5
+   * - gdb_fft_s.bf0
+     - 1,627
+     - +991.5, +1,593.2
+     - +72.3, +43.8
+   * - gdb_fft_s.bf1
+     - 2,232
+     - +1,277.6, +1,718.2
+     - +12.2, +29.8
+   * - gdb_fft_s.comm0
+     - 355
+     - +1,829.7, +1,968.3
+     - +27.6, +34.2
+   * - gdb_fft_s.comm1
+     - 448
+     - +1,811.7, +1,955.6
+     - +17.2, +31.9
+   * - gdb_fft_s.comm2
+     - 601
+     - +1,810.4, +1,955.1
+     - +22.1, +33.1
+   * - gdb_fft_s.comm3
+     - 897
+     - +1,817.1, +1,954.9
+     - +18.0, +30.7
+   * - gdb_fft_s.comm4
+     - 1,485
+     - +1,786.4, +1,943.2
+     - +19.1, +28.7
+   * - gdb_fft_s.comm5
+     - 2,652
+     - +1,800.7, +1,945.9
+     - +30.1, +28.7
+   * - gdb_fft_s.comm6
+     - 4,961
+     - +1,763.1, +1,924.4
+     - +30.0, +26.6
+   * - gdb_fft_s.comm7
+     - 412 and 2 register file macros
+     - +1,776.1, +1,931.8
+     - +40.3, +9.6
+
+gdb_fft_s.comm7 passed at its second attempt, with the hold margin given in
+section 7.
+
+The pieces of gdb_pfb_s were timed after the flow's synthesis, before
+placement, with make pnr-synth-<name>. gdb_pfb_s.core gave +1,727 ps on
+commit af6655c, with its ten 256 x 128 history RAMs, eight 256 x 32
+coefficient RAMs and the 128 x 64 feeder FIFO on macros and its coefficient
+write registers. gdb_pfb_s.rot gave +1,789 ps and gdb_pfb_s.sum_re and
+gdb_pfb_s.sum_im +709 ps each, from a tap input port through a multiplier, on
+commit 418bcc0. Whole, gdb_pfb_s gave +1,486 ps on commit af6655c, with every
+array past 3,072 bits already on macros and its 16 multipliers at 18 x 18
+bits.
+
+7.3 Units and logic without a layout
+------------------------------------
+
+make pnr as a whole was not run. On the shipped RTL, gdb_mon, gdb_fdly,
+gdb_ctrn, gdb_csc, gdb_pfb_a and 16 pieces have a layout that passes (section
+7.2), and gdb_ingress and gdb_fft_a passed on earlier RTL and were not laid
+out again. A layout takes 6 minutes to two hours, at most two ran at once, and
+layouts beside each other or beside CI were lost to memory. The other units
+and pieces stand as follows:
+
+- gdb_sw (38,554 cells, 8 macros) has no result on any RTL. Its detailed
+  router takes more memory than the machine leaves beside a second job. Two
+  attempts failed on memory beside other jobs, one on the RTL before the
+  switch beat fix was stopped in detailed routing when that fix landed, and
+  the run on commit 1a16e40 was killed by the kernel at 14.9 GB in the first
+  detailed routing iteration (80% done, 4,540 violations) beside the gdb_pfb_a
+  layout and CI. It has to run alone.
+- gdb_pfb_s.core, which gained its coefficient write registers, failed its
+  first attempt in the power grid (PDN-0179) and was stopped in detailed
+  routing in its second, where the router took 15 GB on a core of 420 um by
+  420 um at 10% utilization. It now gets 25% utilization and was not run
+  again.
+- gdb_cmd.wr was in detailed routing when this tree was handed over.
+- gdb_cmd.cnt, .scrub, .shadow, .ring and .fetch, gdb_pfb_s.sum_re and
+  .sum_im, gdb_bfm.tables and .dot, and gdb_fft_s.bf2 to .bf8 were not laid
+  out on this RTL.
+- gdb_covar, the covariance unit, has not been synthesized or laid out.
+
+The reduced gdb_top cannot be laid out whole. Before technology mapping it
+holds 524,155 generic gates (make synth-gdb_top SYNTH_DEFINES=GDB_REDUCED, in
+the design hierarchy of ``synth.log``), because 109 real multipliers remain:
+32 in gdb_bfm, 32 in gdb_fft_s, 16 in gdb_pfb_s, 8 each in gdb_pfb_a,
+gdb_fft_a and gdb_ingress, 4 in gdb_sw and 1 in gdb_mon. These counts come
+from the RTL before gdb_fdly, whose rotators add nine multiplications at this
+configuration. The inverse FFT alone needs four multipliers per stage after
+the first, so no set of dimensions that keeps every unit comes under 40,000
+cells. Mapped onto ASAP7 by make netlist-synth, the reduced tile is 482,816
+cells (section 8.5).
+
+Four taps per branch is the smallest count the tap adder trees take, and every tap costs two real multipliers in gdb_pfb_a and four in
+gdb_pfb_s. The 16 corner-turn RAMs (64 x 36 bits) and the four analysis
+coefficient RAMs (64 x 18 bits) of this configuration are under 3,072 bits
+but sit on macros, because in flops they took gdb_ctrn to 156,615 cells and
+gdb_pfb_a to 41,047. The define ``GDB_REDUCED`` selects the dimensions in
+``rtl/gdb_pkg.sv``, the twiddle tables, the C model (``dv/model/gdb_dims.h``,
+compiled with ``-DGDB_REDUCED``) and the testbench, and
+``SYNTH_DEFINES=GDB_REDUCED`` passes it to synthesis. The prototypes of the
+reduced configuration are in ``dv/tests/cases/reduced``, written by
+``dv/py/design_prototypes.py --reduced``.
+
+gdb_cmd is 78,040 cells at the reduced configuration, so it is laid out by
+sub-module. Synthesized whole by the flow on commit af6655c, with the
+registered counter inputs, it meets 3.125 ns before placement by +111 ps
+(make pnr-synth-gdb_cmd). The RTL before those registers missed by -294 ps,
+from input port ``bfm_pos_i`` through a chain of 34 buffers into the counters.
+That whole-unit synthesis is the only timing of a path that crosses from one
+gdb_cmd piece into another.
+
+The logic of the own files of the four split units is in no layout, and
+neither are gdb_cmd_cal and gdb_cmd_axi apart from gdb_cmd.wr (section 7.1).
+By the difference of the cell counts that is 2,777 cells of gdb_bfm (stage
+registers, output logic and the SECDED decoders of the tables). The pieces of
+gdb_cmd and gdb_fft_s add up to more cells than the unit synthesized whole,
+and gdb_pfb_s leaves only wiring and the flush inverter out of its pieces.
+
+The minimum input delay of a unit (150 ps) assumes that the partner flop sits
+behind a clock tree of about 100 ps insertion delay, as in these layouts, so
+hold across a unit boundary is only as good as that assumption until the
+units are placed together. The fakeram and fakeregfile macros have one timing
+view, which the slow and the fast corner both use.
 
 8. Netlist checks
 =================
@@ -819,6 +1237,75 @@ is not a single pin fails the check. A mismatch fails it as well, and is
 listed with the cell and its inputs. ``NETLIST_CELLS_IN`` names another
 netlist. The check needs ``FLOW_HOME`` and is not part of CI.
 
+8.5 Netlist runs
+----------------
+
+The netlist checks ran on the netlist of commit 52aed5a, whose RTL is the
+shipped RTL but for the two upstream beat fixes of gdb_csc and the beat fix of
+gdb_sw that came after it. They were not run again. The following table gives
+each step on the loaded machine.
+
+.. list-table:: Netlist runs on commit 52aed5a
+   :header-rows: 1
+
+   * - Target
+     - Result
+     - Run time and peak memory
+   * - netlist-synth
+     - 482,816 cells with 149 macros, 116,776 um2
+     - 19.6 minutes, 1.4 GB
+   * - netlist-flat
+     - 78 MB of Verilog
+     - 3.6 minutes, 4.9 GB
+   * - netlist-single, Verilator and C++ compile at ``-O0``
+     - model of the converted netlist with the top-level testbench
+     - 15.3 minutes at 8.1 GB and 14.7 minutes at 2.7 GB
+   * - netlist-single
+     - passed, 38,422 cycles, 52 feeder steps and 13,312 samples
+     - 5.5 minutes, 51 MB
+   * - netlist-single with NETLIST_TEST=commit
+     - passed, 48,543 cycles, 52 feeder steps and 13,312 samples
+     - 5.4 minutes, 51 MB
+   * - netlist-single with NETLIST_TEST=sched-driver
+     - passed, 100,118 cycles, 264 feeder steps and 67,584 samples
+     - 9.6 minutes
+   * - netlist-test
+     - passed, netlist-x and the three tests above
+     - 77 minutes
+   * - netlist-cells
+     - 79 of 79 cell types equal, 77 combinational and 2 flop types
+     - 17 s
+
+An earlier netlist of 646,046 cells held the corner-turn and analysis
+coefficient RAMs in flops. Verilator could not take the netlist with the cell
+models of the platform, one module instance per cell, which were still
+converting after 40 minutes at 6.7 GB, so the cells are replaced by their
+Liberty functions first (section 8.3). A full run takes about an hour before
+the first test and about 21 minutes more for the three tests.
+
+A copy of the converted netlist with bit 0 of ``feed_tdata_o`` stuck at 0
+(the one flop that drives it given a constant 0, one changed line) was run
+with make netlist-single through ``NETLIST_TB_BLD`` and ``NETLIST_TB_SRC``.
+The test failed with 6,253 errors over the 38,422 cycles of the passing run,
+the first at feeder step 2, sample 198 (seen (0,0), expected (1,0) from the
+model), and make stopped with an error. Its Verilator build took 11 minutes at
+8.1 GB and the compile 9 minutes. Three faults planted in the converted output
+of make netlist-cells were each reported. Apart from these, the power of the
+netlist tests to find subtler faults rests on the RTL mutants.
+
+Every instance of DFFASRHQNx1 in the netlist ties one of its set and reset
+pins, so the simultaneous release that make netlist-cells leaves out (section
+8.4) does not arise. Before the whole tile, the hierarchical netlists of
+gdb_csc and gdb_ctrn were converted on their own with the whole unit
+flattened, and each passed the single test with the other units as RTL
+(``NETLIST_TB_SRC``). They were made on an earlier RTL and not repeated.
+
+A netlist build (``GDB_NETLIST``) leaves out the probes of the beamformer, the
+enable and the scrubber row, which bind to RTL internals. test-top-casc-disable,
+-tail-disable, -scrub-table and -scrub-swap then fail as soon as they need a
+probe, the edge and cycle tests find no step timing, and the beamformer timing
+print stays zero. Only the tests of ``NETLIST_TESTS`` run on the netlist.
+
 9. CPU time
 ===========
 
@@ -893,13 +1380,45 @@ given in the following table.
    * - Corner-turn and SECDED proofs
      - make formal with the other files in ``FORMAL_EXCLUDE``
      - 61 s
+   * - Mutant group of test-fft_a, base run and five rows, RAM cells
+       inline (the runner before section 4.5)
+     - ``run_mutants.sh`` with ``TESTS=test-fft_a``
+     - 558 s
+   * - The same with the RAM cells out of line
+     - ``run_mutants.sh`` with ``TESTS=test-fft_a``
+     - 282 s
+   * - Every mutant test, two at once, base runs included
+     - make mutants
+     - 1,440 s (1,050 s of wall time)
+   * - The same without the base runs
+     - ``run_mutants.sh`` changed for the trial to skip its base runs
+     - 1,335 s (1,032 s of wall time)
+   * - Three-tile chain build with coverage, ``-O1`` and slow path ``-O0``
+     - ``build/chain/chain3/Vchain3``
+     - 654 s (979 s of wall time), of which the Verilator step is 112 s,
+       largest generated file 11.1 MB
+   * - Top-level testbench build with coverage
+     - ``build/top/Vgdb_tb_top``
+     - 325 s (316 s with the RAM cells out of line)
+   * - test-top-single on those two builds
+     - test-top-single
+     - 13.6 s (18.4 s with the RAM cells out of line)
+   * - Every proof file, one at a time
+     - sby on each file of ``formal/``, as make formal runs it
+     - 499 s
+   * - Lint of every testbench, one at a time
+     - make lint-tb-<name> for each testbench
+     - 224 s, of which the chain testbench is 137 s
 
 The whole 64-frame run took 967 s of CPU time at ``-O2`` in the CI run of
 the release, after a build of under 5 minutes. The two-frame figures and
 the one-tile build were not measured again after the parity form of the SECDED
-check bits (section 10). The other figures of this table were measured before
-the local SECDED table copy (section 4.4) and the object cache, and section 3.1
-gives the whole CI run after them.
+check bits (section 10). The figures down to the corner-turn and SECDED
+proofs were measured before the local SECDED table copy (section 4.4) and the
+object cache, and section 3.1 gives the whole CI run after them. The figures
+after them were measured on commits 9cfa877 to e6acca1 at a load of 9 to 19
+on eight cores, each with an empty object cache, and CPU time there is user
+and system time together.
 
 10. Simulation speed
 ====================
@@ -947,3 +1466,48 @@ and the parity form of the check bits from 14.5 s to 9.6 s (each run under
 the SECDED logic and the C model only. What remains is spread over the units.
 The beamformer's weight tables and the scrubber, with their decoders, are
 still the largest share, about 13% of test-top-single without coverage.
+
+11. Run times against the limits
+================================
+
+The requirements aim at half an hour for CI with coverage, proofs and
+mutants, and CI must end well inside 120 minutes on two cores. The run of
+section 3.1 took 43.1 minutes and 213 minutes of CPU time on the shared
+eight-core machine. A clean clone of release 1.0 had passed in 33 minutes and
+174 minutes of CPU time on six cores, and a clean clone seven commits before
+it in 88 minutes on two cores. Scaled by CPU time, the current tree would take
+about 105 minutes on two cores, close to the limit. No run on eight idle
+cores and no two-core run of the current tree were made.
+
+With coverage, Verilator puts the registration of every coverage point of the
+three-tile testbench into one slow-path file of 11 MB, which compiled for about
+9 minutes on one core at ``-O1``, so the three-tile build took 704 s. The
+top-level testbench has one such file of 7.6 MB. Slow-path files now compile
+at ``-O0`` (section 4.2), and the three-tile build was not timed again.
+
+test-top-hitless simulates 21.3 M cycles of the full gdb_top, built at ``-O2``,
+and took 967 s of CPU time in the CI run of release 1.0. A build with two
+Verilator threads (``CHAIN1_THREADS=2``) did not shorten test-top-hitless6 on
+the loaded machine. It had not finished after 30 minutes, where the one-thread
+build and run took 12.4 minutes of wall time, and it had used four times the
+CPU time. No run on an idle machine was made.
+
+The CPU time of three unit tests with and without coverage is given in the
+following table, measured on commit 82ea760 with each test built with and
+without ``COV_FLAGS``.
+
+.. list-table:: CPU time of a run with and without coverage
+   :header-rows: 1
+
+   * - Test
+     - With coverage
+     - Without
+   * - test-scrub
+     - 10.7 s
+     - 5.8 s
+   * - test-mon
+     - 27.5 s
+     - 21.7 s
+   * - test-csc
+     - 0.66 s
+     - 0.61 s

@@ -32,6 +32,7 @@ The units and their order on the data path are shown below.
                                                                                  gdb_sw -> gdb_fft_s -> gdb_pfb_s -> feeder out
                                                                                  2,048 bins  2,048 points  12 taps     256 Msps
    gdb_mon: monitor beams on the gdb_csc output, result blocks over AXI4
+   gdb_covar: covariance of 2 to 16 slots on the gdb_csc output, result blocks over AXI4
    gdb_cmd: AXI4-Lite registers, command ring, AXI4 fetch and write-back,
             commit scheduler, scrubber, counters
 
@@ -80,6 +81,12 @@ TREADY, and register accesses are accepted from then on. The coefficient
 stores are not cleared, so a pfb load of both prototypes must precede the
 first enable.
 
+Every control register (valids, states, counts, pointers, banks, halves, steps
+and selects) is reset. The read row selects inside the RAM wrappers, the tag
+and index of the switch output register and the beat register at the switch
+input have no reset, like the data registers, because each is read only
+beside a valid that is reset.
+
 2.2 Enable
 ----------
 
@@ -104,6 +111,11 @@ the cascade output (section 3.5) and the sample held on the feeder port
 position 0 in every unit, as after a reset, and the disable leaves no trace in
 any later output. The saturation and clip counters can hold part of the events
 of a dropped step.
+
+The gain stage of the switch (gdb_sw_gain) has no enable input, so its three
+pipeline valids are not cleared on a disable. The up to three samples in
+flight are written into the half of the dropped step, which is cleared before
+it is read again, and the gain saturation counter can count them.
 
 3. Data path
 ============
@@ -154,6 +166,9 @@ only places that hold data across a stall. The work of each unit per step of
    * - gdb_mon
      - ten real products for one sample on one multiplier
      - 13
+   * - gdb_covar
+     - one complex product per slot pair on one multiplier
+     - 136 at ``J = 16``
 
 3.1 Ingress
 -----------
@@ -173,6 +188,9 @@ the first overflow ends it. Counter 18 therefore counts the enabled lanes
 whose sample finds the FIFO full in that cycle, one each. A lane whose FIFO
 overflows in a later cycle, before the ingress has acquired again, is not
 counted.
+
+A lane enabled in LANE_ENABLE while an acquisition runs joins the alignment
+only when the ingress acquires again.
 
 3.2 Analysis bank
 -----------------
@@ -389,6 +407,13 @@ Clearing the enable never withdraws a beat from the cascade output. The beat
 on the port is held until it is taken, and the rest of the step is not sent,
 as the interface document describes for the cascade ports.
 
+After an upstream cut, the first local beat past the cut waits out the wait
+limit, so the rest of the cut step leaves up to 79 cycles late, beyond the
+64-beat skew that the next tile absorbs. A cut less than 256 cycles before the
+first local beat of the next step reaches the head makes that step late as
+well, by up to 76 cycles, until the window ends or the local FIFO holds 79
+beats. The silent steps after it leave on time by the upstream absent rule.
+
 3.6 Channel switch and synthesis
 --------------------------------
 
@@ -583,6 +608,102 @@ beat with its own, counts the mismatch and sets the degraded flag (section
 3.5). An adoption named too late on one tile is refused there, never taken a
 frame late, so the chain stays split until software adopts again.
 
+gdb_csc compares only the one set bit of the upstream tag with its own. Every
+adoption toggles the bit, so adopting again on every tile of a split chain
+keeps it split. A tile reset to set 0 after the rest of the chain has adopted
+an even number of times looks matched to gdb_csc although its calibration
+differs. Software joins a reset tile by writing its calibration and adopting
+on that tile alone.
+
+3.9 Covariance estimation
+-------------------------
+
+gdb_covar estimates the spatial covariance that adaptive nulling needs on the
+user sub-channel where the interference sits. A cov command names ``J``
+consecutive beamlet slots (2 to 16) and a window of ``N`` frames. At every
+step of the window the unit takes the ``J`` samples of those slots from the
+beats that leave this tile's cascade adder, which are the beats gdb_mon
+watches (section 3.7), and adds ``x_a conj(x_b)`` to entry ``(a, b)`` for
+every pair ``a <= b``. The result block holds these ``J (J + 1) / 2`` sums,
+the upper triangle of a Hermitian matrix, with the sample count and the flags
+of the window. The command, the window, the map check and the result block
+are specified in the interface document (sections 3.4 and 3.5), and the
+arithmetic in the fixed-point datapath document (section 12).
+
+The chip does not invert the estimate. Software computes the nulling weights
+from it and loads them with wload and commit like any other weights (section
+5).
+
+On the tail the beats are beams of the whole array, and the estimate is a
+beamspace covariance. Software places a main beam and up to 15 auxiliary
+beams in consecutive slots on the user sub-channel to be cleaned, and the
+nulling weights combine these beams.
+
+An element-space covariance takes one slot per element. The slot of element
+``e`` of a tile is weighted 0x8000 (-1.0) on ``e`` in that tile and zero on
+every other element of every tile of the chain, and its beat carries the
+element's sub-channel sample negated with no rounding. The sign cancels in
+``x_a conj(x_b)``. The largest positive weight, 0x7FFF, is not a unit
+weight. The beamformer gives ``round(Z x 32,767 / 32,768)`` for it, and
+``Z = 131,071`` reads 131,067. Any ``J`` elements of the chain can be named
+in one window. The cov runs on the last tile that holds a named element or
+on a later tile, normally the tail, and each element slot is mapped on the
+chosen sub-channel in the tile of its element and in the tile that runs the
+cov. A cross block between the elements of two tiles is at most 8 x 8 in one
+window, because a 16 x 16 block would need 32 slots. Blocks taken in separate windows come from different samples, and
+a matrix assembled from them need not be positive semidefinite. The monitor
+slots (2,048 to 2,303) own no feeder bin, so element slots placed there leave
+the feeder output unchanged.
+
+A window that spans a commit or a calibration adoption mixes two sets of
+weights or calibrations. The header flags it, and such an estimate is
+normally discarded.
+
+The unit is built from the parts listed below.
+
+.. list-table:: Covariance unit
+   :header-rows: 1
+
+   * - Part
+     - Function
+   * - Capture
+     - holds the ``J`` samples of one step in flops, taken from the beats
+       that carry the named slots as they pass
+   * - Pair sequencer
+     - starts when the last named beat of a step has arrived with the frame
+       and step of the first, and issues the pairs in entry order, one per
+       cycle
+   * - Multiplier
+     - one complex product ``x_a conj(x_b)`` per cycle, without rounding
+   * - Accumulator
+     - 136 words of 128 bits (re in the low half) on register-file macros
+       with one read and one write port, one read-modify-write per pair
+   * - Readout
+     - the entries in entry order to gdb_cmd, which writes the result block
+
+The first integrated step of a window writes its products into the
+accumulator instead of adding them, so no pass clears the RAM between
+windows. Until that step the RAM still holds the sums of the previous window,
+or unknown words after a reset, and the readout sends zero entries while the
+sample count is zero. A step is integrated whole or not at all, also when
+ENABLED clears while its beats arrive or its products run.
+
+A step takes ``J (J + 1) / 2`` multiplier cycles, 136 at ``J = 16``, against
+1,280 cycles per step. The same slot of the next step arrives at least 1,152
+cycles later, also after a downstream stall (288 at the reduced
+configuration). One capture buffer is therefore enough, and each word is
+written back long before the next step reads it.
+
+When the window has ended and the last products are in the RAM, the unit
+requests the write of the block and holds the header. gdb_cmd writes the
+entries in bursts of at most 16 beats with AWID 3 and then the header in a
+burst of its own (interface document, section 3.4). Software clears the
+status byte of the block before it issues the cov, and a status byte other
+than zero then shows a complete block in memory. COV_STATUS, COV_BUSY and the
+pulse that raises COV_DONE change after the header's write response. A
+cov and a mon run independently and may name the same slots. Reset abandons
+a cov at once, and no block is written.
+
 4. Memories
 ===========
 
@@ -642,12 +763,22 @@ count, so no output depends on an unwritten word.
    * - Feeder FIFO
      - pfb_s
      - 512 x 49 (sample, TUSER and TLAST)
+   * - Covariance accumulators
+     - covar
+     - 136 x 128, one read and one write port
 
 The weight, map and slot shadow words carry SECDED check bits and are
 scrubbed. Every weight and map RAM of a bank shares its word address, so the
 scrubber reads a whole row of 16 weights and a map word for both pipes in one
 cycle. Because the RAMs are single-port, a scrubber access takes only cycles
 that the beamformer, the table writes and the command engine leave free.
+
+The ingress delay RAMs use 28 of the 64 bits of their register file macros,
+and each of the 12 analysis coefficient RAMs takes a macro of its own. Neither
+is packed. The two ingress multipliers read their delay lines at independent
+delays, so a shared macro would need a second read port. The coefficients
+arrive one word per cycle on a table port without backpressure, and a packed
+row on a macro without write masks would need a read-modify-write per word.
 
 5. Banks and commits
 ====================
@@ -726,8 +857,12 @@ of 147 kB finishes well within one frame at 200 cycles of memory latency.
 Descriptors are fetched ahead in bursts and status words are posted, several
 at a time, so a map takes a few tens of cycles and a full remap of 2,304
 slots with its commit fits in one frame. A bus error ends the command with an
-error status and never hangs the ring. Status write-backs, stats blocks and
-mon result blocks share the AXI4 write channels, each burst sent whole.
+error status and never hangs the ring. Status write-backs, stats blocks,
+mon result blocks and the bursts of cov result blocks share the AXI4 write
+channels, each burst sent whole.
+
+The control port takes a read address only while no read data waits, so
+register reads run at one per two cycles.
 
 7. Errors and counters
 ======================
@@ -781,6 +916,10 @@ second error before the scrubber visits it is uncorrectable. WGT_ERR_LOG,
 MAP_ERR_LOG and SCRUB_ERR_LOG each keep the first uncorrectable word found
 after they were last cleared, one word of a cycle in a fixed order, while the
 counters count every word.
+
+Where a map word and a weight word are uncorrectable in one cycle, only the map
+word is logged. The WGT_DED and MAP_DED interrupts are raised from the counter
+increments, so both are raised.
 
 8. Layout configuration
 =======================
@@ -856,3 +995,7 @@ the reduced range is refused with BAD_FIELD, as a value past the full range
 is. The reduced prototypes have four taps per
 branch, so the flatness, isolation and accuracy targets apply to the full
 configuration only.
+
+A cov names up to 16 slots in the reduced configuration too, within its 576
+slots. The covariance accumulator RAM keeps its 136 words of 128 bits, so it
+is on macros at both sizes.

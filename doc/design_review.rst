@@ -268,3 +268,68 @@ before their design work. The findings are listed below.
      - The datasheet states 24 steps at the sub-channel outputs and about 48
        at the feeder.
      - datasheet section 3.8, test-top-fdly-settle
+
+3. Covariance findings
+======================
+
+The covariance estimation was reviewed in the same way before its design
+work. The findings are listed below.
+
+.. list-table:: Covariance review findings
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 29
+     - A cov of ``J = 16`` writes a header and 136 entries, 137 beats in one
+       burst, and any ``J`` of 6 or more needs more than 16 beats. The memory
+       port issues bursts of at most 16 beats.
+     - high
+     - The block is written with AWID 3 in bursts of at most 16 beats, each
+       sent whole. The entry bursts go first, and the header follows in a
+       burst of its own after their write responses. A failed burst of the
+       block gives BUS_ERROR in COV_STATUS.
+     - test-cmd (bursts of J = 2, 6 and 16, errors on an entry burst and on
+       the header), test-top-cov (bursts under AW, W and B backpressure),
+       test-top-cov-abort (SLVERR on an entry burst, DECERR on a header),
+       test-top-reduced-cov
+   * - 30
+     - A window with no integrated step writes stale sums. A cov after an
+       earlier one is disabled in the first step of its window and reports
+       samples 0 and ABORTED, with the previous window's sums as its
+       entries, or unknown RAM words after a reset.
+     - high
+     - The entries are zero while samples is zero, and a step is integrated
+       whole or not at all.
+     - test-covar (a window disabled in its first step after one with sums,
+       reset inside a window), test-top-cov-abort (entries zero after an
+       earlier window's sums)
+   * - 31
+     - A 255-frame window in a fast top-level test is 65,280 steps, 83.6
+       million cycles.
+     - low
+     - The 255-frame window runs at full scale in the unit testbench, and
+       the test plan gives the reason.
+     - test-covar (255 frames, each step cut to its named beats)
+   * - 32
+     - The element-space blocks were overstated. A 16 x 16 cross block
+       between two tiles needs 32 slots in one window.
+     - low
+     - The datasheet (section 3.9) allows any ``J`` elements of the chain in
+       one window and cross blocks of two tiles up to 8 x 8, and states that
+       blocks from separate windows need not form a positive semidefinite
+       matrix.
+     - test-top-chain-cov (8 x 8 cross block on the mid, 16 elements of
+       three tiles on the tail)
+   * - 33
+     - A unit weight is not representable. 0x7FFF gives
+       ``round(Z x 32,767 / 32,768)``, so ``Z = 131,071`` reads 131,067.
+     - low
+     - Element slots are weighted 0x8000 (-1.0), which is exact, and the
+       sign cancels in ``x_a conj(x_b)``.
+     - test-top-chain-cov, test-top-null (element covariance against the C
+       and double-precision models)

@@ -120,6 +120,19 @@ listed below.
        changes, map mismatch, disable at every stage, write error, reset,
        dropped steps, random windows against a 128-bit reference, full scale
        at N = 65,535 with the middle frames preloaded
+   * - test-covar
+     - gdb_covar
+     - ``J = 2`` and 16 from even and odd first slots, windows started in the
+       cycle of the previous done, the highest slots with gaps and entry
+       backpressure, bank and calibration changes, degraded beats, bad maps
+       at the first step, after a bank change and on an unchecked step,
+       disables before the window, in its first step after a window with
+       sums, on a named beat, while products run, on the closing beat and
+       while the request waits, a write error, reset inside a window,
+       dropped steps, a cov accepted while disabled and in the cycle ENABLED
+       clears, a frame preset back into the window, random windows, and the
+       255-frame window at full scale (section 2.1), each against the C
+       model
    * - test-scrub
      - gdb_cmd_scrub with gdb_bfm_tables and gdb_cmd_shadow
      - single and double errors in every table kind of both banks, each
@@ -463,6 +476,14 @@ model. The tests are listed below, with step counts in steps of 1,280 cycles.
        next frame and the chain joins. The element lanes are not shown to
        the head until its element TREADY returns. Checks as in
        test-top-chain-cal-preset
+   * - test-top-chain-cov
+     - three real tiles, with slots weighted 0x8000 on one element of one
+       tile and zero on every other element of the chain. The mid runs a
+       cov of eight lanes of the head and eight of its own, and the tail
+       one of 16 lanes spread over the three tiles, both over the first
+       frame. Each block, its bursts, COV_STATUS and COV_DONE against the C
+       model, every entry between two tiles non-zero, and the entry of a
+       lane taken on two tiles equal to that lane's power. 264 steps
    * - test-top-hitless
      - tail of one at full load for 64 frames, a commit at every frame
        boundary after a full wload and 512 maps, every switch beat and
@@ -535,12 +556,65 @@ model. The tests are listed below, with step counts in steps of 1,280 cycles.
        FRAME_COUNT must read the preset before the cut and PRESET_PENDING
        must read clear after it, and the next acquisition must run on the
        preset plus one, as numbered by the model
+   * - test-top-cov
+     - tail of one, a cov of J = 16 on the last 16 slots (2,288 to 2,303)
+       for one frame of 256 steps, its result written while AWREADY,
+       WREADY and BVALID are offered 30, 40 and 20% of the cycles. Every
+       header and entry byte, the address and length of every burst with
+       AWID 3, COV_STATUS, COV_DONE and the descriptor status word are
+       compared with the C model, fed with the beats the monitor model
+       takes
+   * - test-top-cov-rules
+     - tail of one, a cov refused for each BAD_FIELD cause (reserved bits
+       of words 0 to 3, 5 and 6, a last slot equal to, below and 16 past
+       the first, a last slot past 2,303, no frames, an unaligned address
+       and blocks of J = 16 and J = 2 that cross 4 kB), then J = 2 from
+       slot 0 with slot 1 on another sub-channel (MAP_MISMATCH) for one
+       frame, with a cov behind it refused as COV_BUSY while armed and
+       another while it integrates, and a field error while busy still
+       BAD_FIELD
+   * - test-top-cov-abort
+     - tail of one, four covs ended by a disable: one accepted right
+       after reset and enabled without a frame strobe (no sample), J = 2
+       on slots 2,302 and 2,303 disabled after the frame strobe and before
+       beat 0 of step 0 leaves the adder (no sample), J = 16
+       from slot 1,000 disabled after 40 steps with SLVERR on its third
+       entry burst, and J = 6 from slot 2,001 disabled in step 0 of its
+       window, after beat 0 and before the named beats, with DECERR on the
+       header. The cut step must leave every entry zero after the earlier
+       window's sums. Beats of the model are held until the cut beat is
+       known from the step timing
+   * - test-top-cov-mon
+     - tail of two, J = 16 from the odd slot 2,287 beside a mon of slots
+       2,300 to 2,302 for the same frame, the upstream beats of steps 44 to
+       47 carrying the degraded flag, both result blocks against the models
+   * - test-top-cov-commit
+     - tail of one, J = 8 from slot 1,501 for three frames (768 steps), a
+       commit to bank 1 for the second frame and a CAL_ADOPT with NEXT set
+       during it, so that the bank and calibration set flags are set and
+       the integration goes on across both
+   * - test-top-null
+     - head of two, a wanted tone and an interferer 30 dB above it on user
+       sub-channel 20 from different directions. A cov of 16 slots, each
+       weighted 0x8000 on one element, gives the element covariance of the
+       first frame, which must equal the C model and lie within 1e-3 of the
+       double-precision model. cov_null.py computes nulling weights from it
+       (sample matrix inversion toward the wanted direction with a diagonal
+       loading of 0.1 of the mean element power, quantized to Q1.15), which
+       are loaded with a wload into bank 1 and committed for the third
+       frame. The interferer's suppression in the nulled slot against a slot
+       with conventional weights, measured over 128 steps after the swap,
+       must be within 0.25 dB of the suppression of the same weights in the
+       double-precision model, and the wanted tone within 0.05 dB. 640 steps
    * - test-top-reduced-single, test-top-reduced-commit,
        test-top-reduced-sched-driver
      - the same tests of single, commit and sched-driver at the reduced
        layout configuration (datasheet section 8), built with GDB_REDUCED
        against the C model built with it, in a build of their own
        (``build/top-reduced``)
+   * - test-top-reduced-cov
+     - test-top-cov at the reduced configuration, J = 16 on slots 560 to
+       575, the last of its range
 
 The scrubber race tests time their stimulus and count the races from probes
 read hierarchically for timing only: the request (``req_q``), the held row
@@ -600,6 +674,40 @@ that the RING_PROD handshake and the descriptor fetch came at the calibrated
 distances and, for an accepted commit, that it executed in the cycle aimed
 at. The status and every later effect come from the C model, given the step
 in which the commit executed.
+
+2.1 Covariance
+--------------
+
+The covariance estimation is checked against the C model of the cov command
+(``dv/model/gdb_model_cov.c``), which is written from the interface and
+fixed-point datapath documents, at four levels.
+
+test-covar drives gdb_covar alone with beats, commands, entry ready
+patterns and write responses, and compares every request, header and entry
+with the model, together with COV_STATUS and the done pulse. It also runs
+the 255-frame window at full scale. At the tile's rate that window is
+65,280 steps and 83.6 million cycles, far too long for a top-level test, so
+the testbench cuts each step to beat 0 and the named beats with one beat on
+either side and sends the steps 288 cycles apart, the spacing of one slot at
+the reduced configuration. The window then takes 18.8 million cycles, and
+samples of -2^23 in both parts on slots 0 and 1 take their entries to the
+bound of 2^63 - 2^55.
+
+The top-level tests of a tail (test-top-cov, -cov-rules, -cov-abort,
+-cov-mon, -cov-commit and test-top-reduced-cov) run the command through the
+ring and
+compare every byte of the block in memory, the address and length of every
+burst with AWID 3, COV_STATUS and COV_DONE with the model, fed with the
+beats that leave the cascade adder. test-top-chain-cov takes element-space
+blocks on three real tiles, a cross block of 8 x 8 on the mid and 16
+elements of all three tiles on the tail. test-top-null closes the loop. The
+element covariance of the head of two gives nulling weights, which are
+loaded and committed, and the suppression of the interferer is measured
+against the double-precision model.
+
+No formal proof covers gdb_covar. Its pipeline invariants, among them that
+no read meets a word still being summed and that the diagonal im is zero,
+are concurrent assertions checked in every simulation that holds the unit.
 
 3. Formal proofs and mutants
 ============================
@@ -754,14 +862,28 @@ with only its concurrent assertions left in the harness.
 make formal-eqy applies mutant m38 to a copy of gdb_cmd_fetch and proves the
 copy equal to the original with eqy. It is not part of make formal.
 
-make mutants applies each of the 42 rows of the mutant table (one-line RTL
+make mutants applies each of the 51 rows of the mutant table (one-line RTL
 faults drawn with shuf across the units, half in control logic) to a copy of
 the tree and runs the test named in its row. The two rows of gdb_fdly are its
-share of a draw of forty rows over every unit, and both are datapath rows. A row counts as killed when its
+share of a draw of forty rows over every unit, and both are datapath rows. The
+nine rows of gdb_covar (m48 to m56, five control and four datapath) are its
+share of a later draw of forty rows over every unit with gdb_covar, drawn from
+a table holding only the header. A row counts as killed when its
 test fails with a verdict of its testbench in the log (an assertion, a FAIL
 line or a cycle watchdog). A build error or a wall-clock timeout is no kill,
 and any other failure, such as a simulator crash, is reported as a crash.
 make mutants-draw adds rows and keeps the existing ones.
+
+The cascade progress proof assumes that the downstream is always ready and
+that the local stream sends whole steps in order, with frame and step fixed.
+Downstream stalls are run in simulation only (test-csc, test-top-mid and
+test-top-mon-stall).
+
+gdb_own proves ownership at the reduced configuration only. At full size
+(2,048 traffic slots and bins) the same induction had not finished after 25
+minutes with bitwuzla, or after 10 minutes with yices, on the loaded machine.
+The reduced build has 9-bit bins in map and shadow fields of 11 bits, where
+the full build has no bit to spare.
 
 4. Coverage
 ===========
@@ -944,7 +1066,8 @@ document that stimulus can reach.
 The beamlet sum cannot saturate (datasheet, section 3.4), so gdb_cov_bfm
 asserts it in place of a cover point. The assertion SumNeverSaturates fails
 every test in which a beamlet sum saturates, in every build that carries the
-cover modules.
+cover modules. The 64-frame run, the reduced configuration and the mutant
+copies are built without them, so they do not check it.
 
 4.4 Ports and reset
 -------------------
@@ -978,6 +1101,60 @@ OKAY or SLVERR only.
      - control port responses
    * - ``u_cov_top.cp_reset_mid_traffic``
      - reset while the datapath is enabled and beats or samples flow
+
+4.5 Covariance
+--------------
+
+The covariance points cover the window shapes, every result status and flag
+where COV_DONE is raised, each refusal of a cov, and the bursts of the result
+write. A field refusal point counts only a descriptor that passes every
+earlier field check, so each cause is seen on its own.
+
+.. list-table:: Covariance cover points
+   :header-rows: 1
+
+   * - Point
+     - Case
+   * - ``u_cov_covar.cp_cov_slots_2``, ``u_cov_covar.cp_cov_slots_16``
+     - a block of ``J = 2``, and of ``J = 16``
+   * - ``u_cov_covar.cp_cov_first_even``, ``u_cov_covar.cp_cov_first_odd``
+     - a block whose first slot is even, and odd
+   * - ``u_cov_covar.cp_cov_ok``, ``u_cov_covar.cp_cov_aborted``,
+       ``u_cov_covar.cp_cov_bus_error``
+     - COV_STATUS of each outcome but MAP_MISMATCH
+   * - ``u_cov_covar.cp_cov_map_mismatch``
+     - a block with status MAP_MISMATCH
+   * - ``u_cov_covar.cp_cov_bank_changed``, ``u_cov_covar.cp_cov_cal_changed``
+     - a block with the bank flag, and with the calibration set flag
+   * - ``u_cov_covar.cp_cov_empty_written``
+     - a block written with no integrated step, its entries zero
+   * - ``u_cov_covar.cp_cov_degraded_beat``
+     - a named beat with the degraded flag
+   * - ``u_cov_covar.cp_cov_entry_stalled``
+     - an entry beat held while gdb_cmd is not ready
+   * - ``u_cov_covar.cp_cov_abort_in_run``
+     - ENABLED clears while the products of a step run
+   * - ``u_cov_exec.cp_cov_accept``
+     - a cov accepted
+   * - ``u_cov_exec.cp_cov_refuse_few_slots``,
+       ``u_cov_exec.cp_cov_refuse_many_slots``,
+       ``u_cov_exec.cp_cov_refuse_past_end``,
+       ``u_cov_exec.cp_cov_refuse_no_frames``,
+       ``u_cov_exec.cp_cov_refuse_unaligned``,
+       ``u_cov_exec.cp_cov_refuse_page_cross``
+     - BAD_FIELD for a last slot below the first slot plus one, ``J`` above
+       16, a last slot past the highest slot, ``N = 0``, an unaligned address
+       and a block that would cross 4 kB
+   * - ``u_cov_exec.cp_cov_refuse_busy``
+     - a cov refused with COV_BUSY
+   * - ``u_cov_cmd.cp_cov_burst_split``
+     - an entry burst after the first of a block
+   * - ``u_cov_cmd.cp_cov_other_between_bursts``
+     - a status, stats or mon write granted between two bursts of a cov block
+   * - ``u_cov_cmd.cp_cov_entry_skid``
+     - an entry beat held in the skid register of the write path
+   * - ``u_cov_cmd.cp_cov_bus_error``
+     - the write of a cov block ends with an error
 
 5. Other checks
 ===============
@@ -1105,3 +1282,145 @@ on the mid in test-top-chain-cal-preset and the reset on the head in
 test-top-chain-cal-reset. A reset of the mid or the tail is not run, because
 it drops the cascade TREADY of the tile before it, which the chain model does
 not cover.
+
+6.1 Known limits of the tests
+-----------------------------
+
+The limits below stand beside the cases of this section, each under the name
+of its known issue in the README.
+
+.. list-table:: Known limits of the tests
+   :header-rows: 1
+
+   * - Known issue
+     - Limit
+   * - Scrubber in the C model
+     - The C model has no scrubber. Top-level tests that inject ECC faults
+       turn the scrubber off, except test-top-wgterr, test-top-scrub-table
+       and test-top-scrub-swap, which check its counters, log and interrupt
+       against the faults they inject. Counter 44 is exact in
+       test-top-wgterr and test-top-scrub-swap. In test-top-scrub-table it
+       is only bounded by the 3 injected words, because the commands rewrite
+       every injected word and whether a write-back went out first depends
+       on the cycle. The model counts a corrected read at every step, so
+       test-top-scrub-swap bounds the corrected-read counters of the chip by
+       those of the model.
+   * - Disable on the tail
+     - test-top-tail-disable passed without coverage in 12.3 s of CPU time
+       (310,672 cycles, 90 feeder steps and 93,051 samples). The first
+       disable held the sample of frame 0 step 21 for 359 cycles while the
+       enable was set again, and the second took the sample of frame 2 step
+       9 in the disable cycle. Every counter read zero in the chip and the
+       model, so the counters show only that nothing was counted. Because
+       each disable falls in the gap after an upstream TLAST beat, upstream
+       beats shown to a disabled tile are run in test-csc only, where 11,296
+       of them found TREADY low. test-model checks that the restart of the
+       model matches a fresh tile, and mid-input flushes of gdb_fft_s are
+       checked by test-fft_s only.
+   * - Short disables
+     - Pulses of 1, 2, 3 and 7 cycles reach gdb_bfm and gdb_pfb_s in
+       test-bfm and test-pfb_s only. Before the flush of the beamformer dot
+       products and the synthesis bank pipeline on a disable, a 3-cycle pulse
+       let up to 2 beats and 5 feeder samples of the dropped step out after
+       the enable, and test-top-tail-blip and test-top-head-blip both failed.
+       In gdb_pfb_a the assertion OutContiguous fails on a disable of one
+       cycle with an output beat in that cycle (seen in a copy of the unit
+       testbench), so test-pfb_a disables for 3 cycles or more.
+   * - Cascade cut step late
+     - test-top-chain-cut passes at its hop latency of 48 and, run by hand,
+       at the default of 16, where the tail still paired every beat of the
+       cut step that left the mid late.
+   * - Upstream back behind the local stream
+     - The untimed pairing of the C model, which the chain tests use, pairs
+       the whole returning step, so a chain test whose upstream returns
+       behind the local stream would differ from the chip. test-csc runs the
+       case and allows either outcome for the first 48 beats, and in
+       test-top-chain-cut the beats of the head lead those of the mid.
+   * - Port flops
+     - No assertion can show that a port comes from a flop. That
+       ``elem_tready_o``, ``m_axi_rready_o`` and ``s_axil_arready_o`` each
+       come from a flop is kept by their direct connections, and the
+       assertions compare each port with its flop.
+   * - Cascade beat timing
+     - test-top-sched-casc-lag and test-top-sched-casc-wait match the chip in
+       every beat and in counter 31 (5,580 and 16,919 at the end). In
+       test-top-sched-casc-wait, cuts after 1,022, 1,023, 1,060 and 1,087
+       beats make the returning step send 66, 65, 28 and 1 local beats
+       alone, as worked by hand from the 256-cycle window judged in every
+       cycle, and the chip does the same. A beat 0 that would leave on the
+       window in the 10 cycles before it expires leaves after the first take
+       of the return, so there the window is checked by the model's unit
+       tests only.
+   * - Fine delay settling
+     - test-top-fdly-settle changes gain, delay and fine delay together on a
+       single tile, as head of two and as tail of one, and
+       test-top-fdly-settle-fine changes the fine delays alone. A tile with
+       upstream tiles is not run, because the second C model cannot take an
+       upstream chain. The feeder count varies with the data (44 steps on
+       seed 1, 43 on seed 2), since the last differences are single samples
+       at the ends of the prototype. With the fine delays alone changed, the
+       cascade output equals the second model from the adoption on and the
+       feeder from step 22, because the rotation follows the analysis
+       transform and only the synthesis bank settles.
+   * - Adoption cases at the top level
+     - The C model has no in-flight window between steps, so
+       test-top-cal-rules checks the CAL_BUSY refusal inside the IN_FLIGHT
+       window against the interface rule and does not pass that write to the
+       model. The chain reset of test-top-chain-cal-reset falls in the gap
+       between steps.
+   * - Fine delay test limits
+     - The 0.05 dB amplitude limit of test-top-fdly-align cannot catch a
+       fine delay fault, because the amplitude error is 0.0063 dB without
+       fine delays and 0.0076 dB with them, so the phase limit carries that
+       test. In test-top-cal-rules the C model judges a CAL_ADOPT written in
+       a running acquisition by the chip's FRAME_COUNT, and the expected
+       status codes of the interface rules are checked beside it.
+       test-top-cal-disable reads IN_FLIGHT set before the disable only for
+       the adoption at the acquisition start. For an adoption at a named
+       frame the specification gives no bound on the first sample of the new
+       set, so IN_FLIGHT may already have cleared in the 3 cycles between its
+       read and the disable. Interface section 2.5 names no counter and no
+       interrupt for a disable while IN_FLIGHT is set, and the test expects
+       the status OK to stay and CAL_ERROR to stay clear, as the chip and the
+       C model do. The C model numbers the first frame of an acquisition at
+       the strobe that the top-level testbench sees on every lane, so an
+       acquisition cut before its first step still numbers its frame. The
+       chain, monitor and unit testbenches start the model at the first
+       step, so a cut before the first step is not modelled there.
+   * - Scrubber races at the top level
+     - test-top-scrub-table and test-top-scrub-swap time each race from
+       probes of the RTL (section 2), so they fail at their setup on a
+       netlist. Each drop is hit at one timing, near the middle of its
+       window, on seeds 1 to 3.
+   * - One bin at a tail's feeder output
+     - With the table-write drop of gdb_cmd_scrub tied low, the stale map
+       word and weight written back after the commands showed at the head's
+       cascade output (beats 400 and 600 from step 4 on) but left every
+       feeder sample of a tail equal to the model (section 2).
+       test-top-mapzero (with a feeder RMS floor of 2 LSB) and
+       test-top-mapecc still judge one bin at a tail's feeder output, and
+       whether every one-bin fault of their size shows there was not
+       checked.
+   * - Unit testbench checks
+     - test-csc compares the upstream TREADY in every cycle with the
+       interface rule (high exactly while enabled and out of reset at a
+       position other than 0). test-scrub reads the owned flag of every
+       feeder bin of both banks before and after the scrubber's sweeps, with
+       bins claimed and released through the ownership inputs as a map does
+       (545 of 4,096 owned). The documents give neither the latency of the
+       owned flag nor the bank input that an ownership update takes, so
+       test-scrub holds each bin for two cycles before it reads the flag and
+       drives the command bank and the ownership bank alike.
+   * - Switch gain stage on a disable
+     - test-sw runs its disables with samples in the gain stage (section 1)
+       and checks every feeder bin after the enable. That case found a
+       fault, now fixed, in which a beat held in the input register in the
+       first disabled cycle was still written, into a half that no step
+       cleared, so a stale sample could be read in the next step.
+   * - Re-enable with the upstream in mid-step
+     - test-csc runs the enable with the upstream in mid-step in two cases,
+       with the local stream in mid-step as well and with it 64 beats
+       behind. The second found a fault, now fixed, in which the discard named the last step opened
+       before the disable, so all 1,152 local beats were counted. The
+       top-level tests do not run the case, because in the tile the local
+       stream restarts only with a new acquisition.

@@ -31,6 +31,7 @@ COV_RUNS  := test-bfm=$(BUILD)/bfm/coverage.dat \
              test-fft_s=$(BUILD)/fft_s/coverage.dat \
              test-ingress=$(BUILD)/ingress/coverage.dat \
              test-mon=$(BUILD)/mon/coverage.dat \
+             test-covar=$(BUILD)/covar/coverage.dat \
              test-pfb_a=$(BUILD)/pfb_a/coverage.dat \
              test-pfb_s=$(BUILD)/pfb_s/coverage.dat \
              test-scrub=$(BUILD)/scrub/coverage.dat \
@@ -46,7 +47,7 @@ COV_TESTS := $(sort $(foreach r,$(COV_RUNS),$(firstword $(subst =, ,$(r)))))
 
 # Binaries whose rules name their sources rebuild when the cover points change
 $(BUILD)/bfm/Vtb_gdb_bfm $(BUILD)/csc/Vtb_gdb_csc $(BUILD)/ctrn/Vtb_gdb_ctrn \
-$(BUILD)/mon/Vtb_gdb_mon $(BUILD)/ingress/Vtb_gdb_ingress $(BUILD)/pfb_a/Vtb_gdb_pfb_a \
+$(BUILD)/mon/Vtb_gdb_mon $(BUILD)/covar/Vtb_gdb_covar $(BUILD)/ingress/Vtb_gdb_ingress $(BUILD)/pfb_a/Vtb_gdb_pfb_a \
 $(BUILD)/fdly/full/Vtb_gdb_fdly \
 $(TOP_BIN) $(CHAIN_BLD)/chain3/Vchain3: $(COV_SRCS)
 

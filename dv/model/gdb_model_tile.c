@@ -551,10 +551,10 @@ static int cmd_exec(tile_t *t, const unsigned d[8], const unsigned *tw, int tl,
 {
   unsigned op = d[0] & 0xFF;
   t->detail = 0;
-  if (op < 1 || op > 7) return GDB_ST_BAD_OPCODE;
+  if (op < 1 || op > 8) return GDB_ST_BAD_OPCODE;
   if (d[0] & ~0xFFu) return GDB_ST_BAD_FIELD;
   /* unused words (word 7 is the status word and is not checked) */
-  static const unsigned used_mask[8][7] = {
+  static const unsigned used_mask[9][7] = {
       {0},
       /* chain */ {0x7, 0xF, 0x3, 0, 0, 0, 0},
       /* pfb   */ {0x1, 0xFFFFFFF0u, 0, 0, 0, 0, 0},
@@ -563,6 +563,7 @@ static int cmd_exec(tile_t *t, const unsigned d[8], const unsigned *tw, int tl,
       /* commit*/ {0x1, 0xFFFFFFFFu, 0, 0, 0, 0, 0},
       /* mon   */ {SLOT_MASK, UK - 1, 0xFFFF, 0xFFFFFFFFu, 0, 0, 0},
       /* stats */ {0xFFFFFFFFu, 0x1, 0, 0, 0, 0, 0},
+      /* cov   */ {0xFFF, 0xFFF, 0xFF, 0xFFFFFFFFu, 0, 0, 0},
   };
   for (int w = 1; w <= 6; w++)
     if (d[w] & ~used_mask[op][w - 1]) return GDB_ST_BAD_FIELD;
@@ -682,7 +683,7 @@ static int cmd_exec(tile_t *t, const unsigned d[8], const unsigned *tw, int tl,
     t->commit_frame = frame;
     return GDB_ST_OK;
   }
-  default: /* mon, stats */
+  default: /* mon, stats, cov */
     return GDB_ST_UNSUPPORTED;
   }
 }

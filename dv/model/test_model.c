@@ -5,6 +5,8 @@
  * -----------------------------------------------------------------------------
  */
 #include "gdb_model.h"
+#include "gdb_model_cov.h"
+#include "gdb_model_mon.h"
 
 #include <math.h>
 #include <stdio.h>
@@ -818,12 +820,14 @@ static void test_tile_cmd_ecc(void)
 
   /* opcodes and fields */
   CHECK_EQ(cmd(t, 0, 0, 0, 0, 0, 0, 0, NULL, 0, 0), GDB_ST_BAD_OPCODE);
-  CHECK_EQ(cmd(t, 8, 0, 0, 0, 0, 0, 0, NULL, 0, 0), GDB_ST_BAD_OPCODE);
+  CHECK_EQ(cmd(t, 9, 0, 0, 0, 0, 0, 0, NULL, 0, 0), GDB_ST_BAD_OPCODE);
   CHECK_EQ(cmd(t, 0x101, 0, 1, 2, 0, 0, 0, NULL, 0, 0), GDB_ST_BAD_FIELD);
   CHECK_EQ(cmd(t, 6, 0, 0, 1, 0x100, 0, 0, NULL, 0, 0), GDB_ST_UNSUPPORTED);
   CHECK_EQ(cmd(t, 7, 0x100, 0, 0, 0, 0, 0, NULL, 0, 0), GDB_ST_UNSUPPORTED);
   CHECK_EQ(cmd(t, 7, 0x100, 2, 0, 0, 0, 0, NULL, 0, 0), GDB_ST_BAD_FIELD);
-  CHECK_EQ(gdb_tile_counter(t, 38), 6);
+  CHECK_EQ(cmd(t, 8, 10, 11, 1, 0x100, 0, 0, NULL, 0, 0), GDB_ST_UNSUPPORTED);
+  CHECK_EQ(cmd(t, 8, 10, 11, 0x100, 0, 0, 0, NULL, 0, 0), GDB_ST_BAD_FIELD);
+  CHECK_EQ(gdb_tile_counter(t, 38), 8);
   /* chain */
   CHECK_EQ(cmd(t, 1, 0, 1, 0, 0, 0, 0, NULL, 0, 0), GDB_ST_BAD_FIELD); /* must be tail */
   CHECK_EQ(cmd(t, 1, 0, 0, 2, 0, 0, 0, NULL, 0, 0), GDB_ST_BAD_FIELD); /* length 0 */
@@ -2251,6 +2255,415 @@ static void test_sched(void)
   test_sched_stranded();
 }
 
+/* ---------------------------------------------------------------------------
+ * 6. Covariance estimation
+ * ------------------------------------------------------------------------- */
+#define COV_SUB 5
+
+typedef struct {
+  int i[GDB_NSLOT];
+  int q[GDB_NSLOT];
+  unsigned long long map[GDB_NSLOT];
+  int bank, cal, degraded;
+} cov_beats_t;
+
+static unsigned long long cov_map(int valid, int sub)
+{
+  return ((unsigned long long)valid << 35) | ((unsigned long long)sub << 27) | (3u << 16) | 0x4000u;
+}
+
+static void cov_tag(unsigned frame, int step, int beat, int bank, int degraded, int cal,
+                    unsigned *lo, unsigned *hi)
+{
+  *lo = (frame & 0xFFFFu) | ((unsigned)step << 16) | (((unsigned)beat & 0xFFu) << 24);
+  *hi = ((unsigned)beat >> 8) | ((unsigned)bank << GDB_TAG_HI_BANK) |
+        ((unsigned)degraded << (GDB_TAG_HI_BANK + 3)) | ((unsigned)cal << GDB_TAG_HI_CAL);
+}
+
+static void cov_fill(cov_beats_t *s, int amp)
+{
+  for (int k = 0; k < GDB_NSLOT; k++) {
+    s->i[k] = rrange(-amp, amp - 1);
+    s->q[k] = rrange(-amp, amp - 1);
+  }
+}
+
+static void cov_send(void *c, const cov_beats_t *s, unsigned frame, int step, int beat)
+{
+  unsigned lo, hi;
+  cov_tag(frame, step, beat, s->bank, s->degraded, s->cal, &lo, &hi);
+  gdb_cov_beat(c, lo, hi, s->map[2 * beat], s->map[2 * beat + 1], s->i[2 * beat] & 0xFFFFFF,
+               s->q[2 * beat] & 0xFFFFFF, s->i[2 * beat + 1] & 0xFFFFFF,
+               s->q[2 * beat + 1] & 0xFFFFFF);
+}
+
+/* Beats 0 to upto of a step; beats before the named ones carry nothing */
+static void cov_step(void *c, const cov_beats_t *s, unsigned frame, int step, int first,
+                     int slots, int upto)
+{
+  int last_beat = (first + slots - 1) / 2;
+  if (upto < 0 || upto > last_beat + 1) upto = last_beat + 1;
+  if (upto >= GDB_NBEAT) upto = GDB_NBEAT - 1;
+  for (int b = 0; b <= upto; b++)
+    if (b == 0 || b >= first / 2) cov_send(c, s, frame, step, b);
+}
+
+/* Independent sums of the pairs in row order */
+static void cov_ref_add(long long *re, long long *im, const cov_beats_t *s, int first, int slots)
+{
+  int k = 0;
+  for (int a = first; a < first + slots; a++)
+    for (int b = a; b < first + slots; b++, k++) {
+      re[k] += (long long)s->i[a] * s->i[b] + (long long)s->q[a] * s->q[b];
+      im[k] += (long long)s->q[a] * s->i[b] - (long long)s->i[a] * s->q[b];
+    }
+}
+
+static int cov_ref_match(void *c, const long long *re, const long long *im, int pairs)
+{
+  int bad = 0;
+  for (int k = 0; k < pairs; k++)
+    if (gdb_cov_re(c, k) != re[k] || gdb_cov_im(c, k) != im[k]) bad++;
+  return bad;
+}
+
+static long long cov_le(const unsigned char *p, int bytes)
+{
+  unsigned long long v = 0;
+  for (int b = bytes - 1; b >= 0; b--) v = (v << 8) | p[b];
+  return (long long)v;
+}
+
+static void cov_map_all(cov_beats_t *s, int sub)
+{
+  for (int k = 0; k < GDB_NSLOT; k++) s->map[k] = cov_map(1, sub);
+}
+
+static unsigned cov_desc_check(unsigned w0, unsigned first, unsigned last, unsigned frames,
+                               unsigned addr, unsigned w5, unsigned w6, int busy, int slots)
+{
+  unsigned d[8] = {w0, first, last, frames, addr, w5, w6, 0xDEADBEEFu};
+  return (unsigned)gdb_cov_check(d, busy, slots);
+}
+
+static void test_cov_check(void)
+{
+  const unsigned base = 0x00600000u;
+  const int full = 2304, reduced = 576;
+  CHECK_EQ(cov_desc_check(8, 10, 11, 1, base, 0, 0, 0, full), GDB_ST_OK);
+  CHECK_EQ(cov_desc_check(8, 10, 11, 1, base, 0, 0, 1, full), GDB_ST_COV_BUSY);
+  CHECK_EQ(cov_desc_check(8, 2288, 2303, 255, base, 0, 0, 0, full), GDB_ST_OK);
+  CHECK_EQ(cov_desc_check(8, 0, 15, 1, base, 0, 0, 0, full), GDB_ST_OK);
+
+  /* every field cause is BAD_FIELD ahead of COV_BUSY */
+  CHECK_EQ(cov_desc_check(8 | 0x100, 10, 11, 1, base, 0, 0, 1, full), GDB_ST_BAD_FIELD);
+  CHECK_EQ(cov_desc_check(8, 10 | 0x1000, 11, 1, base, 0, 0, 1, full), GDB_ST_BAD_FIELD);
+  CHECK_EQ(cov_desc_check(8, 10, 11 | 0x80000000u, 1, base, 0, 0, 1, full), GDB_ST_BAD_FIELD);
+  CHECK_EQ(cov_desc_check(8, 10, 11, 0x101, base, 0, 0, 1, full), GDB_ST_BAD_FIELD);
+  CHECK_EQ(cov_desc_check(8, 10, 11, 1, base, 1, 0, 1, full), GDB_ST_BAD_FIELD);
+  CHECK_EQ(cov_desc_check(8, 10, 11, 1, base, 0, 0x80, 1, full), GDB_ST_BAD_FIELD);
+  CHECK_EQ(cov_desc_check(8, 10, 10, 1, base, 0, 0, 1, full), GDB_ST_BAD_FIELD);
+  CHECK_EQ(cov_desc_check(8, 11, 10, 1, base, 0, 0, 1, full), GDB_ST_BAD_FIELD);
+  CHECK_EQ(cov_desc_check(8, 10, 26, 1, base, 0, 0, 1, full), GDB_ST_BAD_FIELD);
+  CHECK_EQ(cov_desc_check(8, 10, 25, 1, base, 0, 0, 1, full), GDB_ST_COV_BUSY);
+  CHECK_EQ(cov_desc_check(8, 2300, 2304, 1, base, 0, 0, 1, full), GDB_ST_BAD_FIELD);
+  CHECK_EQ(cov_desc_check(8, 10, 11, 0, base, 0, 0, 1, full), GDB_ST_BAD_FIELD);
+  CHECK_EQ(cov_desc_check(8, 10, 11, 1, base + 8, 0, 0, 1, full), GDB_ST_BAD_FIELD);
+
+  /* 4 kB rule: J = 2 is 64 bytes, J = 16 is 2,192 */
+  CHECK_EQ(cov_desc_check(8, 10, 11, 1, base + 0xFC0, 0, 0, 0, full), GDB_ST_OK);
+  CHECK_EQ(cov_desc_check(8, 10, 11, 1, base + 0xFD0, 0, 0, 0, full), GDB_ST_BAD_FIELD);
+  CHECK_EQ(cov_desc_check(8, 10, 25, 1, base + 0x770, 0, 0, 0, full), GDB_ST_OK);
+  CHECK_EQ(cov_desc_check(8, 10, 25, 1, base + 0x780, 0, 0, 1, full), GDB_ST_BAD_FIELD);
+
+  /* reduced slot range */
+  CHECK_EQ(cov_desc_check(8, 560, 575, 1, base, 0, 0, 0, reduced), GDB_ST_OK);
+  CHECK_EQ(cov_desc_check(8, 561, 576, 1, base, 0, 0, 1, reduced), GDB_ST_BAD_FIELD);
+}
+
+/* Open at step 0 of the next frame, close after step 255 of the last one, at
+ * a frame outside the window or at 256 N samples */
+static void test_cov_window(void)
+{
+  static cov_beats_t s;
+  static long long re[GDB_COV_MAX_PAIRS], im[GDB_COV_MAX_PAIRS];
+  unsigned char block[GDB_COV_BLOCK_MAX_BYTES];
+  void *c = gdb_cov_new();
+  memset(&s, 0, sizeof(s));
+  cov_map_all(&s, COV_SUB);
+
+  CHECK_EQ(gdb_cov_state(c), GDB_COV_IDLE);
+  gdb_cov_arm(c, 10, 2, 1);
+  CHECK_EQ(gdb_cov_state(c), GDB_COV_ARMED);
+  CHECK_EQ(gdb_cov_block(c, block), 0);
+  for (int step = 250; step < 256; step++) {
+    cov_fill(&s, 1 << 20);
+    cov_step(c, &s, 7, step, 10, 2, -1);
+  }
+  CHECK_EQ(gdb_cov_state(c), GDB_COV_ARMED);
+  memset(re, 0, sizeof(re));
+  memset(im, 0, sizeof(im));
+  for (int step = 0; step < 256; step++) {
+    cov_fill(&s, 1 << 23);
+    cov_step(c, &s, 8, step, 10, 2, -1);
+    cov_ref_add(re, im, &s, 10, 2);
+    if (step == 0) CHECK_EQ(gdb_cov_state(c), GDB_COV_OPEN);
+  }
+  CHECK_EQ(gdb_cov_state(c), GDB_COV_DONE);
+  CHECK_EQ(gdb_cov_samples(c), 256);
+  CHECK_EQ(gdb_cov_status(c), GDB_ST_OK);
+  CHECK_EQ(cov_ref_match(c, re, im, 3), 0);
+  cov_step(c, &s, 9, 0, 10, 2, -1);
+  CHECK_EQ(gdb_cov_samples(c), 256);
+  CHECK_EQ(gdb_cov_block(c, block), 64);
+  CHECK_EQ(block[0], GDB_ST_OK);
+  CHECK_EQ(block[2], 2);
+  CHECK_EQ(block[3], 0);
+  CHECK_EQ(cov_le(block + 4, 2), 10);
+  CHECK_EQ(cov_le(block + 6, 2), 8);
+  CHECK_EQ(cov_le(block + 8, 4), 256);
+  CHECK_EQ(cov_le(block + 16, 8), re[0]);
+  CHECK_EQ(cov_le(block + 56, 8), 0);
+  CHECK_EQ(cov_le(block + 40, 8), im[1]);
+
+  /* three frames across the 16-bit wrap, cut by a frame outside the window */
+  gdb_cov_arm(c, 10, 2, 3);
+  cov_step(c, &s, 0xFFFF, 0, 10, 2, -1);
+  CHECK_EQ(gdb_cov_samples(c), 1);
+  for (int step = 0; step < 256; step++) cov_step(c, &s, 0, step, 10, 2, -1);
+  CHECK_EQ(gdb_cov_samples(c), 257);
+  CHECK_EQ(gdb_cov_state(c), GDB_COV_OPEN);
+  cov_send(c, &s, 1, 0, 0);
+  CHECK_EQ(gdb_cov_state(c), GDB_COV_OPEN);
+  cov_send(c, &s, 5, 0, 0);
+  CHECK_EQ(gdb_cov_state(c), GDB_COV_DONE);
+  CHECK_EQ(gdb_cov_status(c), GDB_ST_OK);
+  CHECK_EQ(gdb_cov_block(c, block), 64);
+  CHECK_EQ(cov_le(block + 6, 2), 0xFFFF);
+
+  /* a preset that repeats the frame ends the window at 256 N samples */
+  gdb_cov_arm(c, 10, 2, 2);
+  for (int pass = 0; pass < 2; pass++)
+    for (int step = 0; step < 256; step++) cov_step(c, &s, 5, step, 10, 2, -1);
+  CHECK_EQ(gdb_cov_state(c), GDB_COV_DONE);
+  CHECK_EQ(gdb_cov_samples(c), 512);
+  gdb_cov_free(c);
+}
+
+/* J = 2 and 16 at both parities and both ends of the range, flags and the
+ * map check */
+static void test_cov_slots(void)
+{
+  static cov_beats_t s;
+  static long long re[GDB_COV_MAX_PAIRS], im[GDB_COV_MAX_PAIRS];
+  static const int cases[][2] = {{0, 2}, {1, 2}, {GDB_NSLOT - 2, 2}, {0, 16}, {33, 16},
+                                 {GDB_NSLOT - 16, 16}, {GDB_NSLOT - 17, 16}, {7, 9}};
+  unsigned char block[GDB_COV_BLOCK_MAX_BYTES];
+  void *c = gdb_cov_new();
+  memset(&s, 0, sizeof(s));
+  cov_map_all(&s, COV_SUB);
+  for (unsigned n = 0; n < sizeof(cases) / sizeof(cases[0]); n++) {
+    int first = cases[n][0], slots = cases[n][1];
+    int pairs = slots * (slots + 1) / 2;
+    memset(re, 0, sizeof(re));
+    memset(im, 0, sizeof(im));
+    gdb_cov_arm(c, first, slots, 1);
+    for (int step = 0; step < 256; step++) {
+      cov_fill(&s, 1 << 23);
+      cov_step(c, &s, 3, step, first, slots, step % 2 ? GDB_NBEAT - 1 : -1);
+      cov_ref_add(re, im, &s, first, slots);
+    }
+    CHECK(gdb_cov_state(c) == GDB_COV_DONE, "slots %d..%d: window open", first,
+          first + slots - 1);
+    CHECK(cov_ref_match(c, re, im, pairs) == 0, "slots %d..%d: entries differ", first,
+          first + slots - 1);
+    CHECK_EQ(gdb_cov_block(c, block), 16 * (1 + pairs));
+    CHECK_EQ(block[2], slots);
+    CHECK_EQ(cov_le(block + 4, 2), first);
+    int bad = 0, k = 0;
+    for (int a = 0; a < slots; a++)
+      for (int b = a; b < slots; b++, k++) {
+        if (a == b && cov_le(block + 16 * (k + 1) + 8, 8) != 0) bad++;
+        if (cov_le(block + 16 * (k + 1), 8) != re[k]) bad++;
+      }
+    CHECK(bad == 0, "slots %d..%d: %d block entries differ", first, first + slots - 1, bad);
+  }
+
+  /* degraded per beat, bank and calibration set flags, map check at the
+   * first step and after a bank change only: slots 1 to 3 in beats 0 and 1 */
+  gdb_cov_arm(c, 1, 3, 1);
+  cov_fill(&s, 100);
+  s.degraded = 1;
+  cov_step(c, &s, 4, 0, 1, 3, -1);
+  s.degraded = 0;
+  s.map[2] = cov_map(1, COV_SUB + 1);
+  cov_step(c, &s, 4, 1, 1, 3, -1);
+  CHECK_EQ(gdb_cov_status(c), GDB_ST_OK);
+  s.cal = 1;
+  cov_step(c, &s, 4, 2, 1, 3, -1);
+  CHECK_EQ(gdb_cov_status(c), GDB_ST_OK);
+  s.bank = 1;
+  cov_step(c, &s, 4, 3, 1, 3, -1);
+  CHECK_EQ(gdb_cov_status(c), GDB_ST_MAP_MISMATCH);
+  gdb_cov_disable(c);
+  CHECK_EQ(gdb_cov_block(c, block), 16 * 7);
+  CHECK_EQ(block[0], GDB_ST_ABORTED);
+  CHECK_EQ(block[1], 3);
+  CHECK_EQ(cov_le(block + 8, 4), 4);
+  CHECK_EQ(cov_le(block + 12, 4), 2);
+
+  /* an invalid slot s0 at the first step */
+  s.bank = 0;
+  s.cal = 0;
+  cov_map_all(&s, COV_SUB);
+  s.map[1] = cov_map(0, COV_SUB);
+  gdb_cov_arm(c, 1, 3, 1);
+  cov_step(c, &s, 4, 0, 1, 3, -1);
+  CHECK_EQ(gdb_cov_status(c), GDB_ST_MAP_MISMATCH);
+  CHECK_EQ(gdb_cov_samples(c), 1);
+  gdb_cov_free(c);
+}
+
+/* A step is integrated whole or not at all, and a window without one writes
+ * zero entries also after an earlier window left sums */
+static void test_cov_all_or_nothing(void)
+{
+  static cov_beats_t s;
+  static long long re[GDB_COV_MAX_PAIRS], im[GDB_COV_MAX_PAIRS];
+  unsigned char block[GDB_COV_BLOCK_MAX_BYTES];
+  void *c = gdb_cov_new();
+  memset(&s, 0, sizeof(s));
+  cov_map_all(&s, COV_SUB);
+  memset(re, 0, sizeof(re));
+  memset(im, 0, sizeof(im));
+  gdb_cov_arm(c, 33, 16, 4);
+  for (int step = 0; step < 3; step++) {
+    cov_fill(&s, 1 << 23);
+    cov_step(c, &s, 2, step, 33, 16, -1);
+    cov_ref_add(re, im, &s, 33, 16);
+  }
+  cov_fill(&s, 1 << 23);
+  cov_step(c, &s, 2, 3, 33, 16, 23);
+  CHECK_EQ(gdb_cov_samples(c), 3);
+  gdb_cov_disable(c);
+  CHECK_EQ(gdb_cov_state(c), GDB_COV_DONE);
+  CHECK_EQ(gdb_cov_status(c), GDB_ST_ABORTED);
+  CHECK_EQ(gdb_cov_samples(c), 3);
+  CHECK_EQ(cov_ref_match(c, re, im, 136), 0);
+  CHECK(re[0] != 0, "no sum to clear");
+  cov_send(c, &s, 2, 3, 24);
+  CHECK_EQ(gdb_cov_samples(c), 3);
+
+  /* the last named beat arrived: the step stays integrated */
+  gdb_cov_arm(c, 33, 16, 4);
+  cov_step(c, &s, 2, 0, 33, 16, 24);
+  gdb_cov_disable(c);
+  CHECK_EQ(gdb_cov_samples(c), 1);
+
+  /* opened, cut before the last named beat: zero entries */
+  gdb_cov_arm(c, 33, 16, 4);
+  cov_step(c, &s, 2, 0, 33, 16, 24);
+  cov_step(c, &s, 2, 0, 33, 16, -1);
+  gdb_cov_arm(c, 33, 16, 4);
+  cov_step(c, &s, 6, 0, 33, 16, 20);
+  gdb_cov_disable(c);
+  CHECK_EQ(gdb_cov_block(c, block), 16 * 137);
+  CHECK_EQ(block[0], GDB_ST_ABORTED);
+  CHECK_EQ(cov_le(block + 6, 2), 6);
+  CHECK_EQ(cov_le(block + 8, 4), 0);
+  int nonzero = 0;
+  for (int b = 16; b < 16 * 137; b++) nonzero += block[b] != 0;
+  CHECK_EQ(nonzero, 0);
+
+  /* never opened */
+  gdb_cov_arm(c, 2288, 16, 1);
+  gdb_cov_disable(c);
+  CHECK_EQ(gdb_cov_block(c, block), 16 * 137);
+  CHECK_EQ(block[0], GDB_ST_ABORTED);
+  CHECK_EQ(cov_le(block + 4, 2), 2288);
+  CHECK_EQ(cov_le(block + 8, 4), 0);
+  gdb_cov_disable(c);
+  CHECK_EQ(gdb_cov_status(c), GDB_ST_ABORTED);
+  gdb_cov_free(c);
+}
+
+/* 255 frames of full-scale samples stay below 2^63 - 2^55 without wrapping */
+static void test_cov_bound(void)
+{
+  static cov_beats_t s;
+  unsigned char block[GDB_COV_BLOCK_MAX_BYTES];
+  const long long steps = 255 * 256;
+  const long long bound = (long long)((1ULL << 63) - (1ULL << 55));
+  const long long full = 1LL << 23;
+  void *c = gdb_cov_new();
+  memset(&s, 0, sizeof(s));
+  cov_map_all(&s, COV_SUB);
+  s.i[0] = -(int)full;
+  s.q[0] = -(int)full;
+  s.i[1] = (int)full - 1;
+  s.q[1] = -(int)full;
+  gdb_cov_arm(c, 0, 2, 255);
+  for (long long m = 0; m < steps; m++) cov_send(c, &s, (unsigned)(m / 256), (int)(m % 256), 0);
+  CHECK_EQ(gdb_cov_state(c), GDB_COV_DONE);
+  CHECK_EQ(gdb_cov_samples(c), steps);
+  CHECK_EQ(gdb_cov_re(c, 0), bound);
+  CHECK_EQ(gdb_cov_im(c, 0), 0);
+  CHECK_EQ(gdb_cov_re(c, 1), steps * full);
+  CHECK_EQ(gdb_cov_im(c, 1), steps * (-full * (full - 1) - full * full));
+  CHECK_EQ(gdb_cov_re(c, 2), steps * ((full - 1) * (full - 1) + full * full));
+  CHECK(gdb_cov_re(c, 2) <= bound && gdb_cov_re(c, 2) > 0, "diagonal wrapped");
+  CHECK(gdb_cov_im(c, 1) >= -bound, "cross term wrapped");
+  CHECK_EQ(gdb_cov_block(c, block), 64);
+  CHECK_EQ(cov_le(block + 16, 8), bound);
+  CHECK_EQ(block[23], 0x7F);
+  CHECK_EQ(block[22], 0x80);
+  CHECK_EQ(cov_le(block + 40, 8), gdb_cov_im(c, 1));
+  gdb_cov_free(c);
+}
+
+/* Entry bursts of 16 beats from the address after the header, the remainder
+ * last, then the header on its own */
+static void test_cov_bursts(void)
+{
+  static const int cases[][2] = {{2, 2}, {6, 3}, {16, 10}};
+  unsigned addr[16], beats[16];
+  const unsigned base = 0x00600770u;
+  void *c = gdb_cov_new();
+  CHECK_EQ(gdb_cov_bursts(c, base, addr, beats, 16), 0);
+  for (int n = 0; n < 3; n++) {
+    int slots = cases[n][0];
+    int pairs = slots * (slots + 1) / 2;
+    gdb_cov_arm(c, 100, slots, 1);
+    int count = gdb_cov_bursts(c, base, addr, beats, 16);
+    CHECK(count == cases[n][1], "J = %d: %d bursts", slots, count);
+    int total = 0, bad = 0;
+    for (int b = 0; b < count - 1; b++) {
+      unsigned want = b < count - 2 ? 16u : (unsigned)(pairs - 16 * (count - 2));
+      if (addr[b] != base + 16u + 256u * (unsigned)b || beats[b] != want) bad++;
+      if ((addr[b] >> 12) != ((addr[b] + 16u * beats[b] - 1u) >> 12)) bad++;
+      total += (int)beats[b];
+    }
+    CHECK(bad == 0, "J = %d: %d entry bursts wrong", slots, bad);
+    CHECK_EQ(total, pairs);
+    CHECK_EQ(addr[count - 1], base);
+    CHECK_EQ(beats[count - 1], 1);
+  }
+  CHECK_EQ(beats[8], 8);
+  CHECK_EQ(addr[8], base + 16 + 8 * 256);
+  CHECK_EQ(gdb_cov_bursts(c, base, addr, beats, 4), 10);
+  gdb_cov_free(c);
+}
+
+static void test_cov(void)
+{
+  test_cov_check();
+  test_cov_window();
+  test_cov_slots();
+  test_cov_all_or_nothing();
+  test_cov_bound();
+  test_cov_bursts();
+}
+
 int main(void)
 {
   tbl_user = (unsigned *)calloc(3072, sizeof(unsigned));
@@ -2269,6 +2682,7 @@ int main(void)
   test_cut_upstream();
   test_tile_restart();
   test_frame_cut();
+  test_cov();
   free(tbl_user);
   free(tbl_feed);
   if (fails) {

@@ -4,7 +4,7 @@
 
 # Tests whose mutant rows run. A unit joins once its own tests pass.
 MUTANT_TESTS ?= test-ingress test-pfb_a test-fft_a test-fdly test-ctrn test-bfm test-csc test-sw \
-                test-fft_s test-pfb_s test-cmd test-scrub test-mon
+                test-fft_s test-pfb_s test-cmd test-scrub test-mon test-covar
 # Tests at once, one per core and at most four. The rows of one test run in
 # turn in the folder of its base run, where the object cache holds every file
 # the mutated line leaves alone. Every build and run has a wall-clock limit of

@@ -26,6 +26,17 @@ else
   echo "ccache not found, every row compiles its whole model"
 fi
 
+# Memory cells as classes of their own
+# Inlined, every macro instance of a RAM gets code of its own. A row that
+# widens a RAM (m23 makes the delay lines of gdb_fft_a 512 times deeper) then
+# generated 278 MB of C++ that compiled for about 15 minutes, and 25 MB with
+# the cells kept out of line. Every build of the run, base runs included,
+# takes the same configuration, so a kill never comes from a build change.
+mkdir -p "$out"
+printf '%s\n' '`verilator_config' 'no_inline -module "gdb_ram_rf_cell"' \
+  'no_inline -module "gdb_ram_sp_cell"' >"$out/cells.vlt"
+export BUILD_EXTRA="$out/cells.vlt"
+
 # Copy of the working tree without build output or history
 copy_tree() {
   rm -rf "$1"
@@ -52,8 +63,8 @@ run_test() {
   # library, so make takes it as old
   reuse=$(find "$dir/build" -name 'V*.mk' ! -name '*_classes.mk' -printf '-MAKEFLAGS -o -MAKEFLAGS %f ')
   env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL timeout -k 30 "$TIMEOUT" \
-    make -C "$dir/src" BUILD="$dir/build" VSIM_REUSE="$reuse" ${CCACHE_DIR:+OBJCACHE_DIR=$CCACHE_DIR} \
-    "$test" >"$log" 2>&1 || rc=$?
+    make -C "$dir/src" BUILD="$dir/build" VSIM_REUSE="$reuse" VSIM_EXTRA="$BUILD_EXTRA" \
+    ${CCACHE_DIR:+OBJCACHE_DIR=$CCACHE_DIR} "$test" >"$log" 2>&1 || rc=$?
   if [ "$rc" -eq 0 ]; then
     echo survived
   elif [ "$rc" -eq 124 ] || [ "$rc" -eq 137 ]; then
@@ -69,7 +80,8 @@ run_test() {
 
 # One row on the copy of its test: id file line class old new test result note
 run_row() {
-  local id=$1 dir=$2 passed=$3 file line class old new test result note text indent
+  local id=$1 dir=$2 passed=$3 file line class old new test result note text indent start
+  start=$(date +%s)
   IFS=$'\t' read -r id file line class old new test result note < <(
     awk -F'\t' -v id="$id" '$1 == id' "$table")
   mkdir -p "$out/$id"
@@ -89,16 +101,21 @@ run_row() {
     fi
   fi
   printf '%s\t%s\n' "$id" "$result" >"$out/$id/result"
-  printf '%-4s %-10s %-9s %s:%s\n' "$id" "$result" "$test" "$file" "$line"
+  printf '%-4s %-10s %-9s %s:%s, %d s\n' "$id" "$result" "$test" "$file" "$line" \
+    $(($(date +%s) - start))
 }
 
 # One unmutated run of a test, so a kill means the mutant failed it, then
-# its rows in turn on the same copy
+# its rows in turn on the same copy. The base run is kept although make test
+# runs the same test. It checks the test in the build configuration of the
+# rows, and its objects serve every row whose mutated line leaves the model's
+# class header alone.
 run_group() {
-  local test=$1 dir=$out/$1 passed=0 id
+  local test=$1 dir=$out/$1 passed=0 id start=$(date +%s)
   copy_tree "$dir"
   [ "$(run_test "$dir" "$test" "$dir/base.log")" = survived ] && passed=1
-  echo "base-$test $([ "$passed" = 1 ] && echo passed || echo failed)" | tee "$dir/base.txt"
+  echo "base-$test $([ "$passed" = 1 ] && echo passed || echo failed)," \
+    "$(($(date +%s) - start)) s" | tee "$dir/base.txt"
   for id in $(awk -F'\t' -v t="$test" '$2 == t { print $1 }' "$out/rows.tsv"); do
     run_row "$id" "$dir" "$passed"
   done

@@ -1105,6 +1105,8 @@ module gdb_tb_top;
   `include "gdb_tests_buserr.svh"
   `include "gdb_tests_tail.svh"
   `include "gdb_tests_cal.svh"
+  `include "gdb_tests_cov.svh"
+  `include "gdb_tests_null.svh"
 
   // ---------------------------------------------------------------------------
   // Main
@@ -1170,6 +1172,8 @@ module gdb_tb_top;
         if (!found) run_buserr_test(test_name, found);
         if (!found) run_tail_test(test_name, found);
         if (!found) run_cal_test(test_name, found);
+        if (!found) run_cov_test(test_name, found);
+        if (!found) run_null_test(test_name, found);
         if (!found) fail({"unknown test ", test_name});
       end
     endcase

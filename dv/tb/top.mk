@@ -97,6 +97,19 @@
 #               FRAME_PRESET cut before step 0 and the frame after it
 #   accuracy-fdly  accuracy with link delays and fine delays on all 112
 #               elements, accuracy_fdly_scenario.txt, then accuracy.py
+#   cov         J = 16 on the last 16 slots, one frame, result write under AW,
+#               W and B backpressure (also reduced)
+#   cov-rules   every refusal of a cov, COV_BUSY while armed and integrating,
+#               J = 2 from slot 0 with a map mismatch
+#   cov-abort   disables before the window (twice), 40 steps into it and in its
+#               first step, SLVERR on an entry burst and DECERR on a header
+#   cov-mon     tail of 2, J = 16 from an odd slot beside a mon, four upstream
+#               steps degraded
+#   cov-commit  three-frame window across a commit and a calibration adoption
+#   null        head of 2, a wanted tone and an interferer 30 dB above it on one
+#               sub-channel, the element covariance of the first frame, nulling
+#               weights from cov_null.py committed for the third frame and the
+#               interferer's suppression there against the double model
 # +skew_mode=N, +casc_ready=N and +feed_ready=N in the run flags override the
 # upstream skew pattern (3: -32, 4: +32, 5: +64, 6: -64 beats) and the TREADY
 # patterns (0 always ready, 1 low 1 in 64, 2 high 4 in 5).
@@ -112,7 +125,7 @@ TOP_COMMON := $(TOP_TB)/gdb_tb_sva.sv $(TOP_TB)/gdb_tb_bind.sv \
 TOP_SV     := $(TOP_COMMON) $(TOP_TB)/gdb_tb_top.sv
 TOP_SVH    := $(TOP_TB)/gdb_tb_dpi.svh $(wildcard $(TOP_TB)/gdb_tests_*.svh)
 TOP_C      := $(TOP_TB)/gdb_tb_dpi.c $(TOP_TB)/gdb_tb_dpi_mon.c \
-              $(MODEL_C)
+              $(TOP_TB)/gdb_tb_dpi_cov.c $(MODEL_C)
 TOP_NAMES  := single mid accuracy jitter onesub clip reset commit lanes mapecc \
               sched-head sched-mid sched-tail sched-late sched-tagerr-mid \
               sched-tagerr-tail sched-unannounced sched-missed sched-stranded \
@@ -123,7 +136,8 @@ TOP_NAMES  := single mid accuracy jitter onesub clip reset commit lanes mapecc \
               mon mon7 monrules stats \
               wgterr ports mon-head mon-mid mon-stall casc-disable mapzero \
               scrub-table scrub-swap buserr tail-disable tail-blip head-blip \
-              cal-rules fdly-align fdly-settle fdly-settle-fine cal-disable
+              cal-rules fdly-align fdly-settle fdly-settle-fine cal-disable \
+              cov cov-rules cov-abort cov-mon cov-commit
 TOP_BEACON := mon mon7 monrules mon-head mon-mid mon-stall
 
 # rebuild when any RTL file changes
@@ -188,7 +202,16 @@ test-top-accuracy-fdly: $(TOP_BIN) $(PY_STAMP)
 	  --scenario $(TOP_CASES)/accuracy_fdly_scenario.txt || status=1; \
 	  exit $$status
 
-TOP_TESTS += $(addprefix test-top-,$(TOP_NAMES)) test-top-accuracy-fdly
+# closed-loop nulling: the run calls cov_null.py for the scenario, the weights
+# and the check
+.PHONY: test-top-null
+test-top-null: $(TOP_BIN) $(PY_STAMP)
+	@mkdir -p $(TOP_BLD)/null
+	cd $(TOP_BLD)/null && $(TOP_BIN) +test=null +outdir=$(TOP_BLD)/null \
+	  +cases=$(TOP_CASES) +python=$(PYTHON) +nullpy=$(GDB_ROOT)/dv/py/cov_null.py \
+	  $(VRUN_FLAGS)
+
+TOP_TESTS += $(addprefix test-top-,$(TOP_NAMES)) test-top-accuracy-fdly test-top-null
 
 # -----------------------------------------------------------------------------
 # Reduced layout configuration (GDB_REDUCED): the same testbench, RTL and
@@ -197,7 +220,7 @@ TOP_TESTS += $(addprefix test-top-,$(TOP_NAMES)) test-top-accuracy-fdly
 TOPR_BLD   := $(BUILD)/top-reduced
 TOPR_BIN   := $(TOPR_BLD)/Vgdb_tb_top
 TOPR_CASES := $(TOP_CASES)/reduced
-TOPR_NAMES := single commit sched-driver
+TOPR_NAMES := single commit sched-driver cov
 
 $(TOPR_BIN): $(TOP_SV) $(TOP_C) $(TOP_SVH) $(TOP_RTL_F) $(TOP_RTL) \
              $(wildcard $(GDB_ROOT)/dv/model/*.h)

@@ -3,6 +3,7 @@
  * -----------------------------------------------------------------------------
  */
 #include "gdb_model.h"
+#include "gdb_model_cov.h"
 
 #include <stdarg.h>
 #include <stdio.h>
@@ -17,6 +18,7 @@
 #define FRAME_LEN 32768
 #define RING 64
 #define MAX_SHOWN 16
+#define COV_BURSTS 16
 
 /* beat [10:8], bank, swap, swap bank, degraded and cal of a tag's upper word */
 #define TAG_HI_MASK 0xFFu
@@ -72,6 +74,13 @@ static struct {
   int cut_tile;
   long long cut_step, rejoin_step;
   int cut_sent;
+  /* element slots of the covariance test: the tile and lane that own each */
+  int cov_owner[NSLOT];
+  int cov_lane[NSLOT];
+  void *cov[MAX_TILES];
+  unsigned char cov_block[MAX_TILES][GDB_COV_BLOCK_MAX_BYTES];
+  unsigned cov_burst_addr[MAX_TILES][COV_BURSTS];
+  unsigned cov_burst_beats[MAX_TILES][COV_BURSTS];
 } ch;
 
 /* ----------------------------------------------------------------------------
@@ -175,6 +184,11 @@ void ch_init(int ntiles, int seed, int amp)
   for (int r = 0; r < RING; r++) ch.rec[r].m = -1;
   ch.running = 0;
   ch.cut_tile = -1;
+  for (int s = 0; s < NSLOT; s++) ch.cov_owner[s] = -1;
+  for (int t = 0; t < ch.ntiles; t++) {
+    gdb_cov_free(ch.cov[t]);
+    ch.cov[t] = gdb_cov_new();
+  }
 }
 
 /* Tile t is disabled in step cut_step after sent beats of it have left, and
@@ -224,11 +238,27 @@ int ch_load_pfb(const char *user_path, const char *feed_path)
 int ch_pfb_len(int side) { return ch.pfb_len[side & 1]; }
 int ch_pfb_word(int side, int idx) { return (int)ch.pfb[side & 1][idx]; }
 
-/* weight word idx = slot * 16 + element of table generation gen of a tile */
+/* weight word idx = slot * 16 + element of table generation gen of a tile.
+ * An element slot of the covariance test holds 0x8000 (-1.0) on its own lane
+ * of its own tile and zero everywhere else. */
 int ch_wgt_word(int tile, int gen, int idx)
 {
+  int slot = idx / NE;
+  if (slot >= 0 && slot < NSLOT && ch.cov_owner[slot] >= 0)
+    return (tile == ch.cov_owner[slot] && idx % NE == ch.cov_lane[slot]) ? 0x8000 : 0;
   return (int)hash3(ch.seed ^ 0xA5A5ULL, (u64)(tile * 4096 + gen), (u64)idx);
 }
+
+/* slot carries lane `lane` of tile `tile` alone */
+void ch_cov_slot(int slot, int tile, int lane)
+{
+  if (slot < 0 || slot >= NSLOT) return;
+  ch.cov_owner[slot] = tile;
+  ch.cov_lane[slot] = lane;
+}
+
+int ch_cov_owner(int slot) { return (slot >= 0 && slot < NSLOT) ? ch.cov_owner[slot] : -1; }
+int ch_cov_lane(int slot) { return (slot >= 0 && slot < NSLOT) ? ch.cov_lane[slot] : -1; }
 
 /* ----------------------------------------------------------------------------
  * Commands on the tile models, whose commit scheduler judges every commit
@@ -287,12 +317,19 @@ long long ch_late_step(int tile, int frame)
 /* ENABLED clears on every tile */
 void ch_disable(void)
 {
-  for (int t = 0; t < ch.ntiles; t++) gdb_tile_disable(ch.tile[t]);
+  for (int t = 0; t < ch.ntiles; t++) {
+    gdb_tile_disable(ch.tile[t]);
+    gdb_cov_disable(ch.cov[t]);
+  }
   ch.running = 0;
 }
 
 /* ENABLED clears on one tile */
-void ch_tile_disable(int tile) { gdb_tile_disable(ch.tile[tile]); }
+void ch_tile_disable(int tile)
+{
+  gdb_tile_disable(ch.tile[tile]);
+  gdb_cov_disable(ch.cov[tile]);
+}
 
 /* One tile reset alone. Declare its silent steps with ch_cut, so that no
  * step runs on it until it acquires again. */
@@ -341,6 +378,24 @@ void ch_acq_start(int frame0)
   for (int r = 0; r < RING; r++) ch.rec[r].m = -1;
 }
 
+/* Beats of one step leaving tile t's adder, with the map fields of the bank
+ * each carries, into the tile's covariance model */
+static void cov_step(int t, const int *out, const int *tags)
+{
+  int state = gdb_cov_state(ch.cov[t]);
+  if (state != GDB_COV_ARMED && state != GDB_COV_OPEN) return;
+  for (int b = 0; b < NBEAT; b++) {
+    unsigned lo = (unsigned)tags[2 * b];
+    unsigned hi = (unsigned)tags[2 * b + 1] & TAG_HI_MASK;
+    int bank = (int)((hi >> GDB_TAG_HI_BANK) & 1u);
+    unsigned long long map[2] = {0, 0};
+    for (int p = 0; p < 2; p++)
+      if (gdb_tile_map_word(ch.tile[t], bank, 2 * b + p, &map[p]) == 2) map[p] = 0;
+    gdb_cov_beat(ch.cov[t], lo, hi, map[0], map[1], out[4 * b], out[4 * b + 1], out[4 * b + 2],
+                 out[4 * b + 3]);
+  }
+}
+
 static void run_step(long long m)
 {
   static int raw[NE * 128 * 2];
@@ -383,6 +438,7 @@ static void run_step(long long m)
     ch.last_bank[t] = bank;
     gdb_tile_cascade_tags(tm, t > 0 ? up : NULL, t > 0 ? up_tags : NULL, r->out[t],
                           r->tags[t]);
+    cov_step(t, r->out[t], r->tags[t]);
     memcpy(up, r->out[t], sizeof(up));
     memcpy(up_tags, r->tags[t], sizeof(up_tags));
     if (t == 0 && (r->tags[0][1] & 0x10)) ch.announced_steps++;
@@ -516,6 +572,50 @@ void ch_final_check(void)
     check_rec_complete(&ch.rec[r]);
     ch.rec[r].m = -1;
   }
+}
+
+/* ----------------------------------------------------------------------------
+ * Covariance windows of the tiles
+ * ------------------------------------------------------------------------- */
+int ch_cov_check(int w0, int w1, int w2, int w3, int w4, int w5, int w6, int busy)
+{
+  unsigned d[8] = {(unsigned)w0, (unsigned)w1, (unsigned)w2, (unsigned)w3,
+                   (unsigned)w4, (unsigned)w5, (unsigned)w6, 0};
+  return gdb_cov_check(d, busy, NSLOT);
+}
+
+void ch_cov_arm(int tile, int first_slot, int slots, int frames)
+{
+  gdb_cov_arm(ch.cov[tile], first_slot, slots, frames);
+}
+
+int ch_cov_state(int tile) { return gdb_cov_state(ch.cov[tile]); }
+int ch_cov_status(int tile) { return gdb_cov_status(ch.cov[tile]); }
+int ch_cov_samples(int tile) { return (int)gdb_cov_samples(ch.cov[tile]); }
+
+/* Length of the expected block of a tile, 0 while its window runs */
+int ch_cov_block_len(int tile) { return gdb_cov_block(ch.cov[tile], ch.cov_block[tile]); }
+
+/* Byte of the block taken by the last ch_cov_block_len */
+int ch_cov_byte(int tile, int idx)
+{
+  return (idx >= 0 && idx < GDB_COV_BLOCK_MAX_BYTES) ? ch.cov_block[tile][idx] : -1;
+}
+
+int ch_cov_bursts(int tile, int addr)
+{
+  return gdb_cov_bursts(ch.cov[tile], (unsigned)addr, ch.cov_burst_addr[tile],
+                        ch.cov_burst_beats[tile], COV_BURSTS);
+}
+
+int ch_cov_burst_addr(int tile, int n)
+{
+  return (n >= 0 && n < COV_BURSTS) ? (int)ch.cov_burst_addr[tile][n] : -1;
+}
+
+int ch_cov_burst_beats(int tile, int n)
+{
+  return (n >= 0 && n < COV_BURSTS) ? (int)ch.cov_burst_beats[tile][n] : -1;
 }
 
 #ifdef __cplusplus

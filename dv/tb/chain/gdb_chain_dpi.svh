@@ -51,3 +51,21 @@ import "DPI-C" function void ch_final_check();
 import "DPI-C" function void tb_error();
 import "DPI-C" function longint ch_errors();
 import "DPI-C" function void ch_error_summary();
+
+// Covariance windows
+import "DPI-C" function void ch_cov_slot(input int slot, input int tile, input int lane);
+import "DPI-C" function int ch_cov_owner(input int slot);
+import "DPI-C" function int ch_cov_lane(input int slot);
+import "DPI-C" function int ch_cov_check(input int w0, input int w1, input int w2, input int w3,
+                                         input int w4, input int w5, input int w6,
+                                         input int busy);
+import "DPI-C" function void ch_cov_arm(input int tile, input int first_slot, input int slots,
+                                        input int frames);
+import "DPI-C" function int ch_cov_state(input int tile);
+import "DPI-C" function int ch_cov_status(input int tile);
+import "DPI-C" function int ch_cov_samples(input int tile);
+import "DPI-C" function int ch_cov_block_len(input int tile);
+import "DPI-C" function int ch_cov_byte(input int tile, input int idx);
+import "DPI-C" function int ch_cov_bursts(input int tile, input int addr);
+import "DPI-C" function int ch_cov_burst_addr(input int tile, input int n);
+import "DPI-C" function int ch_cov_burst_beats(input int tile, input int n);

@@ -115,6 +115,7 @@ module gdb_tb_chain;
   bit [NumTiles-1:0] script_done;
   bit [NumTiles-1:0] finish_done;
   bit [NumTiles-1:0] late_posted;
+  bit [NumTiles-1:0] cov_checked;
   int commits[NumTiles];
   longint started[NumTiles];
   longint step4_cycle[NumTiles];
@@ -160,6 +161,7 @@ module gdb_tb_chain;
         .cal_test_i       (test_name == "cal"),
         .cal_preset_test_i(test_name == "calpreset"),
         .cal_reset_test_i (test_name == "calreset"),
+        .cov_test_i       (test_name == "cov"),
         .reset_step_i     (ResetStep),
         .hop_i            (hop),
         .frames_i         (frames),
@@ -172,6 +174,7 @@ module gdb_tb_chain;
         .script_done_o    (script_done[t]),
         .finish_done_o    (finish_done[t]),
         .late_posted_o    (late_posted[t]),
+        .cov_checked_o    (cov_checked[t]),
         .commits_o        (commits[t]),
         .started_o        (started[t]),
         .step4_cycle_o    (step4_cycle[t]),
@@ -264,6 +267,7 @@ module gdb_tb_chain;
                 : (test_name == "calpreset") ? 3 * StepsPerFrame + 40
                 : (test_name == "calreset") ? 2 * StepsPerFrame + 40
                 : (test_name == "cut") ? StepsPerFrame + 24
+                : (test_name == "cov") ? StepsPerFrame + 8
                 : longint'(frames) * StepsPerFrame + 6;
     watchdog = 3_000_000 + total_steps * StepCycles * 11 / 10;
     ch_init(NumTiles, seed, Amplitude);
@@ -371,6 +375,13 @@ module gdb_tb_chain;
       end
       if (test_name == "calreset" && ch_steps_due(0) != total_steps - absent_steps) begin
         fail($sformatf("head due in %0d steps", ch_steps_due(0)));
+      end
+    end else if (test_name == "cov") begin
+      // the mid's and the tail's windows, each checked by its tile
+      for (int t = 0; t < NumTiles; t++) begin
+        if (cov_checked[t] != (t > 0)) begin
+          fail($sformatf("tile %0d: cov block checked %0d", t, cov_checked[t]));
+        end
       end
     end else if (test_name == "cut") begin
       if (ch_steps_due(0) != total_steps - (StepsPerFrame - CutStep - 1)) begin

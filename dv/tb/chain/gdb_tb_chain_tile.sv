@@ -16,6 +16,7 @@ module gdb_tb_chain_tile
     input  bit                                           cal_test_i,
     input  bit                                           cal_preset_test_i,
     input  bit                                           cal_reset_test_i,
+    input  bit                                           cov_test_i,
     input  longint                                       reset_step_i,
     input  int                                           hop_i,
     input  int                                           frames_i,
@@ -28,6 +29,7 @@ module gdb_tb_chain_tile
     output bit                                           script_done_o,
     output bit                                           finish_done_o,
     output bit                                           late_posted_o,
+    output bit                                           cov_checked_o,
     output int                                           commits_o,
     output longint                                       started_o,
     output longint                                       step4_cycle_o,
@@ -82,6 +84,7 @@ module gdb_tb_chain_tile
   localparam logic [11:0] RegElemDelay = 12'h0C0;
   localparam logic [11:0] RegCounter = 12'h100;
   localparam logic [11:0] RegElemFdelay = 12'h1C0;
+  localparam logic [11:0] RegCovStatus = 12'h078;
 
   localparam int StatusEnabled = 0;
   localparam int StatusReady = 1;
@@ -476,7 +479,7 @@ module gdb_tb_chain_tile
   // Script of this tile's software
   // -------------------------------------------------------------------------
   task automatic setup();
-    int maps = (chain_test_i || cut_test_i || any_cal_test) ? nmaps_i : NumSlots;
+    int maps = (chain_test_i || cut_test_i || any_cal_test || cov_test_i) ? nmaps_i : NumSlots;
     wait_status(StatusReady, 1'b1, 50_000);
     cmd_ring_init(RingBase, RingEntries);
     write_reg(RegIrqEnable, 32'hC);
@@ -495,6 +498,7 @@ module gdb_tb_chain_tile
     cmd_flush();
     for (int bank = 0; bank < 2; bank++) begin
       plan_maps(bank, maps);
+      if (cov_test_i) cov_maps(bank);
       for (int s = 0; s < NumSlots; s++) if (map_valid[bank][s]) map_cmd(bank, s);
       cmd_flush();
     end
@@ -828,6 +832,166 @@ module gdb_tb_chain_tile
     expect_cal("chain joined", StOk, 1'b0, 1'b1, lagging, 1'b0);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Element covariance across the chain
+  // ---------------------------------------------------------------------------
+  // The mid's window holds eight lanes of the head and eight of its own, the
+  // tail's spreads over the three tiles. Each holds one lane on two tiles,
+  // whose samples are the same, so that entry equals the lane's power.
+  localparam int CovSlots = 16;
+  localparam int CovPairs = CovSlots * (CovSlots + 1) / 2;
+  localparam int CovFirst = IsTail ? 2101 : 2150;
+  localparam int CovSub = 77;
+  localparam int unsigned CovAddr = 32'h0060_0000;
+  localparam int unsigned CovFill = 32'h5A5A_0000;
+  localparam int IrqCovDone = 13;
+  localparam int CovModelDone = 3;
+
+  bit runs_cov;
+  assign runs_cov = cov_test_i && Index > 0;
+
+  function automatic void cov_plan();
+    for (int j = 0; j < CovSlots; j++) begin
+      if (IsTail) begin
+        ch_cov_slot(CovFirst + j, (j == 15) ? 2 : j % 3, (j == 15) ? 3 : (7 * j + 3) % 16);
+      end else begin
+        ch_cov_slot(CovFirst + j, (j < 8) ? 0 : 1, (j < 8) ? 2 * j : ((j == 15) ? 0 : 2 * j - 15));
+      end
+    end
+  endfunction
+
+  // Every element slot of both windows on one sub-channel, so that the tiles
+  // before the one that runs a window form its samples
+  function automatic void cov_maps(input int bank);
+    for (int s = NumTraffic; s < NumSlots; s++) begin
+      if (ch_cov_owner(s) < 0) continue;
+      map_valid[bank][s] = 1'b1;
+      map_sub[bank][s] = CovSub;
+      map_bin[bank][s] = (s * 5) % NumTraffic;
+      map_gain[bank][s] = gain_of(bank, s, 0);
+    end
+  endfunction
+
+  // Accepted while disabled, so the window is the first frame
+  task automatic cov_arm_window();
+    int unsigned last = CovFirst + CovSlots - 1;
+    int model_word = ch_cov_check(int'(OpCov), CovFirst, int'(last), 1, int'(CovAddr), 0, 0, 0);
+    for (int j = 0; j <= CovPairs; j++) begin
+      for (int w = 0; w < 4; w++) u_tile.u_mem.write32(CovAddr + 16 * j + 4 * w, CovFill | 32'(4 * j + w));
+    end
+    cmd_queue(desc_of(OpCov, CovFirst, last, 1, CovAddr), model_word);
+    cmd_flush();
+    if (model_word[7:0] != StOk) begin
+      fail($sformatf("cov of slots %0d to %0d refused by the model with %02h", CovFirst, last,
+                     model_word[7:0]));
+      return;
+    end
+    ch_cov_arm(Index, CovFirst, CovSlots, 1);
+    reg_expect(RegCovStatus, 32'h100, 32'h100, "COV_BUSY after acceptance");
+    u_tile.u_mem.cov_log_clear();
+  endtask
+
+  function automatic logic signed [63:0] cov_entry(input int k, input int part);
+    int unsigned addr = CovAddr + 16 * (k + 1) + 8 * part;
+    return {u_tile.u_mem.read32(addr + 4), u_tile.u_mem.read32(addr)};
+  endfunction
+
+  // Block, bursts, COV_STATUS and COV_DONE against the model, then the
+  // entries between tiles
+  task automatic cov_check_block();
+    logic [31:0] data;
+    longint waited = 0;
+    int len, bursts, seen;
+    int bad = 0;
+    int between = 0;
+    int between_zero = 0;
+    int twins = 0;
+    int k = 0;
+    logic signed [63:0] power[CovSlots];
+    forever begin
+      reg_read(RegCovStatus, data);
+      if (!data[8]) break;
+      if (waited > 200_000) begin
+        fail("COV_BUSY still set after the run");
+        break;
+      end
+      repeat (200) @(posedge clk_i);
+      waited += 200;
+    end
+    if (ch_cov_state(Index) != CovModelDone) begin
+      fail("the model window has not ended");
+      return;
+    end
+    len = ch_cov_block_len(Index);
+    bursts = ch_cov_bursts(Index, int'(CovAddr));
+    seen = u_tile.u_mem.cov_log_addr.size();
+    if (seen != bursts) fail($sformatf("%0d cov bursts, model %0d", seen, bursts));
+    for (int n = 0; n < bursts && n < seen; n++) begin
+      if (u_tile.u_mem.cov_log_addr[n] != ch_cov_burst_addr(Index, n) ||
+          u_tile.u_mem.cov_log_beats[n] != ch_cov_burst_beats(Index, n)) begin
+        fail($sformatf("burst %0d at %h of %0d beats, model at %h of %0d beats", n,
+                       u_tile.u_mem.cov_log_addr[n], u_tile.u_mem.cov_log_beats[n],
+                       ch_cov_burst_addr(Index, n), ch_cov_burst_beats(Index, n)));
+      end
+    end
+    for (int i = 0; i < len; i++) begin
+      logic [31:0] word = u_tile.u_mem.read32(CovAddr + 4 * (i / 4));
+      int chip_byte = int'(word[8*(i%4)+:8]);
+      if (chip_byte != ch_cov_byte(Index, i)) begin
+        if (bad < 8) begin
+          fail($sformatf("cov block byte %0d is %02h, model %02h", i, chip_byte,
+                         ch_cov_byte(Index, i)));
+        end
+        bad++;
+      end
+    end
+    if (ch_cov_status(Index) != int'(StOk) || ch_cov_samples(Index) != StepsPerFrame ||
+        len != 16 * (CovPairs + 1)) begin
+      fail($sformatf("model window: status %02h, %0d samples, %0d bytes", ch_cov_status(Index),
+                     ch_cov_samples(Index), len));
+    end
+    reg_expect(RegCovStatus, 32'h1FF, ch_cov_status(Index), "COV_STATUS");
+    reg_expect(RegIrqStatus, 32'(1) << IrqCovDone, 32'(1) << IrqCovDone, "COV_DONE");
+
+    for (int a = 0; a < CovSlots; a++) begin
+      for (int b = a; b < CovSlots; b++) begin
+        if (a == b) power[a] = cov_entry(k, 0);
+        k++;
+      end
+    end
+    k = 0;
+    for (int a = 0; a < CovSlots; a++) begin
+      for (int b = a; b < CovSlots; b++) begin
+        int sa = CovFirst + a;
+        int sb = CovFirst + b;
+        if (ch_cov_owner(sa) != ch_cov_owner(sb)) begin
+          logic signed [63:0] re = cov_entry(k, 0);
+          logic signed [63:0] im = cov_entry(k, 1);
+          between++;
+          if (re == 0 && im == 0) begin
+            between_zero++;
+            fail($sformatf("entry of slots %0d and %0d (tiles %0d and %0d) is zero", sa, sb,
+                           ch_cov_owner(sa), ch_cov_owner(sb)));
+          end
+          if (ch_cov_lane(sa) == ch_cov_lane(sb)) begin
+            twins++;
+            if (re != power[a] || re != power[b] || im != 0) begin
+              fail($sformatf("lane %0d on tiles %0d and %0d: entry re %0d im %0d, powers %0d and %0d",
+                             ch_cov_lane(sa), ch_cov_owner(sa), ch_cov_owner(sb), re, im,
+                             power[a], power[b]));
+            end
+          end
+        end
+        k++;
+      end
+    end
+    $display("[%0d] tile %0d: cov of slots %0d to %0d, status %02h, %0d samples, %0d bursts, %0d bytes differ, %0d cross-tile entries (%0d zero), %0d lanes on two tiles",
+             cycle_i, Index, CovFirst, CovFirst + CovSlots - 1, ch_cov_status(Index),
+             ch_cov_samples(Index), bursts, bad, between, between_zero, twins);
+    if (between == 0 || twins != 1) fail("the window holds no entry between tiles");
+    cov_checked_o = 1'b1;
+  endtask
+
   task automatic finish();
     // the model of this tile sees the disable now, not after every tile's
     if (any_cal_test) ch_tile_disable(Index);
@@ -865,7 +1029,10 @@ module gdb_tb_chain_tile
                Index, Index, ResetFdelay & 32'h1FF);
     end
     wait (phase_i == PhaseSetup && rst_ni && cycle_i > 40);
+    // every tile's slots are known before the first weight table is written
+    if (runs_cov) cov_plan();
     setup();
+    if (runs_cov) cov_arm_window();
     setup_done_o = 1'b1;
     wait (phase_i == PhaseEnable);
     enable();
@@ -875,10 +1042,11 @@ module gdb_tb_chain_tile
     else if (cal_test_i) run_cal();
     else if (cal_preset_test_i) run_cal_preset();
     else if (cal_reset_test_i) run_cal_reset();
-    else if (!cut_test_i) run_hitless();
+    else if (!cut_test_i && !cov_test_i) run_hitless();
     script_done_o = 1'b1;
     wait (phase_i == PhaseFinish);
     finish();
+    if (runs_cov) cov_check_block();
     if (cal_test_i) begin
       expect_cal_rule(StCancelled, 1'b0, Index == 0, 1'b0, 1'b1, "disabled while pending");
       check_cal_state("disabled while pending");

@@ -10,15 +10,18 @@
 // and MaxWrites write bursts are taken before ARREADY or AWREADY drops. With
 // id_interleave set, read beats and write responses of different IDs are
 // returned in random order, beat by beat, while each ID keeps its own order.
-// A burst that crosses 4 kB, a size other than the bus width or a write ID
-// outside aw_id_mask is reported with $error and counted in protocol_errors.
+// A burst that crosses 4 kB, a size other than the bus width, a write burst
+// longer than MaxWriteBeats or a write ID outside aw_id_mask is reported with
+// $error and counted in protocol_errors. So is a cov header burst (ID
+// cov_id) sent before every entry burst of its block had its response.
 
 module gdb_axi_mem #(
     parameter int unsigned AddrW     = 32,
     parameter int unsigned DataW     = 128,
     parameter int unsigned IdW       = 4,
-    parameter int unsigned MaxReads  = 8,
-    parameter int unsigned MaxWrites = 4
+    parameter int unsigned MaxReads      = 8,
+    parameter int unsigned MaxWrites     = 4,
+    parameter int unsigned MaxWriteBeats = 16
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -108,7 +111,19 @@ module gdb_axi_mem #(
 
   // Reordering between IDs and the write IDs allowed
   bit                 id_interleave = 1'b0;
-  logic        [15:0] aw_id_mask = 16'h0007;
+  logic        [15:0] aw_id_mask = 16'h000F;
+
+  // Cov result blocks: entry bursts in address order from the beat after the
+  // header, then the one-beat header burst. No entry burst of a block is a
+  // single beat, because J (J + 1) / 2 is never 1 modulo 16 for J = 2 to 16.
+  int                 cov_id = 3;
+  bit                 cov_open = 1'b0;
+  logic [AddrW-1:0]   cov_first = '0;
+  logic [AddrW-1:0]   cov_next = '0;
+  int unsigned        cov_blocks = 0, cov_order_errors = 0;
+  int                 cov_unanswered = 0;
+  logic [AddrW-1:0]   cov_log_addr[$];
+  int unsigned        cov_log_beats[$];
 
   // Statistics
   int unsigned rd_bursts = 0, wr_bursts = 0, rd_beats = 0, wr_beats = 0;
@@ -145,6 +160,43 @@ module gdb_axi_mem #(
 
   function automatic void clear_memory();
     mem.delete();
+  endfunction
+
+  function automatic void cov_log_clear();
+    cov_log_addr.delete();
+    cov_log_beats.delete();
+  endfunction
+
+  // Header and entry bursts of the cov blocks, checked as their AW is taken
+  function automatic void cov_burst(input logic [AddrW-1:0] addr, input int unsigned beats);
+    cov_log_addr.push_back(addr);
+    cov_log_beats.push_back(beats);
+    if (beats == 1 && cov_open && addr + AddrW'(BeatBytes) == cov_first) begin
+      cov_open = 1'b0;
+      cov_blocks++;
+      if (cov_unanswered != 0) begin
+        protocol_errors++;
+        cov_order_errors++;
+        $error("%m: cov header burst at %h with %0d entry bursts unanswered", addr,
+               cov_unanswered);
+      end
+    end else if (beats == 1) begin
+      protocol_errors++;
+      cov_order_errors++;
+      $error("%m: one-beat cov burst at %h is no header of an open block", addr);
+    end else if (!cov_open) begin
+      cov_open  = 1'b1;
+      cov_first = addr;
+      cov_next  = addr + AddrW'(beats * BeatBytes);
+    end else begin
+      if (addr != cov_next) begin
+        protocol_errors++;
+        cov_order_errors++;
+        $error("%m: cov entry burst at %h, expected at %h", addr, cov_next);
+      end
+      cov_next = addr + AddrW'(beats * BeatBytes);
+    end
+    cov_unanswered++;
   endfunction
 
   // Error set-up
@@ -280,6 +332,8 @@ module gdb_axi_mem #(
       r_cur     = -1;
       b_cur     = -1;
       r_last_id = -1;
+      cov_open  = 1'b0;
+      cov_unanswered = 0;
       w_beat    = 0;
       w_resp    = 2'b00;
       cycle     <= 0;
@@ -347,6 +401,11 @@ module gdb_axi_mem #(
       if (awvalid_i && awready_o) begin
         automatic burst_t b;
         check_burst(awaddr_i, awlen_i, awsize_i, awburst_i, "write");
+        if (int'(awlen_i) + 1 > MaxWriteBeats) begin
+          protocol_errors++;
+          $error("%m: write burst at %h of %0d beats", awaddr_i, int'(awlen_i) + 1);
+        end
+        if (int'(awid_i) == cov_id) cov_burst(awaddr_i, int'(awlen_i) + 1);
         wr_bursts++;
         b.id       = awid_i;
         b.addr     = awaddr_i;
@@ -415,6 +474,7 @@ module gdb_axi_mem #(
       // Write responses
       if (bvalid_o && bready_i) begin
         b_count_id[bid_o]++;
+        if (int'(bid_o) == cov_id) cov_unanswered--;
         bresps.delete(b_cur);
         b_cur = -1;
       end
