@@ -1067,6 +1067,78 @@ behind a clock tree of about 100 ps insertion delay, as in these layouts, so
 hold across a unit boundary is only as good as that assumption until the
 units are placed together. The fakeram and fakeregfile macros have one timing
 view, which the slow and the fast corner both use.
+7.4 Layouts of this release
+---------------------------
+
+The layouts run on the RTL of this release, with make pnr-<name> at
+``PNR_CORES=2`` beside other jobs, are listed in the following table. Slacks
+are WC and BC in ps. gdb_covar ran on commit 3abd7b5, whose gdb_covar differs
+from the shipped one only in an assertion. The gdb_cmd pieces and the second
+gdb_bfm.tables run ran on commit 1aaa0c2 and gdb_fft_s.bf2 on 01724ba, with
+the same RTL files as the shipped commit.
+
+.. list-table:: Layouts of this release
+   :header-rows: 1
+
+   * - Unit or piece
+     - Cells
+     - Setup
+     - Hold
+     - Outcome
+   * - gdb_covar
+     - 29,337 and 4 macros
+     - +488.7, +1,356.5
+     - +74.5, +3.4
+     - passed, 69 minutes
+   * - gdb_cmd.regs
+     - 4,422
+     - +612.4, +844.9
+     - +35.7, +35.4
+     - passed, 16 minutes
+   * - gdb_cmd.exec
+     - 3,768
+     - +407.1, +758.9
+     - +29.9, +37.2
+     - passed, 9 minutes
+   * - gdb_cmd.scrub
+     - 6,195
+     - +427.7, +763.7
+     - +25.4, +37.1
+     - passed
+   * - gdb_fft_s.bf2
+     - 8,691
+     - +1,041.4, +1,617.5
+     - +20.2, +27.3
+     - passed, 35 minutes
+   * - gdb_fft_s.bf3
+     - 10,027
+     - +1,178.5, +1,686.9
+     - +28.7, +29.8
+     - passed, 16 minutes
+   * - gdb_bfm.tables
+     - 7,329 and 60 macros
+     - none
+     - -328 ps at CTS
+     - missed twice
+   * - gdb_pfb_s.core
+     - 3,307 and 19 macros
+     - none
+     - none
+     - missed, 2,299 router DRC violations
+
+Every passed layout has no unrouted net and no router DRC violation. The
+first gdb_bfm.tables run stopped in the hold repair after clock tree
+synthesis at the buffer limit (3,802 hold buffers, 1,740 endpoints, worst
+-328 ps at ``tw_q``), because the tree balances its flops with the clock pins
+of 60 macros at about 470 ps while the input ports assume 100 ps
+(``PNR_IN_MIN`` in ``syn/pnr.mk``). The second run, with a minimum input
+delay of 520 ps, stopped in the detailed placement of global routing
+(DPL-0036). gdb_pfb_s.core ended detailed routing with 2,299 violations after
+55 minutes at a peak of 16.8 GB. gdb_cmd.wr was in the flow at the end of the
+session. Not run on this RTL: gdb_ingress, gdb_fft_a, gdb_sw, gdb_bfm.dot,
+gdb_pfb_s.sum_re and .sum_im, gdb_fft_s.bf4 to .bf8, and gdb_cmd.cnt, .shadow,
+.ring and .fetch. make pnr as a whole was not run.
+
 
 8. Netlist checks
 =================

@@ -39,9 +39,7 @@
   // State of these tests
   // ---------------------------------------------------------------------------
   int cov_frame = 0;
-  int cov_first = 0;
   int cov_slots = 0;
-  int cov_frames = 0;
   int cov_blocks_checked = 0;
 
   // ---------------------------------------------------------------------------
@@ -96,9 +94,7 @@
       return;
     end
     tbc_arm(first_slot, slots, frames);
-    cov_first = first_slot;
     cov_slots = slots;
-    cov_frames = frames;
     u_tile.u_mem.cov_log_clear();
     reg_expect(RegCovStatus, 1 << CovBusyBit, 1 << CovBusyBit, "COV_BUSY after acceptance");
     reg_expect(RegIrqStatus, 1 << IrqCovDone, 0, "COV_DONE before the window");
@@ -244,7 +240,10 @@
   // AW, W and B backpressure (also the reduced configuration)
   // ---------------------------------------------------------------------------
   task automatic test_cov_top();
+    // The status cov_start returns is not used here
+    /* verilator lint_off UNUSEDSIGNAL */
     int expected;
+    /* verilator lint_on UNUSEDSIGNAL */
     int first = NumSlots - 16;
     cov_setup(1, 1'b0);
     cov_map_slots(0, first, 16, CovSub);
@@ -270,7 +269,10 @@
   // J = 2 from slot 0 with slot 1 on another sub-channel (MAP_MISMATCH)
   // ---------------------------------------------------------------------------
   task automatic test_cov_rules();
+    // The status cov_start returns is not used here
+    /* verilator lint_off UNUSEDSIGNAL */
     int expected;
+    /* verilator lint_on UNUSEDSIGNAL */
     int unsigned addr = CovResultAddr;
     int unsigned page = CovResultAddr + 'h1000;
     cov_setup(1, 1'b0);
@@ -328,7 +330,10 @@
   localparam int CovCutBeat = 300;
 
   task automatic test_cov_abort();
+    // The status cov_start returns is not used here
+    /* verilator lint_off UNUSEDSIGNAL */
     int expected;
+    /* verilator lint_on UNUSEDSIGNAL */
     int unsigned addr_a = CovResultAddr;
     int unsigned addr_b = CovResultAddr + 'h1000;
     int unsigned addr_c = CovResultAddr + 'h2000;
@@ -421,7 +426,10 @@
   // its slots, upstream beats of four steps degraded
   // ---------------------------------------------------------------------------
   task automatic test_cov_mon();
+    // The status cov_start returns is not used here
+    /* verilator lint_off UNUSEDSIGNAL */
     int expected;
+    /* verilator lint_on UNUSEDSIGNAL */
     int mon_expected;
     int first = MonFirstSlot - 13;
     cov_setup(2, 1'b0);
@@ -454,7 +462,10 @@
   // frame and a calibration adoption at its third
   // ---------------------------------------------------------------------------
   task automatic test_cov_commit();
+    // The status cov_start returns is not used here
+    /* verilator lint_off UNUSEDSIGNAL */
     int expected;
+    /* verilator lint_on UNUSEDSIGNAL */
     int first = 1501;
     longint steps = 3 * StepsPerFrame;
     cov_setup(1, 1'b1);

@@ -170,7 +170,10 @@
   // interferer's suppression measured there against the model
   // ---------------------------------------------------------------------------
   task automatic test_null();
+    // The status cov_start returns is not used here
+    /* verilator lint_off UNUSEDSIGNAL */
     int expected;
+    /* verilator lint_on UNUSEDSIGNAL */
     int steps;
     if (!null_python("scenario")) return;
     null_setup(steps);

@@ -9,8 +9,8 @@ tile multiplexes 2,048 feeder bins into a 256 Msps feeder stream.
 Per-element fine delay calibrates path delay differences between elements to
 1/256 of a sample across the whole band.
 
-This is release 1.0 with per-element fine delay, the first item of the later
-work, added. Every feature is built at full size and checked in gdb_top
+This is release 1.0 with per-element fine delay and covariance estimation,
+the first items of the later work, added. Every feature is built at full size and checked in gdb_top
 against the C reference model, apart from the scrubber, which the model lacks.
 The known issues hold no data corruption or hang.
 
@@ -19,7 +19,7 @@ The known issues hold no data corruption or hang.
       |                                                             |
  gdb_ingress -> gdb_pfb_a -> gdb_fft_a -> gdb_fdly -> gdb_ctrn -> gdb_bfm -> gdb_csc -> cascade out
                                                                                  |
-                                                                                 +-> gdb_mon -> result blocks
+                                                                                 +-> gdb_mon, gdb_covar -> result blocks
                                                                                  |
                                                                                gdb_sw -> gdb_fft_s -> gdb_pfb_s -> feeder out
 
@@ -50,7 +50,7 @@ make venv && make -j$(nproc) test lint elab formal formal-sva mutants coverage
 ```
 
 This lints and elaborates the design and runs every unit and top-level test,
-the proofs and their assertion twins, the 42 mutants and the coverage report.
+the proofs and their assertion twins, the 51 mutants and the coverage report.
 Each test prints its own figures, and `bash .ci/run` runs the command from a
 clean clone. The following targets are not part of CI.
 
@@ -71,9 +71,14 @@ clean clone. The following targets are not part of CI.
   weights and maps with SECDED, and a cascade adder with 80-beat skew FIFOs.
 - Channel switch onto 2,048 feeder bins, 2,048-point inverse FFT and
   synthesis commutator into a 256 Msps feeder stream.
-- Command ring (chain, pfb load, wload, map, commit, mon, stats), frame-keyed
+- Command ring (chain, pfb load, wload, map, commit, mon, stats, cov), frame-keyed
   commits that swap every tile at the same step, monitor beams, SECDED
   scrubber and 48 saturating counters.
+- Covariance estimation for adaptive nulling: the covariance of 2 to 16
+  consecutive beamlet slots at the cascade adder output, in 64-bit sums over
+  up to 255 frames, written as bursts of at most 16 beats (gdb_covar).
+  Software computes nulling weights from it and loads them with wload and
+  commit.
 
 ## Layout configuration
 
@@ -82,58 +87,27 @@ layout, so `+define+GDB_REDUCED` selects a reduced configuration of the same
 RTL, model and testbench: four elements, K = 64, M = 32, 512 feeder bins and
 four taps per branch, with the time base kept in proportion (Goderich-DBF
 datasheet, section 8). Units over 40,000 cells are laid out by sub-module
-(Goderich-DBF build and run, section 7.1). The following table gives the cells
-of every unit and piece after the flow's synthesis at this configuration
-(`make pnr-synth-<name>`) on the commit named, with macros counted apart.
+(Goderich-DBF build and run, section 7.1). The following table gives the cells of every
+unit after the flow's synthesis at this configuration (`make pnr-synth-<name>`),
+with macros counted apart, and the state of its layout on the shipped RTL. The
+cells of each piece and the figures of each layout are in Goderich-DBF build
+and run, sections 7.2 and 7.4.
 
-| Unit or piece | Cells | Macros | Layout | Commit |
+| Unit | Cells | Macros | Layout | Layout on the shipped RTL |
 |---|---|---|---|---|
-| gdb_cmd | 78,040 | 4 | by sub-module | af6655c |
-| gdb_cmd.regs | 4,299 | none | piece | c8ccc54 |
-| gdb_cmd.cnt | 33,849 | none | piece | b4c502f |
-| gdb_cmd.scrub | 6,244 | none | piece | 1919f09 |
-| gdb_cmd.sweep | 123 | none | piece | 1919f09 |
-| gdb_cmd.shadow | 7,522 | 4 | piece | 1919f09 |
-| gdb_cmd.ring | 16,741 | none | piece | 1919f09 |
-| gdb_cmd.wr | 5,126 | none | piece | 1919f09 |
-| gdb_cmd.exec | 3,033 | none | piece | 1919f09 |
-| gdb_cmd.sched | 604 | none | piece | 1919f09 |
-| gdb_cmd.fetch | 6,663 | none | piece | 1919f09 |
-| gdb_csc | 8,128 | 8 | whole | fb04266 |
-| gdb_sw | 38,629 | 8 | whole | 1919f09 |
-| gdb_mon | 9,519 | none | whole | 1919f09 |
-| gdb_ctrn | 1,373 | 32 | whole | 4979b10 |
-| gdb_ingress | 27,579 | 2 | whole | af6655c |
-| gdb_fft_a | 33,746 | none | whole | 1919f09 |
-| gdb_pfb_a | 21,051 | 14 | whole | 1a16e40 |
-| gdb_pfb_s | 45,514 | 19 | by sub-module | af6655c |
-| gdb_pfb_s.core | 3,307 | 19 | piece | af6655c |
-| gdb_pfb_s.rot | 3,391 | none | piece | 418bcc0 |
-| gdb_pfb_s.sum_re | 19,458 | none | piece | 418bcc0 |
-| gdb_pfb_s.sum_im | 19,458 | none | piece | 418bcc0 |
-| gdb_bfm | 76,980 | 60 | by sub-module | af6655c |
-| gdb_bfm.tables | 7,329 | 60 | piece | af6655c |
-| gdb_bfm.dot | 33,437 | none | piece, both dot products | 1919f09 |
-| gdb_fft_s | 86,475 | 2 | by sub-module | 1919f09 |
-| gdb_fft_s.in | 875 | none | piece | 1919f09 |
-| gdb_fft_s.bf0 | 1,627 | none | piece | 1919f09 |
-| gdb_fft_s.bf1 | 2,232 | none | piece | 1919f09 |
-| gdb_fft_s.bf2 | 8,691 | none | piece | 1919f09 |
-| gdb_fft_s.bf3 | 10,027 | none | piece | 1919f09 |
-| gdb_fft_s.bf4 | 10,624 | none | piece | 1919f09 |
-| gdb_fft_s.bf5 | 10,586 | none | piece | 1919f09 |
-| gdb_fft_s.bf6 | 10,749 | none | piece | 1919f09 |
-| gdb_fft_s.bf7 | 11,188 | none | piece | 1919f09 |
-| gdb_fft_s.bf8 | 11,477 | none | piece | 1919f09 |
-| gdb_fft_s.comm0 | 355 | none | piece | 1919f09 |
-| gdb_fft_s.comm1 | 448 | none | piece | 1919f09 |
-| gdb_fft_s.comm2 | 601 | none | piece | 1919f09 |
-| gdb_fft_s.comm3 | 897 | none | piece | 1919f09 |
-| gdb_fft_s.comm4 | 1,485 | none | piece | 1919f09 |
-| gdb_fft_s.comm5 | 2,652 | none | piece | 1919f09 |
-| gdb_fft_s.comm6 | 4,961 | none | piece | 1919f09 |
-| gdb_fft_s.comm7 | 412 | 2 | piece | 1919f09 |
-| gdb_fdly | 16,009 | none | whole | d0c65bc |
+| gdb_ingress | 27,579 | 2 | whole | not run (passed on the RTL before fine delay) |
+| gdb_pfb_a | 21,051 | 14 | whole | passed (1a16e40) |
+| gdb_fft_a | 33,746 | none | whole | not run (passed on the RTL before fine delay) |
+| gdb_fdly | 16,009 | none | whole | passed (d0c65bc) |
+| gdb_ctrn | 1,373 | 32 | whole | passed (4979b10) |
+| gdb_bfm | 76,980 | 60 | 2 pieces | tables missed twice, dot not run |
+| gdb_csc | 8,128 | 8 | whole | passed (fb04266) |
+| gdb_mon | 9,519 | none | whole | passed (f8ad322) |
+| gdb_covar | 29,337 | 4 | whole | passed (3abd7b5) |
+| gdb_sw | 38,629 | 8 | whole | not run (router memory) |
+| gdb_fft_s | 86,475 | 2 | 18 pieces | 13 passed, bf4 to bf8 not run |
+| gdb_pfb_s | 45,514 | 19 | 4 pieces | rot passed, core missed, sum_re and sum_im not run |
+| gdb_cmd | 79,342 | 4 | 10 pieces | regs, exec, scrub, sweep and sched passed, 5 not run |
 
 ## Measured results
 
@@ -160,11 +134,15 @@ configuration and give the worst setup and hold slack of the two corners
 | Full remap of 2,304 slots and a commit at 200 cycles of memory latency | within one frame | 98,045 cycles | `test-cmd` | 322ea3d |
 | Scrubber sweep of both banks at its highest rate beside the beamformer | within one frame | 14,939 cycles | `test-scrub` | 322ea3d |
 | Hitless commit over 64 frames at full load, 63 commits | every commit sample-exact, no sample dropped | 18,881,280 switch beats and 16,783,360 feeder samples as modelled, no drop | `test-top-hitless` | cbee331 |
-| Mutants killed of the 42 drawn | all, at most two waived | 41, m38 waived as equivalent | `make mutants` | ca733a6 |
+| Interferer suppression by nulling weights computed from the chip's element covariance, one tile, interferer 30 dB above the wanted signal | the suppression the same weights give in the double-precision model, within 0.25 dB | -43.32 dB against -43.30 dB | `test-top-null` | 3ed66e0 |
+| Covariance blocks against the C model (unit, top level, three tiles) | bit for bit | every byte and burst equal | `test-covar`, `test-top-cov*`, `test-top-chain-cov` | 3ed66e0 |
+| Slack of gdb_covar, full size, as synthesized | 0 ps or more | +1,030 ps, 30,769 cells | `make synth-gdb_covar` | 3abd7b5 |
+| Layout of gdb_covar, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | passed, setup +488.7 ps, hold +3.4 ps | `make pnr-gdb_covar` | 3abd7b5 |
+| Mutants killed of the 42 drawn before covariance | all, at most two waived | 41, m38 waived as equivalent | `make mutants` | ca733a6 |
 | SymbiYosys proofs | proved | 16 of 16 tasks | `make formal` | ca733a6 |
 | Line and branch coverage of `rtl/` per unit | 90% and 90% | design 99.7% and 99.5%, lowest bfm 96.7% of lines and csc 95.7% of branches | `make coverage` | ca733a6 |
 | Test-plan cover points hit | all | 114 of 114 | `make coverage` | ca733a6 |
-| Slack of the whole gdb_top, as synthesized | 0 ps or more | +107 ps, 1,335,859 cells | `make synth` | 9b28977 |
+| Slack of the whole gdb_top, as synthesized | 0 ps or more | +1,146 ps, 1,369,032 cells (+1,032 ps after the pre-placement repair) | `make synth` | e6acca1 |
 | Slack of gdb_bfm, gdb_cmd, gdb_csc, gdb_fdly, gdb_mon and gdb_sw | 0 ps or more | +396, +38, +777, +926, +880 and +1,597 ps as synthesized, gdb_cmd -7 ps after the pre-placement repair | `make synth-<unit>` | a00daaf |
 | Layout of gdb_csc, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | passed, setup +728.1 ps, hold +8.8 ps | `make pnr-gdb_csc` | fb04266 |
 | Layout of gdb_pfb_a, WC and BC | as above | passed, setup +1,445.1 ps, hold +1.9 ps | `make pnr-gdb_pfb_a` | 1a16e40 |
@@ -187,9 +165,9 @@ document and section that give its detail.
 |---|---|---|---|
 | Beamformer sum saturation | limitation | No stimulus can saturate the beamformer sum, so the assertion SumNeverSaturates stands in for its cover point and counter 21 reads zero by construction. | datasheet, section 3.4, and test plan, section 4.3 |
 | Coverage per unit | weakness | make coverage counts lines and branches once per source location against 90% in every unit, and the branch figures of its lcov file are not those of its report. | build and run, section 1.1 |
-| CI length | weakness | The last CI run took 43.1 minutes on eight cores, and its 213 minutes of CPU time suggest about 105 minutes on two, close to the 120-minute limit. | build and run, sections 3.1 and 11 |
+| CI length | weakness | A two-core clean-clone run of commit e6acca1 (without the top-level and chain covariance tests) passed every target but the test plan and coverage checks, which then lacked the covariance names, in 64.0 minutes with 126 minutes of CPU time. The final tree was run on six cores only, so the two-core figure with every covariance test is an estimate of about 70 minutes. | build and run, section 3 |
 | Coverage registration file | weakness | The coverage registration of the three-tile build fills one 11 MB slow-path file, and the build was not timed again since that file moved to `-O0`. | build and run, section 11 |
-| make pnr | missed target | gdb_sw, gdb_pfb_s.core, gdb_cmd.wr and 16 other pieces have no layout on the shipped RTL, gdb_ingress and gdb_fft_a passed on earlier RTL, and make pnr as a whole was not run. | build and run, section 7.3 |
+| make pnr | missed target | gdb_bfm.tables missed twice and gdb_pfb_s.core once, and gdb_ingress, gdb_fft_a, gdb_sw, gdb_bfm.dot and 12 pieces have no layout on the shipped RTL. make pnr as a whole was not run. | build and run, sections 7.3 and 7.4 |
 | gdb_cmd layout size | missed target | At 78,040 cells gdb_cmd is laid out by sub-module, so gdb_cmd.sv, gdb_cmd_cal and most of gdb_cmd_axi are in no layout. Its whole-unit flow synthesis meets 3.125 ns by +111 ps. | build and run, section 7.3 |
 | Layout by sub-module | limitation | The own logic of gdb_cmd, gdb_pfb_s, gdb_bfm and gdb_fft_s is in no layout, and a path across a piece boundary is timed against the port constraints only. | build and run, sections 7.1 and 7.3 |
 | Unit boundary hold | weakness | The 150 ps minimum input delay of a unit assumes a clock tree of about 100 ps behind the partner flop, so hold across units is open until they are placed together. | build and run, section 7.3 |
@@ -219,14 +197,15 @@ document and section that give its detail.
 | Adoption cases at the top level | limitation | A CAL_ADOPT write in the cycle of a frame start is run in test-ingress only, and a reset of a mid or tail with an adoption pending is not run. | test plan, sections 6 and 6.1 |
 | Calibration set bit | weakness | gdb_csc compares one set bit, so an even number of adoptions apart looks matched, and software joins a reset tile by adopting on it alone. | datasheet, section 3.8 |
 | Fine delay test limits | weakness | The amplitude limit of test-top-fdly-align cannot catch a fine delay fault, and the calibration tests leave the cases listed in the test plan. | test plan, section 6.1 |
-| Waived mutant | weakness | Mutant m38 survives and is waived as equivalent, proved by `make formal-eqy` outside CI. | test plan, section 3 |
+| Waived mutant | weakness | Mutant m38 survives and is waived as equivalent, proved by `make formal-eqy` outside CI. Mutant m49 of gdb_covar survives and is waived as equivalent by argument only, with no eqy proof (reason in its row). | test plan, section 3 |
 | Ownership proof size | limitation | gdb_own proves ownership at the reduced configuration only, because the full-size induction did not finish. | test plan, section 3 |
 | Ownership and bank proofs | limitation | The ownership proof runs without the scrubber and ECC injection on two watched slots, and the bank proof holds the preset case to depth 12. | test plan, section 3 |
 | Scrubber races at the top level | weakness | test-top-scrub-table and -scrub-swap time their races from RTL probes and hit each drop at one timing, on seeds 1 to 3. | test plan, sections 2 and 6.1 |
 | One bin at a tail's feeder output | weakness | A fault confined to one feeder bin can vanish in the synthesis bank, and test-top-mapzero and -mapecc still judge one bin there. | test plan, sections 2 and 6.1 |
 | Unit testbench checks | limitation | test-scrub assumes a latency and a bank input for the owned flag, which the documents do not give. | test plan, section 6.1 |
-| gdb_cmd scheduler margin | weakness | At full size gdb_cmd meets 3.125 ns by +38 ps as synthesized and misses by -7 ps after the pre-placement repair, from `bfm_pos_i`, with no RTL fix. | build and run, section 6.1 |
+| gdb_cmd scheduler margin | weakness | At full size gdb_cmd meets 3.125 ns by +246 ps as synthesized and +163 ps after the pre-placement repair on commit 753c3a9, from `bfm_pos_i`, and the margin varied between runs (+106 ps on equal RTL). | build and run, section 6.1 |
 | Switch gain stage on a disable | weakness | gdb_sw_gain has no enable, so up to three samples in flight are written into the half of the dropped step, which is cleared before it is read. | datasheet, section 2.2, and test plan, section 6.1 |
 | Re-enable with the upstream in mid-step | weakness | A mid or tail tile enabled while its upstream is in mid-step counts one beat error and sends its local beats of that step alone, and no top-level test runs the case. | datasheet, section 3.5, and test plan, section 6.1 |
-| Whole-tile synthesis | weakness | make synth of the whole gdb_top was last run on commit 9b28977, not on the shipped RTL, and nets that fan out across units get no buffer tree. | build and run, section 6.1 |
+| Whole-tile synthesis | weakness | make synth of the whole gdb_top meets 3.125 ns by +1,146 ps on commit e6acca1, but nets that fan out across units get no buffer tree and no figure holds wire delay. Every unit now takes its own ENABLED copy. | build and run, section 6.1 |
 | Reduced layout size | missed target | The reduced gdb_top is 482,816 cells, because about a hundred real multipliers remain, so it is laid out unit by unit. | build and run, section 7.3 |
+| Covariance tests | limitation | The closed-loop nulling test runs one seed and one geometry, and COV_BUSY during the result write and a cov accepted in the cycle ENABLED clears are not run at the top level. | test plan, section 2.1 |
