@@ -27,10 +27,9 @@ extern void tb_up_beat(long long m, int beat, int *i0, int *q0, int *i1, int *q1
                        int *tag_lo, int *tag_hi);
 extern void tb_error(void);
 
-/* The covariance glue takes the same beats, when it is linked */
+/* The covariance glue takes the same beats */
 extern void tbc_beat(unsigned tag_lo, unsigned tag_hi, unsigned long long map0,
-                     unsigned long long map1, int i0, int q0, int i1, int q1)
-    __attribute__((weak));
+                     unsigned long long map1, int i0, int q0, int i1, int q1);
 
 /* ----------------------------------------------------------------------------
  * State: a tile model of the chip of its own, so the cascade output beats of
@@ -148,9 +147,8 @@ static void finish_step(long long m, const int *up)
     unsigned long long map1 = beat_map(bank, 2 * b + 1);
     gdb_mon_beat(tm.mon, lo, hi, map0, map1, tm.out[4 * b], tm.out[4 * b + 1],
                  tm.out[4 * b + 2], tm.out[4 * b + 3]);
-    if (tbc_beat)
-      tbc_beat(lo, hi, map0, map1, tm.out[4 * b], tm.out[4 * b + 1], tm.out[4 * b + 2],
-               tm.out[4 * b + 3]);
+    tbc_beat(lo, hi, map0, map1, tm.out[4 * b], tm.out[4 * b + 1], tm.out[4 * b + 2],
+             tm.out[4 * b + 3]);
   }
 }
 
