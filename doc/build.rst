@@ -36,7 +36,7 @@ The targets of the test command are listed in the following table.
    * - formal-sva
      - the concurrent-assertion twins of the proofs in Verilator
    * - mutants
-     - the 42 rows of ``dv/mutants/mutants.tsv`` (deliberate test bugs in the
+     - the 51 rows of ``dv/mutants/mutants.tsv`` (deliberate test bugs in the
        RTL, applied to copies of the tree) against their tests
    * - coverage
      - the unit and top-level tests of ``COV_RUNS`` in ``dv/cov/cov.mk``
@@ -97,9 +97,9 @@ Testbenches, cover modules and the memory macro models are not instrumented
 one block of four fields per exclusion. The fields are the file, a text found
 on exactly one of its lines, the branch comment (``if``, ``else``,
 ``cond_then``, ``cond_else`` or ``case``) or nothing for the whole line with
-every branch on it, and the reason. Because the line is found by its text, an exclusion
-follows its line when the file is edited, and it fails when the text goes.
-The following table lists the exclusions.
+every branch on it, and the reason. Because the line is found by its text, an
+exclusion follows its line when the file is edited, and it fails when the text
+goes. The following table lists the exclusions.
 
 .. list-table:: Coverage exclusions
    :header-rows: 1
@@ -120,11 +120,7 @@ because it is reachable.
 
 The analysis twiddle ROM holds only the 127 exponents that the 256-point
 transform forms (31 at the reduced configuration), so no line of fft_a is
-unreachable. The branch figures of cmd (88.8%), fft_a (85.8%) and mon (86.3%)
-that were once read from the lcov file counted the three tiles of the chain
-testbench three times. The report gives 99.8%, 100% and 100% for the same
-units on test-cmd, test-scrub, test-fft_a and test-mon with test-top-single,
--mon-head, -buserr and -commit alone.
+unreachable.
 
 2. Make variables
 =================
@@ -220,48 +216,52 @@ built only on its next pass over the goals, after it has started every other
 job it can reach. With the build as a prerequisite the 64-frame run started
 last.
 
-3.1 Measured run
-----------------
+3.1 CI runs
+-----------
 
-``bash .ci/run`` was run on a clean clone of commit ca733a6 with an empty
-HOME, on the eight-core machine while one layout (and for its first 13
-minutes a second) ran beside it. The following table gives what it measured
-with ``/usr/bin/time`` and printed.
+The runs of ``bash .ci/run`` on a clean clone are listed in the following
+table. CPU time is that of the whole run, and the load column names the jobs
+that shared the machine with it.
 
-.. list-table:: CI run before landing
+.. list-table:: CI runs
    :header-rows: 1
 
-   * - Figure
-     - Value
-   * - Result
-     - passed, exit status 0
-   * - Wall time
+   * - Commit
+     - Cores
+     - Wall time
+     - CPU time, user and system
+     - Load beside it
+     - Result
+   * - ca733a6
+     - 8
      - 43.1 minutes (2,584 s)
-   * - CPU time, user
-     - 213 minutes (12,760 s)
-   * - Peak memory of one process
-     - 5.2 GB
-   * - make mutants
-     - 41 of 42 killed, m38 survived (waived), 1,705 s
-   * - make formal
-     - 16 tasks passed, none known
-   * - make coverage
-     - passed, design 99.7% of lines and 99.5% of branches, lowest units
-       bfm at 96.7% of lines and csc at 95.7% of branches, 114 of 114 cover
-       points hit
+     - 12,760 s (213 minutes) user, system not recorded
+     - one layout, and a second for the first 13 minutes
+     - passed, exit status 0
+   * - e6acca1
+     - 2
+     - 64.0 minutes
+     - 7,283 s user and 301 s system
+     - not recorded
+     - every target passed but test-plan and coverage, which failed because
+       the test plan then lacked the covariance names
 
-The CI run of the landing of the tree before this one passed in 1,894 s. No
-run on eight idle cores was made, and no two-core run of this tree was made.
-The earlier two-core run of the release took 88 minutes with 174 minutes of
-CPU time.
+The run of ca733a6 was timed with ``/usr/bin/time`` and an empty HOME. Its
+largest process peaked at 5.2 GB. make mutants killed 41 of the 42 rows of
+that tree in 1,705 s, and the waived m38 survived. make formal passed its 16
+tasks, none of them known failures. make coverage passed with 99.7% of the
+lines and 99.5% of the branches of the design, the lowest units being bfm at
+96.7% of lines and csc at 95.7% of branches, and with 114 of 114 cover points
+hit. Commit e6acca1 holds gdb_covar and its unit test but comes before the
+top-level and chain covariance tests.
 
 3.2 CPU time by part
 --------------------
 
 The CPU time of a CI run is split by part in the following table. The
-simulation runs are those of the log of the run of section 3.1, where
-Verilator prints the CPU time of each run. Every other part was run again on
-commits 9cfa877 to e6acca1, one make target or script at a time under
+simulation runs are those of the log of the run of ca733a6 (section 3.1),
+where Verilator prints the CPU time of each run. Every other part was run
+again on commits 9cfa877 to e6acca1, one make target or script at a time under
 ``/usr/bin/time``, each in a build folder of its own with an empty object
 cache, on the shared machine at a load of 9 to 19 on eight cores. CPU time is
 user and system time together.
@@ -317,23 +317,23 @@ user and system time together.
      - 56 s (earlier timing)
 
 The simulation runs take about half of the CPU time and the mutants about a
-seventh. Mutant m23 took 941 s of wall time in the run of section 3.1 and
-now takes 181 s, because the mutant builds keep the RAM cells out of line
-(section 4.5). Timed alone, the mutant group of test-fft_a (base run and
-five rows) took 282 s of CPU time, against 558 s with the cells inline.
+seventh. Mutant m23 took 941 s of wall time in the run of ca733a6 and now
+takes 181 s, because the mutant builds keep the RAM cells out of line (section
+4.5). Timed alone, the mutant group of test-fft_a (base run and five rows)
+took 282 s of CPU time, against 558 s with the cells inline.
 
-Every top-level test runs once. make test and make coverage name the same
-test targets in one make, and the coverage file that the test run writes is
-the one that make coverage merges, so the log holds one PASS line per test.
-make test and make coverage build 19 models (the top-level testbench with
-coverage and at the reduced size, the three-tile and one-tile chains, and 15
-unit models), make formal-sva builds 8 and make mutants builds 57, and no two
-of them share their sources and flags. The mutant base runs build the twelve
-unit testbenches of ``MUTANT_TESTS`` that have rows a second time, without
-coverage and from a copy of the tree. The copy's paths are written into the
-generated C++, so no object of the main builds can serve them. A mutant row
-runs Verilator over its whole unit testbench and compiles the generated files
-whose text changed. It never builds a top-level model.
+Every top-level test runs once. make test and make coverage name the same test
+targets in one make, and the coverage file that the test run writes is the one
+that make coverage merges, so the log holds one PASS line per test. make test
+and make coverage build the top-level testbench with coverage and at the
+reduced size, the three-tile and one-tile chains and every unit testbench.
+make formal-sva builds one model per twin and make mutants one per base run
+and row, and no two of these models share their sources and flags. The mutant
+base runs build the unit testbenches of ``MUTANT_TESTS`` that have rows a
+second time, without coverage and from a copy of the tree. The copy's paths
+are written into the generated C++, so no object of the main builds can serve
+them. A mutant row runs Verilator over its whole unit testbench and compiles
+the generated files whose text changed. It never builds a top-level model.
 
 The base runs repeat tests that make test runs on the same sources, and they
 took 763 s of wall time of the mutant run in the table. With them left out,
@@ -352,11 +352,11 @@ at a limit of 400 s and the induction of gdb_csc_progress after 5 minutes, so
 the engines stay. Induction at depth 2 in place of 3 passed for
 gdb_csc_progress, gdb_csc_order and the RAM tasks of gdb_fifo, but took 128 s,
 60 s and 142 s, no less than at depth 3, so the depths stay as well. Of the
-testbench lint, the chain testbench takes 137 s
-(89 s of it in Verilator, which elaborates three tiles), the top-level
-testbench 42 s and each unit testbench 1 to 8 s.
+testbench lint, the chain testbench takes 137 s (89 s of it in Verilator,
+which elaborates three tiles), the top-level testbench 42 s and each unit
+testbench 1 to 8 s.
 
-The object cache served 950 of the 2,677 compiles of the run of section 3.1
+The object cache served 950 of the 2,677 compiles of the run of ca733a6
 (``ccache -s``), mostly the runtime library and C model objects of builds
 with the same flags and the unchanged files of the mutant rows. A cache kept
 from one CI run to the next would serve every unchanged file, but then a CI
@@ -400,16 +400,16 @@ test-cmd-cal, test-bfm and test-scrub were the same apart from their paths.
 
 test-top-reduced-commit and -sched-driver went from 0.8 s and 3.5 s to 8.6 s
 and 18.9 s, and the runs of the twins from 1.3 s to 10.9 s in all. The other
-unit testbenches were timed the same way and stay at ``-O1``. At ``-O0``, test-bfm went from 82.3 s to 70.4 s,
-test-csc from 60.6 s to 49.8 s, test-pfb_a from 42.6 s to 36.6 s and
-test-pfb_s from 67.6 s to 55.7 s, but their mutant rows (16 of them) run the
-test again after a build that compiles only a few files, and their runs took
-4 to 11 s longer. test-fft_a went from 81.5 s to 84.4 s, test-ingress from
-39.1 s to 50.3 s and test-scrub from 67.2 s to 89.3 s, and test-ctrn stayed at
-10.2 s. The mutant group of test-fft_a took 840.5 s at ``-O1`` and 832.4 s at
-``-O0``, because the slow-path files of m23 compile at ``-O0`` either way.
-The change saves about 290 s of a CI run, or about 2%, plus the base runs of
-the fine delay and switch mutants.
+unit testbenches were timed the same way and stay at ``-O1``. At ``-O0``,
+test-bfm went from 82.3 s to 70.4 s, test-csc from 60.6 s to 49.8 s,
+test-pfb_a from 42.6 s to 36.6 s and test-pfb_s from 67.6 s to 55.7 s, but
+their mutant rows (16 of them) run the test again after a build that compiles
+only a few files, and their runs took 4 to 11 s longer. test-fft_a went from
+81.5 s to 84.4 s, test-ingress from 39.1 s to 50.3 s and test-scrub from
+67.2 s to 89.3 s, and test-ctrn stayed at 10.2 s. The mutant group of test-fft_a
+took 840.5 s at ``-O1`` and 832.4 s at ``-O0``, because the slow-path files of
+m23 compile at ``-O0`` either way. The change saves about 290 s of a CI run,
+or about 2%, plus the base runs of the fine delay and switch mutants.
 
 4. Simulation builds
 ====================
@@ -426,10 +426,9 @@ it in a fork of its own. Verilator emits a fork branch as a function of its
 own and then splits the generated C++ into files that compile in parallel. A
 test called directly is inlined into the main block, and with every test
 inlined there one 11 MB file compiled on one core for about 30 minutes.
-Without coverage, the largest generated file now holds 1.5 MB. The whole build of
-``build/top/Vgdb_tb_top`` (the prerequisite of every ``test-top-*`` target)
-takes about 9 minutes of CPU time with coverage, at ``-O1`` with its slow-path
-code at ``-O0``, where ``-O1`` throughout took about 14 (section 9).
+Without coverage, the largest generated file now holds 1.5 MB. The whole build
+of ``build/top/Vgdb_tb_top`` (the prerequisite of every ``test-top-*``
+target) takes 325 s of CPU time with coverage (section 3.2).
 
 The full-size top-level build and the chain builds fail when a generated C++
 file is larger than ``VSIM_CPP_LIMIT``. The reduced top-level build is not
@@ -507,7 +506,7 @@ keeps the RAM cell wrappers gdb_ram_rf_cell and gdb_ram_sp_cell out of line.
 delay of each butterfly stage of gdb_fft_a left instead of right, and its
 delay lines hold 130,560 words in place of 255, nearly all of them in macro
 cells. With every cell inlined, the Verilator step of the row wrote 278 MB of
-C++ in 222 files in 121 s, and the row took 941 s in the run of section 3.1.
+C++ in 222 files in 121 s, and the row took 941 s in the CI run of ca733a6.
 With the cells out of line it writes 25 MB in 65 files, and the row is
 killed at time 0 by the assertion DelayPow2 of gdb_fft_a_bf after a build of
 about three minutes.
@@ -572,9 +571,13 @@ neither figure holds wire delay.
 6.1 Full-size results
 ---------------------
 
-The runs at full size are listed in the following table, all at 3.125 ns at
-the slow corner before placement. Each unit run is make synth-<unit>, and the
-whole tile is make synth with the reset tree cut.
+The latest runs at full size are listed in the following table, all at
+3.125 ns at the slow corner before placement. Each unit run is make
+synth-<unit>, and the whole tile is make synth with the reset tree cut. The
+RTL of each design is the shipped RTL on the commit given, except that
+gdb_covar on commit 3abd7b5 differs in the form of one assertion, and
+gdb_csc and gdb_sw on commit a00daaf come before the upstream beat fixes of
+gdb_csc and the disable fix of gdb_sw.
 
 .. list-table:: Full-size synthesis and timing
    :header-rows: 1
@@ -585,30 +588,25 @@ whole tile is make synth with the reset tree cut.
      - Worst setup slack as synthesized
      - After the pre-placement repair
    * - gdb_top
-     - 9b28977
-     - 1,335,859 (722,731 um2)
-     - +107 ps, total negative slack 0
-     - stopped unfinished
-   * - gdb_top
-     - 876d307
-     - not recorded
-     - -1,188 ps
-     - not run
-   * - gdb_top
-     - RTL before 876d307
-     - 1,261,270
-     - -1,623 ps, total negative slack -1,790 ns at 230 endpoints
-     - +1,027 ps with 1,425,843 cells
+     - e6acca1
+     - 1,369,032
+     - +1,146 ps
+     - +1,032 ps
    * - gdb_bfm
      - a00daaf
      - 254,822
      - +396 ps
      - +397 ps
    * - gdb_cmd
-     - a00daaf
-     - 108,342
-     - +38 ps
-     - -7 ps with 120,538 cells, total negative slack -32 ps at 5 endpoints
+     - 753c3a9
+     - not recorded
+     - +246 ps
+     - +163 ps
+   * - gdb_covar
+     - 3abd7b5
+     - 30,769
+     - +1,030 ps
+     - not recorded
    * - gdb_csc
      - a00daaf
      - 8,299
@@ -635,57 +633,30 @@ whole tile is make synth with the reset tree cut.
      - +1,597 ps
      - +1,417 ps
 
-The whole-tile run of commit 9b28977 registers each coefficient write of
-gdb_pfb_a at the unit and of gdb_pfb_s at the unit and again per RAM. Its worst
-path runs from the table write register of gdb_bfm_tables (``tw_q``) through
-one NOR2x1 that drives the write data pins of 84 RAM macros (slew 5.8 ns)
-into a weight RAM. Synthesis took 5,984 s and timing 276 s on the loaded
-machine, and the repair was stopped before it finished. The run before it, on commit
-876d307, missed because the table port register of gdb_cmd drove 110 loads
-through one INVx1 (96 coefficient RAM pins in gdb_pfb_s, 12 in gdb_pfb_a and
-one register each in gdb_bfm and gdb_sw). On the RTL before that commit every
-failing path ran through the same unbuffered net, which the repair turned into
-a tree of four buffers with 31 ps of delay. The repair added 164,573 buffers
-and resized 60,711 cells there, and the worst path moved inside gdb_cmd, from
-the ring size register to the ring error address register. That synthesis
-took 77 minutes in make synth, and the repair (20 minutes at 6.2 GB) and the
-second timing ran ``syn/repair.tcl`` and ``syn/sta.tcl``, the steps that make
-synth now adds, on a copy of its netlist. That RTL also came before the flush
-of the beamformer dot products and the synthesis bank pipeline on a disable,
-and before the asynchronous resets of the control registers.
-
-The whole tile was not synthesized again on the shipped RTL. Since commit
-9b28977, gdb_bfm_tables keeps a copy of the table write data per bank and per
-bank and pipe, which takes the worst net of that run from 84 macro loads to at
-most 16. The memory port of gdb_cmd moved into gdb_cmd_axi, gdb_cmd_cal judges
-CAL_ADOPT on the outcome of the same cycle, CAL_STATUS became a struct, and
-gdb_csc and gdb_sw gained the fixes of their upstream beat and disable faults.
-The gdb_csc figure of commit a00daaf is from before the two upstream beat
-fixes.
-
 Hierarchical synthesis builds no buffer tree for a net that leaves one module
-and fans out in others. A scan of the netlist of commit 876d307 found such
-nets left with positive slack: the flush of gdb_fft_s (69 loads) and of
-gdb_fft_a (32), ENABLED from gdb_cmd_regs (33 loads in 12 modules), the sign
-bits of the monitor sums (57 loads in gdb_cmd_wr), and the history write words
-of gdb_pfb_s and gdb_pfb_a (104 and 52 macro pins). A register at each
-receiving unit would make the flushes and ENABLED a cycle late against
-datasheet section 2.2, so these nets would need the next value of ENABLED at
-the ports of every unit instead. They were not changed.
+and fans out in others, and no figure of the table holds wire delay. A scan
+of the netlist of commit 876d307 found such nets left with positive slack: the
+flush of gdb_fft_s (69 loads) and of gdb_fft_a (32), the sign bits of the
+monitor sums (57 loads in gdb_cmd_wr), and the history write words of
+gdb_pfb_s and gdb_pfb_a (104 and 52 macro pins). ENABLED, which then drove 33
+loads in 12 modules from one flop, now leaves gdb_cmd_regs as one flop copy
+per unit. Each copy loads the next value of ENABLED, so every unit still sees
+it in the cycle of datasheet section 2.2. A register at each receiving unit
+would make the flushes a cycle late against that section, so the other nets
+were not changed. On commit 9b28977 the synthesis of the whole tile took
+5,984 s and its timing 276 s on the loaded machine, and on earlier RTL the
+repair took 20 minutes at 6.2 GB.
 
 The worst path of gdb_cmd starts at input port ``bfm_pos_i`` (frame bit 0)
 with the 1,040 ps input delay of the unit constraints. It runs through the
-32-bit frame subtraction of the scheduler's late check (a carry chain of 29
-MAJx2) and the commit decision into bit 12 of the armed commit's frame
-register (``sched_o``), 49 cells of which 5 are repair buffers, and the other
-four failing endpoints are the commit outcome register. No RTL fix was made.
-Registering ``bfm_pos_i`` at the unit would need the late decision one cycle
-ahead, to keep the cycles of interface section 2.4 that the cycle tests check.
-The layout piece gdb_cmd.sched meets the clock at the reduced configuration
-(section 7.2). On the RTL that first held the scheduler, scrubber and monitor
-the slack as synthesized was +405 ps for gdb_bfm, +470 ps for gdb_cmd,
-+823 ps for gdb_csc, +863 ps for gdb_mon and +1,647 ps for gdb_sw. gdb_bfm
-took 20 minutes at 1.3 GB, the other units 1 to 6 minutes.
+32-bit frame subtraction of the scheduler's late check and the commit
+decision into the frame register of the armed commit (``sched_o``). The
+margin varies between runs, and another run on the same RTL gave +106 ps. No
+RTL fix was made. Registering ``bfm_pos_i`` at the unit would need the late
+decision one cycle ahead, to keep the cycles of interface section 2.4 that the
+cycle tests check. The layout piece gdb_cmd.sched meets the clock at the
+reduced configuration (section 7.2). make synth-gdb_bfm takes about 20 minutes
+at 1.3 GB, and the other units 1 to 6 minutes.
 
 The worst path of gdb_fdly runs from the sample input through the delay
 select and the ``c x d`` product into the phase register of a rotator, the
@@ -709,18 +680,18 @@ gdb_cmd, gdb_pfb_s, gdb_bfm and gdb_fft_s, which are over it, are laid out by
 their sub-modules (section 7.1). The list ``PNR_UNITS`` holds every unit and
 piece, run two at a time in the order of the gdb_cmd pieces, gdb_csc, gdb_sw,
 gdb_mon, gdb_ctrn, gdb_ingress, gdb_fft_a, gdb_pfb_a, the gdb_pfb_s pieces,
-the gdb_bfm pieces, the gdb_fft_s pieces, gdb_fdly and gdb_covar, and make
-pnr fails when any one of them fails. make pnr-<name> runs one unit or piece
-into ``build/pnr/<name>``. make pnr-synth-<name> runs only its synthesis, times the
+the gdb_bfm pieces, the gdb_fft_s pieces, gdb_fdly and gdb_covar, and make pnr
+fails when any one of them fails. make pnr-<name> runs one unit or piece into
+``build/pnr/<name>``. make pnr-synth-<name> runs only its synthesis, times the
 netlist before placement with ``syn/sta.tcl`` and prints the cell count and
 the worst setup slack. A unit or piece over 40,000 cells is synthesized and
-timed before placement instead of laid out, and counts as a miss.
-The core utilization is 40% but where ``PNR_UTILIZATION_<name>`` sets it
-lower: for gdb_ctrn, gdb_bfm.tables and gdb_pfb_s.core, whose many macros
-and their halos would fill most of the core, for gdb_fft_s.comm7, whose
-register file macros are taller than that core, for gdb_pfb_s.rot and three
-gdb_cmd pieces with more port bits than pin slots on the edge of that die, and
-for gdb_cmd.sweep, which is too small for it.
+timed before placement instead of laid out, and counts as a miss. The core
+utilization is 40% but where ``PNR_UTILIZATION_<name>`` sets it lower: for
+gdb_ctrn, gdb_bfm.tables and gdb_pfb_s.core, whose many macros and their halos
+would fill most of the core, for gdb_fft_s.comm7, whose register file macros
+are taller than that core, for gdb_pfb_s.rot and three gdb_cmd pieces with
+more port bits than pin slots on the edge of that die, and for gdb_cmd.sweep,
+which is too small for it.
 
 The hold repair after clock tree synthesis and global routing keeps the flow's
 default margin, except where ``PNR_HOLD_MARGIN_<name>`` in ``syn/pnr.mk`` gives
@@ -893,20 +864,19 @@ commit given for them is the one that recorded the run.
      - +75.3, +97.4
      - 4.5 minutes and 1.9 hours, 10.5 GB
 
-gdb_csc was laid out after its two upstream beat fixes, and gdb_pfb_a at its
-second attempt, because the kernel killed the first for memory in detailed
-routing at 8.9 GB beside the gdb_sw layout. gdb_mon ran on the release RTL.
-The fine delay adds one tag bit to the beats gdb_mon takes and changes no line
-of ``rtl/mon``.
+The RTL files of gdb_csc, gdb_pfb_a, gdb_mon and gdb_fdly are the same on the
+shipped commit, where gdb_pkg only gained types and constants. The kernel
+killed a first layout of gdb_pfb_a for memory in detailed routing at 8.9 GB
+beside the gdb_sw layout.
 
-The layouts of gdb_ctrn and of the pieces that passed are listed in the
-following table. They ran on commits 5ff6173, 44d0c82, 9b28977, 4963759,
-f5ba1fd and c8ccc54 (gdb_cmd.regs on c8ccc54), and the RTL files of each are
-the same on the shipped commit, where gdb_pkg only gained the CAL_STATUS type
-and a comment on the format of ``gdb_vtag_t``. Each passed every check of
-``syn/pnr_check.py`` with no unrouted net and no DRC violation, and took 6 to
-14 minutes on the loaded machine, apart from gdb_cmd.regs (18 minutes),
-gdb_fft_s.comm6 (27) and gdb_ctrn (31).
+The layouts of gdb_ctrn and of the pieces that passed on earlier commits are
+listed in the following table. They ran on commits 5ff6173, 44d0c82, 9b28977,
+4963759, f5ba1fd and c8ccc54, and the RTL files of each are the same on the
+shipped commit, where gdb_pkg only gained types and constants. Each passed
+every check of ``syn/pnr_check.py`` with no unrouted net and no DRC
+violation, and took 6 to 14 minutes on the loaded machine, apart from
+gdb_fft_s.comm6 (27) and gdb_ctrn (31). The pieces of gdb_cmd and gdb_fft_s
+laid out on the RTL of this release are in section 7.4.
 
 .. list-table:: Layouts of gdb_ctrn and the pieces
    :header-rows: 1
@@ -919,10 +889,6 @@ gdb_fft_s.comm6 (27) and gdb_ctrn (31).
      - 1,388 and 32 macros
      - +1,313.5, +1,634.5
      - +34.8, +1.7
-   * - gdb_cmd.regs
-     - 4,299
-     - +449.3, +775.1
-     - +23.6, +33.5
    * - gdb_cmd.sweep
      - 123
      - +1,732.3, +1,921.7
@@ -931,10 +897,6 @@ gdb_fft_s.comm6 (27) and gdb_ctrn (31).
      - 604
      - +374.6, +726.9
      - +69.7, +42.5
-   * - gdb_cmd.exec
-     - 3,033
-     - +430.7, +764.8
-     - +37.9, +31.7
    * - gdb_pfb_s.rot
      - 3,391
      - +1,403.5, +1,776.7
@@ -1000,52 +962,45 @@ bits.
 7.3 Units and logic without a layout
 ------------------------------------
 
-make pnr as a whole was not run. On the shipped RTL, gdb_mon, gdb_fdly,
-gdb_ctrn, gdb_csc, gdb_pfb_a and 16 pieces have a layout that passes (section
-7.2), and gdb_ingress and gdb_fft_a passed on earlier RTL and were not laid
-out again. A layout takes 6 minutes to two hours, at most two ran at once, and
+make pnr as a whole was not run. On the shipped RTL, gdb_csc, gdb_pfb_a,
+gdb_mon, gdb_fdly, gdb_ctrn, gdb_covar and 19 pieces have a layout that passes
+(sections 7.2 and 7.4). gdb_ingress and gdb_fft_a passed on earlier RTL and
+were not laid out again, and gdb_bfm.tables and gdb_pfb_s.core missed (section
+7.4). A layout takes 6 minutes to two hours, at most two ran at once, and
 layouts beside each other or beside CI were lost to memory. The other units
 and pieces stand as follows:
 
 - gdb_sw (38,554 cells, 8 macros) has no result on any RTL. Its detailed
-  router takes more memory than the machine leaves beside a second job. Two
-  attempts failed on memory beside other jobs, one on the RTL before the
-  switch beat fix was stopped in detailed routing when that fix landed, and
-  the run on commit 1a16e40 was killed by the kernel at 14.9 GB in the first
-  detailed routing iteration (80% done, 4,540 violations) beside the gdb_pfb_a
-  layout and CI. It has to run alone.
-- gdb_pfb_s.core, which gained its coefficient write registers, failed its
-  first attempt in the power grid (PDN-0179) and was stopped in detailed
-  routing in its second, where the router took 15 GB on a core of 420 um by
-  420 um at 10% utilization. It now gets 25% utilization and was not run
-  again.
-- gdb_cmd.wr was in detailed routing when this tree was handed over.
-- gdb_cmd.cnt, .scrub, .shadow, .ring and .fetch, gdb_pfb_s.sum_re and
-  .sum_im, gdb_bfm.tables and .dot, and gdb_fft_s.bf2 to .bf8 were not laid
-  out on this RTL.
-- gdb_covar, the covariance unit, has not been synthesized or laid out.
+  router takes more memory than the machine leaves beside a second job. The
+  run on commit 1a16e40 was killed by the kernel at 14.9 GB in the first
+  detailed routing iteration (80% done, 4,540 violations) beside the
+  gdb_pfb_a layout and CI, so it has to run alone.
+- gdb_cmd.cnt, .shadow, .ring, .fetch and .wr, gdb_bfm.dot, gdb_pfb_s.sum_re
+  and .sum_im, and gdb_fft_s.bf4 to .bf8 were not laid out on this RTL.
 
 The reduced gdb_top cannot be laid out whole. Before technology mapping it
 holds 524,155 generic gates (make synth-gdb_top SYNTH_DEFINES=GDB_REDUCED, in
 the design hierarchy of ``synth.log``), because 109 real multipliers remain:
 32 in gdb_bfm, 32 in gdb_fft_s, 16 in gdb_pfb_s, 8 each in gdb_pfb_a,
 gdb_fft_a and gdb_ingress, 4 in gdb_sw and 1 in gdb_mon. These counts come
-from the RTL before gdb_fdly, whose rotators add nine multiplications at this
-configuration. The inverse FFT alone needs four multipliers per stage after
-the first, so no set of dimensions that keeps every unit comes under 40,000
-cells. Mapped onto ASAP7 by make netlist-synth, the reduced tile is 482,816
-cells (section 8.5).
+from the RTL before gdb_fdly and gdb_covar, and the rotators of gdb_fdly add
+nine multiplications at this configuration. The inverse FFT alone needs four
+multipliers per stage after the first, so no set of dimensions that keeps
+every unit comes under 40,000 cells. Mapped onto ASAP7 by make netlist-synth
+on commit 52aed5a, before gdb_covar, the reduced tile is 482,816 cells
+(section 8.5).
 
-Four taps per branch is the smallest count the tap adder trees take, and every tap costs two real multipliers in gdb_pfb_a and four in
-gdb_pfb_s. The 16 corner-turn RAMs (64 x 36 bits) and the four analysis
-coefficient RAMs (64 x 18 bits) of this configuration are under 3,072 bits
-but sit on macros, because in flops they took gdb_ctrn to 156,615 cells and
-gdb_pfb_a to 41,047. The define ``GDB_REDUCED`` selects the dimensions in
-``rtl/gdb_pkg.sv``, the twiddle tables, the C model (``dv/model/gdb_dims.h``,
-compiled with ``-DGDB_REDUCED``) and the testbench, and
-``SYNTH_DEFINES=GDB_REDUCED`` passes it to synthesis. The prototypes of the
-reduced configuration are in ``dv/tests/cases/reduced``, written by
-``dv/py/design_prototypes.py --reduced``.
+Four taps per branch is the smallest count the tap adder trees take, and every
+tap costs two real multipliers in gdb_pfb_a and four in gdb_pfb_s. The 16
+corner-turn RAMs (64 x 36 bits) and the four analysis coefficient RAMs (64 x
+18 bits) of this configuration are under 3,072 bits but sit on macros, because
+in flops they took gdb_ctrn to 156,615 cells and gdb_pfb_a to 41,047. The
+define ``GDB_REDUCED`` selects the dimensions in ``rtl/gdb_pkg.sv``, the
+twiddle tables, the C model (``dv/model/gdb_dims.h``, compiled with
+``-DGDB_REDUCED``) and the testbench, and ``SYNTH_DEFINES=GDB_REDUCED`` passes
+it to synthesis. The prototypes of the reduced configuration are in
+``dv/tests/cases/reduced``, written by ``dv/py/design_prototypes.py
+--reduced``.
 
 gdb_cmd is 78,040 cells at the reduced configuration, so it is laid out by
 sub-module. Synthesized whole by the flow on commit af6655c, with the
@@ -1067,15 +1022,19 @@ behind a clock tree of about 100 ps insertion delay, as in these layouts, so
 hold across a unit boundary is only as good as that assumption until the
 units are placed together. The fakeram and fakeregfile macros have one timing
 view, which the slow and the fast corner both use.
+
 7.4 Layouts of this release
 ---------------------------
 
 The layouts run on the RTL of this release, with make pnr-<name> at
 ``PNR_CORES=2`` beside other jobs, are listed in the following table. Slacks
 are WC and BC in ps. gdb_covar ran on commit 3abd7b5, whose gdb_covar differs
-from the shipped one only in an assertion. The gdb_cmd pieces and the second
-gdb_bfm.tables run ran on commit 1aaa0c2 and gdb_fft_s.bf2 on 01724ba, with
-the same RTL files as the shipped commit.
+from the shipped one only in the form of one assertion. The gdb_cmd pieces
+and the second gdb_bfm.tables run ran on commit 1aaa0c2 and gdb_fft_s.bf2 on
+01724ba, with the same RTL files as the shipped commit. The commits of the
+gdb_fft_s.bf3 and gdb_pfb_s.core runs were not recorded, and the RTL files of
+both pieces are the same from commit 01724ba to the shipped commit, where
+gdb_pkg only gained types and constants.
 
 .. list-table:: Layouts of this release
    :header-rows: 1
@@ -1132,13 +1091,12 @@ synthesis at the buffer limit (3,802 hold buffers, 1,740 endpoints, worst
 -328 ps at ``tw_q``), because the tree balances its flops with the clock pins
 of 60 macros at about 470 ps while the input ports assume 100 ps
 (``PNR_IN_MIN`` in ``syn/pnr.mk``). The second run, with a minimum input
-delay of 520 ps, stopped in the detailed placement of global routing
-(DPL-0036). gdb_pfb_s.core ended detailed routing with 2,299 violations after
-55 minutes at a peak of 16.8 GB. gdb_cmd.wr was in the flow at the end of the
-session. Not run on this RTL: gdb_ingress, gdb_fft_a, gdb_sw, gdb_bfm.dot,
-gdb_pfb_s.sum_re and .sum_im, gdb_fft_s.bf4 to .bf8, and gdb_cmd.cnt, .shadow,
-.ring and .fetch. make pnr as a whole was not run.
-
+delay of 520 ps (``PNR_IN_MIN_gdb_bfm.tables``), stopped in the detailed
+placement of global routing (DPL-0036). gdb_pfb_s.core, at 25% utilization
+and with the wider macro halo that its power grid needs (``PNR_HALO`` in
+``syn/pnr.mk``), ended detailed routing with 2,299 violations after 55
+minutes at a peak of 16.8 GB. The units and pieces not run on this RTL are
+listed in section 7.3.
 
 8. Netlist checks
 =================
@@ -1227,48 +1185,24 @@ following:
 - any frame strobe after the first, and any cycle after the 200 that follow
   the disable
 
-The runs on the netlist of the shipped RTL are given in the following table,
-each with a compile of about 80 s and 5.4 GB and a run of 2.0 GB on the
-loaded machine.
+The run of this testbench on the netlist of section 8.5 is given in the
+following table. Its compile took about 80 s at 5.4 GB and its run 2.0 GB on
+the loaded machine.
 
-.. list-table:: X check runs
+.. list-table:: X check run
    :header-rows: 1
 
-   * - Testbench
-     - Cycles
+   * - Cycles
      - Run time
      - Result
-   * - idle only (the earlier form), X fill
-     - 408
-     - 2 min 55 s
-     - passed, 6,015 control output samples
-   * - idle and traffic without the pfb load, the eight saturation
-       counters behind the analysis filter left out, X fill
-     - 3,680
-     - 24 min 38 s
-     - passed, 55,095 control output samples and 5,123 data samples,
-       counters 19, 20, 36 and 46 and all 1,057 feeder samples X
-   * - idle and traffic with the analysis prototype, the eight saturation
-       counters behind the analysis filter left out, X fill
-     - 3,655
-     - 25 min 45 s
-     - passed, 54,720 control output samples and 4,693 data samples,
-       counter 36 and all 839 feeder samples X
-   * - current, X fill
-     - 3,655
+   * - 3,655
      - 26 min 21 s
      - passed, 54,720 control output samples and 4,693 data samples,
        counter 36 (11 reads) and all 839 feeder samples X
 
-In the run without the pfb load, which had a probe module beside the
-testbench, the first read of the analysis coefficient
-store (word 0 of ``u_pfb_a.g_coef[0].u_coef``) returned X 332 cycles after
-STATUS showed ENABLED. Six cycles later the filter output was X with its valid
-high, and two of its event bits with it. Counter 19 then read X, followed by
-counters 20 and 46 and, once the switch had passed samples to the synthesis
-filter, counter 36. No control output went X, and a copy of the earlier idle
-testbench that never asserted reset failed with 231 unknown samples, so the
-check sees an X on these outputs.
+A copy of the idle part of the testbench that never asserted reset failed
+with 231 unknown control output samples, so the check sees an X on these
+outputs.
 
 8.3 Netlist tests
 -----------------
@@ -1312,10 +1246,10 @@ netlist. The check needs ``FLOW_HOME`` and is not part of CI.
 8.5 Netlist runs
 ----------------
 
-The netlist checks ran on the netlist of commit 52aed5a, whose RTL is the
-shipped RTL but for the two upstream beat fixes of gdb_csc and the beat fix of
-gdb_sw that came after it. They were not run again. The following table gives
-each step on the loaded machine.
+The netlist checks ran on the netlist of commit 52aed5a, whose RTL comes
+before the upstream beat fixes of gdb_csc, the disable fix of gdb_sw,
+gdb_covar and the cov command of gdb_cmd. They were not run again. The
+following table gives each step on the loaded machine.
 
 .. list-table:: Netlist runs on commit 52aed5a
    :header-rows: 1
@@ -1348,11 +1282,10 @@ each step on the loaded machine.
      - 79 of 79 cell types equal, 77 combinational and 2 flop types
      - 17 s
 
-An earlier netlist of 646,046 cells held the corner-turn and analysis
-coefficient RAMs in flops. Verilator could not take the netlist with the cell
-models of the platform, one module instance per cell, which were still
-converting after 40 minutes at 6.7 GB, so the cells are replaced by their
-Liberty functions first (section 8.3). A full run takes about an hour before
+Verilator could not take the netlist with the cell models of the platform,
+one module instance per cell, which were still converting after 40 minutes at
+6.7 GB, so the cells are replaced by their Liberty functions first (section
+8.3). A full run takes about an hour before
 the first test and about 21 minutes more for the three tests.
 
 A copy of the converted netlist with bit 0 of ``feed_tdata_o`` stuck at 0
@@ -1367,10 +1300,7 @@ netlist tests to find subtler faults rests on the RTL mutants.
 
 Every instance of DFFASRHQNx1 in the netlist ties one of its set and reset
 pins, so the simultaneous release that make netlist-cells leaves out (section
-8.4) does not arise. Before the whole tile, the hierarchical netlists of
-gdb_csc and gdb_ctrn were converted on their own with the whole unit
-flattened, and each passed the single test with the other units as RTL
-(``NETLIST_TB_SRC``). They were made on an earlier RTL and not repeated.
+8.4) does not arise.
 
 A netlist build (``GDB_NETLIST``) leaves out the probes of the beamformer, the
 enable and the scrubber row, which bind to RTL internals. test-top-casc-disable,
@@ -1381,11 +1311,14 @@ print stays zero. Only the tests of ``NETLIST_TESTS`` run on the netlist.
 9. CPU time
 ===========
 
-The CPU times of the parts of CI were measured one target at a time with
-``/usr/bin/time`` under ``nice`` on the shared eight-core machine, and are
-given in the following table.
+The CPU times of single targets that section 3.2 does not give are listed in
+the following table. Each was measured with ``/usr/bin/time`` under ``nice``
+on the shared eight-core machine, before the local SECDED table copy (section
+4.4) and the object cache unless the row says otherwise. The two-frame
+figures and the one-tile build were not measured again after the parity form
+of the SECDED check bits (section 10).
 
-.. list-table:: CPU time of the parts of CI
+.. list-table:: CPU time of single targets
    :header-rows: 1
 
    * - Part
@@ -1397,100 +1330,19 @@ given in the following table.
    * - 64-frame chain, first two frames (969,717 cycles)
      - test-top-hitless with ``+frames=2``
      - 40.2 s (53.9 s with ``-O1``)
-   * - 64-frame chain, whole run (21,285,877 cycles), passed
-     - test-top-hitless
-     - 884 s
-   * - One-tile chain, six frames (2,280,437 cycles)
-     - test-top-hitless6
-     - 99 s
-   * - Top-level testbench build with coverage, ``-O1`` and slow path
-       ``-O0``
-     - ``build/top/Vgdb_tb_top``
-     - 518 s (848 s with ``-O1`` throughout)
-   * - Its slow-path file with the coverage registration, one compile job
+   * - Slow-path file of the top-level testbench with the coverage
+       registration, one compile job
      - ``build/top/Vgdb_tb_top``
      - 52 s (379 s at ``-O1``)
-   * - test-top-single (238,582 cycles), coverage build
-     - test-top-single
-     - 19.4 s (9.6 s without coverage)
-   * - The 46 tests then in ``TOP_NAMES`` (before test-top-sched-casc-wait)
-       with ``make -j4``, three of them then known failures
-       (test-top-scrub-table, -scrub-swap and -sched-casc-lag), and the
-       Python environment. The current tests were not timed together
-     - ``make venv`` and every test-top-* of ``TOP_NAMES``
-     - 2,005 s
-   * - Lint of the shipped build and every testbench, before the SECDED
-       table change
-     - make lint
-     - 336 s, and 875 s in a run on the loaded machine where slang took
-       628 s for the chain testbench
-   * - The same after it, on the loaded machine
-     - make lint
-     - 396 s, where slang took 105 s for the chain testbench (89 s alone)
-       and 40.6 s for the monitor testbench (0.4 s alone)
    * - Elaboration in Yosys
      - make elab
      - 22 s
-   * - Switch unit build and run, without coverage, ``-O1``
-     - test-sw
-     - 56 s, of which the runtime library is 20 s
-   * - Base run and the eight mutant rows of test-cmd, each row in the base
-       folder through ccache, every row killed but the waived m38
-     - ``make mutants MUTANT_TESTS=test-cmd``
-     - 872 s (193 s for one build and run of the same testbench before the
-       SECDED table change, so about 1,700 s for nine)
-   * - Base runs and the 32 mutant rows of the other ten tests with
-       ``MUTANT_JOBS=2``, every row killed
-     - make mutants with ``MUTANT_TESTS`` of every test but test-cmd
-     - 1,894 s
    * - Mutant row m05 of test-sw, build and run
      - test-sw in the folder of its base run
      - 12.2 s (63.5 s with every object compiled again)
-   * - Verilator lint of the shipped build
+   * - Verilator lint of the shipped build, after the SECDED table change
      - make lint (first recipe line)
-     - 37.6 s (77.3 s before the SECDED table change)
-   * - Corner-turn and SECDED proofs
-     - make formal with the other files in ``FORMAL_EXCLUDE``
-     - 61 s
-   * - Mutant group of test-fft_a, base run and five rows, RAM cells
-       inline (the runner before section 4.5)
-     - ``run_mutants.sh`` with ``TESTS=test-fft_a``
-     - 558 s
-   * - The same with the RAM cells out of line
-     - ``run_mutants.sh`` with ``TESTS=test-fft_a``
-     - 282 s
-   * - Every mutant test, two at once, base runs included
-     - make mutants
-     - 1,440 s (1,050 s of wall time)
-   * - The same without the base runs
-     - ``run_mutants.sh`` changed for the trial to skip its base runs
-     - 1,335 s (1,032 s of wall time)
-   * - Three-tile chain build with coverage, ``-O1`` and slow path ``-O0``
-     - ``build/chain/chain3/Vchain3``
-     - 654 s (979 s of wall time), of which the Verilator step is 112 s,
-       largest generated file 11.1 MB
-   * - Top-level testbench build with coverage
-     - ``build/top/Vgdb_tb_top``
-     - 325 s (316 s with the RAM cells out of line)
-   * - test-top-single on those two builds
-     - test-top-single
-     - 13.6 s (18.4 s with the RAM cells out of line)
-   * - Every proof file, one at a time
-     - sby on each file of ``formal/``, as make formal runs it
-     - 499 s
-   * - Lint of every testbench, one at a time
-     - make lint-tb-<name> for each testbench
-     - 224 s, of which the chain testbench is 137 s
-
-The whole 64-frame run took 967 s of CPU time at ``-O2`` in the CI run of
-the release, after a build of under 5 minutes. The two-frame figures and
-the one-tile build were not measured again after the parity form of the SECDED
-check bits (section 10). The figures down to the corner-turn and SECDED
-proofs were measured before the local SECDED table copy (section 4.4) and the
-object cache, and section 3.1 gives the whole CI run after them. The figures
-after them were measured on commits 9cfa877 to e6acca1 at a load of 9 to 19
-on eight cores, each with an empty object cache, and CPU time there is user
-and system time together.
+     - 37.6 s (77.3 s before the change)
 
 10. Simulation speed
 ====================
@@ -1543,26 +1395,29 @@ still the largest share, about 13% of test-top-single without coverage.
 ================================
 
 The requirements aim at half an hour for CI with coverage, proofs and
-mutants, and CI must end well inside 120 minutes on two cores. The run of
-section 3.1 took 43.1 minutes and 213 minutes of CPU time on the shared
-eight-core machine. A clean clone of release 1.0 had passed in 33 minutes and
-174 minutes of CPU time on six cores, and a clean clone seven commits before
-it in 88 minutes on two cores. Scaled by CPU time, the current tree would take
-about 105 minutes on two cores, close to the limit. No run on eight idle
-cores and no two-core run of the current tree were made.
+mutants, and CI must end well inside 120 minutes on two cores. The two-core
+run of commit e6acca1 took 64.0 minutes with 126 minutes of CPU time, user
+and system together (section 3.1). The shipped tree adds the top-level and
+chain covariance tests and was run on six cores only, so its two-core length
+is an estimate of about 70 minutes. The eight-core run of commit ca733a6
+took 43.1 minutes beside one or two layouts, and no run on eight idle cores
+was made.
 
 With coverage, Verilator puts the registration of every coverage point of the
-three-tile testbench into one slow-path file of 11 MB, which compiled for about
-9 minutes on one core at ``-O1``, so the three-tile build took 704 s. The
-top-level testbench has one such file of 7.6 MB. Slow-path files now compile
-at ``-O0`` (section 4.2), and the three-tile build was not timed again.
+three-tile testbench into one slow-path file of 11 MB, which compiles on one
+core. At ``-O1`` that file alone compiled for about 9 minutes. With the slow
+path at ``-O0`` (section 4.2), the three-tile build took 654 s of CPU time and
+979 s of wall time, of which the Verilator step is 112 s, and its largest
+generated file held 11.1 MB. The top-level testbench has one such file of
+7.6 MB.
 
-test-top-hitless simulates 21.3 M cycles of the full gdb_top, built at ``-O2``,
-and took 967 s of CPU time in the CI run of release 1.0. A build with two
-Verilator threads (``CHAIN1_THREADS=2``) did not shorten test-top-hitless6 on
-the loaded machine. It had not finished after 30 minutes, where the one-thread
-build and run took 12.4 minutes of wall time, and it had used four times the
-CPU time. No run on an idle machine was made.
+test-top-hitless simulates 21.3 M cycles of the full gdb_top, built at
+``-O2``. It took 967 s of CPU time in the CI run of release 1.0, after a build
+of under 5 minutes, and 1,088 s in the run of ca733a6 (section 3.2). A build
+with two Verilator threads (``CHAIN1_THREADS=2``) did not shorten
+test-top-hitless6 on the loaded machine. It had not finished after 30
+minutes, where the one-thread build and run took 12.4 minutes of wall time,
+and it had used four times the CPU time. No run on an idle machine was made.
 
 The CPU time of three unit tests with and without coverage is given in the
 following table, measured on commit 82ea760 with each test built with and

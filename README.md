@@ -6,13 +6,11 @@ tile for a geostationary S-band payload, written in SystemVerilog for one
 user sub-channels each, two beamformer pipes form 2,304 beamlet partial sums
 per 4 us step, up to seven tiles add their sums along a cascade, and the last
 tile multiplexes 2,048 feeder bins into a 256 Msps feeder stream.
-Per-element fine delay calibrates path delay differences between elements to
-1/256 of a sample across the whole band.
 
 This is release 1.0 with per-element fine delay and covariance estimation,
-the first items of the later work, added. Every feature is built at full size and checked in gdb_top
-against the C reference model, apart from the scrubber, which the model lacks.
-The known issues hold no data corruption or hang.
+the first items of the later work, added. Every feature is built at full size
+and checked in gdb_top against the C reference model, apart from the
+scrubber, which the model lacks. No known issue corrupts data or hangs.
 
 ```
  16 x AXIS 32 Msps                                             cascade in
@@ -27,21 +25,13 @@ The known issues hold no data corruption or hang.
           commit scheduler, scrubber, counters
 ```
 
-The specification is in `doc/`: Goderich-DBF datasheet, fixed-point datapath,
-interface, design review findings, test plan, and build and run. The register
-header is `sw/include/gdb_regs.h`.
-
 ## Repository
 
 | Folder | Content |
 |---|---|
-| `rtl/` | package, common cells, one folder per unit, `gdb_top.sv`, `.f` file lists |
-| `dv/model/`, `dv/py/` | C reference model (DPI-C), double-precision NumPy model and prototype design |
-| `dv/tb/`, `dv/unit/` | top-level, chain and netlist testbenches, shared models and harness, unit testbenches |
-| `dv/macros/`, `dv/tests/cases/` | ASAP7 memory macro models, generated prototypes and scenarios |
-| `dv/cov/`, `dv/lint/`, `dv/mutants/` | cover modules and coverage report, lint waivers, mutant table and runner |
-| `formal/`, `syn/` | SymbiYosys proofs and twins, synthesis, timing and layout scripts and constraints |
-| `sw/include/`, `doc/` | register header, specification |
+| `rtl/`, `sw/include/` | package, common cells, one folder per unit, `gdb_top.sv`, register header `gdb_regs.h` |
+| `dv/`, `formal/`, `syn/` | C and NumPy models, testbenches, cover modules, mutants, proofs, synthesis and layout scripts |
+| `doc/` | Goderich-DBF datasheet, fixed-point datapath, interface, design review findings, test plan, and build and run |
 
 ## Running
 
@@ -52,72 +42,54 @@ make venv && make -j$(nproc) test lint elab formal formal-sva mutants coverage
 This lints and elaborates the design and runs every unit and top-level test,
 the proofs and their assertion twins, the 51 mutants and the coverage report.
 Each test prints its own figures, and `bash .ci/run` runs the command from a
-clean clone. The following targets are not part of CI.
-
-| Target | What it runs |
-|---|---|
-| `make synth` | full-size synthesis and slow-corner timing, as synthesized and after pre-placement repair (`synth-<unit>` for one unit) |
-| `make pnr` | layout of every unit or piece at the reduced configuration and the checks of `syn/pnr_check.py` (`pnr-<name>`, `pnr-synth-<name>`) |
-| `make netlist-test` | reduced gdb_top netlist, X check in Icarus and three top-level tests in Verilator |
-| `make formal-eqy` | the waived mutant proved equal to the original |
+clean clone. make synth, make pnr, make netlist-test and make formal-eqy run
+outside CI (Goderich-DBF build and run, sections 5 to 8).
 
 ## Features
 
-- Sixteen element lanes with alignment, lane mask, complex gain, integer delay
-  and fine delay in steps of 1/256 sample, from an active and a standby
-  calibration set adopted at a named or the next frame.
+- Element lanes with alignment, complex gain and 1/256-sample fine delay.
 - Analysis bank of K = 256, M = 128 and 12 taps, four radix-2^2 SDF FFTs.
-- Ping-pong corner turn, two beamformer pipes over 2,304 slots, double-banked
-  weights and maps with SECDED, and a cascade adder with 80-beat skew FIFOs.
-- Channel switch onto 2,048 feeder bins, 2,048-point inverse FFT and
-  synthesis commutator into a 256 Msps feeder stream.
-- Command ring (chain, pfb load, wload, map, commit, mon, stats, cov), frame-keyed
-  commits that swap every tile at the same step, monitor beams, SECDED
-  scrubber and 48 saturating counters.
-- Covariance estimation for adaptive nulling: the covariance of 2 to 16
-  consecutive beamlet slots at the cascade adder output, in 64-bit sums over
-  up to 255 frames, written as bursts of at most 16 beats (gdb_covar).
-  Software computes nulling weights from it and loads them with wload and
-  commit.
+- Two beamformer pipes over 2,304 slots with double-banked SECDED weights.
+- Cascade adder with 80-beat skew FIFOs, channel switch, 2,048-bin synthesis.
+- Command ring, frame-keyed commits, monitor beams, scrubber, 48 counters.
+- Covariance of 2 to 16 beamlet slots for adaptive nulling (gdb_covar).
 
 ## Layout configuration
 
 The whole tile is about 1.3 million cells, far past the 40,000 cells of one
 layout, so `+define+GDB_REDUCED` selects a reduced configuration of the same
 RTL, model and testbench: four elements, K = 64, M = 32, 512 feeder bins and
-four taps per branch, with the time base kept in proportion (Goderich-DBF
-datasheet, section 8). Units over 40,000 cells are laid out by sub-module
-(Goderich-DBF build and run, section 7.1). The following table gives the cells of every
-unit after the flow's synthesis at this configuration (`make pnr-synth-<name>`),
-with macros counted apart, and the state of its layout on the shipped RTL. The
-cells of each piece and the figures of each layout are in Goderich-DBF build
-and run, sections 7.2 and 7.4.
+four taps per branch (Goderich-DBF datasheet, section 8). Nine units are laid
+out whole, and gdb_bfm, gdb_pfb_s, gdb_cmd and gdb_fft_s by sub-module in 2,
+4, 10 and 18 pieces. The following table gives the cells of each unit after
+the flow's synthesis (`make pnr-synth-<name>`) and its layout (`make
+pnr-<name>`) with the worst slack of both corners in ps. Goderich-DBF build
+and run, sections 7.1 to 7.4, gives the pieces with their slacks and commits.
 
-| Unit | Cells | Macros | Layout | Layout on the shipped RTL |
-|---|---|---|---|---|
-| gdb_ingress | 27,579 | 2 | whole | not run (passed on the RTL before fine delay) |
-| gdb_pfb_a | 21,051 | 14 | whole | passed (1a16e40) |
-| gdb_fft_a | 33,746 | none | whole | not run (passed on the RTL before fine delay) |
-| gdb_fdly | 16,009 | none | whole | passed (d0c65bc) |
-| gdb_ctrn | 1,373 | 32 | whole | passed (4979b10) |
-| gdb_bfm | 76,980 | 60 | 2 pieces | tables missed twice, dot not run |
-| gdb_csc | 8,128 | 8 | whole | passed (fb04266) |
-| gdb_mon | 9,519 | none | whole | passed (f8ad322) |
-| gdb_covar | 29,337 | 4 | whole | passed (3abd7b5) |
-| gdb_sw | 38,629 | 8 | whole | not run (router memory) |
-| gdb_fft_s | 86,475 | 2 | 18 pieces | 13 passed, bf4 to bf8 not run |
-| gdb_pfb_s | 45,514 | 19 | 4 pieces | rot passed, core missed, sum_re and sum_im not run |
-| gdb_cmd | 79,342 | 4 | 10 pieces | regs, exec, scrub, sweep and sched passed, 5 not run |
+| Unit | Cells | Macros | Layout | Layout outcome | Setup | Hold | Commit |
+|---|---|---|---|---|---|---|---|
+| gdb_ingress | 27,579 | 2 | whole | passed on the RTL before fine delay, not run on the shipped RTL | +1,176.2 | +7.2 | f975093 |
+| gdb_pfb_a | 21,051 | 14 | whole | passed | +1,445.1 | +1.9 | 1a16e40 |
+| gdb_fft_a | 33,746 | none | whole | passed on the RTL before fine delay, not run on the shipped RTL | +1,150.4 | +27.7 | 04c5cdd |
+| gdb_fdly | 16,009 | none | whole | passed | +785.6 | +22.7 | d0c65bc |
+| gdb_ctrn | 1,373 | 32 | whole | passed | +1,313.5 | +1.7 | 5ff6173 to f5ba1fd |
+| gdb_bfm | 76,980 | 60 | 2 pieces | tables missed, dot not run | none | none | 1aaa0c2 |
+| gdb_csc | 8,128 | 8 | whole | passed | +728.1 | +8.8 | fb04266 |
+| gdb_mon | 9,519 | none | whole | passed | +780.5 | +24.6 | f8ad322 |
+| gdb_covar | 29,337 | 4 | whole | passed | +488.7 | +3.4 | 3abd7b5 |
+| gdb_sw | 38,629 | 8 | whole | not run, its router needs the machine alone | none | none | none |
+| gdb_fft_s | 86,475 | 2 | 18 pieces | 13 passed, bf4 to bf8 not run | +858.7 (in) | +9.6 (comm7) | several |
+| gdb_pfb_s | 45,514 | 19 | 4 pieces | rot passed, core missed, sum_re and sum_im not run | +1,403.5 (rot) | +33.1 (rot) | several |
+| gdb_cmd | 79,342 | 4 | 10 pieces | regs, exec, scrub, sweep and sched passed, cnt, shadow, ring, fetch and wr not run | +374.6 (sched) | +25.4 (scrub) | several |
 
 ## Measured results
 
 Every figure below was measured by the make target named beside it, against
-the target of the requirements or the datasheet. make test, formal, mutants
-and coverage passed in the CI run of commit ca733a6, and where a run named no
-commit, the commit column gives the one that recorded the figure. Slack is the
-worst setup slack at 3.125 ns at the slow corner. Layouts are at the reduced
-configuration and give the worst setup and hold slack of the two corners
-(Goderich-DBF build and run, sections 6 to 8).
+the target of the requirements or the datasheet, on the commit given or, where
+a run named none, the commit that recorded it. make test, formal, mutants and
+coverage passed in the CI run of commit ca733a6. Slack is the worst setup slack
+at 3.125 ns at the slow corner before placement (Goderich-DBF build and run,
+sections 3, 6 and 8).
 
 | Figure | Target | Measured | Make target | Commit |
 |---|---|---|---|---|
@@ -137,42 +109,34 @@ configuration and give the worst setup and hold slack of the two corners
 | Interferer suppression by nulling weights computed from the chip's element covariance, one tile, interferer 30 dB above the wanted signal | the suppression the same weights give in the double-precision model, within 0.25 dB | -43.32 dB against -43.30 dB | `test-top-null` | 3ed66e0 |
 | Covariance blocks against the C model (unit, top level, three tiles) | bit for bit | every byte and burst equal | `test-covar`, `test-top-cov*`, `test-top-chain-cov` | 3ed66e0 |
 | Slack of gdb_covar, full size, as synthesized | 0 ps or more | +1,030 ps, 30,769 cells | `make synth-gdb_covar` | 3abd7b5 |
-| Layout of gdb_covar, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | passed, setup +488.7 ps, hold +3.4 ps | `make pnr-gdb_covar` | 3abd7b5 |
 | Mutants killed of the 42 drawn before covariance | all, at most two waived | 41, m38 waived as equivalent | `make mutants` | ca733a6 |
 | SymbiYosys proofs | proved | 16 of 16 tasks | `make formal` | ca733a6 |
 | Line and branch coverage of `rtl/` per unit | 90% and 90% | design 99.7% and 99.5%, lowest bfm 96.7% of lines and csc 95.7% of branches | `make coverage` | ca733a6 |
 | Test-plan cover points hit | all | 114 of 114 | `make coverage` | ca733a6 |
 | Slack of the whole gdb_top, as synthesized | 0 ps or more | +1,146 ps, 1,369,032 cells (+1,032 ps after the pre-placement repair) | `make synth` | e6acca1 |
-| Slack of gdb_bfm, gdb_cmd, gdb_csc, gdb_fdly, gdb_mon and gdb_sw | 0 ps or more | +396, +38, +777, +926, +880 and +1,597 ps as synthesized, gdb_cmd -7 ps after the pre-placement repair | `make synth-<unit>` | a00daaf |
-| Layout of gdb_csc, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | passed, setup +728.1 ps, hold +8.8 ps | `make pnr-gdb_csc` | fb04266 |
-| Layout of gdb_pfb_a, WC and BC | as above | passed, setup +1,445.1 ps, hold +1.9 ps | `make pnr-gdb_pfb_a` | 1a16e40 |
-| Layout of gdb_mon, WC and BC | as above | passed, setup +780.5 ps, hold +24.6 ps | `make pnr-gdb_mon` | f8ad322 |
-| Layout of gdb_fdly, WC and BC | as above | passed, setup +785.6 ps, hold +22.7 ps | `make pnr-gdb_fdly` | d0c65bc |
-| Layout of gdb_ingress, WC and BC | as above | passed, setup +1,176.2 ps, hold +7.2 ps | `make pnr-gdb_ingress` | f975093 |
-| Layout of gdb_fft_a, WC and BC | as above | passed, setup +1,150.4 ps, hold +27.7 ps | `make pnr-gdb_fft_a` | 04c5cdd |
-| Layouts of gdb_ctrn and 16 pieces, WC and BC | as above | passed, setup +374.6 ps (gdb_cmd.sched), hold +1.7 ps (gdb_ctrn) | `make pnr-<name>` | six commits, 5ff6173 to c8ccc54 (build and run, section 7.2) |
+| Slack of gdb_bfm, gdb_csc, gdb_fdly, gdb_mon and gdb_sw, full size, as synthesized | 0 ps or more | +396, +777, +926, +880 and +1,597 ps | `make synth-<unit>` | a00daaf |
+| Slack of gdb_cmd, full size | 0 ps or more | +246 ps as synthesized, +163 ps after the pre-placement repair | `make synth-gdb_cmd` | 753c3a9 |
 | Reduced gdb_top netlist against the C model, tests single, commit and sched-driver | every feeder sample and counter as modelled | passed | `make netlist-test` | 52aed5a |
 | Control outputs of that netlist after reset, Icarus from X | every control output known | all 15 known | `make netlist-x` | 52aed5a |
 | Converted cell functions against the platform's cell models | every type equal | 79 of 79 | `make netlist-cells` | 52aed5a |
 
 ## Known issues
 
-Every feature of the requirements is built. Each line names a limitation, a
-missed target or a weakness found by tests or review, with the Goderich-DBF
-document and section that give its detail.
+Each line names a limitation, a missed target or a weakness found by tests or
+review, with the Goderich-DBF document and section that give its detail.
 
 | Item | Kind | Issue | Detail in |
 |---|---|---|---|
 | Beamformer sum saturation | limitation | No stimulus can saturate the beamformer sum, so the assertion SumNeverSaturates stands in for its cover point and counter 21 reads zero by construction. | datasheet, section 3.4, and test plan, section 4.3 |
 | Coverage per unit | weakness | make coverage counts lines and branches once per source location against 90% in every unit, and the branch figures of its lcov file are not those of its report. | build and run, section 1.1 |
-| CI length | weakness | A two-core clean-clone run of commit e6acca1 (without the top-level and chain covariance tests) passed every target but the test plan and coverage checks, which then lacked the covariance names, in 64.0 minutes with 126 minutes of CPU time. The final tree was run on six cores only, so the two-core figure with every covariance test is an estimate of about 70 minutes. | build and run, section 3 |
-| Coverage registration file | weakness | The coverage registration of the three-tile build fills one 11 MB slow-path file, and the build was not timed again since that file moved to `-O0`. | build and run, section 11 |
+| CI length | weakness | A two-core clean-clone run of commit e6acca1 (without the top-level and chain covariance tests) passed every target but the test plan and coverage checks, which then lacked the covariance names, in 64.0 minutes with 126 minutes of CPU time. The final tree was run on six cores only, so the two-core figure with every covariance test is an estimate of about 70 minutes. | build and run, sections 3.1 and 11 |
+| Coverage registration file | weakness | The coverage registration of the three-tile build fills one 11 MB slow-path file, which compiles on one core. | build and run, section 11 |
 | make pnr | missed target | gdb_bfm.tables missed twice and gdb_pfb_s.core once, and gdb_ingress, gdb_fft_a, gdb_sw, gdb_bfm.dot and 12 pieces have no layout on the shipped RTL. make pnr as a whole was not run. | build and run, sections 7.3 and 7.4 |
 | gdb_cmd layout size | missed target | At 78,040 cells gdb_cmd is laid out by sub-module, so gdb_cmd.sv, gdb_cmd_cal and most of gdb_cmd_axi are in no layout. Its whole-unit flow synthesis meets 3.125 ns by +111 ps. | build and run, section 7.3 |
 | Layout by sub-module | limitation | The own logic of gdb_cmd, gdb_pfb_s, gdb_bfm and gdb_fft_s is in no layout, and a path across a piece boundary is timed against the port constraints only. | build and run, sections 7.1 and 7.3 |
 | Unit boundary hold | weakness | The 150 ps minimum input delay of a unit assumes a clock tree of about 100 ps behind the partner flop, so hold across units is open until they are placed together. | build and run, section 7.3 |
 | Macro timing views | weakness | The fakeram and fakeregfile macros have one timing view for both corners. | build and run, section 7.3 |
-| make netlist-test | limitation | The reduced gdb_top netlist runs three tests against the C model, with its cells replaced by their Liberty functions, on commit 52aed5a, before the last gdb_csc and gdb_sw fixes. | build and run, sections 8.3 and 8.5 |
+| make netlist-test | limitation | The reduced gdb_top netlist runs three tests against the C model, with its cells replaced by their Liberty functions, on commit 52aed5a, before the last gdb_csc and gdb_sw fixes and before gdb_covar. | build and run, sections 8.3 and 8.5 |
 | Netlist tests that probe the RTL | limitation | A netlist build leaves out the RTL probes, so the disable, scrubber race, edge and cycle tests cannot run on the netlist. | build and run, section 8.5 |
 | Netlist X check scope | weakness | make netlist-x loads the analysis coefficients only, so feeder data and counter 36 are not checked, and runs no head or mid cascade, commit, adoption or ECC injection. | build and run, section 8.2 |
 | Lane enabled in mid-run | weakness | The lane joins alignment only at the next realignment. | datasheet, section 3.1 |
