@@ -50,6 +50,7 @@ module gdb_covar
   logic [AxiAddrW-1:0] addr_q;
   logic [BeatW-1:0] first_beat_q;
   logic [CovRelW-1:0] last_rel_q;
+  logic [CovEntriesW-1:0] entries_q;
   logic odd_q, last_odd_q;
   logic [SlotW-1:0] last_slot;
   logic enable_q;
@@ -66,6 +67,7 @@ module gdb_covar
       addr_q       <= '0;
       first_beat_q <= '0;
       last_rel_q   <= '0;
+      entries_q    <= cov_pairs(CovSlotsW'(CovMinSlots));
       odd_q        <= 1'b0;
       last_odd_q   <= 1'b0;
     end else if (accept) begin
@@ -75,6 +77,7 @@ module gdb_covar
       addr_q       <= cmd_i.addr;
       first_beat_q <= BeatW'(cmd_i.first_slot >> 1);
       last_rel_q   <= CovRelW'((last_slot >> 1) - (cmd_i.first_slot >> 1));
+      entries_q    <= cov_pairs(cmd_i.slots);
       odd_q        <= cmd_i.first_slot[0];
       last_odd_q   <= last_slot[0];
     end
@@ -379,10 +382,7 @@ module gdb_covar
   // ---------------------------------------------------------------------------
   // Sums and entry stream
   // ---------------------------------------------------------------------------
-  logic [CovEntriesW-1:0] entries;
   logic acc_busy;
-
-  assign entries = cov_pairs(slots_q);
 
   gdb_covar_acc u_acc (
       .clk_i        (clk_i),
@@ -391,7 +391,7 @@ module gdb_covar
       .pair_i       (mul_pair),
       .prod_i       (mul_prod),
       .read_start_i (read_start),
-      .entries_i    (entries),
+      .entries_i    (entries_q),
       .empty_i      (samples_q == '0),
       .entry_valid_o(entry_valid_o),
       .entry_o      (entry_o),
@@ -408,7 +408,7 @@ module gdb_covar
     wr_o                     = '0;
     wr_o.valid               = write;
     wr_o.addr                = addr_q;
-    wr_o.entries             = entries;
+    wr_o.entries             = entries_q;
     wr_o.header.status       = result;
     wr_o.header.bank_changed = bank_changed_q;
     wr_o.header.cal_changed  = cal_changed_q;
@@ -458,6 +458,7 @@ module gdb_covar
   `GDB_ASSERT(WriteAfterDrain, $rose(wr_o.valid) |-> !pipe_busy, clk_i, rst_ni)
   `GDB_ASSERT(CaptureAfterRun, named |-> !seq_busy, clk_i, rst_ni)
   `GDB_ASSERT(EntryInRequest, entry_valid_o |-> wr_o.valid, clk_i, rst_ni)
+  `GDB_ASSERT(EntriesOfSlots, entries_q == cov_pairs(slots_q), clk_i, rst_ni)
   `GDB_ASSERT(EntriesPerRequest, entry_move |-> sent_q < wr_o.entries, clk_i, rst_ni)
   `GDB_ASSERT(EntriesBeforeDone, wr_done_i |-> sent_q == wr_o.entries && !entry_valid_o, clk_i,
               rst_ni)
