@@ -39,8 +39,8 @@ module gdb_covar_cmul
     split_t result;
     y_high      = y[CascW-1:CovSplitW];
     y_low       = {1'b0, y[CovSplitW-1:0]};
-    result.high = CovPartW'(x * y_high);
-    result.low  = CovPartW'(x * y_low);
+    result.high = part_t'(x) * part_t'(y_high);
+    result.low  = part_t'(x) * part_t'(y_low);
     return result;
   endfunction
 
