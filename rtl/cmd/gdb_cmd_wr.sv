@@ -379,6 +379,17 @@ module gdb_cmd_wr
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  // Beats sent of the burst on W
+  logic [7:0] w_beats_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_beats_q <= '0;
+    end else if (w_fire) begin
+      w_beats_q <= w_last_q ? '0 : w_beats_q + 8'(1);
+    end
+  end
+
   `GDB_ASSERT_STABLE_UNTIL_READY(AwHeld, m_axi_awvalid_o, m_axi_awready_i, {
                                  m_axi_awid_o, m_axi_awaddr_o, m_axi_awlen_o}, clk_i, rst_ni)
   `GDB_ASSERT_STABLE_UNTIL_READY(WHeld, m_axi_wvalid_o, m_axi_wready_i, {
@@ -409,6 +420,10 @@ module gdb_cmd_wr
   `GDB_ASSERT(CovHeaderLast, cov_header_q |-> !cov_entries_left && !cov_entry_w_q, clk_i, rst_ni)
   `GDB_ASSERT(CovHeld, cov_open && !cov_done_o && $past(cov_open) |-> $stable(cov_wr_i), clk_i,
               rst_ni)
+  `GDB_ASSERT(
+      CovBurstLength,
+      w_fire && source_q == SrcCov |-> w_beats_q <= aw_len_q && w_last_q == (w_beats_q == aw_len_q),
+      clk_i, rst_ni)
   `GDB_ASSERT(CovEntryBurstFull, cov_entry_w_q && w_fire && w_last_q |-> cov_take_q == '0, clk_i,
               rst_ni)
 

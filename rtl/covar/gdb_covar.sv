@@ -442,6 +442,19 @@ module gdb_covar
     end
   end
 
+  // Length of the product run into the accumulator
+  logic [CovEntriesW-1:0] run_length_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_length_q <= '0;
+    end else if (mul_valid) begin
+      run_length_q <= run_length_q + 1'b1;
+    end else begin
+      run_length_q <= '0;
+    end
+  end
+
   `GDB_ASSERT(StartWhenIdle, start_i |-> idle, clk_i, rst_ni)
   `GDB_ASSERT(
       CommandInRange,
@@ -457,7 +470,10 @@ module gdb_covar
   `GDB_ASSERT_STABLE_UNTIL_READY(RequestStable, wr_o.valid, wr_done_i, wr_o, clk_i, rst_ni)
   `GDB_ASSERT(WriteAfterDrain, $rose(wr_o.valid) |-> !pipe_busy, clk_i, rst_ni)
   `GDB_ASSERT(CaptureAfterRun, named |-> !seq_busy, clk_i, rst_ni)
+  `GDB_ASSERT(RunWithinEntries, mul_valid |-> run_length_q < entries_q, clk_i, rst_ni)
+  `GDB_ASSERT(RunOfEntries, $fell(mul_valid) |-> run_length_q == entries_q, clk_i, rst_ni)
   `GDB_ASSERT(EntryInRequest, entry_valid_o |-> wr_o.valid, clk_i, rst_ni)
+  `GDB_ASSERT_STABLE_UNTIL_READY(EntryStable, entry_valid_o, entry_ready_i, entry_o, clk_i, rst_ni)
   `GDB_ASSERT(EntriesOfSlots, entries_q == cov_pairs(slots_q), clk_i, rst_ni)
   `GDB_ASSERT(EntriesPerRequest, entry_move |-> sent_q < wr_o.entries, clk_i, rst_ni)
   `GDB_ASSERT(EntriesBeforeDone, wr_done_i |-> sent_q == wr_o.entries && !entry_valid_o, clk_i,
