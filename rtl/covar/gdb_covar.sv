@@ -49,7 +49,7 @@ module gdb_covar
   logic [CovFramesW-1:0] frames_q;
   logic [AxiAddrW-1:0] addr_q;
   logic [BeatW-1:0] first_beat_q;
-  logic [CovRelW-1:0] last_rel_q;
+  logic [CovOffsetW-1:0] last_offset_q;
   logic [CovEntriesW-1:0] entries_q;
   logic odd_q, last_odd_q;
   logic [SlotW-1:0] last_slot;
@@ -61,25 +61,25 @@ module gdb_covar
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      first_slot_q <= '0;
-      slots_q      <= CovSlotsW'(CovMinSlots);
-      frames_q     <= '0;
-      addr_q       <= '0;
-      first_beat_q <= '0;
-      last_rel_q   <= '0;
-      entries_q    <= cov_pairs(CovSlotsW'(CovMinSlots));
-      odd_q        <= 1'b0;
-      last_odd_q   <= 1'b0;
+      first_slot_q  <= '0;
+      slots_q       <= CovSlotsW'(CovMinSlots);
+      frames_q      <= '0;
+      addr_q        <= '0;
+      first_beat_q  <= '0;
+      last_offset_q <= '0;
+      entries_q     <= cov_pairs(CovSlotsW'(CovMinSlots));
+      odd_q         <= 1'b0;
+      last_odd_q    <= 1'b0;
     end else if (accept) begin
-      first_slot_q <= cmd_i.first_slot;
-      slots_q      <= cmd_i.slots;
-      frames_q     <= cmd_i.frames;
-      addr_q       <= cmd_i.addr;
-      first_beat_q <= BeatW'(cmd_i.first_slot >> 1);
-      last_rel_q   <= CovRelW'((last_slot >> 1) - (cmd_i.first_slot >> 1));
-      entries_q    <= cov_pairs(cmd_i.slots);
-      odd_q        <= cmd_i.first_slot[0];
-      last_odd_q   <= last_slot[0];
+      first_slot_q  <= cmd_i.first_slot;
+      slots_q       <= cmd_i.slots;
+      frames_q      <= cmd_i.frames;
+      addr_q        <= cmd_i.addr;
+      first_beat_q  <= BeatW'(cmd_i.first_slot >> 1);
+      last_offset_q <= CovOffsetW'((last_slot >> 1) - (cmd_i.first_slot >> 1));
+      entries_q     <= cov_pairs(cmd_i.slots);
+      odd_q         <= cmd_i.first_slot[0];
+      last_odd_q    <= last_slot[0];
     end
   end
 
@@ -97,26 +97,26 @@ module gdb_covar
   logic [CascFrameW-1:0] f0_d, f0_q;
   logic open_bank_d, open_bank_q;
   logic open_cal_d, open_cal_q;
-  logic [CascFrameW-1:0] offset;
-  logic [BeatW-1:0] rel_beat;
-  logic [CovRelW-1:0] rel;
+  logic [CascFrameW-1:0] frame_offset;
+  logic [BeatW-1:0] beat_offset;
+  logic [CovOffsetW-1:0] offset;
   logic in_frames, last_frame;
   logic open_now, take, outside;
   logic named, is_first, is_last;
 
-  assign offset     = beat_i.tag.frame - f0_q;
-  assign in_frames  = offset < CascFrameW'(frames_q);
-  assign last_frame = offset == CascFrameW'(frames_q) - 1'b1;
+  assign frame_offset = beat_i.tag.frame - f0_q;
+  assign in_frames    = frame_offset < CascFrameW'(frames_q);
+  assign last_frame   = frame_offset == CascFrameW'(frames_q) - 1'b1;
 
-  assign open_now   = armed && beat_valid_i && beat_i.tag.step == '0 && beat_i.tag.beat == '0;
-  assign take       = beat_valid_i && (open_now || (open && in_frames));
-  assign outside    = beat_valid_i && open && !in_frames;
+  assign open_now     = armed && beat_valid_i && beat_i.tag.step == '0 && beat_i.tag.beat == '0;
+  assign take         = beat_valid_i && (open_now || (open && in_frames));
+  assign outside      = beat_valid_i && open && !in_frames;
 
-  assign rel_beat   = beat_i.tag.beat - first_beat_q;
-  assign rel        = CovRelW'(rel_beat);
-  assign named      = take && rel_beat <= BeatW'(last_rel_q);
-  assign is_first   = rel_beat == '0;
-  assign is_last    = rel_beat == BeatW'(last_rel_q);
+  assign beat_offset  = beat_i.tag.beat - first_beat_q;
+  assign offset       = CovOffsetW'(beat_offset);
+  assign named        = take && beat_offset <= BeatW'(last_offset_q);
+  assign is_first     = beat_offset == '0;
+  assign is_last      = beat_offset == BeatW'(last_offset_q);
 
   // ---------------------------------------------------------------------------
   // Step of the named beats
@@ -125,14 +125,14 @@ module gdb_covar
   // frame and step number
   logic have_d, have_q;
   logic whole_d, whole_q;
-  logic [CovRelW-1:0] next_d, next_q;
+  logic [CovOffsetW-1:0] next_d, next_q;
   logic [CascFrameW-1:0] key_frame_q;
   logic [StepW-1:0] key_step_q;
   logic same_key, new_step, whole_now, step_done;
 
   assign same_key  = have_q && key_frame_q == beat_i.tag.frame && key_step_q == beat_i.tag.step;
   assign new_step  = named && (is_first || !same_key);
-  assign whole_now = is_first || (whole_q && same_key && rel == next_q);
+  assign whole_now = is_first || (whole_q && same_key && offset == next_q);
   assign step_done = named && is_last && whole_now;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -202,7 +202,7 @@ module gdb_covar
   gdb_status_e status_d, status_q;
   logic done_d, done_q;
 
-  assign sample_limit = {frames_q, 8'd0};
+  assign sample_limit = SamplesW'(frames_q) * SamplesW'(StepsPerFrame);
 
   assign close_last = named && is_last && beat_i.tag.step == StepW'(LastStep) && last_frame;
   assign close_full = step_done && samples_q + 1'b1 == sample_limit;
@@ -269,7 +269,7 @@ module gdb_covar
     if (named) begin
       have_d  = !is_last;
       whole_d = !is_last && whole_now;
-      next_d  = rel + 1'b1;
+      next_d  = offset + 1'b1;
       if (beat_i.tag.degraded) degraded_d = degraded_q + 1'b1;
       if (beat_i.tag.bank != win_bank) bank_changed_d = 1'b1;
       if (beat_i.tag.cal != win_cal) cal_changed_d = 1'b1;
@@ -348,7 +348,7 @@ module gdb_covar
       .odd_i    (odd_q),
       .slots_i  (slots_q),
       .capture_i(named),
-      .rel_i    (rel),
+      .offset_i (offset),
       .data_i   (beat_i.data),
       .run_i    (step_done),
       .first_i  (samples_q == '0),
@@ -456,10 +456,7 @@ module gdb_covar
   end
 
   `GDB_ASSERT(StartWhenIdle, start_i |-> idle, clk_i, rst_ni)
-  `GDB_ASSERT(
-      CommandInRange,
-      start_i |-> cmd_i.slots >= CovSlotsW'(CovMinSlots) && cmd_i.slots <= CovSlotsW'(CovMaxSlots) && cmd_i.frames != '0 && 32'(cmd_i.first_slot) + 32'(cmd_i.slots) <= NumSlots,
-      clk_i, rst_ni)
+  `GDB_ASSERT(CommandInRange, start_i |-> cov_cmd_ok(cmd_i), clk_i, rst_ni)
   `GDB_ASSERT(BusyAfterStart, start_i |=> stat_o.busy, clk_i, rst_ni)
   `GDB_ASSERT(BusyEndsWithDone, $fell(stat_o.busy) |-> done_o, clk_i, rst_ni)
   `GDB_ASSERT(DoneWhenIdle, done_o |-> !stat_o.busy && $past(wr_o.valid && wr_done_i), clk_i,

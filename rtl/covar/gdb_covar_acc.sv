@@ -103,14 +103,14 @@ module gdb_covar_acc
     if (prod_valid_q) begin
       low_index_q    <= prod_pair_q.index;
       low_diagonal_q <= prod_pair_q.diagonal;
-      low_re_q    <= low_re[CovLowW-1:0];
-      low_im_q    <= low_im[CovLowW-1:0];
-      carry_re_q  <= low_re[CovLowW];
-      carry_im_q  <= low_im[CovLowW];
-      old_re_q    <= old_re[CovAccW-1:CovLowW];
-      old_im_q    <= old_im[CovAccW-1:CovLowW];
-      add_re_q    <= add_re[CovAccW-1:CovLowW];
-      add_im_q    <= add_im[CovAccW-1:CovLowW];
+      low_re_q       <= low_re[CovLowW-1:0];
+      low_im_q       <= low_im[CovLowW-1:0];
+      carry_re_q     <= low_re[CovLowW];
+      carry_im_q     <= low_im[CovLowW];
+      old_re_q       <= old_re[CovAccW-1:CovLowW];
+      old_im_q       <= old_im[CovAccW-1:CovLowW];
+      add_re_q       <= add_re[CovAccW-1:CovLowW];
+      add_im_q       <= add_im[CovAccW-1:CovLowW];
     end
   end
 
@@ -134,8 +134,8 @@ module gdb_covar_acc
     if (low_valid_q) begin
       write_index_q    <= low_index_q;
       write_diagonal_q <= low_diagonal_q;
-      write_q.re    <= {old_re_q + add_re_q + HighW'(carry_re_q), low_re_q};
-      write_q.im    <= {old_im_q + add_im_q + HighW'(carry_im_q), low_im_q};
+      write_q.re       <= {old_re_q + add_re_q + HighW'(carry_re_q), low_re_q};
+      write_q.im       <= {old_im_q + add_im_q + HighW'(carry_im_q), low_im_q};
     end
   end
 

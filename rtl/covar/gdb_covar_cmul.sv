@@ -23,24 +23,15 @@ module gdb_covar_cmul
   localparam int unsigned HighW = CascW - CovSplitW;
   localparam logic signed [CovProdW-1:0] ReBound = CovProdW'(1) <<< (2 * CascW - 1);
 
-  typedef logic signed [CovPartW-1:0] part_t;
-  typedef logic signed [CovHalfW-1:0] half_t;
-
-  // Halves of one 24 x 24 product
-  typedef struct packed {
-    part_t high;
-    part_t low;
-  } split_t;
-
-  function automatic split_t split_mul(input logic signed [CascW-1:0] x,
-                                       input logic signed [CascW-1:0] y);
+  function automatic gdb_covar_split_t split_mul(input logic signed [CascW-1:0] x,
+                                                 input logic signed [CascW-1:0] y);
     logic signed [HighW-1:0] y_high;
     logic signed [CovSplitW:0] y_low;
-    split_t result;
+    gdb_covar_split_t result;
     y_high      = y[CascW-1:CovSplitW];
     y_low       = {1'b0, y[CovSplitW-1:0]};
-    result.high = part_t'(x) * part_t'(y_high);
-    result.low  = part_t'(x) * part_t'(y_low);
+    result.high = gdb_covar_part_t'(x) * gdb_covar_part_t'(y_high);
+    result.low  = gdb_covar_part_t'(x) * gdb_covar_part_t'(y_low);
     return result;
   endfunction
 
@@ -50,7 +41,7 @@ module gdb_covar_cmul
   // ii = a.i b.i, qq = a.q b.q, qi = a.q b.i, iq = a.i b.q
   logic mul_valid_q;
   gdb_covar_pair_t mul_pair_q;
-  split_t ii_q, qq_q, qi_q, iq_q;
+  gdb_covar_split_t ii_q, qq_q, qi_q, iq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -75,7 +66,7 @@ module gdb_covar_cmul
   // ---------------------------------------------------------------------------
   logic half_valid_q;
   gdb_covar_pair_t half_pair_q;
-  half_t re_high_q, re_low_q, im_high_q, im_low_q;
+  gdb_covar_half_t re_high_q, re_low_q, im_high_q, im_low_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -8,20 +8,20 @@ module gdb_covar_seq
   import gdb_pkg::*;
   import gdb_covar_pkg::*;
 (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            odd_i,
-    input  logic            [CovSlotsW-1:0] slots_i,
-    input  logic                            capture_i,
-    input  logic            [  CovRelW-1:0] rel_i,
-    input  gdb_cplx24_t     [ NumPipes-1:0] data_i,
-    input  logic                            run_i,
-    input  logic                            first_i,
-    output logic                            valid_o,
-    output gdb_covar_pair_t                 pair_o,
-    output gdb_cplx24_t                     a_o,
-    output gdb_cplx24_t                     b_o,
-    output logic                            busy_o
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             odd_i,
+    input  logic            [ CovSlotsW-1:0] slots_i,
+    input  logic                             capture_i,
+    input  logic            [CovOffsetW-1:0] offset_i,
+    input  gdb_cplx24_t     [  NumPipes-1:0] data_i,
+    input  logic                             run_i,
+    input  logic                             first_i,
+    output logic                             valid_o,
+    output gdb_covar_pair_t                  pair_o,
+    output gdb_cplx24_t                      a_o,
+    output gdb_cplx24_t                      b_o,
+    output logic                             busy_o
 );
 
   // ---------------------------------------------------------------------------
@@ -34,7 +34,7 @@ module gdb_covar_seq
 
   always_comb begin
     for (int unsigned a = 0; a < CovMaxSlots; a++) begin
-      take[a] = capture_i && rel_i == CovRelW'((a + 32'(odd_i)) >> 1);
+      take[a] = capture_i && offset_i == CovOffsetW'((a + 32'(odd_i)) >> 1);
     end
   end
 
