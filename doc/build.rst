@@ -1023,7 +1023,6 @@ and pieces stand as follows:
 - gdb_cmd.cnt, .scrub, .shadow, .ring and .fetch, gdb_pfb_s.sum_re and
   .sum_im, gdb_bfm.tables and .dot, and gdb_fft_s.bf2 to .bf8 were not laid
   out on this RTL.
-- gdb_covar, the covariance unit, has not been synthesized or laid out.
 
 The reduced gdb_top cannot be laid out whole. Before technology mapping it
 holds 524,155 generic gates (make synth-gdb_top SYNTH_DEFINES=GDB_REDUCED, in

@@ -694,6 +694,12 @@ cycles later, also after a downstream stall (288 at the reduced
 configuration). One capture buffer is therefore enough, and each word is
 written back long before the next step reads it.
 
+Against ENABLED, a cov counts as accepted in the cycle its start pulse
+reaches gdb_covar, one cycle after gdb_cmd decodes it, because the pulse is
+registered. A cov decoded in the last cycle in which ENABLED is set thus
+reaches the unit in the cycle ENABLED clears, is not aborted and stays armed
+until the next enable, as a mon does (section 3.7).
+
 When the window has ended and the last products are in the RAM, the unit
 requests the write of the block and holds the header. gdb_cmd writes the
 entries in bursts of at most 16 beats with AWID 3 and then the header in a

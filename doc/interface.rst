@@ -1516,7 +1516,9 @@ listed below.
    * - gdb_cmd
      - gdb_covar
      - ``gdb_cov_cmd_t`` with a start pulse
-     - one start per accepted cov, COV_BUSY set from the next cycle
+     - one start per accepted cov, registered, so it arrives one cycle after
+       the decode. A cov whose start arrives in the cycle ENABLED clears is
+       armed without an abort. COV_BUSY is set from the next cycle
    * - gdb_covar
      - gdb_cmd
      - ``gdb_cov_wr_t``, ``gdb_cov_stat_t``, a done pulse
