@@ -873,6 +873,10 @@ test fails with a verdict of its testbench in the log (an assertion, a FAIL
 line or a cycle watchdog). A build error or a wall-clock timeout is no kill,
 and any other failure, such as a simulator crash, is reported as a crash.
 make mutants-draw adds rows and keeps the existing ones.
+When an edit moves a drawn line, ``dv/mutants/draw_mutants.py --follow`` moves
+its row to the new line number. Rows m50 and m55 carry the renamed and
+realigned text of their lines after a style edit of gdb_covar, with the same
+fault on the same statement, and both were killed again by test-covar.
 
 The cascade progress proof assumes that the downstream is always ready and
 that the local stream sends whole steps in order, with frame and step fixed.
