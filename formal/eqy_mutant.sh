@@ -6,7 +6,9 @@
 #   BUILD  build folder (default build), the run is in $BUILD/formal/eqy/<id>
 #   JOBS   partitions run at once (default 2)
 # The row's mutant is applied to a copy of its file, and formal/gdb_<id>.eqy
-# compares the copy with the original. Any partition not proved fails.
+# compares the copy with the original. Any partition not proved fails. The
+# copies of rtl/, formal/ and dv/macros/ give the configuration its harnesses
+# and memory models.
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -17,8 +19,10 @@ config=$root/formal/gdb_$id.eqy
 
 IFS=$'\t' read -r _ file line _ old new _ < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
 rm -rf "$work"
-mkdir -p "$work/gate"
+mkdir -p "$work/gate" "$work/dv"
 cp -r "$root/rtl" "$work/rtl"
+cp -r "$root/formal" "$work/formal"
+cp -r "$root/dv/macros" "$work/dv/macros"
 
 # Mutant on the copy, as run_mutants.sh applies it
 text=$(sed -n "${line}p" "$root/$file")
@@ -32,7 +36,9 @@ NEW="$indent$new" awk -v n="$line" 'NR == n { print ENVIRON["NEW"]; next } { pri
 
 cp "$config" "$work/run.eqy"
 cd "$work"
+start=$(date +%s)
 eqy -f -j "${JOBS:-2}" run.eqy >eqy.log 2>&1 || true
+seconds=$(($(date +%s) - start))
 
 proved=$(grep -c "Proved equivalence of partition" eqy.log || true)
 open=$(grep -c "Could not prove\|encountered an error" eqy.log || true)
@@ -40,4 +46,4 @@ if [ "$proved" -eq 0 ] || [ "$open" -ne 0 ] || ! grep -q "Successfully proved de
   echo "eqy_mutant: $id not proved equivalent ($proved partitions proved, $open open), see $work/eqy.log"
   exit 1
 fi
-echo "eqy_mutant: $id proved equivalent, $proved partitions"
+echo "eqy_mutant: $id proved equivalent, $proved partitions, $seconds s"

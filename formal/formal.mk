@@ -96,9 +96,9 @@ formal-sva:
 	  $(FORMAL_BUILD)/sva/$(name)/Vtb $(VRUN_FLAGS) &&) true
 
 # -----------------------------------------------------------------------------
-# Equivalence of a waived mutant with the original, outside make formal
+# Equivalence of the waived mutants with the original, outside make formal
 # -----------------------------------------------------------------------------
-FORMAL_EQY ?= m38
+FORMAL_EQY ?= m38 m49
 
 formal-eqy:
 	@for id in $(FORMAL_EQY); do \
