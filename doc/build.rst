@@ -547,8 +547,10 @@ proofs close in the times given in the following table.
 
 The proofs' wall-clock limits (20 to 50 minutes) and the mutants' limit of an
 hour per build and run are set far above these times, because CI can run on
-two busy cores. make formal-eqy proves the waived mutant equal to the original
-with eqy and is not part of CI.
+two busy cores. make formal-eqy proves the two waived mutants equal to the
+original with eqy and is not part of CI. With ``JOBS=4`` on four cores, m38
+took 382 s for 547 partitions and m49 698 s for 968 partitions (make
+formal-eqy, commit 47ef6c3).
 
 6. Synthesis and timing
 =======================

@@ -859,8 +859,16 @@ samples and a fine delay output 40 cycles behind the ingress. It failed on a
 preset that does not cancel and on an adoption taken while in flight, also
 with only its concurrent assertions left in the harness.
 
-make formal-eqy applies mutant m38 to a copy of gdb_cmd_fetch and proves the
-copy equal to the original with eqy. It is not part of make formal.
+make formal-eqy applies each waived mutant to a copy of its file and proves
+the copy equal to the original with eqy. Every partition is proved with pdr
+from the all-zero state, with reset as a free input. The target is not part
+of make formal. Mutant m38 is proved on gdb_cmd_fetch. Mutant m49 is proved
+on gdb_covar fed by gdb_cmd_exec (harness ``formal/gdb_covar_eqy.sv``) at the
+full configuration, because gdb_covar alone is not equal. A command of one
+slot, which its CommandInRange assertion forbids, gives a run of one pair,
+and the mutant then requests the result three cycles early. gdb_cmd_exec
+refuses such a command with BAD_FIELD, so the proof covers every command the
+tile can give.
 
 make mutants applies each of the 51 rows of the mutant table (one-line RTL
 faults drawn with shuf across the units, half in control logic) to a copy of
@@ -1184,7 +1192,7 @@ outside CI are not part of the README's test command.
    * - formal-sva
      - the assertion twins of section 3
    * - formal-eqy
-     - the waived mutant proved equal to the original, outside CI
+     - the waived mutants proved equal to the original, outside CI
    * - mutants
      - the mutant table of section 3, without coverage
    * - coverage
