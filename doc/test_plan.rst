@@ -606,6 +606,54 @@ model. The tests are listed below, with step counts in steps of 1,280 cycles.
        with conventional weights, measured over 128 steps after the swap,
        must be within 0.25 dB of the suppression of the same weights in the
        double-precision model, and the wanted tone within 0.05 dB. 640 steps
+   * - test-top-null-seed2
+     - test-top-null with the wanted and interferer directions, the
+       interferer bin and the starting phases of both tones drawn from seed
+       2 (wanted at (-4.8, -4.0) degrees, interferer at (-39.4, 8.0) degrees
+       on bin -28), on simulator seed 2, measured over 64 steps before and
+       64 steps after the swap (576 steps)
+   * - test-top-null-two
+     - test-top-null with two interferers of half the power each, at (-32,
+       14) and (12, 38) degrees on bins 16 and -24, each interferer held to
+       the same rule, measured as in test-top-null-seed2 (576 steps)
+   * - test-top-cov-busy
+     - tail of one. COV_STATUS is read in every third or fourth cycle, from
+       before a cov of J = 16 from slot 1,200 is fetched until after
+       COV_DONE, and each read is timed by its address handshake, with
+       irq_o (COV_DONE alone enabled) in that cycle. An earlier cov aborted
+       before its window leaves ABORTED as the old outcome, and a cov
+       refused with COV_BUSY while the first is armed must change nothing.
+       The memory holds AWREADY low for 600 cycles once the first cov AW is
+       offered, WREADY for 600 cycles after that AW is taken and the
+       header's BVALID for 1,500 cycles, with readies at 30, 40 and 20% in
+       between. A read must show COV_BUSY clear with the old outcome up to
+       the descriptor's last read beat, COV_BUSY set with the old outcome
+       from the cycle after the status write's AW until the header's
+       write response, and COV_BUSY clear with the result in every cycle in
+       which irq_o is high, never another value and never a step back.
+       irq_o must stay low until after the header's response. Each of eight
+       phases (before the descriptor, armed while disabled, armed while
+       enabled, window open, window ended, entry bursts, header response,
+       after COV_DONE) must hold at least 20 reads, and the block is then
+       checked as in test-top-cov
+   * - test-top-cov-disable-sweep
+     - tail of one, J = 2 from slot 600, the memory without backpressure so
+       that every run repeats the timing of the one before. In each run
+       ENABLE is set without a frame strobe, a cov is rung, and the CTRL
+       write that clears ENABLE is taken a fixed number of cycles after the
+       descriptor's last read beat, from 4 before it to 4 after the status
+       write's AW, both measured by a first run. A cov whose block goes out
+       within 3,000 cycles was accepted before the disable and must write
+       ABORTED without a sample. Any other cov is armed, and must read
+       COV_BUSY with the old outcome, leave COV_DONE and irq_o clear, write
+       nothing through a further enable of 1,000 cycles without a strobe,
+       and write ABORTED at the next disable. A disable before the
+       descriptor's last beat must leave the cov armed and one after the
+       status write must abort it, and the outcome must change once over
+       the sweep, from armed to aborted. The last armed offset is run
+       again, and the cov must then integrate the first frame of the next
+       acquisition with status OK. Each block, descriptor status, RING_CONS
+       and counter is checked against the models
    * - test-top-reduced-single, test-top-reduced-commit,
        test-top-reduced-sched-driver
      - the same tests of single, commit and sched-driver at the reduced
@@ -694,8 +742,8 @@ samples of -2^23 in both parts on slots 0 and 1 take their entries to the
 bound of 2^63 - 2^55.
 
 The top-level tests of a tail (test-top-cov, -cov-rules, -cov-abort,
--cov-mon, -cov-commit and test-top-reduced-cov) run the command through the
-ring and
+-cov-mon, -cov-commit, -cov-busy, -cov-disable-sweep and
+test-top-reduced-cov) run the command through the ring and
 compare every byte of the block in memory, the address and length of every
 burst with AWID 3, COV_STATUS and COV_DONE with the model, fed with the
 beats that leave the cascade adder. test-top-chain-cov takes element-space
@@ -703,7 +751,24 @@ blocks on three real tiles, a cross block of 8 x 8 on the mid and 16
 elements of all three tiles on the tail. test-top-null closes the loop. The
 element covariance of the head of two gives nulling weights, which are
 loaded and committed, and the suppression of the interferer is measured
-against the double-precision model.
+against the double-precision model. test-top-null-seed2 and
+test-top-null-two close it again on a geometry drawn from a second seed and
+on two interferers.
+
+test-top-cov-busy and test-top-cov-disable-sweep judge the timing of a cov
+from the ports alone, with no probe of the RTL. A register read returns the
+value of the cycle in which its address is taken or of the next (interface
+document, section 1.5), and irq_o shows IRQ_STATUS of its own cycle, so each
+COV_STATUS read is placed against the descriptor fetch, the status write and
+the bursts and responses of the block on the memory port. The disable sweep
+places the CTRL write on every cycle from before the descriptor arrives to
+after its status is written, so one run clears ENABLED in the cycle that
+accepts the cov. Which run that is cannot be shown from the ports, because
+neither the distance from the descriptor's last beat to its execution nor
+that from the CTRL write to ENABLED is specified. The test shows that the
+outcome changes once inside the range and that the last armed offset then
+runs a whole window. A chip that aborted a cov accepted in the cycle
+ENABLED clears would move the change by one cycle and still pass.
 
 No formal proof covers gdb_covar. Its pipeline invariants, among them that
 no read meets a word still being summed and that the diagonal im is zero,
@@ -1387,6 +1452,21 @@ of its known issue in the README.
        acquisition cut before its first step still numbers its frame. The
        chain, monitor and unit testbenches start the model at the first
        step, so a cut before the first step is not modelled there.
+   * - Covariance timing at the ports
+     - The interface document gives no latency from the header's write
+       response to COV_BUSY clearing and COV_DONE, so test-top-cov-busy
+       bounds them by that response and by irq_o only. On seed 1 the last
+       busy read was taken 1 cycle before the response, the first idle read
+       2 cycles after it and irq_o rose 3 cycles after it. The document does
+       not say what COV_STATUS [7:0] holds while a cov is busy, and the test
+       expects the outcome of the cov before, because the header's response
+       is the only event named as changing it. STATUS holds no COV_BUSY bit,
+       which is COV_STATUS [8] only. The cycle that accepts a cov is not seen
+       at the ports, so test-top-cov-disable-sweep hits the disable in that
+       cycle without showing which run did (section 2.1). On seed 1 a CTRL
+       write taken up to 1 cycle after the descriptor's last beat left the
+       cov armed, and from 2 cycles after it aborted the cov, with the status
+       write's AW 5 cycles after the last beat.
    * - Scrubber races at the top level
      - test-top-scrub-table and test-top-scrub-swap time each race from
        probes of the RTL (section 2), so they fail at their setup on a

@@ -4,15 +4,17 @@
 # -----------------------------------------------------------------------------
 """Closed-loop nulling scenario, its double-precision model and the checks.
 
-A wanted tone and an interferer 30 dB above it reach the 16 elements of one
-tile as plane waves from different directions, both on user sub-channel SUB.
+A wanted tone and one or two interferers reach the 16 elements of one tile as
+plane waves from different directions, all on user sub-channel SUB. The case
+(--case) gives the directions, the interferers and the run plan, fixed or
+drawn from a seed, and every action of one run takes the same case.
 Slots ELEM_SLOT to ELEM_SLOT + 15 each carry one element's sub-channel sample
 (weight 0x8000 on that element, negated), and a cov of these 16 slots gives
 the element covariance. Software inverts it with diagonal loading toward the
 wanted direction, quantizes the weights to Q1.15 and loads them into slot
 NULL_SLOT of the standby bank. CONV_SLOT keeps the conventional weights.
 
-cov_null.py scenario RUN writes RUN/null_scenario.txt.
+cov_null.py scenario RUN [--case NAME] writes RUN/null_scenario.txt.
 cov_null.py weights RUN reads the chip's cov block from RUN/cov_result.txt,
 checks it against the double-precision model, computes the nulling weights
 and writes RUN/null_update.txt, the scenario with those weights in NULL_SLOT.
@@ -53,38 +55,101 @@ ELEM_WEIGHT = -32768
 CONV_GAIN = 8192
 
 STEP_RATE = gf.FS_IN / gf.USER_M
-WANTED_BIN = -8
-INTERFERER_BIN = 16
 BIN_STEPS = 256
-WANTED_OFFSET = WANTED_BIN * STEP_RATE / BIN_STEPS
-INTERFERER_OFFSET = INTERFERER_BIN * STEP_RATE / BIN_STEPS
+WANTED_BIN = -8
 
 INTERFERER_AMPLITUDE = 4096.0
 WANTED_DB = -30.0
 WANTED_AMPLITUDE = INTERFERER_AMPLITUDE * 10.0 ** (WANTED_DB / 20.0)
 
-# directions (east-west, north-south) in degrees
-WANTED_DIR = (4.0, -3.0)
-INTERFERER_DIR = (25.0, -20.0)
-
 # Diagonal loading as a fraction of the mean element power. It sets the null
-# depth near -44 dB, well above the fixed-point floor of the beamlets, so the
-# measured suppression follows the model closely.
+# depth near -44 dB for one interferer, well above the fixed-point floor of the
+# beamlets, so the measured suppression follows the model closely.
 LOADING = 0.1
-
-# Run plan in steps of the acquisition: the cov window is the first frame,
-# the conventional slot is measured in the frame before the swap and both
-# slots in the frame after it
-WINDOW_STEPS = (0, 256)
-BEFORE_STEPS = (384, 512)
-AFTER_STEPS = (512, 640)
-RUN_STEPS = 640
 
 # Limits of the checks
 COV_TOLERANCE = 1e-3
 SUPPRESSION_TOLERANCE_DB = 0.25
 WANTED_TOLERANCE_DB = 0.05
 MIN_SUPPRESSION_DB = 30.0
+
+# -----------------------------------------------------------------------------
+# Cases
+# -----------------------------------------------------------------------------
+# Directions are (east-west, north-south) in degrees, interferers are (bin,
+# amplitude, direction). Two interferers share the power of one, so that the
+# sum of the tones stays inside the 14-bit element range. Every bin differs
+# from the others by a multiple of 4, so the tones are orthogonal over a span
+# of 64 or 128 steps.
+#
+# Run plan in steps of the acquisition: the cov window is the first frame,
+# the null slot is compared with the conventional slot before the swap, and
+# both are measured after the swap at the start of the third frame. The short
+# plan measures over 64 steps on each side of the swap.
+LONG_PLAN = {"window": (0, 256), "before": (384, 512), "after": (512, 640), "steps": 640}
+SHORT_PLAN = {"window": (0, 256), "before": (448, 512), "after": (512, 576), "steps": 576}
+PAIR_AMPLITUDE = INTERFERER_AMPLITUDE / np.sqrt(2.0)
+
+# Bins and direction ranges of a drawn case. The interferer lies 15 to 45
+# degrees east-west off broadside, and the wanted tone within 10 degrees of it
+# on both axes, so a draw can put the two close together. The model's own
+# suppression limit below then fails the case rather than passing it weakly.
+DRAW_BINS = (-28, -20, -16, 12, 16, 20, 28)
+DRAW_WANTED_DEG = 10.0
+DRAW_OFF_DEG = (15.0, 45.0)
+DRAW_NS_DEG = 40.0
+
+FIXED_CASES = {
+    "base": {"wanted": (4.0, -3.0), "interferers": [(16, INTERFERER_AMPLITUDE, (25.0, -20.0))],
+             "phases": None, "plan": LONG_PLAN},
+    "two": {"wanted": (4.0, -3.0),
+            "interferers": [(16, PAIR_AMPLITUDE, (-32.0, 14.0)),
+                            (-24, PAIR_AMPLITUDE, (12.0, 38.0))],
+            "phases": None, "plan": SHORT_PLAN},
+}
+DRAWN_CASES = {"seed2": 2}
+CASE_NAMES = sorted(FIXED_CASES) + sorted(DRAWN_CASES)
+CASE = FIXED_CASES["base"]
+
+
+def draw_case(seed):
+    """Wanted and interferer directions, interferer bin and the starting
+    phases of both tones, drawn from seed."""
+    rng = np.random.default_rng(seed)
+    wanted = tuple(float(v) for v in np.round(rng.uniform(-DRAW_WANTED_DEG, DRAW_WANTED_DEG, 2), 1))
+    off = rng.uniform(*DRAW_OFF_DEG) * rng.choice((-1.0, 1.0))
+    ns = rng.uniform(-DRAW_NS_DEG, DRAW_NS_DEG)
+    direction = (float(np.round(off, 1)), float(np.round(ns, 1)))
+    fbin = int(rng.choice(DRAW_BINS))
+    phases = rng.uniform(-np.pi, np.pi, 2)
+    return {"wanted": wanted, "interferers": [(fbin, INTERFERER_AMPLITUDE, direction)],
+            "phases": phases, "plan": SHORT_PLAN}
+
+
+def set_case(name):
+    global CASE
+    CASE = FIXED_CASES[name] if name in FIXED_CASES else draw_case(DRAWN_CASES[name])
+
+
+def window_steps():
+    return CASE["plan"]["window"]
+
+
+def before_steps():
+    return CASE["plan"]["before"]
+
+
+def after_steps():
+    return CASE["plan"]["after"]
+
+
+def run_steps():
+    return CASE["plan"]["steps"]
+
+
+def interferer_bins():
+    return [fbin for fbin, _, _ in CASE["interferers"]]
+
 
 USER_FILE = acc.USER_FILE
 OP_WLOAD = acc.OP_WLOAD
@@ -96,25 +161,38 @@ def direction_phase(direction):
     return mp.plane_wave(1, direction[0], direction[1])
 
 
+def start_phases():
+    """Starting phase of each tone, zero without a seed."""
+    if CASE["phases"] is None:
+        return np.zeros(1 + len(CASE["interferers"]))
+    return CASE["phases"]
+
+
 def tones():
-    """Frequency, amplitude and element phases of the wanted tone and the interferer."""
+    """Frequency, amplitude and element phases of the wanted tone, then of
+    each interferer."""
     base = float(gf.sub_freq(SUB))
-    return [(base + WANTED_OFFSET, WANTED_AMPLITUDE, direction_phase(WANTED_DIR)),
-            (base + INTERFERER_OFFSET, INTERFERER_AMPLITUDE, direction_phase(INTERFERER_DIR))]
+    step = STEP_RATE / BIN_STEPS
+    spec = [(WANTED_BIN, WANTED_AMPLITUDE, CASE["wanted"])] + CASE["interferers"]
+    return [(base + fbin * step, amp, direction_phase(direction) + start)
+            for (fbin, amp, direction), start in zip(spec, start_phases())]
 
 
 def conventional_weights():
     """Conventional beam toward the wanted direction, Q1.15 integers."""
-    w = CONV_GAIN * np.exp(-1j * direction_phase(WANTED_DIR))
+    w = CONV_GAIN * np.exp(-1j * direction_phase(CASE["wanted"]))
     return np.round(w.real) + 1j * np.round(w.imag)
 
 
 def scenario_lines(null_weights=None):
+    spec = " and ".join(f"{d} deg" for _, _, d in CASE["interferers"])
+    level = db((WANTED_AMPLITUDE / CASE["interferers"][0][1]) ** 2)
+    noun = "interferer" if len(CASE["interferers"]) == 1 else "interferers"
     lines = [f"# generated by {SCRIPT}, do not edit",
-             f"# wanted at {WANTED_DIR} deg, interferer at {INTERFERER_DIR} deg, "
-             f"{-WANTED_DB:.0f} dB above it, sub-channel {SUB}",
+             f"# wanted at {CASE['wanted']} deg, {noun} at {spec}, "
+             f"{-level:.0f} dB above it, sub-channel {SUB}",
              "scale 0FF 007",
-             f"steps {RUN_STEPS}"]
+             f"steps {run_steps()}"]
     for t, (freq, amp, phase) in enumerate(tones()):
         lines.append(f"tone {t} {freq:.3f} {amp:.6f}")
         for e, value in enumerate(phase):
@@ -139,11 +217,15 @@ def write_lines(path, lines):
 # -----------------------------------------------------------------------------
 # Double-precision model
 # -----------------------------------------------------------------------------
-def element_samples(steps, tone_mask=(True, True), rounded=True):
-    """Raw element samples x_e[n] of the scenario, quantized like the lanes."""
+def element_samples(steps, tone_mask=None, rounded=True):
+    """Raw element samples x_e[n] of the scenario, quantized like the lanes.
+    tone_mask keeps the tones whose flag is set, every tone when None."""
     n = np.arange(steps * gf.USER_M)
     x = np.zeros((NUM_ELEM, n.size), dtype=np.complex128)
-    for keep, (freq, amp, phase) in zip(tone_mask, tones()):
+    all_tones = tones()
+    if tone_mask is None:
+        tone_mask = [True] * len(all_tones)
+    for keep, (freq, amp, phase) in zip(tone_mask, all_tones):
         if not keep:
             continue
         arg = 2.0 * np.pi * freq * n / gf.FS_IN
@@ -205,20 +287,24 @@ def quantize_weights(w):
 
 
 def model_responses():
-    """Array responses of the wanted tone and the interferer (tones alone,
+    """Array responses of the wanted tone and of each interferer (tones alone,
     unrounded), over the steps after the swap."""
-    steps = AFTER_STEPS[1]
-    wanted = channelized(element_samples(steps, (True, False), rounded=False), steps)
-    interferer = channelized(element_samples(steps, (False, True), rounded=False), steps)
-    return (array_response(wanted, WANTED_BIN, AFTER_STEPS),
-            array_response(interferer, INTERFERER_BIN, AFTER_STEPS))
+    span = after_steps()
+    steps = span[1]
+    count = 1 + len(CASE["interferers"])
+    responses = []
+    for t, fbin in enumerate([WANTED_BIN] + interferer_bins()):
+        mask = [k == t for k in range(count)]
+        x_sub = channelized(element_samples(steps, mask, rounded=False), steps)
+        responses.append(array_response(x_sub, fbin, span))
+    return responses[0], responses[1:]
 
 
 def model_covariance():
-    steps = WINDOW_STEPS[1]
-    x_sub = channelized(element_samples(steps), steps)
+    first, last = window_steps()
+    x_sub = channelized(element_samples(last), last)
     z = beamlets(x_sub, element_weights())
-    return covariance(z[:, WINDOW_STEPS[0]:WINDOW_STEPS[1]])
+    return covariance(z[:, first:last])
 
 
 def db(power_ratio):
@@ -286,7 +372,7 @@ def do_weights(run):
     except (OSError, ValueError) as err:
         print(f"FAIL: cov result unreadable: {err}")
         return 1
-    samples = WINDOW_STEPS[1] - WINDOW_STEPS[0]
+    samples = window_steps()[1] - window_steps()[0]
     expected = {"status": 1, "slots": NUM_ELEM, "first_slot": ELEM_SLOT, "samples": samples}
     bad = [f"{k} {header.get(k)} (expected {v})" for k, v in expected.items()
            if header.get(k) != v]
@@ -304,7 +390,7 @@ def do_weights(run):
         print("FAIL: cov differs from the double-precision model")
         return 1
 
-    steer, interferer = model_responses()
+    steer, interferers = model_responses()
     w = quantize_weights(nulling_weights(r_chip, steer))
     with open(os.path.join(run, "null_weights.txt"), "w") as handle:
         handle.write(f"# generated by {SCRIPT} from the chip's cov, element I Q\n")
@@ -312,8 +398,10 @@ def do_weights(run):
             handle.write(f"{e} {int(w[e].real)} {int(w[e].imag)}\n")
     write_lines(os.path.join(run, "null_update.txt"), scenario_lines(w))
     conv = conventional_weights()
-    print(f"modelled interferer suppression {db(abs(w @ interferer) ** 2 / abs(conv @ interferer) ** 2):.2f} dB, "
-          f"largest weight {int(np.max(np.abs(np.r_[w.real, w.imag])))}")
+    for fbin, v in zip(interferer_bins(), interferers):
+        print(f"modelled suppression of the interferer at bin {fbin} "
+              f"{db(abs(w @ v) ** 2 / abs(conv @ v) ** 2):.2f} dB")
+    print(f"largest weight {int(np.max(np.abs(np.r_[w.real, w.imag])))}")
     return 0
 
 
@@ -324,8 +412,9 @@ def do_check(run):
     except OSError as err:
         print(f"FAIL: run files unreadable: {err}")
         return 1
-    spans = {"nulled": (NULL_SLOT, AFTER_STEPS, 1), "conventional": (CONV_SLOT, AFTER_STEPS, 1),
-             "before": (NULL_SLOT, BEFORE_STEPS, 0)}
+    bins = [WANTED_BIN] + interferer_bins()
+    spans = {"nulled": (NULL_SLOT, after_steps(), 1), "conventional": (CONV_SLOT, after_steps(), 1),
+             "before": (NULL_SLOT, before_steps(), 0)}
     measured = {}
     for name, (slot, span, bank) in spans.items():
         steps = list(range(*span))
@@ -337,36 +426,43 @@ def do_check(run):
                   f"banks {sorted(banks)} (expected {bank})")
             return 1
         z = [rows[m][1] for m in steps]
-        measured[name] = (tone_component(z, steps, INTERFERER_BIN),
-                          tone_component(z, steps, WANTED_BIN))
+        measured[name] = [tone_component(z, steps, fbin) for fbin in bins]
 
-    steer, interferer = model_responses()
+    steer, interferers = model_responses()
     conv = conventional_weights()
     scale = 2.0 ** -gf.BFM_SHIFT
-    model = {"nulled": (scale * (w @ interferer), scale * (w @ steer)),
-             "conventional": (scale * (conv @ interferer), scale * (conv @ steer))}
-    sup_chip = db(abs(measured["nulled"][0]) ** 2 / abs(measured["conventional"][0]) ** 2)
-    sup_model = db(abs(model["nulled"][0]) ** 2 / abs(model["conventional"][0]) ** 2)
-    want_chip = db(abs(measured["nulled"][1]) ** 2 / abs(measured["conventional"][1]) ** 2)
-    want_model = db(abs(model["nulled"][1]) ** 2 / abs(model["conventional"][1]) ** 2)
-    before = db(abs(measured["before"][0]) ** 2 / abs(measured["conventional"][0]) ** 2)
+    model = {"nulled": [scale * (w @ v) for v in [steer] + interferers],
+             "conventional": [scale * (conv @ v) for v in [steer] + interferers]}
+
+    def ratio_db(values, t):
+        return db(abs(values["nulled"][t]) ** 2 / abs(values["conventional"][t]) ** 2)
+
     for name in ("conventional", "nulled"):
-        print(f"{name} slot: interferer {abs(measured[name][0]):.3f} LSB (model "
-              f"{abs(model[name][0]):.3f}), wanted {abs(measured[name][1]):.3f} LSB (model "
-              f"{abs(model[name][1]):.3f})")
-    print(f"interferer suppression measured {sup_chip:.2f} dB, modelled {sup_model:.2f} dB, "
-          f"tolerance {SUPPRESSION_TOLERANCE_DB} dB")
+        parts = [f"wanted {abs(measured[name][0]):.3f} LSB (model {abs(model[name][0]):.3f})"]
+        parts += [f"interferer at bin {fbin} {abs(measured[name][t]):.3f} LSB "
+                  f"(model {abs(model[name][t]):.3f})" for t, fbin in enumerate(bins) if t > 0]
+        print(f"{name} slot: " + ", ".join(parts))
+    status = 0
+    for t, fbin in enumerate(bins):
+        if t == 0:
+            continue
+        sup_chip = ratio_db(measured, t)
+        sup_model = ratio_db(model, t)
+        print(f"interferer at bin {fbin}: suppression measured {sup_chip:.2f} dB, modelled "
+              f"{sup_model:.2f} dB, tolerance {SUPPRESSION_TOLERANCE_DB} dB")
+        if not abs(sup_chip - sup_model) <= SUPPRESSION_TOLERANCE_DB:
+            print(f"FAIL: measured suppression at bin {fbin} outside the tolerance of the model")
+            status = 1
+        if not sup_model <= -MIN_SUPPRESSION_DB:
+            print(f"FAIL: modelled suppression at bin {fbin} shallower than {MIN_SUPPRESSION_DB} dB")
+            status = 1
+    want_chip = ratio_db(measured, 0)
+    want_model = ratio_db(model, 0)
+    before = db(abs(measured["before"][1]) ** 2 / abs(measured["conventional"][1]) ** 2)
     print(f"wanted signal change measured {want_chip:.3f} dB, modelled {want_model:.3f} dB, "
           f"tolerance {WANTED_TOLERANCE_DB} dB")
     print(f"null slot with conventional weights before the swap: {before:.3f} dB against "
           "the conventional slot")
-    status = 0
-    if not abs(sup_chip - sup_model) <= SUPPRESSION_TOLERANCE_DB:
-        print("FAIL: measured suppression outside the tolerance of the model")
-        status = 1
-    if not sup_model <= -MIN_SUPPRESSION_DB:
-        print(f"FAIL: modelled suppression shallower than {MIN_SUPPRESSION_DB} dB")
-        status = 1
     if not abs(want_chip - want_model) <= WANTED_TOLERANCE_DB:
         print("FAIL: wanted signal change outside the tolerance of the model")
         status = 1
@@ -381,12 +477,13 @@ def do_check(run):
 def do_dry(run):
     """The chip's part of the run on the C model: the cov block of the window,
     the wload of the nulling weights into bank 1 after it, the swap at the
-    start of AFTER_STEPS and the beamlets of both slots."""
+    start of the steps after it and the beamlets of both slots."""
     os.makedirs(run, exist_ok=True)
     write_lines(os.path.join(run, "null_scenario.txt"), scenario_lines())
     scen = acc.read_scenario(os.path.join(run, "null_scenario.txt"))
     config = acc.scenario_config(scen)
-    x = acc.element_inputs(scen, RUN_STEPS * gf.USER_M)[:NUM_ELEM]
+    x = acc.element_inputs(scen, run_steps() * gf.USER_M)[:NUM_ELEM]
+    first, last = window_steps()
     tile = acc.CTile()
     tile.chain(0, 2)
     tile.load_prototypes(config["user"], config["feed"])
@@ -398,11 +495,11 @@ def do_dry(run):
             tile.map(slot, sub, fbin, gain, bank)
     tile.start(0)
 
-    window = np.zeros((NUM_ELEM, WINDOW_STEPS[1] - WINDOW_STEPS[0], 2), dtype=np.int64)
+    window = np.zeros((NUM_ELEM, last - first, 2), dtype=np.int64)
     beats = []
     bank = 0
-    for m in range(RUN_STEPS):
-        if m == WINDOW_STEPS[1]:
+    for m in range(run_steps()):
+        if m == last:
             with open(os.path.join(run, "cov_result.txt"), "w") as handle:
                 handle.write(f"status 1\nslots {NUM_ELEM}\nfirst_slot {ELEM_SLOT}\n"
                              f"samples {window.shape[1]}\n")
@@ -418,15 +515,15 @@ def do_dry(run):
             words = (((np.imag(w).astype(np.int64) & 0xFFFF) << 16)
                      | (np.real(w).astype(np.int64) & 0xFFFF))
             tile.cmd([OP_WLOAD, 1, NULL_SLOT, 1, 0], words)
-        if m == AFTER_STEPS[0]:
+        if m == after_steps()[0]:
             tile.cmd([OP_COMMIT, 1])
             bank = 1
         tile.step(x[:, m * gf.USER_M:(m + 1) * gf.USER_M])
         out = tile.cascade(None)
-        if WINDOW_STEPS[0] <= m < WINDOW_STEPS[1]:
+        if first <= m < last:
             for e in range(NUM_ELEM):
                 s = ELEM_SLOT + e
-                window[e, m - WINDOW_STEPS[0]] = (out[2 * s], out[2 * s + 1])
+                window[e, m - first] = (out[2 * s], out[2 * s + 1])
         for s in (CONV_SLOT, NULL_SLOT):
             beats.append(f"{s} {m} {bank} {int(out[2 * s])} {int(out[2 * s + 1])}")
     write_lines(os.path.join(run, "null_beamlets.txt"), beats)
@@ -437,7 +534,10 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("action", choices=("scenario", "weights", "check", "dry"))
     parser.add_argument("run")
+    parser.add_argument("--case", choices=CASE_NAMES, default="base",
+                        help="interferers, tone phase seed and run plan")
     args = parser.parse_args()
+    set_case(args.case)
     if args.action == "scenario":
         os.makedirs(args.run, exist_ok=True)
         write_lines(os.path.join(args.run, "null_scenario.txt"), scenario_lines())

@@ -19,6 +19,7 @@
   // ---------------------------------------------------------------------------
   string null_python_bin = "";
   string null_script = "";
+  string null_case = "base";
   bit null_capture_on = 1'b0;
   int null_elem_slot = 0;
   int null_conv_slot = 0;
@@ -58,7 +59,8 @@
       fail("+python and +nullpy name no interpreter and script");
       return 1'b0;
     end
-    command = $sformatf("%s %s %s %s", null_python_bin, null_script, action, out_dir);
+    command = $sformatf("%s %s %s %s --case %s", null_python_bin, null_script, action, out_dir,
+                        null_case);
     $display("[%0d] running %s", cycle, command);
     $fflush();
     status = $system(command);
@@ -214,11 +216,12 @@
   task automatic run_null_test(input string name, output bit found);
     found = 1'b1;
     case (name)
-      "null": begin
+      "null", "null-seed2", "null-two": begin
         watchdog = 2_000_000;
         is_tail = 1'b0;
         void'($value$plusargs("python=%s", null_python_bin));
         void'($value$plusargs("nullpy=%s", null_script));
+        void'($value$plusargs("nullcase=%s", null_case));
         `GDB_TB_TEST(test_null())
       end
       default: found = 1'b0;

@@ -106,10 +106,17 @@
 #   cov-mon     tail of 2, J = 16 from an odd slot beside a mon, four upstream
 #               steps degraded
 #   cov-commit  three-frame window across a commit and a calibration adoption
+#   cov-busy    COV_STATUS read back to back through every phase of a cov, its
+#               result written with AWREADY, WREADY and BVALID held
+#   cov-disable-sweep  ENABLE cleared at every cycle around the acceptance of a
+#               cov, aborted or armed until the next enable, one run to its end
 #   null        head of 2, a wanted tone and an interferer 30 dB above it on one
 #               sub-channel, the element covariance of the first frame, nulling
 #               weights from cov_null.py committed for the third frame and the
 #               interferer's suppression there against the double model
+#   null-seed2  the same with directions, bin and phases drawn from seed 2, on
+#               simulator seed 2, 576 steps
+#   null-two    the same with two interferers at other directions, 576 steps
 # +skew_mode=N, +casc_ready=N and +feed_ready=N in the run flags override the
 # upstream skew pattern (3: -32, 4: +32, 5: +64, 6: -64 beats) and the TREADY
 # patterns (0 always ready, 1 low 1 in 64, 2 high 4 in 5).
@@ -137,7 +144,7 @@ TOP_NAMES  := single mid accuracy jitter onesub clip reset commit lanes mapecc \
               wgterr ports mon-head mon-mid mon-stall casc-disable mapzero \
               scrub-table scrub-swap buserr tail-disable tail-blip head-blip \
               cal-rules fdly-align fdly-settle fdly-settle-fine cal-disable \
-              cov cov-rules cov-abort cov-mon cov-commit
+              cov cov-rules cov-abort cov-mon cov-commit cov-busy cov-disable-sweep
 TOP_BEACON := mon mon7 monrules mon-head mon-mid mon-stall
 
 # rebuild when any RTL file changes
@@ -203,15 +210,23 @@ test-top-accuracy-fdly: $(TOP_BIN) $(PY_STAMP)
 	  exit $$status
 
 # closed-loop nulling: the run calls cov_null.py for the scenario, the weights
-# and the check
-.PHONY: test-top-null
-test-top-null: $(TOP_BIN) $(PY_STAMP)
-	@mkdir -p $(TOP_BLD)/null
-	cd $(TOP_BLD)/null && $(TOP_BIN) +test=null +outdir=$(TOP_BLD)/null \
+# and the check, each with the case $(2), on simulator seed $(3)
+define TOP_NULL_RULE
+.PHONY: test-top-$(1)
+test-top-$(1): $(TOP_BIN) $(PY_STAMP)
+	@mkdir -p $(TOP_BLD)/$(1)
+	cd $(TOP_BLD)/$(1) && $(TOP_BIN) +test=$(1) +outdir=$(TOP_BLD)/$(1) \
 	  +cases=$(TOP_CASES) +python=$(PYTHON) +nullpy=$(GDB_ROOT)/dv/py/cov_null.py \
-	  $(VRUN_FLAGS)
+	  +nullcase=$(2) +seed=$(3) $(filter-out +verilator+seed+%,$(VRUN_FLAGS)) \
+	  +verilator+seed+$(3)
+endef
 
-TOP_TESTS += $(addprefix test-top-,$(TOP_NAMES)) test-top-accuracy-fdly test-top-null
+TOP_NULL   := null null-seed2 null-two
+$(eval $(call TOP_NULL_RULE,null,base,$(SEED)))
+$(eval $(call TOP_NULL_RULE,null-seed2,seed2,2))
+$(eval $(call TOP_NULL_RULE,null-two,two,$(SEED)))
+
+TOP_TESTS += $(addprefix test-top-,$(TOP_NAMES) $(TOP_NULL)) test-top-accuracy-fdly
 
 # -----------------------------------------------------------------------------
 # Reduced layout configuration (GDB_REDUCED): the same testbench, RTL and

@@ -197,6 +197,7 @@ document and section that give its detail.
 | Adoption cases at the top level | limitation | A CAL_ADOPT write in the cycle of a frame start is run in test-ingress only, and a reset of a mid or tail with an adoption pending is not run. | test plan, sections 6 and 6.1 |
 | Calibration set bit | weakness | gdb_csc compares one set bit, so an even number of adoptions apart looks matched, and software joins a reset tile by adopting on it alone. | datasheet, section 3.8 |
 | Fine delay test limits | weakness | The amplitude limit of test-top-fdly-align cannot catch a fine delay fault, and the calibration tests leave the cases listed in the test plan. | test plan, section 6.1 |
+| Covariance timing at the ports | limitation | The documents give no latency from the header's write response of a cov to COV_BUSY and COV_DONE and do not say what COV_STATUS [7:0] holds while busy, and the cycle that accepts a cov is not seen at the ports, so test-top-cov-disable-sweep runs a disable in that cycle without showing which run did. | test plan, sections 2.1 and 6.1 |
 | Waived mutant | weakness | Mutant m38 survives and is waived as equivalent, proved by `make formal-eqy` outside CI. Mutant m49 of gdb_covar survives and is waived as equivalent by argument only, with no eqy proof (reason in its row). | test plan, section 3 |
 | Ownership proof size | limitation | gdb_own proves ownership at the reduced configuration only, because the full-size induction did not finish. | test plan, section 3 |
 | Ownership and bank proofs | limitation | The ownership proof runs without the scrubber and ECC injection on two watched slots, and the bank proof holds the preset case to depth 12. | test plan, section 3 |
