@@ -173,4 +173,3 @@ review, with the Goderich-DBF document and section that give its detail.
 | Re-enable with the upstream in mid-step | weakness | A mid or tail tile enabled while its upstream is in mid-step counts one beat error and sends its local beats of that step alone, and no top-level test runs the case. | datasheet, section 3.5, and test plan, section 6.1 |
 | Whole-tile synthesis | weakness | make synth of the whole gdb_top meets 3.125 ns by +1,146 ps on commit e6acca1, but nets that fan out across units get no buffer tree and no figure holds wire delay. Every unit now takes its own ENABLED copy. | build and run, section 6.1 |
 | Reduced layout size | missed target | The reduced gdb_top is 482,816 cells, because about a hundred real multipliers remain, so it is laid out unit by unit. | build and run, section 7.3 |
-| Covariance tests | limitation | The closed-loop nulling test runs one seed and one geometry, and COV_BUSY during the result write and a cov accepted in the cycle ENABLED clears are not run at the top level. | test plan, section 2.1 |
