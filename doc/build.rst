@@ -727,7 +727,18 @@ default margin, except where ``PNR_HOLD_MARGIN_<name>`` in ``syn/pnr.mk`` gives
 one in ps (``HOLD_SLACK_MARGIN`` of the flow). gdb_fft_s.comm7 takes 20 ps,
 because the write address of one of its register file macros, whose clock pin
 sits late in the tree and which needs 50 ps of hold, missed by 7.4 ps at the
-fast corner after detailed routing without a margin.
+fast corner after detailed routing without a margin. gdb_pfb_s.core takes the
+same margin, because the address pins of its coefficient RAMs need the same
+hold and are the last to meet it at the fast corner.
+
+The flow places the macros itself, except where ``PNR_MACROS_<name>`` names a
+placement script (``MACRO_PLACEMENT_TCL`` of the flow). Every pin of the
+macros of gdb_pfb_s.core is on one long edge, on M4, so its script puts them
+in two rows with a channel of 12 um in front of each pin edge. The clock,
+address and write data pins of both rows face the band between them, and the
+read data pins face the die edge. ``PNR_PIN_DISTANCE_<name>`` spaces the ports
+of a piece at least that many um apart (``-min_distance`` of the pin placer),
+and gdb_pfb_s.core takes 0.4 um for its 1,165 ports.
 
 The constraints give separate minimum and maximum delays to every port of the
 laid-out top. A unit's reset port is timed like its other inputs, buffered

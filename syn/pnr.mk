@@ -87,11 +87,11 @@ PNR_TOP_gdb_fft_s.comm7 := gdb_fft_s_comm Delay 128
 # 17,100 um2 beside about 900 um2 of cells, and the two register file macros
 # of gdb_fft_s.comm7 need a core taller than the default gives. At 10% the
 # core of gdb_pfb_s.core was 420 um wide and the detailed router took 15 GB,
-# so it gets 25%, a core of about 70,000 um2 that still holds its macros
-# with their halos (about 30,000 um2). gdb_pfb_s.rot and three gdb_cmd
-# pieces have more port bits than their die edge at the default has pin slots
-# (one per two tracks), and gdb_cmd.sweep, of about 120 cells, would get a
-# core of 6 um by 6 um.
+# so it gets 25%, a core of about 70,000 um2 whose macro rows with their
+# channels take 205 by 226 um. gdb_pfb_s.rot and three gdb_cmd pieces have
+# more port bits than their die edge at the default has pin slots (one per
+# two tracks), and gdb_cmd.sweep, of about 120 cells, would get a core of
+# 6 um by 6 um.
 PNR_UTILIZATION_gdb_ctrn        := 20
 PNR_UTILIZATION_gdb_bfm.tables  := 25
 PNR_UTILIZATION_gdb_pfb_s.core  := 25
@@ -106,13 +106,26 @@ PNR_UTILIZATION_gdb_cmd.sweep   := 10
 # routed wires of a piece took back more than the estimate left. In
 # gdb_fft_s.comm7 the write address of a register file macro, whose clock pin
 # sits late in the tree and which needs 50 ps of hold, missed by 7.4 ps at BC
-# after detailed routing with no margin.
+# after detailed routing with no margin. gdb_pfb_s.core ended global routing
+# with +0.1 ps at BC on the address pins of its coefficient RAMs, which need
+# the same 50 ps.
 PNR_HOLD_MARGIN_gdb_fft_s.comm7 := 20
+PNR_HOLD_MARGIN_gdb_pfb_s.core  := 20
 
-# Macro halo in um where the default of 2 by 2 leaves a channel between
-# macros that the power grid cannot strap. With its per-RAM coefficient
-# registers gdb_pfb_s.core failed there with PDN-0179.
-PNR_HALO_gdb_pfb_s.core := 4 4
+# Macro placement script where the flow's own placement does not route. Every
+# pin of the gdb_pfb_s.core macros is on one edge, on M4. The flow packed
+# them into one corner with 8 um channels, three of them between two facing
+# pin edges, 5 um from the die edge, and left the cells and their hold
+# buffers beside the input ports at up to 89% density in 10 um squares.
+# Detailed routing ended with 2,299 violations. The script gives every pin
+# edge a 12 um channel of its own, so the flow's macro halo no longer applies.
+PNR_MACROS_gdb_pfb_s.core := $(GDB_ROOT)/syn/macros_pfb_s_core.tcl
+
+# Minimum distance in um between ports where the placer's default of two
+# tracks crowds a bus and its buffers into a few um of the die edge. Of the
+# 1,165 ports of gdb_pfb_s.core, 720 carry read data straight from its
+# history RAMs, and 104 of them shared 10 um of the edge.
+PNR_PIN_DISTANCE_gdb_pfb_s.core := 0.4
 
 # Minimum input delay in ps where the piece's clock tree is far deeper than
 # the 100 ps the constraints assume. In gdb_bfm.tables the tree balances its
@@ -148,7 +161,8 @@ PNR_FLOW = $(ORFS) WORK_HOME=$(PNR_DIR)/$(1) DESIGN_NAME=$(call pnr_top,$(1)) \
   DESIGN_NICKNAME=$(1) VERILOG_TOP_PARAMS="$(call pnr_params,$(1))" NUM_CORES=$(PNR_CORES) \
   $(if $(PNR_UTILIZATION_$(1)),CORE_UTILIZATION=$(PNR_UTILIZATION_$(1))) \
   $(if $(PNR_HOLD_MARGIN_$(1)),HOLD_SLACK_MARGIN=$(PNR_HOLD_MARGIN_$(1))) \
-  $(if $(PNR_HALO_$(1)),MACRO_PLACE_HALO="$(PNR_HALO_$(1))") \
+  $(if $(PNR_MACROS_$(1)),MACRO_PLACEMENT_TCL=$(PNR_MACROS_$(1))) \
+  $(if $(PNR_PIN_DISTANCE_$(1)),PLACE_PINS_ARGS="-min_distance $(PNR_PIN_DISTANCE_$(1))") \
   $(if $(PNR_IN_MIN_$(1)),GDB_IN_MIN=$(PNR_IN_MIN_$(1)))
 
 .PHONY: pnr netlist-test netlist-synth netlist-flat netlist-x netlist-single netlist-cells
