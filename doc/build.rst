@@ -549,7 +549,9 @@ hour per build and run are set far above these times, because CI can run on
 two busy cores. make formal-eqy proves the two waived mutants equal to the
 original with eqy and is not part of CI. With ``JOBS=4`` on four cores, m38
 took 382 s for 547 partitions and m49 698 s for 968 partitions (make
-formal-eqy, commit 47ef6c3).
+formal-eqy, commit 47ef6c3). On commit 2c023db, which holds the later edits of
+gdb_covar, both were proved again with ``JOBS=2`` beside other jobs, m38 in
+306 s and m49 in 1,488 s, 30 minutes of wall time in all.
 
 6. Synthesis and timing
 =======================
