@@ -91,7 +91,10 @@ PNR_TOP_gdb_fft_s.comm7 := gdb_fft_s_comm Delay 128
 # with their halos (about 30,000 um2). gdb_pfb_s.rot and three gdb_cmd
 # pieces have more port bits than their die edge at the default has pin slots
 # (one per two tracks), and gdb_cmd.sweep, of about 120 cells, would get a
-# core of 6 um by 6 um.
+# core of 6 um by 6 um. gdb_sw, 8 macros of 700 um2 beside 5,000 um2 of
+# cells, filled its rows to 30% at the default and its global route used 9%
+# of the tracks, so it gets 50%, a smaller die with fewer power grid cuts for
+# the detailed router to hold.
 PNR_UTILIZATION_gdb_ctrn        := 20
 PNR_UTILIZATION_gdb_bfm.tables  := 25
 PNR_UTILIZATION_gdb_pfb_s.core  := 25
@@ -101,6 +104,7 @@ PNR_UTILIZATION_gdb_cmd.regs    := 25
 PNR_UTILIZATION_gdb_cmd.wr      := 3
 PNR_UTILIZATION_gdb_cmd.exec    := 20
 PNR_UTILIZATION_gdb_cmd.sweep   := 10
+PNR_UTILIZATION_gdb_sw          := 50
 
 # Hold margin in ps for the repair after CTS and global routing, where the
 # routed wires of a piece took back more than the estimate left. In
@@ -120,6 +124,15 @@ PNR_HALO_gdb_pfb_s.core := 4 4
 # met their clock about 470 ps after the clock port, so with 150 ps the hold
 # repair of every input flop stopped at the buffer limit with -328 ps.
 PNR_IN_MIN_gdb_bfm.tables := 520
+
+# Pitch in um of the V1 cuts between the M1 and M2 rails where the platform's
+# minimum pitch of 36 nm fills the detailed router's memory
+# (syn/pdn_rail_vias.tcl). Every worker of the router holds the cuts of its
+# own area and a margin around it until its quarter of the die is routed.
+# gdb_sw has 2.0 million such cuts at the default, and its router was killed
+# at 14.9 GB in the first iteration. At 0.54 um, a tenth of the M5 stripe
+# pitch, 95,000 cuts remain at its utilization.
+PNR_RAIL_CUT_PITCH_gdb_sw := 0.54
 
 # Module and parameters of a unit or piece
 pnr_top    = $(or $(firstword $(PNR_TOP_$(1))),$(1))
@@ -149,7 +162,9 @@ PNR_FLOW = $(ORFS) WORK_HOME=$(PNR_DIR)/$(1) DESIGN_NAME=$(call pnr_top,$(1)) \
   $(if $(PNR_UTILIZATION_$(1)),CORE_UTILIZATION=$(PNR_UTILIZATION_$(1))) \
   $(if $(PNR_HOLD_MARGIN_$(1)),HOLD_SLACK_MARGIN=$(PNR_HOLD_MARGIN_$(1))) \
   $(if $(PNR_HALO_$(1)),MACRO_PLACE_HALO="$(PNR_HALO_$(1))") \
-  $(if $(PNR_IN_MIN_$(1)),GDB_IN_MIN=$(PNR_IN_MIN_$(1)))
+  $(if $(PNR_IN_MIN_$(1)),GDB_IN_MIN=$(PNR_IN_MIN_$(1))) \
+  $(if $(PNR_RAIL_CUT_PITCH_$(1)),PDN_TCL=$(GDB_ROOT)/syn/pdn_rail_vias.tcl \
+    GDB_RAIL_CUT_PITCH=$(PNR_RAIL_CUT_PITCH_$(1)))
 
 .PHONY: pnr netlist-test netlist-synth netlist-flat netlist-x netlist-single netlist-cells
 
