@@ -713,14 +713,18 @@ the gdb_bfm pieces, the gdb_fft_s pieces, gdb_fdly and gdb_covar, and make
 pnr fails when any one of them fails. make pnr-<name> runs one unit or piece
 into ``build/pnr/<name>``. make pnr-synth-<name> runs only its synthesis, times the
 netlist before placement with ``syn/sta.tcl`` and prints the cell count and
-the worst setup slack. A unit or piece over 40,000 cells is synthesized and
-timed before placement instead of laid out, and counts as a miss.
+the worst setup slack. make pnr-grt-<name> runs the flow through global
+routing only and prints the wall time and peak memory of each step. A unit or
+piece over 40,000 cells is synthesized and timed before placement instead of
+laid out, and counts as a miss.
 The core utilization is 40% but where ``PNR_UTILIZATION_<name>`` sets it
 lower: for gdb_ctrn, gdb_bfm.tables and gdb_pfb_s.core, whose many macros
 and their halos would fill most of the core, for gdb_fft_s.comm7, whose
 register file macros are taller than that core, for gdb_pfb_s.rot and three
 gdb_cmd pieces with more port bits than pin slots on the edge of that die, and
-for gdb_cmd.sweep, which is too small for it.
+for gdb_cmd.sweep, which is too small for it. gdb_sw takes 50%, above the
+default, because its rows were 30% full at 40% and a smaller die holds fewer
+power grid cuts for the detailed router (section 7.5).
 
 The hold repair after clock tree synthesis and global routing keeps the flow's
 default margin, except where ``PNR_HOLD_MARGIN_<name>`` in ``syn/pnr.mk`` gives
@@ -1007,13 +1011,14 @@ out again. A layout takes 6 minutes to two hours, at most two ran at once, and
 layouts beside each other or beside CI were lost to memory. The other units
 and pieces stand as follows:
 
-- gdb_sw (38,554 cells, 8 macros) has no result on any RTL. Its detailed
-  router takes more memory than the machine leaves beside a second job. Two
-  attempts failed on memory beside other jobs, one on the RTL before the
-  switch beat fix was stopped in detailed routing when that fix landed, and
-  the run on commit 1a16e40 was killed by the kernel at 14.9 GB in the first
-  detailed routing iteration (80% done, 4,540 violations) beside the gdb_pfb_a
-  layout and CI. It has to run alone.
+- gdb_sw (38,554 cells, 8 macros) has no routed result on any RTL. At the
+  default settings its detailed router took more memory than the machine
+  leaves beside a second job. Two attempts failed on memory beside other
+  jobs, one on the RTL before the switch beat fix was stopped in detailed
+  routing when that fix landed, and the run on commit 1a16e40 was killed by
+  the kernel at 14.9 GB in the first detailed routing iteration (80% done,
+  4,540 violations) beside the gdb_pfb_a layout and CI. With the settings of
+  section 7.5 its first iteration peaked at 8.9 GB.
 - gdb_pfb_s.core, which gained its coefficient write registers, failed its
   first attempt in the power grid (PDN-0179) and was stopped in detailed
   routing in its second, where the router took 15 GB on a core of 420 um by
@@ -1135,10 +1140,85 @@ of 60 macros at about 470 ps while the input ports assume 100 ps
 delay of 520 ps, stopped in the detailed placement of global routing
 (DPL-0036). gdb_pfb_s.core ended detailed routing with 2,299 violations after
 55 minutes at a peak of 16.8 GB. gdb_cmd.wr was in the flow at the end of the
-session. Not run on this RTL: gdb_ingress, gdb_fft_a, gdb_sw, gdb_bfm.dot,
+session. gdb_sw is given in section 7.5. Not run on this RTL: gdb_ingress,
+gdb_fft_a, gdb_bfm.dot,
 gdb_pfb_s.sum_re and .sum_im, gdb_fft_s.bf4 to .bf8, and gdb_cmd.cnt, .shadow,
 .ring and .fetch. make pnr as a whole was not run.
 
+
+7.5 Detailed router memory
+--------------------------
+
+The detailed router divides the die into workers of 7 by 7 GCells, about
+4 um square at the 0.57 um GCell of ASAP7, and routes them in four
+interleaved sets. A worker keeps the design rule data of its area and of a
+margin around it until every worker of its set is done, so one set holds the
+fixed shapes of about the whole die at once. Most of these shapes are the V1
+cuts of the platform power grid, which joins the M1 and M2 followpins at the
+minimum cut pitch of 36 nm, about 100 cuts per um2 of rows. The memory of the
+first iteration therefore follows the area of the rows as much as the cell
+count, and a small piece at low utilization needs about as much as a large
+unit.
+
+``PNR_RAIL_CUT_PITCH_<name>`` in ``syn/pnr.mk`` gives the pitch in um of these
+V1 cuts for one unit or piece. ``syn/pdn_rail_vias.tcl`` sources the platform
+grid unchanged and passes the pitch to its M1-M2 connection only. gdb_sw
+takes 0.54 um, a tenth of the M5 stripe pitch, and a utilization of 50%.
+
+The two runs of gdb_sw on the shipped RTL are compared in the following
+table. The first ran the flow of make pnr-gdb_sw through global routing, as
+make pnr-grt-gdb_sw now does, with the settings of commit b925360. The second
+is make pnr-gdb_sw on commit 8f6016b. Both ran at ``PNR_CORES=2`` on two
+cores beside other jobs, and times are wall times.
+
+.. list-table:: gdb_sw at the default settings and at those of syn/pnr.mk
+   :header-rows: 1
+
+   * - Figure
+     - 40%, platform grid
+     - 50%, rail cuts at 0.54 um
+   * - Die
+     - 165.9 um square
+     - 148.6 um square
+   * - GCell grid
+     - 291 by 291
+     - 261 by 261
+   * - V1 cuts of the power grid
+     - 1,976,824
+     - 95,067
+   * - Hold repair after clock tree synthesis
+     - unfinished at -193 ps (RSZ-0066)
+     - met with 1,284 hold buffers
+   * - Global route usage of M2, M3 and all layers
+     - 20.1%, 19.2% and 9.2%, no overflow
+     - 27.1%, 23.7% and 12.0%, no overflow
+   * - Worst slack after global routing
+     - +1,222 ps setup at WC, +5.1 ps hold at BC
+     - +1,089 ps setup at WC, +12.3 ps hold at BC
+   * - Floorplan
+     - 3.5 minutes, 0.5 GB
+     - 3.7 minutes, 0.5 GB
+   * - Placement
+     - 6.8 minutes, 1.0 GB
+     - 10.3 minutes, 1.0 GB
+   * - Clock tree synthesis
+     - 2.2 minutes, 0.8 GB
+     - 2.1 minutes, 0.8 GB
+   * - Global routing
+     - 9.5 minutes, 1.4 GB
+     - 9.1 minutes, 1.4 GB
+   * - First detailed routing iteration
+     - not run here
+     - 24.9 minutes, 8.9 GB peak, 8,233 violations
+
+The detailed router of the second run started its first iteration at 1.4 GB.
+The run was stopped by a signal from outside the flow early in its second
+iteration, so gdb_sw has no routed result and ``syn/pnr_check.py`` was not
+reached.
+
+What remains of the router's memory grows with the cells and their wires.
+About 5,000 of the cells of gdb_sw are flops, 4,096 of them the written flags
+of the switch buffer and the bits of the bin table.
 
 8. Netlist checks
 =================

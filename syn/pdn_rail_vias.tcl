@@ -4,7 +4,7 @@
 # The platform grid stitches the M1 and M2 followpins with V1 cuts at the
 # minimum cut pitch of 36 nm, about 100 cuts per um2 of rows. Each detailed
 # routing worker keeps its own copy of the cuts near it until its batch ends,
-# so these cuts take about half the router's memory. The platform grid is
+# so these cuts fill much of the router's memory. The platform grid is
 # sourced unchanged, and only its M1-M2 connection takes the cut pitch in um
 # of GDB_RAIL_CUT_PITCH, through a wrapper around add_pdn_connect.
 

@@ -131,7 +131,8 @@ PNR_IN_MIN_gdb_bfm.tables := 520
 # own area and a margin around it until its quarter of the die is routed.
 # gdb_sw has 2.0 million such cuts at the default, and its router was killed
 # at 14.9 GB in the first iteration. At 0.54 um, a tenth of the M5 stripe
-# pitch, 95,000 cuts remain at its utilization.
+# pitch, 95,000 cuts remain at its utilization, and its first iteration
+# peaked at 8.9 GB.
 PNR_RAIL_CUT_PITCH_gdb_sw := 0.54
 
 # Module and parameters of a unit or piece
@@ -193,6 +194,13 @@ pnr-synth-%:
 	@awk '$$NF == "cells" || /fakeram|fakeregfile/' \
 	  $(PNR_DIR)/$*/reports/asap7/$*/base/synth_stat.txt
 	@grep '^summary' $(PNR_DIR)/$*/sta.log
+
+# The flow through global routing only, with the wall time and peak memory of
+# each step, to size a layout before its detailed router is started
+pnr-grt-%:
+	@test -f $(FLOW_HOME)/Makefile || { echo "pnr: FLOW_HOME has no flow" >&2; exit 1; }
+	mkdir -p $(PNR_DIR)/$*
+	cd $(PNR_DIR)/$* && $(call PNR_FLOW,$*) grt elapsed
 
 # A unit over the cell limit gets the slack of its synthesized netlist from
 # sta.tcl instead of a layout, and the check lists it as a miss.
