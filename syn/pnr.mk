@@ -92,6 +92,10 @@ PNR_TOP_gdb_fft_s.comm7 := gdb_fft_s_comm Delay 128
 # more port bits than their die edge at the default has pin slots (one per
 # two tracks), and gdb_cmd.sweep, of about 120 cells, would get a core of
 # 6 um by 6 um.
+# gdb_sw, 8 macros of 700 um2 beside 5,000 um2 of cells, filled its rows to
+# 30% at the default and its global route used 9% of the tracks, so it gets
+# 50%, a smaller die with fewer power grid cuts for the detailed router to
+# hold.
 PNR_UTILIZATION_gdb_ctrn        := 20
 PNR_UTILIZATION_gdb_bfm.tables  := 25
 PNR_UTILIZATION_gdb_pfb_s.core  := 25
@@ -101,6 +105,7 @@ PNR_UTILIZATION_gdb_cmd.regs    := 25
 PNR_UTILIZATION_gdb_cmd.wr      := 3
 PNR_UTILIZATION_gdb_cmd.exec    := 20
 PNR_UTILIZATION_gdb_cmd.sweep   := 10
+PNR_UTILIZATION_gdb_sw          := 50
 
 # Hold margin in ps for the repair after CTS and global routing, where the
 # routed wires of a piece took back more than the estimate left. In
@@ -134,6 +139,16 @@ PNR_PIN_DISTANCE_gdb_pfb_s.core := 0.4
 # repair of every input flop stopped at the buffer limit with -328 ps.
 PNR_IN_MIN_gdb_bfm.tables := 520
 
+# Pitch in um of the V1 cuts between the M1 and M2 rails where the platform's
+# minimum pitch of 36 nm fills the detailed router's memory
+# (syn/pdn_rail_vias.tcl). Every worker of the router holds the cuts of its
+# own area and a margin around it until its quarter of the die is routed.
+# gdb_sw has 2.0 million such cuts at the default, and its router was killed
+# at 14.9 GB in the first iteration. At 0.54 um, a tenth of the M5 stripe
+# pitch, 95,000 cuts remain at its utilization, and its first iteration
+# peaked at 8.9 GB.
+PNR_RAIL_CUT_PITCH_gdb_sw := 0.54
+
 # Module and parameters of a unit or piece
 pnr_top    = $(or $(firstword $(PNR_TOP_$(1))),$(1))
 pnr_params = $(wordlist 2,$(words $(PNR_TOP_$(1))),$(PNR_TOP_$(1)))
@@ -163,7 +178,9 @@ PNR_FLOW = $(ORFS) WORK_HOME=$(PNR_DIR)/$(1) DESIGN_NAME=$(call pnr_top,$(1)) \
   $(if $(PNR_HOLD_MARGIN_$(1)),HOLD_SLACK_MARGIN=$(PNR_HOLD_MARGIN_$(1))) \
   $(if $(PNR_MACROS_$(1)),MACRO_PLACEMENT_TCL=$(PNR_MACROS_$(1))) \
   $(if $(PNR_PIN_DISTANCE_$(1)),PLACE_PINS_ARGS="-min_distance $(PNR_PIN_DISTANCE_$(1))") \
-  $(if $(PNR_IN_MIN_$(1)),GDB_IN_MIN=$(PNR_IN_MIN_$(1)))
+  $(if $(PNR_IN_MIN_$(1)),GDB_IN_MIN=$(PNR_IN_MIN_$(1))) \
+  $(if $(PNR_RAIL_CUT_PITCH_$(1)),PDN_TCL=$(GDB_ROOT)/syn/pdn_rail_vias.tcl \
+    GDB_RAIL_CUT_PITCH=$(PNR_RAIL_CUT_PITCH_$(1)))
 
 .PHONY: pnr netlist-test netlist-synth netlist-flat netlist-x netlist-single netlist-cells
 
@@ -192,6 +209,13 @@ pnr-synth-%:
 	@awk '$$NF == "cells" || /fakeram|fakeregfile/' \
 	  $(PNR_DIR)/$*/reports/asap7/$*/base/synth_stat.txt
 	@grep '^summary' $(PNR_DIR)/$*/sta.log
+
+# The flow through global routing only, with the wall time and peak memory of
+# each step, to size a layout before its detailed router is started
+pnr-grt-%:
+	@test -f $(FLOW_HOME)/Makefile || { echo "pnr: FLOW_HOME has no flow" >&2; exit 1; }
+	mkdir -p $(PNR_DIR)/$*
+	cd $(PNR_DIR)/$* && $(call PNR_FLOW,$*) grt elapsed
 
 # A unit over the cell limit gets the slack of its synthesized netlist from
 # sta.tcl instead of a layout, and the check lists it as a miss.
