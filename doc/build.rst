@@ -1227,9 +1227,10 @@ following:
 - any frame strobe after the first, and any cycle after the 200 that follow
   the disable
 
-The runs on the netlist of the shipped RTL are given in the following table,
-each with a compile of about 80 s and 5.4 GB and a run of 2.0 GB on the
-loaded machine.
+The runs are given in the following table. The first four used the netlist
+of commit 52aed5a, each with a compile of about 80 s and 5.4 GB and a run of
+2.0 GB on the loaded machine. The last used the netlist of the shipped RTL
+(commit b925360), with a compile of 61 s and 5.4 GB and a run of 2.1 GB.
 
 .. list-table:: X check runs
    :header-rows: 1
@@ -1257,6 +1258,11 @@ loaded machine.
    * - current, X fill
      - 3,655
      - 26 min 21 s
+     - passed, 54,720 control output samples and 4,693 data samples,
+       counter 36 (11 reads) and all 839 feeder samples X
+   * - current, X fill, commit b925360
+     - 3,655
+     - 19 min 57 s
      - passed, 54,720 control output samples and 4,693 data samples,
        counter 36 (11 reads) and all 839 feeder samples X
 
@@ -1312,10 +1318,48 @@ netlist. The check needs ``FLOW_HOME`` and is not part of CI.
 8.5 Netlist runs
 ----------------
 
-The netlist checks ran on the netlist of commit 52aed5a, whose RTL is the
-shipped RTL but for the two upstream beat fixes of gdb_csc and the beat fix of
-gdb_sw that came after it. They were not run again. The following table gives
-each step on the loaded machine.
+The netlist checks were run on the shipped RTL (commit b925360), one step at
+a time on four cores of the loaded machine. Each step is given in the
+following table with its wall time, CPU time and peak memory.
+
+.. list-table:: Netlist runs on commit b925360
+   :header-rows: 1
+
+   * - Target
+     - Result
+     - Wall time, CPU time and peak memory
+   * - netlist-synth
+     - 515,210 cells with 153 macros, 122,084 um2
+     - 14.8 min, 12.2 min, 1.4 GB
+   * - netlist-flat
+     - 79 MB of Verilog
+     - 4.4 min, 3.5 min, 5.0 GB
+   * - netlist-single, Verilator and C++ compile at ``-O0``
+     - model of the converted netlist with the top-level testbench
+     - 9.7 min, 8.7 min, 8.2 GB and 3.9 min, 6.2 min, 2.6 GB
+   * - netlist-x, compile and run
+     - passed (section 8.2)
+     - 1.0 min, 1.0 min, 5.4 GB and 20.0 min, 19.0 min, 2.1 GB
+   * - netlist-single
+     - passed, 38,524 cycles, 52 feeder steps and 13,312 samples
+     - 1.9 min, 1.8 min, 53 MB
+   * - netlist-single with NETLIST_TEST=commit
+     - passed, 48,441 cycles, 52 feeder steps and 13,312 samples
+     - 1.9 min, 1.9 min, 53 MB
+   * - netlist-single with NETLIST_TEST=sched-driver
+     - passed, 100,119 cycles, 264 feeder steps and 67,584 samples
+     - 5.0 min, 5.0 min, 56 MB
+   * - netlist-test, with the netlist and model already built
+     - passed, netlist-x and the three tests above
+     - 29.7 min, 28.7 min, 5.4 GB
+   * - netlist-cells
+     - 77 of 77 cell types equal, 75 combinational and 2 flop types
+     - 4 s, 4 s, 132 MB
+
+The checks had run before on the netlist of commit 52aed5a, whose RTL was
+the shipped RTL of its time but for the two upstream beat fixes of gdb_csc and
+the beat fix of gdb_sw that came after it, and which had no covariance unit.
+The following table gives each step of that run on the loaded machine.
 
 .. list-table:: Netlist runs on commit 52aed5a
    :header-rows: 1
@@ -1352,25 +1396,37 @@ An earlier netlist of 646,046 cells held the corner-turn and analysis
 coefficient RAMs in flops. Verilator could not take the netlist with the cell
 models of the platform, one module instance per cell, which were still
 converting after 40 minutes at 6.7 GB, so the cells are replaced by their
-Liberty functions first (section 8.3). A full run takes about an hour before
-the first test and about 21 minutes more for the three tests.
+Liberty functions first (section 8.3). On commit 52aed5a a full run took
+about an hour before the first test and about 21 minutes more for the three
+tests. On commit b925360 it took 33 minutes up to netlist-x, 21 minutes for
+netlist-x and 9 minutes for the three tests.
 
 A copy of the converted netlist with bit 0 of ``feed_tdata_o`` stuck at 0
-(the one flop that drives it given a constant 0, one changed line) was run
-with make netlist-single through ``NETLIST_TB_BLD`` and ``NETLIST_TB_SRC``.
-The test failed with 6,253 errors over the 38,422 cycles of the passing run,
-the first at feeder step 2, sample 198 (seen (0,0), expected (1,0) from the
-model), and make stopped with an error. Its Verilator build took 11 minutes at
-8.1 GB and the compile 9 minutes. Three faults planted in the converted output
-of make netlist-cells were each reported. Apart from these, the power of the
-netlist tests to find subtler faults rests on the RTL mutants.
+was run with make netlist-single through ``NETLIST_TB_BLD`` and
+``NETLIST_TB_SRC``. The one flop that drives the bit, in the output FIFO of
+gdb_pfb_s, was given a constant 0 in one changed line. On commit b925360 the
+test failed with 6,206 errors over the 38,524 cycles of the passing run, the
+first at feeder step 2, sample 216 (seen (-2,0), expected (-1,0) from the
+model), and make stopped with an error. Its Verilator step took 7.9 minutes at
+8.2 GB, the compile 3.2 minutes and the run 1.5 minutes. On commit 52aed5a
+the same fault had failed the test with 6,253 errors, the first at feeder
+step 2, sample 198, with a Verilator build of 11 minutes at 8.1 GB and a
+compile of 9 minutes.
+
+Three faults planted in the converted output of make netlist-cells were each
+reported on both commits. On commit b925360 they were an OR in place of an
+AND in XOR2x2, an AND in place of an OR in AO21x1 and the data inversion of
+DFFASRHQNx1 removed, which the bench found in 2 of 4, 4 of 8 and 712 of 1,600
+vectors. Apart from these, the power of the netlist tests to find subtler
+faults rests on the RTL mutants.
 
 Every instance of DFFASRHQNx1 in the netlist ties one of its set and reset
-pins, so the simultaneous release that make netlist-cells leaves out (section
-8.4) does not arise. Before the whole tile, the hierarchical netlists of
-gdb_csc and gdb_ctrn were converted on their own with the whole unit
-flattened, and each passed the single test with the other units as RTL
-(``NETLIST_TB_SRC``). They were made on an earlier RTL and not repeated.
+pins (all 16,760 on commit b925360), so the simultaneous release that make
+netlist-cells leaves out (section 8.4) does not arise. Before the whole
+tile, the hierarchical netlists of gdb_csc and gdb_ctrn were converted on
+their own with the whole unit flattened, and each passed the single test with
+the other units as RTL (``NETLIST_TB_SRC``). They were made on an earlier RTL
+and not repeated.
 
 A netlist build (``GDB_NETLIST``) leaves out the probes of the beamformer, the
 enable and the scrubber row, which bind to RTL internals. test-top-casc-disable,
