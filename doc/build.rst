@@ -1350,8 +1350,11 @@ netlist. The check needs ``FLOW_HOME`` and is not part of CI.
 8.5 Netlist runs
 ----------------
 
-The netlist checks were run on the shipped RTL (commit b925360), one step at
-a time on four cores of the loaded machine. Each step is given in the
+The netlist checks were run on commit b925360, one step at a time on four
+cores of the loaded machine. Its RTL differs from the shipped RTL only in
+gdb_covar, whose entry count is now registered and whose split multiplier
+widens its operands before the multiply, and in assertions, and the checks
+were not run again after those edits. Each step is given in the
 following table with its wall time, CPU time and peak memory.
 
 .. list-table:: Netlist runs on commit b925360
