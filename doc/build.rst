@@ -245,7 +245,21 @@ that shared the machine with it.
      - not recorded
      - every target passed but test-plan and coverage, which failed because
        the test plan then lacked the covariance names
-
+   * - b925360
+     - 2
+     - 61.5 minutes (3,687 s)
+     - not recorded
+     - one layout on two other cores, and builds and flows of other jobs on
+       the remaining four, at a load of 9 to 15
+     - passed
+   * - 2be1201
+     - 8
+     - 36.3 minutes (2,178 s)
+     - 8,016 s user and 468 s system
+     - one layout, an eqy run, the netlist X check and two flows up to global
+       routing, at a load of 13 to 22
+     - passed
+@@CI2ROW@@
 The run of ca733a6 was timed with ``/usr/bin/time`` and an empty HOME. Its
 largest process peaked at 5.2 GB. make mutants killed 41 of the 42 rows of
 that tree in 1,705 s, and the waived m38 survived. make formal passed its 16
@@ -254,6 +268,16 @@ lines and 99.5% of the branches of the design, the lowest units being bfm at
 96.7% of lines and csc at 95.7% of branches, and with 114 of 114 cover points
 hit. Commit e6acca1 holds gdb_covar and its unit test but comes before the
 top-level and chain covariance tests.
+
+Every run since b925360 used a clean clone and an empty HOME, the two-core
+runs pinned to cores 0 and 1 with ``taskset -c 0,1`` on the eight-core
+machine, so the jobs beside them ran on the other six cores. The run of
+2be1201 peaked at 5.2 GB in one process, killed 49 of the 51 mutant rows in
+1,460 s with m38 and m49 surviving as waived, passed the 16 proof tasks, and
+reached 99.6% of the lines and 99.5% of the branches with all 140 cover
+points hit. Commit 2be1201 adds the covariance review edits of gdb_covar and
+four top-level covariance tests to b925360, which added about 150 s of CPU
+time.
 
 3.2 CPU time by part
 --------------------
@@ -982,7 +1006,7 @@ bits.
 ------------------------------------
 
 make pnr as a whole was not run. On the shipped RTL, gdb_csc, gdb_pfb_a,
-gdb_mon, gdb_fdly, gdb_ctrn, gdb_covar and 19 pieces have a layout that passes
+gdb_mon, gdb_fdly, gdb_ctrn, gdb_covar and 21 pieces have a layout that passes
 (sections 7.2 and 7.4). gdb_ingress and gdb_fft_a passed on earlier RTL and
 were not laid out again, and gdb_bfm.tables and gdb_pfb_s.core missed (section
 7.4). A layout takes 6 minutes to two hours, at most two ran at once, and
@@ -997,8 +1021,8 @@ and pieces stand as follows:
   the kernel at 14.9 GB in the first detailed routing iteration (80% done,
   4,540 violations) beside the gdb_pfb_a layout and CI. With the settings of
   section 7.5 its first iteration peaked at 8.9 GB.
-- gdb_cmd.cnt, .shadow, .ring, .fetch and .wr, gdb_bfm.dot, gdb_pfb_s.sum_re
-  and .sum_im, and gdb_fft_s.bf4 to .bf8 were not laid out on this RTL.
+- gdb_cmd.shadow, .ring and .fetch, gdb_bfm.dot, gdb_pfb_s.sum_re and
+  .sum_im, and gdb_fft_s.bf4 to .bf8 were not laid out on this RTL.
 
 The reduced gdb_top cannot be laid out whole. Before technology mapping it
 holds 524,155 generic gates (make synth-gdb_top SYNTH_DEFINES=GDB_REDUCED, in
@@ -1045,18 +1069,31 @@ hold across a unit boundary is only as good as that assumption until the
 units are placed together. The fakeram and fakeregfile macros have one timing
 view, which the slow and the fast corner both use.
 
+Two paths cross a unit boundary with more logic behind them than the port
+constraints assume. The beat valid that gdb_covar takes from gdb_csc depends
+through two gates on the tile input ``casc_out_tready_i`` and drives the
+window control and the capture enables of the 768 sample flops of
+gdb_covar_seq, and only the whole-tile synthesis of make synth times it from
+the tile port. Registering the beat at the input of gdb_covar would cut it,
+and was not done. gdb_cmd.sv holds 631 lines of logic, past the split point
+of about 600 lines that the house style sets, and its own logic is in no
+layout.
+
 7.4 Layouts of this release
 ---------------------------
 
 The layouts run on the RTL of this release, with make pnr-<name> at
 ``PNR_CORES=2`` beside other jobs, are listed in the following table. Slacks
-are WC and BC in ps. gdb_covar ran on commit 3abd7b5, whose gdb_covar differs
-from the shipped one only in the form of one assertion. The gdb_cmd pieces
+are WC and BC in ps. gdb_covar ran on commit 546f825, with the shipped RTL
+(its run on commit 3abd7b5, before the covariance review edits, passed with
++488.7 ps of setup and +3.4 ps of hold slack). The other gdb_cmd pieces
 and the second gdb_bfm.tables run ran on commit 1aaa0c2 and gdb_fft_s.bf2 on
 01724ba, with the same RTL files as the shipped commit. The commits of the
 gdb_fft_s.bf3 and gdb_pfb_s.core runs were not recorded, and the RTL files of
 both pieces are the same from commit 01724ba to the shipped commit, where
-gdb_pkg only gained types and constants.
+gdb_pkg only gained types and constants. gdb_cmd.wr and gdb_cmd.cnt ran on
+commit b925360, whose gdb_cmd_wr differs from the shipped one only in one
+added assertion and its counter, which synthesis removes.
 
 .. list-table:: Layouts of this release
    :header-rows: 1
@@ -1067,10 +1104,10 @@ gdb_pkg only gained types and constants.
      - Hold
      - Outcome
    * - gdb_covar
-     - 29,337 and 4 macros
-     - +488.7, +1,356.5
-     - +74.5, +3.4
-     - passed, 69 minutes
+     - 29,107 and 4 macros
+     - +603.0, +1,456.4
+     - +69.4, +4.1
+     - passed, 67 minutes
    * - gdb_cmd.regs
      - 4,422
      - +612.4, +844.9
@@ -1086,6 +1123,16 @@ gdb_pkg only gained types and constants.
      - +427.7, +763.7
      - +25.4, +37.1
      - passed
+   * - gdb_cmd.wr
+     - 7,427
+     - +843.5, +954.3
+     - +92.5, +40.6
+     - passed, 31 minutes
+   * - gdb_cmd.cnt
+     - 36,445
+     - +262.1, +613.7
+     - +69.6, +44.7
+     - passed, 76 minutes
    * - gdb_fft_s.bf2
      - 8,691
      - +1,041.4, +1,617.5
@@ -1116,8 +1163,11 @@ of 60 macros at about 470 ps while the input ports assume 100 ps
 delay of 520 ps (``PNR_IN_MIN_gdb_bfm.tables``), stopped in the detailed
 placement of global routing (DPL-0036). gdb_pfb_s.core, at 25% utilization
 with the flow's own macro placement and a macro halo of 4 um, ended detailed routing with 2,299 violations after 55
-minutes at a peak of 16.8 GB. gdb_sw is given in section 7.5, and the units and
-pieces not run on this RTL are listed in section 7.3.
+minutes at a peak of 16.8 GB. Its second attempt places the macros by
+script (``syn/macros_pfb_s_core.tcl``) and was run up to global routing only,
+with no overflow and +20.0 ps of hold at BC, so it remains to be routed.
+gdb_sw is given in section 7.5, and the units and pieces not run on this RTL
+are listed in section 7.3.
 
 7.5 Detailed router memory
 --------------------------

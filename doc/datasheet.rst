@@ -785,6 +785,11 @@ is packed. The two ingress multipliers read their delay lines at independent
 delays, so a shared macro would need a second read port. The coefficients
 arrive one word per cycle on a table port without backpressure, and a packed
 row on a macro without write masks would need a read-modify-write per word.
+The eight synthesis coefficient RAMs of gdb_pfb_s (256 x 18 bits, on
+macros of 32 bits) are read at one address in the same cycle and written only
+while the datapath is disabled, so one row of 144 bits on three macros would
+hold them. They are not packed, for the same reason as the analysis
+coefficients.
 
 5. Banks and commits
 ====================
