@@ -259,7 +259,13 @@ that shared the machine with it.
      - one layout, an eqy run, the netlist X check and two flows up to global
        routing, at a load of 13 to 22
      - passed
-@@CI2ROW@@
+   * - cd415a5
+     - 2
+     - 67.4 minutes (4,046 s)
+     - 7,577 s user and 486 s system
+     - one layout on two other cores, and for the first minutes a layout and
+       a netlist build of other jobs, at a load of 4 to 10
+     - passed
 The run of ca733a6 was timed with ``/usr/bin/time`` and an empty HOME. Its
 largest process peaked at 5.2 GB. make mutants killed 41 of the 42 rows of
 that tree in 1,705 s, and the waived m38 survived. make formal passed its 16
@@ -277,7 +283,9 @@ machine, so the jobs beside them ran on the other six cores. The run of
 reached 99.6% of the lines and 99.5% of the branches with all 140 cover
 points hit. Commit 2be1201 adds the covariance review edits of gdb_covar and
 four top-level covariance tests to b925360, which added about 150 s of CPU
-time.
+time. Commit cd415a5 runs the same tests and RTL as 2be1201, and its run gave
+the same mutant, proof and coverage figures, with make mutants at 1,321 s.
+The commits after it change only documents and layout scripts.
 
 3.2 CPU time by part
 --------------------
@@ -1607,12 +1615,10 @@ still the largest share, about 13% of test-top-single without coverage.
 
 The requirements aim at half an hour for CI with coverage, proofs and
 mutants, and CI must end well inside 120 minutes on two cores. The two-core
-run of commit e6acca1 took 64.0 minutes with 126 minutes of CPU time, user
-and system together (section 3.1). The shipped tree adds the top-level and
-chain covariance tests and was run on six cores only, so its two-core length
-is an estimate of about 70 minutes. The eight-core run of commit ca733a6
-took 43.1 minutes beside one or two layouts, and no run on eight idle cores
-was made.
+run of commit cd415a5, the shipped tests and RTL, took 67.4 minutes with 134
+minutes of CPU time, user and system together, and the eight-core run of
+commit 2be1201 took 36.3 minutes beside a layout, an eqy run and other flows
+(section 3.1). No run on eight idle cores was made.
 
 With coverage, Verilator puts the registration of every coverage point of the
 three-tile testbench into one slow-path file of 11 MB, which compiles on one
