@@ -37,7 +37,8 @@ make venv && make -j$(nproc) test lint elab formal formal-sva mutants coverage
 
 This runs lint, elaboration, every test, the proofs and their twins, the 51
 mutants and coverage, and `bash .ci/run` runs it from a clean clone. make
-synth, pnr, netlist-test and formal-eqy run outside CI (build and run, sections 5 to 8).
+synth, pnr, netlist-test and formal-eqy run outside CI (Goderich-DBF build
+and run, sections 5 to 8).
 
 ## Features
 
@@ -56,7 +57,8 @@ RTL, model and testbench: four elements, K = 64, M = 32, 512 feeder bins and
 four taps per branch (datasheet, section 8). Nine units are laid out whole,
 and gdb_bfm, gdb_pfb_s, gdb_cmd and gdb_fft_s in 2, 4, 10 and 18 pieces. The
 table gives the cells after `make pnr-synth-<name>` and the outcome of `make
-pnr-<name>` with the worst slack of both corners in ps (build and run, section 7).
+pnr-<name>` with the worst slack of both corners in ps (Goderich-DBF build
+and run, section 7).
 
 | Unit | Cells | Macros | Layout | Layout outcome | Setup | Hold | Commit |
 |---|---|---|---|---|---|---|---|
