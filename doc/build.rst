@@ -1014,7 +1014,7 @@ bits.
 ------------------------------------
 
 make pnr as a whole was not run. On the shipped RTL, gdb_csc, gdb_pfb_a,
-gdb_mon, gdb_fdly, gdb_ctrn, gdb_covar and 21 pieces have a layout that passes
+gdb_mon, gdb_fdly, gdb_ctrn, gdb_covar and 22 pieces have a layout that passes
 (sections 7.2 and 7.4). gdb_ingress and gdb_fft_a passed on earlier RTL and
 were not laid out again, and gdb_bfm.tables and gdb_pfb_s.core missed (section
 7.4). A layout takes 6 minutes to two hours, at most two ran at once, and
@@ -1029,8 +1029,8 @@ and pieces stand as follows:
   the kernel at 14.9 GB in the first detailed routing iteration (80% done,
   4,540 violations) beside the gdb_pfb_a layout and CI. With the settings of
   section 7.5 its first iteration peaked at 8.9 GB.
-- gdb_cmd.shadow, .ring and .fetch, gdb_bfm.dot, gdb_pfb_s.sum_re and
-  .sum_im, and gdb_fft_s.bf4 to .bf8 were not laid out on this RTL.
+- gdb_cmd.ring and .fetch, gdb_bfm.dot, gdb_pfb_s.sum_re and .sum_im, and
+  gdb_fft_s.bf4 to .bf8 were not laid out on this RTL.
 
 The reduced gdb_top cannot be laid out whole. Before technology mapping it
 holds 524,155 generic gates (make synth-gdb_top SYNTH_DEFINES=GDB_REDUCED, in
@@ -1101,7 +1101,8 @@ gdb_fft_s.bf3 and gdb_pfb_s.core runs were not recorded, and the RTL files of
 both pieces are the same from commit 01724ba to the shipped commit, where
 gdb_pkg only gained types and constants. gdb_cmd.wr and gdb_cmd.cnt ran on
 commit b925360, whose gdb_cmd_wr differs from the shipped one only in one
-added assertion and its counter, which synthesis removes.
+added assertion and its counter, which synthesis removes. gdb_cmd.shadow
+ran on commit 546f825, with the shipped RTL.
 
 .. list-table:: Layouts of this release
    :header-rows: 1
@@ -1141,6 +1142,11 @@ added assertion and its counter, which synthesis removes.
      - +262.1, +613.7
      - +69.6, +44.7
      - passed, 76 minutes
+   * - gdb_cmd.shadow
+     - 7,522 and 4 macros
+     - +195.8, +625.3
+     - +14.8, +37.2
+     - passed, 21 minutes
    * - gdb_fft_s.bf2
      - 8,691
      - +1,041.4, +1,617.5

@@ -74,7 +74,7 @@ and run, section 7).
 | gdb_sw | 38,554 | 8 | whole | not routed, first detailed routing iteration at 8.9 GB with the settings of build and run, section 7.5 | none | none | 8f6016b |
 | gdb_fft_s | 86,475 | 2 | 18 pieces | 13 passed, bf4 to bf8 not run | +858.7 (in) | +9.6 (comm7) | several |
 | gdb_pfb_s | 45,514 | 19 | 4 pieces | rot passed, core missed once, its second attempt prepared and not run, sum_re and sum_im not run | +1,403.5 (rot) | +33.1 (rot) | several |
-| gdb_cmd | 79,342 | 4 | 10 pieces | regs, exec, scrub, sweep, sched, wr and cnt passed, shadow, ring and fetch not run | +262.1 (cnt) | +25.4 (scrub) | several |
+| gdb_cmd | 79,342 | 4 | 10 pieces | regs, exec, scrub, sweep, sched, wr, cnt and shadow passed, ring and fetch not run | +195.8 (shadow) | +14.8 (shadow) | several |
 
 ## Measured results
 
@@ -118,7 +118,7 @@ Goderich-DBF document and section that give its detail.
 | Beamformer sum saturation | limitation | No stimulus can saturate the beamformer sum, so the assertion SumNeverSaturates stands in for its cover point and counter 21 reads zero by construction. | datasheet, section 3.4, and test plan, section 4.3 |
 | Coverage per unit | weakness | make coverage counts lines and branches once per source location against 90% in every unit, the branch figures of its lcov file are not those of its report, and the coverage registration of the three-tile build fills one 11 MB slow-path file, which compiles on one core. | build and run, sections 1.1 and 11 |
 | CI length | weakness | The eight-core run took 36.3 minutes beside other jobs, over the half hour the requirements aim at, and the two-core run 67.4 minutes. test-top-hitless alone takes about 1,000 s of CPU time, and a two-thread build gave no gain on the loaded machine. | build and run, sections 3.1 and 11 |
-| make pnr | missed target | gdb_bfm.tables missed twice and gdb_pfb_s.core once, gdb_sw has not been routed, and gdb_ingress, gdb_fft_a, gdb_bfm.dot, gdb_pfb_s.sum_re and .sum_im, gdb_fft_s.bf4 to .bf8 and gdb_cmd.shadow, .ring and .fetch have no layout on the shipped RTL. make pnr as a whole was not run. | build and run, sections 7.3 to 7.5 |
+| make pnr | missed target | gdb_bfm.tables missed twice and gdb_pfb_s.core once, gdb_sw has not been routed, and gdb_ingress, gdb_fft_a, gdb_bfm.dot, gdb_pfb_s.sum_re and .sum_im, gdb_fft_s.bf4 to .bf8 and gdb_cmd.ring and .fetch have no layout on the shipped RTL. make pnr as a whole was not run. | build and run, sections 7.3 to 7.5 |
 | Layout by sub-module | limitation | gdb_cmd (78,040 cells), gdb_pfb_s, gdb_bfm and gdb_fft_s are laid out by sub-module, so their own logic, gdb_cmd_cal and most of gdb_cmd_axi are in no layout and a path across pieces is timed only by whole-unit synthesis. The reduced gdb_top, 515,210 cells with about a hundred real multipliers, is laid out unit by unit. | build and run, sections 7.1 and 7.3 |
 | Unit boundary hold | weakness | The 150 ps minimum input delay of a unit assumes a clock tree of about 100 ps behind the partner flop, so hold across units is open until they are placed together, and the fakeram and fakeregfile macros have one timing view for both corners. | build and run, section 7.3 |
 | Netlist checks | limitation | The reduced netlist runs three tests, with its cells replaced by their Liberty functions, on commit b925360, before the last gdb_covar edits. A netlist build leaves out the RTL probes, so the disable, scrubber race, edge and cycle tests cannot run on it, and make netlist-x loads only the analysis coefficients and runs no cascade, commit, adoption or ECC injection. | build and run, sections 8.2, 8.3 and 8.5 |
