@@ -252,14 +252,14 @@ that shared the machine with it.
      - one layout on two other cores, and builds and flows of other jobs on
        the remaining four, at a load of 9 to 15
      - passed
-   * - 2be1201
+   * - 2b9def3
      - 8
      - 36.3 minutes (2,178 s)
      - 8,016 s user and 468 s system
      - one layout, an eqy run, the netlist X check and two flows up to global
        routing, at a load of 13 to 22
      - passed
-   * - cd415a5
+   * - f2a0161
      - 2
      - 67.4 minutes (4,046 s)
      - 7,577 s user and 486 s system
@@ -278,12 +278,12 @@ top-level and chain covariance tests.
 Every run since b925360 used a clean clone and an empty HOME, the two-core
 runs pinned to cores 0 and 1 with ``taskset -c 0,1`` on the eight-core
 machine, so the jobs beside them ran on the other six cores. The run of
-2be1201 peaked at 5.2 GB in one process, killed 49 of the 51 mutant rows in
+2b9def3 peaked at 5.2 GB in one process, killed 49 of the 51 mutant rows in
 1,460 s with m38 and m49 surviving as waived, passed the 16 proof tasks, and
 reached 99.6% of the lines and 99.5% of the branches with all 140 cover
-points hit. Commit 2be1201 adds the covariance review edits of gdb_covar and
+points hit. Commit 2b9def3 adds the covariance review edits of gdb_covar and
 four top-level covariance tests to b925360, which added about 150 s of CPU
-time. Commit cd415a5 runs the same tests and RTL as 2be1201, and its run gave
+time. Commit f2a0161 runs the same tests and RTL as 2b9def3, and its run gave
 the same mutant, proof and coverage figures, with make mutants at 1,321 s.
 The commits after it change only documents and layout scripts.
 
@@ -1621,9 +1621,9 @@ still the largest share, about 13% of test-top-single without coverage.
 
 The requirements aim at half an hour for CI with coverage, proofs and
 mutants, and CI must end well inside 120 minutes on two cores. The two-core
-run of commit cd415a5, the shipped tests and RTL, took 67.4 minutes with 134
+run of commit f2a0161, the shipped tests and RTL, took 67.4 minutes with 134
 minutes of CPU time, user and system together, and the eight-core run of
-commit 2be1201 took 36.3 minutes beside a layout, an eqy run and other flows
+commit 2b9def3 took 36.3 minutes beside a layout, an eqy run and other flows
 (section 3.1). No run on eight idle cores was made.
 
 With coverage, Verilator puts the registration of every coverage point of the

@@ -91,15 +91,15 @@ Slack is the worst setup slack at 3.125 ns at the slow corner before placement.
 | Full-bank wload of 2,304 slots, and a full remap with a commit, at 200 cycles of memory latency | within one frame (327,680 cycles) | 37,281 and 98,045 cycles | `test-cmd` | 322ea3d |
 | Scrubber sweep of both banks at its highest rate beside the beamformer | within one frame | 14,939 cycles | `test-scrub` | 322ea3d |
 | Hitless commit over 64 frames at full load, 63 commits | every commit sample-exact, no sample dropped | 18,881,280 switch beats and 16,783,360 feeder samples as modelled, no drop | `test-top-hitless` | cbee331 |
-| Interferer suppression by nulling weights from the chip's element covariance, one tile, interferer 30 dB above the wanted signal, on three geometries | the suppression the same weights give in the double-precision model, within 0.25 dB | -43.32 against -43.30 dB, -46.61 against -46.66 dB, and -36.71 against -36.68 dB and -36.07 against -36.07 dB with two interferers | `test-top-null`, `-null-seed2`, `-null-two` | 2be1201 |
-| Covariance blocks against the C model (unit, top level, three tiles) | bit for bit | every byte and burst equal | `test-covar`, `test-top-cov*`, `test-top-chain-cov` | 2be1201 |
-| CI on a clean clone with an empty HOME, eight cores, beside one layout, an eqy run, the netlist X check and two flows up to global routing (load 13 to 22) | about 30 minutes, passed | passed in 36.3 minutes, 141 minutes of CPU time | `bash .ci/run` | 2be1201 |
-| CI on a clean clone with an empty HOME, two cores (`taskset -c 0,1`), beside one layout on two other cores (load 4 to 10) | well inside 120 minutes, passed | passed in 67.4 minutes, 134 minutes of CPU time | `bash .ci/run` | cd415a5 |
-| Mutants killed | all, at most two waived | 49 of 51, m38 and m49 waived as equivalent | `make mutants` | 2be1201 |
+| Interferer suppression by nulling weights from the chip's element covariance, one tile, interferer 30 dB above the wanted signal, on three geometries | the suppression the same weights give in the double-precision model, within 0.25 dB | -43.32 against -43.30 dB, -46.61 against -46.66 dB, and -36.71 against -36.68 dB and -36.07 against -36.07 dB with two interferers | `test-top-null`, `-null-seed2`, `-null-two` | 2b9def3 |
+| Covariance blocks against the C model (unit, top level, three tiles) | bit for bit | every byte and burst equal | `test-covar`, `test-top-cov*`, `test-top-chain-cov` | 2b9def3 |
+| CI on a clean clone with an empty HOME, eight cores, beside one layout, an eqy run, the netlist X check and two flows up to global routing (load 13 to 22) | about 30 minutes, passed | passed in 36.3 minutes, 141 minutes of CPU time | `bash .ci/run` | 2b9def3 |
+| CI on a clean clone with an empty HOME, two cores (`taskset -c 0,1`), beside one layout on two other cores (load 4 to 10) | well inside 120 minutes, passed | passed in 67.4 minutes, 134 minutes of CPU time | `bash .ci/run` | f2a0161 |
+| Mutants killed | all, at most two waived | 49 of 51, m38 and m49 waived as equivalent | `make mutants` | 2b9def3 |
 | Waived mutants proved equal to the original | proved | m38 (547 partitions) and m49 (968 partitions) | `make formal-eqy` | 2c023db |
-| SymbiYosys proofs | proved | 16 of 16 tasks | `make formal` | 2be1201 |
-| Line and branch coverage of `rtl/` per unit | 90% and 90% | design 99.6% and 99.5%, lowest bfm 96.7% of lines and csc 95.7% of branches | `make coverage` | 2be1201 |
-| Test-plan cover points hit | all | 140 of 140 | `make coverage` | 2be1201 |
+| SymbiYosys proofs | proved | 16 of 16 tasks | `make formal` | 2b9def3 |
+| Line and branch coverage of `rtl/` per unit | 90% and 90% | design 99.6% and 99.5%, lowest bfm 96.7% of lines and csc 95.7% of branches | `make coverage` | 2b9def3 |
+| Test-plan cover points hit | all | 140 of 140 | `make coverage` | 2b9def3 |
 | Slack of the whole gdb_top, as synthesized | 0 ps or more | +1,146 ps, 1,369,032 cells (+1,032 ps after the pre-placement repair) | `make synth` | e6acca1 |
 | Slack of gdb_bfm, gdb_csc, gdb_fdly, gdb_mon and gdb_sw, full size, as synthesized | 0 ps or more | +396, +777, +926, +880 and +1,597 ps | `make synth-<unit>` | a00daaf |
 | Slack of gdb_cmd, full size | 0 ps or more | +246 ps as synthesized, +163 ps after the pre-placement repair | `make synth-gdb_cmd` | 753c3a9 |
