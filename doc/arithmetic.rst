@@ -85,7 +85,7 @@ A lane carries I in TDATA[13:0] and Q in TDATA[29:16]. Bits [15:14] and
 
 A sample of an enabled lane whose I or Q equals -8,192 or 8,191 adds one to the
 element's clip counter. This is counted on the input sample, before delay and
-gain.
+gain, and only for the samples of a running acquisition, from its sample 0.
 
 3.2 Delay
 ---------

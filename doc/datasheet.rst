@@ -189,8 +189,11 @@ whose sample finds the FIFO full in that cycle, one each. A lane whose FIFO
 overflows in a later cycle, before the ingress has acquired again, is not
 counted.
 
-A lane enabled in LANE_ENABLE while an acquisition runs joins the alignment
-only when the ingress acquires again.
+A strobe error or an overflow makes the ingress acquire again cleanly, as
+after an enable. Counter 17 counts one per such event, whatever the number of
+lanes. A lane enabled in LANE_ENABLE while an acquisition runs joins the
+alignment only when the ingress acquires again, and until then it supplies
+samples of undefined alignment.
 
 3.2 Analysis bank
 -----------------
@@ -273,7 +276,9 @@ testbench can predict every beat.
        of that upstream step are discarded without further counts.
    * - Upstream overflow
      - A beat that finds the upstream FIFO full counts a skew overflow, and
-       the rest of its step is discarded.
+       the rest of its step is discarded. The FIFO is full for a beat when it
+       holds 80 beats (32 reduced) at the start of the cycle, also if its
+       head leaves in that cycle.
    * - Pairing
      - A local beat pairs with the upstream beat of the same frame, step and
        beat number. Older upstream beats are discarded silently, and so is an
@@ -306,14 +311,15 @@ testbench can predict every beat.
        when its upstream leads.
    * - Degraded flag
      - Set on a local-only beat of every tile but the head, on every filler
-       beat (on the head too) and copied from the upstream beat of a pair. The tail counts every output step that
-       holds a degraded beat once.
+       beat (on the head too) and copied from the upstream beat of a pair. The
+       tail counts every output step that holds a degraded beat once in
+       counter 33, which counts on the tail only.
    * - Local FIFO full
      - A step whose beat 0 finds the local FIFO full is dropped whole and
        counted. If a later beat of an admitted step is lost, the step is
-       counted as dropped and completed with filler beats (zero data, zero map
-       fields, degraded, the step's tag), so every output step carries 1,152
-       beats.
+       counted as dropped, and every beat from the lost one to the end of the
+       step is a filler beat (zero data, zero map fields, degraded, the
+       step's tag), so every output step carries 1,152 beats.
    * - Bank mismatch
      - Counted at most once per output step.
    * - Calibration set mismatch
@@ -331,7 +337,8 @@ The rules act on the local beat at the head of the local FIFO. In every cycle
 in which a beat of the expected sequence is there and the output can advance,
 gdb_csc takes one decision on it from the upstream FIFO head of the same
 cycle, as the following table gives. The first row that applies is taken. On
-the head tile every beat leaves alone at its first decision.
+the head tile every beat leaves alone at its first decision, and counter 31
+counts none of them.
 
 .. list-table:: Decision on the local head beat
    :header-rows: 1
@@ -929,7 +936,8 @@ after they were last cleared, one word of a cycle in a fixed order, while the
 counters count every word.
 
 Where a map word and a weight word are uncorrectable in one cycle, only the map
-word is logged. The WGT_DED and MAP_DED interrupts are raised from the counter
+word is logged. The weight words of beat ``i`` and the map word of beat
+``i + 2`` are read in one cycle, so this is the pair it applies to. The WGT_DED and MAP_DED interrupts are raised from the counter
 increments, so both are raised.
 
 8. Layout configuration
@@ -981,12 +989,27 @@ The two configurations are compared below.
    * - Cascade skew, skew FIFO
      - 64, 80 beats
      - 16, 32 beats
+   * - Cascade wait limit and local FIFO expiry (skew FIFO depth less one)
+     - 79
+     - 31
+   * - Upstream-absent window (twice the idle gap of a step)
+     - 256 cycles
+     - 64 cycles
    * - Cascade offset bound
      - 320 cycles
      - 80 cycles
    * - Feeder FIFO
      - 512 samples
      - 128 samples
+   * - pfb load, user and feeder side
+     - 3,072 and 24,576 words
+     - 256 and 2,048 words
+   * - FFT_A_SCALE, FFT_S_SCALE and LANE_ENABLE, one bit per stage or lane
+     - [7:0], [10:0] and [15:0]
+     - [5:0] (reset 3F), [8:0] (reset 007) and [3:0] (reset F)
+   * - Sweep after reset, until READY
+     - about 2,100 cycles
+     - about 520 cycles
    * - Cascade TUSER
      - 40 bits
      - 38 bits (9-bit beat number)

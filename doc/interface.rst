@@ -42,6 +42,14 @@ transfer. The clock, reset and interrupt ports are listed below.
      - 1
      - level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``
 
+The partners of the control port and the memory port must be reset with
+``rst_ni``, or the tile must be reset alone only while no transaction is
+outstanding on either port. AXI4 gives one reset per interface, so a read
+beat or write response still owed from before the reset is outside the
+protocol. A tile that takes such read beats after its reset loads them into
+its idle fetch buffer and its command ring hangs, and a stale write response
+is taken as the answer to a later write.
+
 1.2 Element streams
 -------------------
 
@@ -103,7 +111,7 @@ cascade ports are listed below.
      - upstream partial sums
    * - ``casc_in_tuser_i``
      - in
-     - 39
+     - 40 (38 reduced)
      - upstream tag
    * - ``casc_in_tlast_i``
      - in
@@ -124,7 +132,7 @@ cascade ports are listed below.
      - partial sums
    * - ``casc_out_tuser_o``
      - out
-     - 39
+     - 40 (38 reduced)
      - tag
    * - ``casc_out_tlast_o``
      - out
@@ -170,7 +178,9 @@ the beat that leaves in the first disabled cycle is dropped by the switch.
 1.4 Feeder output
 -----------------
 
-The feeder output is driven only on the tail. It carries 1,024 samples per
+The feeder output is driven only on the tail. A sample held on the feeder
+port when a chain command takes the tail role away stays there until the sink
+takes it, as AXI4-Stream requires. The port carries 1,024 samples per
 step through a 512-entry FIFO. A sample that finds the FIFO full is dropped and
 counted, and the datapath never stalls. The feeder port is listed below.
 
@@ -208,8 +218,10 @@ counted, and the datapath never stalls. The feeder port is listed below.
 
 The control port is AXI4-Lite with 12-bit byte addresses and 32-bit data.
 Every register is 32 bits wide and aligned. Write strobes are honoured per
-byte. An access to an address outside the map, or a write to a read-only
-register, returns SLVERR and changes nothing. Reads return data the cycle
+byte, apart from a write to CAL_ADOPT or to an error log that is cleared by
+any write, which acts whatever its strobes. CAL_ADOPT takes NEXT as 0 when
+WSTRB[0] is clear. An access to an address outside the map, or a write to a
+read-only register, returns SLVERR and changes nothing. Reads return data the cycle
 after the address is accepted. A register access never waits on the command
 ring. The control port signals are listed below.
 
@@ -559,7 +571,10 @@ bits clear where a one is written.
 ----------------------
 
 ENABLE is a request. ENABLED follows it once no command accepted under the
-disabled rules is still executing, and clears at once when ENABLE is cleared.
+disabled rules is still executing. It clears in the cycle in which the write
+response of the CTRL write that clears ENABLE is first shown, two cycles after
+the later of that write's address and data handshakes, and the enable of
+every unit clears with it.
 While ENABLED is set the ingress waits for the next frame strobe on every
 enabled lane, then runs, and ACQUIRED shows that it runs. READY is set when
 the reset-time sweep of the weight and map banks has finished. No descriptor
@@ -590,7 +605,8 @@ ECC_INJECT arms one fault per kind. The next code word written of each kind
 whose bit (20 weights, 21 maps, 22 shadow) is set gets bit A flipped when
 FLIP_A is set and bit B flipped when FLIP_B is set, and then that kind bit
 clears. Bit numbers and flip bits stay as written. A bit number beyond the
-code word flips nothing, and the sweep after reset is never flipped.
+code word flips nothing. Only wload and map writes take an injection, never
+the sweep after reset or a scrubber write-back.
 
 2.2 Interrupts
 --------------
@@ -792,8 +808,9 @@ An uncorrectable word is counted in counter 45, written to SCRUB_ERR_LOG and
 raises SCRUB_DED at every visit, and it is never rewritten. A row visited again
 after a dropped write-back does not report its uncorrectable words a second
 time. Where several uncorrectable words are found in one cycle, SCRUB_ERR_LOG
-takes the first in the order map words, weight words of pipe 0 and pipe 1 by
-element, shadow word.
+takes the first in the order map words of pipe 0 and pipe 1, weight words of
+pipe 0 and pipe 1 by element, shadow word. Where both map words of a row are
+uncorrectable, the log therefore takes pipe 0's.
 
 2.5 Calibration adoption
 ------------------------
@@ -865,7 +882,9 @@ RING_CONS while RING_CONS differs from RING_PROD, executes it, writes its
 status word back, advances RING_CONS (wrapping from RING_SIZE - 1 to 0) and
 sets CMD_DONE. Commands execute one at a time in ring order. A descriptor
 whose fetch returns a bus error gets status RING_ERROR written back where
-possible, and the ring moves on.
+possible, and the ring moves on. A status write-back that fails raises
+RING_ERROR instead of CMD_DONE or CMD_ERROR, and RING_CONS still moves past
+the descriptor.
 
 3.2 Descriptor
 --------------
@@ -1055,13 +1074,17 @@ pfb load is accepted only while the datapath is disabled. It reads 3,072
 [17:0]. Bits [31:18] are ignored.
 
 wload reads 64 bytes per slot, 16 words of ``{Q[15:0], I[15:0]}`` for elements
-0 to 15, encodes each with the weight code and writes the named bank. A range
+0 to 15, encodes each with the weight code and writes the named bank. A
+slot's 16 words are written in element order, one a cycle, once the slot's
+last table beat has arrived. A range
 that runs past slot 2,303 (first slot plus slot count above 2,304) is
 BAD_FIELD. A bus
 error stops the load, reports BUS_ERROR with the slots written, and marks the
 bank invalid in BANK_VALID. The bank becomes valid again when a later wload to
 it succeeds over a range that covers every slot from the first slot of the
-failed load to the end of its range.
+failed load to the end of its range. After several failed wloads of one bank,
+that range runs from the lowest first slot of the failed loads to the highest
+end of their ranges.
 
 map writes the slot's map word and keeps the feeder bin assignment of each
 bank one to one. Slots 2,048 to 2,303 are monitor slots. Their bin and gain
