@@ -97,28 +97,28 @@ module gdb_tb_sva
   // ---------------------------------------------------------------------------
   // Reset as the logic sees it
   // ---------------------------------------------------------------------------
-  // The synchronizer releases the logic on the second edge after rst_ni rises,
-  // so the outputs sampled at the first two edges must still be idle.
-  logic rst_seen_q, rst_done_q;
+  // The synchronizer samples rst_ni on both edges, so the logic enters and
+  // leaves reset at the second rising edge after rst_ni changes. Until it
+  // enters, its ports run and complete transfers as usual.
+  logic rst_sample_q, tile_rst_n_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rst_seen_q <= 1'b0;
-      rst_done_q <= 1'b0;
-    end else begin
-      rst_seen_q <= 1'b1;
-      rst_done_q <= rst_seen_q;
-    end
+  always_ff @(posedge clk_i) begin
+    rst_sample_q <= rst_ni;
+    tile_rst_n_q <= rst_sample_q;
   end
 
-  // Checks start one edge after the first clock edge that finds rst_ni low.
-  // A flop reset through a synchronizer that powered up low sees no reset
-  // edge, so it keeps its power-up value until that clock edge.
+  // Checks start once two edges in a row have sampled rst_ni low. The
+  // synchronizer powers up at random and holds a known reset only from then.
+  bit rst_low_q = 1'b0;
   bit reset_applied = 1'b0;
-  always @(posedge clk_i) if (!rst_ni) reset_applied <= 1'b1;
+
+  always @(posedge clk_i) begin
+    rst_low_q <= !rst_ni;
+    if (!rst_ni && rst_low_q) reset_applied <= 1'b1;
+  end
 
   logic in_reset;
-  assign in_reset = reset_applied && (!rst_ni || !rst_seen_q || !rst_done_q);
+  assign in_reset = reset_applied && !tile_rst_n_q;
 
   logic any_out_handshake;
   assign any_out_handshake = (|elem_tready_o) || casc_in_tready_o || casc_out_tvalid_o ||
@@ -156,36 +156,43 @@ module gdb_tb_sva
   // ---------------------------------------------------------------------------
   // Payload held until accepted
   // ---------------------------------------------------------------------------
-  `define GDB_TB_HOLD(Name, valid, ready, payload) \
-  Name : assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_applied) \
+  // Inputs are driven by testbench models that reset with rst_ni, and
+  // outputs hold until the logic itself enters reset
+  `define GDB_TB_HOLD(Name, valid, ready, payload, rst_n) \
+  Name : assert property (@(posedge clk_i) disable iff (!(rst_n) || !reset_applied) \
       (valid) && !(ready) |=> (valid) && $stable(payload)) \
   else begin \
     report($sformatf(`"Name: payload changed or valid dropped before acceptance`")); \
   end
 
-  `GDB_TB_HOLD(HoldAxilAw, s_axil_awvalid_i, s_axil_awready_o, s_axil_awaddr_i)
-  `GDB_TB_HOLD(HoldAxilW, s_axil_wvalid_i, s_axil_wready_o, {s_axil_wdata_i, s_axil_wstrb_i})
-  `GDB_TB_HOLD(HoldAxilB, s_axil_bvalid_o, s_axil_bready_i, s_axil_bresp_o)
-  `GDB_TB_HOLD(HoldAxilAr, s_axil_arvalid_i, s_axil_arready_o, s_axil_araddr_i)
-  `GDB_TB_HOLD(HoldAxilR, s_axil_rvalid_o, s_axil_rready_i, {s_axil_rdata_o, s_axil_rresp_o})
+  `GDB_TB_HOLD(HoldAxilAw, s_axil_awvalid_i, s_axil_awready_o, s_axil_awaddr_i, rst_ni)
+  `GDB_TB_HOLD(HoldAxilW, s_axil_wvalid_i, s_axil_wready_o, {s_axil_wdata_i, s_axil_wstrb_i},
+               rst_ni)
+  `GDB_TB_HOLD(HoldAxilB, s_axil_bvalid_o, s_axil_bready_i, s_axil_bresp_o, tile_rst_n_q)
+  `GDB_TB_HOLD(HoldAxilAr, s_axil_arvalid_i, s_axil_arready_o, s_axil_araddr_i, rst_ni)
+  `GDB_TB_HOLD(HoldAxilR, s_axil_rvalid_o, s_axil_rready_i, {s_axil_rdata_o, s_axil_rresp_o},
+               tile_rst_n_q)
   `GDB_TB_HOLD(HoldAxiAw, m_axi_awvalid_o, m_axi_awready_i, {
-               m_axi_awid_o, m_axi_awaddr_o, m_axi_awlen_o, m_axi_awsize_o, m_axi_awburst_o})
+               m_axi_awid_o, m_axi_awaddr_o, m_axi_awlen_o, m_axi_awsize_o, m_axi_awburst_o},
+               tile_rst_n_q)
   `GDB_TB_HOLD(HoldAxiW, m_axi_wvalid_o, m_axi_wready_i, {m_axi_wdata_o, m_axi_wstrb_o,
-                                                          m_axi_wlast_o})
-  `GDB_TB_HOLD(HoldAxiB, m_axi_bvalid_i, m_axi_bready_o, {m_axi_bid_i, m_axi_bresp_i})
+                                                          m_axi_wlast_o}, tile_rst_n_q)
+  `GDB_TB_HOLD(HoldAxiB, m_axi_bvalid_i, m_axi_bready_o, {m_axi_bid_i, m_axi_bresp_i}, rst_ni)
   `GDB_TB_HOLD(HoldAxiAr, m_axi_arvalid_o, m_axi_arready_i, {
-               m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o, m_axi_arsize_o, m_axi_arburst_o})
+               m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o, m_axi_arsize_o, m_axi_arburst_o},
+               tile_rst_n_q)
   `GDB_TB_HOLD(HoldAxiR, m_axi_rvalid_i, m_axi_rready_o, {m_axi_rid_i, m_axi_rdata_i,
-                                                          m_axi_rresp_i, m_axi_rlast_i})
+                                                          m_axi_rresp_i, m_axi_rlast_i}, rst_ni)
   `GDB_TB_HOLD(HoldCascIn, casc_in_tvalid_i, casc_in_tready_o, {casc_in_tdata_i, casc_in_tuser_i,
-                                                                casc_in_tlast_i})
+                                                                casc_in_tlast_i}, rst_ni)
   `GDB_TB_HOLD(HoldCascOut, casc_out_tvalid_o, casc_out_tready_i, {
-               casc_out_tdata_o, casc_out_tuser_o, casc_out_tlast_o})
-  `GDB_TB_HOLD(HoldFeed, feed_tvalid_o, feed_tready_i, {feed_tdata_o, feed_tuser_o, feed_tlast_o})
+               casc_out_tdata_o, casc_out_tuser_o, casc_out_tlast_o}, tile_rst_n_q)
+  `GDB_TB_HOLD(HoldFeed, feed_tvalid_o, feed_tready_i, {feed_tdata_o, feed_tuser_o, feed_tlast_o},
+               tile_rst_n_q)
 
   for (genvar e = 0; e < NumElem; e++) begin : g_elem_hold
     `GDB_TB_HOLD(HoldElem, elem_tvalid_i[e], elem_tready_o[e], {
-                 elem_tdata_i[ElemTdataW*e+:ElemTdataW], elem_tuser_i[e]})
+                 elem_tdata_i[ElemTdataW*e+:ElemTdataW], elem_tuser_i[e]}, rst_ni)
   end
 
   `undef GDB_TB_HOLD
@@ -202,8 +209,8 @@ module gdb_tb_sva
 
   // A beat held across the disable ends its step, also when the enable is
   // set again before it is taken
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge tile_rst_n_q) begin
+    if (!tile_rst_n_q) begin
       casc_in_count_q  <= '0;
       casc_out_count_q <= '0;
       casc_out_held_q  <= 1'b0;
@@ -225,7 +232,7 @@ module gdb_tb_sva
   // An upstream tile disabled in mid-step cuts its step short, so a beat 0
   // may come before the last beat (interface section 1.3)
   CascInOrder :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_applied)
+  assert property (@(posedge clk_i) disable iff (!tile_rst_n_q || !reset_applied)
       casc_in_tvalid_i && casc_in_tready_o |->
       (casc_in_tag.beat == casc_in_count_q || casc_in_tag.beat == '0) &&
       casc_in_tlast_i == (casc_in_tag.beat == BeatW'(NumBeats - 1)))
@@ -239,7 +246,7 @@ module gdb_tb_sva
   end
 
   CascOutOrder :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_applied)
+  assert property (@(posedge clk_i) disable iff (!tile_rst_n_q || !reset_applied)
       casc_out_tvalid_o && casc_out_tready_i |->
       casc_out_tag.beat == casc_out_count_q &&
       casc_out_tlast_o == (casc_out_count_q == BeatW'(NumBeats - 1)))
@@ -260,8 +267,8 @@ module gdb_tb_sva
 
   // A disable ends the step without TLAST once the held sample is taken, also
   // when the enable is set again before it is taken
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge tile_rst_n_q) begin
+    if (!tile_rst_n_q) begin
       feed_count_q <= '0;
       feed_held_q  <= 1'b0;
     end else if (feed_tvalid_o && feed_tready_i) begin
@@ -274,7 +281,7 @@ module gdb_tb_sva
   end
 
   FeedLast :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_applied)
+  assert property (@(posedge clk_i) disable iff (!tile_rst_n_q || !reset_applied)
       feed_tvalid_o && feed_tready_i |-> feed_tlast_o == (feed_count_q == '1))
   else begin
     report($sformatf("feeder TLAST %0b on sample %0d of a step", feed_tlast_o, feed_count_q));
@@ -288,8 +295,8 @@ module gdb_tb_sva
   logic [ BinW-2:0] sw_count_q;
   logic [StepW-1:0] sw_step_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge tile_rst_n_q) begin
+    if (!tile_rst_n_q) begin
       bfm_count_q <= '0;
       csc_count_q <= '0;
       sw_count_q  <= '0;
@@ -320,7 +327,7 @@ module gdb_tb_sva
   end
 
   BfmOrder :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_applied)
+  assert property (@(posedge clk_i) disable iff (!tile_rst_n_q || !reset_applied)
       bfm_valid_i |-> bfm_beat_i.tag.beat == bfm_count_q &&
       (bfm_count_q == '0 || bfm_beat_i.tag.step == bfm_step_q))
   else begin
@@ -334,14 +341,14 @@ module gdb_tb_sva
   end
 
   BfmBurst :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_applied)
+  assert property (@(posedge clk_i) disable iff (!tile_rst_n_q || !reset_applied)
       bfm_valid_i && bfm_count_q != BeatW'(NumBeats - 1) && enable_i |=> bfm_valid_i || !enable_i)
   else begin
     report($sformatf("bfm step broken off after beat %0d", bfm_count_q - 1'b1));
   end
 
   CscOrder :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_applied)
+  assert property (@(posedge clk_i) disable iff (!tile_rst_n_q || !reset_applied)
       csc_valid_i |-> csc_beat_i.tag.beat == csc_count_q &&
       (csc_count_q == '0 || csc_beat_i.tag.step == csc_step_q))
   else begin
@@ -355,7 +362,7 @@ module gdb_tb_sva
   end
 
   SwOrder :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_applied)
+  assert property (@(posedge clk_i) disable iff (!tile_rst_n_q || !reset_applied)
       sw_valid_i |-> sw_pair_i.index == sw_count_q &&
       (sw_count_q == '0 || sw_pair_i.tag.step == sw_step_q))
   else begin
@@ -369,7 +376,7 @@ module gdb_tb_sva
   end
 
   SwBurst :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_applied)
+  assert property (@(posedge clk_i) disable iff (!tile_rst_n_q || !reset_applied)
       sw_valid_i && sw_count_q != '1 && enable_i |=> sw_valid_i || !enable_i)
   else begin
     report($sformatf("switch step broken off after index %0d", sw_count_q - 1'b1));

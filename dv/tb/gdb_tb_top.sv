@@ -75,9 +75,7 @@ module gdb_tb_top;
   always @(posedge clk) cycle <= cycle + 1;
 
   // Reset falls before the first clock edge and is released by the test's
-  // first chip_reset. The chip's own assertions would otherwise check its
-  // random power-up state at the first edges whenever its reset synchronizer
-  // powers up high.
+  // first chip_reset
   initial #1 rst_n = 1'b0;
 
   // ---------------------------------------------------------------------------

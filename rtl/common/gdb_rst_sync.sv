@@ -1,5 +1,5 @@
 // -----------------------------------------------------------------------------
-// gdb_rst_sync.sv : reset deassertion synchronizer
+// gdb_rst_sync.sv : reset synchronizer for both edges
 // -----------------------------------------------------------------------------
 
 `include "gdb_assert.svh"
@@ -14,12 +14,9 @@ module gdb_rst_sync #(
 
   logic [Stages-1:0] sync_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sync_q <= '0;
-    end else begin
-      sync_q <= {sync_q[Stages-2:0], 1'b1};
-    end
+  // These flops are the reset source of the tile, so they have no reset of their own
+  always_ff @(posedge clk_i) begin
+    sync_q <= {sync_q[Stages-2:0], rst_ni};
   end
 
   assign rst_no = sync_q[Stages-1];

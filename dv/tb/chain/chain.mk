@@ -21,10 +21,9 @@
 # cov       element covariance of the first frame on the mid (eight lanes of
 #           the head and eight of its own) and on the tail (lanes of all three
 #           tiles), each block against the C model
-# The port assertions of the top testbench are bound into every tile. Reset
-# falls before the first clock edge, so that the chips' own assertions never
-# see the random power-up state, and the bound checks start one edge after the
-# first edge that samples reset low.
+# The port assertions of the top testbench are bound into every tile. Each
+# chip's own assertions and the bound checks start once two edges in a row
+# have sampled its reset low.
 
 CHAIN_BLD   := $(BUILD)/chain
 CHAIN_TB    := $(GDB_ROOT)/dv/tb/chain

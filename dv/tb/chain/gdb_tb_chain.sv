@@ -275,8 +275,6 @@ module gdb_tb_chain;
       fail("prototype files unreadable");
     if (test_name == "cut") ch_cut(0, CutStep, CutBeat + 1, StepsPerFrame);
     if (test_name == "calreset") ch_cut(0, ResetStep, NumBeats, StepsPerFrame);
-    // Reset falls before the first edge, so no assertion sees the random
-    // state of a chip that has not yet been reset
     #1 rst_n = 1'b0;
     repeat (20) @(posedge clk);
     rst_n <= 1'b1;

@@ -142,6 +142,16 @@ module gdb_tb_chain_tile
     if (!tile_up && chip_rst_n && &chip_elem_tready) tile_up <= 1'b1;
   end
 
+  // The chip enters and leaves reset at the second edge after chip_rst_n
+  // changes, and its outputs are checked until it enters
+  bit chip_rst_sample_q = 1'b0;
+  bit chip_live_q = 1'b0;
+
+  always @(posedge clk_i) begin
+    chip_rst_sample_q <= chip_rst_n;
+    chip_live_q       <= chip_rst_sample_q;
+  end
+
   gdb_tb_tile u_tile (
       .clk_i            (clk_i),
       .rst_ni           (chip_rst_n),
@@ -305,7 +315,7 @@ module gdb_tb_chain_tile
     assign sw_tag   = sw_beat.tag;
 
     always @(posedge clk_i) begin
-      if (chip_rst_n && sw_valid) begin
+      if (chip_live_q && sw_valid) begin
         void'(ch_check_beat(
             Index,
             32'(sw_beat.data[0].i),
@@ -321,10 +331,10 @@ module gdb_tb_chain_tile
           if (started == 4) step4_cycle = cycle_i;
         end
       end
-      if (chip_rst_n && feed_tvalid_o && feed_tready_i) begin
+      if (chip_live_q && feed_tvalid_o && feed_tready_i) begin
         void'(ch_check_feed(feed_tdata_o, 32'(feed_tuser_o), 32'(feed_tlast_o)));
       end
-      if (chip_rst_n && casc_out_tvalid_o) begin
+      if (chip_live_q && casc_out_tvalid_o) begin
         fail($sformatf("tail %0d drives its cascade output", Index));
       end
     end
@@ -333,7 +343,7 @@ module gdb_tb_chain_tile
     assign out_tag = casc_out_tuser_o;
 
     always @(posedge clk_i) begin
-      if (chip_rst_n && casc_out_tvalid_o && casc_out_tready_i) begin
+      if (chip_live_q && casc_out_tvalid_o && casc_out_tready_i) begin
         void'(ch_check_beat(
             Index,
             32'(signed'(casc_out_tdata_o[23:0])),
@@ -350,7 +360,7 @@ module gdb_tb_chain_tile
         end
         if (casc_out_tlast_o) finished = abs_step(out_tag.frame, out_tag.step);
       end
-      if (chip_rst_n && feed_tvalid_o) fail($sformatf("tile %0d drives the feeder output", Index));
+      if (chip_live_q && feed_tvalid_o) fail($sformatf("tile %0d drives the feeder output", Index));
     end
   end
 

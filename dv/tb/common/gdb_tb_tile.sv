@@ -200,4 +200,22 @@ module gdb_tb_tile
       .rresp_i  (axil_rresp)
   );
 
+  // ---------------------------------------------------------------------------
+  // Power-up
+  // ---------------------------------------------------------------------------
+  // The reset synchronizer powers up at random and passes rst_ni only after
+  // two edges, so the chip's own assertions are held off until two edges in a
+  // row have sampled rst_ni low.
+  initial begin : power_up
+    int low_edges;
+    $assertoff(0, u_dut);
+    low_edges = 0;
+    while (low_edges < 2) begin
+      @(posedge clk_i);
+      low_edges = rst_ni ? 0 : low_edges + 1;
+    end
+    @(negedge clk_i);
+    $asserton(0, u_dut);
+  end
+
 endmodule
