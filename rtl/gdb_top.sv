@@ -502,8 +502,16 @@ module gdb_top
   // Port assertions
   // ---------------------------------------------------------------------------
   `GDB_ASSERT(EnableCopiesEqual, enable == {NumEnableCopies{cfg.enable}}, clk_i, rst_n)
-  `GDB_ASSERT(TailDrivesNoCascade, cfg.role == RoleTail |-> !casc_out_tvalid_o, clk_i, rst_n)
-  `GDB_ASSERT(OnlyTailFeeds, cfg.role != RoleTail |-> !feed_tvalid_o, clk_i, rst_n)
+
+  // A beat or sample shown under the old role stays across a chain command
+  // until it is taken, so only a held one may be seen under the new role
+  logic is_tail, casc_out_stalled, feed_stalled;
+  assign is_tail          = cfg.role == RoleTail;
+  assign casc_out_stalled = casc_out_tvalid_o && !casc_out_tready_i;
+  assign feed_stalled     = feed_tvalid_o && !feed_tready_i;
+  `GDB_ASSERT(TailDrivesNoCascade, is_tail && casc_out_tvalid_o |-> $past(casc_out_stalled), clk_i,
+              rst_n)
+  `GDB_ASSERT(OnlyTailFeeds, !is_tail && feed_tvalid_o |-> $past(feed_stalled), clk_i, rst_n)
 
   // Element TREADY comes straight from the ready flops of gdb_ingress
   `GDB_ASSERT(ElemReadyOutOfReset, $past(rst_n) |-> elem_tready_o == '1, clk_i, rst_n)
