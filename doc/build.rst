@@ -757,6 +757,15 @@ after placement and checked for recovery and removal at both corners. Only
 the pre-placement runs of make synth cut the synchronized reset, because there
 it is one unbuffered net.
 
+The flow does not time through the asynchronous clear pins of the flops, so
+the path from a unit's reset port through them to a cascade or feeder output,
+which starts at the clock edge that moves the tile's synchronizer, is timed
+only by ``syn/sta.tcl`` before placement. It times that path in every unit or
+piece with such outputs, and in gdb_cmd.regs, whose enable copies gate the
+cascade TREADY, and prints its slack after the summary. On commit 125ce7e the
+slack was +810 ps in gdb_csc, +802 ps in gdb_pfb_s.core and +917 ps in
+gdb_cmd.regs, with an ideal reset net and no wire delay.
+
 ``syn/pnr_check.py`` reads the flow reports of each unit and fails on any of
 the following:
 
