@@ -68,8 +68,8 @@ banks' phase terms.
 2.1 Reset
 ---------
 
-The one reset ``rst_ni`` is asserted asynchronously and released through a
-two-stage synchronizer. While the logic is in reset every valid and ready
+The one reset ``rst_ni`` passes a two-stage synchronizer for both edges
+(interface, section 1.1). While the logic is in reset every valid and ready
 output is low, so no port accepts a transfer. Reset clears every control
 register, counter, FIFO pointer and bin table, makes bank 0 active and places
 the tile at position 0 of 1 with the tail role. After reset the command engine

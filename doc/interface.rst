@@ -16,11 +16,16 @@ fixed-point datapath document and the unit behaviour in the datasheet.
 1.1 Clock and reset
 -------------------
 
-One clock and one reset serve every port. The reset is asserted
-asynchronously and released through a two-stage synchronizer, so the logic
-leaves reset on the second rising edge after ``rst_ni`` rises. While the
-logic is in reset every valid and ready output is low and no port accepts a
-transfer. The clock, reset and interrupt ports are listed below.
+One clock and one reset serve every port. A two-stage synchronizer samples
+``rst_ni`` on the rising edge of ``clk_i``, so the logic enters reset at the
+second rising edge after ``rst_ni`` falls and leaves it at the second rising
+edge after ``rst_ni`` rises. Every output therefore changes only just after a
+rising edge of ``clk_i``, also when ``rst_ni`` changes between edges.
+``rst_ni`` must stay low for at least two rising edges, with the clock
+running. Until the logic enters reset it runs as normal, so a transfer in
+those cycles completes as usual. While the logic is in reset every valid and
+ready output is low and no port accepts a transfer. The clock, reset and
+interrupt ports are listed below.
 
 .. list-table:: Clock, reset and interrupt
    :header-rows: 1
@@ -36,7 +41,7 @@ transfer. The clock, reset and interrupt ports are listed below.
    * - ``rst_ni``
      - in
      - 1
-     - asynchronous reset, active low
+     - reset, active low, sampled on ``clk_i``
    * - ``irq_o``
      - out
      - 1
@@ -138,11 +143,12 @@ stays low until a new acquisition produces beats. If no beat is shown in that
 cycle, the beat taken before it is the last one sent. The cut step therefore
 ends without TLAST unless its last beat sent was beat 1,151. If the enable is
 set again while the beat still waits, the beat is sent first and no other beat
-from before the disable follows it. A reset clears TVALID at once, held beat
-or not.
+from before the disable follows it. A reset clears TVALID when the logic
+enters reset (section 1.1), held beat or not.
 
-A downstream tile that stays enabled sees a short upstream step. The beats
-that arrived pair as usual. Its own local beats of that step past the cut find
+A downstream tile that stays enabled sees a short upstream step when the tile
+before it is disabled or reset alone, and a reset costs it nothing more. The
+beats that arrived pair as usual. Its own local beats of that step past the cut find
 no upstream beat and leave alone with the degraded flag, by the cascade
 pairing rules of the datasheet. The first of them waits out the wait limit and
 marks the upstream absent, so the beats queued behind it leave without
@@ -172,7 +178,9 @@ the beat that leaves in the first disabled cycle is dropped by the switch.
 
 The feeder output is driven only on the tail. It carries 1,024 samples per
 step through a 512-entry FIFO. A sample that finds the FIFO full is dropped and
-counted, and the datapath never stalls. The feeder port is listed below.
+counted, and the datapath never stalls. A reset clears TVALID when the logic
+enters reset (section 1.1), held sample or not. The feeder port is listed
+below.
 
 .. list-table:: Feeder port
    :header-rows: 1
@@ -202,6 +210,7 @@ counted, and the datapath never stalls. The feeder port is listed below.
      - out
      - 1
      - sample 1,023 of a step, missing from a step cut short by a disable
+       or a reset
 
 1.5 Control port
 ----------------

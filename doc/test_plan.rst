@@ -207,9 +207,11 @@ memory model with latency, backpressure and error injection, and the control
 path through the command ring. The lane driver and the tile harness (the chip
 with its memory model and control driver) are shared with the three-tile
 testbench, and both testbenches bind the port and stream assertions of
-gdb_tb_sva into every chip. Those checks start one clock edge after the first
-edge that samples reset low, because a flop reset through a synchronizer that
-powered up low keeps its random value until that edge.
+gdb_tb_sva into every chip. Those checks follow the reset as the chip's
+synchronizer passes it, so the outputs are checked as live until the second
+edge after reset falls and as idle from the edge after that until the logic
+leaves reset. They and the chip's own assertions start once two edges in a row
+have sampled reset low, because the synchronizer powers up at random.
 
 Each test checks every cascade beat, feeder sample and counter against the C
 model. The tests are listed below, with step counts in steps of 1,280 cycles.
