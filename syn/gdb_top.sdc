@@ -89,8 +89,9 @@ foreach port [get_ports *] {
 # -----------------------------------------------------------------------------
 # Reset
 # -----------------------------------------------------------------------------
-# The tile's rst_ni asserts asynchronously and its release is retimed by the
-# two flops of u_rst_sync, so that port has no timing relation to the clock.
+# The tile's rst_ni may change at any time and reaches only the first of the
+# two synchronizer flops of u_rst_sync, so that port has no timing relation to
+# the clock.
 if {[current_design] eq "gdb_top"} {
   set_false_path -from [get_ports rst_ni]
 }
