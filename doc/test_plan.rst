@@ -302,6 +302,18 @@ model. The tests are listed below, with step counts in steps of 1,280 cycles.
        cut frame leaves gdb_bfm, every cascade beat of the three steps after
        the enable (30 after the last case) and every counter match the
        model, and no beat is passed to gdb_mon while one is held
+   * - test-top-role-casc, test-top-reduced-role-casc
+     - head of two, a mid-step beat held on the cascade output by TREADY low
+       across a disable, then a chain to position 0 of 1 (tail) while it
+       waits. The beat stays unchanged for 300 cycles until TREADY rises and
+       is taken, no beat follows it for four steps, and feeder TVALID stays
+       low. Also at the reduced configuration
+   * - test-top-role-feed, test-top-reduced-role-feed
+     - tail of one, a feeder sample held by TREADY low across a disable,
+       then a chain to position 0 of 2 (head) while it waits. The sample
+       stays unchanged for 300 cycles until TREADY rises and is taken, no
+       sample follows it for four steps, and cascade output TVALID stays
+       low. Also at the reduced configuration
    * - test-top-mon
      - beacon plane wave on a tail of one, sum and difference beams in slots
        2,300 to 2,302 on sub-channel 12 over four frames, every result field
@@ -416,6 +428,18 @@ model. The tests are listed below, with step counts in steps of 1,280 cycles.
    * - test-top-sched-cycle-mid-late
      - position 3, commit executed at the decision point of ``F`` (frame
        42, LATE), the chain swaps without it, missed and degraded
+   * - test-top-casc-tagstep, test-top-reduced-casc-tagstep
+     - position 1 of 3 with every upstream step 32 beats behind the local
+       one (8 at the reduced configuration), and in steps 6, 12 and 18 one
+       upstream beat (beat 16, the middle beat, the last beat) tagged with
+       the next step and the right frame. After each, counter 27 counts one
+       more tag error, the beats before it pair, the rest of that step
+       leaves alone and degraded, and the next step pairs whole without a
+       degraded beat, 22 steps
+   * - test-top-casc-tagstep-first, test-top-reduced-casc-tagstep-first
+     - the same with beats 1, 2 and 3 tagged with the next step, each
+       taken by the cycle in which beat 0 can first be at the upstream FIFO
+       head (interface section 5)
    * - test-top-sched-casc-lag
      - upstream steps 30 and 252 sent 236 cycles late, so that two steps
        each lag past the local wait, and a step of an older frame, every

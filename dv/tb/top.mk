@@ -117,6 +117,14 @@
 #   null-seed2  the same with directions, bin and phases drawn from seed 2, on
 #               simulator seed 2, 576 steps
 #   null-two    the same with two interferers at other directions, 576 steps
+#   casc-tagstep  position 1 of 3, upstream 32 beats late (8 reduced), one
+#               upstream beat tagged with the next step in steps 6, 12 and 18
+#               (beats 16, middle and last), 22 steps (also reduced)
+#   casc-tagstep-first  the same with beats 1, 2 and 3 (also reduced)
+#   role-casc   head of 2, a beat held on the cascade output across a disable
+#               and a chain to the tail of 1 (also reduced)
+#   role-feed   tail of 1, a sample held on the feeder port across a disable
+#               and a chain to the head of 2 (also reduced)
 # +skew_mode=N, +casc_ready=N and +feed_ready=N in the run flags override the
 # upstream skew pattern (3: -32, 4: +32, 5: +64, 6: -64 beats) and the TREADY
 # patterns (0 always ready, 1 low 1 in 64, 2 high 4 in 5).
@@ -144,7 +152,8 @@ TOP_NAMES  := single mid accuracy jitter onesub clip reset commit lanes mapecc \
               wgterr ports mon-head mon-mid mon-stall casc-disable mapzero \
               scrub-table scrub-swap buserr tail-disable tail-blip head-blip \
               cal-rules fdly-align fdly-settle fdly-settle-fine cal-disable \
-              cov cov-rules cov-abort cov-mon cov-commit cov-busy cov-disable-sweep
+              cov cov-rules cov-abort cov-mon cov-commit cov-busy cov-disable-sweep \
+              casc-tagstep casc-tagstep-first role-casc role-feed
 TOP_BEACON := mon mon7 monrules mon-head mon-mid mon-stall
 
 # rebuild when any RTL file changes
@@ -235,7 +244,7 @@ TOP_TESTS += $(addprefix test-top-,$(TOP_NAMES) $(TOP_NULL)) test-top-accuracy-f
 TOPR_BLD   := $(BUILD)/top-reduced
 TOPR_BIN   := $(TOPR_BLD)/Vgdb_tb_top
 TOPR_CASES := $(TOP_CASES)/reduced
-TOPR_NAMES := single commit sched-driver cov
+TOPR_NAMES := single commit sched-driver cov casc-tagstep casc-tagstep-first role-casc role-feed
 
 $(TOPR_BIN): $(TOP_SV) $(TOP_C) $(TOP_SVH) $(TOP_RTL_F) $(TOP_RTL) \
              $(wildcard $(GDB_ROOT)/dv/model/*.h)
