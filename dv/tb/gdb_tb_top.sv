@@ -1105,6 +1105,7 @@ module gdb_tb_top;
   `include "gdb_tests_cal.svh"
   `include "gdb_tests_cov.svh"
   `include "gdb_tests_null.svh"
+  `include "gdb_tests_casc.svh"
 
   // ---------------------------------------------------------------------------
   // Main
@@ -1172,6 +1173,7 @@ module gdb_tb_top;
         if (!found) run_cal_test(test_name, found);
         if (!found) run_cov_test(test_name, found);
         if (!found) run_null_test(test_name, found);
+        if (!found) run_casc_test(test_name, found);
         if (!found) fail({"unknown test ", test_name});
       end
     endcase
