@@ -818,7 +818,9 @@ A map releases the slot's old bin and claims the new one, and writes the map
 word, the shadow word and the switch's bin table together. Because ownership
 comes from the shadow, a map word with a double-bit error can be repaired by
 mapping the slot again, to the same bin or to another one, and the old bin is
-released correctly.
+released correctly. In turn, the scrubber rebuilds a shadow word with a
+double-bit error from the slot's map word, so only a slot whose map and shadow
+words are both uncorrectable keeps its bin until a reset.
 
 5.3 Commits while enabled
 -------------------------
@@ -902,9 +904,12 @@ in the interface document. The action taken on each error is given below.
    * - Weight, map or slot shadow word with a single-bit error found by the
        scrubber
      - rewritten corrected, counted once
-   * - Weight, map or slot shadow word with a double-bit error found by the
-       scrubber
+   * - Weight or map word with a double-bit error found by the scrubber
      - counted, logged, interrupt, not rewritten
+   * - Slot shadow word with a double-bit error found by the scrubber
+     - counted, logged, interrupt, rebuilt from the slot's map word at the
+       next visit of its table row unless that word is uncorrectable too
+       (interface, section 3.4)
    * - Cascade tag, bank, beat-count and skew errors
      - counted, degraded beats as section 3.5
    * - Feeder FIFO full

@@ -789,7 +789,8 @@ standby row read just before the decision point that activates its bank meets
 step 0 of the new bank.
 
 An uncorrectable word is counted in counter 45, written to SCRUB_ERR_LOG and
-raises SCRUB_DED at every visit, and it is never rewritten. A row visited again
+raises SCRUB_DED at every visit. It is never rewritten, except a shadow word
+that is rebuilt from its slot's map word (section 3.4). A row visited again
 after a dropped write-back does not report its uncorrectable words a second
 time. Where several uncorrectable words are found in one cycle, SCRUB_ERR_LOG
 takes the first in the order map words, weight words of pipe 0 and pipe 1 by
@@ -1071,7 +1072,21 @@ BIN_OWNED. A map with the valid bit clear claims no bin and is never refused
 with BIN_OWNED. Otherwise the old bin is released, the new bin is claimed when
 the valid bit is set, and the map word, shadow word and switch bin table are
 written together. An uncorrectable shadow word refuses the map with
-SHADOW_ECC.
+SHADOW_ECC, and nothing is written.
+
+The scrubber rebuilds an uncorrectable shadow word from the slot's map word in
+the same bank, which holds the same valid bit and bin. Its shadow walk finds
+the word, counts it in counter 45, logs it in SCRUB_ERR_LOG and raises
+SCRUB_DED (section 2.4), and then waits at the word until the next visit of
+the slot's table row, which comes within one table sweep. If the map word is
+correctable at that visit, the scrubber writes the shadow word with the map
+word's valid bit and bin and counts it once in counter 44, and the walk goes
+on. From then on a map of the slot is executed as usual and releases the bin
+that the map word named. A map whose shadow read comes before that write is
+still refused with SHADOW_ECC. A table write that reaches the map word after
+the row read leaves the decision to the visit after. If the map word is
+uncorrectable too, the shadow word is left as it is and the walk goes on, so
+every map of the slot is refused with SHADOW_ECC until a reset.
 
 commit while the datapath is disabled takes effect at once: the named bank
 becomes active and COMMIT_DONE is raised. It is refused with BANK_ACTIVE if the

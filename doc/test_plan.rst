@@ -100,7 +100,17 @@ listed below.
        preset and a past frame), mon and stats acceptance and refusals, stats
        clear and add-back, prefetch with the producer index moved, full
        remap time, failed wloads that widen a bank's failed range below and
-       above, release of a slot without a bin
+       above, release of a slot without a bin, with gdb_bfm_tables behind the
+       scrubber port a shadow word with a double-bit error refused until the
+       scrubber rebuilds it from its map word within one table sweep, then
+       released and its bin claimed by another slot, and left as it is when
+       the map word is uncorrectable too
+   * - test-cmd-reduced
+     - gdb_cmd, reduced configuration
+     - HOP_LATENCY 0x100 and 0x1FF read back, a chain offset of 256 refused
+       and one of 80 accepted, ECC_INJECT [20] armed while a wload passes the
+       unstored weight words 4 to 15 of a slot and taken by word 0 of the
+       next slot
    * - test-cmd-cal
      - gdb_cmd_cal with gdb_ingress
      - an adoption at once with ENABLED rising in the next cycle, NEXT while
@@ -136,8 +146,9 @@ listed below.
    * - test-scrub
      - gdb_cmd_scrub with gdb_bfm_tables and gdb_cmd_shadow
      - single and double errors in every table kind of both banks, each
-       corrected or logged once, write-back races with table writes at five
-       timings and with a swap, rate and off, sweep time at GAP 0
+       corrected or logged once, shadow words with double errors rebuilt from
+       their map words, write-back races with table writes at five timings
+       and with a swap, rate and off, sweep time at GAP 0
    * - test-sw
      - gdb_sw
      - full, partial, back-to-back and skipped steps, every bin checked

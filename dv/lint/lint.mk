@@ -22,7 +22,8 @@ LINT_SRC_chain   := -f $(GDB_ROOT)/dv/macros/macros.f -I$(CHAIN_TB) -I$(LINT_TB_
 LINT_TOP_chain   := gdb_tb_chain
 LINT_SRC_bfm     := $(LINT_TB_RTL) -f $(GDB_ROOT)/rtl/bfm/bfm.f $(LINT_TB_UNIT)/bfm/tb_gdb_bfm.sv
 LINT_TOP_bfm     := tb_gdb_bfm
-LINT_SRC_cmd     := $(LINT_TB_RTL) -f $(GDB_ROOT)/rtl/cmd/cmd.f \
+LINT_SRC_cmd     := $(LINT_TB_RTL) -f $(GDB_ROOT)/rtl/cmd/cmd.f $(GDB_ROOT)/rtl/bfm/gdb_bfm_pkg.sv \
+                    $(GDB_ROOT)/rtl/bfm/gdb_bfm_tables.sv \
                     $(LINT_TB_COM)/gdb_axi_mem.sv $(LINT_TB_COM)/gdb_axil_drv.sv \
                     $(LINT_TB_UNIT)/cmd/tb_cmd.sv
 LINT_TOP_cmd     := tb_cmd

@@ -522,6 +522,10 @@ int gdb_tile_map_word(void *t, int bank, int slot, unsigned long long *word);
 unsigned long long gdb_tile_map_code(void *t, int bank, int slot);
 unsigned long long gdb_tile_wgt_code(void *t, int bank, int slot, int elem);
 unsigned long long gdb_tile_shadow_code(void *t, int bank, int slot);
+/* the scrubber's rebuild of an uncorrectable shadow word from the slot's map
+ * word: returns 1 when rewritten, 0 when the shadow word is not uncorrectable
+ * or the map word is uncorrectable too */
+int gdb_tile_shadow_rebuild(void *t, int bank, int slot);
 /* bin table: returns -1 when bin is not owned, else the owner slot */
 int gdb_tile_bin_owner(void *t, int bank, int bin);
 int gdb_tile_bank_valid(void *t);          /* BANK_VALID[1:0] */

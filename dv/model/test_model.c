@@ -926,6 +926,20 @@ static void test_tile_cmd_ecc(void)
   CHECK_EQ(gdb_tile_bin_owner(t, 0, 30), -1);
   CHECK_EQ(gdb_tile_bin_owner(t, 0, 31), 12);
   CHECK_EQ(gdb_tile_counter(t, 38), 13);
+  /* shadow rebuilt from the map word, and left when both are uncorrectable */
+  gdb_tile_write_reg(t, 0x04C, (1u << 22) | (3u << 16) | (20u << 8) | 4u);
+  CHECK_EQ(map_cmd(t, 1, 100, 0, 40, 16384, 1, 0), GDB_ST_OK);
+  CHECK_EQ(gdb_tile_shadow_rebuild(t, 1, 101), 0);
+  CHECK_EQ(gdb_tile_shadow_rebuild(t, 1, 100), 1);
+  CHECK_EQ(gdb_tile_shadow_rebuild(t, 1, 100), 0);
+  CHECK_EQ(map_cmd(t, 1, 100, 0, 40, 16384, 0, 0), GDB_ST_OK);
+  CHECK_EQ(gdb_tile_bin_owner(t, 1, 40), -1);
+  gdb_tile_write_reg(t, 0x04C, (3u << 21) | (3u << 16) | (20u << 8) | 4u);
+  CHECK_EQ(map_cmd(t, 1, 102, 0, 41, 16384, 1, 0), GDB_ST_OK);
+  CHECK_EQ(gdb_tile_shadow_rebuild(t, 1, 102), 0);
+  CHECK_EQ(map_cmd(t, 1, 102, 0, 41, 16384, 0, 0), GDB_ST_SHADOW_ECC);
+  CHECK_EQ(gdb_tile_bin_owner(t, 1, 41), 102);
+  CHECK_EQ(gdb_tile_counter(t, 38), 14);
 
   /* run: tile is mid of 3 (position 1). Impulse on element 0 -> X0 = 2000 */
   gdb_tile_write_reg(t, 0x040, 0);

@@ -133,14 +133,14 @@ module gdb_cmd
   // Interconnect
   // ---------------------------------------------------------------------------
   logic enabled, enable_block, ready;
-  logic [OffsetW-1:0] hop_latency;
+  logic [OffsetFieldW-1:0] hop_latency;
   // ECC_INJECT fields are decoded bit by bit below
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [       31:0] ecc_inject;
+  logic [            31:0] ecc_inject;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [        2:0] ecc_consume;
-  logic               cnt_clear;
-  logic [       31:0] ring_base;
+  logic [             2:0] ecc_consume;
+  logic                    cnt_clear;
+  logic [            31:0] ring_base;
   logic [15:0] ring_size, ring_prod, ring_cons;
   logic ring_cfg_wr, ring_busy;
   logic        ring_err;

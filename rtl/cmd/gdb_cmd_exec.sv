@@ -20,9 +20,9 @@ module gdb_cmd_exec
     output logic [15:0]       detail_o,
 
     // Mode
-    input  logic               enabled_i,
-    output logic               enable_block_o,
-    input  logic [OffsetW-1:0] hop_latency_i,
+    input  logic                    enabled_i,
+    output logic                    enable_block_o,
+    input  logic [OffsetFieldW-1:0] hop_latency_i,
 
     // Tile state owned here
     output logic      [        2:0] position_o,

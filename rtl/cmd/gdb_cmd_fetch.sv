@@ -166,7 +166,7 @@ module gdb_cmd_fetch
   logic [      12:0] slots_q;
   logic [      14:0] coef_q;
   logic [CountW-1:0] unit_beats;
-  logic emit, last_word, unit_end;
+  logic emit, last_word, unit_end, stored;
   logic [31:0] word;
   logic [WgtCodeW-1:0] code, code_out;
   gdb_tbl_wr_t tbl_q;
@@ -177,6 +177,9 @@ module gdb_cmd_fetch
   assign unit_end   = emit && last_word && (!wload_q || beat_q == 2'd3);
   assign fifo_pop   = emit && last_word;
   assign word       = fifo_data[32*word_q+:32];
+
+  // A wload table holds 16 weight words per slot, of which the tile uses NumElem
+  assign stored     = !wload_q || ({1'b0, beat_q, word_q} < 5'(NumElem));
 
   gdb_secded_enc #(
       .DataW(WgtDataW)
@@ -209,9 +212,7 @@ module gdb_cmd_fetch
         if (last_word) beat_q <= beat_q + 2'd1;
         if (unit_end && wload_q) slots_q <= slots_q + 13'd1;
         coef_q <= coef_q + 15'd1;
-
-        // A wload table holds 16 weight words per slot, of which the tile uses NumElem
-        tbl_q.valid <= !wload_q || ({1'b0, beat_q, word_q} < 5'(NumElem));
+        tbl_q.valid <= stored;
         tbl_q.bank <= wload_q && bank_q;
         tbl_q.sweep <= 1'b0;
         if (wload_q) begin
@@ -231,7 +232,8 @@ module gdb_cmd_fetch
 
   assign tbl_o = tbl_q;
 
-  assign inject_used_o = emit && wload_q && inject_i;
+  // Only a stored word takes the injection, so a dropped one leaves it armed
+  assign inject_used_o = emit && wload_q && stored && inject_i;
 
   // ---------------------------------------------------------------------------
   // Completion: every request answered and every complete unit written

@@ -42,18 +42,18 @@ module gdb_cmd_regs
     output logic [NumEnableCopies-1:0] enable_o,
 
     // Configuration
-    output logic        [   NumElem-1:0]             lane_en_o,
-    output gdb_cplx16_t [   NumElem-1:0]             gain_o,
-    output logic        [   NumElem-1:0][DelayW-1:0] delay_o,
-    output logic        [   NumElem-1:0][ FdlyW-1:0] fdelay_o,
-    output logic                                     preset_valid_o,
-    output logic        [    FrameW-1:0]             preset_frame_o,
-    output logic        [FftAStages-1:0]             fft_a_scale_o,
-    output logic        [FftSStages-1:0]             fft_s_scale_o,
-    output logic        [   OffsetW-1:0]             hop_latency_o,
-    output logic        [          31:0]             ecc_inject_o,
-    input  logic        [           2:0]             ecc_consume_i,
-    output logic                                     cnt_clear_o,
+    output logic        [     NumElem-1:0]             lane_en_o,
+    output gdb_cplx16_t [     NumElem-1:0]             gain_o,
+    output logic        [     NumElem-1:0][DelayW-1:0] delay_o,
+    output logic        [     NumElem-1:0][ FdlyW-1:0] fdelay_o,
+    output logic                                       preset_valid_o,
+    output logic        [      FrameW-1:0]             preset_frame_o,
+    output logic        [  FftAStages-1:0]             fft_a_scale_o,
+    output logic        [  FftSStages-1:0]             fft_s_scale_o,
+    output logic        [OffsetFieldW-1:0]             hop_latency_o,
+    output logic        [            31:0]             ecc_inject_o,
+    input  logic        [             2:0]             ecc_consume_i,
+    output logic                                       cnt_clear_o,
 
     // Ring
     output logic [31:0] ring_base_o,
@@ -165,12 +165,12 @@ module gdb_cmd_regs
   logic [NumIrq-1:0] irq_status_q, irq_enable_q;
   logic irq_q;
   logic [31:0] scrub_ctrl_q, scrub_err_log_q;
-  logic [          31:0] frame_preset_q;
-  logic [   OffsetW-1:0] hop_latency_q;
-  logic [FftAStages-1:0] fft_a_scale_q;
-  logic [FftSStages-1:0] fft_s_scale_q;
-  logic [   NumElem-1:0] lane_en_q;
-  logic [          31:0] ecc_inject_q;
+  logic [            31:0] frame_preset_q;
+  logic [OffsetFieldW-1:0] hop_latency_q;
+  logic [  FftAStages-1:0] fft_a_scale_q;
+  logic [  FftSStages-1:0] fft_s_scale_q;
+  logic [     NumElem-1:0] lane_en_q;
+  logic [            31:0] ecc_inject_q;
   logic [31:0] wgt_err_log_q, map_err_log_q, ring_err_addr_q;
   logic [NumElem-1:0][      31:0] gain_q;
   logic [NumElem-1:0][DelayW-1:0] delay_q;
@@ -389,7 +389,7 @@ module gdb_cmd_regs
           RegRingProd: ring_prod_q <= wr_new[15:0];
           RegIrqEnable: irq_enable_q <= irq_enable_d;
           RegFramePreset: frame_preset_q <= wr_new;
-          RegHopLatency: hop_latency_q <= wr_new[OffsetW-1:0];
+          RegHopLatency: hop_latency_q <= wr_new[OffsetFieldW-1:0];
           RegFftAScale: fft_a_scale_q <= wr_new[FftAStages-1:0];
           RegFftSScale: fft_s_scale_q <= wr_new[FftSStages-1:0];
           RegLaneEnable: lane_en_q <= wr_new[NumElem-1:0];

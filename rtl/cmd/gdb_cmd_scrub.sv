@@ -360,10 +360,10 @@ module gdb_cmd_scrub
   logic sh_free, sh_read, sh_write;
   logic sh_rvalid_q, sh_rbank_q;
   logic [ShadowAddrW-1:0] sh_raddr_q;
-  logic sh_take, sh_sec, sh_ded, sh_hold_start;
+  logic sh_take, sh_sec, sh_ded, sh_hold_start, sh_wait_start, sh_catch;
   logic [ShadowDataW-1:0] sh_data;
   logic [ShadowCodeW-1:0] sh_code;
-  logic sh_hold_q, sh_stale_q, sh_hit, sh_drop;
+  logic sh_hold_q, sh_wait_q, sh_stale_q, sh_hit, sh_drop;
   logic sh_wb_bank_q;
   logic [ShadowAddrW-1:0] sh_wb_addr_q;
   logic [ShadowCodeW-1:0] sh_wb_code_q;
@@ -373,7 +373,7 @@ module gdb_cmd_scrub
   // ---------------------------------------------------------------------------
   // Word reads in cycles the command leaves free
   // ---------------------------------------------------------------------------
-  assign sh_free = run && !cmd_req_i && !sh_hold_q;
+  assign sh_free = run && !cmd_req_i && !sh_hold_q && !sh_wait_q;
   assign sh_read = sh_free && (sh_gap_q == '0);
 
   gdb_secded_dec #(
@@ -392,12 +392,40 @@ module gdb_cmd_scrub
       .code_o(sh_code)
   );
 
-  assign sh_take = sh_rvalid_q && !sh_hold_q;
+  assign sh_take = sh_rvalid_q && !sh_hold_q && !sh_wait_q;
   assign sh_hold_start = sh_take && sh_sec;
+  assign sh_wait_start = sh_take && sh_ded;
+  assign sh_catch = sh_hold_start || sh_wait_start;
   assign sh_hit = cmd_req_i && cmd_we_i && (cmd_bank_i == sh_wb_bank_q) &&
                   (cmd_addr_i == sh_wb_addr_q);
   assign sh_drop = sh_hold_q && (sh_stale_q || sh_hit);
   assign sh_write = sh_hold_q && !sh_drop && !cmd_req_i;
+
+  // ---------------------------------------------------------------------------
+  // Rebuild of an uncorrectable word from the slot's map word
+  // ---------------------------------------------------------------------------
+  // The walk waits at the word until the next visit of the slot's table row.
+  // A map word that a table write reached after the row read waits for the
+  // visit after, and an uncorrectable one leaves the word as it is.
+  logic rb_pipe, rb_match, rb_done, rb_build;
+  gdb_map_word_t rb_map;
+  gdb_shadow_t rb_shadow;
+  logic [ShadowCodeW-1:0] rb_code;
+
+  assign rb_pipe = sh_wb_addr_q[0];
+  assign rb_match = sh_wait_q && row_valid_q && (row_bank_q == sh_wb_bank_q) &&
+                    (row_addr_q == BeatW'(sh_wb_addr_q[ShadowAddrW-1:1]));
+  assign rb_done = rb_match && !stale_q[rb_pipe] && !hit_now[rb_pipe];
+  assign rb_build = rb_done && !word_ded[rb_pipe];
+  assign rb_map = gdb_map_word_t'(map_data[rb_pipe]);
+  assign rb_shadow = '{pad: '0, valid: rb_map.valid, bin: rb_map.bin};
+
+  gdb_secded_enc #(
+      .DataW(ShadowDataW)
+  ) u_rb_enc (
+      .data_i(rb_shadow),
+      .code_o(rb_code)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -406,6 +434,7 @@ module gdb_cmd_scrub
       sh_gap_q       <= '0;
       sh_rvalid_q    <= 1'b0;
       sh_hold_q      <= 1'b0;
+      sh_wait_q      <= 1'b0;
     end else begin
       sh_rvalid_q <= sh_read;
       if (sh_read) begin
@@ -415,9 +444,13 @@ module gdb_cmd_scrub
       end
 
       // The read issued in the cycle a word is held is dropped with the hold
-      if (sh_hold_start) begin
-        sh_hold_q <= 1'b1;
+      if (sh_catch) begin
+        sh_hold_q <= sh_sec;
+        sh_wait_q <= sh_ded;
         {sh_next_bank_q, sh_next_addr_q} <= {sh_rbank_q, sh_raddr_q} + 1'b1;
+      end else if (rb_done) begin
+        sh_wait_q <= 1'b0;
+        sh_hold_q <= rb_build;
       end else if (sh_drop) begin
         sh_hold_q <= 1'b0;
         {sh_next_bank_q, sh_next_addr_q} <= {sh_wb_bank_q, sh_wb_addr_q};
@@ -440,7 +473,7 @@ module gdb_cmd_scrub
         sh_rbank_q <= sh_next_bank_q;
         sh_raddr_q <= sh_next_addr_q;
       end
-      if (sh_hold_start) begin
+      if (sh_catch) begin
         sh_wb_bank_q <= sh_rbank_q;
         sh_wb_addr_q <= sh_raddr_q;
       end
@@ -450,13 +483,15 @@ module gdb_cmd_scrub
   always_ff @(posedge clk_i) begin
     if (sh_hold_start) begin
       sh_wb_code_q <= sh_code;
+    end else if (rb_build) begin
+      sh_wb_code_q <= rb_code;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sh_stale_q <= 1'b0;
-    end else if (sh_hold_start) begin
+    end else if (sh_catch) begin
       sh_stale_q <= cmd_req_i && cmd_we_i && (cmd_bank_i == sh_rbank_q) &&
                     (cmd_addr_i == sh_raddr_q);
     end else begin
@@ -567,6 +602,8 @@ module gdb_cmd_scrub
   `GDB_ASSERT(WriteBackLast, wb_valid_q && tbl_i.valid |=> !req_o.wb, clk_i, rst_ni)
   `GDB_ASSERT(GrantNotDropped, !(wb_grant && wb_drop), clk_i, rst_ni)
   `GDB_ASSERT(ShadowYields, shadow_req_o |-> !cmd_req_i, clk_i, rst_ni)
+  `GDB_ASSERT(WaitOrHold, !(sh_wait_q && sh_hold_q), clk_i, rst_ni)
+  `GDB_ASSERT(NoShadowAccessInWait, sh_wait_q |-> !shadow_req_o, clk_i, rst_ni)
   `GDB_ASSERT_KNOWN(EvtKnown, evt_o, clk_i, rst_ni)
 
 endmodule

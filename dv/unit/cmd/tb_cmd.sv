@@ -81,7 +81,7 @@ module tb_cmd;
   gdb_bfm_pos_t                  bfm_pos = '0;
   gdb_sched_evt_t                sched_evt = '0;
   gdb_scrub_req_t                scrub_req;
-  gdb_scrub_rsp_t                scrub_rsp = '0;
+  gdb_scrub_rsp_t                scrub_rsp;
 
   logic mon_start, mon_wr_done, mon_wr_err;
   gdb_mon_cmd_t                  mon_cmd;
@@ -253,6 +253,26 @@ module tb_cmd;
       .rready_o (s_axil_rready),
       .rdata_i  (s_axil_rdata),
       .rresp_i  (s_axil_rresp)
+  );
+
+  // Tables of gdb_bfm behind the table and scrubber ports, never read by a step
+  logic [NumPipes-1:0][MapCodeW-1:0] tables_map;
+  logic [NumPipes-1:0][NumElem-1:0][WgtCodeW-1:0] tables_wgt;
+
+  gdb_bfm_tables u_tables (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .tbl_i      (tbl),
+      .map_re_i   (1'b0),
+      .map_bank_i (1'b0),
+      .map_addr_i ('0),
+      .map_rdata_o(tables_map),
+      .wgt_re_i   ('0),
+      .wgt_bank_i (1'b0),
+      .wgt_addr_i ('0),
+      .wgt_rdata_o(tables_wgt),
+      .scrub_req_i(scrub_req),
+      .scrub_rsp_o(scrub_rsp)
   );
 
   `include "gdb_cmd_lib.svh"
@@ -1396,6 +1416,138 @@ module tb_cmd;
     check(exp_q.size() == 0, "writes after reset");
   endtask
 
+`ifndef GDB_REDUCED
+  // ---------------------------------------------------------------------------
+  // Shadow word repair by the scrubber from the slot's map word
+  // ---------------------------------------------------------------------------
+  localparam int unsigned SweepRows = 2 * NumBeats;
+  localparam int unsigned SweepWords = 2 * NumTraffic;
+
+  task automatic scrub_set(input bit on);
+    if (on) begin
+      scrub_on = 1'b1;
+      u_drv.write_check(RegScrubCtrl, 32'h1);
+    end else begin
+      u_drv.write_check(RegScrubCtrl, 32'h0);
+      repeat (20) @(negedge clk_i);
+      scrub_on = 1'b0;
+    end
+  endtask
+
+  // SCRUB_DED within two shadow sweeps at GAP 0
+  task automatic wait_scrub_ded(input string what, output longint unsigned found_at);
+    logic [31:0] data;
+    longint unsigned start = cycle;
+    do u_drv.peek(GDB_REG_IRQ_STATUS, data);
+    while (!data[IrqScrubDed] && cycle - start < 2 * SweepWords);
+    found_at = cycle;
+    check(data[IrqScrubDed], {what, ": SCRUB_DED"});
+  endtask
+
+  task automatic test_shadow_repair();
+    logic [31:0] data;
+    longint unsigned found_at, repaired_at;
+    int unsigned rows_at;
+    do_reset(1'b0);
+    cmd_ring_init(RingBase, 8);
+    run_map(1'b1, 1230, 3, 1511, 16'h0101, 1'b1, "repair: map");
+    set_inject(32'h0043_1404);
+    run_map(1'b1, 1230, 3, 1511, 16'h0101, 1'b1, "repair: map with shadow double flip");
+    reg_expect(GDB_REG_ECC_INJECT, 32'h0003_1404, '1, "repair: shadow kind self-clears");
+    set_inject(32'h0);
+
+    // Found once and reported, then held until the slot's row comes round
+    u_drv.write_check(GDB_REG_IRQ_STATUS, 32'h7FF);
+    scrub_set(1'b1);
+    wait_scrub_ded("repair", found_at);
+    rows_at = scrub_rows;
+    scrub_set(1'b0);
+    reg_expect(GDB_REG_COUNTER + 12'd4 * 12'd45, 32'd1, '1, "repair: found once");
+    reg_expect(GDB_REG_COUNTER + 12'd4 * 12'd44, 32'd0, '1, "repair: nothing rewritten yet");
+    reg_expect(RegScrubErrLog, 32'h8005_04CE, '1, "repair: SCRUB_ERR_LOG");
+    run_map(1'b1, 1230, 3, 1511, 16'h0101, 1'b0, "repair: map before the rewrite");
+    reg_expect(GDB_REG_COUNTER + 12'd4 * 12'd43, 32'(sh_ded_m), '1, "repair: shadow uncorrectable");
+
+    // Rewritten at the next visit of row 615 of bank 1, within one table sweep
+    scrub_set(1'b1);
+    do u_drv.peek(GDB_REG_COUNTER + 12'd4 * 12'd44, data);
+    while (data == 0 && scrub_rows - rows_at < SweepRows + ScrubQueueDepth);
+    repaired_at = cycle;
+    scrub_set(1'b0);
+    check(data == 1, $sformatf("repair: rewritten once within %0d row visits, counter 44 %0d",
+                               SweepRows + ScrubQueueDepth, data));
+    $display("[tb_cmd] shadow repair: %0d row visits and %0d cycles after SCRUB_DED",
+             scrub_rows - rows_at, repaired_at - found_at);
+    sh_err_m[1][1230] = 0;
+    reg_expect(GDB_REG_COUNTER + 12'd4 * 12'd45, 32'd1, '1, "repair: not found again");
+    reg_expect(RegScrubErrLog, 32'h8005_04CE, '1, "repair: SCRUB_ERR_LOG kept");
+    run_map(1'b1, 1230, 3, 1511, 16'h0101, 1'b0, "repair: release after the rewrite");
+    run_map(1'b1, 1231, 5, 1511, 16'h0303, 1'b1, "repair: bin claimed by another slot");
+
+    // Map word also uncorrectable: the shadow word is left, and the map refused
+    set_inject(32'h0063_1404);
+    run_map(1'b1, 1000, 4, 900, 16'h0202, 1'b1, "both: map and shadow double flips");
+    set_inject(32'h0);
+    u_drv.write_check(GDB_REG_IRQ_STATUS, 32'h7FF);
+    scrub_set(1'b1);
+    wait_scrub_ded("both", found_at);
+    rows_at = scrub_rows;
+    wait (scrub_rows - rows_at >= SweepRows + ScrubQueueDepth);
+    scrub_set(1'b0);
+    reg_expect(GDB_REG_COUNTER + 12'd4 * 12'd44, 32'd1, '1, "both: nothing rewritten");
+    run_map(1'b1, 1000, 4, 900, 16'h0202, 1'b0, "both: map refused");
+  endtask
+`endif
+
+  // ---------------------------------------------------------------------------
+  // Reduced configuration: HOP_LATENCY width, weight injection on stored words
+  // ---------------------------------------------------------------------------
+  task automatic test_reduced_fields();
+    logic [31:0] table_q[$];
+    logic [15:0] detail;
+    int unsigned index;
+    logic [7:0] status;
+    logic [63:0] flip;
+
+    // HOP_LATENCY keeps [8:0], and the offset bound is 80
+    u_drv.write_check(GDB_REG_HOP_LATENCY, 32'h100);
+    reg_expect(GDB_REG_HOP_LATENCY, 32'h100, '1, "HOP_LATENCY 0x100");
+    refuse(cmd_desc_chain(1, 2, RoleTail), GDB_ST_BAD_FIELD, "offset 256");
+    reg_expect(GDB_REG_CHAIN, 32'h0000_0210, '1, "CHAIN after the refusal");
+    u_drv.write_check(GDB_REG_HOP_LATENCY, 32'h1FF);
+    reg_expect(GDB_REG_HOP_LATENCY, 32'h1FF, '1, "HOP_LATENCY 0x1FF");
+    u_drv.write_check(GDB_REG_HOP_LATENCY, 32'd80);
+    cmd_run(cmd_desc_chain(1, 2, RoleTail), GDB_ST_OK, detail, 0, "offset 80");
+    reg_expect(GDB_REG_CHAIN, {7'b0, 9'd80, 6'b0, 2'd2, 4'd2, 1'b0, 3'd1}, '1, "CHAIN 1/2");
+    u_drv.write_check(GDB_REG_HOP_LATENCY, 32'd0);
+    cmd_run(cmd_desc_chain(0, 1, RoleTail), GDB_ST_OK, detail, 0, "chain single");
+
+    // ECC_INJECT [20] armed while slot 2 passes its unstored words 4 to 15 is
+    // taken by word 0 of slot 3
+    inject_m = 32'h0013_2603;
+    flip = inject_flips();
+    inject_m = '0;
+    fill_table(WloadBase, 8 * 16, table_q);
+    for (int s = 0; s < 8; s++) begin
+      for (int e = 0; e < NumElem; e++) begin
+        expect_write(TblWgt, 1'b1, 64 + s, e, TblDataW'(wgt_code(table_q[s*16+e])) ^
+                     ((s == 3 && e == 0) ? TblDataW'(flip[WgtCodeW-1:0]) : '0));
+      end
+    end
+    index = cmd_place(cmd_desc_wload(1'b1, 64, 8, WloadBase));
+    cmd_kick();
+    do @(posedge clk_i);
+    while (!(tbl.valid && tbl.target == TblWgt && int'(tbl.addr) == 66 &&
+             int'(tbl.sel) == NumElem - 1));
+    @(negedge clk_i);
+    u_drv.write_check(GDB_REG_ECC_INJECT, 32'h0013_2603);
+    cmd_wait(index, status, detail);
+    check(status == GDB_ST_OK && detail == 16'd8, "injected wload status");
+    check(exp_q.size() == 0, "injected wload writes");
+    reg_expect(GDB_REG_ECC_INJECT, 32'h0003_2603, '1, "weight kind taken by a stored word");
+    u_drv.write_check(GDB_REG_ECC_INJECT, 32'h0);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Write and read channel monitors
   // ---------------------------------------------------------------------------
@@ -1426,11 +1578,15 @@ module tb_cmd;
     end
   end
 
+  bit scrub_on = 1'b0;
+  int unsigned scrub_rows = 0;
+
   always @(posedge clk_i) begin
-    if (rst_ni && scrub_req.valid) begin
+    if (rst_ni && scrub_req.valid && !scrub_on) begin
       errors++;
       $error("scrubber request while SCRUB_CTRL is off");
     end
+    if (rst_ni && scrub_rsp.valid) scrub_rows++;
   end
 
   // ---------------------------------------------------------------------------
@@ -2529,6 +2685,10 @@ module tb_cmd;
     u_mem.aw_id_mask = 16'h000F;
 
     do_reset(1'b1);
+`ifdef GDB_REDUCED
+    cmd_ring_init(RingBase, 8);
+    test_reduced_fields();
+`else
     test_registers();
     cmd_ring_init(RingBase, 8);
     test_chain();
@@ -2554,6 +2714,8 @@ module tb_cmd;
     test_cal();
     test_cov();
     test_reset_mid_command();
+    test_shadow_repair();
+`endif
 
     repeat (50) @(negedge clk_i);
     errors += u_drv.errors + cmd_lib_errors + u_mem.protocol_errors;

@@ -314,6 +314,45 @@ module tb_gdb_scrub;
     if (flips == 2) set_model(w, code);
   endtask
 
+  // An uncorrectable shadow word is rebuilt from its slot's map word unless
+  // that word is uncorrectable too
+  function automatic bit map_uncorrectable(input logic bank, input int unsigned slot);
+    foreach (ded_words[i]) begin
+      if (ded_words[i].kind == ScrubMap && ded_words[i].bank == bank &&
+          2 * ded_words[i].addr + ded_words[i].pipe == slot) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic [ShadowCodeW-1:0] rebuilt(input logic bank, input int unsigned slot);
+    gdb_map_word_t map;
+    gdb_shadow_t shadow;
+    map = gdb_map_word_t'(map_mem[bank][slot%2][slot/2][MapDataW-1:0]);
+    shadow = '{pad: '0, valid: map.valid, bin: map.bin};
+    return ShadowCodeW'(encode(64'(shadow), ShadowDataW));
+  endfunction
+
+  // The shadow words that the last pass rebuilt leave the model's error list
+  function automatic int unsigned take_rebuilt();
+    word_t kept[$];
+    int unsigned count;
+    count = 0;
+    foreach (ded_words[i]) begin
+      if (ded_words[i].kind == ScrubShadow &&
+          !map_uncorrectable(ded_words[i].bank, ded_words[i].addr)) begin
+        sh_mem[ded_words[i].bank][ded_words[i].addr] =
+            rebuilt(ded_words[i].bank, ded_words[i].addr);
+        count++;
+      end else begin
+        kept.push_back(ded_words[i]);
+      end
+    end
+    ded_words = kept;
+    return count;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Events, the log and the sweep position
   // ---------------------------------------------------------------------------
@@ -505,7 +544,7 @@ module tb_gdb_scrub;
   // ---------------------------------------------------------------------------
   task automatic case_sweep();
     longint unsigned started, sweep_cycles;
-    int unsigned sec_after;
+    int unsigned sec_after, rebuilds;
     $display("case: single and double errors in every table kind, GAP 0, reads 1,152 in 1,280");
     for (int k = 0; k < 3; k++)
     for (int b = 0; b < 2; b++) begin
@@ -533,18 +572,26 @@ module tb_gdb_scrub;
     next_pass(started);
     sweep_cycles = ((row_to > word_to) ? row_to : word_to) - started;
     wait_cycles(100);
+    $display("first pass, the shadow walk waiting at each uncorrectable word: %0d cycles",
+             sweep_cycles);
+    if (sweep_cycles > FrameCycles) fail("first pass longer than one frame");
+    check_pass("first pass");
+    rebuilds = take_rebuilt();
+    $display("first pass: %0d shadow words rebuilt from their map words", rebuilds);
+    if (sec_total != sec_words.size() + rebuilds) begin
+      fail($sformatf("rewrote %0d words, injected %0d single errors and %0d rebuilds", sec_total,
+                     sec_words.size(), rebuilds));
+    end
+
+    // A second pass finds the double errors left again and nothing to correct
+    sec_after = sec_total;
+    next_pass(cycle);
+    sweep_cycles = row_to - row_from;
+    if (word_to - word_from > sweep_cycles) sweep_cycles = word_to - word_from;
+    wait_cycles(100);
     $display("sweep of both banks at GAP 0 under the read pattern: %0d cycles (target %0d)",
              sweep_cycles, FrameCycles);
     if (sweep_cycles > FrameCycles) fail("sweep longer than one frame");
-    if (sec_total != sec_words.size()) begin
-      fail($sformatf("corrected %0d words, injected %0d", sec_total, sec_words.size()));
-    end
-    check_pass("first pass");
-
-    // A second pass finds the double errors again and nothing to correct
-    sec_after = sec_total;
-    next_pass(cycle);
-    wait_cycles(100);
     check_pass("second pass");
     $display("second pass: %0d corrected", sec_total - sec_after);
     if (sec_total != sec_after) fail("a corrected word was counted again");
