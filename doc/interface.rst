@@ -741,9 +741,9 @@ queued in the beamformer still complete.
      - Target
      - Measured
    * - GAP 0, beamformer reading one bank 1,152 of every 1,280 cycles, both
-       banks of tables and shadow
+       banks of tables and shadow, no word to rewrite
      - one frame (327,680 cycles)
-     - 14,939 cycles
+     - 12,796 cycles
 
 A word with a single-bit error is corrected and written back. It is counted
 once in counter 44, when the write-back is done, and after it the beamformer

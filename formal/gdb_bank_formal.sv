@@ -5,26 +5,26 @@
 module gdb_bank_formal
   import gdb_pkg::*;
 (
-    input logic                                  clk_i,
+    input logic                                   clk_i,
     // Reset is also read by the disable condition of every property
     /* verilator lint_off SYNCASYNCNET */
-    input logic                                  rst_ni,
+    input logic                                   rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input logic                                  desc_valid_i,
-    input logic          [            6:0][31:0] desc_i,
-    input logic                                  enable_i,
-    input logic                                  preset_done_i,
-    input logic                                  rdy_valid_i,
-    input gdb_ctrn_rdy_t                         rdy_i,
-    input gdb_announce_t                         announce_i,
-    input logic          [ShadowCodeW-1:0]       shadow_rdata_i,
-    input logic                                  owned_i,
-    input logic                                  fetch_done_i,
-    input logic                                  fetch_error_i,
-    input logic                                  stats_resp_i,
-    input logic                                  stats_err_i,
-    input logic                                  mon_busy_i,
-    input logic          [    OffsetW-1:0]       hop_latency_i
+    input logic                                   desc_valid_i,
+    input logic          [             6:0][31:0] desc_i,
+    input logic                                   enable_i,
+    input logic                                   preset_done_i,
+    input logic                                   rdy_valid_i,
+    input gdb_ctrn_rdy_t                          rdy_i,
+    input gdb_announce_t                          announce_i,
+    input logic          [ ShadowCodeW-1:0]       shadow_rdata_i,
+    input logic                                   owned_i,
+    input logic                                   fetch_done_i,
+    input logic                                   fetch_error_i,
+    input logic                                   stats_resp_i,
+    input logic                                   stats_err_i,
+    input logic                                   mon_busy_i,
+    input logic          [OffsetFieldW-1:0]       hop_latency_i
 );
 
   // ---------------------------------------------------------------------------

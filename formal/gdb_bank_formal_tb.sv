@@ -48,7 +48,7 @@ module gdb_bank_formal_tb
       .stats_resp_i  (1'b0),
       .stats_err_i   (1'b0),
       .mon_busy_i    (1'b0),
-      .hop_latency_i (OffsetW'(7))
+      .hop_latency_i (OffsetFieldW'(7))
   );
 
   // ---------------------------------------------------------------------------

@@ -44,6 +44,7 @@ gold-nomatch wload_q
 gold-nomatch active_q
 gold-nomatch last_word
 gold-nomatch unit_end
+gold-nomatch stored
 gold-nomatch unit_beats
 gold-nomatch r_fire
 gold-nomatch beat_error

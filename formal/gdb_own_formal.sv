@@ -7,30 +7,30 @@ module gdb_own_formal
 #(
     localparam int unsigned ShadowAddrW = $clog2(NumTraffic)
 ) (
-    input logic                                 clk_i,
+    input logic                                     clk_i,
     // Reset is also read by the disable condition of every property
     /* verilator lint_off SYNCASYNCNET */
-    input logic                                 rst_ni,
+    input logic                                     rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input logic                                 desc_valid_i,
-    input logic [         6:0][           31:0] desc_i,
-    input logic                                 enabled_i,
-    input logic                                 active_bank_i,
-    input logic                                 commit_pending_i,
-    input logic                                 commit_late_i,
-    input logic [         1:0]                  bank_sealed_i,
-    input logic [ OffsetW-1:0]                  hop_latency_i,
-    input logic                                 mon_busy_i,
-    input logic                                 stats_resp_i,
-    input logic                                 stats_err_i,
-    input logic                                 ar_ready_i,
-    input logic                                 r_valid_i,
-    input logic [AxiDataW-1:0]                  r_data_i,
-    input logic [         1:0]                  r_resp_i,
-    input logic                                 r_last_i,
-    input logic                                 watch_bank_i,
-    input logic [         1:0][ShadowAddrW-1:0] watch_slot_i,
-    input logic [    BinW-1:0]                  watch_bin_i
+    input logic                                     desc_valid_i,
+    input logic [             6:0][           31:0] desc_i,
+    input logic                                     enabled_i,
+    input logic                                     active_bank_i,
+    input logic                                     commit_pending_i,
+    input logic                                     commit_late_i,
+    input logic [             1:0]                  bank_sealed_i,
+    input logic [OffsetFieldW-1:0]                  hop_latency_i,
+    input logic                                     mon_busy_i,
+    input logic                                     stats_resp_i,
+    input logic                                     stats_err_i,
+    input logic                                     ar_ready_i,
+    input logic                                     r_valid_i,
+    input logic [    AxiDataW-1:0]                  r_data_i,
+    input logic [             1:0]                  r_resp_i,
+    input logic                                     r_last_i,
+    input logic                                     watch_bank_i,
+    input logic [             1:0][ShadowAddrW-1:0] watch_slot_i,
+    input logic [        BinW-1:0]                  watch_bin_i
 );
 
   // ---------------------------------------------------------------------------

@@ -407,17 +407,21 @@ module gdb_cmd_scrub
   // The walk waits at the word until the next visit of the slot's table row.
   // A map word that a table write reached after the row read waits for the
   // visit after, and an uncorrectable one leaves the word as it is.
-  logic rb_pipe, rb_match, rb_done, rb_build;
+  logic rb_match, rb_done, rb_build;
+  logic [WordW-1:0] rb_word;
+  // Only the valid and bin fields of the map word are used
+  /* verilator lint_off UNUSEDSIGNAL */
   gdb_map_word_t rb_map;
+  /* verilator lint_on UNUSEDSIGNAL */
   gdb_shadow_t rb_shadow;
   logic [ShadowCodeW-1:0] rb_code;
 
-  assign rb_pipe = sh_wb_addr_q[0];
+  assign rb_word = WordW'(sh_wb_addr_q[0]);
   assign rb_match = sh_wait_q && row_valid_q && (row_bank_q == sh_wb_bank_q) &&
                     (row_addr_q == BeatW'(sh_wb_addr_q[ShadowAddrW-1:1]));
-  assign rb_done = rb_match && !stale_q[rb_pipe] && !hit_now[rb_pipe];
-  assign rb_build = rb_done && !word_ded[rb_pipe];
-  assign rb_map = gdb_map_word_t'(map_data[rb_pipe]);
+  assign rb_done = rb_match && !stale_q[rb_word] && !hit_now[rb_word];
+  assign rb_build = rb_done && !word_ded[rb_word];
+  assign rb_map = gdb_map_word_t'(map_data[sh_wb_addr_q[0]]);
   assign rb_shadow = '{pad: '0, valid: rb_map.valid, bin: rb_map.bin};
 
   gdb_secded_enc #(

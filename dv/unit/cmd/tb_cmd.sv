@@ -255,9 +255,15 @@ module tb_cmd;
       .rresp_i  (s_axil_rresp)
   );
 
+  // Scrubber switched on by a test, and the row reads answered
+  bit scrub_on = 1'b0;
+  int unsigned scrub_rows = 0;
+
   // Tables of gdb_bfm behind the table and scrubber ports, never read by a step
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [NumPipes-1:0][MapCodeW-1:0] tables_map;
   logic [NumPipes-1:0][NumElem-1:0][WgtCodeW-1:0] tables_wgt;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   gdb_bfm_tables u_tables (
       .clk_i      (clk_i),
@@ -1577,9 +1583,6 @@ module tb_cmd;
       end
     end
   end
-
-  bit scrub_on = 1'b0;
-  int unsigned scrub_rows = 0;
 
   always @(posedge clk_i) begin
     if (rst_ni && scrub_req.valid && !scrub_on) begin
