@@ -89,7 +89,7 @@ Slack is the worst setup slack at 3.125 ns at the slow corner before placement.
 | Steps after the frame start of an adoption until every output equals a model run on the new set (datasheet section 3.8), for a whole set and for a fine delay alone | 24 at the cascade output, about 48 at the feeder (the test holds 48) | 23 and 44, and 0 and 22 | `test-top-fdly-settle`, `-settle-fine` | b76bf17, 9f8f8ac |
 | Flatness of 1 MHz and 4 MHz channels over 0.906 and 3.906 MHz, and isolation of sub-channel k in k +- 2 and beyond, double-precision model (shorter sweep of the C model) | 0.5 dB p-p, at least 55 dB | 0.001 dB p-p, 92.1 dB (0.002 dB p-p, 83.4 dB) | `test-py` | 4f1136b |
 | Full-bank wload of 2,304 slots, and a full remap with a commit, at 200 cycles of memory latency | within one frame (327,680 cycles) | 37,281 and 98,045 cycles | `test-cmd` | 322ea3d |
-| Scrubber sweep of both banks at its highest rate beside the beamformer | within one frame | 14,939 cycles | `test-scrub` | 322ea3d |
+| Scrubber sweep of both banks at its highest rate beside the beamformer, no word to rewrite | within one frame | 12,796 cycles | `test-scrub` | 28e84ef |
 | Hitless commit over 64 frames at full load, 63 commits | every commit sample-exact, no sample dropped | 18,881,280 switch beats and 16,783,360 feeder samples as modelled, no drop | `test-top-hitless` | cbee331 |
 | Interferer suppression by nulling weights from the chip's element covariance, one tile, interferer 30 dB above the wanted signal, on three geometries | the suppression the same weights give in the double-precision model, within 0.25 dB | -43.32 against -43.30 dB, -46.61 against -46.66 dB, and -36.71 against -36.68 dB and -36.07 against -36.07 dB with two interferers | `test-top-null`, `-null-seed2`, `-null-two` | 2b9def3 |
 | Covariance blocks against the C model (unit, top level, three tiles) | bit for bit | every byte and burst equal | `test-covar`, `test-top-cov*`, `test-top-chain-cov` | 2b9def3 |
