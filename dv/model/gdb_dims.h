@@ -52,6 +52,7 @@
 #define GDB_CSC_WAIT    (GDB_CSC_FIFO - 1) /* local wait and full mark, beats */
 #define GDB_CSC_GAP_WINDOW (2 * (GDB_STEP_CYCLES - GDB_NBEAT)) /* upstream between steps */
 #define GDB_WLOAD_WORDS 16   /* weight words per slot in a wload table */
+#define GDB_HOP_W       9    /* HOP_LATENCY field, in both configurations */
 #define GDB_STEPS       256  /* steps per frame */
 
 /* Upper word of a cascade tag: beat bits above 8, then bank, swap, swap

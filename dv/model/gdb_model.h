@@ -528,6 +528,11 @@ int gdb_tile_bank_valid(void *t);          /* BANK_VALID[1:0] */
 int gdb_tile_active_bank(void *t);
 int gdb_tile_chain(void *t);               /* CHAIN register value */
 unsigned gdb_tile_reg_ecc_inject(void *t); /* ECC_INJECT after one-shot use */
+unsigned gdb_tile_reg_hop_latency(void *t);
+/* scrubber rebuild of an uncorrectable slot shadow word from a correctable
+ * map word of its slot (interface document, section 2.4): returns 1 when
+ * the word was rewritten. The bin ownership is left as it is. */
+int gdb_tile_shadow_rebuild(void *t, int bank, int slot);
 unsigned gdb_tile_frame(void *t);          /* frame of the last frame start */
 int gdb_tile_step_num(void *t);            /* step in frame of the last step */
 /* number the next acquisition's first frame gets without PRESET_ARM

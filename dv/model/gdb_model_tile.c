@@ -346,7 +346,7 @@ void gdb_tile_write_reg(void *vt, int offset, unsigned value)
   } else if (offset == 0x020) {
     t->irq &= ~value;
   } else if (offset == 0x03C) {
-    t->hop_latency = value & ((1u << GDB_OFFSET_W) - 1u);
+    t->hop_latency = value & ((1u << GDB_HOP_W) - 1u);
   } else if (offset == 0x040) {
     t->fft_a_scale = value & ((1u << GDB_FFT_A_STAGES) - 1u);
   } else if (offset == 0x044) {
@@ -1345,6 +1345,21 @@ int gdb_tile_chain(void *vt)
 }
 
 unsigned gdb_tile_reg_ecc_inject(void *vt) { return ((tile_t *)vt)->ecc_inject; }
+
+unsigned gdb_tile_reg_hop_latency(void *vt) { return ((tile_t *)vt)->hop_latency; }
+
+int gdb_tile_shadow_rebuild(void *vt, int bank, int slot)
+{
+  tile_t *t = (tile_t *)vt;
+  u64 sh, md;
+  bank &= 1;
+  slot %= NTRAF;
+  if (gdb_ref_secded_decode(t->shadow[bank][slot], 32, &sh) != 2) return 0;
+  if (gdb_ref_secded_decode(t->map[bank][slot], 36, &md) == 2) return 0;
+  u64 shw = (((md >> 35) & 1u) << 11) | ((md >> 16) & 0x7FFu);
+  t->shadow[bank][slot] = gdb_ref_secded_encode(shw, 32);
+  return 1;
+}
 
 unsigned gdb_tile_frame(void *vt) { return ((tile_t *)vt)->cur_frame; }
 

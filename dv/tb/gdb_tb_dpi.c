@@ -596,6 +596,24 @@ int tb_model_active_bank(void) { return gdb_tile_active_bank(tb.dut); }
 int tb_model_next_frame(void) { return (int)gdb_tile_next_frame(tb.dut); }
 int tb_model_preset_pending(void) { return gdb_tile_preset_pending(tb.dut); }
 int tb_model_bin_owner(int bank, int bin) { return gdb_tile_bin_owner(tb.dut, bank, bin); }
+int tb_model_hop_latency(void) { return (int)gdb_tile_reg_hop_latency(tb.dut); }
+int tb_model_ecc_inject(void) { return (int)gdb_tile_reg_ecc_inject(tb.dut); }
+int tb_model_shadow_rebuild(int bank, int slot)
+{
+  return gdb_tile_shadow_rebuild(tb.dut, bank, slot);
+}
+
+/* decode outcome of a stored code word: 0 clean, 1 corrected, 2
+ * uncorrectable; kind 0 weight, 1 map, 2 slot shadow */
+int tb_model_code_status(int kind, int bank, int slot, int elem)
+{
+  unsigned long long data;
+  if (kind == 0)
+    return gdb_ref_secded_decode(gdb_tile_wgt_code(tb.dut, bank, slot, elem), 32, &data);
+  if (kind == 1)
+    return gdb_ref_secded_decode(gdb_tile_map_code(tb.dut, bank, slot), 36, &data);
+  return gdb_ref_secded_decode(gdb_tile_shadow_code(tb.dut, bank, slot), 32, &data);
+}
 
 /* ----------------------------------------------------------------------------
  * Acquisition and element ports

@@ -36,6 +36,11 @@ import "DPI-C" function int tb_model_active_bank();
 import "DPI-C" function int tb_model_next_frame();
 import "DPI-C" function int tb_model_preset_pending();
 import "DPI-C" function int tb_model_bin_owner(input int bank, input int bin);
+import "DPI-C" function int tb_model_hop_latency();
+import "DPI-C" function int tb_model_ecc_inject();
+import "DPI-C" function int tb_model_shadow_rebuild(input int bank, input int slot);
+import "DPI-C" function int tb_model_code_status(input int kind, input int bank, input int slot,
+                                                 input int elem);
 
 // Element ports and acquisition
 import "DPI-C" function void tb_acq_arm(input int frame0, input int lane_mask);

@@ -4,9 +4,10 @@
 //
 // Sparse memory of 16-byte beats behind an AXI4 subordinate port. Read and
 // write latencies, random ready and valid backpressure and error responses
-// are set at run time through the variables and functions below, and the
-// memory is preloaded and inspected directly (write32, read32, write_beat,
-// read_beat). Bursts are served in order of arrival, and up to MaxReads read
+// are set at run time through the variables and functions below, one read
+// beat can be held back at its address (hold_read), and the memory is
+// preloaded and inspected directly (write32, read32, write_beat, read_beat).
+// Bursts are served in order of arrival, and up to MaxReads read
 // and MaxWrites write bursts are taken before ARREADY or AWREADY drops. With
 // id_interleave set, read beats and write responses of different IDs are
 // returned in random order, beat by beat, while each ID keeps its own order.
@@ -112,6 +113,12 @@ module gdb_axi_mem #(
   // Reordering between IDs and the write IDs allowed
   bit                 id_interleave = 1'b0;
   logic        [15:0] aw_id_mask = 16'h000F;
+
+  // Read beat at hold_read_addr not offered while hold_read is set, and the
+  // cycles it was held back
+  bit                 hold_read = 1'b0;
+  logic [AddrW-1:0]   hold_read_addr = '0;
+  int unsigned        hold_read_cycles = 0;
 
   // Cov result blocks: entry bursts in address order from the beat after the
   // header, then the one-beat header burst. No entry burst of a block is a
@@ -378,6 +385,11 @@ module gdb_axi_mem #(
         rvalid_o <= 1'b0;
         rlast_o  <= 1'b0;
         r_cur = pick_read();
+        if (r_cur >= 0 && hold_read &&
+            reads[r_cur].addr + AddrW'(reads[r_cur].beat << BeatShift) == hold_read_addr) begin
+          hold_read_cycles++;
+          r_cur = -1;
+        end
         if (r_cur >= 0 && chance(r_valid_pct)) begin
           automatic burst_t rb = reads[r_cur];
           automatic logic [AddrW-1:0] addr = rb.addr + AddrW'(rb.beat << BeatShift);
