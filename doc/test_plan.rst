@@ -361,6 +361,23 @@ model. The tests are listed below, with step counts in steps of 1,280 cycles.
        write, counter 45, SCRUB_ERR_LOG and SCRUB_DED clear, the
        corrected-read counters at least 1 and no higher than the model's,
        268 steps
+   * - test-top-hop, test-top-reduced-hop
+     - HOP_LATENCY written with 0x100, with the cascade offset bound (320
+       cycles, 80 reduced) and with the bound plus one, each read back and
+       followed by chain position 1 of 2 with the tail role. The status and
+       CHAIN are compared with the model, which refuses an offset past the
+       bound with BAD_FIELD, so 0x100 is refused at the reduced size only
+   * - test-top-shadow-repair
+     - datapath disabled, scrubber off, slot 1,230 of bank 1 mapped to bin
+       1,511 and mapped again with ECC_INJECT [22] (bits 4 and 20 flipped).
+       A map of the slot with valid clear must then give SHADOW_ECC and a map
+       of slot 1,231 to bin 1,511 BIN_OWNED. The scrubber, enabled at GAP 0,
+       must raise SCRUB_DED on ``irq_o`` within 200,000 cycles with counter
+       45 at 1 and SCRUB_ERR_LOG naming kind 2, bank 1 and slot 1,230. After
+       three times the sweep time of interface section 2.4 (44,817 cycles)
+       the model rebuilds the word from the map word. Counter 45 must still
+       read 1, counter 44 read 0 and the log be unchanged, and both maps must
+       then give OK. Every status and the other counters match the model
    * - test-top-ports
      - AXI4-Lite reads with RREADY held low, memory read data interleaved
        between IDs, feeder TVALID held until its transfer on disable,
@@ -663,6 +680,17 @@ model. The tests are listed below, with step counts in steps of 1,280 cycles.
    * - test-top-reduced-cov
      - test-top-cov at the reduced configuration, J = 16 on slots 560 to
        575, the last of its range
+   * - test-top-reduced-wgt-inject
+     - one-slot wloads whose last table beat (elements 12 to 15) the memory
+       holds for 20 cycles, each with ECC_INJECT [20] and both flips written
+       a given distance after that beat is taken, 3 to 14 cycles, while the
+       wload passes elements 4 to 15, which the reduced tile does not store.
+       A first run at 19 cycles sets the write's timing, and every distance
+       measured at the ports must be the one aimed at. ECC_INJECT is read
+       back after that wload and after a wload of another slot, against the
+       model, which keeps the injection armed until the next stored word
+       (element 0 of that slot). Then 8 steps with all 26 slots mapped, with
+       every feeder sample, counter 23 and WGT_ERR_LOG against the model
 
 The scrubber race tests time their stimulus and count the races from probes
 read hierarchically for timing only: the request (``req_q``), the held row
@@ -1373,9 +1401,11 @@ of its known issue in the README.
      - Limit
    * - Scrubber in the C model
      - The C model has no scrubber. Top-level tests that inject ECC faults
-       turn the scrubber off, except test-top-wgterr, test-top-scrub-table
-       and test-top-scrub-swap, which check its counters, log and interrupt
-       against the faults they inject. Counter 44 is exact in
+       turn the scrubber off, except test-top-wgterr, test-top-scrub-table,
+       test-top-scrub-swap and test-top-shadow-repair, which check its
+       counters, log and interrupt against the faults they inject.
+       test-top-shadow-repair applies the scrubber's rebuild of the shadow
+       word to the model after a fixed wait, not at the row visit. Counter 44 is exact in
        test-top-wgterr and test-top-scrub-swap. In test-top-scrub-table it
        is only bounded by the 3 injected words, because the commands rewrite
        every injected word and whether a write-back went out first depends

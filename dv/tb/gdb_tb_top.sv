@@ -1107,6 +1107,7 @@ module gdb_tb_top;
   `include "gdb_tests_cal.svh"
   `include "gdb_tests_cov.svh"
   `include "gdb_tests_null.svh"
+  `include "gdb_tests_repair.svh"
 
   // ---------------------------------------------------------------------------
   // Main
@@ -1174,6 +1175,7 @@ module gdb_tb_top;
         if (!found) run_cal_test(test_name, found);
         if (!found) run_cov_test(test_name, found);
         if (!found) run_null_test(test_name, found);
+        if (!found) run_repair_test(test_name, found);
         if (!found) fail({"unknown test ", test_name});
       end
     endcase

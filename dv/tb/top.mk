@@ -117,6 +117,13 @@
 #   null-seed2  the same with directions, bin and phases drawn from seed 2, on
 #               simulator seed 2, 576 steps
 #   null-two    the same with two interferers at other directions, 576 steps
+#   hop         HOP_LATENCY 0x100, at the offset bound and past it, each read
+#               back and followed by chain position 1 of 2 (also reduced)
+#   shadow-repair  double-bit error in the shadow word of slot 1,230 of bank
+#               1, found by the scrubber, rebuilt, then the slot unmapped and
+#               its bin 1,511 mapped to slot 1,231
+#   reduced-wgt-inject  ECC_INJECT weights written 3 to 14 cycles after the
+#               last table beat of a one-slot wload, 8 steps
 # +skew_mode=N, +casc_ready=N and +feed_ready=N in the run flags override the
 # upstream skew pattern (3: -32, 4: +32, 5: +64, 6: -64 beats) and the TREADY
 # patterns (0 always ready, 1 low 1 in 64, 2 high 4 in 5).
@@ -144,7 +151,8 @@ TOP_NAMES  := single mid accuracy jitter onesub clip reset commit lanes mapecc \
               wgterr ports mon-head mon-mid mon-stall casc-disable mapzero \
               scrub-table scrub-swap buserr tail-disable tail-blip head-blip \
               cal-rules fdly-align fdly-settle fdly-settle-fine cal-disable \
-              cov cov-rules cov-abort cov-mon cov-commit cov-busy cov-disable-sweep
+              cov cov-rules cov-abort cov-mon cov-commit cov-busy cov-disable-sweep \
+              hop shadow-repair
 TOP_BEACON := mon mon7 monrules mon-head mon-mid mon-stall
 
 # rebuild when any RTL file changes
@@ -235,7 +243,7 @@ TOP_TESTS += $(addprefix test-top-,$(TOP_NAMES) $(TOP_NULL)) test-top-accuracy-f
 TOPR_BLD   := $(BUILD)/top-reduced
 TOPR_BIN   := $(TOPR_BLD)/Vgdb_tb_top
 TOPR_CASES := $(TOP_CASES)/reduced
-TOPR_NAMES := single commit sched-driver cov
+TOPR_NAMES := single commit sched-driver cov hop wgt-inject
 
 $(TOPR_BIN): $(TOP_SV) $(TOP_C) $(TOP_SVH) $(TOP_RTL_F) $(TOP_RTL) \
              $(wildcard $(GDB_ROOT)/dv/model/*.h)
