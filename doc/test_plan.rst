@@ -373,11 +373,12 @@ model. The tests are listed below, with step counts in steps of 1,280 cycles.
        A map of the slot with valid clear must then give SHADOW_ECC and a map
        of slot 1,231 to bin 1,511 BIN_OWNED. The scrubber, enabled at GAP 0,
        must raise SCRUB_DED on ``irq_o`` within 200,000 cycles with counter
-       45 at 1 and SCRUB_ERR_LOG naming kind 2, bank 1 and slot 1,230. After
-       three times the sweep time of interface section 2.4 (44,817 cycles)
-       the model rebuilds the word from the map word. Counter 45 must still
-       read 1, counter 44 read 0 and the log be unchanged, and both maps must
-       then give OK. Every status and the other counters match the model
+       45 at 1 and SCRUB_ERR_LOG naming kind 2, bank 1 and slot 1,230. The
+       rebuild must then show in counter 44 within three times the sweep time
+       of interface section 2.4 (44,817 cycles), and the model rebuilds the
+       word from the map word. One sweep time later counters 44 and 45 must
+       still read 1 and the log be unchanged, and both maps must then give
+       OK. Every status and the other counters match the model
    * - test-top-ports
      - AXI4-Lite reads with RREADY held low, memory read data interleaved
        between IDs, feeder TVALID held until its transfer on disable,
@@ -1405,7 +1406,7 @@ of its known issue in the README.
        test-top-scrub-swap and test-top-shadow-repair, which check its
        counters, log and interrupt against the faults they inject.
        test-top-shadow-repair applies the scrubber's rebuild of the shadow
-       word to the model after a fixed wait, not at the row visit. Counter 44 is exact in
+       word to the model once counter 44 shows it. Counter 44 is exact in
        test-top-wgterr and test-top-scrub-swap. In test-top-scrub-table it
        is only bounded by the 3 injected words, because the commands rewrite
        every injected word and whether a write-back went out first depends

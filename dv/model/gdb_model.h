@@ -522,6 +522,10 @@ int gdb_tile_map_word(void *t, int bank, int slot, unsigned long long *word);
 unsigned long long gdb_tile_map_code(void *t, int bank, int slot);
 unsigned long long gdb_tile_wgt_code(void *t, int bank, int slot, int elem);
 unsigned long long gdb_tile_shadow_code(void *t, int bank, int slot);
+/* the scrubber's rebuild of an uncorrectable shadow word from the slot's map
+ * word: returns 1 when rewritten, 0 when the shadow word is not uncorrectable
+ * or the map word is uncorrectable too */
+int gdb_tile_shadow_rebuild(void *t, int bank, int slot);
 /* bin table: returns -1 when bin is not owned, else the owner slot */
 int gdb_tile_bin_owner(void *t, int bank, int bin);
 int gdb_tile_bank_valid(void *t);          /* BANK_VALID[1:0] */
@@ -529,10 +533,6 @@ int gdb_tile_active_bank(void *t);
 int gdb_tile_chain(void *t);               /* CHAIN register value */
 unsigned gdb_tile_reg_ecc_inject(void *t); /* ECC_INJECT after one-shot use */
 unsigned gdb_tile_reg_hop_latency(void *t);
-/* scrubber rebuild of an uncorrectable slot shadow word from a correctable
- * map word of its slot (interface document, section 2.4): returns 1 when
- * the word was rewritten. The bin ownership is left as it is. */
-int gdb_tile_shadow_rebuild(void *t, int bank, int slot);
 unsigned gdb_tile_frame(void *t);          /* frame of the last frame start */
 int gdb_tile_step_num(void *t);            /* step in frame of the last step */
 /* number the next acquisition's first frame gets without PRESET_ARM

@@ -1325,6 +1325,19 @@ unsigned long long gdb_tile_shadow_code(void *vt, int bank, int slot)
   return ((tile_t *)vt)->shadow[bank & 1][slot % NTRAF];
 }
 
+int gdb_tile_shadow_rebuild(void *vt, int bank, int slot)
+{
+  tile_t *t = (tile_t *)vt;
+  u64 sh, map;
+  bank &= 1;
+  slot %= NTRAF;
+  if (gdb_ref_secded_decode(t->shadow[bank][slot], 32, &sh) != 2) return 0;
+  if (gdb_ref_secded_decode(t->map[bank][slot], 36, &map) == 2) return 0;
+  t->shadow[bank][slot] =
+      gdb_ref_secded_encode((((map >> 35) & 1) << 11) | ((map >> 16) & 0x7FF), 32);
+  return 1;
+}
+
 int gdb_tile_bin_owner(void *vt, int bank, int bin)
 {
   return ((tile_t *)vt)->bin_owner[bank & 1][bin & (NBIN - 1)];
@@ -1347,19 +1360,6 @@ int gdb_tile_chain(void *vt)
 unsigned gdb_tile_reg_ecc_inject(void *vt) { return ((tile_t *)vt)->ecc_inject; }
 
 unsigned gdb_tile_reg_hop_latency(void *vt) { return ((tile_t *)vt)->hop_latency; }
-
-int gdb_tile_shadow_rebuild(void *vt, int bank, int slot)
-{
-  tile_t *t = (tile_t *)vt;
-  u64 sh, md;
-  bank &= 1;
-  slot %= NTRAF;
-  if (gdb_ref_secded_decode(t->shadow[bank][slot], 32, &sh) != 2) return 0;
-  if (gdb_ref_secded_decode(t->map[bank][slot], 36, &md) == 2) return 0;
-  u64 shw = (((md >> 35) & 1u) << 11) | ((md >> 16) & 0x7FFu);
-  t->shadow[bank][slot] = gdb_ref_secded_encode(shw, 32);
-  return 1;
-}
 
 unsigned gdb_tile_frame(void *vt) { return ((tile_t *)vt)->cur_frame; }
 

@@ -193,9 +193,10 @@
 
   // A sweep of both banks of tables and shadow takes 14,939 cycles at GAP 0
   // with traffic (Goderich-DBF interface, section 2.4). The word is rebuilt
-  // at the next visit of its slot's row, so three sweeps leave a margin.
+  // at the next visit of its slot's row, within one table sweep, so three
+  // sweeps bound the wait with a margin.
   localparam int RepairSweep = 14_939;
-  localparam int RepairWait = 3 * RepairSweep;
+  localparam int RepairBound = 3 * RepairSweep;
 
   task automatic repair_map(input int slot, input bit valid, input int unsigned status,
                             input string what);
@@ -205,6 +206,7 @@
   endtask
 
   task automatic test_repair_shadow();
+    int unsigned value;
     int unsigned log_expected;
     longint t0;
     bit [NumCounters-1:0] skip = '0;
@@ -242,13 +244,23 @@
     reg_expect(RegScrubErrLog, 32'hFFFF_FFFF, log_expected, "SCRUB_ERR_LOG");
     reg_expect(RegCounter + 4 * CntScrubDed, 32'hFFFF_FFFF, 1, "counter 45 at the report");
 
-    // rebuilt from the map word, seen once
-    repeat (RepairWait) @(posedge clk);
+    // rebuilt from the map word and counted once in counter 44
+    t0 = cycle;
+    forever begin
+      reg_rd(RegCounter + 4 * CntScrubSec, value);
+      if (value != 0 || cycle - t0 > RepairBound) break;
+      repeat (100) @(posedge clk);
+    end
+    if (value == 0) fail("the scrubber did not rebuild the shadow word");
+    else $display("[%0d] shadow word rebuilt within %0d cycles of SCRUB_DED", cycle, cycle - t0);
     if (tb_model_shadow_rebuild(RepairBank, RepairSlot) != 1) begin
       fail("the model did not rebuild the shadow word");
     end
+
+    // clean at the later visits
+    repeat (RepairSweep) @(posedge clk);
+    reg_expect(RegCounter + 4 * CntScrubSec, 32'hFFFF_FFFF, 1, "counter 44 after the rebuild");
     reg_expect(RegCounter + 4 * CntScrubDed, 32'hFFFF_FFFF, 1, "counter 45 after the rebuild");
-    reg_expect(RegCounter + 4 * CntScrubSec, 32'hFFFF_FFFF, 0, "counter 44 after the rebuild");
     reg_expect(RegScrubErrLog, 32'hFFFF_FFFF, log_expected, "SCRUB_ERR_LOG after the rebuild");
     reg_wr(RegScrubCtrl, 0);
 
