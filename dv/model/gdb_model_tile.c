@@ -346,7 +346,7 @@ void gdb_tile_write_reg(void *vt, int offset, unsigned value)
   } else if (offset == 0x020) {
     t->irq &= ~value;
   } else if (offset == 0x03C) {
-    t->hop_latency = value & ((1u << GDB_OFFSET_W) - 1u);
+    t->hop_latency = value & ((1u << GDB_HOP_W) - 1u);
   } else if (offset == 0x040) {
     t->fft_a_scale = value & ((1u << GDB_FFT_A_STAGES) - 1u);
   } else if (offset == 0x044) {
@@ -1358,6 +1358,8 @@ int gdb_tile_chain(void *vt)
 }
 
 unsigned gdb_tile_reg_ecc_inject(void *vt) { return ((tile_t *)vt)->ecc_inject; }
+
+unsigned gdb_tile_reg_hop_latency(void *vt) { return ((tile_t *)vt)->hop_latency; }
 
 unsigned gdb_tile_frame(void *vt) { return ((tile_t *)vt)->cur_frame; }
 
