@@ -97,18 +97,17 @@ module gdb_tb_sva
   // ---------------------------------------------------------------------------
   // Reset as the logic sees it
   // ---------------------------------------------------------------------------
-  // The synchronizer releases the logic on the second edge after rst_ni rises,
-  // so the outputs sampled at the first two edges must still be idle.
-  logic rst_seen_q, rst_done_q;
+  // The synchronizer samples rst_ni at rising edges for both edges, so the
+  // logic enters reset at the second edge after rst_ni falls and leaves it at
+  // the second edge after it rises. Outputs sampled at the two edges after a
+  // fall still belong to the running tile, and those at the two edges after
+  // a rise must still be idle.
+  logic rst_meta_q = 1'b1;
+  logic rst_sync_q = 1'b1;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rst_seen_q <= 1'b0;
-      rst_done_q <= 1'b0;
-    end else begin
-      rst_seen_q <= 1'b1;
-      rst_done_q <= rst_seen_q;
-    end
+  always_ff @(posedge clk_i) begin
+    rst_meta_q <= rst_ni;
+    rst_sync_q <= rst_meta_q;
   end
 
   // Checks start one edge after the first clock edge that finds rst_ni low.
@@ -118,7 +117,7 @@ module gdb_tb_sva
   always @(posedge clk_i) if (!rst_ni) reset_applied <= 1'b1;
 
   logic in_reset;
-  assign in_reset = reset_applied && (!rst_ni || !rst_seen_q || !rst_done_q);
+  assign in_reset = reset_applied && !rst_sync_q;
 
   logic any_out_handshake;
   assign any_out_handshake = (|elem_tready_o) || casc_in_tready_o || casc_out_tvalid_o ||

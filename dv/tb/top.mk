@@ -128,7 +128,8 @@ TOP_BIN    := $(TOP_BLD)/Vgdb_tb_top
 TOP_CASES  := $(GDB_ROOT)/dv/tests/cases
 TOP_COMMON := $(TOP_TB)/gdb_tb_sva.sv $(TOP_TB)/gdb_tb_bind.sv \
               $(TOP_TB)/common/gdb_axi_mem.sv $(TOP_TB)/common/gdb_axil_drv.sv \
-              $(TOP_TB)/common/gdb_tb_tile.sv $(TOP_TB)/common/gdb_tb_lanes.sv
+              $(TOP_TB)/common/gdb_tb_tile.sv $(TOP_TB)/common/gdb_tb_lanes.sv \
+              $(TOP_TB)/common/gdb_tb_edge_mon.sv
 TOP_SV     := $(TOP_COMMON) $(TOP_TB)/gdb_tb_top.sv
 TOP_SVH    := $(TOP_TB)/gdb_tb_dpi.svh $(wildcard $(TOP_TB)/gdb_tests_*.svh)
 TOP_C      := $(TOP_TB)/gdb_tb_dpi.c $(TOP_TB)/gdb_tb_dpi_mon.c \

@@ -31,6 +31,7 @@ CHAIN_TB    := $(GDB_ROOT)/dv/tb/chain
 CHAIN_SV    := $(GDB_ROOT)/dv/tb/gdb_tb_sva.sv $(GDB_ROOT)/dv/tb/gdb_tb_bind.sv \
                $(GDB_ROOT)/dv/tb/common/gdb_axi_mem.sv $(GDB_ROOT)/dv/tb/common/gdb_axil_drv.sv \
                $(GDB_ROOT)/dv/tb/common/gdb_tb_tile.sv $(GDB_ROOT)/dv/tb/common/gdb_tb_lanes.sv \
+               $(GDB_ROOT)/dv/tb/common/gdb_tb_edge_mon.sv \
                $(CHAIN_TB)/gdb_tb_chain_tile.sv $(CHAIN_TB)/gdb_tb_chain.sv
 CHAIN_C     := $(CHAIN_TB)/gdb_chain_dpi.c $(MODEL_C)
 CHAIN_DEPS  := $(CHAIN_SV) $(CHAIN_C) $(CHAIN_TB)/gdb_chain_dpi.svh \

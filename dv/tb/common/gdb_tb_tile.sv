@@ -145,6 +145,19 @@ module gdb_tb_tile
       .m_axi_rlast_i    (axi_rlast)
   );
 
+  gdb_tb_edge_mon u_edge_mon (
+      .clk_i            (clk_i),
+      .casc_in_tready_i (casc_in_tready_o),
+      .casc_out_tvalid_i(casc_out_tvalid_o),
+      .casc_out_tdata_i (casc_out_tdata_o),
+      .casc_out_tuser_i (casc_out_tuser_o),
+      .casc_out_tlast_i (casc_out_tlast_o),
+      .feed_tvalid_i    (feed_tvalid_o),
+      .feed_tdata_i     (feed_tdata_o),
+      .feed_tuser_i     (feed_tuser_o),
+      .feed_tlast_i     (feed_tlast_o)
+  );
+
   gdb_axi_mem u_mem (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
