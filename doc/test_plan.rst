@@ -209,7 +209,11 @@ with its memory model and control driver) are shared with the three-tile
 testbench, and both testbenches bind the port and stream assertions of
 gdb_tb_sva into every chip. Those checks start one clock edge after the first
 edge that samples reset low, because a flop reset through a synchronizer that
-powered up low keeps its random value until that edge.
+powered up low keeps its random value until that edge. The outputs must be
+idle from the second rising edge after ``rst_ni`` falls to the second after it
+rises. The tile harness also holds an edge monitor, which fails the test when
+a cascade or feeder output of the chip changes at any time other than the
+time step of a rising edge of ``clk_i``.
 
 Each test checks every cascade beat, feeder sample and counter against the C
 model. The tests are listed below, with step counts in steps of 1,280 cycles.
@@ -476,6 +480,23 @@ model. The tests are listed below, with step counts in steps of 1,280 cycles.
        next frame and the chain joins. The element lanes are not shown to
        the head until its element TREADY returns. Checks as in
        test-top-chain-cal-preset
+   * - test-top-chain-reset
+     - three real tiles on the reset calibration (hop latency 48). The
+       mid's ``rst_ni`` falls between clock edges while it shows beat 600 of
+       step 16, stays low for 8 edges and rises between edges. The mid must
+       still run at the two rising edges after the fall, so beats 600 and
+       601 are taken and the tail sees a cut after 602 beats, and its
+       cascade TREADY and TVALID must be low after the second edge. The mid
+       is set up again and returns at the next frame. Before its own reset
+       the tail must show counter 29 once, counter 31 for the 550 beats past
+       the cut and the 239 silent steps, counter 33 for 240 degraded steps
+       and no other cascade count, in the model by these rules and in the
+       chip against the model. The tail is then reset in the same way while
+       the mid shows beat 600 of step 272, so it must take beats 600 and 601
+       before its TREADY falls, and it returns a frame later. The edge
+       monitor, every beat and feeder sample (those of the tail's cut step
+       and of its feeder steps in flight then checked for their values only)
+       and every counter of the three tiles against the model
    * - test-top-chain-cov
      - three real tiles, with slots weighted 0x8000 on one element of one
        tile and zero on every other element of the chain. The mid runs a
@@ -1356,9 +1377,13 @@ so the write cannot be aimed at that cycle without a probe. The preset and the
 reset with an adoption pending are run on one tile in test-top-cal-rules. On
 the chain of three tiles the disable is run in test-top-chain-cal, the preset
 on the mid in test-top-chain-cal-preset and the reset on the head in
-test-top-chain-cal-reset. A reset of the mid or the tail is not run, because
-it drops the cascade TREADY of the tile before it, which the chain model does
-not cover.
+test-top-chain-cal-reset. The reset of the mid and of the tail, in
+test-top-chain-reset, drops the cascade TREADY of the tile before it, and the
+steps that a long-held TREADY drops there are not in the chain model. The
+testbench therefore takes the upstream beats itself from the second edge after
+the reset falls, and hides them from the reset tile until the upstream has
+ended a step 255 after the tile is enabled again, so that tile sees the next
+frame from its first beat.
 
 6.1 Known limits of the tests
 -----------------------------

@@ -18,6 +18,9 @@
 # calreset  every tile names a frame and the head is reset alone before it,
 #           set up again and back at that frame on the reset set, then the
 #           head adopts alone
+# reset     the mid reset alone between clock edges while it shows a beat of
+#           step 16 and back at the next frame, then the tail reset alone in
+#           the same way while the mid shows that beat of step 272
 # cov       element covariance of the first frame on the mid (eight lanes of
 #           the head and eight of its own) and on the tail (lanes of all three
 #           tiles), each block against the C model
@@ -65,7 +68,8 @@ $(eval $(call CHAIN_BUILD_RULE,chain3,3,$(CHAIN3_THREADS)))
 $(eval $(call CHAIN_BUILD_RULE,chain1,1,$(CHAIN1_THREADS)))
 
 .PHONY: test-top-chain test-top-hitless test-top-hitless6 test-top-chain-cut test-top-chain-cal \
-        test-top-chain-cal-preset test-top-chain-cal-reset test-top-chain-cov
+        test-top-chain-cal-preset test-top-chain-cal-reset test-top-chain-reset \
+        test-top-chain-cov
 # Every test runs in a folder of its own beside its binary, so tests of one
 # binary can run at once without overwriting each other's coverage file.
 # $(1) test name, $(2) binary, $(3) test plusargs
@@ -94,6 +98,10 @@ test-top-chain-cal-preset: $(CHAIN_BLD)/chain3/Vchain3
 test-top-chain-cal-reset: $(CHAIN_BLD)/chain3/Vchain3
 	$(call CHAIN_TEST_RUN,chain-cal-reset,chain3,+test=calreset +hop=48)
 
+# hop latency 48, so that the mid's beats lead the tail's when the mid returns
+test-top-chain-reset: $(CHAIN_BLD)/chain3/Vchain3
+	$(call CHAIN_TEST_RUN,chain-reset,chain3,+test=reset +hop=48)
+
 test-top-chain-cov: $(CHAIN_BLD)/chain3/Vchain3
 	$(call CHAIN_TEST_RUN,chain-cov,chain3,+test=cov)
 
@@ -108,5 +116,5 @@ test-top-hitless6: $(CHAIN_BLD)/chain1/Vchain1
 	$(call CHAIN_TEST_RUN,hitless6,chain1,+test=hitless +frames=6)
 
 TOP_TESTS  += test-top-chain test-top-chain-cut test-top-chain-cal test-top-chain-cal-preset \
-              test-top-chain-cal-reset test-top-chain-cov test-top-hitless
+              test-top-chain-cal-reset test-top-chain-reset test-top-chain-cov test-top-hitless
 LONG_TESTS += test-top-hitless

@@ -19,6 +19,9 @@
 #define RING 64
 #define MAX_SHOWN 16
 #define COV_BURSTS 16
+#define MAX_CUTS 2
+/* feeder steps up to a tail cut that may be left incomplete */
+#define FEED_LOOSE 3
 
 /* beat [10:8], bank, swap, swap bank, degraded and cal of a tag's upper word */
 #define TAG_HI_MASK 0xFFu
@@ -42,7 +45,17 @@ typedef struct {
   int seen[MAX_TILES + 1];
   int next[MAX_TILES + 1];
   int due[MAX_TILES + 1]; /* beats or samples expected on each output */
+  int loose[MAX_TILES + 1]; /* output checked beat by beat, but not for its count */
 } rec_t;
+
+/* Tile disabled or reset in step step after sent beats of it have left (-1:
+ * an unknown number), back from step rejoin, the first step of a later
+ * frame */
+typedef struct {
+  int tile;
+  long long step, rejoin;
+  int sent;
+} cut_t;
 
 static struct {
   int ntiles;
@@ -70,10 +83,9 @@ static struct {
   long long swaps[MAX_TILES];
   long long announced_steps;
   long long steps_due[MAX_TILES + 1];
-  /* cut of one tile's cascade output by its disable */
-  int cut_tile;
-  long long cut_step, rejoin_step;
-  int cut_sent;
+  /* cuts of tiles' cascade outputs by a disable or a reset */
+  cut_t cuts[MAX_CUTS];
+  int ncuts;
   /* element slots of the covariance test: the tile and lane that own each */
   int cov_owner[NSLOT];
   int cov_lane[NSLOT];
@@ -183,7 +195,7 @@ void ch_init(int ntiles, int seed, int amp)
   if (!ch.rec) ch.rec = (rec_t *)calloc(RING, sizeof(rec_t));
   for (int r = 0; r < RING; r++) ch.rec[r].m = -1;
   ch.running = 0;
-  ch.cut_tile = -1;
+  ch.ncuts = 0;
   for (int s = 0; s < NSLOT; s++) ch.cov_owner[s] = -1;
   for (int t = 0; t < ch.ntiles; t++) {
     gdb_cov_free(ch.cov[t]);
@@ -191,15 +203,38 @@ void ch_init(int ntiles, int seed, int amp)
   }
 }
 
-/* Tile t is disabled in step cut_step after sent beats of it have left, and
- * acquires again at step rejoin_step, the first step of a later frame. Its
- * downstream tile sees a short step and then silent steps. */
+/* Tile t is disabled or reset in step cut_step after sent beats of it have
+ * left, and acquires again at step rejoin_step, the first step of a later
+ * frame. Its downstream tile sees a short step and then silent steps. A sent
+ * count of -1 leaves the count of the cut step open, for the tail, whose own
+ * output is not paired downstream. */
 void ch_cut(int tile, long long cut_step, int sent, long long rejoin_step)
 {
-  ch.cut_tile = tile;
-  ch.cut_step = cut_step;
-  ch.cut_sent = sent;
-  ch.rejoin_step = rejoin_step;
+  if (ch.ncuts >= MAX_CUTS) {
+    error_msg("more than %d cuts declared", MAX_CUTS);
+    return;
+  }
+  cut_t *c = &ch.cuts[ch.ncuts++];
+  c->tile = tile;
+  c->step = cut_step;
+  c->rejoin = rejoin_step;
+  c->sent = sent;
+}
+
+/* cut of tile t that holds step m, from its cut step up to its rejoin */
+static const cut_t *cut_of(int t, long long m)
+{
+  for (int c = 0; c < ch.ncuts; c++)
+    if (ch.cuts[c].tile == t && m >= ch.cuts[c].step && m < ch.cuts[c].rejoin)
+      return &ch.cuts[c];
+  return NULL;
+}
+
+static int rejoins_at(int t, long long m)
+{
+  for (int c = 0; c < ch.ncuts; c++)
+    if (ch.cuts[c].tile == t && ch.cuts[c].rejoin == m) return 1;
+  return 0;
 }
 
 static int read_coefs(const char *path, unsigned *out, int need)
@@ -357,12 +392,12 @@ static void check_rec_complete(const rec_t *r)
 {
   if (r->m < 0) return;
   for (int k = 0; k < ch.ntiles; k++)
-    if (r->seen[k] != r->due[k])
+    if (!r->loose[k] && r->seen[k] != r->due[k])
       error_msg("step %lld (frame %u step %d): %d of %d beats seen from tile %d", r->m,
                 r->frame, r->step, r->seen[k], r->due[k], k);
-  if (r->seen[ch.ntiles] != 1024)
-    error_msg("step %lld (frame %u step %d): %d of 1024 feeder samples seen", r->m,
-              r->frame, r->step, r->seen[ch.ntiles]);
+  if (!r->loose[ch.ntiles] && r->seen[ch.ntiles] != r->due[ch.ntiles])
+    error_msg("step %lld (frame %u step %d): %d of %d feeder samples seen", r->m,
+              r->frame, r->step, r->seen[ch.ntiles], r->due[ch.ntiles]);
 }
 
 void ch_acq_start(int frame0)
@@ -416,19 +451,21 @@ static void run_step(long long m)
   r->step = (int)(m % STEPS_PER_FRAME);
   for (int t = 0; t < ch.ntiles; t++) {
     void *tm = ch.tile[t];
-    int cut = ch.cut_tile >= 0 && m >= ch.cut_step && m < ch.rejoin_step;
+    const cut_t *own = cut_of(t, m);
+    const cut_t *upper = t > 0 ? cut_of(t - 1, m) : NULL;
     r->due[t] = NBEAT;
-    if (t == ch.cut_tile && cut && m > ch.cut_step) {
-      /* disabled: no output, and the upstream of the next tile is silent */
-      if (m == ch.cut_step + 1) gdb_tile_disable(tm);
+    if (own && m > own->step) {
+      /* out: no output, and the upstream of the next tile is silent */
+      if (m == own->step + 1) gdb_tile_disable(tm);
       r->due[t] = 0;
       memset(up, 0, sizeof(up));
       memset(up_tags, 0, sizeof(up_tags));
       continue;
     }
-    if (t == ch.cut_tile && m == ch.rejoin_step) gdb_tile_start(tm, r->frame);
-    if (t == ch.cut_tile && m == ch.cut_step) r->due[t] = ch.cut_sent;
-    if (t == ch.cut_tile + 1 && cut) gdb_tile_up_short(tm, m == ch.cut_step ? ch.cut_sent : 0);
+    if (rejoins_at(t, m)) gdb_tile_start(tm, r->frame);
+    if (own && own->sent < 0) r->loose[t] = 1;
+    else if (own) r->due[t] = own->sent;
+    if (upper) gdb_tile_up_short(tm, m == upper->step ? upper->sent : 0);
     gdb_tile_step(tm, raw);
     if (gdb_tile_frame(tm) != r->frame || gdb_tile_step_num(tm) != r->step)
       error_msg("model of tile %d numbers step %lld as frame %u step %d", t, m,
@@ -444,10 +481,20 @@ static void run_step(long long m)
     if (t == 0 && (r->tags[0][1] & 0x10)) ch.announced_steps++;
   }
   void *tail = ch.tile[ch.ntiles - 1];
-  gdb_tile_feeder(tail, r->feed, NULL);
-  r->due[ch.ntiles] = 1024;
+  const cut_t *tail_cut = cut_of(ch.ntiles - 1, m);
+  if (tail_cut && m > tail_cut->step) {
+    r->due[ch.ntiles] = 0;
+  } else {
+    gdb_tile_feeder(tail, r->feed, NULL);
+    r->due[ch.ntiles] = 1024;
+  }
+  /* the feeder steps in flight when the tail is cut */
+  for (int d = 0; d <= FEED_LOOSE; d++) {
+    const cut_t *c = cut_of(ch.ntiles - 1, m + d);
+    if (c && c->step == m + d) r->loose[ch.ntiles] = 1;
+  }
   for (int k = 0; k <= ch.ntiles; k++)
-    if (r->due[k] > 0) ch.steps_due[k]++;
+    if (r->due[k] > 0 && !r->loose[k]) ch.steps_due[k]++;
 }
 
 /* Sample n of a lane accepted by every tile; returns the step it completes
@@ -529,7 +576,7 @@ int ch_check_beat(int k, int i0, int q0, int i1, int q1, int tag_lo, int tag_hi,
     error_msg("tile %d step %lld beat %d: beyond the %d beats due", k, r->m, beat, r->due[k]);
   r->next[k] = beat + 1;
   r->seen[k]++;
-  if (r->seen[k] == r->due[k]) ch.steps_seen[k]++;
+  if (r->seen[k] == r->due[k] && !r->loose[k]) ch.steps_seen[k]++;
   return (int)(ch.errors - before);
 }
 
@@ -553,9 +600,11 @@ int ch_check_feed(int tdata, int tuser, int last)
     error_kind(ERR_FEED, "feeder step %lld (frame %u step %d) sample %d: (%d,%d) expected (%d,%d)", r->m,
               r->frame, r->step, n, gi, gq, r->feed[2 * n], r->feed[2 * n + 1]);
   if (last != (n == 1023)) error_msg("feeder step %lld sample %d: TLAST %d", r->m, n, last);
+  if (r->seen[k] >= r->due[k])
+    error_msg("feeder step %lld sample %d: beyond the %d samples due", r->m, n, r->due[k]);
   r->next[k] = n + 1;
   r->seen[k]++;
-  if (r->seen[k] == 1024) ch.steps_seen[k]++;
+  if (r->seen[k] == r->due[k] && !r->loose[k]) ch.steps_seen[k]++;
   return (int)(ch.errors - before);
 }
 

@@ -145,8 +145,34 @@ module gdb_tb_chain;
   // link_hold stalls the link from the head to the mid, as a held TREADY
   bit link_hold = 1'b0;
 
-  // calreset: the head is reset alone in the gap after this output step
+  // calreset: the head is reset alone in the gap after this output step.
+  // reset: the mid is reset alone while it shows ResetBeat of this step.
   localparam longint ResetStep = 16;
+  localparam int ResetBeat = 600;
+
+  // A tile reset alone cuts its input link. The testbench takes the upstream
+  // beats and hides them from the tile until the upstream has ended a step
+  // 255 after the tile is enabled again, because the steps that a long-held
+  // TREADY drops on the upstream tile are not in the chain model.
+  bit [NumTiles-1:0] cut_request;
+  bit [NumTiles:0] cut_wait_q = '0;
+  logic [NumTiles:0] link_cut;
+
+  always @(posedge clk) begin
+    for (int t = 1; t < NumTiles; t++) begin
+      gdb_ctag_t tag;
+      tag = link_tuser[t];
+      if (cut_request[t]) cut_wait_q[t] <= 1'b1;
+      else if (link_tvalid[t] && link_tlast[t] && tag.step == 8'd255) cut_wait_q[t] <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    link_cut = cut_wait_q;
+    for (int t = 1; t < NumTiles; t++) link_cut[t] = cut_wait_q[t] || cut_request[t];
+    link_cut[0] = 1'b0;
+    link_cut[NumTiles] = 1'b0;
+  end
 
   for (genvar t = 0; t < NumTiles; t++) begin : g_tile
     gdb_tb_chain_tile #(
@@ -162,7 +188,9 @@ module gdb_tb_chain;
         .cal_preset_test_i(test_name == "calpreset"),
         .cal_reset_test_i (test_name == "calreset"),
         .cov_test_i       (test_name == "cov"),
+        .reset_test_i     (test_name == "reset"),
         .reset_step_i     (ResetStep),
+        .reset_beat_i     (ResetBeat),
         .hop_i            (hop),
         .frames_i         (frames),
         .nmaps_i          (nmaps),
@@ -175,6 +203,7 @@ module gdb_tb_chain;
         .finish_done_o    (finish_done[t]),
         .late_posted_o    (late_posted[t]),
         .cov_checked_o    (cov_checked[t]),
+        .link_cut_o       (cut_request[t]),
         .commits_o        (commits[t]),
         .started_o        (started[t]),
         .step4_cycle_o    (step4_cycle[t]),
@@ -183,13 +212,13 @@ module gdb_tb_chain;
         .elem_tready_o    (elem_tready[t]),
         .elem_tdata_i     (elem_tdata),
         .elem_tuser_i     (elem_tuser),
-        .casc_in_tvalid_i (link_tvalid[t] && !(t == 1 && link_hold)),
+        .casc_in_tvalid_i (link_tvalid[t] && !link_cut[t] && !(t == 1 && link_hold)),
         .casc_in_tready_o (link_tready[t]),
         .casc_in_tdata_i  (link_tdata[t]),
         .casc_in_tuser_i  (link_tuser[t]),
         .casc_in_tlast_i  (link_tlast[t]),
         .casc_out_tvalid_o(link_tvalid[t+1]),
-        .casc_out_tready_i(link_tready[t+1] && !(t == 0 && link_hold)),
+        .casc_out_tready_i((link_tready[t+1] || link_cut[t+1]) && !(t == 0 && link_hold)),
         .casc_out_tdata_o (link_tdata[t+1]),
         .casc_out_tuser_o (link_tuser[t+1]),
         .casc_out_tlast_o (link_tlast[t+1]),
@@ -266,6 +295,7 @@ module gdb_tb_chain;
                 : (test_name == "cal") ? 2 * StepsPerFrame + 40
                 : (test_name == "calpreset") ? 3 * StepsPerFrame + 40
                 : (test_name == "calreset") ? 2 * StepsPerFrame + 40
+                : (test_name == "reset") ? 2 * StepsPerFrame + 24
                 : (test_name == "cut") ? StepsPerFrame + 24
                 : (test_name == "cov") ? StepsPerFrame + 8
                 : longint'(frames) * StepsPerFrame + 6;
@@ -275,6 +305,12 @@ module gdb_tb_chain;
       fail("prototype files unreadable");
     if (test_name == "cut") ch_cut(0, CutStep, CutBeat + 1, StepsPerFrame);
     if (test_name == "calreset") ch_cut(0, ResetStep, NumBeats, StepsPerFrame);
+    // the mid's beats shown at the two edges after its reset falls are taken,
+    // and the tail's own count of its cut step is left open
+    if (test_name == "reset") begin
+      ch_cut(NumTiles - 2, ResetStep, ResetBeat + 2, StepsPerFrame);
+      ch_cut(NumTiles - 1, StepsPerFrame + ResetStep, -1, 2 * StepsPerFrame);
+    end
     // Reset falls before the first edge, so no assertion sees the random
     // state of a chip that has not yet been reset
     #1 rst_n = 1'b0;
@@ -381,6 +417,23 @@ module gdb_tb_chain;
       for (int t = 0; t < NumTiles; t++) begin
         if (cov_checked[t] != (t > 0)) begin
           fail($sformatf("tile %0d: cov block checked %0d", t, cov_checked[t]));
+        end
+      end
+    end else if (test_name == "reset") begin
+      // the tiles reset alone count nothing after their return, and the head
+      // nothing at all
+      longint out_steps;
+      out_steps = StepsPerFrame - ResetStep - 1;
+      if (ch_steps_due(NumTiles - 2) != total_steps - out_steps) begin
+        fail($sformatf("mid due in %0d steps", ch_steps_due(NumTiles - 2)));
+      end
+      if (ch_steps_due(NumTiles - 1) != total_steps - out_steps - 1) begin
+        fail($sformatf("tail due in %0d steps", ch_steps_due(NumTiles - 1)));
+      end
+      for (int t = 0; t < NumTiles; t++) begin
+        for (int i = 27; i <= 33; i++) begin
+          if (ch_counter(t, i) != 0) fail($sformatf("tile %0d: counter %0d modelled %0d", t, i,
+                                                    ch_counter(t, i)));
         end
       end
     end else if (test_name == "cut") begin

@@ -17,7 +17,9 @@ module gdb_tb_chain_tile
     input  bit                                           cal_preset_test_i,
     input  bit                                           cal_reset_test_i,
     input  bit                                           cov_test_i,
+    input  bit                                           reset_test_i,
     input  longint                                       reset_step_i,
+    input  int                                           reset_beat_i,
     input  int                                           hop_i,
     input  int                                           frames_i,
     input  int                                           nmaps_i,
@@ -30,6 +32,7 @@ module gdb_tb_chain_tile
     output bit                                           finish_done_o,
     output bit                                           late_posted_o,
     output bit                                           cov_checked_o,
+    output bit                                           link_cut_o,
     output int                                           commits_o,
     output longint                                       started_o,
     output longint                                       step4_cycle_o,
@@ -141,6 +144,16 @@ module gdb_tb_chain_tile
   always @(posedge clk_i) begin
     if (!tile_up && chip_rst_n && &chip_elem_tready) tile_up <= 1'b1;
   end
+
+  // The logic enters reset at the second rising edge after its rst_ni falls
+  // and leaves it at the second after it rises, so the output checks follow
+  // the two flops below rather than rst_ni itself
+  bit [1:0] run_q = '0;
+  logic runs;
+
+  always @(posedge clk_i) run_q <= {run_q[0], chip_rst_n};
+
+  assign runs = run_q[1];
 
   gdb_tb_tile u_tile (
       .clk_i            (clk_i),
@@ -305,7 +318,7 @@ module gdb_tb_chain_tile
     assign sw_tag   = sw_beat.tag;
 
     always @(posedge clk_i) begin
-      if (chip_rst_n && sw_valid) begin
+      if (runs && sw_valid) begin
         void'(ch_check_beat(
             Index,
             32'(sw_beat.data[0].i),
@@ -321,10 +334,10 @@ module gdb_tb_chain_tile
           if (started == 4) step4_cycle = cycle_i;
         end
       end
-      if (chip_rst_n && feed_tvalid_o && feed_tready_i) begin
+      if (runs && feed_tvalid_o && feed_tready_i) begin
         void'(ch_check_feed(feed_tdata_o, 32'(feed_tuser_o), 32'(feed_tlast_o)));
       end
-      if (chip_rst_n && casc_out_tvalid_o) begin
+      if (runs && casc_out_tvalid_o) begin
         fail($sformatf("tail %0d drives its cascade output", Index));
       end
     end
@@ -333,7 +346,7 @@ module gdb_tb_chain_tile
     assign out_tag = casc_out_tuser_o;
 
     always @(posedge clk_i) begin
-      if (chip_rst_n && casc_out_tvalid_o && casc_out_tready_i) begin
+      if (runs && casc_out_tvalid_o && casc_out_tready_i) begin
         void'(ch_check_beat(
             Index,
             32'(signed'(casc_out_tdata_o[23:0])),
@@ -350,7 +363,7 @@ module gdb_tb_chain_tile
         end
         if (casc_out_tlast_o) finished = abs_step(out_tag.frame, out_tag.step);
       end
-      if (chip_rst_n && feed_tvalid_o) fail($sformatf("tile %0d drives the feeder output", Index));
+      if (runs && feed_tvalid_o) fail($sformatf("tile %0d drives the feeder output", Index));
     end
   end
 
@@ -479,7 +492,8 @@ module gdb_tb_chain_tile
   // Script of this tile's software
   // -------------------------------------------------------------------------
   task automatic setup();
-    int maps = (chain_test_i || cut_test_i || any_cal_test || cov_test_i) ? nmaps_i : NumSlots;
+    int maps = (chain_test_i || cut_test_i || any_cal_test || cov_test_i || reset_test_i) ? nmaps_i
+                                                                                   : NumSlots;
     wait_status(StatusReady, 1'b1, 50_000);
     cmd_ring_init(RingBase, RingEntries);
     write_reg(RegIrqEnable, 32'hC);
@@ -833,6 +847,110 @@ module gdb_tb_chain_tile
   endtask
 
   // ---------------------------------------------------------------------------
+  // Reset of one tile between clock edges
+  // ---------------------------------------------------------------------------
+  localparam int ResetLowEdges = 8;
+
+  gdb_ctag_t in_tag;
+  assign in_tag = casc_in_tuser_i;
+
+  // Reset falls 2 time units after the falling clock edge of a cycle in which
+  // the watched beat is shown, on the cascade input or on this tile's own
+  // output, and rises 7 time units after a rising edge. The tile must run up
+  // to the second rising edge after the fall, so beats shown at those two
+  // edges are taken, and its outputs must be idle after that edge.
+  task automatic reset_on_beat(input bit on_input, input longint step, input int beat);
+    gdb_ctag_t tag;
+    logic valid;
+    forever begin
+      @(negedge clk_i);
+      valid = on_input ? casc_in_tvalid_i : casc_out_tvalid_o;
+      tag   = on_input ? in_tag : gdb_ctag_t'(casc_out_tuser_o);
+      if (valid && abs_step(tag.frame, tag.step) == step && tag.beat == BeatW'(beat)) break;
+    end
+    // the model has dropped this tile from the steps past the reset
+    if (ch_steps_done() <= step + 1) fail("model behind the reset");
+    #2;
+    tile_rst_n = 1'b0;
+    tile_up = 1'b0;
+    running = 1'b0;
+    irq_enable = '0;
+    ch_tile_reset(Index);
+    $display("[%0d] tile %0d: reset falls between edges while beat %0d of step %0d is shown",
+             cycle_i, Index, beat, step);
+
+    @(negedge clk_i);
+    if (!casc_in_tready_o || (!on_input && !casc_out_tvalid_o)) begin
+      fail($sformatf("one edge after the reset fall: casc_in_tready_o %0b, casc_out_tvalid_o %0b",
+                     casc_in_tready_o, casc_out_tvalid_o));
+    end
+    @(negedge clk_i);
+    if (casc_in_tready_o || casc_out_tvalid_o || feed_tvalid_o) begin
+      fail($sformatf("two edges after the reset fall: casc_in_tready_o %0b, casc_out_tvalid_o %0b, feed_tvalid_o %0b",
+                     casc_in_tready_o, casc_out_tvalid_o, feed_tvalid_o));
+    end
+    link_cut_o = 1'b1;
+
+    repeat (ResetLowEdges - 2) @(posedge clk_i);
+    #7;
+    tile_rst_n = 1'b1;
+  endtask
+
+  // Set up again after the reset and acquire from the frame start after
+  // frames_ahead frames, on the reset calibration as every other tile
+  task automatic rejoin(input int frames_ahead);
+    longint t0 = cycle_i;
+    setup();
+    write_reg(RegFramePreset, preset_i + frames_ahead);
+    write_reg(RegCtrl, 32'h3);
+    wait_status(StatusEnabled, 1'b1, 100_000);
+    running = 1'b1;
+    link_cut_o = 1'b0;
+    if (ch_steps_done() >= longint'(frames_ahead) * StepsPerFrame - 1) begin
+      fail("enabled too late for the frame of the return");
+    end
+    $display("[%0d] tile %0d: set up again in %0d cycles, at model step %0d", cycle_i, Index,
+             cycle_i - t0, ch_steps_done());
+  endtask
+
+  // A cut upstream step by the interface rules: one beat error, every local
+  // beat past the cut and of the silent steps sent alone, each of those steps
+  // degraded on the tail, and no other cascade count. The chip's counters
+  // are then compared with the model's.
+  task automatic check_cut_counters(input longint cut_step, input int sent);
+    longint alone = longint'(NumBeats - sent) + (StepsPerFrame - cut_step - 1) * NumBeats;
+    longint degraded = IsTail ? StepsPerFrame - cut_step : 0;
+    int counter_index[7] = '{27, 28, 29, 30, 31, 32, 33};
+    longint rule[7] = '{0, 0, 1, 0, alone, 0, degraded};
+    for (int i = 0; i < 7; i++) begin
+      if (ch_counter(Index, counter_index[i]) != rule[i]) begin
+        fail($sformatf("after the cut: counter %0d modelled %0d, %0d by the rules",
+                       counter_index[i], ch_counter(Index, counter_index[i]), rule[i]));
+      end
+    end
+    $display("[%0d] tile %0d: cut upstream step counted: counter 29 %0d, 31 %0d, 33 %0d", cycle_i,
+             Index, ch_counter(Index, 29), ch_counter(Index, 31), ch_counter(Index, 33));
+    check_counters();
+  endtask
+
+  // The mid is reset while it shows a beat of step reset_step_i and returns
+  // at the next frame. The tail checks its view of the cut, then is reset
+  // while the mid shows the same beat of that step of the next frame, and
+  // returns a frame later.
+  task automatic run_reset();
+    if (Index == NumTiles - 2) begin
+      reset_on_beat(1'b0, reset_step_i, reset_beat_i);
+      rejoin(1);
+    end else if (IsTail) begin
+      wait_model_step(StepsPerFrame + 12);
+      wait_output_step(StepsPerFrame + 6);
+      check_cut_counters(reset_step_i, reset_beat_i + 2);
+      reset_on_beat(1'b1, StepsPerFrame + reset_step_i, reset_beat_i);
+      rejoin(2);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Element covariance across the chain
   // ---------------------------------------------------------------------------
   // The mid's window holds eight lanes of the head and eight of its own, the
@@ -1042,6 +1160,7 @@ module gdb_tb_chain_tile
     else if (cal_test_i) run_cal();
     else if (cal_preset_test_i) run_cal_preset();
     else if (cal_reset_test_i) run_cal_reset();
+    else if (reset_test_i) run_reset();
     else if (!cut_test_i && !cov_test_i) run_hitless();
     script_done_o = 1'b1;
     wait (phase_i == PhaseFinish);
