@@ -207,11 +207,10 @@ memory model with latency, backpressure and error injection, and the control
 path through the command ring. The lane driver and the tile harness (the chip
 with its memory model and control driver) are shared with the three-tile
 testbench, and both testbenches bind the port and stream assertions of
-gdb_tb_sva into every chip. Those checks start one clock edge after the first
-edge that samples reset low, because a flop reset through a synchronizer that
-powered up low keeps its random value until that edge. The outputs must be
-idle from the second rising edge after ``rst_ni`` falls to the second after it
-rises. The tile harness also holds an edge monitor, which fails the test when
+gdb_tb_sva into every chip. Those checks start once two edges in a row have
+sampled reset low, because the reset synchronizer powers up at random and
+holds a known reset only from then. The outputs must be idle from the second
+rising edge after ``rst_ni`` falls to the second after it rises. The tile harness also holds an edge monitor, which fails the test when
 a cascade or feeder output of the chip changes at any time other than the
 time step of a rising edge of ``clk_i``.
 

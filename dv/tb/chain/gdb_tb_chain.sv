@@ -311,8 +311,6 @@ module gdb_tb_chain;
       ch_cut(NumTiles - 2, ResetStep, ResetBeat + 2, StepsPerFrame);
       ch_cut(NumTiles - 1, StepsPerFrame + ResetStep, -1, 2 * StepsPerFrame);
     end
-    // Reset falls before the first edge, so no assertion sees the random
-    // state of a chip that has not yet been reset
     #1 rst_n = 1'b0;
     repeat (20) @(posedge clk);
     rst_n <= 1'b1;
