@@ -78,10 +78,11 @@ listed below.
    * - test-csc
      - gdb_csc
      - skew up to 64 cycles either way, backpressure, head and tail roles,
-       tag, beat and overflow errors, announcement latching from steps 252
-       to 255 only, one bad upstream beat in step 252, local-only and filler
-       beats, upstream steps cut short, an upstream silent for two steps
-       after a cut with the local beats timed from port to output (at most
+       tag, beat and overflow errors, an upstream beat 1, 2, 576 or 1,151
+       tagged with the next step while the upstream is 32 beats behind,
+       announcement latching from steps 252 to 255 only, one bad upstream
+       beat in step 252, local-only and filler beats, upstream steps cut
+       short, an upstream silent for two steps after a cut with the local beats timed from port to output (at most
        16 cycles) and its return ahead of and behind the local stream, a
        cut 32 beats before the end of a step, a whole upstream step of an
        older frame followed by the upstream 40 cycles behind and ahead, an

@@ -20,7 +20,6 @@ module gdb_csc_up
     output gdb_csc_up_t                    head_o,
     input  logic                           head_pop_i,
     output gdb_csc_step_t                  discard_o,
-    output gdb_csc_step_t                  discard_alt_o,
     output logic                           tag_err_o,
     output logic                           beat_err_o,
     output logic                           skew_ovf_o
@@ -48,7 +47,6 @@ module gdb_csc_up
   logic [StepW-1:0] step_d, step_q;
   logic [BeatW-1:0] next_d, next_q;
   gdb_csc_step_t discard_d, discard_q;
-  gdb_csc_step_t alt_d, alt_q;
   logic good;
   logic fifo_ready;
   logic push;
@@ -62,7 +60,6 @@ module gdb_csc_up
     step_d       = step_q;
     next_d       = next_q;
     discard_d    = discard_q;
-    alt_d        = alt_q;
     good         = 1'b0;
     tag_err_o    = 1'b0;
     beat_err     = 1'b0;
@@ -71,7 +68,6 @@ module gdb_csc_up
     if (!run_i) begin
       open_d          = 1'b0;
       discard_d.valid = 1'b0;
-      alt_d.valid     = 1'b0;
     end else if (take) begin
       if (first) begin
         // Step boundary: an open step that is still short lost beats
@@ -81,7 +77,6 @@ module gdb_csc_up
         step_d          = tag.step;
         next_d          = BeatW'(1);
         discard_d.valid = 1'b0;
-        alt_d.valid     = 1'b0;
         good            = 1'b1;
         if (tlast_i) begin
           // The short step and this step both count
@@ -108,9 +103,6 @@ module gdb_csc_up
         discard_d.valid = 1'b1;
         discard_d.frame = frame_q;
         discard_d.step  = step_q;
-        alt_d.valid     = 1'b1;
-        alt_d.frame     = tag.frame;
-        alt_d.step      = tag.step;
         if (last_beat || tlast_i) open_d = 1'b0;
       end else if (tag.beat != next_q || tlast_i != last_beat) begin
         beat_err        = 1'b1;
@@ -147,7 +139,6 @@ module gdb_csc_up
       open_q     <= 1'b0;
       err_pend_q <= 1'b0;
       discard_q  <= '0;
-      alt_q      <= '0;
       frame_q    <= '0;
       step_q     <= '0;
       next_q     <= '0;
@@ -155,15 +146,13 @@ module gdb_csc_up
       open_q     <= open_d;
       err_pend_q <= err_pend_d;
       discard_q  <= discard_d;
-      alt_q      <= alt_d;
       frame_q    <= frame_d;
       step_q     <= step_d;
       next_q     <= next_d;
     end
   end
 
-  assign discard_o     = discard_q;
-  assign discard_alt_o = alt_q;
+  assign discard_o = discard_q;
 
   // ---------------------------------------------------------------------------
   // Skew FIFO

@@ -22,7 +22,8 @@ module tb_gdb_csc;
     FaultAbsent,
     FaultCut,
     FaultOlder,
-    FaultLastFirst
+    FaultLastFirst,
+    FaultNextStep
   } fault_e;
 
   // How an output beat may be formed
@@ -114,7 +115,7 @@ module tb_gdb_csc;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // About four times a passing run of 169,757 cycles
+  // About three times a passing run of 237,562 cycles
   localparam int unsigned WatchdogCycles = 680_000;
   `include "gdb_tb_watchdog.svh"
 
@@ -249,6 +250,10 @@ module tb_gdb_csc;
           sent.tag.frame = s.frame + 16'd3;
           broken = 1'b1;
         end
+        if (s.fault == FaultNextStep && j == s.fault_beat) begin
+          sent.tag.step = s.step + 1'b1;
+          broken = 1'b1;
+        end
         if (s.fault == FaultOlder || s.fault == FaultLastFirst) broken = 1'b1;
         up_at[up_cycle] = sent;
         up_last_at[up_cycle] = (j == NumBeats - 1) || (s.fault == FaultLastFirst && j == 0);
@@ -272,7 +277,7 @@ module tb_gdb_csc;
       if (ref_mode[key] == ModeEither) any_either = 1'b1;
     end
     if (exact && !head_role) begin
-      if (s.fault == FaultWrongFrame) exp_tag_err++;
+      if (s.fault == FaultWrongFrame || s.fault == FaultNextStep) exp_tag_err++;
       if (s.fault == FaultMissing || s.fault == FaultExtra || s.fault == FaultLastFirst)
         exp_beat_err++;
       if (s.bank != s.up_bank) exp_bank_err++;
@@ -296,8 +301,10 @@ module tb_gdb_csc;
         exp_alone_min += NumBeats;
       end
       // Every beat of an older step waits out the limit, except those still
-      // queued when the next upstream step arrives
-      if (s.fault == FaultOlder) begin
+      // queued when the next upstream step arrives. So does every beat of a
+      // step whose upstream beat 0 is of another frame, because the upstream
+      // then discards the step of that frame.
+      if (s.fault == FaultOlder || (s.fault == FaultWrongFrame && s.fault_beat == 0)) begin
         exp_alone += NumBeats;
         exp_alone_min += NumBeats - CscFifoDepth;
       end
@@ -916,6 +923,7 @@ module tb_gdb_csc;
     step_t steps[$];
     step_t s;
     int older_skews[2];
+    int unsigned next_beats[4];
     cfg = '0;
     local_valid = 1'b0;
     in_tvalid = 1'b0;
@@ -1281,6 +1289,27 @@ module tb_gdb_csc;
       end
       run_phase("older", steps, RoleMid, 3, 1);
       finish_phase($sformatf("older step, skew %0d", older_skews[k]), steps.size(), 1, 0, 0, 0);
+    end
+
+    // One upstream beat of step 1 carries step 2, with the upstream half the
+    // skew behind. Only the rest of step 1 is discarded, and the local beats
+    // of step 2 wait at the head for their upstream and pair whole.
+    next_beats = '{1, 2, NumBeats / 2, NumBeats - 1};
+    foreach (next_beats[k]) begin
+      steps.delete();
+      for (int i = 0; i < 4; i++) begin
+        s = plain_step(1010 + k, i);
+        s.skew = int'(SkewDepth / 2);
+        if (i == 1) begin
+          s.fault = FaultNextStep;
+          s.fault_beat = next_beats[k];
+          // The discard can show before upstream beat 0 reaches the FIFO head
+          if (next_beats[k] == 1) s.either_beats = 1;
+        end
+        steps.push_back(s);
+      end
+      run_phase("next step tag", steps, RoleMid, 1, 1);
+      finish_phase($sformatf("beat %0d of the next step", next_beats[k]), steps.size(), 1, 0, 0, 0);
     end
 
     // The upstream stops after beat 9 of step 10 and sends beat 0 of step 12
