@@ -270,7 +270,10 @@ testbench can predict every beat.
      - The first break in a step counts once: a wrong frame or step as a tag
        error, a wrong beat number, a misplaced TLAST, a beat after 1,151 or a
        beat 0 inside a short step as a beat error. The bad beat and the rest
-       of that upstream step are discarded without further counts.
+       of that upstream step are discarded without further counts. When a
+       wrong frame or step breaks the step on beat 1 and beat 2 carries the
+       frame and step of beat 1, beat 0 is taken as the bad beat, and the
+       step of beats 1 and 2 is discarded as well as the one beat 0 opened.
    * - Upstream overflow
      - A beat that finds the upstream FIFO full counts a skew overflow, and
        the rest of its step is discarded.
@@ -291,10 +294,10 @@ testbench can predict every beat.
        the last beats of a stream leave when no upstream beat follows.
    * - Upstream absent
      - A local beat that leaves alone on the wait limit or the full local
-       FIFO while the upstream FIFO is empty marks the upstream absent. While
-       it is absent, a local beat with no upstream beat in the FIFO leaves
-       alone, degraded, and counts in counter 31 as soon as it reaches the
-       head. Beat 0 of a step still waits as usual if an upstream beat was
+       FIFO while the upstream FIFO head is empty marks the upstream absent.
+       While it is absent, a local beat with the upstream FIFO head empty
+       leaves alone, degraded, and counts in counter 31 as soon as it reaches
+       the head. Beat 0 of a step still waits as usual if an upstream beat was
        taken in the last 256 cycles (twice the idle gap at the end of a
        step), because the upstream is then only between steps. The first
        upstream beat taken ends the absence. After the upstream stops, the
@@ -345,7 +348,8 @@ the head tile every beat leaves alone at its first decision.
    * - Older, or two or more steps ahead
      - leaves alone and counts if it has expired, otherwise stays
      - discarded
-   * - Newer, or empty while the upstream discards the local beat's step
+   * - Newer, or empty with no beat on its way to it while the upstream
+       discards the local beat's step
      - leaves alone, uncounted
      - stays
    * - Empty
@@ -382,6 +386,15 @@ the cascade input to the FIFO heads are given in interface section 5.
        cycles up to ``x - 1`` are still in it, those on their way to the
        head included. A beat that enters in cycle ``x`` counts from
        ``x + 1``.
+   * - Upstream discards a step
+     - From cycle ``b + 1``, when the beat that breaks the step is taken in
+       cycle ``b``, up to and including the cycle in which the next upstream
+       beat 0 is taken, or until a disable or a reset. The step of beats 1 and 2 named by the
+       upstream error rule is discarded from the cycle after beat 2 is taken.
+   * - No beat on its way to the upstream FIFO head
+     - In cycle ``x``, every upstream beat that entered the upstream FIFO in
+       cycles up to ``x - 1`` has left it. An upstream beat that is not
+       discarded enters the FIFO in the cycle in which it is taken.
    * - Upstream absent
      - Marked from cycle ``g + 1`` when a beat leaves alone by the last row
        of the decision table in cycle ``g``. Ended from cycle ``u + 1`` by an

@@ -79,9 +79,10 @@ listed below.
      - gdb_csc
      - skew up to 64 cycles either way, backpressure, head and tail roles,
        tag, beat and overflow errors, an upstream beat 1, 2, 576 or 1,151
-       tagged with the next step while the upstream is 32 beats behind,
+       tagged with the next step and upstream beats 1 and 2 both tagged with
+       another frame or the next step while the upstream is 32 beats behind,
        announcement latching from steps 252 to 255 only, one bad upstream
-       beat in step 252, local-only and filler beats, upstream steps cut
+       beat 0 in step 252, local-only and filler beats, upstream steps cut
        short, an upstream silent for two steps after a cut with the local beats timed from port to output (at most
        16 cycles) and its return ahead of and behind the local stream, a
        cut 32 beats before the end of a step, a whole upstream step of an

@@ -16,7 +16,8 @@ abc pdr
 [script]
 read_slang -D FORMAL --ignore-initial --top gdb_csc_formal -f csc.f
 cutpoint w:u_dut.loc_valid w:u_dut.loc w:u_dut.loc_ready w:u_dut.loc_count
-cutpoint w:u_dut.up_valid w:u_dut.up w:u_dut.up_discard
+cutpoint w:u_dut.up_valid w:u_dut.up w:u_dut.up_discard w:u_dut.up_discard_second
+cutpoint w:u_dut.up_empty
 prep -top gdb_csc_formal
 
 [files]

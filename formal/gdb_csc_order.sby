@@ -22,7 +22,8 @@ smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL --ignore-initial --top gdb_csc_formal -G Order=1 -f csc.f
-cutpoint w:u_dut.up_valid w:u_dut.up w:u_dut.up_discard
+cutpoint w:u_dut.up_valid w:u_dut.up w:u_dut.up_discard w:u_dut.up_discard_second
+cutpoint w:u_dut.up_empty
 prep -top gdb_csc_formal
 
 [files]

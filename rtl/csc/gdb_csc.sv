@@ -60,24 +60,28 @@ module gdb_csc
   gdb_csc_up_t up;
   logic up_pop;
   gdb_csc_step_t up_discard;
+  gdb_csc_step_t up_discard_second;
+  logic up_empty;
   logic up_tag_err, up_beat_err, up_skew_ovf;
 
   gdb_csc_up u_up (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .run_i       (enable && !head),
-      .tvalid_i    (casc_in_tvalid_i),
-      .tready_o    (casc_in_tready_o),
-      .tdata_i     (casc_in_tdata_i),
-      .tuser_i     (casc_in_tuser_i),
-      .tlast_i     (casc_in_tlast_i),
-      .head_valid_o(up_valid),
-      .head_o      (up),
-      .head_pop_i  (up_pop),
-      .discard_o   (up_discard),
-      .tag_err_o   (up_tag_err),
-      .beat_err_o  (up_beat_err),
-      .skew_ovf_o  (up_skew_ovf)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .run_i           (enable && !head),
+      .tvalid_i        (casc_in_tvalid_i),
+      .tready_o        (casc_in_tready_o),
+      .tdata_i         (casc_in_tdata_i),
+      .tuser_i         (casc_in_tuser_i),
+      .tlast_i         (casc_in_tlast_i),
+      .head_valid_o    (up_valid),
+      .head_o          (up),
+      .head_pop_i      (up_pop),
+      .discard_o       (up_discard),
+      .discard_second_o(up_discard_second),
+      .empty_o         (up_empty),
+      .tag_err_o       (up_tag_err),
+      .beat_err_o      (up_beat_err),
+      .skew_ovf_o      (up_skew_ovf)
   );
 
   // ---------------------------------------------------------------------------
@@ -227,8 +231,13 @@ module gdb_csc
   // A head beat leaves alone once the FIFO is nearly full or it has waited as
   // long as a full FIFO would take, so the last beats of a stream never stay
   assign head_expired = loc_count >= CountW'(CscFifoDepth - 1) || wait_over;
-  assign discard_here = up_discard.valid && up_discard.frame == loc.tag.frame &&
-                        up_discard.step == loc.tag.step;
+  // Judged on a FIFO with no beat on its way to the head either, so a beat
+  // taken before the break still pairs
+  assign discard_here = up_empty &&
+                        ((up_discard.valid && up_discard.frame == loc.tag.frame &&
+                          up_discard.step == loc.tag.step) ||
+                         (up_discard_second.valid && up_discard_second.frame == loc.tag.frame &&
+                          up_discard_second.step == loc.tag.step));
   assign lost_here = lost_q.valid && lost_q.frame == seq_frame_q && lost_q.step == seq_step_q;
 
   always_comb begin

@@ -20,6 +20,8 @@ module gdb_csc_up
     output gdb_csc_up_t                    head_o,
     input  logic                           head_pop_i,
     output gdb_csc_step_t                  discard_o,
+    output gdb_csc_step_t                  discard_second_o,
+    output logic                           empty_o,
     output logic                           tag_err_o,
     output logic                           beat_err_o,
     output logic                           skew_ovf_o
@@ -47,6 +49,8 @@ module gdb_csc_up
   logic [StepW-1:0] step_d, step_q;
   logic [BeatW-1:0] next_d, next_q;
   gdb_csc_step_t discard_d, discard_q;
+  logic second_d, second_q;
+  logic pend_d, pend_q;
   logic good;
   logic fifo_ready;
   logic push;
@@ -60,6 +64,8 @@ module gdb_csc_up
     step_d       = step_q;
     next_d       = next_q;
     discard_d    = discard_q;
+    second_d     = second_q;
+    pend_d       = pend_q && !take;
     good         = 1'b0;
     tag_err_o    = 1'b0;
     beat_err     = 1'b0;
@@ -68,6 +74,8 @@ module gdb_csc_up
     if (!run_i) begin
       open_d          = 1'b0;
       discard_d.valid = 1'b0;
+      second_d        = 1'b0;
+      pend_d          = 1'b0;
     end else if (take) begin
       if (first) begin
         // Step boundary: an open step that is still short lost beats
@@ -77,6 +85,7 @@ module gdb_csc_up
         step_d          = tag.step;
         next_d          = BeatW'(1);
         discard_d.valid = 1'b0;
+        second_d        = 1'b0;
         good            = 1'b1;
         if (tlast_i) begin
           // The short step and this step both count
@@ -88,6 +97,10 @@ module gdb_csc_up
           discard_d.step  = tag.step;
         end
       end else if (discard_q.valid) begin
+        // Beat 2 with the tag of beat 1 marks beat 0 as the bad beat
+        if (pend_q && tag.frame == frame_q && tag.step == step_q && tag.beat == next_q) begin
+          second_d = 1'b1;
+        end
         if (last_beat || tlast_i) open_d = 1'b0;
       end else if (!open_q) begin
         // Extra beat after the end of a step, or the rest of a step met
@@ -104,6 +117,14 @@ module gdb_csc_up
         discard_d.frame = frame_q;
         discard_d.step  = step_q;
         if (last_beat || tlast_i) open_d = 1'b0;
+
+        // Keep the tag of beat 1 for beat 2 to confirm
+        if (next_q == BeatW'(1) && tag.beat == next_q) begin
+          pend_d  = 1'b1;
+          frame_d = tag.frame;
+          step_d  = tag.step;
+          next_d  = BeatW'(2);
+        end
       end else if (tag.beat != next_q || tlast_i != last_beat) begin
         beat_err        = 1'b1;
         discard_d.valid = 1'b1;
@@ -139,6 +160,8 @@ module gdb_csc_up
       open_q     <= 1'b0;
       err_pend_q <= 1'b0;
       discard_q  <= '0;
+      second_q   <= 1'b0;
+      pend_q     <= 1'b0;
       frame_q    <= '0;
       step_q     <= '0;
       next_q     <= '0;
@@ -146,13 +169,18 @@ module gdb_csc_up
       open_q     <= open_d;
       err_pend_q <= err_pend_d;
       discard_q  <= discard_d;
+      second_q   <= second_d;
+      pend_q     <= pend_d;
       frame_q    <= frame_d;
       step_q     <= step_d;
       next_q     <= next_d;
     end
   end
 
-  assign discard_o = discard_q;
+  assign discard_o              = discard_q;
+  assign discard_second_o.valid = second_q;
+  assign discard_second_o.frame = frame_q;
+  assign discard_second_o.step  = step_q;
 
   // ---------------------------------------------------------------------------
   // Skew FIFO
@@ -179,9 +207,14 @@ module gdb_csc_up
       .count_o    (count)
   );
 
+  // Also counts the beats on their way from the RAM to the head
+  assign empty_o = (count == '0);
+
   `GDB_ASSERT(NoOverflowPush, push |-> fifo_ready, clk_i, rst_ni)
   `GDB_ASSERT(PopOnlyValid, head_pop_i |-> head_valid_o, clk_i, rst_ni)
   `GDB_ASSERT(CountBound, count <= CountW'(CscFifoDepth), clk_i, rst_ni)
   `GDB_ASSERT(BeatErrNotLost, !(beat_err_two && err_pend_q), clk_i, rst_ni)
+  `GDB_ASSERT(SecondWithDiscard, second_q |-> discard_q.valid, clk_i, rst_ni)
+  `GDB_ASSERT(EmptyNoHead, empty_o |-> !head_valid_o, clk_i, rst_ni)
 
 endmodule

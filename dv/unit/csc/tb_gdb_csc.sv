@@ -23,7 +23,9 @@ module tb_gdb_csc;
     FaultCut,
     FaultOlder,
     FaultLastFirst,
-    FaultNextStep
+    FaultNextStep,
+    FaultTwoFrame,
+    FaultTwoStep
   } fault_e;
 
   // How an output beat may be formed
@@ -254,6 +256,14 @@ module tb_gdb_csc;
           sent.tag.step = s.step + 1'b1;
           broken = 1'b1;
         end
+        if (s.fault == FaultTwoFrame && (j == 1 || j == 2)) begin
+          sent.tag.frame = s.frame + 16'd3;
+          broken = 1'b1;
+        end
+        if (s.fault == FaultTwoStep && (j == 1 || j == 2)) begin
+          sent.tag.step = s.step + 1'b1;
+          broken = 1'b1;
+        end
         if (s.fault == FaultOlder || s.fault == FaultLastFirst) broken = 1'b1;
         up_at[up_cycle] = sent;
         up_last_at[up_cycle] = (j == NumBeats - 1) || (s.fault == FaultLastFirst && j == 0);
@@ -277,7 +287,9 @@ module tb_gdb_csc;
       if (ref_mode[key] == ModeEither) any_either = 1'b1;
     end
     if (exact && !head_role) begin
-      if (s.fault == FaultWrongFrame || s.fault == FaultNextStep) exp_tag_err++;
+      if (s.fault == FaultWrongFrame || s.fault == FaultNextStep || s.fault == FaultTwoFrame ||
+          s.fault == FaultTwoStep)
+        exp_tag_err++;
       if (s.fault == FaultMissing || s.fault == FaultExtra || s.fault == FaultLastFirst)
         exp_beat_err++;
       if (s.bank != s.up_bank) exp_bank_err++;
@@ -301,10 +313,8 @@ module tb_gdb_csc;
         exp_alone_min += NumBeats;
       end
       // Every beat of an older step waits out the limit, except those still
-      // queued when the next upstream step arrives. So does every beat of a
-      // step whose upstream beat 0 is of another frame, because the upstream
-      // then discards the step of that frame.
-      if (s.fault == FaultOlder || (s.fault == FaultWrongFrame && s.fault_beat == 0)) begin
+      // queued when the next upstream step arrives
+      if (s.fault == FaultOlder) begin
         exp_alone += NumBeats;
         exp_alone_min += NumBeats - CscFifoDepth;
       end
@@ -1303,13 +1313,30 @@ module tb_gdb_csc;
         if (i == 1) begin
           s.fault = FaultNextStep;
           s.fault_beat = next_beats[k];
-          // The discard can show before upstream beat 0 reaches the FIFO head
-          if (next_beats[k] == 1) s.either_beats = 1;
         end
         steps.push_back(s);
       end
       run_phase("next step tag", steps, RoleMid, 1, 1);
       finish_phase($sformatf("beat %0d of the next step", next_beats[k]), steps.size(), 1, 0, 0, 0);
+    end
+
+    // Upstream beats 1 and 2 of step 1 carry the same wrong tag, with the
+    // upstream half the skew behind. Beat 0 pairs and the rest of step 1
+    // leaves alone, uncounted. With the tag of step 2 the upstream discards
+    // step 2 as well until its beat 0 is taken, so the first local beats of
+    // step 2 may leave alone.
+    for (int k = 0; k < 2; k++) begin
+      steps.delete();
+      for (int i = 0; i < 4; i++) begin
+        s = plain_step(1020 + k, i);
+        s.skew = int'(SkewDepth / 2);
+        if (i == 1) s.fault = (k == 0) ? FaultTwoFrame : FaultTwoStep;
+        if (i == 2 && k == 1) s.either_beats = 48;
+        steps.push_back(s);
+      end
+      run_phase("beats 1 and 2 tag", steps, RoleMid, 1, 1);
+      finish_phase(k == 0 ? "beats 1 and 2 of another frame" : "beats 1 and 2 of the next step",
+                   steps.size(), 1, 0, 0, 0);
     end
 
     // The upstream stops after beat 9 of step 10 and sends beat 0 of step 12
