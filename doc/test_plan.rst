@@ -103,8 +103,11 @@ listed below.
        above, release of a slot without a bin, with gdb_bfm_tables behind the
        scrubber port a shadow word with a double-bit error refused until the
        scrubber rebuilds it from its map word within one table sweep, then
-       released and its bin claimed by another slot, and left as it is when
-       the map word is uncorrectable too
+       released and its bin claimed by another slot, left as it is when the
+       map word is uncorrectable too, and reported and rebuilt after a map
+       that made it uncorrectable dropped its single-bit write-back, ECC_INJECT
+       kind bits without a flip bit taken by the next weight, map and shadow
+       word
    * - test-cmd-reduced
      - gdb_cmd, reduced configuration
      - HOP_LATENCY 0x100 and 0x1FF read back, a chain offset of 256 refused

@@ -367,11 +367,10 @@ module gdb_cmd
   // ---------------------------------------------------------------------------
   // Code injection
   // ---------------------------------------------------------------------------
-  logic inject_armed;
-  assign inject_armed  = ecc_inject[16] || ecc_inject[17];
-  assign inject_wgt    = inject_armed && ecc_inject[20];
-  assign inject_map    = inject_armed && ecc_inject[21];
-  assign inject_shadow = inject_armed && ecc_inject[22];
+  // A kind bit without a flip bit is still taken, with an all-zero mask
+  assign inject_wgt    = ecc_inject[20];
+  assign inject_map    = ecc_inject[21];
+  assign inject_shadow = ecc_inject[22];
   always_comb begin
     for (int unsigned b = 0; b < MapCodeW; b++) begin
       inject_mask[b] = (ecc_inject[16] && ecc_inject[5:0] == 6'(b)) ^

@@ -742,6 +742,14 @@ module tb_cmd;
     check(exp_q.size() == 0, "injected wload writes");
     reg_expect(GDB_REG_ECC_INJECT, 32'h0003_2603, '1, "weight kind self-clears");
 
+    // A kind bit without a flip bit is taken by the next word all the same
+    set_inject(32'h0010_0000);
+    fill_table(WloadBase, NumElem, table_q);
+    expect_wload(1'b1, 2303, 1, table_q);
+    cmd_run(cmd_desc_wload(1'b1, 2303, 1, WloadBase), GDB_ST_OK, detail, 1, "wload, no flip");
+    check(exp_q.size() == 0, "wload writes, no flip");
+    reg_expect(GDB_REG_ECC_INJECT, 32'h0, '1, "weight kind clears without a flip");
+
     refuse(cmd_desc_wload(1'b1, 2300, 5, WloadBase), GDB_ST_BAD_FIELD, "wload past 2304");
     refuse(cmd_desc_wload(1'b1, 0, 0, WloadBase), GDB_ST_BAD_FIELD, "wload count 0");
     refuse(cmd_desc_wload(1'b1, 0, 4, WloadBase + 32'h4), GDB_ST_BAD_FIELD, "wload misaligned");
@@ -823,6 +831,11 @@ module tb_cmd;
     reg_expect(GDB_REG_BANK_VALID, 32'h3, '1, "BANK_VALID after maps");
     u_drv.peek(GDB_REG_ECC_INJECT, data);
     check(data[21] == 1'b0 && data[17:16] == 2'b11, "map kind self-clears");
+
+    // Map and shadow kinds without a flip bit
+    set_inject(32'h0060_0000);
+    run_map(1'b0, 32, 2, 501, 16'h7, 1'b1, "map with both kinds, no flip");
+    reg_expect(GDB_REG_ECC_INJECT, 32'h0, '1, "map and shadow kinds clear without a flip");
     set_inject(32'h0);
   endtask
 
@@ -1502,6 +1515,71 @@ module tb_cmd;
     scrub_set(1'b0);
     reg_expect(GDB_REG_COUNTER + 12'd4 * 12'd44, 32'd1, '1, "both: nothing rewritten");
     run_map(1'b1, 1000, 4, 900, 16'h0202, 1'b0, "both: map refused");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Shadow write-back dropped by a map that leaves the word uncorrectable
+  // ---------------------------------------------------------------------------
+  int unsigned shadow_drops = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && u_dut.u_scrub.sh_drop) shadow_drops++;
+  end
+
+  // The shadow walk starts at slot 0 of bank 0 once enabled. Each lead moves
+  // the enable by a cycle against the map, so one of them meets the map write
+  // between the scrubber read and its write-back.
+  task automatic test_shadow_refound();
+    logic [31:0] data;
+    logic [15:0] detail;
+    logic [7:0] status, exp;
+    int unsigned index, rows_at, drops_at, raced;
+    longint unsigned start;
+    raced = 0;
+    for (int lead = 0; lead < 8; lead++) begin
+      string what;
+      what = $sformatf("refound, lead %0d", lead);
+      do_reset(1'b0);
+      cmd_ring_init(RingBase, 8);
+      set_inject(32'h0041_0005);
+      run_map(1'b0, 0, 1, 10, 16'h0101, 1'b1, {what, ": map with shadow single flip"});
+
+      // Map again with a double flip while the scrubber starts
+      set_inject(32'h0043_1404);
+      exp = model_map(1'b0, 0, 1, 11, 16'h0101, 1'b1);
+      drops_at = shadow_drops;
+      cmd_post(cmd_desc_map(1'b0, 0, 1, 11, 16'h0101, 1'b1), index);
+      do @(negedge clk_i); while (!u_dut.u_exec.desc_valid_i);
+      repeat (lead) @(negedge clk_i);
+      scrub_set(1'b1);
+      cmd_wait(index, status, detail);
+      check(status == exp, $sformatf("%s: map status %h, expected %h", what, status, exp));
+      check(exp_q.size() == 0, {what, ": map writes all seen"});
+      set_inject(32'h0);
+
+      // Found and reported within one shadow sweep
+      start = cycle;
+      do u_drv.peek(GDB_REG_COUNTER + 12'd4 * 12'd45, data);
+      while (data == 0 && cycle - start < 2 * SweepWords);
+      check(data == 1, $sformatf("%s: counter 45 %0d, expected 1", what, data));
+      reg_expect(RegScrubErrLog, 32'h8004_0000, '1, {what, ": SCRUB_ERR_LOG"});
+      u_drv.peek(GDB_REG_IRQ_STATUS, data);
+      check(data[IrqScrubDed], {what, ": SCRUB_DED"});
+
+      // Then rebuilt within one table sweep. Counter 44 also holds the
+      // write-back of the single error where it landed before the map.
+      rows_at = scrub_rows;
+      wait (scrub_rows - rows_at >= SweepRows + ScrubQueueDepth);
+      scrub_set(1'b0);
+      u_drv.peek(GDB_REG_COUNTER + 12'd4 * 12'd44, data);
+      if (shadow_drops != drops_at) raced++;
+      check((shadow_drops != drops_at) ? data == 1 : data inside {1, 2}, $sformatf(
+            "%s: counter 44 %0d with %0d drops", what, data, shadow_drops - drops_at));
+      sh_err_m[0][0] = 0;
+      run_map(1'b0, 0, 1, 11, 16'h0101, 1'b0, {what, ": release after the rebuild"});
+    end
+    check(raced > 0, "a shadow write-back dropped by the map");
+    $display("[tb_cmd] shadow refound: %0d of 8 leads dropped the write-back", raced);
   endtask
 `endif
 
@@ -2718,6 +2796,7 @@ module tb_cmd;
     test_cov();
     test_reset_mid_command();
     test_shadow_repair();
+    test_shadow_refound();
 `endif
 
     repeat (50) @(negedge clk_i);
@@ -2734,8 +2813,8 @@ module tb_cmd;
     $finish;
   end
 
-  // Ten times a passing run of 214,365 cycles
-  localparam int unsigned WatchdogCycles = 2_150_000;
+  // Ten times a passing run of 302,831 cycles
+  localparam int unsigned WatchdogCycles = 3_030_000;
   `include "gdb_tb_watchdog.svh"
 
 endmodule
