@@ -817,10 +817,11 @@ An uncorrectable word is counted in counter 45, written to SCRUB_ERR_LOG and
 raises SCRUB_DED at every visit. It is never rewritten, except a shadow word
 that is rebuilt from its slot's map word (section 3.4). A row visited again
 after a dropped write-back does not report its uncorrectable words a second
-time. Where several uncorrectable words are found in one cycle, SCRUB_ERR_LOG
-takes the first in the order map words of pipe 0 and pipe 1, weight words of
-pipe 0 and pipe 1 by element, shadow word. Where both map words of a row are
-uncorrectable, the log therefore takes pipe 0's.
+time. A shadow word visited again holds what the command wrote, so it is
+reported as at any visit. Where several uncorrectable words are found in one
+cycle, SCRUB_ERR_LOG takes the first in the order map words of pipe 0 and
+pipe 1, weight words of pipe 0 and pipe 1 by element, shadow word. Where
+both map words of a row are uncorrectable, the log therefore takes pipe 0's.
 
 2.5 Calibration adoption
 ------------------------
@@ -1110,13 +1111,15 @@ The scrubber rebuilds an uncorrectable shadow word from the slot's map word in
 the same bank, which holds the same valid bit and bin. Its shadow walk finds
 the word, counts it in counter 45, logs it in SCRUB_ERR_LOG and raises
 SCRUB_DED (section 2.4), and then waits at the word until the next visit of
-the slot's table row, which comes within one table sweep. If the map word is
-correctable at that visit, the scrubber writes the shadow word with the map
-word's valid bit and bin and counts it once in counter 44, and the walk goes
-on. From then on a map of the slot is executed as usual and releases the bin
-that the map word named. A map whose shadow read comes before that write is
-still refused with SHADOW_ECC. A table write that reaches the map word after
-the row read leaves the decision to the visit after. If the map word is
+the slot's table row, which comes within one table sweep. Clearing the
+scrubber enable keeps the wait, and a row read already queued then still
+counts as the visit. If the map word is correctable at that visit, the
+scrubber writes the shadow word with the map word's valid bit and bin and
+counts it once in counter 44, and the walk goes on. From then on a map of
+the slot is executed as usual and releases the bin that the map word named. A
+map whose shadow read comes before that write is still refused with
+SHADOW_ECC. A table write that reaches the map word after the row read leaves
+the decision to the visit after. If the map word is
 uncorrectable too, the shadow word is left as it is and the walk goes on, so
 every map of the slot is refused with SHADOW_ECC until a reset.
 

@@ -367,8 +367,6 @@ module gdb_cmd_scrub
   logic sh_wb_bank_q;
   logic [ShadowAddrW-1:0] sh_wb_addr_q;
   logic [ShadowCodeW-1:0] sh_wb_code_q;
-  logic sh_again_q, sh_again_bank_q, sh_again_match;
-  logic [ShadowAddrW-1:0] sh_again_addr_q;
 
   // ---------------------------------------------------------------------------
   // Word reads in cycles the command leaves free
@@ -509,26 +507,6 @@ module gdb_cmd_scrub
   assign shadow_addr_o = sh_write ? sh_wb_addr_q : sh_next_addr_q;
   assign shadow_wdata_o = sh_wb_code_q;
 
-  // ---------------------------------------------------------------------------
-  // Uncorrectable shadow words, once per visit
-  // ---------------------------------------------------------------------------
-  assign sh_again_match = sh_again_q && (sh_again_bank_q == sh_rbank_q) &&
-                          (sh_again_addr_q == sh_raddr_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sh_again_q      <= 1'b0;
-      sh_again_bank_q <= 1'b0;
-      sh_again_addr_q <= '0;
-    end else if (sh_drop) begin
-      sh_again_q      <= 1'b1;
-      sh_again_bank_q <= sh_wb_bank_q;
-      sh_again_addr_q <= sh_wb_addr_q;
-    end else if (sh_take && sh_again_match) begin
-      sh_again_q <= 1'b0;
-    end
-  end
-
   // ===========================================================================
   // Events and the log
   // ===========================================================================
@@ -536,7 +514,9 @@ module gdb_cmd_scrub
   gdb_scrub_log_t log_d, log_q;
   logic sh_ded_live;
 
-  assign sh_ded_live = sh_take && sh_ded && !sh_again_match;
+  // A word visited again after a dropped write-back holds what the command
+  // wrote, so it is reported as at any visit
+  assign sh_ded_live = sh_take && sh_ded;
 
   always_comb begin
     evt_d     = '0;
@@ -608,6 +588,8 @@ module gdb_cmd_scrub
   `GDB_ASSERT(ShadowYields, shadow_req_o |-> !cmd_req_i, clk_i, rst_ni)
   `GDB_ASSERT(WaitOrHold, !(sh_wait_q && sh_hold_q), clk_i, rst_ni)
   `GDB_ASSERT(NoShadowAccessInWait, sh_wait_q |-> !shadow_req_o, clk_i, rst_ni)
+  `GDB_ASSERT(WaitEndsAtRow, sh_wait_q && !rb_match |=> sh_wait_q, clk_i, rst_ni)
+  `GDB_ASSERT(WaitedWordHeld, sh_wait_q |=> $stable({sh_wb_bank_q, sh_wb_addr_q}), clk_i, rst_ni)
   `GDB_ASSERT_KNOWN(EvtKnown, evt_o, clk_i, rst_ni)
 
 endmodule
