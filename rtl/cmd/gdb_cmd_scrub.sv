@@ -405,28 +405,28 @@ module gdb_cmd_scrub
   // The walk waits at the word until the next visit of the slot's table row.
   // A map word that a table write reached after the row read waits for the
   // visit after, and an uncorrectable one leaves the word as it is.
-  logic rb_match, rb_done, rb_build;
-  logic [WordW-1:0] rb_word;
+  logic rebuild_match, rebuild_done, rebuild_write;
+  logic [WordW-1:0] rebuild_word;
   // Only the valid and bin fields of the map word are used
   /* verilator lint_off UNUSEDSIGNAL */
-  gdb_map_word_t rb_map;
+  gdb_map_word_t rebuild_map;
   /* verilator lint_on UNUSEDSIGNAL */
-  gdb_shadow_t rb_shadow;
-  logic [ShadowCodeW-1:0] rb_code;
+  gdb_shadow_t rebuild_shadow;
+  logic [ShadowCodeW-1:0] rebuild_code;
 
-  assign rb_word = WordW'(sh_wb_addr_q[0]);
-  assign rb_match = sh_wait_q && row_valid_q && (row_bank_q == sh_wb_bank_q) &&
-                    (row_addr_q == BeatW'(sh_wb_addr_q[ShadowAddrW-1:1]));
-  assign rb_done = rb_match && !stale_q[rb_word] && !hit_now[rb_word];
-  assign rb_build = rb_done && !word_ded[rb_word];
-  assign rb_map = gdb_map_word_t'(map_data[sh_wb_addr_q[0]]);
-  assign rb_shadow = '{pad: '0, valid: rb_map.valid, bin: rb_map.bin};
+  assign rebuild_word = WordW'(sh_wb_addr_q[0]);
+  assign rebuild_match = sh_wait_q && row_valid_q && (row_bank_q == sh_wb_bank_q) &&
+                         (row_addr_q == BeatW'(sh_wb_addr_q[ShadowAddrW-1:1]));
+  assign rebuild_done = rebuild_match && !stale_q[rebuild_word] && !hit_now[rebuild_word];
+  assign rebuild_write = rebuild_done && !word_ded[rebuild_word];
+  assign rebuild_map = gdb_map_word_t'(map_data[sh_wb_addr_q[0]]);
+  assign rebuild_shadow = '{pad: '0, valid: rebuild_map.valid, bin: rebuild_map.bin};
 
   gdb_secded_enc #(
       .DataW(ShadowDataW)
-  ) u_rb_enc (
-      .data_i(rb_shadow),
-      .code_o(rb_code)
+  ) u_rebuild_enc (
+      .data_i(rebuild_shadow),
+      .code_o(rebuild_code)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -450,9 +450,9 @@ module gdb_cmd_scrub
         sh_hold_q <= sh_sec;
         sh_wait_q <= sh_ded;
         {sh_next_bank_q, sh_next_addr_q} <= {sh_rbank_q, sh_raddr_q} + 1'b1;
-      end else if (rb_done) begin
+      end else if (rebuild_done) begin
         sh_wait_q <= 1'b0;
-        sh_hold_q <= rb_build;
+        sh_hold_q <= rebuild_write;
       end else if (sh_drop) begin
         sh_hold_q <= 1'b0;
         {sh_next_bank_q, sh_next_addr_q} <= {sh_wb_bank_q, sh_wb_addr_q};
@@ -485,8 +485,8 @@ module gdb_cmd_scrub
   always_ff @(posedge clk_i) begin
     if (sh_hold_start) begin
       sh_wb_code_q <= sh_code;
-    end else if (rb_build) begin
-      sh_wb_code_q <= rb_code;
+    end else if (rebuild_write) begin
+      sh_wb_code_q <= rebuild_code;
     end
   end
 
@@ -588,7 +588,7 @@ module gdb_cmd_scrub
   `GDB_ASSERT(ShadowYields, shadow_req_o |-> !cmd_req_i, clk_i, rst_ni)
   `GDB_ASSERT(WaitOrHold, !(sh_wait_q && sh_hold_q), clk_i, rst_ni)
   `GDB_ASSERT(NoShadowAccessInWait, sh_wait_q |-> !shadow_req_o, clk_i, rst_ni)
-  `GDB_ASSERT(WaitEndsAtRow, sh_wait_q && !rb_match |=> sh_wait_q, clk_i, rst_ni)
+  `GDB_ASSERT(WaitEndsAtRow, sh_wait_q && !rebuild_match |=> sh_wait_q, clk_i, rst_ni)
   `GDB_ASSERT(WaitedWordHeld, sh_wait_q |=> $stable({sh_wb_bank_q, sh_wb_addr_q}), clk_i, rst_ni)
   `GDB_ASSERT_KNOWN(EvtKnown, evt_o, clk_i, rst_ni)
 
