@@ -91,6 +91,24 @@ module gdb_cmd_ring
   logic [ReadW-1:0] reads_q;
   logic stale_q, exec_busy_q;
 
+  // RING_BASE, RING_SIZE and RING_PROD are taken into flops of the ring first,
+  // so the ring arithmetic starts from a register of this module. The copy of
+  // RING_PROD clears with a configuration write, as the register does.
+  logic [31:0] base_q;
+  logic [15:0] prod_q, size_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_q <= '0;
+      prod_q <= '0;
+      size_q <= '0;
+    end else begin
+      base_q <= base_i;
+      prod_q <= cfg_wr_i ? '0 : prod_i;
+      size_q <= size_i;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Read requests
   // ---------------------------------------------------------------------------
@@ -101,9 +119,9 @@ module gdb_cmd_ring
   logic [31:0] ar_addr_q;
   logic [ 7:0] ar_len_q;
 
-  assign fetch_addr = desc_addr(base_i, fetch_index_q);
-  assign avail      = ring_dist(prod_i, fetch_index_q, size_i);
-  assign to_end     = size_i - fetch_index_q;
+  assign fetch_addr = desc_addr(base_q, fetch_index_q);
+  assign avail      = ring_dist(prod_q, fetch_index_q, size_q);
+  assign to_end     = size_q - fetch_index_q;
   assign to_page    = 16'(PageDesc) - 16'(fetch_addr[11:5]);
   assign room       = 16'(DescDepth) - 16'(alloc_q);
 
@@ -116,12 +134,12 @@ module gdb_cmd_ring
   end
 
   // Fetched descriptors that RING_PROD no longer covers are dropped and read again
-  assign fetched_span = ring_dist(fetch_index_q, exec_index_q, size_i);
-  assign posted_span = ring_dist(prod_i, exec_index_q, size_i);
+  assign fetched_span = ring_dist(fetch_index_q, exec_index_q, size_q);
+  assign posted_span = ring_dist(prod_q, exec_index_q, size_q);
   assign stale = fetched_span > posted_span;
   assign flush = (stale_q || stale) && !ar_valid_q && reads_q == '0 && !exec_busy_q;
 
-  assign request = ready_i && !cfg_wr_i && size_i != '0 && !ar_valid_q && !stale &&
+  assign request = ready_i && !cfg_wr_i && size_q != '0 && !ar_valid_q && !stale &&
                    !stale_q && burst != '0 && reads_q < ReadW'(MaxReads);
   assign ar_fire = ar_valid_q && ar_ready_i;
   assign last_fire = r_valid_i && r_last_i;
@@ -161,7 +179,7 @@ module gdb_cmd_ring
   assign status_room = (st_count_q + StCntW'(exec_busy_q)) < StCntW'(StatusDepth);
   assign head_ready = full_q[head_q];
   assign issue       = head_ready && !exec_busy_q && status_room && !stale && !stale_q &&
-                       (exec_index_q != prod_i);
+                       (exec_index_q != prod_q);
 
   function automatic logic [DescPtrW-1:0] ptr_step(input logic [DescPtrW-1:0] ptr);
     return (ptr == DescPtrW'(DescDepth - 1)) ? '0 : ptr + 1'b1;
@@ -219,10 +237,10 @@ module gdb_cmd_ring
         stale_q       <= 1'b0;
       end else begin
         if (stale) stale_q <= 1'b1;
-        if (request) fetch_index_q <= ring_step(fetch_index_q, burst, size_i);
+        if (request) fetch_index_q <= ring_step(fetch_index_q, burst, size_q);
         alloc_q <= alloc_q + (request ? DescCntW'(burst) : '0) - DescCntW'(issue);
       end
-      if (issue) exec_index_q <= ring_step(exec_index_q, 16'd1, size_i);
+      if (issue) exec_index_q <= ring_step(exec_index_q, 16'd1, size_q);
       if (issue && !entry_q[head_q].error) begin
         exec_busy_q <= 1'b1;
       end else if (exec_done_i) begin
@@ -251,7 +269,7 @@ module gdb_cmd_ring
     st_new.detail = '0;
     if (exec_done_i) begin
       // The executed descriptor is the one before the execution index
-      st_new.index  = (exec_index_q == '0) ? size_i - 16'd1 : exec_index_q - 16'd1;
+      st_new.index  = (exec_index_q == '0) ? size_q - 16'd1 : exec_index_q - 16'd1;
       st_new.status = exec_status_i;
       st_new.detail = exec_detail_i;
     end
@@ -282,7 +300,7 @@ module gdb_cmd_ring
       if (cfg_wr_i) begin
         cons_q <= '0;
       end else if (st_resp_i) begin
-        cons_q <= ring_step(cons_q, 16'd1, size_i);
+        cons_q <= ring_step(cons_q, 16'd1, size_q);
       end
     end
   end
@@ -295,7 +313,7 @@ module gdb_cmd_ring
   assign st_send = st_q[st_send_q];
   assign st_done = st_q[st_pop_q];
   assign st_valid_o = (st_unsent_q != '0);
-  assign st_addr_o = desc_addr(base_i, st_send.index) + 32'd16;
+  assign st_addr_o = desc_addr(base_q, st_send.index) + 32'd16;
   assign st_data_o = {st_send.detail, 8'b0, st_send.status, 96'b0};
   assign st_strb_o = 16'hF000;
 
@@ -307,8 +325,8 @@ module gdb_cmd_ring
   assign cmd_done_o = st_resp_i && !st_err_i;
   assign cmd_error_o = st_resp_i && !st_err_i && (st_done.status != StOk);
   assign ring_error_o = (st_resp_i && st_err_i) || fetch_fail;
-  assign head_addr = desc_addr(base_i, exec_index_q);
-  assign done_addr = desc_addr(base_i, st_done.index);
+  assign head_addr = desc_addr(base_q, exec_index_q);
+  assign done_addr = desc_addr(base_q, st_done.index);
   assign ring_error_addr_o = fetch_fail ? head_addr : done_addr;
 
   assign cons_o = cons_q;
@@ -332,5 +350,6 @@ module gdb_cmd_ring
   `GDB_ASSERT(No4kCross, ar_valid_o |-> (ar_addr_o[11:0] + {ar_len_o, 4'b0}) < 13'h1000, clk_i,
               rst_ni)
   `GDB_ASSERT(NoConfigWhileBusy, cfg_wr_i |-> !busy_o, clk_i, rst_ni)
+  `GDB_ASSERT(ProdCopyClears, cfg_wr_i |=> prod_q == '0, clk_i, rst_ni)
 
 endmodule
