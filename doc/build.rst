@@ -876,13 +876,21 @@ commit given for them is the one that recorded the run.
      - Removal
      - Run time
    * - gdb_csc
-     - fb04266
-     - 8,128 and 8 macros, 9,783
-     - +728.1, +906.4
-     - +13.4, +8.8
-     - +1,999.8, +2,042.4
-     - +20.9, +72.6
-     - 46 s and 33 minutes
+     - 5f64d93
+     - 8,216 and 8 macros, 10,118
+     - +766.7, +918.7
+     - +15.5, +8.2
+     - +1,987.0, +2,045.8
+     - +27.4, +71.2
+     - 26 s and 18 minutes
+   * - gdb_sw
+     - 65c4408
+     - 38,554 and 8 macros, 43,269
+     - +1,096.2, +1,608.9
+     - +53.8, +11.5
+     - +1,550.6, +1,837.1
+     - +87.7, +84.3
+     - 81 s and 65 minutes, 9.3 GB
    * - gdb_pfb_a
      - 1a16e40
      - 21,051 and 14 macros, 22,290
@@ -924,10 +932,11 @@ commit given for them is the one that recorded the run.
      - +75.3, +97.4
      - 4.5 minutes and 1.9 hours, 10.5 GB
 
-The RTL files of gdb_csc, gdb_pfb_a, gdb_mon and gdb_fdly are the same on the
-shipped commit, where gdb_pkg only gained types and constants. The kernel
-killed a first layout of gdb_pfb_a for memory in detailed routing at 8.9 GB
-beside the gdb_sw layout.
+The RTL files of gdb_csc, gdb_sw, gdb_pfb_a, gdb_mon and gdb_fdly are the same
+on the shipped commit, where gdb_pkg only gained types and constants. gdb_csc
+and gdb_sw ran at ``PNR_CORES=3`` beside one other layout, gdb_sw with the
+settings of section 7.5. The kernel killed a first layout of gdb_pfb_a for
+memory in detailed routing at 8.9 GB beside an earlier gdb_sw layout.
 
 The layouts of gdb_ctrn and of the pieces that passed on earlier commits are
 listed in the following table. They ran on commits 5ff6173, 44d0c82, 9b28977,

@@ -49,32 +49,15 @@ and run, sections 5 to 8).
 - Command ring, frame-keyed commits, monitor beams, scrubber, 48 counters.
 - Covariance of 2 to 16 beamlet slots for adaptive nulling (gdb_covar).
 
-## Layout configuration
+## Layout
 
 The whole tile is about 1.3 million cells, far past the 40,000 cells of one
 layout, so `+define+GDB_REDUCED` selects a reduced configuration of the same
 RTL, model and testbench: four elements, K = 64, M = 32, 512 feeder bins and
-four taps per branch (datasheet, section 8). Nine units are laid out whole,
-and gdb_bfm, gdb_pfb_s, gdb_cmd and gdb_fft_s in 2, 4, 10 and 18 pieces. The
-table gives the cells after `make pnr-synth-<name>` and the outcome of `make
-pnr-<name>` with the worst slack of both corners in ps (Goderich-DBF build
-and run, section 7).
-
-| Unit | Cells | Macros | Layout | Layout outcome | Setup | Hold | Commit |
-|---|---|---|---|---|---|---|---|
-| gdb_ingress | 27,579 | 2 | whole | passed on the RTL before fine delay, not run on the shipped RTL | +1,176.2 | +7.2 | f975093 |
-| gdb_pfb_a | 21,051 | 14 | whole | passed | +1,445.1 | +1.9 | 1a16e40 |
-| gdb_fft_a | 33,746 | none | whole | passed on the RTL before fine delay, not run on the shipped RTL | +1,150.4 | +27.7 | 04c5cdd |
-| gdb_fdly | 16,009 | none | whole | passed | +785.6 | +22.7 | d0c65bc |
-| gdb_ctrn | 1,373 | 32 | whole | passed | +1,313.5 | +1.7 | 5ff6173 to f5ba1fd |
-| gdb_bfm | 76,980 | 60 | 2 pieces | tables missed twice, dot not run | none | none | 1aaa0c2 |
-| gdb_csc | 8,128 | 8 | whole | passed | +728.1 | +8.8 | fb04266 |
-| gdb_mon | 9,519 | none | whole | passed | +780.5 | +24.6 | f8ad322 |
-| gdb_covar | 29,107 | 4 | whole | passed | +603.0 | +4.1 | 546f825 |
-| gdb_sw | 38,554 | 8 | whole | not routed, first detailed routing iteration at 8.9 GB with the settings of build and run, section 7.5 | none | none | 8f6016b |
-| gdb_fft_s | 86,475 | 2 | 18 pieces | 13 passed, bf4 to bf8 not run | +858.7 (in) | +9.6 (comm7) | several |
-| gdb_pfb_s | 45,514 | 19 | 4 pieces | rot passed, core missed once, its second attempt prepared and not run, sum_re and sum_im not run | +1,403.5 (rot) | +33.1 (rot) | several |
-| gdb_cmd | 79,342 | 4 | 10 pieces | regs, exec, scrub, sweep, sched, wr, cnt and shadow passed, ring and fetch not run | +195.8 (shadow) | +14.8 (shadow) | several |
+four taps per branch (datasheet, section 8). make pnr lays out nine units
+whole and gdb_bfm, gdb_pfb_s, gdb_cmd and gdb_fft_s in 2, 4, 10 and 18
+pieces, 41 layouts in all. @@LAYOUT@@ The cells, slacks and commit of every
+layout are in Goderich-DBF build and run, sections 7.2 to 7.5.
 
 ## Measured results
 
@@ -144,7 +127,7 @@ Goderich-DBF document and section that give its detail.
 | Calibration set bit | weakness | gdb_csc compares one set bit, so an even number of adoptions apart looks matched, and software joins a reset tile by adopting on it alone. | datasheet, section 3.8 |
 | Fine delay test limits | weakness | The amplitude limit of test-top-fdly-align cannot catch a fine delay fault, and the calibration tests leave the cases listed in the test plan. | test plan, section 6.1 |
 | Covariance timing at the ports | limitation | The documents give no latency from the header's write response of a cov to COV_BUSY and COV_DONE and do not say what COV_STATUS [7:0] holds while busy, and the cycle that accepts a cov is not seen at the ports, so test-top-cov-disable-sweep runs a disable in that cycle without showing which run did. | test plan, sections 2.1 and 6.1 |
-| Waived mutant | weakness | Mutants m38 and m49 survive and are waived as equivalent, both proved by `make formal-eqy` outside CI, m49 on gdb_covar fed by gdb_cmd_exec, because gdb_covar alone differs on a one-slot command that its CommandInRange assertion forbids. | test plan, section 3 |
+| Waived mutants | weakness | Mutants m38 and m49 survive and are waived as equivalent, both proved by `make formal-eqy` outside CI, m49 on gdb_covar fed by gdb_cmd_exec, because gdb_covar alone differs on a one-slot command that its CommandInRange assertion forbids. | test plan, section 3 |
 | Ownership and bank proofs | limitation | gdb_own proves ownership at the reduced configuration only, because the full-size induction did not finish, and without the scrubber and ECC injection on two watched slots. The bank proof holds the preset case to depth 12. | test plan, section 3 |
 | Scrubber races at the top level | weakness | test-top-scrub-table and -scrub-swap time their races from RTL probes and hit each drop at one timing, on seeds 1 to 3. | test plan, sections 2 and 6.1 |
 | One bin at a tail's feeder output | weakness | A fault confined to one feeder bin can vanish in the synthesis bank, and test-top-mapzero and -mapecc still judge one bin there. | test plan, sections 2 and 6.1 |
@@ -153,6 +136,9 @@ Goderich-DBF document and section that give its detail.
 | Switch gain stage on a disable | weakness | gdb_sw_gain has no enable, so up to three samples in flight are written into the half of the dropped step, which is cleared before it is read. | datasheet, section 2.2, and test plan, section 6.1 |
 | Re-enable with the upstream in mid-step | weakness | A mid or tail tile enabled while its upstream runs takes upstream beats from the enable on, but pops them only once its own first step, at the next frame start, reaches the local FIFO head. Its skew FIFO fills, every upstream step until then counts a skew overflow (counter 30, CASC_ERROR), and the upstream step that matches its first own step overflows too, so that step leaves mostly alone and degraded. No beat error is counted, and no top-level test runs the case. | datasheet, section 3.5, and test plan, section 6.1 |
 | Whole-tile synthesis | weakness | make synth of the whole gdb_top meets 3.125 ns by +1,146 ps on commit e6acca1, but nets that fan out across units get no buffer tree and no figure holds wire delay. Every unit now takes its own ENABLED copy. | build and run, section 6.1 |
-| Power rail cuts of gdb_sw | weakness | gdb_sw joins its M1 and M2 rails with V1 cuts at 0.54 um instead of the platform's 36 nm to cut the memory of its detailed router (8.9 GB in the first iteration), and the flow has no IR drop check. | build and run, section 7.5 |
+| Power rail cuts of gdb_sw | weakness | gdb_sw joins its M1 and M2 rails with V1 cuts at 0.54 um instead of the platform's 36 nm to cut the memory of its detailed router (9.3 GB at its peak), and the flow has no IR drop check. | build and run, section 7.5 |
 | Covariance beat input | weakness | The beat valid of gdb_covar depends combinationally on the tile input casc_out_tready_i through gdb_csc and fans out to its capture enables, a path that only the whole-tile synthesis times. | build and run, section 7.3 |
 | gdb_cmd file size | weakness | gdb_cmd.sv holds 631 lines of logic, past the split point of about 600 lines. | build and run, section 7.3 |
+| Reset checks | weakness | The edge monitor watches the cascade and feeder outputs only, and only test-top-chain-reset moves rst_ni off the clock edge. The path from the reset synchronizer through the clear pins to an output is timed by `syn/sta.tcl` before placement for the cascade and feeder outputs and gdb_cmd.regs only, with an ideal reset net, and not for the element TREADY, AXI and irq outputs. test-top-chain-reset resets the mid and tail of three tiles and hides upstream beats from a reset tile until its upstream ends step 255. | build and run, section 7, and test plan, sections 2 and 6 |
+| Shadow rebuild | limitation | The scrubber's shadow walk waits at an uncorrectable shadow word until the next visit of the slot's table row, up to one table sweep. Where the map word of the slot is uncorrectable too, every map of the slot is refused with SHADOW_ECC until a tile reset. | interface, sections 2.4 and 3.4 |
+| Upstream beats 1 and 2 with one wrong tag | weakness | The cascade takes beat 0 as the bad beat when upstream beats 1 and 2 carry the same wrong frame or step, so the local beats of that step also leave alone if they reach the head before the next upstream beat 0. | datasheet, section 3.5 |
