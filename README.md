@@ -56,7 +56,7 @@ layout, so `+define+GDB_REDUCED` selects a reduced configuration of the same
 RTL, model and testbench: four elements, K = 64, M = 32, 512 feeder bins and
 four taps per branch (datasheet, section 8). make pnr lays out nine units
 whole and gdb_bfm, gdb_pfb_s, gdb_cmd and gdb_fft_s in 2, 4, 10 and 18
-pieces, 41 layouts in all. @@LAYOUT@@ The cells, slacks and commit of every
+pieces, 41 layouts in all. On the shipped RTL 37 of them pass every check at both corners (`make pnr-<name>`), among them gdb_sw, gdb_csc, the changed gdb_cmd pieces, gdb_bfm.dot, gdb_pfb_s.sum_re and .sum_im and gdb_fft_s.bf4 to .bf8 on commits 65c4408 to 5183d30. gdb_cmd.ring, whose ring registers were added to meet 3.125 ns, passed with +69.5 ps of setup slack. gdb_bfm.tables missed twice and gdb_pfb_s.core once, and gdb_ingress and gdb_fft_a passed only on the RTL before fine delay. The cells, slacks and commit of every
 layout are in Goderich-DBF build and run, sections 7.2 to 7.5.
 
 ## Measured results
@@ -101,10 +101,10 @@ Goderich-DBF document and section that give its detail.
 | Beamformer sum saturation | limitation | No stimulus can saturate the beamformer sum, so the assertion SumNeverSaturates stands in for its cover point and counter 21 reads zero by construction. | datasheet, section 3.4, and test plan, section 4.3 |
 | Coverage per unit | weakness | make coverage counts lines and branches once per source location against 90% in every unit, the branch figures of its lcov file are not those of its report, and the coverage registration of the three-tile build fills one 11 MB slow-path file, which compiles on one core. | build and run, sections 1.1 and 11 |
 | CI length | weakness | The eight-core run took 36.3 minutes beside other jobs, over the half hour the requirements aim at, and the two-core run 67.4 minutes. test-top-hitless alone takes about 1,000 s of CPU time, and a two-thread build gave no gain on the loaded machine. | build and run, sections 3.1 and 11 |
-| make pnr | missed target | gdb_bfm.tables missed twice and gdb_pfb_s.core once, gdb_sw has not been routed, and gdb_ingress, gdb_fft_a, gdb_bfm.dot, gdb_pfb_s.sum_re and .sum_im, gdb_fft_s.bf4 to .bf8 and gdb_cmd.ring and .fetch have no layout on the shipped RTL. make pnr as a whole was not run. | build and run, sections 7.3 to 7.5 |
+| make pnr | missed target | gdb_bfm.tables missed twice and gdb_pfb_s.core once, and gdb_ingress and gdb_fft_a have no layout on the shipped RTL. make pnr as a whole was not run. | build and run, sections 7.3 to 7.5 |
 | Layout by sub-module | limitation | gdb_cmd (78,040 cells), gdb_pfb_s, gdb_bfm and gdb_fft_s are laid out by sub-module, so their own logic, gdb_cmd_cal and most of gdb_cmd_axi are in no layout and a path across pieces is timed only by whole-unit synthesis. The reduced gdb_top, 515,210 cells with about a hundred real multipliers, is laid out unit by unit. | build and run, sections 7.1 and 7.3 |
 | Unit boundary hold | weakness | The 150 ps minimum input delay of a unit assumes a clock tree of about 100 ps behind the partner flop, so hold across units is open until they are placed together, and the fakeram and fakeregfile macros have one timing view for both corners. | build and run, section 7.3 |
-| Netlist checks | limitation | The reduced netlist runs three tests, with its cells replaced by their Liberty functions, on commit b925360, before the last gdb_covar edits. A netlist build leaves out the RTL probes, so the disable, scrubber race, edge and cycle tests cannot run on it, and make netlist-x loads only the analysis coefficients and runs no cascade, commit, adoption or ECC injection. | build and run, sections 8.2, 8.3 and 8.5 |
+| Netlist checks | limitation | make netlist-test (netlist-x and the tests single, commit and sched-driver) and netlist-cells (78 of 78) passed on commit 5f64d93, before the last gdb_cmd edits (injection without flip bits, shadow word refound, ring input registers), and the planted stuck-at copy was not run again. A netlist build leaves out the RTL probes, so the disable, scrubber race, edge and cycle tests cannot run on it, and make netlist-x loads only the analysis coefficients and runs no cascade, commit, adoption or ECC injection. | build and run, sections 8.2, 8.3 and 8.5 |
 | Lane enabled in mid-run | weakness | The lane joins alignment only at the next realignment. | datasheet, section 3.1 |
 | Cascade stalls | weakness | Downstream stalls and skew share the FIFO room and together must stay within about 64 cycles per step. | datasheet, section 3.5 |
 | Weight error log | limitation | Where a map word and a weight word fail in one cycle, only the map word is logged, while the counters and interrupts see both. | datasheet, section 7.1 |
