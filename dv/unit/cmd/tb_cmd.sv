@@ -832,6 +832,11 @@ module tb_cmd;
     u_drv.peek(GDB_REG_ECC_INJECT, data);
     check(data[21] == 1'b0 && data[17:16] == 2'b11, "map kind self-clears");
 
+    // A monitor slot has no shadow word, so the shadow kind stays armed
+    set_inject(32'h0040_0000);
+    run_map(1'b0, 2051, 9, 101, 16'h5555, 1'b1, "monitor map with the shadow kind");
+    reg_expect(GDB_REG_ECC_INJECT, 32'h0040_0000, '1, "shadow kind kept by a monitor map");
+
     // Map and shadow kinds without a flip bit
     set_inject(32'h0060_0000);
     run_map(1'b0, 32, 2, 501, 16'h7, 1'b1, "map with both kinds, no flip");
