@@ -134,7 +134,7 @@ Goderich-DBF document and section that give its detail.
 | Unit testbench checks | limitation | test-scrub assumes a latency and a bank input for the owned flag, which the documents do not give. | test plan, section 6.1 |
 | gdb_cmd scheduler margin | weakness | At full size gdb_cmd meets 3.125 ns by +246 ps as synthesized and +163 ps after the pre-placement repair on commit 753c3a9, from `bfm_pos_i`, and the margin varied between runs (+106 ps on equal RTL). | build and run, section 6.1 |
 | Switch gain stage on a disable | weakness | gdb_sw_gain has no enable, so up to three samples in flight are written into the half of the dropped step, which is cleared before it is read. | datasheet, section 2.2, and test plan, section 6.1 |
-| Re-enable with the upstream in mid-step | weakness | A mid or tail tile enabled while its upstream runs takes upstream beats from the enable on, but pops them only once its own first step, at the next frame start, reaches the local FIFO head. Its skew FIFO fills, every upstream step until then counts a skew overflow (counter 30, CASC_ERROR), and the upstream step that matches its first own step overflows too, so that step leaves mostly alone and degraded. No beat error is counted, and no top-level test runs the case. | datasheet, section 3.5, and test plan, section 6.1 |
+| Re-enable with the upstream in mid-step | weakness | A mid or tail tile enabled while its upstream runs takes upstream beats from the enable on, but pops them only once its own first step, at the next frame start, reaches the local FIFO head. Its skew FIFO fills, every upstream step until then counts a skew overflow (counter 30, CASC_ERROR), and the upstream step that matches its first own step overflows too, so that step leaves mostly alone and degraded. The first beats taken count one beat or tag error, and no top-level test runs the case. | datasheet, section 3.5, and test plan, section 6.1 |
 | Whole-tile synthesis | weakness | make synth of the whole gdb_top meets 3.125 ns by +1,146 ps on commit e6acca1, but nets that fan out across units get no buffer tree and no figure holds wire delay. Every unit now takes its own ENABLED copy. | build and run, section 6.1 |
 | Power rail cuts of gdb_sw | weakness | gdb_sw joins its M1 and M2 rails with V1 cuts at 0.54 um instead of the platform's 36 nm to cut the memory of its detailed router (9.3 GB at its peak), and the flow has no IR drop check. | build and run, section 7.5 |
 | Covariance beat input | weakness | The beat valid of gdb_covar depends combinationally on the tile input casc_out_tready_i through gdb_csc and fans out to its capture enables, a path that only the whole-tile synthesis times. | build and run, section 7.3 |
