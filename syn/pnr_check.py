@@ -123,6 +123,17 @@ def check_oversize(work, text, misses, figures):
     figures["WC setup_ws before placement"] = match.group(2)
 
 
+# A report left from an earlier layout must not stand for a run that stopped
+# after a new synthesis
+def check_fresh(paths, netlist, misses):
+    if not netlist.is_file():
+        misses.append(f"missing netlist {netlist.name}")
+        return
+    for path in paths:
+        if path.is_file() and path.stat().st_mtime < netlist.stat().st_mtime:
+            misses.append(f"{path.name} is older than {netlist.name}")
+
+
 def check_unit(work, unit):
     reports = work / "reports" / "asap7" / unit / "base"
     results = work / "results" / "asap7" / unit / "base"
@@ -151,6 +162,11 @@ def check_unit(work, unit):
         text = read(reports / "6_finish.rpt", misses)
         if text is not None:
             check_finish(text, misses)
+        check_fresh(
+            (reports / "6_gdb_signoff.rpt", logs / "5_2_route.log", reports / "6_finish.rpt"),
+            results / "1_2_yosys.v",
+            misses,
+        )
 
     # Run time is a figure, not a criterion
     timing = work / "time.txt"
