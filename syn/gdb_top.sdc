@@ -24,13 +24,6 @@ set in_min  150
 set out_max 1040
 set out_min -50
 
-# A piece whose flops are balanced with a deep macro clock tree names that
-# tree's insertion delay plus the clock-to-output in GDB_IN_MIN, because its
-# partners in the tile sit behind the same balanced tree.
-if {[info exists ::env(GDB_IN_MIN)] && $::env(GDB_IN_MIN) ne ""} {
-  set in_min $::env(GDB_IN_MIN)
-}
-
 # The tile by interface. A unit has one group of every port but the clock,
 # its reset included, because the tile's synchronizer drives that reset.
 if {[current_design] eq "gdb_top"} {

@@ -15,6 +15,11 @@ PNR_JOBS      ?= 2
 PNR_CORES     ?= 3
 PNR_DIR       := $(BUILD)/pnr
 
+# Layouts whose detailed router needs more memory than a second layout leaves.
+# The routers of gdb_pfb_s.core and gdb_bfm.tables took 17.5 and 21.4 GB, and
+# that of gdb_fft_a, the largest of the others, 10.5 GB.
+PNR_ALONE     ?= gdb_pfb_s.core gdb_bfm.tables
+
 # -----------------------------------------------------------------------------
 # Units laid out by sub-module
 # -----------------------------------------------------------------------------
@@ -97,7 +102,7 @@ PNR_TOP_gdb_fft_s.comm7 := gdb_fft_s_comm Delay 128
 # 50%, a smaller die with fewer power grid cuts for the detailed router to
 # hold.
 PNR_UTILIZATION_gdb_ctrn        := 20
-PNR_UTILIZATION_gdb_bfm.tables  := 25
+PNR_UTILIZATION_gdb_bfm.tables  := 35
 PNR_UTILIZATION_gdb_pfb_s.core  := 25
 PNR_UTILIZATION_gdb_fft_s.comm7 := 20
 PNR_UTILIZATION_gdb_pfb_s.rot   := 15
@@ -113,9 +118,11 @@ PNR_UTILIZATION_gdb_sw          := 50
 # sits late in the tree and which needs 50 ps of hold, missed by 7.4 ps at BC
 # after detailed routing with no margin. gdb_pfb_s.core ended global routing
 # with +0.1 ps at BC on the address pins of its coefficient RAMs, which need
-# the same 50 ps.
-PNR_HOLD_MARGIN_gdb_fft_s.comm7 := 20
-PNR_HOLD_MARGIN_gdb_pfb_s.core  := 20
+# the same 50 ps, and gdb_bfm.tables with -0.7 ps on the write data of a map
+# RAM.
+PNR_HOLD_MARGIN_gdb_fft_s.comm7  := 20
+PNR_HOLD_MARGIN_gdb_pfb_s.core   := 20
+PNR_HOLD_MARGIN_gdb_bfm.tables   := 20
 
 # Macro placement script where the flow's own placement does not route. Every
 # pin of the gdb_pfb_s.core macros is on one edge, on M4. The flow packed
@@ -132,12 +139,16 @@ PNR_MACROS_gdb_pfb_s.core := $(GDB_ROOT)/syn/macros_pfb_s_core.tcl
 # history RAMs, and 104 of them shared 10 um of the edge.
 PNR_PIN_DISTANCE_gdb_pfb_s.core := 0.4
 
-# Minimum input delay in ps where the piece's clock tree is far deeper than
-# the 100 ps the constraints assume. In gdb_bfm.tables the tree balances its
-# flops with the clock pins of 60 macros spread over 185 um, and the flops
-# met their clock about 470 ps after the clock port, so with 150 ps the hold
-# repair of every input flop stopped at the buffer limit with -328 ps.
-PNR_IN_MIN_gdb_bfm.tables := 520
+# Macro halo in um, left and right then top and bottom, where the default of
+# 2 um leaves the pin edge of one macro column 4 um from the back of the next.
+# The flow stacks the 60 macros of gdb_bfm.tables in such columns, and at 25%
+# utilization with that halo the clock tree reached its macros after 210 to
+# 770 ps and its flops after about 300 ps, so the hold repair of every path
+# from an input port stopped at the buffer limit with -328 ps. A 6 um halo
+# gives every pin edge a 12 um channel, and 35% a die of 255 um instead of
+# 302 um, so the macros met their clock after 225 to 425 ps and the hold
+# repair after clock tree synthesis closed.
+PNR_HALO_gdb_bfm.tables := 6 2
 
 # Pitch in um of the V1 cuts between the M1 and M2 rails where the platform's
 # minimum pitch of 36 nm fills the detailed router's memory
@@ -178,7 +189,7 @@ PNR_FLOW = $(ORFS) WORK_HOME=$(PNR_DIR)/$(1) DESIGN_NAME=$(call pnr_top,$(1)) \
   $(if $(PNR_HOLD_MARGIN_$(1)),HOLD_SLACK_MARGIN=$(PNR_HOLD_MARGIN_$(1))) \
   $(if $(PNR_MACROS_$(1)),MACRO_PLACEMENT_TCL=$(PNR_MACROS_$(1))) \
   $(if $(PNR_PIN_DISTANCE_$(1)),PLACE_PINS_ARGS="-min_distance $(PNR_PIN_DISTANCE_$(1))") \
-  $(if $(PNR_IN_MIN_$(1)),GDB_IN_MIN=$(PNR_IN_MIN_$(1))) \
+  $(if $(PNR_HALO_$(1)),MACRO_PLACE_HALO="$(PNR_HALO_$(1))") \
   $(if $(PNR_RAIL_CUT_PITCH_$(1)),PDN_TCL=$(GDB_ROOT)/syn/pdn_rail_vias.tcl \
     GDB_RAIL_CUT_PITCH=$(PNR_RAIL_CUT_PITCH_$(1)))
 
@@ -187,9 +198,12 @@ PNR_FLOW = $(ORFS) WORK_HOME=$(PNR_DIR)/$(1) DESIGN_NAME=$(call pnr_top,$(1)) \
 # -----------------------------------------------------------------------------
 # Layout
 # -----------------------------------------------------------------------------
-# Every unit runs even when one misses, and the summary covers them all
+# Every unit runs even when one misses, and the summary covers them all. The
+# layouts of PNR_ALONE run first, one at a time, and the rest PNR_JOBS at once.
 pnr:
-	-$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS))
+	-$(MAKE) --no-print-directory -k -j1 $(addprefix pnr-,$(filter $(PNR_ALONE),$(PNR_UNITS)))
+	-$(MAKE) --no-print-directory -k -j$(PNR_JOBS) \
+	  $(addprefix pnr-,$(filter-out $(PNR_ALONE),$(PNR_UNITS)))
 	mkdir -p $(PNR_DIR)
 	python3 $(GDB_ROOT)/syn/pnr_check.py $(PNR_DIR) $(PNR_UNITS) > $(PNR_DIR)/summary.txt; \
 	  status=$$?; cat $(PNR_DIR)/summary.txt; exit $$status
