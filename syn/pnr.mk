@@ -17,7 +17,7 @@ PNR_DIR       := $(BUILD)/pnr
 
 # Layouts whose detailed router needs more memory than a second layout leaves.
 # The routers of gdb_pfb_s.core and gdb_bfm.tables took 17.5 and 21.4 GB, and
-# that of gdb_fft_a, the largest of the others, 10.5 GB.
+# that of gdb_fft_a 10.1 GB.
 PNR_ALONE     ?= gdb_pfb_s.core gdb_bfm.tables
 
 # -----------------------------------------------------------------------------
@@ -91,9 +91,8 @@ PNR_TOP_gdb_fft_s.comm7 := gdb_fft_s_comm Delay 128
 # halos would fill most of the core. gdb_pfb_s.core holds 19 macros of
 # 17,100 um2 beside about 900 um2 of cells, and the two register file macros
 # of gdb_fft_s.comm7 need a core taller than the default gives. At 10% the
-# core of gdb_pfb_s.core was 420 um wide and the detailed router took 15 GB,
-# so it gets 25%, a core of about 70,000 um2 whose macro rows with their
-# channels take 205 by 226 um. gdb_pfb_s.rot and three gdb_cmd pieces have
+# core of gdb_pfb_s.core was 420 um wide, so it gets 25%, a core of about
+# 70,000 um2 whose macro rows with their channels take 205 by 226 um. gdb_pfb_s.rot and three gdb_cmd pieces have
 # more port bits than their die edge at the default has pin slots (one per
 # two tracks), and gdb_cmd.sweep, of about 120 cells, would get a core of
 # 6 um by 6 um.
@@ -143,8 +142,8 @@ PNR_PIN_DISTANCE_gdb_pfb_s.core := 0.4
 # 2 um leaves the pin edge of one macro column 4 um from the back of the next.
 # The flow stacks the 60 macros of gdb_bfm.tables in such columns, and at 25%
 # utilization with that halo the clock tree reached its macros after 210 to
-# 770 ps and its flops after about 300 ps, so the hold repair of every path
-# from an input port stopped at the buffer limit with -328 ps. A 6 um halo
+# 770 ps, and the hold repair of the paths from the input ports stopped at its
+# buffer limit with -328 ps. A 6 um halo
 # gives every pin edge a 12 um channel, and 35% a die of 255 um instead of
 # 302 um, so the macros met their clock after 225 to 425 ps and the hold
 # repair after clock tree synthesis closed.
@@ -201,9 +200,10 @@ PNR_FLOW = $(ORFS) WORK_HOME=$(PNR_DIR)/$(1) DESIGN_NAME=$(call pnr_top,$(1)) \
 # Every unit runs even when one misses, and the summary covers them all. The
 # layouts of PNR_ALONE run first, one at a time, and the rest PNR_JOBS at once.
 pnr:
-	-$(MAKE) --no-print-directory -k -j1 $(addprefix pnr-,$(filter $(PNR_ALONE),$(PNR_UNITS)))
-	-$(MAKE) --no-print-directory -k -j$(PNR_JOBS) \
-	  $(addprefix pnr-,$(filter-out $(PNR_ALONE),$(PNR_UNITS)))
+	$(if $(filter $(PNR_ALONE),$(PNR_UNITS)),-$(MAKE) --no-print-directory -k -j1 \
+	  $(addprefix pnr-,$(filter $(PNR_ALONE),$(PNR_UNITS))))
+	$(if $(filter-out $(PNR_ALONE),$(PNR_UNITS)),-$(MAKE) --no-print-directory -k -j$(PNR_JOBS) \
+	  $(addprefix pnr-,$(filter-out $(PNR_ALONE),$(PNR_UNITS))))
 	mkdir -p $(PNR_DIR)
 	python3 $(GDB_ROOT)/syn/pnr_check.py $(PNR_DIR) $(PNR_UNITS) > $(PNR_DIR)/summary.txt; \
 	  status=$$?; cat $(PNR_DIR)/summary.txt; exit $$status
@@ -232,12 +232,14 @@ pnr-grt-%:
 	cd $(PNR_DIR)/$* && $(call PNR_FLOW,$*) grt elapsed
 
 # A unit over the cell limit gets the slack of its synthesized netlist from
-# sta.tcl instead of a layout, and the check lists it as a miss.
+# sta.tcl instead of a layout, and the check lists it as a miss. A synthesis
+# that fails removes the netlist of the last one, so the reports of an earlier
+# layout cannot pass in the summary of make pnr.
 pnr-%:
 	@test -f $(FLOW_HOME)/Makefile || { echo "pnr: FLOW_HOME has no flow" >&2; exit 1; }
 	mkdir -p $(PNR_DIR)/$*
-	cd $(PNR_DIR)/$* && /usr/bin/time -f "synthesis %e s" -o time.txt \
-	  $(call PNR_FLOW,$*) synth
+	cd $(PNR_DIR)/$* && { /usr/bin/time -f "synthesis %e s" -o time.txt \
+	  $(call PNR_FLOW,$*) synth || { rm -f results/asap7/$*/base/1_2_yosys.v; exit 1; }; }
 	cd $(PNR_DIR)/$* && \
 	  cells=$$(awk '$$NF == "cells" {print $$1; exit}' reports/asap7/$*/base/synth_stat.txt); \
 	  test -n "$$cells" || { echo "pnr-$*: no cell count" >&2; exit 1; }; \
