@@ -16,8 +16,8 @@ PNR_CORES     ?= 3
 PNR_DIR       := $(BUILD)/pnr
 
 # Layouts whose detailed router needs more memory than a second layout leaves.
-# The routers of gdb_pfb_s.core and gdb_bfm.tables took 17.5 and 21.4 GB, and
-# that of gdb_fft_a 10.1 GB.
+# The routers of gdb_pfb_s.core and gdb_bfm.tables took 17.1 and 20.4 GiB, and
+# that of gdb_fft_a 9.6 GiB, on a machine of 24 GiB.
 PNR_ALONE     ?= gdb_pfb_s.core gdb_bfm.tables
 
 # -----------------------------------------------------------------------------
