@@ -714,24 +714,30 @@ real multipliers and is far past the 40,000 cells the flow can route here.
 Each unit under that limit is therefore laid out whole as its own top, and
 gdb_cmd, gdb_pfb_s, gdb_bfm and gdb_fft_s, which are over it, are laid out by
 their sub-modules (section 7.1). The list ``PNR_UNITS`` holds every unit and
-piece, run two at a time in the order of the gdb_cmd pieces, gdb_csc, gdb_sw,
-gdb_mon, gdb_ctrn, gdb_ingress, gdb_fft_a, gdb_pfb_a, the gdb_pfb_s pieces,
-the gdb_bfm pieces, the gdb_fft_s pieces, gdb_fdly and gdb_covar, and make pnr
-fails when any one of them fails. make pnr-<name> runs one unit or piece into
-``build/pnr/<name>``. make pnr-synth-<name> runs only its synthesis, times the
-netlist before placement with ``syn/sta.tcl`` and prints the cell count and
-the worst setup slack. make pnr-grt-<name> runs the flow through global
-routing only and prints the wall time and peak memory of each step. A unit or
-piece over 40,000 cells is synthesized and
-timed before placement instead of laid out, and counts as a miss. The core
+piece. Those of ``PNR_ALONE``, gdb_pfb_s.core and gdb_bfm.tables, run first
+and one at a time, because their detailed routers take most of the memory of
+the machine (section 7.4). The others
+follow two at a time (``PNR_JOBS``) in the order of the gdb_cmd pieces,
+gdb_csc, gdb_sw, gdb_mon, gdb_ctrn, gdb_ingress, gdb_fft_a, gdb_pfb_a, the
+other gdb_pfb_s pieces, gdb_bfm.dot, the gdb_fft_s pieces, gdb_fdly and
+gdb_covar. Every layout runs even when another misses, and make pnr fails
+when any one of them fails. make pnr-<name> runs one unit or piece into
+``build/pnr/<name>``. The flow goes on from the last step it finished there and
+redoes a step only when its inputs are newer, so a layout whose settings
+change needs its folder removed first. make pnr-synth-<name> runs only its
+synthesis, times the netlist before placement with ``syn/sta.tcl`` and prints
+the cell count and the worst setup slack. make pnr-grt-<name> runs the flow
+through global routing only and prints the wall time and peak memory of each
+step. A unit or piece over 40,000 cells is synthesized and timed before
+placement instead of laid out, and counts as a miss. The core
 utilization is 40% but where ``PNR_UTILIZATION_<name>`` sets it lower: for
-gdb_ctrn, gdb_bfm.tables and gdb_pfb_s.core, whose many macros and their halos
-would fill most of the core, for gdb_fft_s.comm7, whose register file macros
+gdb_ctrn, gdb_bfm.tables (35%) and gdb_pfb_s.core, whose many macros and their
+halos would fill most of the core, for gdb_fft_s.comm7, whose register file macros
 are taller than that core, for gdb_pfb_s.rot and three gdb_cmd pieces with
 more port bits than pin slots on the edge of that die, and for gdb_cmd.sweep,
 which is too small for it. gdb_sw takes 50%,
 above the default, because its rows were 30% full at 40% and a smaller die
-holds fewer power grid cuts for the detailed router (section 7.5).
+holds fewer power grid cuts for the detailed router (section 7.4).
 
 The hold repair after clock tree synthesis and global routing keeps the flow's
 default margin, except where ``PNR_HOLD_MARGIN_<name>`` in ``syn/pnr.mk`` gives
@@ -740,7 +746,9 @@ because the write address of one of its register file macros, whose clock pin
 sits late in the tree and which needs 50 ps of hold, missed by 7.4 ps at the
 fast corner after detailed routing without a margin. gdb_pfb_s.core takes the
 same margin, because the address pins of its coefficient RAMs need the same
-hold and are the last to meet it at the fast corner.
+hold and are the last to meet it at the fast corner, and so does
+gdb_bfm.tables, which ended global routing with -0.7 ps on the write data of a
+map RAM without it.
 
 The flow places the macros itself, except where ``PNR_MACROS_<name>`` names a
 placement script (``MACRO_PLACEMENT_TCL`` of the flow). Every pin of the
@@ -751,11 +759,23 @@ read data pins face the die edge. ``PNR_PIN_DISTANCE_<name>`` spaces the ports
 of a piece at least that many um apart (``-min_distance`` of the pin placer),
 and gdb_pfb_s.core takes 0.4 um for its 1,165 ports.
 
+``PNR_HALO_<name>`` gives the macro halo of the flow's own placement
+(``MACRO_PLACE_HALO``), in um left and right, then top and bottom. The flow
+stacks the 60 macros of gdb_bfm.tables in columns, and with the default of
+2 um the pin edge of one column faced the back of the next 4 um away. At 25%
+utilization the clock tree then reached its macros 210 to 770 ps after the
+clock port, and the hold repair of the paths from the input ports stopped at
+its buffer limit with -328 ps. With a
+6 um halo every pin edge has a 12 um channel, and at 35% the die is 255 um
+square instead of 302 um, so the macros meet their clock 225 to 425 ps after
+the port and the hold repair after clock tree synthesis closes.
+
 The constraints give separate minimum and maximum delays to every port of the
-laid-out top. A unit's reset port is timed like its other inputs, buffered
-after placement and checked for recovery and removal at both corners. Only
-the pre-placement runs of make synth cut the synchronized reset, because there
-it is one unbuffered net.
+laid-out top but the clock. A unit's reset port is timed like its other
+inputs, buffered after placement and checked for recovery and removal at both
+corners. Only the timing before placement by ``syn/sta.tcl`` (make synth and
+make pnr-synth-<name>) cuts the synchronized reset, because there it is one
+unbuffered net.
 
 The flow does not time through the asynchronous clear pins of the flops, so
 the path from a unit's reset port through them to a cascade or feeder output,
@@ -774,6 +794,10 @@ the following:
   fast (BC) corner
 - a writable array left in flops past 4,096 bits
 - a missing report or section
+- no netlist from the flow's synthesis, which is what a failed synthesis
+  leaves
+- a signoff, routing or finish report older than that netlist, which an
+  earlier layout left
 
 7.1 Layout by sub-module
 ------------------------
@@ -853,202 +877,265 @@ keeps CAL_STATUS and sends the adoption requests to the ingress. Timing
 across a piece boundary rests on the port constraints, as it does across a
 unit boundary.
 
-7.2 Layout runs
----------------
+7.2 Layout results
+------------------
 
-The layouts of whole units at the reduced configuration are listed in the
-following table, each with its cells after the flow's synthesis and after
-placement. Every one passed every check of ``syn/pnr_check.py`` at both
-corners, with no unrouted net and no DRC violation. Slacks are given as WC and
-BC in ps. The layouts of gdb_ingress and gdb_fft_a ran on the RTL before the
-register resets of the release and the set bit of the fine delay, and the
-commit given for them is the one that recorded the run.
+The 43 layouts of ``PNR_UNITS`` are listed in the following table: nine units
+whole, and 10 pieces of gdb_cmd, 4 of gdb_pfb_s, 2 of gdb_bfm and 18 of
+gdb_fft_s. Every one passed every check that ``syn/pnr_check.py`` made at the
+time of its run, with no unrouted net and no router DRC violation. Each row
+gives the cells after the flow's synthesis, the worst slacks in ps at the slow
+(WC) and fast (BC) corner, and the commit, wall time and router memory of the
+latest run.
 
-.. list-table:: Layouts of whole units
+make pnr as a whole was not run here. Each layout ran as make pnr-<name>, one
+to four at a time beside other jobs. The rows of commit 1dbd9b2 ran with the
+RTL and the layout settings of that commit, which the later commits keep:
+they change only how make pnr treats a failed synthesis and an empty list,
+and the documents. The RTL has not changed since commit e5deb33, and the
+layout settings changed at 1dbd9b2 for gdb_bfm.tables only (its halo,
+utilization and hold margin). The other rows were not laid out again after
+that change. For those marked "same netlist", the flow's synthesis of the
+unit or piece on commit 6e7a414, whose RTL is the shipped RTL, gave the same
+netlist as on the commit of its run. The earlier run of gdb_cmd.ring came after its
+last RTL change. "Earlier" stands for one of
+commits 5ff6173, 44d0c82, 9b28977, 4963759, f5ba1fd and c8ccc54, which
+recorded these runs together, and the commit of the gdb_fft_s.bf3 run was not
+recorded. A memory figure is the peak resident size of the detailed router,
+in GiB for the runs of 1dbd9b2 and in GB as recorded for the earlier ones.
+
+.. list-table:: Layouts of make pnr
    :header-rows: 1
 
-   * - Unit
-     - Commit
-     - Cells, placed
-     - Setup
-     - Hold
-     - Recovery
-     - Removal
-     - Run time
-   * - gdb_csc
-     - 5f64d93
-     - 8,216 and 8 macros, 10,118
-     - +766.7, +918.7
-     - +15.5, +8.2
-     - +1,987.0, +2,045.8
-     - +27.4, +71.2
-     - 26 s and 18 minutes
-   * - gdb_sw
-     - 65c4408
-     - 38,554 and 8 macros, 43,269
-     - +1,096.2, +1,608.9
-     - +53.8, +11.5
-     - +1,550.6, +1,837.1
-     - +87.7, +84.3
-     - 81 s and 65 minutes, 9.3 GB
-   * - gdb_pfb_a
-     - 1a16e40
-     - 21,051 and 14 macros, 22,290
-     - +1,445.1, +1,842.1
-     - +57.1, +1.9
-     - +1,767.1, +1,945.4
-     - +107.0, +95.2
-     - 3 and 77 minutes
-   * - gdb_mon
-     - f8ad322
-     - 9,519, 9,897
-     - +780.5, +1,500.2
-     - +24.6, +37.5
-     - +1,787.0, +1,969.3
-     - +29.1, +78.8
-     - 93 s and 81 minutes, 5.9 GB
-   * - gdb_fdly
-     - d0c65bc
-     - 16,009, 16,553
-     - +785.6, +1,517.0
-     - +35.7, +22.7
-     - +1,672.8, +1,890.9
-     - +56.6, +88.1
-     - 201 s and 72 minutes, 5.4 GB
-   * - gdb_ingress
-     - f975093
-     - 26,973 and 2 macros, 28,463
-     - +1,176.2, +1,698.4
-     - +56.6, +7.2
-     - +1,690.9, +1,923.3
-     - +76.3, +75.1
-     - 2.0 hours
-   * - gdb_fft_a
-     - 04c5cdd
-     - 33,673, 33,288
-     - +1,150.4, +1,877.5
-     - +59.5, +27.7
-     - +1,836.8, +1,999.5
-     - +75.3, +97.4
-     - 4.5 minutes and 1.9 hours, 10.5 GB
-
-The RTL files of gdb_csc, gdb_sw, gdb_pfb_a, gdb_mon and gdb_fdly are the same
-on the shipped commit, where gdb_pkg only gained types and constants. gdb_csc
-and gdb_sw ran at ``PNR_CORES=3`` beside one other layout, gdb_sw with the
-settings of section 7.5. The kernel killed a first layout of gdb_pfb_a for
-memory in detailed routing at 8.9 GB beside an earlier gdb_sw layout.
-
-The layouts of gdb_ctrn and of the pieces that passed on earlier commits are
-listed in the following table. They ran on commits 5ff6173, 44d0c82, 9b28977,
-4963759, f5ba1fd and c8ccc54, and the RTL files of each are the same on the
-shipped commit, where gdb_pkg only gained types and constants. Each passed
-every check of ``syn/pnr_check.py`` with no unrouted net and no DRC
-violation, and took 6 to 14 minutes on the loaded machine, apart from
-gdb_fft_s.comm6 (27) and gdb_ctrn (31). The pieces of gdb_cmd and gdb_fft_s
-laid out on the RTL of this release are in section 7.4.
-
-.. list-table:: Layouts of gdb_ctrn and the pieces
-   :header-rows: 1
-
-   * - Unit or piece
+   * - Layout
      - Cells
      - Setup WC, BC
      - Hold WC, BC
-   * - gdb_ctrn
-     - 1,388 and 32 macros
-     - +1,313.5, +1,634.5
-     - +34.8, +1.7
+     - Run
+   * - gdb_cmd.regs
+     - 4,496
+     - +563.4, +821.7
+     - +30.6, +34.2
+     - 1dbd9b2, 19 minutes, 2.8 GiB
+   * - gdb_cmd.cnt
+     - 36,445
+     - +262.1, +613.7
+     - +69.6, +44.7
+     - b925360, 76 minutes; same netlist
+   * - gdb_cmd.scrub
+     - 6,204
+     - +471.3, +788.6
+     - +24.4, +38.2
+     - 1dbd9b2, 24 minutes, 3.5 GiB
    * - gdb_cmd.sweep
      - 123
      - +1,732.3, +1,921.7
      - +82.6, +42.4
+     - earlier, same netlist
+   * - gdb_cmd.shadow
+     - 7,522 and 4 macros
+     - +195.8, +625.3
+     - +14.8, +37.2
+     - 546f825, 21 minutes; same netlist
+   * - gdb_cmd.ring
+     - not recorded
+     - +69.5 at WC, BC not recorded
+     - not recorded
+     - one of e5deb33 to 5183d30, same RTL
+   * - gdb_cmd.wr
+     - 6,508
+     - +817.3, +940.6
+     - +82.9, +37.7
+     - 1dbd9b2, 60 minutes, 11.6 GiB
+   * - gdb_cmd.exec
+     - 3,604
+     - +356.5, +722.6
+     - +39.5, +37.1
+     - 1dbd9b2, 15 minutes, 2.7 GiB
    * - gdb_cmd.sched
      - 604
      - +374.6, +726.9
      - +69.7, +42.5
+     - earlier, same netlist
+   * - gdb_cmd.fetch
+     - 6,667
+     - +814.5, +941.3
+     - +27.4, +37.0
+     - 1dbd9b2, 23 minutes, 2.9 GiB
+   * - gdb_csc
+     - 8,216 and 8 macros
+     - +766.7, +918.7
+     - +15.5, +8.2
+     - 5f64d93, 18 minutes; same netlist
+   * - gdb_sw
+     - 38,554 and 8 macros
+     - +1,096.2, +1,608.9
+     - +53.8, +11.5
+     - 65c4408, 65 minutes, 9.3 GB; same netlist
+   * - gdb_mon
+     - 9,519
+     - +759.6, +1,491.5
+     - +22.9, +37.9
+     - 1dbd9b2, 30 minutes, 3.3 GiB
+   * - gdb_ctrn
+     - 1,388 and 32 macros
+     - +1,313.5, +1,634.5
+     - +34.8, +1.7
+     - earlier, 31 minutes; same netlist
+   * - gdb_ingress
+     - 27,579 and 2 macros
+     - +579.2, +1,431.0
+     - +45.8, +18.2
+     - 1dbd9b2, 60 minutes, 8.9 GiB
+   * - gdb_fft_a
+     - 34,207
+     - +1,274.4, +1,861.7
+     - +63.8, +28.9
+     - 1dbd9b2, 67 minutes, 9.6 GiB
+   * - gdb_pfb_a
+     - 21,051 and 14 macros
+     - +1,445.1, +1,842.1
+     - +57.1, +1.9
+     - 1a16e40, 77 minutes; same netlist
+   * - gdb_pfb_s.core
+     - 3,307 and 19 macros
+     - +1,237.9, +1,579.5
+     - +60.1, +6.3
+     - 1dbd9b2, 50 minutes, 17.1 GiB
    * - gdb_pfb_s.rot
      - 3,391
      - +1,403.5, +1,776.7
      - +33.1, +55.8
+     - earlier, same netlist
+   * - gdb_pfb_s.sum_re
+     - not recorded
+     - +614.9 at WC, BC not recorded
+     - not recorded
+     - one of 65c4408 to 5183d30, same netlist
+   * - gdb_pfb_s.sum_im
+     - not recorded
+     - +607.1 at WC, BC not recorded
+     - not recorded
+     - one of 65c4408 to 5183d30, same netlist
+   * - gdb_bfm.tables
+     - 7,329 and 60 macros
+     - +358.0, +859.1
+     - +81.7, +36.5
+     - 1dbd9b2, 84 minutes, 20.4 GiB
+   * - gdb_bfm.dot
+     - 33,437
+     - +559.8, +1,376.7
+     - +47.6, +27.8
+     - 1dbd9b2, 66 minutes, 9.2 GiB
    * - gdb_fft_s.in
      - 891
      - +858.7, +958.1
      - +25.6, +51.5
+     - earlier, same netlist
    * - gdb_fft_s.bf0
      - 1,627
      - +991.5, +1,593.2
      - +72.3, +43.8
+     - earlier, same netlist
    * - gdb_fft_s.bf1
      - 2,232
      - +1,277.6, +1,718.2
      - +12.2, +29.8
+     - earlier, same netlist
+   * - gdb_fft_s.bf2
+     - 8,691
+     - +1,041.4, +1,617.5
+     - +20.2, +27.3
+     - 01724ba, 35 minutes; same netlist
+   * - gdb_fft_s.bf3
+     - 10,027
+     - +1,178.5, +1,686.9
+     - +28.7, +29.8
+     - not recorded, 16 minutes; same netlist
+   * - gdb_fft_s.bf4
+     - 10,624
+     - +1,150.6, +1,659.7
+     - +27.1, +32.3
+     - 1dbd9b2, 18 minutes, 3.7 GiB
+   * - gdb_fft_s.bf5
+     - 10,586
+     - +1,084.2, +1,627.4
+     - +24.9, +28.4
+     - 1dbd9b2, 25 minutes, 3.7 GiB
+   * - gdb_fft_s.bf6
+     - not recorded
+     - +1,025 to +1,150 at WC, BC not recorded
+     - not recorded
+     - one of 65c4408 to 5183d30, same netlist
+   * - gdb_fft_s.bf7
+     - not recorded
+     - +1,025 to +1,150 at WC, BC not recorded
+     - not recorded
+     - one of 65c4408 to 5183d30, same netlist
+   * - gdb_fft_s.bf8
+     - not recorded
+     - +1,025 to +1,150 at WC, BC not recorded
+     - not recorded
+     - one of 65c4408 to 5183d30, same netlist
    * - gdb_fft_s.comm0
      - 355
      - +1,829.7, +1,968.3
      - +27.6, +34.2
+     - earlier, same netlist
    * - gdb_fft_s.comm1
      - 448
      - +1,811.7, +1,955.6
      - +17.2, +31.9
+     - earlier, same netlist
    * - gdb_fft_s.comm2
      - 601
      - +1,810.4, +1,955.1
      - +22.1, +33.1
+     - earlier, same netlist
    * - gdb_fft_s.comm3
      - 897
      - +1,817.1, +1,954.9
      - +18.0, +30.7
+     - earlier, same netlist
    * - gdb_fft_s.comm4
      - 1,485
      - +1,786.4, +1,943.2
      - +19.1, +28.7
+     - earlier, same netlist
    * - gdb_fft_s.comm5
      - 2,652
      - +1,800.7, +1,945.9
      - +30.1, +28.7
+     - earlier, same netlist
    * - gdb_fft_s.comm6
      - 4,961
      - +1,763.1, +1,924.4
      - +30.0, +26.6
+     - earlier, 27 minutes; same netlist
    * - gdb_fft_s.comm7
-     - 412 and 2 register file macros
+     - 412 and 2 macros
      - +1,776.1, +1,931.8
      - +40.3, +9.6
+     - earlier, same netlist
+   * - gdb_fdly
+     - 16,009
+     - +785.6, +1,517.0
+     - +35.7, +22.7
+     - d0c65bc, 72 minutes, 5.4 GB; same netlist
+   * - gdb_covar
+     - 29,107 and 4 macros
+     - +603.0, +1,456.4
+     - +69.4, +4.1
+     - 546f825, 67 minutes; same netlist
 
-gdb_fft_s.comm7 passed at its second attempt, with the hold margin given in
-section 7.
+The layout of gdb_bfm.tables leaves a slew of up to 420 ps at the inputs of
+four leaf buffers of its clock tree, and of 324 ps at one data buffer, over
+the 320 ps limit of the platform (``6_finish.rpt``). One buffer drives the
+leaf buffers of the macros across the 255 um die. The timing of the reports
+includes that slew, and ``syn/pnr_check.py`` does not check slew.
 
-The pieces of gdb_pfb_s were timed after the flow's synthesis, before
-placement, with make pnr-synth-<name>. gdb_pfb_s.core gave +1,727 ps on
-commit af6655c, with its ten 256 x 128 history RAMs, eight 256 x 32
-coefficient RAMs and the 128 x 64 feeder FIFO on macros and its coefficient
-write registers. gdb_pfb_s.rot gave +1,789 ps and gdb_pfb_s.sum_re and
-gdb_pfb_s.sum_im +709 ps each, from a tap input port through a multiplier, on
-commit 418bcc0. Whole, gdb_pfb_s gave +1,486 ps on commit af6655c, with every
-array past 3,072 bits already on macros and its 16 multipliers at 18 x 18
-bits.
-
-7.3 Units and logic without a layout
-------------------------------------
-
-make pnr as a whole was not run. On the shipped RTL, gdb_csc, gdb_pfb_a,
-gdb_mon, gdb_fdly, gdb_ctrn, gdb_covar and 22 pieces have a layout that passes
-(sections 7.2 and 7.4). gdb_ingress and gdb_fft_a passed on earlier RTL and
-were not laid out again, and gdb_bfm.tables and gdb_pfb_s.core missed (section
-7.4). A layout takes 6 minutes to two hours, at most two ran at once, and
-layouts beside each other or beside CI were lost to memory. The other units
-and pieces stand as follows:
-
-- gdb_sw (38,554 cells, 8 macros) has no routed result on any RTL. At the
-  default settings its detailed router took more memory than the machine
-  leaves beside a second job. Two attempts failed on memory beside other
-  jobs, one on the RTL before the switch beat fix was stopped in detailed
-  routing when that fix landed, and the run on commit 1a16e40 was killed by
-  the kernel at 14.9 GB in the first detailed routing iteration (80% done,
-  4,540 violations) beside the gdb_pfb_a layout and CI. With the settings of
-  section 7.5 its first iteration peaked at 8.9 GB.
-- gdb_cmd.ring and .fetch, gdb_bfm.dot, gdb_pfb_s.sum_re and .sum_im, and
-  gdb_fft_s.bf4 to .bf8 were not laid out on this RTL.
+7.3 Logic without a layout
+--------------------------
 
 The reduced gdb_top cannot be laid out whole. Before technology mapping it
 holds 524,155 generic gates (make synth-gdb_top SYNTH_DEFINES=GDB_REDUCED, in
@@ -1082,126 +1169,31 @@ from input port ``bfm_pos_i`` through a chain of 34 buffers into the counters.
 That whole-unit synthesis is the only timing of a path that crosses from one
 gdb_cmd piece into another.
 
-The logic of the own files of the four split units is in no layout, and
-neither are gdb_cmd_cal and gdb_cmd_axi apart from gdb_cmd.wr (section 7.1).
-By the difference of the cell counts that is 2,777 cells of gdb_bfm (stage
-registers, output logic and the SECDED decoders of the tables). The pieces of
-gdb_cmd and gdb_fft_s add up to more cells than the unit synthesized whole,
-and gdb_pfb_s leaves only wiring and the flush inverter out of its pieces.
+By the difference of the cell counts, the logic of gdb_bfm outside its pieces
+(section 7.1) is 2,777 cells: stage registers, output logic and the SECDED
+decoders of the tables. The pieces of gdb_cmd and gdb_fft_s add up to more
+cells than the unit synthesized whole, and gdb_pfb_s leaves only wiring and
+the flush inverter out of its pieces.
 
 The minimum input delay of a unit (150 ps) assumes that the partner flop sits
-behind a clock tree of about 100 ps insertion delay, as in these layouts, so
-hold across a unit boundary is only as good as that assumption until the
-units are placed together. The fakeram and fakeregfile macros have one timing
+behind a clock tree of about 100 ps insertion delay, as in most of these
+layouts, while the tree of gdb_bfm.tables reaches its macros 225 to 425 ps
+after the clock port. Hold across a unit boundary is only as good as that
+assumption until the units are placed together. The fakeram and fakeregfile macros have one timing
 view, which the slow and the fast corner both use.
 
-Two paths cross a unit boundary with more logic behind them than the port
+One path crosses a unit boundary with more logic behind it than the port
 constraints assume. The beat valid that gdb_covar takes from gdb_csc depends
 through two gates on the tile input ``casc_out_tready_i`` and drives the
 window control and the capture enables of the 768 sample flops of
 gdb_covar_seq, and only the whole-tile synthesis of make synth times it from
 the tile port. Registering the beat at the input of gdb_covar would cut it,
-and was not done. gdb_cmd.sv holds 631 lines of logic, past the split point
-of about 600 lines that the house style sets, and its own logic is in no
-layout.
+and was not done.
 
-7.4 Layouts of this release
----------------------------
+gdb_cmd.sv holds 631 lines of logic, past the split point of about 600 lines
+that the house style sets.
 
-The layouts run on the RTL of this release, with make pnr-<name> at
-``PNR_CORES=2`` beside other jobs, are listed in the following table. Slacks
-are WC and BC in ps. gdb_covar ran on commit 546f825, with the shipped RTL
-(its run on commit 3abd7b5, before the covariance review edits, passed with
-+488.7 ps of setup and +3.4 ps of hold slack). The other gdb_cmd pieces
-and the second gdb_bfm.tables run ran on commit 1aaa0c2 and gdb_fft_s.bf2 on
-01724ba, with the same RTL files as the shipped commit. The commits of the
-gdb_fft_s.bf3 and gdb_pfb_s.core runs were not recorded, and the RTL files of
-both pieces are the same from commit 01724ba to the shipped commit, where
-gdb_pkg only gained types and constants. gdb_cmd.wr and gdb_cmd.cnt ran on
-commit b925360, whose gdb_cmd_wr differs from the shipped one only in one
-added assertion and its counter, which synthesis removes. gdb_cmd.shadow
-ran on commit 546f825, with the shipped RTL.
-
-.. list-table:: Layouts of this release
-   :header-rows: 1
-
-   * - Unit or piece
-     - Cells
-     - Setup
-     - Hold
-     - Outcome
-   * - gdb_covar
-     - 29,107 and 4 macros
-     - +603.0, +1,456.4
-     - +69.4, +4.1
-     - passed, 67 minutes
-   * - gdb_cmd.regs
-     - 4,422
-     - +612.4, +844.9
-     - +35.7, +35.4
-     - passed, 16 minutes
-   * - gdb_cmd.exec
-     - 3,768
-     - +407.1, +758.9
-     - +29.9, +37.2
-     - passed, 9 minutes
-   * - gdb_cmd.scrub
-     - 6,195
-     - +427.7, +763.7
-     - +25.4, +37.1
-     - passed
-   * - gdb_cmd.wr
-     - 7,427
-     - +843.5, +954.3
-     - +92.5, +40.6
-     - passed, 31 minutes
-   * - gdb_cmd.cnt
-     - 36,445
-     - +262.1, +613.7
-     - +69.6, +44.7
-     - passed, 76 minutes
-   * - gdb_cmd.shadow
-     - 7,522 and 4 macros
-     - +195.8, +625.3
-     - +14.8, +37.2
-     - passed, 21 minutes
-   * - gdb_fft_s.bf2
-     - 8,691
-     - +1,041.4, +1,617.5
-     - +20.2, +27.3
-     - passed, 35 minutes
-   * - gdb_fft_s.bf3
-     - 10,027
-     - +1,178.5, +1,686.9
-     - +28.7, +29.8
-     - passed, 16 minutes
-   * - gdb_bfm.tables
-     - 7,329 and 60 macros
-     - none
-     - -328 ps at CTS
-     - missed twice
-   * - gdb_pfb_s.core
-     - 3,307 and 19 macros
-     - none
-     - none
-     - missed, 2,299 router DRC violations
-
-Every passed layout has no unrouted net and no router DRC violation. The
-first gdb_bfm.tables run stopped in the hold repair after clock tree
-synthesis at the buffer limit (3,802 hold buffers, 1,740 endpoints, worst
--328 ps at ``tw_q``), because the tree balances its flops with the clock pins
-of 60 macros at about 470 ps while the input ports assume 100 ps
-(``PNR_IN_MIN`` in ``syn/pnr.mk``). The second run, with a minimum input
-delay of 520 ps (``PNR_IN_MIN_gdb_bfm.tables``), stopped in the detailed
-placement of global routing (DPL-0036). gdb_pfb_s.core, at 25% utilization
-with the flow's own macro placement and a macro halo of 4 um, ended detailed routing with 2,299 violations after 55
-minutes at a peak of 16.8 GB. Its second attempt places the macros by
-script (``syn/macros_pfb_s_core.tcl``) and was run up to global routing only,
-with no overflow and +20.0 ps of hold at BC, so it remains to be routed.
-gdb_sw is given in section 7.5, and the units and pieces not run on this RTL
-are listed in section 7.3.
-
-7.5 Detailed router memory
+7.4 Detailed router memory
 --------------------------
 
 The detailed router divides the die into workers of 7 by 7 GCells, about
@@ -1266,15 +1258,19 @@ cores beside other jobs, and times are wall times.
      - not run here
      - 24.9 minutes, 8.9 GB peak, 8,233 violations
 
-The detailed router of the second run started its first iteration at 1.4 GB.
-The run was stopped early in its second iteration, because the free memory
-of the machine had fallen to 5.5 GB beside another layout, a netlist build and
-a CI run, so gdb_sw has no routed result and ``syn/pnr_check.py`` was not
-reached. This run is not counted as an attempt.
+The second run was stopped in its second iteration, when the free memory of
+the machine had fallen to 5.5 GB beside other jobs. make pnr-gdb_sw on commit
+65c4408, with the same settings, passed in 65 minutes with a peak of 9.3 GB
+(section 7.2).
 
 What remains of the router's memory grows with the cells and their wires.
 About 5,000 of the cells of gdb_sw are flops, 4,096 of them the written flags
-of the switch buffer and the bits of the bin table.
+of the switch buffer and the bits of the bin table. gdb_pfb_s.core and
+gdb_bfm.tables keep the platform's rail cuts, and at the peak their routers
+held 17.1 GiB (121,349 um of wire) and 20.4 GiB (658,655 um of wire, the
+64-bit buses of 60 macros). Beside each other, or beside gdb_fft_a at
+9.6 GiB, they would exceed the 24 GiB of the machine, so make pnr runs them
+alone (``PNR_ALONE``).
 
 8. Netlist checks
 =================

@@ -116,8 +116,8 @@ The findings and their fixes are listed below.
      - test-top-reduced-single, test-top-reduced-commit,
        test-top-reduced-sched-driver, make synth-gdb_top
        SYNTH_DEFINES=GDB_REDUCED, and make pnr unit by unit and piece by
-       piece at the reduced configuration (the units and pieces laid out so
-       far are named in the README known issues)
+       piece at the reduced configuration (its 43 layouts are listed in
+       Goderich-DBF build and run, section 7.2)
    * - 13
      - The offset bound of the bfm's 128 idle cycles refuses a seven-tile
        chain with a hop over 21 cycles.

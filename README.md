@@ -55,9 +55,12 @@ The whole tile is about 1.3 million cells, far past the 40,000 cells of one
 layout, so `+define+GDB_REDUCED` selects a reduced configuration of the same
 RTL, model and testbench: four elements, K = 64, M = 32, 512 feeder bins and
 four taps per branch (datasheet, section 8). make pnr lays out nine units
-whole and gdb_bfm, gdb_pfb_s, gdb_cmd and gdb_fft_s in 2, 4, 10 and 18
-pieces, 41 layouts in all. On the shipped RTL 37 of them pass every check at both corners (`make pnr-<name>`), among them gdb_sw, gdb_csc, the changed gdb_cmd pieces, gdb_bfm.dot, gdb_pfb_s.sum_re and .sum_im and gdb_fft_s.bf4 to .bf8 on commits 65c4408 to 5183d30. gdb_cmd.ring, whose ring registers were added to meet 3.125 ns, passed with +69.5 ps of setup slack. gdb_bfm.tables missed twice and gdb_pfb_s.core once, and gdb_ingress and gdb_fft_a passed only on the RTL before fine delay. The cells, slacks and commit of every
-layout are in Goderich-DBF build and run, sections 7.2 to 7.5.
+whole and gdb_cmd, gdb_pfb_s, gdb_bfm and gdb_fft_s in 10, 4, 2 and 18 pieces,
+43 layouts from one config and SDC, and `make pnr-<name>` runs one. Each of
+the 43 has passed every check at both corners: 13 with the shipped RTL and
+settings, and the other 30 on earlier commits, 29 of them with the same netlist as the shipped RTL gives. make pnr as a whole
+was not run here. Goderich-DBF build and run, section 7.2, gives the commit,
+cells and slacks of each.
 
 ## Measured results
 
@@ -101,8 +104,9 @@ Goderich-DBF document and section that give its detail.
 | Beamformer sum saturation | limitation | No stimulus can saturate the beamformer sum, so the assertion SumNeverSaturates stands in for its cover point and counter 21 reads zero by construction. | datasheet, section 3.4, and test plan, section 4.3 |
 | Coverage per unit | weakness | make coverage counts lines and branches once per source location against 90% in every unit, the branch figures of its lcov file are not those of its report, and the coverage registration of the three-tile build fills one 11 MB slow-path file, which compiles on one core. | build and run, sections 1.1 and 11 |
 | CI length | weakness | The eight-core run took 36.3 minutes beside other jobs, over the half hour the requirements aim at, and the two-core run 67.4 minutes. test-top-hitless alone takes about 1,000 s of CPU time, and a two-thread build gave no gain on the loaded machine. | build and run, sections 3.1 and 11 |
-| make pnr | missed target | gdb_bfm.tables missed twice and gdb_pfb_s.core once, and gdb_ingress and gdb_fft_a have no layout on the shipped RTL. make pnr as a whole was not run. | build and run, sections 7.3 to 7.5 |
-| Layout by sub-module | limitation | gdb_cmd (78,040 cells), gdb_pfb_s, gdb_bfm and gdb_fft_s are laid out by sub-module, so their own logic, gdb_cmd_cal and most of gdb_cmd_axi are in no layout and a path across pieces is timed only by whole-unit synthesis. The reduced gdb_top, 515,210 cells with about a hundred real multipliers, is laid out unit by unit. | build and run, sections 7.1 and 7.3 |
+| make pnr | limitation | make pnr as a whole was not run here, and 30 of its 43 layouts were not run again with the shipped RTL and settings. | build and run, section 7.2 |
+| Clock slew of gdb_bfm.tables | weakness | In the gdb_bfm.tables layout four leaf buffers of the macro clock tree see up to 420 ps of slew, and one data buffer 324 ps, against the platform's 320 ps. The reports time that slew, and make pnr does not check slew. | build and run, section 7.2 |
+| Layout by sub-module | limitation | gdb_cmd (78,040 cells), gdb_pfb_s, gdb_bfm and gdb_fft_s are laid out by sub-module, so their own logic, gdb_cmd_cal and most of gdb_cmd_axi are in no layout and a path across pieces is timed only by whole-unit synthesis. The reduced gdb_top, 515,210 cells with about a hundred real multipliers, is laid out unit by unit. | build and run, sections 7.1, 7.3 and 8.5 |
 | Unit boundary hold | weakness | The 150 ps minimum input delay of a unit assumes a clock tree of about 100 ps behind the partner flop, so hold across units is open until they are placed together, and the fakeram and fakeregfile macros have one timing view for both corners. | build and run, section 7.3 |
 | Netlist checks | limitation | make netlist-test (netlist-x and the tests single, commit and sched-driver) and netlist-cells (78 of 78) passed on commit 5f64d93, before the last gdb_cmd edits (injection without flip bits, shadow word refound, ring input registers), and the planted stuck-at copy was not run again. A netlist build leaves out the RTL probes, so the disable, scrubber race, edge and cycle tests cannot run on it, and make netlist-x loads only the analysis coefficients and runs no cascade, commit, adoption or ECC injection. | build and run, sections 8.2, 8.3 and 8.5 |
 | Lane enabled in mid-run | weakness | The lane joins alignment only at the next realignment. | datasheet, section 3.1 |
@@ -136,7 +140,7 @@ Goderich-DBF document and section that give its detail.
 | Switch gain stage on a disable | weakness | gdb_sw_gain has no enable, so up to three samples in flight are written into the half of the dropped step, which is cleared before it is read. | datasheet, section 2.2, and test plan, section 6.1 |
 | Re-enable with the upstream in mid-step | weakness | A mid or tail tile enabled while its upstream runs takes upstream beats from the enable on, but pops them only once its own first step, at the next frame start, reaches the local FIFO head. Its skew FIFO fills, every upstream step until then counts a skew overflow (counter 30, CASC_ERROR), and the upstream step that matches its first own step overflows too, so that step leaves mostly alone and degraded. The first beats taken count one beat or tag error, and no top-level test runs the case. | datasheet, section 3.5, and test plan, section 6.1 |
 | Whole-tile synthesis | weakness | make synth of the whole gdb_top meets 3.125 ns by +1,146 ps on commit e6acca1, but nets that fan out across units get no buffer tree and no figure holds wire delay. Every unit now takes its own ENABLED copy. | build and run, section 6.1 |
-| Power rail cuts of gdb_sw | weakness | gdb_sw joins its M1 and M2 rails with V1 cuts at 0.54 um instead of the platform's 36 nm to cut the memory of its detailed router (9.3 GB at its peak), and the flow has no IR drop check. | build and run, section 7.5 |
+| Power rail cuts of gdb_sw | weakness | gdb_sw joins its M1 and M2 rails with V1 cuts at 0.54 um instead of the platform's 36 nm to cut the memory of its detailed router (9.3 GB at its peak), and the flow has no IR drop check. | build and run, section 7.4 |
 | Covariance beat input | weakness | The beat valid of gdb_covar depends combinationally on the tile input casc_out_tready_i through gdb_csc and fans out to its capture enables, a path that only the whole-tile synthesis times. | build and run, section 7.3 |
 | gdb_cmd file size | weakness | gdb_cmd.sv holds 631 lines of logic, past the split point of about 600 lines. | build and run, section 7.3 |
 | Reset checks | weakness | The edge monitor watches the cascade and feeder outputs only, and only test-top-chain-reset moves rst_ni off the clock edge. The path from the reset synchronizer through the clear pins to an output is timed by `syn/sta.tcl` before placement for the cascade and feeder outputs and gdb_cmd.regs only, with an ideal reset net, and not for the element TREADY, AXI and irq outputs. test-top-chain-reset resets the mid and tail of three tiles and hides upstream beats from a reset tile until its upstream ends step 255. | build and run, section 7, and test plan, sections 2 and 6 |
