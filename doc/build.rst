@@ -889,20 +889,19 @@ gives the cells after the flow's synthesis, the worst slacks in ps at the slow
 latest run.
 
 make pnr as a whole was not run here. Each layout ran as make pnr-<name>, one
-to four at a time beside other jobs. The rows of commit 1dbd9b2 ran with the
-RTL and the layout settings of that commit, which the later commits keep:
-they change only how make pnr treats a failed synthesis and an empty list,
-and the documents. The RTL has not changed since commit e5deb33, and the
-layout settings changed at 1dbd9b2 for gdb_bfm.tables only (its halo,
-utilization and hold margin). The other rows were not laid out again after
-that change. For those marked "same netlist", the flow's synthesis of the
-unit or piece on commit 6e7a414, whose RTL is the shipped RTL, gave the same
-netlist as on the commit of its run. The earlier run of gdb_cmd.ring came after its
-last RTL change. "Earlier" stands for one of
-commits 5ff6173, 44d0c82, 9b28977, 4963759, f5ba1fd and c8ccc54, which
-recorded these runs together, and the commit of the gdb_fft_s.bf3 run was not
-recorded. A memory figure is the peak resident size of the detailed router,
-in GiB for the runs of 1dbd9b2 and in GB as recorded for the earlier ones.
+to five at a time beside other jobs. The rows of commit 1dbd9b2 ran with the
+RTL and the layout settings of that commit, which the later commits keep: they
+change only how make pnr treats a failed synthesis and an empty list, and the
+documents. The RTL has not changed since commit e5deb33, and the layout
+settings changed at 1dbd9b2 for gdb_bfm.tables only (its halo, utilization and
+hold margin). The other rows were not laid out again after that change. For
+those marked "same netlist", the flow's synthesis of the unit or piece on
+commit 6e7a414, whose RTL is the shipped RTL, gave the same netlist as on the
+commit of its run. "Earlier" stands for one of commits 5ff6173, 44d0c82,
+9b28977, 4963759, f5ba1fd and c8ccc54, which recorded these runs together, and
+the commit of the gdb_fft_s.bf3 run was not recorded. A memory figure is the
+peak resident size of the detailed router, in GiB for the runs of 1dbd9b2 and
+in GB as recorded for the earlier ones.
 
 .. list-table:: Layouts of make pnr
    :header-rows: 1
@@ -938,10 +937,10 @@ in GiB for the runs of 1dbd9b2 and in GB as recorded for the earlier ones.
      - +14.8, +37.2
      - 546f825, 21 minutes; same netlist
    * - gdb_cmd.ring
-     - not recorded
-     - +69.5 at WC, BC not recorded
-     - not recorded
-     - one of e5deb33 to 5183d30, same RTL
+     - 17,062
+     - +69.5, +947.9
+     - +39.4, +36.3
+     - 1dbd9b2, 48 minutes, 6.0 GiB, in a second router run after the kernel stopped the first for memory
    * - gdb_cmd.wr
      - 6,508
      - +817.3, +940.6
@@ -1008,15 +1007,15 @@ in GiB for the runs of 1dbd9b2 and in GB as recorded for the earlier ones.
      - +33.1, +55.8
      - earlier, same netlist
    * - gdb_pfb_s.sum_re
-     - not recorded
-     - +614.9 at WC, BC not recorded
-     - not recorded
-     - one of 65c4408 to 5183d30, same netlist
+     - 19,458
+     - +614.9, +1,416.5
+     - +27.4, +46.6
+     - 1dbd9b2, 48 minutes, 5.5 GiB
    * - gdb_pfb_s.sum_im
-     - not recorded
-     - +607.1 at WC, BC not recorded
-     - not recorded
-     - one of 65c4408 to 5183d30, same netlist
+     - 19,458
+     - +607.1, +1,414.0
+     - +32.0, +45.5
+     - 1dbd9b2, 46 minutes, 5.7 GiB
    * - gdb_bfm.tables
      - 7,329 and 60 macros
      - +358.0, +859.1
@@ -1063,20 +1062,20 @@ in GiB for the runs of 1dbd9b2 and in GB as recorded for the earlier ones.
      - +24.9, +28.4
      - 1dbd9b2, 25 minutes, 3.7 GiB
    * - gdb_fft_s.bf6
-     - not recorded
-     - +1,025 to +1,150 at WC, BC not recorded
-     - not recorded
-     - one of 65c4408 to 5183d30, same netlist
+     - 10,749
+     - +1,133.5, +1,646.3
+     - +27.8, +26.7
+     - 1dbd9b2, 30 minutes, 4.1 GiB
    * - gdb_fft_s.bf7
-     - not recorded
-     - +1,025 to +1,150 at WC, BC not recorded
-     - not recorded
-     - one of 65c4408 to 5183d30, same netlist
+     - 11,188
+     - +1,025.4, +1,579.9
+     - +26.1, +27.0
+     - 1dbd9b2, 36 minutes, 4.0 GiB
    * - gdb_fft_s.bf8
-     - not recorded
-     - +1,025 to +1,150 at WC, BC not recorded
-     - not recorded
-     - one of 65c4408 to 5183d30, same netlist
+     - 11,477
+     - +1,081.1, +1,635.5
+     - +14.3, +28.2
+     - 1dbd9b2, 38 minutes, 6.4 GiB
    * - gdb_fft_s.comm0
      - 355
      - +1,829.7, +1,968.3

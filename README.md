@@ -57,10 +57,10 @@ RTL, model and testbench: four elements, K = 64, M = 32, 512 feeder bins and
 four taps per branch (datasheet, section 8). make pnr lays out nine units
 whole and gdb_cmd, gdb_pfb_s, gdb_bfm and gdb_fft_s in 10, 4, 2 and 18 pieces,
 43 layouts from one config and SDC, and `make pnr-<name>` runs one. Each of
-the 43 has passed every check at both corners: 13 with the shipped RTL and
-settings, and the other 30 on earlier commits, 29 of them with the same netlist as the shipped RTL gives. make pnr as a whole
-was not run here. Goderich-DBF build and run, section 7.2, gives the commit,
-cells and slacks of each.
+the 43 has passed every check at both corners: 19 with the shipped RTL and
+settings, and the other 24 on earlier commits, each with the same netlist as
+the shipped RTL gives. make pnr as a whole was not run here. Goderich-DBF
+build and run, section 7.2, gives the commit, cells and slacks of each.
 
 ## Measured results
 
@@ -104,7 +104,7 @@ Goderich-DBF document and section that give its detail.
 | Beamformer sum saturation | limitation | No stimulus can saturate the beamformer sum, so the assertion SumNeverSaturates stands in for its cover point and counter 21 reads zero by construction. | datasheet, section 3.4, and test plan, section 4.3 |
 | Coverage per unit | weakness | make coverage counts lines and branches once per source location against 90% in every unit, the branch figures of its lcov file are not those of its report, and the coverage registration of the three-tile build fills one 11 MB slow-path file, which compiles on one core. | build and run, sections 1.1 and 11 |
 | CI length | weakness | The eight-core run took 36.3 minutes beside other jobs, over the half hour the requirements aim at, and the two-core run 67.4 minutes. test-top-hitless alone takes about 1,000 s of CPU time, and a two-thread build gave no gain on the loaded machine. | build and run, sections 3.1 and 11 |
-| make pnr | limitation | make pnr as a whole was not run here, and 30 of its 43 layouts were not run again with the shipped RTL and settings. | build and run, section 7.2 |
+| make pnr | limitation | make pnr as a whole was not run here, and 24 of its 43 layouts were not run again with the shipped RTL and settings. | build and run, section 7.2 |
 | Clock slew of gdb_bfm.tables | weakness | In the gdb_bfm.tables layout four leaf buffers of the macro clock tree see up to 420 ps of slew, and one data buffer 324 ps, against the platform's 320 ps. The reports time that slew, and make pnr does not check slew. | build and run, section 7.2 |
 | Layout by sub-module | limitation | gdb_cmd (78,040 cells), gdb_pfb_s, gdb_bfm and gdb_fft_s are laid out by sub-module, so their own logic, gdb_cmd_cal and most of gdb_cmd_axi are in no layout and a path across pieces is timed only by whole-unit synthesis. The reduced gdb_top, 515,210 cells with about a hundred real multipliers, is laid out unit by unit. | build and run, sections 7.1, 7.3 and 8.5 |
 | Unit boundary hold | weakness | The 150 ps minimum input delay of a unit assumes a clock tree of about 100 ps behind the partner flop, so hold across units is open until they are placed together, and the fakeram and fakeregfile macros have one timing view for both corners. | build and run, section 7.3 |
