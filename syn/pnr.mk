@@ -19,6 +19,8 @@ PNR_DIR       := $(BUILD)/pnr
 # The routers of gdb_pfb_s.core and gdb_bfm.tables took 17.1 and 20.4 GiB, and
 # that of gdb_fft_a 9.6 GiB, on a machine of 24 GiB.
 PNR_ALONE     ?= gdb_pfb_s.core gdb_bfm.tables
+PNR_FIRST      = $(filter $(PNR_ALONE),$(PNR_UNITS))
+PNR_REST       = $(filter-out $(PNR_ALONE),$(PNR_UNITS))
 
 # -----------------------------------------------------------------------------
 # Units laid out by sub-module
@@ -92,10 +94,10 @@ PNR_TOP_gdb_fft_s.comm7 := gdb_fft_s_comm Delay 128
 # 17,100 um2 beside about 900 um2 of cells, and the two register file macros
 # of gdb_fft_s.comm7 need a core taller than the default gives. At 10% the
 # core of gdb_pfb_s.core was 420 um wide, so it gets 25%, a core of about
-# 70,000 um2 whose macro rows with their channels take 205 by 226 um. gdb_pfb_s.rot and three gdb_cmd pieces have
-# more port bits than their die edge at the default has pin slots (one per
-# two tracks), and gdb_cmd.sweep, of about 120 cells, would get a core of
-# 6 um by 6 um.
+# 70,000 um2 whose macro rows with their channels take 205 by 226 um.
+# gdb_pfb_s.rot and three gdb_cmd pieces have more port bits than their die
+# edge at the default has pin slots (one per two tracks), and gdb_cmd.sweep,
+# of about 120 cells, would get a core of 6 um by 6 um.
 # gdb_sw, 8 macros of 700 um2 beside 5,000 um2 of cells, filled its rows to
 # 30% at the default and its global route used 9% of the tracks, so it gets
 # 50%, a smaller die with fewer power grid cuts for the detailed router to
@@ -143,10 +145,9 @@ PNR_PIN_DISTANCE_gdb_pfb_s.core := 0.4
 # The flow stacks the 60 macros of gdb_bfm.tables in such columns, and at 25%
 # utilization with that halo the clock tree reached its macros after 210 to
 # 770 ps, and the hold repair of the paths from the input ports stopped at its
-# buffer limit with -328 ps. A 6 um halo
-# gives every pin edge a 12 um channel, and 35% a die of 255 um instead of
-# 302 um, so the macros met their clock after 225 to 425 ps and the hold
-# repair after clock tree synthesis closed.
+# buffer limit with -328 ps. A 6 um halo gives every pin edge a 12 um channel,
+# and 35% a die of 255 um instead of 302 um, so the macros met their clock
+# after 225 to 425 ps and the hold repair after clock tree synthesis closed.
 PNR_HALO_gdb_bfm.tables := 6 2
 
 # Pitch in um of the V1 cuts between the M1 and M2 rails where the platform's
@@ -200,10 +201,8 @@ PNR_FLOW = $(ORFS) WORK_HOME=$(PNR_DIR)/$(1) DESIGN_NAME=$(call pnr_top,$(1)) \
 # Every unit runs even when one misses, and the summary covers them all. The
 # layouts of PNR_ALONE run first, one at a time, and the rest PNR_JOBS at once.
 pnr:
-	$(if $(filter $(PNR_ALONE),$(PNR_UNITS)),-$(MAKE) --no-print-directory -k -j1 \
-	  $(addprefix pnr-,$(filter $(PNR_ALONE),$(PNR_UNITS))))
-	$(if $(filter-out $(PNR_ALONE),$(PNR_UNITS)),-$(MAKE) --no-print-directory -k -j$(PNR_JOBS) \
-	  $(addprefix pnr-,$(filter-out $(PNR_ALONE),$(PNR_UNITS))))
+	$(if $(PNR_FIRST),-$(MAKE) --no-print-directory -k -j1 $(addprefix pnr-,$(PNR_FIRST)))
+	$(if $(PNR_REST),-$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_REST)))
 	mkdir -p $(PNR_DIR)
 	python3 $(GDB_ROOT)/syn/pnr_check.py $(PNR_DIR) $(PNR_UNITS) > $(PNR_DIR)/summary.txt; \
 	  status=$$?; cat $(PNR_DIR)/summary.txt; exit $$status
