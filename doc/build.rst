@@ -716,28 +716,27 @@ gdb_cmd, gdb_pfb_s, gdb_bfm and gdb_fft_s, which are over it, are laid out by
 their sub-modules (section 7.1). The list ``PNR_UNITS`` holds every unit and
 piece. Those of ``PNR_ALONE``, gdb_pfb_s.core and gdb_bfm.tables, run first
 and one at a time, because their detailed routers take most of the memory of
-the machine (section 7.4). The others
-follow two at a time (``PNR_JOBS``) in the order of the gdb_cmd pieces,
-gdb_csc, gdb_sw, gdb_mon, gdb_ctrn, gdb_ingress, gdb_fft_a, gdb_pfb_a, the
-other gdb_pfb_s pieces, gdb_bfm.dot, the gdb_fft_s pieces, gdb_fdly and
-gdb_covar. Every layout runs even when another misses, and make pnr fails
-when any one of them fails. make pnr-<name> runs one unit or piece into
-``build/pnr/<name>``. The flow goes on from the last step it finished there and
-redoes a step only when its inputs are newer, so a layout whose settings
-change needs its folder removed first. make pnr-synth-<name> runs only its
-synthesis, times the netlist before placement with ``syn/sta.tcl`` and prints
-the cell count and the worst setup slack. make pnr-grt-<name> runs the flow
-through global routing only and prints the wall time and peak memory of each
-step. A unit or piece over 40,000 cells is synthesized and timed before
-placement instead of laid out, and counts as a miss. The core
-utilization is 40% but where ``PNR_UTILIZATION_<name>`` sets it lower: for
-gdb_ctrn, gdb_bfm.tables (35%) and gdb_pfb_s.core, whose many macros and their
-halos would fill most of the core, for gdb_fft_s.comm7, whose register file macros
-are taller than that core, for gdb_pfb_s.rot and three gdb_cmd pieces with
-more port bits than pin slots on the edge of that die, and for gdb_cmd.sweep,
-which is too small for it. gdb_sw takes 50%,
-above the default, because its rows were 30% full at 40% and a smaller die
-holds fewer power grid cuts for the detailed router (section 7.4).
+the machine (section 7.4). The others follow two at a time (``PNR_JOBS``) in
+the order of the gdb_cmd pieces, gdb_csc, gdb_sw, gdb_mon, gdb_ctrn,
+gdb_ingress, gdb_fft_a, gdb_pfb_a, the other gdb_pfb_s pieces, gdb_bfm.dot,
+the gdb_fft_s pieces, gdb_fdly and gdb_covar. Every layout runs even when
+another misses, and make pnr fails when any one of them fails. make pnr-<name>
+runs one unit or piece into ``build/pnr/<name>``. The flow goes on from the
+last step it finished there and redoes a step only when its inputs are newer,
+so a layout whose settings change needs its folder removed first. make
+pnr-synth-<name> runs only its synthesis, times the netlist before placement
+with ``syn/sta.tcl`` and prints the cell count and the worst setup slack. make
+pnr-grt-<name> runs the flow through global routing only and prints the wall
+time and peak memory of each step. A unit or piece over 40,000 cells is
+synthesized and timed before placement instead of laid out, and counts as a
+miss. The core utilization is 40% but where ``PNR_UTILIZATION_<name>`` sets it
+lower: for gdb_ctrn, gdb_bfm.tables (35%) and gdb_pfb_s.core, whose many
+macros and their halos would fill most of the core, for gdb_fft_s.comm7, whose
+register file macros are taller than that core, for gdb_pfb_s.rot and three
+gdb_cmd pieces with more port bits than pin slots on the edge of that die, and
+for gdb_cmd.sweep, which is too small for it. gdb_sw takes 50%, above the
+default, because its rows were 30% full at 40% and a smaller die holds fewer
+power grid cuts for the detailed router (section 7.4).
 
 The hold repair after clock tree synthesis and global routing keeps the flow's
 default margin, except where ``PNR_HOLD_MARGIN_<name>`` in ``syn/pnr.mk`` gives
@@ -761,14 +760,14 @@ and gdb_pfb_s.core takes 0.4 um for its 1,165 ports.
 
 ``PNR_HALO_<name>`` gives the macro halo of the flow's own placement
 (``MACRO_PLACE_HALO``), in um left and right, then top and bottom. The flow
-stacks the 60 macros of gdb_bfm.tables in columns, and with the default of
-2 um the pin edge of one column faced the back of the next 4 um away. At 25%
+stacks the 60 macros of gdb_bfm.tables in columns, and with the default of 2
+um the pin edge of one column faced the back of the next 4 um away. At 25%
 utilization the clock tree then reached its macros 210 to 770 ps after the
 clock port, and the hold repair of the paths from the input ports stopped at
-its buffer limit with -328 ps. With a
-6 um halo every pin edge has a 12 um channel, and at 35% the die is 255 um
-square instead of 302 um, so the macros meet their clock 225 to 425 ps after
-the port and the hold repair after clock tree synthesis closes.
+its buffer limit with -328 ps. With a 6 um halo every pin edge has a 12 um
+channel, and at 35% the die is 255 um square instead of 302 um, so the macros
+meet their clock 225 to 425 ps after the port and the hold repair after clock
+tree synthesis closes.
 
 The constraints give separate minimum and maximum delays to every port of the
 laid-out top but the clock. A unit's reset port is timed like its other
